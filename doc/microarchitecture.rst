@@ -1,0 +1,143 @@
+Microarchitecture
+=================
+
+This guide is for designers of Poteau-LLC. It describes how the units are split, the contracts at every boundary between them, and the rules that keep each line consistent. The behaviour that software and bus masters see is specified in the interface specification (``interface.rst``), which wins wherever the two differ. Types and parameters live in ``rtl/pt_pkg.sv``.
+
+Block structure
+---------------
+
+Everything runs on one clock (``i_clk``, 600 MHz target) with one synchronous active-low reset (``i_rst_n``).
+
+.. code-block:: text
+
+    5 x AXI4 subordinate            APB4    mem_ready
+          |                           |         |
+    +-----v------------+        +-----v---+  pt_sync
+    | pt_ingress x5    |<-cfg---| pt_regs |<----+
+    +--+-----------^---+        +---------+
+       | pt_req_xbar | pt_resp_xbar
+    +--v-----------+---------------------------------+
+    | pt_slice x4                                    |
+    |  arbiter, tag array, state array, hazard CAM,  |
+    |  replay queue, P3 decision, return queue       |
+    |  pt_mshr_file  pt_data_array  pt_wbb           |
+    |  pt_repl_select  pt_repl_update                |
+    +--+----------------------------^----------------+
+       | mem_rd, wb                 | fill
+    +--v----------------------------+--+
+    | pt_mem_port                      |---> AXI4 256-bit manager
+    +----------------------------------+
+
+All four slices are always instantiated. With fewer enabled slices the hash sends no request to the others, so they stay idle.
+
+Address fields
+--------------
+
+A line address (``line_addr_t``) is PA[39:6]. The set is its low 9 bits (PA[14:6]), the tag its high 25 bits (PA[39:15]), and the data bank its low 3 bits. ``pt_pkg::slice_hash`` is the only implementation of the slice hash; every unit and model uses that definition.
+
+Ingress to slice
+----------------
+
+``pt_ingress`` splits each AXI burst into line requests (``line_req_t``) and sends them, with the slice number from ``slice_hash``, through ``pt_req_xbar``. A read carries its reorder-buffer slot in ``tag``; a write carries its write-tracker index in ``tag[4:0]`` and the whole line's bytes with a byte mask. The ingress gathers all W beats of a line before it sends the line request, so a slice never waits for write data.
+
+Reorder slots and tracker entries are allocated before the request leaves the ingress. The response crossbar delivers at most one read half and one write ack per port a cycle, and the ingress always accepts them. The crossbar back-pressures a slice only while it serves another slice for the same port.
+
+Every read request is answered with exactly two halves (``half`` 0 then 1, not necessarily back to back), and every write request with exactly one ``wr_ack_t``. ``err`` on a half is per 16-byte beat; on a write ack it marks SLVERR.
+
+The request kinds are ``REQ_READ``, ``REQ_WRITE`` (allocating), ``REQ_WRITE_NA`` (no-allocate: stash payload), ``REQ_STASH`` (a stash header, allocating in ``part``), and the maintenance kinds by address.
+
+Slice pipeline
+--------------
+
+One operation enters per cycle at P0. Sources, highest priority first: MSHR passes (``mop_t``), retention inserts, set-cooperation probes, set-walker operations (including the initialization walk), the replay queue, new requests.
+
+========  =====================================================================
+Stage     Work
+========  =====================================================================
+P0        arbitrate; bank, set and return-path reservations; tag RAM address
+P1        tag RAM read or write (the 16 way RAMs), state RAM read, hazard CAM
+P2        16-way compare, tag parity and meta SECDED, hit way, victim selection
+P3        decision: hit, merge, allocate, replay; state RAM write; MSHR command
+D1 to D3  data bank access, ECC, return queue
+========  =====================================================================
+
+The tag array is 16 single-port RAMs of 512 entries (one a way), so a tag write touches one way and needs no write mask. Only tag-write passes write it, at P1: install, invalidate, initialization. The state RAM (``set_state_t``, 1R1W) is read at P1 and written at P3. A pass in P1 or P2 whose set matches an older pass's P3 write takes the written value (forwarding), so every pass sees the state of all older passes.
+
+Hazard CAM and older passes
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+At P1 a pass's line address is compared with every valid MSHR (``o_valid``, ``o_addr``), every victim held by an MSHR (``o_victim_valid``, ``o_victim_addr``), every WBB entry not yet handed to the memory port, every replay-queue entry and every retention-queue entry. MSHR and victim registrations become visible the cycle after the P3 that made them, so the pass is also compared with every older pass in P2 and P3 at that moment, by line address and by chosen victim (set and way), and the result is carried with it. A pass that entered P1 just after an older pass left P3 sees that older pass's registration. This closes every gap between the lookup and the registered state: a younger pass that matches an older pass still in flight replays.
+
+At P3 a read that matches an MSHR whose ``o_rd_mergeable`` bit is set merges as a target; a write merges its bytes when ``o_wr_mergeable`` is set. Any other match replays. The MSHR file honours a merge command issued in any cycle in which the matching mergeable bit is set.
+
+Replay queue
+^^^^^^^^^^^^
+
+Eight entries. A request that matches a replay-queue entry joins the queue behind it, so requests to one line are performed in the order the slice accepted them. An entry is re-issued when the resource it waited for changes (an MSHR or WBB entry freed, a victim released, a full queue drained) or after a short fixed back-off, oldest first per line. While the queue is full, ``o_req_ready`` is low; internal operations keep their priority, so MSHRs always drain.
+
+Read hits and the return path
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every lookup that may read the data array (reads, victim selection) reserves the slice's return path for two cycles at P0, because hit or miss is known only at P3. Read data from the data array and MSHR answers share one return queue toward the response crossbar. The queue has enough room for every read already reserved, so the data array is never stalled.
+
+Data array
+----------
+
+Eight banks of 2048 x 288 bits, selected by set[2:0]. A line is two rows (256 data bits and 32 SECDED check bits each), at row {set[8:3], way, half}. The data array accepts one ``dop_t`` a cycle and never back-pressures; the pipeline keeps each bank's busy time:
+
+============================  ============================================
+Operation                     Bank busy, from the command cycle
+============================  ============================================
+``DOP_READ``                  ``DATA_RD_BUSY`` (2) cycles
+``DOP_WRITE`` (whole line)    ``DATA_WR_BUSY`` (2) cycles
+``DOP_WRITE_PARTIAL``         ``DATA_RMW_BUSY`` (5) cycles
+============================  ============================================
+
+A read produces half 0 exactly ``DATA_RD_LAT`` (3) cycles after its command and half 1 one cycle later, each corrected, with per-word ``poison`` (uncorrectable) and ``corrected`` flags. Two reads are at least two cycles apart, so halves never collide. A partial write reads the line, corrects it, merges the masked bytes and writes both rows back. A word flagged in ``poison`` of a write, or an uncorrectable old word not fully overwritten by a partial write, is written with the uncorrectable check pattern (all check bits inverted from the correct code), so it stays poisoned.
+
+MSHR file
+---------
+
+32 entries. An entry holds the line address, partition, kind, up to ``MSHR_TARGETS`` (4) read targets (port, slot), the 64-byte fill buffer with its merge mask, eight poison flags, the no-allocate flag and, after its select pass, the reserved way and victim.
+
+Commands from P3 (``mshr_cmd_t``):
+
+- ``MCMD_ALLOC`` takes the entry ``o_alloc_idx`` when ``o_alloc_ready`` is set. A read becomes the first target. A write's bytes go into the fill buffer under the merge mask. A write covering the whole line needs no memory read. ``noalloc`` marks the no-allocate path; ``mem_err`` marks a request that must be answered with SLVERR without memory traffic (memory not ready).
+- ``MCMD_MERGE_RD`` adds a target; ``MCMD_MERGE_WR`` merges bytes. Both are honoured while the matching mergeable bit is set.
+
+An entry is read-mergeable while it waits for its fill and has a free target slot, and write-mergeable while it waits for its fill. After the last fill beat it takes no merges; matching requests replay until the entry is freed, after which they find the installed line.
+
+Flow of an allocating entry:
+
+#. Issue ``mem_rd_t`` unless the write covers the whole line.
+#. Take the two fill beats (``mem_fill_t``; ``beat`` 0 is the low half), merging under the mask.
+#. Answer every read target with two halves through ``o_ret``. If a fill beat had an error, every target gets SLVERR on all beats, the line is not installed, and the merged bytes (if any) go to the WBB as a strobed write.
+#. Request ``MOP_SELECT``. The pipeline answers ``MRES_SELECTED`` with the way (and the victim it held), ``MRES_NO_WAY`` (no eligible way) or ``MRES_RETRY`` (no WBB room for a dirty victim). From ``MRES_SELECTED`` the entry reports its reserved set and way and its victim's address.
+#. Request ``MOP_INSTALL`` with the reserved way, the line, dirty when any byte was written, and the poison flags. The pipeline answers ``MRES_INSTALLED`` or ``MRES_REJECTED``. On rejection the pass has already written the way invalid (its victim was read out), and the entry selects again.
+#. Free the entry.
+
+With ``MRES_NO_WAY`` or the no-allocate flag, a clean line is dropped after its targets are answered and a dirty (merged) line goes to the WBB, then the entry is freed. A no-allocate write that needs no read goes to the WBB at once.
+
+Victims
+^^^^^^^
+
+The select pass chooses the victim at P2 with ``pt_repl_select`` from the candidates: the partition's mask as it is now, minus locked ways, minus ways reserved by other MSHRs in the same set. Invalid candidates are taken first, lowest way first. At P3, if the victim is valid and dirty, the pass reads it out of the data array (``DDST_VICTIM``) into the WBB; it reserves a WBB entry for this first, or answers ``MRES_RETRY``. A valid victim stays hittable until its install pass writes the tag, but its address is held in the hazard CAM from P3 on, so requests to it replay.
+
+The install pass re-checks its reserved way at P1 against the current mask and lock state. If the way has left the mask or is now locked, the pass writes the way invalid (so a victim already read out leaves no second copy) and answers ``MRES_REJECTED``.
+
+Replacement
+-----------
+
+``pt_repl_select`` and ``pt_repl_update`` are combinational. SRRIP keeps two bits a way in ``repl[2w+1:2w]``: insert at 2, hit sets 0, the victim is the lowest-indexed candidate with the highest value, and on selection every candidate is aged by the difference between that value and 3. Tree-PLRU keeps 15 node bits in ``repl[14:0]``, node 0 the root and node n's children 2n+1 and 2n+2, a bit of 0 pointing to the lower half. The walk follows the bits but takes the other half wherever the pointed half holds no candidate. An access sets the nodes on its path to point away from its way. A policy switch reinterprets the bits.
+
+Write-back buffer and memory port
+---------------------------------
+
+``pt_wbb`` (8 entries a slice) takes one ``wb_entry_t`` a cycle and hands its oldest entry to ``pt_mem_port``, which takes it whole. Until then the entry is in the hazard CAM. The victim read-out has priority over MSHR lines at the WBB input.
+
+``pt_mem_port`` arbitrates round-robin among the slices. Reads use ID {slice, MSHR} and a two-beat INCR burst of 32 bytes. Writes use ID {1'b0, slice, wbb slot} with a two-beat burst and strobes from the mask; AWUSER is set when any word is poisoned. A table of written lines keeps every line from AW until its B, and any read or write of a line in the table waits. Nothing is issued on AR, AW or W while memory-ready is low. R is always accepted (the slice always takes fill beats).
+
+Reset and initialization
+------------------------
+
+After reset each slice walks its 512 sets, writing every tag invalid and every state row to zero, and then raises ``o_init_done``. The ingress accepts nothing until ``i_accept_en`` (all slices done) is set.

@@ -1,0 +1,92 @@
+// Poteau-LLC top level
+
+module pt_llc
+  import pt_pkg::*;
+(
+  input  logic                                     i_clk,
+  input  logic                                     i_rst_n,
+
+  // AXI4 subordinate ports: 0 cluster, 1 to 3 radio DMAs, 4 packet engine
+  input  logic [NUM_PORTS-1:0]                     i_s_awvalid,
+  output logic [NUM_PORTS-1:0]                     o_s_awready,
+  input  logic [NUM_PORTS-1:0][S_ID_W-1:0]         i_s_awid,
+  input  logic [NUM_PORTS-1:0][ADDR_W-1:0]         i_s_awaddr,
+  input  logic [NUM_PORTS-1:0][AXI_LEN_W-1:0]      i_s_awlen,
+  input  logic [NUM_PORTS-1:0][2:0]                i_s_awsize,
+  input  logic [NUM_PORTS-1:0][1:0]                i_s_awburst,
+  input  logic [NUM_PORTS-1:0][S_AWUSER_W-1:0]     i_s_awuser,
+  input  logic [NUM_PORTS-1:0]                     i_s_wvalid,
+  output logic [NUM_PORTS-1:0]                     o_s_wready,
+  input  logic [NUM_PORTS-1:0][S_DATA_W-1:0]       i_s_wdata,
+  input  logic [NUM_PORTS-1:0][S_STRB_W-1:0]       i_s_wstrb,
+  input  logic [NUM_PORTS-1:0]                     i_s_wlast,
+  output logic [NUM_PORTS-1:0]                     o_s_bvalid,
+  input  logic [NUM_PORTS-1:0]                     i_s_bready,
+  output logic [NUM_PORTS-1:0][S_ID_W-1:0]         o_s_bid,
+  output logic [NUM_PORTS-1:0][1:0]                o_s_bresp,
+  input  logic [NUM_PORTS-1:0]                     i_s_arvalid,
+  output logic [NUM_PORTS-1:0]                     o_s_arready,
+  input  logic [NUM_PORTS-1:0][S_ID_W-1:0]         i_s_arid,
+  input  logic [NUM_PORTS-1:0][ADDR_W-1:0]         i_s_araddr,
+  input  logic [NUM_PORTS-1:0][AXI_LEN_W-1:0]      i_s_arlen,
+  input  logic [NUM_PORTS-1:0][2:0]                i_s_arsize,
+  input  logic [NUM_PORTS-1:0][1:0]                i_s_arburst,
+  input  logic [NUM_PORTS-1:0][S_ARUSER_W-1:0]     i_s_aruser,
+  output logic [NUM_PORTS-1:0]                     o_s_rvalid,
+  input  logic [NUM_PORTS-1:0]                     i_s_rready,
+  output logic [NUM_PORTS-1:0][S_ID_W-1:0]         o_s_rid,
+  output logic [NUM_PORTS-1:0][S_DATA_W-1:0]       o_s_rdata,
+  output logic [NUM_PORTS-1:0][1:0]                o_s_rresp,
+  output logic [NUM_PORTS-1:0]                     o_s_rlast,
+
+  // AXI4 manager port to the DDR controller
+  output logic                                     o_m_awvalid,
+  input  logic                                     i_m_awready,
+  output logic [M_ID_W-1:0]                        o_m_awid,
+  output logic [ADDR_W-1:0]                        o_m_awaddr,
+  output logic [AXI_LEN_W-1:0]                     o_m_awlen,
+  output logic [2:0]                               o_m_awsize,
+  output logic [1:0]                               o_m_awburst,
+  output logic                                     o_m_awuser,
+  output logic                                     o_m_wvalid,
+  input  logic                                     i_m_wready,
+  output logic [M_DATA_W-1:0]                      o_m_wdata,
+  output logic [M_STRB_W-1:0]                      o_m_wstrb,
+  output logic                                     o_m_wlast,
+  input  logic                                     i_m_bvalid,
+  output logic                                     o_m_bready,
+  input  logic [M_ID_W-1:0]                        i_m_bid,
+  input  logic [1:0]                               i_m_bresp,
+  output logic                                     o_m_arvalid,
+  input  logic                                     i_m_arready,
+  output logic [M_ID_W-1:0]                        o_m_arid,
+  output logic [ADDR_W-1:0]                        o_m_araddr,
+  output logic [AXI_LEN_W-1:0]                     o_m_arlen,
+  output logic [2:0]                               o_m_arsize,
+  output logic [1:0]                               o_m_arburst,
+  input  logic                                     i_m_rvalid,
+  output logic                                     o_m_rready,
+  input  logic [M_ID_W-1:0]                        i_m_rid,
+  input  logic [M_DATA_W-1:0]                      i_m_rdata,
+  input  logic [1:0]                               i_m_rresp,
+  input  logic                                     i_m_rlast,
+
+  // APB4 registers
+  input  logic                                     i_psel,
+  input  logic                                     i_penable,
+  input  logic                                     i_pwrite,
+  input  logic [APB_ADDR_W-1:0]                    i_paddr,
+  input  logic [APB_DATA_W-1:0]                    i_pwdata,
+  input  logic [APB_DATA_W/8-1:0]                  i_pstrb,
+  input  logic [2:0]                               i_pprot,
+  output logic                                     o_pready,
+  output logic [APB_DATA_W-1:0]                    o_prdata,
+  output logic                                     o_pslverr,
+
+  // Interrupts and memory-ready
+  output logic                                     o_irq_err,
+  output logic                                     o_irq_maint,
+  input  logic                                     i_mem_ready
+);
+
+endmodule
