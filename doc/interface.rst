@@ -1,0 +1,313 @@
+Interface specification
+=======================
+
+Poteau-LLC is a memory-side last-level cache of 2 MiB. It sits between the SoC's AXI fabric and the DDR controller and holds 64-byte lines in four slices of 512 sets by 16 ways. Five AXI4 subordinate ports take requests from the application cluster, three radio DMA engines and the packet engine. One 256-bit AXI4 manager port goes to the DDR controller. Registers are reached over APB4. The cache keeps no coherence of its own: the cluster keeps its caches coherent, and every port sees one memory image.
+
+This document specifies what you see at the ports and registers. It is written so that you can verify the block from it without reading the RTL. Where requests can meet on one address or one resource, it gives the outcome or says that the order is free.
+
+Clock and reset
+---------------
+
+Everything runs on ``i_clk`` (600 MHz target). ``i_rst_n`` is a synchronous active-low reset of the whole block. There is one clock domain, so a reset always resets every unit together. The AXI peers are expected to be reset with the block.
+
+While ``i_rst_n`` is low, and afterwards until every slice has cleared its tag and state memories (``STATUS.INIT_DONE``, 512 cycles after reset is released, plus a few cycles), every AXI ready output (AWREADY, WREADY, ARREADY) is low, BVALID and RVALID are low, and the manager port issues nothing. A transfer offered in the first cycle in which ready is high is accepted normally. APB is usable from the first cycle after reset is released.
+
+A reset in mid-traffic drops every transfer in flight without a response. After it the cache is empty and disabled, and every register holds its reset value.
+
+``i_mem_ready`` comes from the DDR training logic and is synchronized inside the block (two flops). It is expected to rise once. ``STATUS.MEM_READY`` shows the synchronized value.
+
+AXI4 subordinate ports
+----------------------
+
+The five ports share one set of signal vectors, indexed by port: 0 cluster, 1 to 3 radio DMA engines 0 to 2, 4 packet engine.
+
+=================  =========  ===================================================
+Signal             Width      Use
+=================  =========  ===================================================
+``i_s_aw*``        see below  AWID 6, AWADDR 40, AWLEN 8, AWSIZE 3, AWBURST 2, AWUSER 4
+``i_s_w*``                    WDATA 128, WSTRB 16, WLAST
+``o_s_b*``                    BID 6, BRESP 2
+``i_s_ar*``                   ARID 6, ARADDR 40, ARLEN 8, ARSIZE 3, ARBURST 2, ARUSER 3
+``o_s_r*``                    RID 6, RDATA 128, RRESP 2, RLAST
+=================  =========  ===================================================
+
+Every port accepts INCR bursts of 1 to 256 beats, WRAP bursts of 2, 4, 8 or 16 beats and FIXED bursts of 1 to 16 beats, with sizes of 1 to 16 bytes and unaligned start addresses, as AXI4 allows. A burst must not cross a 4 KiB boundary. Exclusive accesses, AxLOCK, AxCACHE, AxPROT, AxQOS and AxREGION are not supported, and the signals are not present. Each port accepts up to 32 read bursts and 32 write bursts outstanding. W beats are taken in AW order, and a port may hold WREADY low until the burst's AW is accepted.
+
+User signals
+^^^^^^^^^^^^
+
+=============  ======================================================
+Bits           Meaning
+=============  ======================================================
+AxUSER[2:0]    partition of the access, 0 to 7
+AWUSER[3]      stash hint (radio ports 1 to 3 only; ignored on ports 0 and 4)
+=============  ======================================================
+
+The partition decides only where a missing line may be allocated and whose counters change. It never affects whether an access hits.
+
+Response order
+^^^^^^^^^^^^^^
+
+- Read bursts with the same ARID return in the order they were accepted. Read bursts with different IDs may return in any order. The beats of one burst are never interleaved with another burst's beats.
+- Write responses with the same AWID return in the order the AW transfers were accepted. Different IDs may complete in any order.
+- There is no ordering between reads and writes, as in AXI4.
+
+Response codes
+^^^^^^^^^^^^^^
+
+Every response is OKAY except in the cases below, which return SLVERR. DECERR is never returned.
+
+==============================================  ==============================================
+Case                                            Response
+==============================================  ==============================================
+memory not ready, access outside the live CAR   SLVERR on every R beat (RDATA zero) or on B;
+window                                          no slice or memory traffic is caused
+read of a line whose memory read returned an    SLVERR on every beat that reads that line
+error (RRESP not OKAY on either beat)
+read touching an uncorrectable data word        SLVERR on each 16-byte beat that contains it
+miss inside the live CAR window while memory    SLVERR (R beats of that line, or B)
+is not ready
+write to a line whose fill failed               OKAY: the write is performed in DRAM
+==============================================  ==============================================
+
+The check for memory-ready is made per burst when its address is accepted. A burst accepted while memory is not ready, and lying outside the live CAR window, completes with SLVERR even if memory becomes ready meanwhile. An SLVERR on R still returns every beat of the burst with RLAST on the last.
+
+A write's B is returned once every line it touches is committed in the cache (written into a hit line, merged into a miss in flight, or placed in the write-back buffer). A write that later fails in DRAM (BRESP error on the manager port) is already acknowledged: it is logged and raises the error interrupt.
+
+AXI4 manager port
+-----------------
+
+The manager port is 256 bits wide. Every transfer is one line: a burst of two beats (AxLEN 1, AxSIZE 5, INCR) at a 64-byte-aligned address.
+
+- Reads use ARID = {slice, MSHR} (2 + 5 bits), so up to 128 reads are outstanding. The port accepts R beats at all times (RREADY high). R beats of different IDs may interleave.
+- Writes carry WSTRB from the bytes being written. A whole-line write-back has every strobe set; a write that bypasses the cache carries only the bytes written. AWUSER[0] is set when any 8-byte word of the line is poisoned; such words carry their data as stored, and the controller should mark them.
+- The block never has two writes of one line outstanding, and never reads a line while a write of it awaits its B, so the DDR controller may reorder different IDs freely.
+- While memory-ready is low, nothing is issued on AR, AW or W.
+
+Address mapping
+---------------
+
+======================  ==================================================
+Field                   Bits
+======================  ==================================================
+line offset             PA[5:0]
+set index               PA[14:6] (the same in every slice and slice count)
+tag                     PA[39:15]
+slice, 4 slices         PA[7:6] ^ PA[16:15] ^ F2
+slice, 2 slices         PA[6] ^ PA[15] ^ F1
+slice, 1 slice          0
+======================  ==================================================
+
+F2 is the XOR of the 2-bit groups PA[18:17], PA[20:19], ..., PA[38:37] and {0, PA[39]}. F1 is the XOR of every bit of PA[39:16]. ``slice_hash`` in ``rtl/pt_pkg.sv`` is the reference implementation. With S enabled slices, every aligned window of S x 32 KiB places exactly one line in every (slice, set), because the lowest slice term lies in the set index and the next lies just above it.
+
+The slice count is set in ``CTRL.SLICES``. With one or two slices, the other slices hold nothing and the capacity is 512 KiB or 1 MiB.
+
+Caching
+-------
+
+After reset the cache is disabled (``CTRL.ENABLE`` = 0). A disabled cache allocates nothing: every read is fetched from DRAM and every write goes to DRAM with its strobes. Lines already cached when the cache is disabled still hit and are still written back when evicted by maintenance.
+
+With the cache enabled, a read miss fetches the line and allocates it, and a write miss allocates the line, merging the written bytes into the fetched data. A write covering all 64 bytes of a line allocates without a memory read. The line is placed in a way of its home set chosen as follows:
+
+#. The candidates are the ways in the mask of the access's partition (``PART_MASKn``), at the moment the line is installed, minus ways locked by CAR, minus ways held by other installs in progress in the same set.
+#. An invalid candidate is taken first, the lowest-numbered one.
+#. Otherwise the replacement policy (``CTRL.POLICY``) chooses. SRRIP keeps a 2-bit value per way: a new line gets 2, a hit sets 0, the victim is the lowest-numbered candidate with the highest value, and when that value is below 3 every candidate's value is raised by the difference first. Tree-PLRU keeps 15 node bits per set, walked from the root, taking the other half wherever the pointed half holds no candidate; every hit or install points its path away from its way.
+#. If there is no candidate, the access takes the no-allocate path: a read is answered and not kept, written bytes go to DRAM.
+
+A dirty victim is written back to DRAM as a whole line. Masks may overlap and may change at any time, under traffic. A mask change affects only installs whose tag write follows the register write, never lines already held: lines in ways removed from a mask stay and stay hittable until replaced. A policy switch reinterprets the stored bits and affects only victim choice.
+
+A hit is served from the cache whatever its partition and mask. A write hit updates the line in place and marks it dirty.
+
+Stash hint
+^^^^^^^^^^
+
+A write on a radio port (1 to 3) with AWUSER[3] set whose line lies inside that radio's ring window (``STASHr``) is a stash write. Each window holds ``NUM_BUFS`` buffers of ``BUF_SIZE`` bytes from ``BASE``. A line whose offset within its buffer is below ``HDR_LINES`` x 64 bytes is a header line: it allocates in the window's partition (``STASHr_CFG.PART``), not in AWUSER's, and a partial header line is merged with the fetched line. Every other line of the window is payload: on a miss it goes straight to DRAM and allocates nothing, and on a hit the cached line is updated in place. A hinted write outside the window, or with the window disabled, is an ordinary write. Reads are never affected by the windows.
+
+Set cooperation
+---------------
+
+When retention is on (``CTRL.RET_EN``), a slice can keep a line evicted from a set under pressure in another set of the same slice with low pressure, as described in the set-cooperative cache paper, Section II. Retention never changes the data an access returns; it changes hits, misses and memory traffic.
+
+Pressure
+^^^^^^^^
+
+Each set has a pressure counter of 0 to 15, reset to 0. An access that allocates (a read or write on the allocating path, not a disabled cache, a payload stash or a no-allocate path) and misses its home set adds 1, including when it then hits a retained copy elsewhere. An access that hits its home set subtracts 1. Both saturate. A background scanner reads the counters of all 512 sets in 64 cycles and, at the end of each sweep, registers the minimum and maximum and the four sets of lowest pressure (ties to the lower set). The thresholds are computed from those registered values with alpha a = ``SC_CFG.ALPHA`` in 1/64 steps:
+
+- set s is a source when 64 p(s) > 64 max - a (max - min);
+- set d is a destination when 64 p(d) < 64 min + a (max - min).
+
+SCT and retention decision
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each set has a table (SCT) of four pointer slots. A pointer holds a destination set and the count of this source's lines retained there (0 to 18). ``SC_CFG.SCT_LIMIT`` (0 to 4) selects the slots that may receive new retentions: slots 0 to limit-1. Slots at or above the limit are still searched and counted down, and are freed when their count reaches zero.
+
+When a victim L is chosen in set s, it is retained if all of the following hold, in this order:
+
+#. Retention is on, s is a source, and L is not itself a retained line.
+#. If s has valid pointers in slots below the limit, the one whose destination has the lowest current pressure (ties to the lower slot) is used when that pressure makes it a destination.
+#. Otherwise, if a slot below the limit is free (the lowest free slot is used), the first of the four registered lowest sets that is not s, is not already a destination of s, and is currently a destination gets a new pointer with count 0.
+#. The two-entry retention queue has room.
+
+Otherwise L is evicted normally. A retained line is installed in its destination in a way of its own partition's current mask, never a locked way, with the usual victim choice, and the line it displaces is evicted, never retained itself. It keeps its partition, dirty state and poison. If no way qualifies, L is evicted and the count is returned. Evicting or invalidating a retained line decrements its pointer's count.
+
+Search
+^^^^^^
+
+A request that misses its home set searches the destinations of the home set's valid pointers in slot order. A retained copy hits when its tag matches and its stored source set is the home set. ``CTRL.PROBE_PAR`` selects serial probing (the memory read is issued only after every probe has missed) or parallel probing (the memory read is issued at the home miss and discarded on a probe hit). Each serial probe adds at most 3 cycles to the miss. A hit on a retained copy is served in place and updates the destination's replacement state; the copy stays where it is.
+
+One-slice tie-breaks
+^^^^^^^^^^^^^^^^^^^^
+
+A reference model of one slice needs these choices, all fixed above: invalid ways first, lowest number; the SRRIP and PLRU rules; pointer use by lowest destination pressure, then lowest slot; new pointers in the lowest free slot below the limit; the four lowest sets by pressure, then by set number; probes in slot order. The thresholds and the four lowest sets come from the last completed sweep. In a directed test, leave at least 64 idle cycles after a change of pressure for a sweep to complete.
+
+Cache-as-RAM
+------------
+
+Before DRAM is trained, boot code can run from a window of cache locked as RAM. You set the window in ``CAR_CTRL`` (N = ``WAYS``, 1 to 16, and the CAR partition) and ``CAR_BASE``; the window is N x S x 32 KiB for S enabled slices, at a base aligned to the next power of two at or above that size. ``CAR_CMD.ENTER`` (legal only with the cache enabled) locks ways 0 to N-1 of every set of every enabled slice, removes every line of the window from the cache (writing back dirty copies when memory is ready, discarding them otherwise), evicts what those ways held, and presets every line of the window as a valid, dirty, zeroed line of the CAR partition in the locked ways. When the preset finishes, ``STATUS.CAR_LIVE`` is set and ``IRQ_STATUS.MAINT_DONE`` is raised; the window is live only from then on. Entry must be started with the ports quiet.
+
+While the window is live, accesses inside it hit and never cause memory traffic. Allocation never enters locked ways; an access outside the window whose partition's mask holds only locked ways takes the no-allocate path. Before memory-ready every access outside the live window gets SLVERR, and a miss inside the window (a line lost to an error) gets SLVERR too.
+
+``CAR_CMD.EXIT`` ends CAR in the mode of ``CAR_CTRL.EXIT``, and may be given under live traffic:
+
+==========  =================================================================
+Mode        Effect
+==========  =================================================================
+keep        the locks are released at once; the window's lines become ordinary dirty lines
+flush       every locked way is written back and invalidated, then unlocked
+discard     every locked way is invalidated without write-back, then unlocked
+==========  =================================================================
+
+Flush and discard raise ``MAINT_DONE`` when done. Accesses to the window during a discard exit may return either the window's data or DRAM's.
+
+Maintenance
+-----------
+
+One maintenance command runs at a time: clean (write back dirty lines, keep them), invalidate (drop lines without write-back), or clean-and-invalidate, over an address range (``MAINT_START`` to ``MAINT_END``, inclusive, line granular), a partition (lines whose stored partition is ``MAINT_SEL.PART``), a set and way (``MAINT_SEL``), or all. Locked CAR ways are skipped while CAR is live. The command runs under traffic. When ``MAINT_DONE`` is raised, every write acknowledged before the command was started and covered by its scope is in DRAM (its B received), and for an invalidate, no line of its scope acknowledged before the start remains in the cache. Lines that traffic brings in during the command may or may not be affected.
+
+Errors
+------
+
+Data is protected by a (72,64) SECDED code per 8-byte word. A single-bit error is corrected on every read and counted. An uncorrectable word makes the 16-byte beats that contain it return SLVERR, is logged, and poisons the line: a clean line is invalidated, a dirty line keeps the uncorrectable pattern, stays poisoned when written partly, and is written back with AWUSER[0] set. A write that covers a whole poisoned word clears its poison.
+
+Tags carry parity, and their valid, retained, source and partition fields a SECDED code. A tag error makes the way miss, invalidates it and is logged as uncorrectable.
+
+A memory read with RRESP not OKAY answers every read waiting for that line with SLVERR and installs nothing; written bytes merged into the miss go to DRAM as a strobed write. A write-back with BRESP not OKAY is logged.
+
+The error log keeps the first uncorrectable or memory error (kind, slice, set, way, line address, syndrome), an overflow flag for later ones and saturating counts. Logging an error sets ``IRQ_STATUS.ERR``.
+
+Registers
+---------
+
+Registers are 32 bits wide at word-aligned APB addresses. Every access completes in its first access cycle (PREADY high). A read or write of an unmapped address, a write with PSTRB other than all ones, and a write of an illegal value return PSLVERR and change nothing; a read then returns zero. Reserved bits read as zero and ignore writes. PPROT is ignored.
+
+==========  ==================  ======  ==================================================
+Address     Name                Access  Contents
+==========  ==================  ======  ==================================================
+0x000       ID                  RO      0x5054_4C43
+0x004       VERSION             RO      0x0001_0000
+0x008       CTRL                RW      control, below
+0x00C       STATUS              RO      status, below
+0x010       SC_CFG              RW      set cooperation, below
+0x014       IRQ_STATUS          RW1C    [0] ERR, [1] MAINT_DONE
+0x018       IRQ_ENABLE          RW      [0] ERR, [1] MAINT_DONE; reset 0
+0x020+4n    PART_MASKn          RW      [15:0] way mask of partition n (0 to 7); reset 0xFFFF
+0x040       CAR_CTRL            RW      [4:0] WAYS, [9:8] EXIT, [14:12] PART; reset WAYS 1
+0x044       CAR_BASE_LO         RW      PA[31:0] of the window base; reset 0
+0x048       CAR_BASE_HI         RW      [7:0] PA[39:32]; reset 0
+0x04C       CAR_CMD             WO      [0] ENTER, [1] EXIT; reads 0
+0x060       MAINT_CMD           RW      [1:0] OP, [5:4] SCOPE, [8] START (WO), [31] BUSY (RO)
+0x064       MAINT_START_LO      RW      PA[31:0]
+0x068       MAINT_START_HI      RW      [7:0] PA[39:32]
+0x06C       MAINT_END_LO        RW      PA[31:0]
+0x070       MAINT_END_HI        RW      [7:0] PA[39:32]
+0x074       MAINT_SEL           RW      [2:0] PART, [12:4] SET, [19:16] WAY, [21:20] SLICE
+0x080+16r   STASHr_BASE_LO      RW      PA[31:0] of radio r's window (r = 0 to 2)
+0x084+16r   STASHr_BASE_HI      RW      [7:0] PA[39:32]
+0x088+16r   STASHr_CFG          RW      [1:0] BUF_SIZE, [7:4] HDR_LINES, [26:16] NUM_BUFS, [30:28] PART, [31] EN
+0x100       ERR_STATUS          RW1C    [0] VALID, [1] OVERFLOW (both W1C), [4:2] KIND (RO)
+0x104       ERR_LOC             RO      [1:0] SLICE, [12:4] SET, [19:16] WAY, [31:24] SYNDROME
+0x108       ERR_ADDR_LO         RO      PA[31:0] of the line
+0x10C       ERR_ADDR_HI         RO      [7:0] PA[39:32]
+0x110       ERR_COUNT           RW      [15:0] corrected, [31:16] uncorrectable; saturating; any write clears
+0x140       ERR_INJ             RW      [0] ARM, [1] TAG, [3:2] SLICE, [4] DOUBLE
+0x144       ERR_INJ_BITS        RW      [8:0] BIT_A, [24:16] BIT_B
+0x200+16p   CNT_OCCUPANCYp      RO      lines held by partition p in all slices
+0x204+16p   CNT_MISSESp         RO      home misses of partition p's allocating accesses
+0x208+16p   CNT_HITSp           RO      home hits of partition p's accesses
+0x280       CNT_RET_INSERTS     RO      lines retained
+0x284       CNT_RET_HITS        RO      hits on retained copies
+0x28C       CNT_CLEAR           WO      [0] clears every miss, hit and retention counter
+==========  ==================  ======  ==================================================
+
+Event counters are 32 bits and wrap.
+
+CTRL
+^^^^
+
+=====  ===========  =====  ==============================================================
+Bits   Field        Reset  Meaning
+=====  ===========  =====  ==============================================================
+0      ENABLE       0      cache enabled (allocation on)
+2:1    SLICES       2      enabled slices: 0 one, 1 two, 2 four; 3 is illegal
+3      POLICY       0      0 SRRIP, 1 tree-PLRU
+4      RET_EN       0      retention on
+5      PROBE_PAR    0      0 serial probes, 1 probes in parallel with the memory read
+=====  ===========  =====  ==============================================================
+
+A write that changes SLICES is legal only while ENABLE is 0, the written ENABLE is 0, and ``STATUS.EMPTY`` and ``STATUS.IDLE`` are both 1. Otherwise it returns PSLVERR and the whole write is dropped.
+
+STATUS
+^^^^^^
+
+=====  ===========  ==============================================================
+Bits   Field        Meaning
+=====  ===========  ==============================================================
+0      INIT_DONE    every slice has cleared its memories; the AXI ports accept
+1      MEM_READY    synchronized memory-ready
+2      IDLE         no request in flight anywhere in the block
+3      EMPTY        no valid line in any slice
+4      CAR_LIVE     a CAR window is live
+5      CAR_BUSY     a CAR entry or exit walk is running
+6      MAINT_BUSY   a maintenance command is running
+=====  ===========  ==============================================================
+
+SC_CFG
+^^^^^^
+
+=====  ===========  =====  ==============================================================
+Bits   Field        Reset  Meaning
+=====  ===========  =====  ==============================================================
+5:0    ALPHA        13     alpha in 1/64 steps (13 is about 0.2)
+10:8   SCT_LIMIT    4      pointer slots that may take new retentions, 0 to 4; above 4 is illegal
+=====  ===========  =====  ==============================================================
+
+Other rules
+^^^^^^^^^^^
+
+- ``PART_MASKn`` of zero is illegal.
+- ``CAR_CTRL`` writes are legal only while CAR is neither live nor busy; WAYS must be 1 to 16 and EXIT 0 to 2. ``CAR_CMD.ENTER`` is legal only while CAR is neither live nor busy, the cache is enabled and the base is aligned; ``EXIT`` only while CAR is live and not busy; both bits together are illegal.
+- ``MAINT_CMD`` with START is legal only while no command runs and OP is not 0. A set/way command with SLICE above the enabled slices is illegal.
+- ``STASHr_CFG``: BUF_SIZE 0 to 3 gives 2, 4, 8 or 16 KiB; HDR_LINES must be 1 to 8 (64 to 512 bytes) and NUM_BUFS at least 1; a write setting EN is illegal unless the base is aligned to the buffer size.
+- ``ERR_INJ`` arms an injection on the next data row or tag entry written in the chosen slice: bit BIT_A (and BIT_B when DOUBLE is set) of the stored row is flipped. ARM clears itself when the injection is done.
+
+Interrupts
+----------
+
+``o_irq_err`` is high while ``IRQ_STATUS.ERR`` and ``IRQ_ENABLE.ERR`` are both set, and ``o_irq_maint`` likewise for MAINT_DONE. Both are level outputs; you clear them by writing 1 to the status bit.
+
+Concurrent accesses
+-------------------
+
+The block is linearizable per line: every line request to a line is performed at one point in the slice that owns it, and the slice performs requests to one line in the order it accepted them. From the ports this means:
+
+- A read returns, for each byte, the value of the last write to that byte whose B was received before the read's AR was issued, unless another write to that byte was in flight (issued, B not yet received) at any time during the read, in which case the byte may hold the older value or any in-flight write's value.
+- Two writes to one byte that are both in flight may land in either order. Writes from one port with the same AWID land in AW order. A write issued after the B of another lands after it.
+- The lines of one burst are performed independently: a burst that spans lines is not atomic.
+- A FIXED write burst's beats to one address land in beat order.
+- A mask, policy or retention change takes effect for installs and decisions after the register write completes; accesses in flight may follow either setting.
+- A slice-count change is refused unless the cache is disabled, empty and idle, so no line can be found in a slice the new hash does not select.
+
+Memory-ready
+------------
+
+Before memory-ready, the block answers every access outside the live CAR window with SLVERR and issues nothing on the manager port. If memory-ready falls after rising, the manager port stops issuing at once and new accesses outside the window get SLVERR again; transfers already accepted wait until it rises. Memory-ready should not fall while accesses are in flight.
