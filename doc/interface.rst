@@ -82,6 +82,7 @@ The manager port is 256 bits wide. Every transfer is one line: a burst of two be
 - Reads use ARID = {slice, MSHR} (2 + 5 bits), so up to 128 reads are outstanding. The port accepts R beats at all times (RREADY high). R beats of different IDs may interleave.
 - Writes carry WSTRB from the bytes being written. A whole-line write-back has every strobe set; a write that bypasses the cache carries only the bytes written. AWUSER[0] is set when any 8-byte word of the line is poisoned; such words carry their data as stored, and the controller should mark them.
 - The block never has two writes of one line outstanding, and never reads a line while a write of it awaits its B, so the DDR controller may reorder different IDs freely.
+- W beats of a write may be issued before its AW, as AXI4 allows.
 - While memory-ready is low, nothing is issued on AR, AW or W.
 
 Address mapping

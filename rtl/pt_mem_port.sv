@@ -3,54 +3,310 @@
 module pt_mem_port
   import pt_pkg::*;
 (
-  input  logic                                i_clk,
-  input  logic                                i_rst_n,
-  input  logic                                i_mem_ready,
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_mem_ready,
 
   // Per slice
-  input  logic [MAX_SLICES-1:0]               i_rd_valid,
-  output logic [MAX_SLICES-1:0]               o_rd_ready,
-  input  mem_rd_t [MAX_SLICES-1:0]            i_rd,
-  output logic [MAX_SLICES-1:0]               o_fill_valid,
-  output mem_fill_t [MAX_SLICES-1:0]          o_fill,
-  input  logic [MAX_SLICES-1:0]               i_wb_valid,
-  output logic [MAX_SLICES-1:0]               o_wb_ready,
-  input  wb_entry_t [MAX_SLICES-1:0]          i_wb,
+  input  logic      [MAX_SLICES-1:0] i_rd_valid,
+  output logic      [MAX_SLICES-1:0] o_rd_ready,
+  input  mem_rd_t   [MAX_SLICES-1:0] i_rd,
+  output logic      [MAX_SLICES-1:0] o_fill_valid,
+  output mem_fill_t [MAX_SLICES-1:0] o_fill,
+  input  logic      [MAX_SLICES-1:0] i_wb_valid,
+  output logic      [MAX_SLICES-1:0] o_wb_ready,
+  input  wb_entry_t [MAX_SLICES-1:0] i_wb,
 
   // AXI4 manager
-  output logic                                o_m_awvalid,
-  input  logic                                i_m_awready,
-  output logic [M_ID_W-1:0]                   o_m_awid,
-  output logic [ADDR_W-1:0]                   o_m_awaddr,
-  output logic [AXI_LEN_W-1:0]                o_m_awlen,
-  output logic [2:0]                          o_m_awsize,
-  output logic [1:0]                          o_m_awburst,
-  output logic                                o_m_awuser,
-  output logic                                o_m_wvalid,
-  input  logic                                i_m_wready,
-  output logic [M_DATA_W-1:0]                 o_m_wdata,
-  output logic [M_STRB_W-1:0]                 o_m_wstrb,
-  output logic                                o_m_wlast,
-  input  logic                                i_m_bvalid,
-  output logic                                o_m_bready,
-  input  logic [M_ID_W-1:0]                   i_m_bid,
-  input  logic [1:0]                          i_m_bresp,
-  output logic                                o_m_arvalid,
-  input  logic                                i_m_arready,
-  output logic [M_ID_W-1:0]                   o_m_arid,
-  output logic [ADDR_W-1:0]                   o_m_araddr,
-  output logic [AXI_LEN_W-1:0]                o_m_arlen,
-  output logic [2:0]                          o_m_arsize,
-  output logic [1:0]                          o_m_arburst,
-  input  logic                                i_m_rvalid,
-  output logic                                o_m_rready,
-  input  logic [M_ID_W-1:0]                   i_m_rid,
-  input  logic [M_DATA_W-1:0]                 i_m_rdata,
-  input  logic [1:0]                          i_m_rresp,
-  input  logic                                i_m_rlast,
+  output logic                 o_m_awvalid,
+  input  logic                 i_m_awready,
+  output logic [   M_ID_W-1:0] o_m_awid,
+  output logic [   ADDR_W-1:0] o_m_awaddr,
+  output logic [AXI_LEN_W-1:0] o_m_awlen,
+  output logic [          2:0] o_m_awsize,
+  output logic [          1:0] o_m_awburst,
+  output logic                 o_m_awuser,
+  output logic                 o_m_wvalid,
+  input  logic                 i_m_wready,
+  output logic [ M_DATA_W-1:0] o_m_wdata,
+  output logic [ M_STRB_W-1:0] o_m_wstrb,
+  output logic                 o_m_wlast,
+  input  logic                 i_m_bvalid,
+  output logic                 o_m_bready,
+  input  logic [   M_ID_W-1:0] i_m_bid,
+  input  logic [          1:0] i_m_bresp,
+  output logic                 o_m_arvalid,
+  input  logic                 i_m_arready,
+  output logic [   M_ID_W-1:0] o_m_arid,
+  output logic [   ADDR_W-1:0] o_m_araddr,
+  output logic [AXI_LEN_W-1:0] o_m_arlen,
+  output logic [          2:0] o_m_arsize,
+  output logic [          1:0] o_m_arburst,
+  input  logic                 i_m_rvalid,
+  output logic                 o_m_rready,
+  input  logic [   M_ID_W-1:0] i_m_rid,
+  input  logic [ M_DATA_W-1:0] i_m_rdata,
+  input  logic [          1:0] i_m_rresp,
+  input  logic                 i_m_rlast,
 
-  output logic                                o_bresp_err,
-  output logic                                o_idle
+  output logic o_bresp_err,
+  output logic o_idle
 );
+
+  // Write IDs are {slice, table slot}. The slot alone finds the write at B,
+  // and the slice only helps in traces. Read IDs are {slice, MSHR}.
+  localparam int unsigned TABLE_SLOT_W = M_ID_W - SLICE_W;
+  localparam int unsigned TABLE_DEPTH = 1 << TABLE_SLOT_W;
+  localparam int unsigned RD_COUNT_W = $clog2(M_RD_OUT) + 1;
+
+  // Two beats of 32 bytes per line
+  localparam logic [AXI_LEN_W-1:0] LINE_BURST_LEN = AXI_LEN_W'(1);
+  localparam logic [2:0] LINE_BURST_SIZE = 3'd5;
+
+  logic       [ TABLE_DEPTH-1:0] table_valid;
+  line_addr_t [ TABLE_DEPTH-1:0] table_addr;
+  logic                          table_empty;
+  logic                          table_free_avail;
+  logic       [TABLE_SLOT_W-1:0] table_free_slot;
+  logic                          table_alloc;
+  line_addr_t                    table_alloc_addr;
+  logic                          table_release;
+
+  line_addr_t                    ar_addr;
+  line_addr_t                    aw_addr;
+  logic                          rd_idle;
+  logic                          wr_idle;
+
+  logic                          ar_fire;
+  logic                          r_fire;
+  logic                          r_last_fire;
+  logic       [  RD_COUNT_W-1:0] rd_out_r;
+
+  logic       [  MAX_SLICES-1:0] fill_valid_r;
+  mem_fill_t                     fill_r;
+  logic                          bresp_err_r;
+
+  // Written lines awaiting B
+  pt_mem_wr_table #(
+    .DEPTH (TABLE_DEPTH),
+    .SLOT_W(TABLE_SLOT_W)
+  ) u_table (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_alloc       (table_alloc),
+    .i_alloc_addr  (table_alloc_addr),
+    .o_free_avail  (table_free_avail),
+    .o_free_slot   (table_free_slot),
+    .i_release     (table_release),
+    .i_release_slot(i_m_bid[TABLE_SLOT_W-1:0]),
+    .o_valid       (table_valid),
+    .o_addr        (table_addr),
+    .o_empty       (table_empty)
+  );
+
+  // Reads
+  pt_mem_rd_path #(
+    .TABLE_DEPTH(TABLE_DEPTH)
+  ) u_rd (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_mem_ready  (i_mem_ready),
+    .i_rd_valid   (i_rd_valid),
+    .o_rd_ready   (o_rd_ready),
+    .i_rd         (i_rd),
+    .i_table_valid(table_valid),
+    .i_table_addr (table_addr),
+    .o_ar_valid   (o_m_arvalid),
+    .i_ar_ready   (i_m_arready),
+    .o_ar_id      (o_m_arid),
+    .o_ar_addr    (ar_addr),
+    .o_idle       (rd_idle)
+  );
+
+  assign o_m_araddr  = {ar_addr, OFFSET_W'(0)};
+  assign o_m_arlen   = LINE_BURST_LEN;
+  assign o_m_arsize  = LINE_BURST_SIZE;
+  assign o_m_arburst = AXI_BURST_INCR;
+
+  // Writes
+  pt_mem_wr_path #(
+    .TABLE_DEPTH(TABLE_DEPTH),
+    .SLOT_W     (TABLE_SLOT_W)
+  ) u_wr (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_mem_ready       (i_mem_ready),
+    .i_wb_valid        (i_wb_valid),
+    .o_wb_ready        (o_wb_ready),
+    .i_wb              (i_wb),
+    .i_table_valid     (table_valid),
+    .i_table_addr      (table_addr),
+    .i_table_free_avail(table_free_avail),
+    .i_table_free_slot (table_free_slot),
+    .o_table_alloc     (table_alloc),
+    .o_table_alloc_addr(table_alloc_addr),
+    .o_aw_valid        (o_m_awvalid),
+    .i_aw_ready        (i_m_awready),
+    .o_aw_id           (o_m_awid),
+    .o_aw_addr         (aw_addr),
+    .o_aw_poison       (o_m_awuser),
+    .o_w_valid         (o_m_wvalid),
+    .i_w_ready         (i_m_wready),
+    .o_w_data          (o_m_wdata),
+    .o_w_strb          (o_m_wstrb),
+    .o_w_last          (o_m_wlast),
+    .o_idle            (wr_idle)
+  );
+
+  assign o_m_awaddr    = {aw_addr, OFFSET_W'(0)};
+  assign o_m_awlen     = LINE_BURST_LEN;
+  assign o_m_awsize    = LINE_BURST_SIZE;
+  assign o_m_awburst   = AXI_BURST_INCR;
+
+  // Take every B and free its table slot
+  assign o_m_bready    = 1'b1;
+  assign table_release = i_m_bvalid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bresp_err_r <= 1'b0;
+    end else begin
+      bresp_err_r <= i_m_bvalid && (i_m_bresp != AXI_RESP_OKAY);
+    end
+  end
+
+  assign o_bresp_err = bresp_err_r;
+
+  // Forward every R beat to its slice, registered
+  assign o_m_rready  = 1'b1;
+  assign ar_fire     = o_m_arvalid && i_m_arready;
+  assign r_fire      = i_m_rvalid;
+  assign r_last_fire = i_m_rvalid && i_m_rlast;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_valid_r <= '0;
+    end else begin
+      for (int unsigned s = 0; s < MAX_SLICES; s++) begin
+        fill_valid_r[s] <= r_fire && (i_m_rid[M_ID_W-1-:SLICE_W] == slice_t'(s));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (r_fire) begin
+      fill_r.idx  <= i_m_rid[MSHR_W-1:0];
+      fill_r.beat <= i_m_rlast;
+      fill_r.err  <= i_m_rresp != AXI_RESP_OKAY;
+      fill_r.data <= i_m_rdata;
+    end
+  end
+
+  assign o_fill_valid = fill_valid_r;
+  assign o_fill       = {MAX_SLICES{fill_r}};
+
+  // Count reads in flight
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_out_r <= '0;
+    end else begin
+      rd_out_r <= rd_out_r + RD_COUNT_W'(ar_fire) - RD_COUNT_W'(r_last_fire);
+    end
+  end
+
+  assign o_idle = rd_idle && wr_idle && table_empty && (rd_out_r == '0) && (fill_valid_r == '0);
+
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  default disable iff (!i_rst_n);
+
+  // Shadow ID tracking for the checks below
+  logic [(1<<M_ID_W)-1:0] rd_busy_r;
+  logic [(1<<M_ID_W)-1:0] rd_beat0_r;
+  logic [(1<<M_ID_W)-1:0] wr_busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_busy_r  <= '0;
+      rd_beat0_r <= '0;
+      wr_busy_r  <= '0;
+    end else begin
+      if (r_fire) begin
+        rd_beat0_r[i_m_rid] <= !i_m_rlast;
+        if (i_m_rlast) begin
+          rd_busy_r[i_m_rid] <= 1'b0;
+        end
+      end
+      if (ar_fire) begin
+        rd_busy_r[o_m_arid] <= 1'b1;
+      end
+      if (i_m_bvalid) begin
+        wr_busy_r[i_m_bid] <= 1'b0;
+      end
+      if (o_m_awvalid && i_m_awready) begin
+        wr_busy_r[o_m_awid] <= 1'b1;
+      end
+    end
+  end
+
+  // Nothing issued while memory is not ready
+  a_no_ar_unready :
+  assert property (!i_mem_ready |-> !o_m_arvalid);
+
+  a_no_aw_unready :
+  assert property (!i_mem_ready |-> !o_m_awvalid);
+
+  a_no_w_unready :
+  assert property (!i_mem_ready |-> !o_m_wvalid);
+
+  // Handshake stability; a fall of memory-ready is the one allowed withdrawal
+  logic [M_ID_W+ADDR_W+AXI_LEN_W+5-1:0] ar_payload;
+  logic [M_ID_W+ADDR_W+AXI_LEN_W+6-1:0] aw_payload;
+  logic [          M_DATA_W+M_STRB_W:0] w_payload;
+  logic                                 ar_wait;
+  logic                                 aw_wait;
+  logic                                 w_wait;
+
+  assign ar_payload = {o_m_arid, o_m_araddr, o_m_arlen, o_m_arsize, o_m_arburst};
+  assign aw_payload = {o_m_awid, o_m_awaddr, o_m_awlen, o_m_awsize, o_m_awburst, o_m_awuser};
+  assign w_payload  = {o_m_wdata, o_m_wstrb, o_m_wlast};
+  assign ar_wait    = o_m_arvalid && !i_m_arready;
+  assign aw_wait    = o_m_awvalid && !i_m_awready;
+  assign w_wait     = o_m_wvalid && !i_m_wready;
+
+  a_ar_stable :
+  assert property (ar_wait |=> !i_mem_ready || (o_m_arvalid && $stable(ar_payload)));
+
+  a_aw_stable :
+  assert property (aw_wait |=> !i_mem_ready || (o_m_awvalid && $stable(aw_payload)));
+
+  a_w_stable :
+  assert property (w_wait |=> !i_mem_ready || (o_m_wvalid && $stable(w_payload)));
+
+  // IDs in flight are unique
+  a_ar_id_unique :
+  assert property (ar_fire |-> !rd_busy_r[o_m_arid]);
+
+  a_aw_id_unique :
+  assert property (o_m_awvalid && i_m_awready |-> !wr_busy_r[o_m_awid]);
+
+  a_r_id_known :
+  assert property (r_fire |-> rd_busy_r[i_m_rid]);
+
+  a_r_beat_order :
+  assert property (r_fire |-> rd_beat0_r[i_m_rid] == i_m_rlast);
+
+  a_b_id_known :
+  assert property (i_m_bvalid |-> wr_busy_r[i_m_bid] && table_valid[i_m_bid[TABLE_SLOT_W-1:0]]);
+
+  // Bounded outstanding reads and table
+  a_rd_out_range :
+  assert property (rd_out_r <= RD_COUNT_W'(M_RD_OUT));
+
+  a_table_no_overflow :
+  assert property (table_alloc |-> table_free_avail);
+`endif
 
 endmodule
