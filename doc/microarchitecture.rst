@@ -118,6 +118,15 @@ Flow of an allocating entry:
 
 With ``MRES_NO_WAY`` or the no-allocate flag, a clean line is dropped after its targets are answered and a dirty (merged) line goes to the WBB, then the entry is freed. A no-allocate write that needs no read goes to the WBB at once.
 
+Implementation choices of ``pt_mshr_file``:
+
+- Every no-allocate write, partial or whole, goes straight to the WBB as a strobed write with no memory read, and is never mergeable.
+- An entry requests its select pass as soon as its fill completes, in parallel with answering its targets, and is freed when both the install (or write-back) and the answers are done. Answers go out one half a cycle, entries taken round-robin, each entry's targets in order.
+- On a fill error or a ``mem_err`` entry every answer has both beats in error and zero data.
+- An allocation of a write with ``mem_err`` is dropped (the pipeline acknowledges it with an error). Merges are honoured whatever their ``mem_err`` bit.
+- ``MRES_RETRY`` is followed by an 8-cycle back-off.
+- The entry state is 4 bits with spare codes for the probing state; victim forwarding will add a third write source into the fill buffer.
+
 Victims
 ^^^^^^^
 

@@ -2,54 +2,588 @@
 
 module pt_mshr_file
   import pt_pkg::*;
+  import pt_mshr_pkg::*;
 (
-  input  logic                              i_clk,
-  input  logic                              i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Entry view for the hazard CAM and merge decisions, all registered
-  output logic [NUM_MSHR-1:0]               o_valid,
-  output line_addr_t [NUM_MSHR-1:0]         o_addr,
-  output logic [NUM_MSHR-1:0]               o_rd_mergeable,
-  output logic [NUM_MSHR-1:0]               o_wr_mergeable,
-  output logic                              o_alloc_ready,
-  output mshr_idx_t                         o_alloc_idx,
+  output logic       [NUM_MSHR-1:0] o_valid,
+  output line_addr_t [NUM_MSHR-1:0] o_addr,
+  output logic       [NUM_MSHR-1:0] o_rd_mergeable,
+  output logic       [NUM_MSHR-1:0] o_wr_mergeable,
+  output logic                      o_alloc_ready,
+  output mshr_idx_t                 o_alloc_idx,
 
   // Ways held by selected victims until their install pass ends
-  output logic [NUM_MSHR-1:0]               o_resv_valid,
-  output set_t [NUM_MSHR-1:0]               o_resv_set,
-  output way_t [NUM_MSHR-1:0]               o_resv_way,
-  output logic [NUM_MSHR-1:0]               o_victim_valid,
-  output line_addr_t [NUM_MSHR-1:0]         o_victim_addr,
+  output logic       [NUM_MSHR-1:0] o_resv_valid,
+  output set_t       [NUM_MSHR-1:0] o_resv_set,
+  output way_t       [NUM_MSHR-1:0] o_resv_way,
+  output logic       [NUM_MSHR-1:0] o_victim_valid,
+  output line_addr_t [NUM_MSHR-1:0] o_victim_addr,
 
   // Commands from P3
-  input  logic                              i_cmd_valid,
-  input  mshr_cmd_t                         i_cmd,
+  input logic      i_cmd_valid,
+  input mshr_cmd_t i_cmd,
 
   // Passes for the pipeline and their outcomes
-  output logic                              o_mop_valid,
-  input  logic                              i_mop_ready,
-  output mop_t                              o_mop,
-  input  logic                              i_mres_valid,
-  input  mres_t                             i_mres,
+  output logic  o_mop_valid,
+  input  logic  i_mop_ready,
+  output mop_t  o_mop,
+  input  logic  i_mres_valid,
+  input  mres_t i_mres,
 
   // Memory reads and fills
-  output logic                              o_mrd_valid,
-  input  logic                              i_mrd_ready,
-  output mem_rd_t                           o_mrd,
-  input  logic                              i_fill_valid,
-  input  mem_fill_t                         i_fill,
+  output logic      o_mrd_valid,
+  input  logic      i_mrd_ready,
+  output mem_rd_t   o_mrd,
+  input  logic      i_fill_valid,
+  input  mem_fill_t i_fill,
 
   // Read data for targets
-  output logic                              o_ret_valid,
-  input  logic                              i_ret_ready,
-  output rd_resp_t                          o_ret,
+  output logic     o_ret_valid,
+  input  logic     i_ret_ready,
+  output rd_resp_t o_ret,
 
   // Lines for the write-back buffer
-  output logic                              o_wb_valid,
-  input  logic                              i_wb_ready,
-  output wb_entry_t                         o_wb,
+  output logic      o_wb_valid,
+  input  logic      i_wb_ready,
+  output wb_entry_t o_wb,
 
-  output logic                              o_idle
+  output logic o_idle
 );
+
+  localparam int unsigned HALF_WORDS = WORDS_PER_LINE / 2;
+
+  // Command decode
+  logic                                              cmd_write;
+  logic                                              cmd_full;
+  logic                                              cmd_alloc;
+  logic                                              cmd_merge_rd;
+  logic                                              cmd_merge_wr;
+  logic         [    NUM_MSHR-1:0]                   cmd_sel;
+  logic         [    NUM_MSHR-1:0]                   alloc_vec;
+  logic         [    NUM_MSHR-1:0]                   merge_rd_vec;
+  logic         [    NUM_MSHR-1:0]                   merge_wr_vec;
+  mshr_target_t                                      cmd_target;
+
+  // Entry outputs
+  logic         [    NUM_MSHR-1:0]                   valid;
+  part_t        [    NUM_MSHR-1:0]                   part;
+  logic         [    NUM_MSHR-1:0]                   mrd_req;
+  logic         [    NUM_MSHR-1:0]                   pass_req;
+  mop_kind_e    [    NUM_MSHR-1:0]                   pass_kind;
+  logic         [    NUM_MSHR-1:0]                   install_req;
+  logic         [    NUM_MSHR-1:0]                   wb_req;
+  logic         [    NUM_MSHR-1:0]                   ans_req;
+  logic         [    NUM_MSHR-1:0]                   dirty;
+  logic         [    NUM_MSHR-1:0]                   err;
+  logic         [    NUM_MSHR-1:0]                   line_whole;
+  tcount_t      [    NUM_MSHR-1:0]                   num_targets;
+  mshr_target_t [    NUM_MSHR-1:0][MSHR_TARGETS-1:0] targets;
+
+  // Per-entry events
+  logic         [    NUM_MSHR-1:0]                   fill_vec;
+  logic         [    NUM_MSHR-1:0]                   mres_vec;
+  logic         [    NUM_MSHR-1:0]                   mrd_taken_vec;
+  logic         [    NUM_MSHR-1:0]                   pass_taken_vec;
+  logic         [    NUM_MSHR-1:0]                   wb_done_vec;
+  logic         [    NUM_MSHR-1:0]                   ans_taken_vec;
+  logic         [    NUM_MSHR-1:0]                   ans_done_vec;
+
+  // Allocation
+  logic         [    NUM_MSHR-1:0]                   free_vec;
+  logic         [    NUM_MSHR-1:0]                   free_onehot;
+  mshr_idx_t                                         free_idx;
+  logic                                              free_any;
+  logic                                              alloc_ready_r;
+  mshr_idx_t                                         alloc_idx_r;
+
+  // Memory read issue
+  logic         [    NUM_MSHR-1:0]                   mrd_grant;
+  mshr_idx_t                                         mrd_grant_idx;
+  logic                                              mrd_any;
+  logic                                              mrd_load;
+  line_addr_t                                        mrd_addr;
+  logic                                              mrd_valid_r;
+  mem_rd_t                                           mrd_r;
+
+  // Line reader for passes and write-backs
+  logic                                              wb_open;
+  logic         [    NUM_MSHR-1:0]                   lrd_req;
+  logic         [    NUM_MSHR-1:0]                   lrd_grant;
+  mshr_idx_t                                         lrd_grant_idx;
+  logic                                              lrd_any;
+  logic                                              lrd_load;
+  logic                                              lrd_advance;
+  logic                                              lrd_valid_r;
+  logic                                              lrd_is_wb_r;
+  logic         [    NUM_MSHR-1:0]                   lrd_sel_r;
+  mshr_idx_t                                         lrd_idx_r;
+  mop_kind_e                                         lrd_kind_r;
+  line_data_t                                        line_data;
+  line_mask_t                                        line_mask;
+  word_flags_t                                       line_poison;
+  line_addr_t                                        lrd_addr;
+  part_t                                             lrd_part;
+  way_t                                              lrd_way;
+  logic                                              lrd_dirty;
+  logic                                              lrd_whole;
+  logic                                              mop_valid_r;
+  mop_t                                              mop_r;
+  logic                                              wb_valid_r;
+  wb_entry_t                                         wb_r;
+  logic         [    NUM_MSHR-1:0]                   wb_sel_r;
+
+  // Answer engine
+  logic         [    NUM_MSHR-1:0]                   ans_grant;
+  logic                                              ans_any;
+  logic                                              ret_load;
+  logic                                              ret_step;
+  logic                                              ret_last;
+  logic                                              ret_pick;
+  logic                                              ret_busy_r;
+  logic         [    NUM_MSHR-1:0]                   ret_sel_r;
+  logic         [    TARGET_W-1:0]                   ret_target_r;
+  logic                                              ret_half_r;
+  tcount_t                                           ret_count_r;
+  tcount_t                                           ans_count;
+  mshr_target_t [MSHR_TARGETS-1:0]                   ret_targets;
+  logic                                              ret_err;
+  half_data_t                                        half_data;
+  logic         [  HALF_WORDS-1:0]                   half_poison;
+  logic                                              ret_valid_r;
+  rd_resp_t                                          ret_r;
+
+  // Decode the P3 command. A new write marked mem_err has been answered with an error and is
+  // dropped, while merges are honoured whatever their mem_err says.
+  assign cmd_write    = i_cmd.kind inside {REQ_WRITE, REQ_WRITE_NA, REQ_STASH};
+  assign cmd_full     = &i_cmd.wmask;
+  assign cmd_alloc    = i_cmd_valid && (i_cmd.cmd == MCMD_ALLOC) && !(i_cmd.mem_err && cmd_write);
+  assign cmd_merge_rd = i_cmd_valid && (i_cmd.cmd == MCMD_MERGE_RD);
+  assign cmd_merge_wr = i_cmd_valid && (i_cmd.cmd == MCMD_MERGE_WR);
+  assign cmd_sel      = index_onehot(i_cmd.idx);
+  assign alloc_vec    = cmd_alloc ? cmd_sel : '0;
+  assign merge_rd_vec = cmd_merge_rd ? cmd_sel : '0;
+  assign merge_wr_vec = cmd_merge_wr ? cmd_sel : '0;
+  assign cmd_target   = '{port: i_cmd.port, slot: i_cmd.tag};
+
+  // Decode fills and pass outcomes
+  assign fill_vec     = i_fill_valid ? index_onehot(i_fill.idx) : '0;
+  assign mres_vec     = i_mres_valid ? index_onehot(i_mres.idx) : '0;
+
+  // Build the entries
+  for (genvar e = 0; e < NUM_MSHR; e++) begin : g_entry
+    pt_mshr_entry u_entry (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_alloc            (alloc_vec[e]),
+      .i_merge_rd         (merge_rd_vec[e]),
+      .i_merge_wr         (merge_wr_vec[e]),
+      .i_cmd_addr         (i_cmd.addr),
+      .i_cmd_part         (i_cmd.part),
+      .i_cmd_target       (cmd_target),
+      .i_cmd_write        (cmd_write),
+      .i_cmd_full         (cmd_full),
+      .i_cmd_noalloc      (i_cmd.noalloc),
+      .i_cmd_mem_err      (i_cmd.mem_err),
+      .i_mrd_taken        (mrd_taken_vec[e]),
+      .i_fill             (fill_vec[e]),
+      .i_fill_beat        (i_fill.beat),
+      .i_fill_err         (i_fill.err),
+      .i_pass_taken       (pass_taken_vec[e]),
+      .i_mres             (mres_vec[e]),
+      .i_mres_kind        (i_mres.kind),
+      .i_mres_way         (i_mres.way),
+      .i_mres_victim_valid(i_mres.victim_valid),
+      .i_mres_victim_addr (i_mres.victim_addr),
+      .i_wb_done          (wb_done_vec[e]),
+      .i_ans_taken        (ans_taken_vec[e]),
+      .i_ans_done         (ans_done_vec[e]),
+      .o_valid            (valid[e]),
+      .o_rd_mergeable     (o_rd_mergeable[e]),
+      .o_wr_mergeable     (o_wr_mergeable[e]),
+      .o_addr             (o_addr[e]),
+      .o_part             (part[e]),
+      .o_resv_valid       (o_resv_valid[e]),
+      .o_resv_way         (o_resv_way[e]),
+      .o_victim_valid     (o_victim_valid[e]),
+      .o_victim_addr      (o_victim_addr[e]),
+      .o_mrd_req          (mrd_req[e]),
+      .o_pass_req         (pass_req[e]),
+      .o_pass_kind        (pass_kind[e]),
+      .o_wb_req           (wb_req[e]),
+      .o_ans_req          (ans_req[e]),
+      .o_dirty            (dirty[e]),
+      .o_err              (err[e]),
+      .o_line_whole       (line_whole[e]),
+      .o_num_targets      (num_targets[e]),
+      .o_targets          (targets[e])
+    );
+
+    assign o_resv_set[e]  = addr_set(o_addr[e]);
+    assign install_req[e] = pass_req[e] && (pass_kind[e] == MOP_INSTALL);
+  end
+
+  assign o_valid = valid;
+
+  // Fill buffers
+  pt_mshr_fill_buf u_fill_buf (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_wr_valid   (cmd_alloc || cmd_merge_wr),
+    .i_wr_alloc   (cmd_alloc),
+    .i_wr_idx     (i_cmd.idx),
+    .i_wr_mask    (cmd_write ? i_cmd.wmask : '0),
+    .i_wr_data    (i_cmd.wdata),
+    .i_fill_valid (i_fill_valid),
+    .i_fill_idx   (i_fill.idx),
+    .i_fill_beat  (i_fill.beat),
+    .i_fill_data  (i_fill.data),
+    .i_half_sel   (ret_sel_r),
+    .i_half       (ret_half_r),
+    .o_half_data  (half_data),
+    .o_half_poison(half_poison),
+    .i_line_sel   (lrd_sel_r),
+    .o_line_data  (line_data),
+    .o_line_mask  (line_mask),
+    .o_line_poison(line_poison)
+  );
+
+  // Offer the lowest free entry, leaving out one taken this cycle
+  assign free_vec = ~valid & ~alloc_vec;
+  assign free_idx = onehot_index(free_onehot);
+
+  pt_mshr_find_first #(
+    .N(NUM_MSHR)
+  ) u_free (
+    .i_bits  (free_vec),
+    .o_onehot(free_onehot),
+    .o_any   (free_any)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_ready_r <= 1'b1;
+      alloc_idx_r   <= '0;
+    end else begin
+      alloc_ready_r <= free_any;
+      alloc_idx_r   <= free_idx;
+    end
+  end
+
+  assign o_alloc_ready = alloc_ready_r;
+  assign o_alloc_idx   = alloc_idx_r;
+
+  // Issue memory reads round-robin
+  assign mrd_load      = !mrd_valid_r || i_mrd_ready;
+
+  pt_mshr_arb #(
+    .N(NUM_MSHR)
+  ) u_mrd_arb (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_req  (mrd_req),
+    .i_taken(mrd_load),
+    .o_grant(mrd_grant),
+    .o_any  (mrd_any)
+  );
+
+  assign mrd_taken_vec = mrd_load ? mrd_grant : '0;
+  assign mrd_grant_idx = onehot_index(mrd_grant);
+
+  always_comb begin
+    mrd_addr = '0;
+    for (int e = 0; e < NUM_MSHR; e++) begin
+      if (mrd_grant[e]) mrd_addr |= o_addr[e];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mrd_valid_r <= 1'b0;
+    end else if (mrd_load) begin
+      mrd_valid_r <= mrd_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (mrd_load && mrd_any) begin
+      mrd_r.idx  <= mrd_grant_idx;
+      mrd_r.addr <= mrd_addr;
+    end
+  end
+
+  assign o_mrd_valid = mrd_valid_r;
+  assign o_mrd = mrd_r;
+
+  // Pick the next pass or write-back. A write-back is picked only while its output is empty,
+  // so it never waits in the reader and never holds up a pass behind it.
+  assign wb_open = !wb_valid_r && !(lrd_valid_r && lrd_is_wb_r);
+  assign lrd_req = pass_req | (wb_open ? wb_req : '0);
+  assign lrd_advance = lrd_valid_r && (lrd_is_wb_r ? (!wb_valid_r || i_wb_ready) :
+                                                     (!mop_valid_r || i_mop_ready));
+  assign lrd_load = !lrd_valid_r || lrd_advance;
+
+  pt_mshr_arb #(
+    .N(NUM_MSHR)
+  ) u_lrd_arb (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_req  (lrd_req),
+    .i_taken(lrd_load),
+    .o_grant(lrd_grant),
+    .o_any  (lrd_any)
+  );
+
+  assign pass_taken_vec = lrd_load ? lrd_grant : '0;
+  assign lrd_grant_idx  = onehot_index(lrd_grant);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lrd_valid_r <= 1'b0;
+      lrd_sel_r   <= '0;
+    end else if (lrd_load) begin
+      lrd_valid_r <= lrd_any;
+      lrd_sel_r   <= lrd_grant;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (lrd_load && lrd_any) begin
+      lrd_idx_r   <= lrd_grant_idx;
+      lrd_is_wb_r <= |(lrd_grant & wb_req);
+      lrd_kind_r  <= |(lrd_grant & install_req) ? MOP_INSTALL : MOP_SELECT;
+    end
+  end
+
+  // Read the picked entry
+  always_comb begin
+    lrd_addr  = '0;
+    lrd_part  = '0;
+    lrd_way   = '0;
+    lrd_dirty = 1'b0;
+    lrd_whole = 1'b0;
+    for (int e = 0; e < NUM_MSHR; e++) begin
+      if (lrd_sel_r[e]) begin
+        lrd_addr |= o_addr[e];
+        lrd_part |= part[e];
+        lrd_way |= o_resv_way[e];
+        lrd_dirty |= dirty[e];
+        lrd_whole |= line_whole[e];
+      end
+    end
+  end
+
+  // Load the pass register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mop_valid_r <= 1'b0;
+    end else if (lrd_advance && !lrd_is_wb_r) begin
+      mop_valid_r <= 1'b1;
+    end else if (i_mop_ready) begin
+      mop_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (lrd_advance && !lrd_is_wb_r) begin
+      mop_r.kind   <= lrd_kind_r;
+      mop_r.idx    <= lrd_idx_r;
+      mop_r.addr   <= lrd_addr;
+      mop_r.part   <= lrd_part;
+      mop_r.way    <= lrd_way;
+      mop_r.dirty  <= lrd_dirty;
+      mop_r.poison <= line_poison;
+      mop_r.data   <= line_data;
+    end
+  end
+
+  assign o_mop_valid = mop_valid_r;
+  assign o_mop       = mop_r;
+
+  // Load the write-back register: the whole line once the read has completed, else the
+  // written bytes alone
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_valid_r <= 1'b0;
+      wb_sel_r   <= '0;
+    end else if (lrd_advance && lrd_is_wb_r) begin
+      wb_valid_r <= 1'b1;
+      wb_sel_r   <= lrd_sel_r;
+    end else if (i_wb_ready) begin
+      wb_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (lrd_advance && lrd_is_wb_r) begin
+      wb_r.addr   <= lrd_addr;
+      wb_r.mask   <= lrd_whole ? '1 : line_mask;
+      wb_r.poison <= line_poison;
+      wb_r.data   <= line_data;
+    end
+  end
+
+  assign wb_done_vec = (wb_valid_r && i_wb_ready) ? wb_sel_r : '0;
+  assign o_wb_valid  = wb_valid_r;
+  assign o_wb        = wb_r;
+
+  // Answer one entry at a time, its targets in order, two halves each. The entry is told it
+  // is done once its last half is in the answer register, so it may be freed with that half
+  // still waiting there.
+  assign ret_load    = !ret_valid_r || i_ret_ready;
+  assign ret_step    = ret_busy_r && ret_load;
+  assign ret_last    = ret_half_r && (tcount_t'(ret_target_r) == ret_count_r - 1'b1);
+  assign ret_pick    = !ret_busy_r || (ret_step && ret_last);
+
+  pt_mshr_arb #(
+    .N(NUM_MSHR)
+  ) u_ans_arb (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_req  (ans_req),
+    .i_taken(ret_pick),
+    .o_grant(ans_grant),
+    .o_any  (ans_any)
+  );
+
+  assign ans_taken_vec = ret_pick ? ans_grant : '0;
+  assign ans_done_vec  = (ret_step && ret_last) ? ret_sel_r : '0;
+
+  always_comb begin
+    ans_count = '0;
+    for (int e = 0; e < NUM_MSHR; e++) begin
+      if (ans_grant[e]) ans_count |= num_targets[e];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ret_busy_r   <= 1'b0;
+      ret_sel_r    <= '0;
+      ret_target_r <= '0;
+      ret_half_r   <= 1'b0;
+      ret_count_r  <= '0;
+    end else if (ret_pick) begin
+      ret_busy_r   <= ans_any;
+      ret_sel_r    <= ans_grant;
+      ret_target_r <= '0;
+      ret_half_r   <= 1'b0;
+      ret_count_r  <= ans_count;
+    end else if (ret_step) begin
+      ret_half_r <= !ret_half_r;
+      if (ret_half_r) ret_target_r <= ret_target_r + 1'b1;
+    end
+  end
+
+  // Read the answering entry
+  always_comb begin
+    ret_targets = '0;
+    ret_err     = 1'b0;
+    for (int e = 0; e < NUM_MSHR; e++) begin
+      if (ret_sel_r[e]) begin
+        ret_targets |= targets[e];
+        ret_err |= err[e];
+      end
+    end
+  end
+
+  // Load the answer register. An erroneous entry answers with zero data on every beat.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ret_valid_r <= 1'b0;
+    end else if (ret_step) begin
+      ret_valid_r <= 1'b1;
+    end else if (i_ret_ready) begin
+      ret_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ret_step) begin
+      ret_r.port <= ret_targets[ret_target_r].port;
+      ret_r.slot <= ret_targets[ret_target_r].slot;
+      ret_r.half <= ret_half_r;
+      ret_r.err  <= ret_err ? 2'b11 : {|half_poison[3:2], |half_poison[1:0]};
+      ret_r.data <= ret_err ? '0 : half_data;
+    end
+  end
+
+  assign o_ret_valid = ret_valid_r;
+  assign o_ret       = ret_r;
+
+  assign o_idle      = !(|valid) && !ret_valid_r && !wb_valid_r;
+
+`ifndef SYNTHESIS
+  logic                dup_addr;
+  logic [NUM_MSHR-1:0] addr_match;
+
+  // Compare the command with every entry
+  always_comb begin
+    for (int e = 0; e < NUM_MSHR; e++) begin
+      addr_match[e] = o_addr[e] == i_cmd.addr;
+    end
+  end
+
+  // Look for two valid entries holding one line
+  always_comb begin
+    dup_addr = 1'b0;
+    for (int i = 0; i < NUM_MSHR; i++) begin
+      for (int j = i + 1; j < NUM_MSHR; j++) begin
+        if (valid[i] && valid[j] && (o_addr[i] == o_addr[j])) dup_addr = 1'b1;
+      end
+    end
+  end
+
+  a_one_entry_per_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !dup_addr);
+  a_alloc_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmd_valid && (i_cmd.cmd == MCMD_ALLOC) |-> o_alloc_ready && (i_cmd.idx == o_alloc_idx));
+  a_alloc_new_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_alloc |-> !(|(valid & addr_match)));
+  a_cmd_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmd_valid |-> i_cmd.cmd inside {MCMD_ALLOC, MCMD_MERGE_RD, MCMD_MERGE_WR});
+  a_merge_rd_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_merge_rd |-> o_rd_mergeable[i_cmd.idx] && !cmd_write &&
+                       (o_addr[i_cmd.idx] == i_cmd.addr));
+  a_merge_wr_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_merge_wr |-> o_wr_mergeable[i_cmd.idx] && cmd_write &&
+                       (o_addr[i_cmd.idx] == i_cmd.addr));
+  a_fill_waited :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fill_valid |-> o_valid[i_fill.idx] && o_wr_mergeable[i_fill.idx] &&
+                       !(mrd_valid_r && (mrd_r.idx == i_fill.idx)));
+  a_mres_valid_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mres_valid |-> o_valid[i_mres.idx]);
+
+  // Hold every handshake until taken
+  a_mop_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mop_valid && !i_mop_ready |=> o_mop_valid && $stable(
+      o_mop
+  ));
+  a_mrd_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mrd_valid && !i_mrd_ready |=> o_mrd_valid && $stable(
+      o_mrd
+  ));
+  a_ret_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ret_valid && !i_ret_ready |=> o_ret_valid && $stable(
+      o_ret
+  ));
+  a_wb_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wb_valid && !i_wb_ready |=> o_wb_valid && $stable(
+      o_wb
+  ));
+  a_alloc_idx_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_ready |-> !o_valid[o_alloc_idx]);
+`endif
 
 endmodule

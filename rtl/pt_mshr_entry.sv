@@ -1,0 +1,355 @@
+// MSHR entry control
+
+module pt_mshr_entry
+  import pt_pkg::*;
+  import pt_mshr_pkg::*;
+(
+  input logic i_clk,
+  input logic i_rst_n,
+
+  // Commands for this entry
+  input logic         i_alloc,
+  input logic         i_merge_rd,
+  input logic         i_merge_wr,
+  input line_addr_t   i_cmd_addr,
+  input part_t        i_cmd_part,
+  input mshr_target_t i_cmd_target,
+  input logic         i_cmd_write,
+  input logic         i_cmd_full,
+  input logic         i_cmd_noalloc,
+  input logic         i_cmd_mem_err,
+
+  // Memory read and fill beats
+  input logic i_mrd_taken,
+  input logic i_fill,
+  input logic i_fill_beat,
+  input logic i_fill_err,
+
+  // Passes, their outcomes and the write-back
+  input logic       i_pass_taken,
+  input logic       i_mres,
+  input mres_kind_e i_mres_kind,
+  input way_t       i_mres_way,
+  input logic       i_mres_victim_valid,
+  input line_addr_t i_mres_victim_addr,
+  input logic       i_wb_done,
+
+  // Answer engine
+  input logic i_ans_taken,
+  input logic i_ans_done,
+
+  // Registered view
+  output logic       o_valid,
+  output logic       o_rd_mergeable,
+  output logic       o_wr_mergeable,
+  output line_addr_t o_addr,
+  output part_t      o_part,
+  output logic       o_resv_valid,
+  output way_t       o_resv_way,
+  output logic       o_victim_valid,
+  output line_addr_t o_victim_addr,
+
+  // Requests
+  output logic      o_mrd_req,
+  output logic      o_pass_req,
+  output mop_kind_e o_pass_kind,
+  output logic      o_wb_req,
+  output logic      o_ans_req,
+
+  // Line attributes
+  output logic                            o_dirty,
+  output logic                            o_err,
+  output logic                            o_line_whole,
+  output tcount_t                         o_num_targets,
+  output mshr_target_t [MSHR_TARGETS-1:0] o_targets
+);
+
+  mshr_state_e                     state_r;
+  mshr_state_e                     state_nxt;
+  mshr_state_e                     finish_state;
+  line_addr_t                      addr_r;
+  part_t                           part_r;
+  logic                            noalloc_r;
+  logic                            mem_err_r;
+  logic                            fill_err_r;
+  logic                            fill_err_nxt;
+  logic                            dirty_r;
+  logic                            dirty_nxt;
+  logic                            line_whole_r;
+  logic                            line_whole_nxt;
+  logic                            mrd_pending_r;
+  logic                            mrd_pending_nxt;
+  logic         [             1:0] beats_r;
+  logic         [             1:0] beats_nxt;
+  logic                            fill_last;
+  tcount_t                         tcount_r;
+  tcount_t                         tcount_nxt;
+  mshr_target_t [MSHR_TARGETS-1:0] targets_r;
+  logic                            ans_active_r;
+  logic                            ans_done_r;
+  logic                            ans_finished;
+  logic                            resv_valid_r;
+  logic                            resv_valid_nxt;
+  way_t                            resv_way_r;
+  logic                            victim_valid_r;
+  logic                            victim_valid_nxt;
+  line_addr_t                      victim_addr_r;
+  logic         [   BACKOFF_W-1:0] backoff_r;
+  logic         [   BACKOFF_W-1:0] backoff_nxt;
+  logic                            valid_r;
+  logic                            rd_mergeable_r;
+  logic                            wr_mergeable_r;
+
+  assign ans_finished = ans_done_r || (tcount_r == '0);
+  assign finish_state = ans_finished ? ST_FREE : ST_DONE;
+  assign fill_last    = i_fill && beats_r[~i_fill_beat];
+  assign fill_err_nxt = fill_err_r || (i_fill && i_fill_err);
+  assign dirty_nxt    = i_alloc ? i_cmd_write : (dirty_r || i_merge_wr);
+
+  // Step the entry. The last fill beat also counts a write merged in the same cycle, because
+  // a merge is honoured while the mergeable bit is still set.
+  always_comb begin
+    state_nxt        = state_r;
+    line_whole_nxt   = line_whole_r;
+    mrd_pending_nxt  = mrd_pending_r && !i_mrd_taken;
+    beats_nxt        = beats_r;
+    resv_valid_nxt   = resv_valid_r;
+    victim_valid_nxt = victim_valid_r;
+    backoff_nxt      = backoff_r;
+
+    if (i_fill) beats_nxt[i_fill_beat] = 1'b1;
+
+    unique case (state_r)
+      ST_FREE: begin
+        if (i_alloc) begin
+          beats_nxt      = '0;
+          line_whole_nxt = i_cmd_write && i_cmd_full;
+          if (i_cmd_mem_err) begin
+            state_nxt = ST_DONE;
+          end else if (i_cmd_write && i_cmd_noalloc) begin
+            state_nxt = ST_WB;
+          end else if (i_cmd_write && i_cmd_full) begin
+            state_nxt = ST_SELECT;
+          end else begin
+            state_nxt       = ST_FILL;
+            mrd_pending_nxt = 1'b1;
+          end
+        end
+      end
+
+      ST_FILL: begin
+        if (fill_last) begin
+          line_whole_nxt = !fill_err_nxt;
+          if (fill_err_nxt || noalloc_r) begin
+            state_nxt = dirty_nxt ? ST_WB : ST_DONE;
+          end else begin
+            state_nxt = ST_SELECT;
+          end
+        end
+      end
+
+      ST_SELECT: begin
+        if (i_pass_taken) state_nxt = ST_SELECT_WAIT;
+      end
+
+      ST_SELECT_WAIT: begin
+        if (i_mres) begin
+          unique case (i_mres_kind)
+            MRES_SELECTED: begin
+              state_nxt        = ST_INSTALL;
+              resv_valid_nxt   = 1'b1;
+              victim_valid_nxt = i_mres_victim_valid;
+            end
+            MRES_NO_WAY: begin
+              state_nxt = dirty_r ? ST_WB : finish_state;
+            end
+            MRES_RETRY: begin
+              state_nxt   = ST_BACKOFF;
+              backoff_nxt = BACKOFF_W'(BACKOFF_CYCLES - 1);
+            end
+            default: ;
+          endcase
+        end
+      end
+
+      ST_BACKOFF: begin
+        backoff_nxt = backoff_r - 1'b1;
+        if (backoff_r == '0) state_nxt = ST_SELECT;
+      end
+
+      ST_INSTALL: begin
+        if (i_pass_taken) state_nxt = ST_INSTALL_WAIT;
+      end
+
+      ST_INSTALL_WAIT: begin
+        if (i_mres) begin
+          resv_valid_nxt   = 1'b0;
+          victim_valid_nxt = 1'b0;
+          if (i_mres_kind == MRES_INSTALLED) begin
+            state_nxt = finish_state;
+          end else begin
+            state_nxt = ST_SELECT;
+          end
+        end
+      end
+
+      ST_WB: begin
+        if (i_pass_taken) state_nxt = ST_WB_WAIT;
+      end
+
+      ST_WB_WAIT: begin
+        if (i_wb_done) state_nxt = finish_state;
+      end
+
+      ST_DONE: begin
+        if (ans_finished) state_nxt = ST_FREE;
+      end
+
+      default: state_nxt = ST_FREE;
+    endcase
+  end
+
+  // Count read targets
+  always_comb begin
+    tcount_nxt = tcount_r;
+    if (i_alloc) begin
+      tcount_nxt = i_cmd_write ? tcount_t'(0) : tcount_t'(1);
+    end else if (i_merge_rd) begin
+      tcount_nxt = tcount_r + 1'b1;
+    end
+  end
+
+  // Hold control state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r        <= ST_FREE;
+      noalloc_r      <= 1'b0;
+      mem_err_r      <= 1'b0;
+      fill_err_r     <= 1'b0;
+      dirty_r        <= 1'b0;
+      line_whole_r   <= 1'b0;
+      mrd_pending_r  <= 1'b0;
+      beats_r        <= '0;
+      tcount_r       <= '0;
+      ans_active_r   <= 1'b0;
+      ans_done_r     <= 1'b0;
+      resv_valid_r   <= 1'b0;
+      victim_valid_r <= 1'b0;
+      backoff_r      <= '0;
+      valid_r        <= 1'b0;
+      rd_mergeable_r <= 1'b0;
+      wr_mergeable_r <= 1'b0;
+    end else begin
+      state_r        <= state_nxt;
+      line_whole_r   <= line_whole_nxt;
+      mrd_pending_r  <= mrd_pending_nxt;
+      beats_r        <= beats_nxt;
+      tcount_r       <= tcount_nxt;
+      dirty_r        <= dirty_nxt;
+      resv_valid_r   <= resv_valid_nxt;
+      victim_valid_r <= victim_valid_nxt;
+      backoff_r      <= backoff_nxt;
+      valid_r        <= state_nxt != ST_FREE;
+      rd_mergeable_r <= (state_nxt == ST_FILL) && (tcount_nxt < tcount_t'(MSHR_TARGETS));
+      wr_mergeable_r <= state_nxt == ST_FILL;
+      if (i_alloc) begin
+        noalloc_r  <= i_cmd_noalloc;
+        mem_err_r  <= i_cmd_mem_err;
+        fill_err_r <= 1'b0;
+        ans_done_r <= 1'b0;
+      end else begin
+        fill_err_r <= fill_err_nxt;
+        if (i_ans_done) ans_done_r <= 1'b1;
+      end
+      if (i_ans_taken) begin
+        ans_active_r <= 1'b1;
+      end else if (i_ans_done) begin
+        ans_active_r <= 1'b0;
+      end
+    end
+  end
+
+  // Hold the line, targets and reservation
+  always_ff @(posedge i_clk) begin
+    if (i_alloc) begin
+      addr_r <= i_cmd_addr;
+      part_r <= i_cmd_part;
+    end
+    if (i_alloc && !i_cmd_write) begin
+      targets_r[0] <= i_cmd_target;
+    end else if (i_merge_rd) begin
+      targets_r[tcount_r[TARGET_W-1:0]] <= i_cmd_target;
+    end
+    if (i_mres && (state_r == ST_SELECT_WAIT)) begin
+      resv_way_r    <= i_mres_way;
+      victim_addr_r <= i_mres_victim_addr;
+    end
+  end
+
+  assign o_valid = valid_r;
+  assign o_rd_mergeable = rd_mergeable_r;
+  assign o_wr_mergeable = wr_mergeable_r;
+  assign o_addr = addr_r;
+  assign o_part = part_r;
+  assign o_resv_valid = resv_valid_r;
+  assign o_resv_way = resv_way_r;
+  assign o_victim_valid = victim_valid_r;
+  assign o_victim_addr = victim_addr_r;
+
+  assign o_mrd_req = mrd_pending_r;
+  assign o_pass_req = (state_r == ST_SELECT) || (state_r == ST_INSTALL);
+  assign o_pass_kind = (state_r == ST_INSTALL) ? MOP_INSTALL : MOP_SELECT;
+  assign o_wb_req = state_r == ST_WB;
+  assign o_ans_req      = valid_r && (state_r != ST_FILL) && (tcount_r != '0) &&
+                          !ans_done_r && !ans_active_r;
+
+  assign o_dirty = dirty_r;
+  assign o_err = fill_err_r || mem_err_r;
+  assign o_line_whole = line_whole_r;
+  assign o_num_targets = tcount_r;
+  assign o_targets = targets_r;
+
+`ifndef SYNTHESIS
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> state_r == ST_FREE);
+  a_merge_rd_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_merge_rd |-> rd_mergeable_r);
+  a_merge_wr_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_merge_wr |-> wr_mergeable_r);
+  a_targets_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tcount_r <= tcount_t'(MSHR_TARGETS));
+  a_fill_waited :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fill |-> (state_r == ST_FILL) && !mrd_pending_r && !beats_r[i_fill_beat]);
+  a_mres_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_mres && (state_r == ST_SELECT_WAIT) |->
+      i_mres_kind inside {MRES_SELECTED, MRES_NO_WAY, MRES_RETRY});
+  a_mres_install :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_mres && (state_r == ST_INSTALL_WAIT) |->
+      i_mres_kind inside {MRES_INSTALLED, MRES_REJECTED});
+  a_mres_waited :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_mres |-> state_r inside {ST_SELECT_WAIT, ST_INSTALL_WAIT});
+  a_pass_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pass_taken |-> o_pass_req || o_wb_req);
+  a_mrd_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mrd_taken |-> mrd_pending_r);
+  a_wb_waited :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_done |-> state_r == ST_WB_WAIT);
+  a_ans_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ans_taken |-> o_ans_req);
+  a_ans_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ans_done |-> ans_active_r);
+  a_free_answered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r && (state_nxt == ST_FREE) |-> ans_finished && !ans_active_r && !mrd_pending_r);
+  a_resv_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      resv_valid_r |-> state_r inside {ST_INSTALL, ST_INSTALL_WAIT});
+  a_valid_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r == (state_r != ST_FREE));
+`endif
+
+endmodule
