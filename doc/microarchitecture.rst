@@ -95,6 +95,13 @@ Operation                     Bank busy, from the command cycle
 
 A read produces half 0 exactly ``DATA_RD_LAT`` (3) cycles after its command and half 1 one cycle later, each corrected, with per-word ``poison`` (uncorrectable) and ``corrected`` flags. Two reads are at least two cycles apart, so halves never collide. A partial write reads the line, corrects it, merges the masked bytes and writes both rows back. A word flagged in ``poison`` of a write, or an uncorrectable old word not fully overwritten by a partial write, is written with the uncorrectable check pattern (all check bits inverted from the correct code), so it stays poisoned.
 
+RAM wrappers
+------------
+
+``pt_ram_1p`` and ``pt_ram_1r1w`` return read data the cycle after the read, and it must not be relied on later. A 1R1W read of the address written in the same cycle returns the old word, so the caller forwards. Under synthesis, arrays of 4,096 bits or fewer stay in flops and larger ones are tiled from the ASAP7 platform's single-port and 1R1W macros with the least placed area; every write stores a whole word. The data banks use eight 2048 x 39 macros each, the tag ways four 128 x 64, the state array four 1R1W 128 x 64 and each ROB half four 1R1W 64 x 64. The simulation models of those macros are in ``dv/models``.
+
+The (72,64) code is a Hsiao code whose data columns are the 56 weight-3 bytes and the eight rotations of 0x1F, so every check bit covers 26 data bits. A poisoned word with all check bits inverted reads as uncorrectable, but one more bit flip in 16 of its 72 positions makes it decode as a corrected good word.
+
 MSHR file
 ---------
 

@@ -2,17 +2,281 @@
 
 module pt_data_array
   import pt_pkg::*;
+  import pt_data_pkg::*;
 (
-  input  logic  i_clk,
-  input  logic  i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // One operation a cycle; the pipeline keeps each bank's busy time
-  input  logic  i_dop_valid,
-  input  dop_t  i_dop,
+  input logic i_dop_valid,
+  input dop_t i_dop,
 
   // One corrected half a cycle, DATA_RD_LAT and DATA_RD_LAT + 1 cycles after a read
   output logic  o_dres_valid,
   output dres_t o_dres
 );
+
+  // Pipeline stages after the command cycle: 1 reads row 1, 2 and 3 hold the raw rows, 3 and 4
+  // hold the corrected rows and write back a partial write
+  localparam int unsigned NUM_STAGES = 4;
+  localparam int unsigned LANES = 2;
+  localparam int unsigned SRC_ROW0 = 0;
+  localparam int unsigned SRC_ROW1 = 1;
+  localparam int unsigned SRC_MERGE0 = 2;
+  localparam int unsigned SRC_MERGE1 = 3;
+
+  data_cmd_t                                    cmd;
+  logic                                         cmd_valid;
+  logic         [  NUM_STAGES:1]                stage_valid_r;
+  data_cmd_t    [  NUM_STAGES:1]                stage_r;
+  logic         [  NUM_STAGES:1]                stage_read;
+  logic         [NUM_STAGES-1:1]                stage_fetch;
+  logic         [  NUM_STAGES:1]                stage_partial;
+  line_write_t                                  line_in;
+  line_write_t  [NUM_STAGES-1:1]                line_r;
+  row_write_t                                   row4_r;
+
+  bank_access_t [NUM_ACCESS-1:0]                access;
+  ecc_data_t    [NUM_ACCESS-1:0][ROW_WORDS-1:0] enc_data;
+  row_flags_t   [NUM_ACCESS-1:0]                enc_poison;
+  ecc_check_t                                   enc_check     [NUM_ACCESS][ROW_WORDS];
+  row_t         [NUM_ACCESS-1:0]                enc_row;
+  row_t         [ NUM_BANKS-1:0]                bank_rdata;
+
+  row_t         [     LANES-1:0]                raw_r;
+  row_decoded_t [     LANES-1:0]                dec;
+  row_decoded_t [     LANES-1:0]                dec_r;
+  row_write_t   [     LANES-1:0]                merge_write;
+  half_data_t   [     LANES-1:0]                merge_data;
+  row_flags_t   [     LANES-1:0]                merge_poison;
+
+  // Decode the command
+  assign cmd_valid = i_dop_valid && (i_dop.kind inside {DOP_READ, DOP_WRITE, DOP_WRITE_PARTIAL});
+
+  always_comb begin
+    cmd.kind       = i_dop.kind;
+    cmd.bank       = i_dop.set[BANK_W-1:0];
+    cmd.row_base   = {i_dop.set[SET_W-1:BANK_W], i_dop.way};
+    cmd.dst        = i_dop.dst;
+    cmd.port       = i_dop.port;
+    cmd.slot       = i_dop.slot;
+    line_in.wmask  = i_dop.wmask;
+    line_in.poison = i_dop.poison;
+    line_in.wdata  = i_dop.wdata;
+  end
+
+  always_comb begin
+    for (int unsigned s = 1; s <= NUM_STAGES; s++) begin
+      stage_read[s]    = stage_valid_r[s] && (stage_r[s].kind == DOP_READ);
+      stage_partial[s] = stage_valid_r[s] && (stage_r[s].kind == DOP_WRITE_PARTIAL);
+    end
+  end
+
+  assign stage_fetch = stage_read[NUM_STAGES-1:1] | stage_partial[NUM_STAGES-1:1];
+
+  // Advance the command stages
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r <= '0;
+      stage_r       <= '0;
+    end else begin
+      stage_valid_r <= {stage_valid_r[NUM_STAGES-1:1], cmd_valid};
+      stage_r       <= {stage_r[NUM_STAGES-1:1], cmd};
+    end
+  end
+
+  // Keep write data only as long as each kind needs it
+  always_ff @(posedge i_clk) begin
+    if (cmd_valid && (i_dop.kind != DOP_READ)) begin
+      line_r[1] <= line_in;
+    end
+    if (stage_partial[1]) begin
+      line_r[2] <= line_r[1];
+    end
+    if (stage_partial[2]) begin
+      line_r[3] <= line_r[2];
+    end
+    if (stage_partial[3]) begin
+      row4_r <= row_write(line_r[3], 1'b1);
+    end
+  end
+
+  // Row accesses: the new command's row 0, the previous command's row 1, and the merged rows
+  // of a partial write. Row 0 reaches the macro pins in the command's own cycle, encoded if
+  // it is written, so i_dop must come from a register with little logic after it.
+  always_comb begin
+    enc_data[SRC_ROW0]     = line_in.wdata[ROW_DATA_W-1:0];
+    enc_poison[SRC_ROW0]   = line_in.poison[ROW_WORDS-1:0];
+    enc_data[SRC_ROW1]     = line_r[1].wdata[ROW_DATA_W+:ROW_DATA_W];
+    enc_poison[SRC_ROW1]   = line_r[1].poison[ROW_WORDS+:ROW_WORDS];
+    enc_data[SRC_MERGE0]   = merge_data[0];
+    enc_poison[SRC_MERGE0] = merge_poison[0];
+    enc_data[SRC_MERGE1]   = merge_data[1];
+    enc_poison[SRC_MERGE1] = merge_poison[1];
+  end
+
+  always_comb begin
+    access[SRC_ROW0].valid   = cmd_valid;
+    access[SRC_ROW0].write   = (i_dop.kind == DOP_WRITE);
+    access[SRC_ROW0].bank    = cmd.bank;
+    access[SRC_ROW0].row     = {cmd.row_base, 1'b0};
+
+    access[SRC_ROW1].valid   = stage_valid_r[1];
+    access[SRC_ROW1].write   = (stage_r[1].kind == DOP_WRITE);
+    access[SRC_ROW1].bank    = stage_r[1].bank;
+    access[SRC_ROW1].row     = {stage_r[1].row_base, 1'b1};
+
+    access[SRC_MERGE0].valid = stage_partial[3];
+    access[SRC_MERGE0].write = 1'b1;
+    access[SRC_MERGE0].bank  = stage_r[3].bank;
+    access[SRC_MERGE0].row   = {stage_r[3].row_base, 1'b0};
+
+    access[SRC_MERGE1].valid = stage_partial[4];
+    access[SRC_MERGE1].write = 1'b1;
+    access[SRC_MERGE1].bank  = stage_r[4].bank;
+    access[SRC_MERGE1].row   = {stage_r[4].row_base, 1'b1};
+
+    for (int unsigned s = 0; s < NUM_ACCESS; s++) begin
+      access[s].wdata = enc_row[s];
+    end
+  end
+
+  // Encode every written row. A poisoned word gets every check bit inverted, so it reads
+  // back as uncorrectable.
+  for (genvar s = 0; s < NUM_ACCESS; s++) begin : g_enc_src
+    for (genvar w = 0; w < ROW_WORDS; w++) begin : g_enc_word
+      pt_secded_enc u_enc (
+        .i_data (enc_data[s][w]),
+        .o_check(enc_check[s][w])
+      );
+
+      assign enc_row[s][w*ECC_DATA_W+:ECC_DATA_W] = enc_data[s][w];
+      assign enc_row[s][ROW_DATA_W+w*ECC_CHECK_W+:ECC_CHECK_W] =
+          enc_check[s][w] ^ {ECC_CHECK_W{enc_poison[s][w]}};
+    end
+  end
+
+  // Banks
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    pt_data_bank #(
+      .BANK(bank_t'(b))
+    ) u_bank (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_access(access),
+      .o_rdata (bank_rdata[b])
+    );
+  end
+
+  // Capture the raw rows: lane 0 takes row 0, lane 1 takes row 1 a cycle later
+  always_ff @(posedge i_clk) begin
+    if (stage_fetch[1]) begin
+      raw_r[0] <= bank_rdata[stage_r[1].bank];
+    end
+    if (stage_fetch[2]) begin
+      raw_r[1] <= bank_rdata[stage_r[2].bank];
+    end
+  end
+
+  // Correct both lanes
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    for (genvar w = 0; w < ROW_WORDS; w++) begin : g_dec_word
+      pt_secded_dec u_dec (
+        .i_data         (raw_r[lane][w*ECC_DATA_W+:ECC_DATA_W]),
+        .i_check        (raw_r[lane][ROW_DATA_W+w*ECC_CHECK_W+:ECC_CHECK_W]),
+        .o_data         (dec[lane].data[w*ECC_DATA_W+:ECC_DATA_W]),
+        .o_corrected    (dec[lane].corrected[w]),
+        .o_uncorrectable(dec[lane].poison[w])
+      );
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stage_fetch[2]) begin
+      dec_r[0] <= dec[0];
+    end
+    if (stage_fetch[3]) begin
+      dec_r[1] <= dec[1];
+    end
+  end
+
+  // Merge a partial write over the corrected old row. An old uncorrectable word stays
+  // poisoned unless every one of its bytes is overwritten.
+  assign merge_write[0] = row_write(line_r[3], 1'b0);
+  assign merge_write[1] = row4_r;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      for (int unsigned byte_index = 0; byte_index < ROW_BYTES; byte_index++) begin
+        merge_data[lane][8*byte_index+:8] = merge_write[lane].wmask[byte_index] ?
+            merge_write[lane].wdata[8*byte_index+:8] : dec_r[lane].data[8*byte_index+:8];
+      end
+      for (int unsigned w = 0; w < ROW_WORDS; w++) begin
+        merge_poison[lane][w] = merge_write[lane].poison[w] ||
+            (dec_r[lane].poison[w] && !(&merge_write[lane].wmask[w*WORD_BYTES+:WORD_BYTES]));
+      end
+    end
+  end
+
+  // Return read halves: half 0 from lane 0 in stage 3, half 1 from lane 1 in stage 4
+  always_comb begin
+    o_dres_valid = stage_read[3] || stage_read[4];
+    if (stage_read[3]) begin
+      o_dres.dst       = stage_r[3].dst;
+      o_dres.port      = stage_r[3].port;
+      o_dres.slot      = stage_r[3].slot;
+      o_dres.half      = 1'b0;
+      o_dres.poison    = dec_r[0].poison;
+      o_dres.corrected = dec_r[0].corrected;
+      o_dres.data      = dec_r[0].data;
+    end else begin
+      o_dres.dst       = stage_r[4].dst;
+      o_dres.port      = stage_r[4].port;
+      o_dres.slot      = stage_r[4].slot;
+      o_dres.half      = 1'b1;
+      o_dres.poison    = dec_r[1].poison;
+      o_dres.corrected = dec_r[1].corrected;
+      o_dres.data      = dec_r[1].data;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Only defined operations
+  a_known_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dop_valid |-> cmd_valid);
+
+  // Reads at least two cycles apart
+  a_read_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (cmd_valid && (i_dop.kind == DOP_READ)) |=> !(cmd_valid && (i_dop.kind == DOP_READ)));
+
+  // One read half a cycle
+  a_one_half :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(stage_read[3] && stage_read[4]));
+
+  // Half 0 exactly DATA_RD_LAT cycles after its read, half 1 right behind it
+  a_read_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (cmd_valid && (i_dop.kind == DOP_READ)) |-> ##DATA_RD_LAT
+      (o_dres_valid && !o_dres.half) ##1 (o_dres_valid && o_dres.half));
+
+  // No new command on a bank while it is busy
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_busy
+    logic bank_cmd;
+    assign bank_cmd = cmd_valid && (cmd.bank == bank_t'(b));
+
+    a_bank_busy_read :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (bank_cmd && (i_dop.kind == DOP_READ)) |=> !bank_cmd [* DATA_RD_BUSY - 1]);
+
+    a_bank_busy_write :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (bank_cmd && (i_dop.kind == DOP_WRITE)) |=> !bank_cmd [* DATA_WR_BUSY - 1]);
+
+    a_bank_busy_rmw :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (bank_cmd && (i_dop.kind == DOP_WRITE_PARTIAL)) |=> !bank_cmd [* DATA_RMW_BUSY - 1]);
+  end
+`endif
 
 endmodule

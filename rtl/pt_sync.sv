@@ -9,4 +9,26 @@ module pt_sync #(
   output logic o_q
 );
 
+  logic meta_r;
+  logic sync_r;
+
+  // Sample the asynchronous input twice
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      meta_r <= RESET_VALUE;
+      sync_r <= RESET_VALUE;
+    end else begin
+      meta_r <= i_d;
+      sync_r <= meta_r;
+    end
+  end
+
+  assign o_q = sync_r;
+
+`ifndef SYNTHESIS
+  // Output follows the first stage one cycle later
+  a_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ##1 (sync_r == $past(meta_r)));
+`endif
+
 endmodule

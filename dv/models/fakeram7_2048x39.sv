@@ -1,0 +1,28 @@
+// Simulation model of fakeram7_2048x39
+
+module fakeram7_2048x39 (
+  input  logic        clk,
+  input  logic        ce_in,
+  input  logic        we_in,
+  input  logic [10:0] addr_in,
+  input  logic [38:0] wd_in,
+  output logic [38:0] rd_out
+);
+
+  localparam int unsigned DEPTH = 2048;
+  localparam int unsigned WIDTH = 39;
+
+  logic [WIDTH-1:0] mem_r[DEPTH];
+
+  // Write or read one word; the output holds between reads
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem_r[addr_in] <= wd_in;
+      end else begin
+        rd_out <= mem_r[addr_in];
+      end
+    end
+  end
+
+endmodule
