@@ -46,6 +46,8 @@ Every read request is answered with exactly two halves (``half`` 0 then 1, not n
 
 The request kinds are ``REQ_READ``, ``REQ_WRITE`` (allocating), ``REQ_WRITE_NA`` (no-allocate: stash payload), ``REQ_STASH`` (a stash header, allocating in ``part``), and the maintenance kinds by address.
 
+Each ingress port returns R bursts and B responses in acceptance order for all IDs, which meets the per-ID rule. Reorder slots are taken when a burst's first line leaves, and an AR that does not fit waits. A slot is released once both halves have arrived and the R engine has left it. A half that arrives in the cycle its beat is due goes straight to the R register. The write tracker keeps one entry per burst and counts its lines down; a WRAP write that starts inside a line sends that line twice, and a FIXED write sends one request per beat. A FIXED read sends one request that every beat reads from. A write line request may have an all-zero mask and is still acknowledged once.
+
 Slice pipeline
 --------------
 

@@ -1,0 +1,197 @@
+// Ingress read splitter
+
+module pt_ingress_rd
+  import pt_pkg::*;
+  import pt_ingress_pkg::*;
+#(
+  parameter int unsigned PORT_ID = 0
+) (
+  input logic       i_clk,
+  input logic       i_rst_n,
+  input logic [1:0] i_slices_log2,
+  input logic       i_mem_ready,
+  input logic       i_accept_en,
+
+  // AR channel
+  input  logic                  i_arvalid,
+  output logic                  o_arready,
+  input  logic [    S_ID_W-1:0] i_arid,
+  input  logic [    ADDR_W-1:0] i_araddr,
+  input  logic [ AXI_LEN_W-1:0] i_arlen,
+  input  logic [           2:0] i_arsize,
+  input  logic [           1:0] i_arburst,
+  input  logic [S_ARUSER_W-1:0] i_aruser,
+
+  // Reorder buffer allocation
+  input  logic         [ROB_W:0] i_free_slots,
+  input  rob_ptr_t               i_alloc_ptr,
+  input  logic                   i_desc_full,
+  output logic                   o_alloc_valid,
+  output burst_lines_t           o_alloc_lines,
+  output rob_burst_t             o_alloc_desc,
+
+  // Line requests
+  output logic      o_req_valid,
+  input  logic      i_req_take,
+  output line_req_t o_req,
+  output slice_t    o_req_slice,
+
+  output logic o_idle
+);
+
+  localparam int unsigned AR_DEPTH = 2;
+
+  burst_t                         ar_in;
+  burst_t                         head;
+  logic                           head_valid;
+  logic                           ar_full;
+  logic                           ar_push;
+  logic                           ar_pop;
+  logic                           head_start;
+  logic                           head_fits;
+
+  logic                           split_active_r;
+  line_addr_t                     split_addr_r;
+  burst_lines_t                   split_left_r;
+  logic         [      ROB_W-1:0] split_slot_r;
+  part_t                          split_part_r;
+  logic         [            1:0] split_burst_r;
+  logic         [WRAP_LINE_W-1:0] split_wrap_r;
+
+  line_addr_t                     req_addr;
+  line_addr_t                     head_line;
+  logic         [WRAP_LINE_W-1:0] head_wrap;
+
+  // Accept AR and decide memory-ready per burst
+  assign o_arready = i_accept_en && !ar_full;
+  assign ar_push   = i_arvalid && o_arready;
+
+  always_comb begin
+    ar_in = '0;
+    ar_in.id = i_arid;
+    ar_in.addr = i_araddr;
+    ar_in.len = i_arlen;
+    ar_in.size = i_arsize;
+    ar_in.burst = i_arburst;
+    ar_in.part = part_t'(i_aruser);
+    ar_in.err = !i_mem_ready;
+    ar_in.lines = i_mem_ready ? rd_lines(i_araddr[OFFSET_W-1:0], i_arlen, i_arsize, i_arburst) : '0;
+  end
+
+  pt_ingress_fifo #(
+    .WIDTH($bits(burst_t)),
+    .DEPTH(AR_DEPTH)
+  ) u_ar_fifo (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push (ar_push),
+    .i_data (ar_in),
+    .i_pop  (ar_pop),
+    .o_data (head),
+    .o_valid(head_valid),
+    .o_full (ar_full)
+  );
+
+  // Start a burst when its slots are free
+  assign head_fits          = LINES_W'(i_free_slots) >= head.lines;
+  assign head_start         = !split_active_r && head_valid && head_fits && !i_desc_full;
+  assign ar_pop             = head_start && (head.err || i_req_take);
+
+  assign head_line          = head.addr[ADDR_W-1:OFFSET_W];
+  assign head_wrap          = wrap_lines_m1(head.len, head.size);
+
+  // Allocate slots and queue the burst for R
+  assign o_alloc_valid      = ar_pop;
+  assign o_alloc_lines      = head.lines;
+  assign o_alloc_desc.id    = head.id;
+  assign o_alloc_desc.addr  = head.addr[PAGE_W-1:0];
+  assign o_alloc_desc.len   = head.len;
+  assign o_alloc_desc.size  = head.size;
+  assign o_alloc_desc.burst = head.burst;
+  assign o_alloc_desc.err   = head.err;
+  assign o_alloc_desc.slot  = i_alloc_ptr;
+
+  // Present the current line
+  assign req_addr           = split_active_r ? split_addr_r : head_line;
+  assign o_req_valid        = split_active_r || (head_start && !head.err);
+
+  always_comb begin
+    o_req       = '0;
+    o_req.kind  = REQ_READ;
+    o_req.addr  = req_addr;
+    o_req.part  = split_active_r ? split_part_r : head.part;
+    o_req.port  = port_t'(PORT_ID);
+    o_req.tag   = split_active_r ? split_slot_r : i_alloc_ptr[ROB_W-1:0];
+    o_req.wmask = '0;
+    o_req.wdata = '0;
+  end
+
+  assign o_req_slice = slice_hash(req_addr, i_slices_log2);
+
+  // Walk the remaining lines of a burst
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      split_active_r <= 1'b0;
+    end else if (i_req_take) begin
+      if (split_active_r) begin
+        split_active_r <= split_left_r != LINES_W'(1);
+      end else begin
+        split_active_r <= head.lines != LINES_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_req_take) begin
+      if (split_active_r) begin
+        split_addr_r <= line_next(split_addr_r, split_burst_r, split_wrap_r);
+        split_left_r <= split_left_r - 1'b1;
+        split_slot_r <= split_slot_r + 1'b1;
+      end else begin
+        split_addr_r  <= line_next(head_line, head.burst, head_wrap);
+        split_left_r  <= head.lines - 1'b1;
+        split_slot_r  <= i_alloc_ptr[ROB_W-1:0] + 1'b1;
+        split_part_r  <= head.part;
+        split_burst_r <= head.burst;
+        split_wrap_r  <= head_wrap;
+      end
+    end
+  end
+
+  assign o_idle = !head_valid && !split_active_r;
+
+`ifndef SYNTHESIS
+  a_take_needs_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_take |-> o_req_valid);
+
+  a_burst_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ar_push |-> i_arsize <= SIZE_W'(MAX_SIZE) && i_arburst != 2'b11 &&
+      (i_arburst != AXI_BURST_FIXED || i_arlen <= AXI_LEN_W'(MAX_FIXED_LEN)));
+
+  a_incr_in_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ar_push && i_arburst == AXI_BURST_INCR |->
+      incr_in_page(
+      i_araddr[PAGE_W-1:0], i_arlen, i_arsize
+  ));
+
+  a_wrap_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ar_push && i_arburst == AXI_BURST_WRAP |->
+      (i_arlen == 8'd1 || i_arlen == 8'd3 || i_arlen == 8'd7 || i_arlen == 8'd15) &&
+      (i_araddr[LANE_W-1:0] & size_mask(
+      i_arsize
+  )) == '0);
+
+  a_lines_fit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid |-> head.lines <= LINES_W'(ROB_LINES));
+
+  a_ar_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_arvalid && !o_arready |=> i_arvalid && $stable(
+      {i_arid, i_araddr, i_arlen, i_arsize, i_arburst, i_aruser}
+  ));
+`endif
+
+endmodule

@@ -1,0 +1,297 @@
+// Ingress write gather
+
+module pt_ingress_wr
+  import pt_pkg::*;
+  import pt_ingress_pkg::*;
+#(
+  parameter int unsigned PORT_ID = 0
+) (
+  input logic       i_clk,
+  input logic       i_rst_n,
+  input logic [1:0] i_slices_log2,
+  input logic       i_mem_ready,
+  input logic       i_accept_en,
+
+  // AW and W channels
+  input  logic                  i_awvalid,
+  output logic                  o_awready,
+  input  logic  [   S_ID_W-1:0] i_awid,
+  input  logic  [   ADDR_W-1:0] i_awaddr,
+  input  logic  [AXI_LEN_W-1:0] i_awlen,
+  input  logic  [          2:0] i_awsize,
+  input  logic  [          1:0] i_awburst,
+  input  part_t                 i_awpart,
+  input  logic                  i_wvalid,
+  output logic                  o_wready,
+  input  logic  [ S_DATA_W-1:0] i_wdata,
+  input  logic  [ S_STRB_W-1:0] i_wstrb,
+  input  logic                  i_wlast,
+
+  // Write tracker
+  input  logic                      i_trk_full,
+  input  wtrk_idx_t                 i_trk_idx,
+  output logic                      o_trk_alloc,
+  output logic         [S_ID_W-1:0] o_trk_id,
+  output burst_lines_t              o_trk_lines,
+  output logic                      o_trk_err,
+  output logic                      o_trk_wdone,
+  output wtrk_idx_t                 o_trk_wdone_idx,
+
+  // Line requests
+  output logic      o_req_valid,
+  input  logic      i_req_take,
+  output line_req_t o_req,
+  output slice_t    o_req_slice,
+
+  output logic o_idle
+);
+
+  localparam int unsigned AW_DEPTH = 2;
+  localparam int unsigned QUARTERS = LINE_BYTES / S_STRB_W;
+
+  burst_t                       aw_in;
+  burst_t                       head;
+  logic                         head_valid;
+  logic                         aw_full;
+  logic                         aw_push;
+  logic                         load_cur;
+
+  // Burst being gathered
+  logic                         cur_valid_r;
+  logic       [ADDR_W-1:PAGE_W] cur_page_r;
+  logic       [  AXI_LEN_W-1:0] cur_len_r;
+  logic       [     SIZE_W-1:0] cur_size_r;
+  logic       [    BURST_W-1:0] cur_burst_r;
+  part_t                        cur_part_r;
+  logic                         cur_err_r;
+  page_off_t                    beat_addr_r;
+  logic       [  AXI_LEN_W-1:0] beats_left_r;
+  wtrk_idx_t                    trk_idx_r;
+  logic       [WRAP_LINE_W-1:0] cur_wrap_lines;
+  wrap_mask_t                   cur_wrap;
+  logic                         beat_last;
+  logic                         line_end_r;
+  logic                         line_end;
+  page_off_t                    next_addr;
+  logic                         head_line_end;
+  logic                         next_line_end;
+  logic                         beat;
+  logic                         burst_done;
+  lanes_t                       beat_strb;
+  line_addr_t                   beat_line;
+  req_kind_e                    line_kind;
+
+  // Line being gathered and line waiting to leave
+  line_data_t                   gather_data_r;
+  line_mask_t                   gather_mask_r;
+  line_data_t                   merged_data;
+  line_mask_t                   merged_mask;
+  logic                         send_valid_r;
+  line_req_t                    send_r;
+  slice_t                       send_slice_r;
+
+  // Accept AW and decide memory-ready per burst
+  assign o_awready = i_accept_en && !aw_full;
+  assign aw_push   = i_awvalid && o_awready;
+
+  always_comb begin
+    aw_in = '0;
+    aw_in.id = i_awid;
+    aw_in.addr = i_awaddr;
+    aw_in.len = i_awlen;
+    aw_in.size = i_awsize;
+    aw_in.burst = i_awburst;
+    aw_in.part = i_awpart;
+    aw_in.err = !i_mem_ready;
+    aw_in.lines = i_mem_ready ? wr_lines(i_awaddr[OFFSET_W-1:0], i_awlen, i_awsize, i_awburst) : '0;
+  end
+
+  pt_ingress_fifo #(
+    .WIDTH($bits(burst_t)),
+    .DEPTH(AW_DEPTH)
+  ) u_aw_fifo (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push (aw_push),
+    .i_data (aw_in),
+    .i_pop  (load_cur),
+    .o_data (head),
+    .o_valid(head_valid),
+    .o_full (aw_full)
+  );
+
+  // Locate the beat
+  assign cur_wrap = wrap_mask(cur_len_r, cur_size_r);
+  assign cur_wrap_lines = wrap_lines_m1(cur_len_r, cur_size_r);
+  assign beat_last = beats_left_r == '0;
+  assign next_addr = beat_next(beat_addr_r, cur_size_r, cur_burst_r, cur_wrap);
+  assign line_end = line_end_r;
+
+  // Find whether the next beat ends its line one cycle ahead, to keep WREADY shallow
+  assign head_line_end = head.len == '0 || head.burst == AXI_BURST_FIXED || beat_cross(
+      head.addr[OFFSET_W-1:0], head.size, head.burst, wrap_lines_m1(head.len, head.size)
+  );
+  assign next_line_end = beats_left_r == AXI_LEN_W'(1) || cur_burst_r == AXI_BURST_FIXED ||
+      beat_cross(
+      next_addr[OFFSET_W-1:0], cur_size_r, cur_burst_r, cur_wrap_lines
+  );
+
+  assign beat_line = {cur_page_r, beat_addr_r[PAGE_W-1:OFFSET_W]};
+
+  // Take W beats of the head burst; hold only a beat that would end a line while the
+  // previous line still waits
+  assign o_wready = i_accept_en && cur_valid_r && (cur_err_r || !send_valid_r || !line_end);
+  assign beat = i_wvalid && o_wready;
+
+  // Start the next burst and its tracker entry. The last beat always ends a line, so its
+  // handshake is decoded without the line-crossing logic.
+  assign burst_done = i_wvalid && i_accept_en && cur_valid_r && beat_last &&
+      (cur_err_r || !send_valid_r);
+  assign load_cur = (!cur_valid_r || burst_done) && head_valid && !i_trk_full;
+
+  assign o_trk_alloc = load_cur;
+  assign o_trk_id = head.id;
+  assign o_trk_lines = head.lines;
+  assign o_trk_err = head.err;
+  assign o_trk_wdone = burst_done;
+  assign o_trk_wdone_idx = trk_idx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cur_valid_r <= 1'b0;
+    end else if (load_cur) begin
+      cur_valid_r <= 1'b1;
+    end else if (burst_done) begin
+      cur_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load_cur) begin
+      cur_page_r   <= head.addr[ADDR_W-1:PAGE_W];
+      cur_len_r    <= head.len;
+      cur_size_r   <= head.size;
+      cur_burst_r  <= head.burst;
+      cur_part_r   <= head.part;
+      cur_err_r    <= head.err;
+      beat_addr_r  <= head.addr[PAGE_W-1:0];
+      beats_left_r <= head.len;
+      trk_idx_r    <= i_trk_idx;
+      line_end_r   <= head_line_end;
+    end else if (beat) begin
+      beat_addr_r  <= next_addr;
+      beats_left_r <= beats_left_r - 1'b1;
+      line_end_r   <= next_line_end;
+    end
+  end
+
+  // Place the strobed bytes by address and size
+  assign beat_strb = i_wstrb & beat_lanes(beat_addr_r[LANE_W-1:0], cur_size_r);
+
+  always_comb begin
+    merged_data = gather_data_r;
+    merged_mask = gather_mask_r;
+    for (int unsigned q = 0; q < QUARTERS; q++) begin
+      for (int unsigned b = 0; b < S_STRB_W; b++) begin
+        if (beat_addr_r[OFFSET_W-1:LANE_W] == QUARTER_W'(q) && beat_strb[b]) begin
+          merged_data[(q*S_STRB_W+b)*8+:8] = i_wdata[b*8+:8];
+          merged_mask[q*S_STRB_W+b]        = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gather_mask_r <= '0;
+    end else if (beat && !cur_err_r) begin
+      gather_mask_r <= line_end ? '0 : merged_mask;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat && !cur_err_r && !line_end) begin
+      gather_data_r <= merged_data;
+    end
+  end
+
+  // Classify the line
+  assign line_kind = REQ_WRITE;
+
+  // Hand a finished line to the request arbiter
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      send_valid_r <= 1'b0;
+    end else if (beat && !cur_err_r && line_end) begin
+      send_valid_r <= 1'b1;
+    end else if (i_req_take) begin
+      send_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat && !cur_err_r && line_end) begin
+      send_r.kind  <= line_kind;
+      send_r.addr  <= beat_line;
+      send_r.part  <= cur_part_r;
+      send_r.port  <= port_t'(PORT_ID);
+      send_r.tag   <= (ROB_W)'(trk_idx_r);
+      send_r.wmask <= merged_mask;
+      send_r.wdata <= merged_data;
+      send_slice_r <= slice_hash(beat_line, i_slices_log2);
+    end
+  end
+
+  assign o_req_valid = send_valid_r;
+  assign o_req       = send_r;
+  assign o_req_slice = send_slice_r;
+
+  assign o_idle      = !head_valid && !cur_valid_r && !send_valid_r;
+
+`ifndef SYNTHESIS
+  a_take_needs_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_take |-> o_req_valid);
+
+  a_no_send_overwrite :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      beat && !cur_err_r && line_end |-> !send_valid_r);
+
+  a_line_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cur_valid_r |-> line_end_r == (beat_last || cur_burst_r == AXI_BURST_FIXED ||
+      beat_cross(
+      beat_addr_r[OFFSET_W-1:0], cur_size_r, cur_burst_r, cur_wrap_lines
+  )));
+
+  a_burst_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) burst_done == (beat && beat_last));
+
+  a_wlast_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat |-> i_wlast == beat_last);
+
+  a_burst_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      aw_push |-> i_awsize <= SIZE_W'(MAX_SIZE) && i_awburst != 2'b11 &&
+      (i_awburst != AXI_BURST_FIXED || i_awlen <= AXI_LEN_W'(MAX_FIXED_LEN)));
+
+  a_incr_in_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      aw_push && i_awburst == AXI_BURST_INCR |->
+      incr_in_page(
+      i_awaddr[PAGE_W-1:0], i_awlen, i_awsize
+  ));
+
+  a_aw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_awvalid && !o_awready |=> i_awvalid && $stable(
+      {i_awid, i_awaddr, i_awlen, i_awsize, i_awburst, i_awpart}
+  ));
+
+  a_w_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wvalid && !o_wready |=> i_wvalid && $stable(
+      {i_wdata, i_wstrb, i_wlast}
+  ));
+`endif
+
+endmodule
