@@ -199,7 +199,7 @@ The error log keeps the first uncorrectable or memory error (kind, slice, set, w
 Registers
 ---------
 
-Registers are 32 bits wide at word-aligned APB addresses. Every access completes in its first access cycle (PREADY high). A read or write of an unmapped address, a write with PSTRB other than all ones, and a write of an illegal value return PSLVERR and change nothing; a read then returns zero. Reserved bits read as zero and ignore writes. PPROT is ignored.
+Registers are 32 bits wide at word-aligned APB addresses. Every access completes in its first access cycle (PREADY high). A read or write of an unmapped address, a write with PSTRB other than all ones, and a write of an illegal value return PSLVERR and change nothing; a read then returns zero. Reserved bits read as zero and ignore writes. Writes to read-only registers are ignored and complete with OKAY. PPROT is ignored. Registers whose reset value is not given reset to zero, except ``STASHr_CFG``, which resets with HDR_LINES and NUM_BUFS at 1.
 
 ==========  ==================  ======  ==================================================
 Address     Name                Access  Contents
@@ -288,7 +288,7 @@ Other rules
 - ``PART_MASKn`` of zero is illegal.
 - ``CAR_CTRL`` writes are legal only while CAR is neither live nor busy; WAYS must be 1 to 16 and EXIT 0 to 2. ``CAR_CMD.ENTER`` is legal only while CAR is neither live nor busy, the cache is enabled and the base is aligned; ``EXIT`` only while CAR is live and not busy; both bits together are illegal.
 - ``MAINT_CMD`` with START is legal only while no command runs and OP is not 0. A set/way command with SLICE above the enabled slices is illegal.
-- ``STASHr_CFG``: BUF_SIZE 0 to 3 gives 2, 4, 8 or 16 KiB; HDR_LINES must be 1 to 8 (64 to 512 bytes) and NUM_BUFS at least 1; a write setting EN is illegal unless the base is aligned to the buffer size.
+- ``STASHr_CFG``: BUF_SIZE 0 to 3 gives 2, 4, 8 or 16 KiB; HDR_LINES must be 1 to 8 (64 to 512 bytes) and NUM_BUFS at least 1; a write setting EN is illegal unless the base is aligned to the buffer size, and a base write that would misalign an enabled window is illegal.
 - ``ERR_INJ`` arms an injection on the next data row or tag entry written in the chosen slice: bit BIT_A (and BIT_B when DOUBLE is set) of the stored row is flipped. ARM clears itself when the injection is done.
 
 Interrupts

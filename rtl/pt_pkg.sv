@@ -369,7 +369,11 @@ package pt_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_ERR_ADDR_HI = 12'h10C;
   localparam logic [APB_ADDR_W-1:0] REG_ERR_COUNT = 12'h110;
   localparam logic [APB_ADDR_W-1:0] REG_ERR_INJ = 12'h140;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_INJ_BITS = 12'h144;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_BASE = 12'h200;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_RET_INSERTS = 12'h280;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_RET_HITS = 12'h284;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_CLEAR = 12'h28C;
 
   localparam logic [31:0] ID_VALUE = 32'h5054_4C43;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;

@@ -2,32 +2,497 @@
 
 module pt_regs
   import pt_pkg::*;
+  import pt_regs_pkg::*;
 (
-  input  logic                     i_clk,
-  input  logic                     i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // APB4
-  input  logic                     i_psel,
-  input  logic                     i_penable,
-  input  logic                     i_pwrite,
-  input  logic [APB_ADDR_W-1:0]    i_paddr,
-  input  logic [APB_DATA_W-1:0]    i_pwdata,
-  input  logic [APB_DATA_W/8-1:0]  i_pstrb,
-  input  logic [2:0]               i_pprot,
-  output logic                     o_pready,
-  output logic [APB_DATA_W-1:0]    o_prdata,
-  output logic                     o_pslverr,
+  input  logic                    i_psel,
+  input  logic                    i_penable,
+  input  logic                    i_pwrite,
+  input  logic [  APB_ADDR_W-1:0] i_paddr,
+  input  logic [  APB_DATA_W-1:0] i_pwdata,
+  input  logic [APB_DATA_W/8-1:0] i_pstrb,
+  input  logic [             2:0] i_pprot,
+  output logic                    o_pready,
+  output logic [  APB_DATA_W-1:0] o_prdata,
+  output logic                    o_pslverr,
 
   // Configuration and status
-  output cfg_t                     o_cfg,
-  input  logic                     i_init_done,
-  input  logic                     i_mem_ready,
-  input  logic                     i_idle,
-  input  logic                     i_empty,
-  input  logic                     i_mem_err,
+  output cfg_t o_cfg,
+  input  logic i_init_done,
+  input  logic i_mem_ready,
+  input  logic i_idle,
+  input  logic i_empty,
+  input  logic i_mem_err,
 
-  output logic                     o_irq_err,
-  output logic                     o_irq_maint
+  output logic o_irq_err,
+  output logic o_irq_maint
 );
+
+  // APB access phase
+  logic                         access;
+  logic                         write_access;
+  logic                         read_access;
+
+  // Address decode
+  logic                         sel_id;
+  logic                         sel_version;
+  logic                         sel_ctrl;
+  logic                         sel_status;
+  logic                         sel_sc_cfg;
+  logic                         sel_irq_status;
+  logic                         sel_irq_enable;
+  logic       [  NUM_PARTS-1:0] sel_part_mask;
+  logic                         sel_car_ctrl;
+  logic                         sel_car_base_lo;
+  logic                         sel_car_base_hi;
+  logic                         sel_car_cmd;
+  logic                         sel_maint_cmd;
+  logic                         sel_maint_start_lo;
+  logic                         sel_maint_start_hi;
+  logic                         sel_maint_end_lo;
+  logic                         sel_maint_end_hi;
+  logic                         sel_maint_sel;
+  logic       [STASH_PORTS-1:0] sel_stash_base_lo;
+  logic       [STASH_PORTS-1:0] sel_stash_base_hi;
+  logic       [STASH_PORTS-1:0] sel_stash_cfg;
+  logic                         sel_err_inj;
+  logic                         sel_err_inj_bits;
+  logic                         mapped;
+
+  // Write checks
+  ctrl_t                        ctrl_wr;
+  logic                         ctrl_legal;
+  logic                         sc_cfg_legal;
+  logic                         part_mask_legal;
+  car_ctrl_t                    car_ctrl_wr;
+  logic                         car_ctrl_legal;
+  logic                         car_cmd_legal;
+  logic                         maint_cmd_legal;
+  logic       [STASH_PORTS-1:0] stash_base_lo_legal;
+  logic       [STASH_PORTS-1:0] stash_cfg_legal;
+  logic                         value_legal;
+  logic                         write_error;
+  logic                         write_en;
+
+  // Registers
+  ctrl_t                        ctrl_r;
+  sc_cfg_t                      sc_cfg_r;
+  logic       [      IRQ_W-1:0] irq_status_r;
+  logic       [      IRQ_W-1:0] irq_status_nxt;
+  logic       [      IRQ_W-1:0] irq_enable_r;
+  logic       [      IRQ_W-1:0] irq_enable_nxt;
+  logic       [      IRQ_W-1:0] irq_set;
+  logic       [      IRQ_W-1:0] irq_clear;
+  logic       [      IRQ_W-1:0] irq_out_r;
+  way_mask_t  [  NUM_PARTS-1:0] part_mask_r;
+  car_ctrl_t                    car_ctrl_r;
+  logic       [     ADDR_W-1:0] car_base_r;
+  maint_cmd_t                   maint_cmd_r;
+  logic       [     ADDR_W-1:0] maint_start_r;
+  logic       [     ADDR_W-1:0] maint_end_r;
+  maint_sel_t                   maint_sel_r;
+  logic       [  ERR_INJ_W-1:0] err_inj_r;
+  inj_bits_t                    inj_bits_r;
+
+  // Stash windows
+  word_t      [STASH_PORTS-1:0] stash_base_lo_rd;
+  word_t      [STASH_PORTS-1:0] stash_base_hi_rd;
+  word_t      [STASH_PORTS-1:0] stash_cfg_rd;
+  stash_win_t [STASH_PORTS-1:0] stash_win;
+
+  // CAR and maintenance state
+  logic                         car_live;
+  logic                         car_busy;
+  logic                         maint_busy;
+
+  // Assertion terms
+  logic                         part_masks_nonzero;
+
+  // Read path
+  word_t                        status_word;
+  word_t                        read_word;
+
+  // Decode the access phase
+  assign access       = i_psel && i_penable;
+  assign write_access = access && i_pwrite;
+  assign read_access  = access && !i_pwrite;
+
+  // Decode the address
+  always_comb begin
+    sel_id             = (i_paddr == REG_ID);
+    sel_version        = (i_paddr == REG_VERSION);
+    sel_ctrl           = (i_paddr == REG_CTRL);
+    sel_status         = (i_paddr == REG_STATUS);
+    sel_sc_cfg         = (i_paddr == REG_SC_CFG);
+    sel_irq_status     = (i_paddr == REG_IRQ_STATUS);
+    sel_irq_enable     = (i_paddr == REG_IRQ_ENABLE);
+    sel_car_ctrl       = (i_paddr == REG_CAR_CTRL);
+    sel_car_base_lo    = (i_paddr == REG_CAR_BASE_LO);
+    sel_car_base_hi    = (i_paddr == REG_CAR_BASE_HI);
+    sel_car_cmd        = (i_paddr == REG_CAR_CMD);
+    sel_maint_cmd      = (i_paddr == REG_MAINT_CMD);
+    sel_maint_start_lo = (i_paddr == REG_MAINT_START_LO);
+    sel_maint_start_hi = (i_paddr == REG_MAINT_START_HI);
+    sel_maint_end_lo   = (i_paddr == REG_MAINT_END_LO);
+    sel_maint_end_hi   = (i_paddr == REG_MAINT_END_HI);
+    sel_maint_sel      = (i_paddr == REG_MAINT_SEL);
+    sel_err_inj        = (i_paddr == REG_ERR_INJ);
+    sel_err_inj_bits   = (i_paddr == REG_ERR_INJ_BITS);
+    for (int n = 0; n < NUM_PARTS; n++) begin
+      sel_part_mask[n] = (i_paddr == REG_PART_MASK0 + APB_ADDR_W'(PART_MASK_STRIDE * n));
+    end
+    for (int r = 0; r < STASH_PORTS; r++) begin
+      sel_stash_base_lo[r] = (i_paddr == REG_STASH0_BASE_LO + APB_ADDR_W'(STASH_STRIDE * r));
+      sel_stash_base_hi[r] = (i_paddr == REG_STASH0_BASE_HI + APB_ADDR_W'(STASH_STRIDE * r));
+      sel_stash_cfg[r]     = (i_paddr == REG_STASH0_CFG + APB_ADDR_W'(STASH_STRIDE * r));
+    end
+  end
+
+  // Error log, error counts and event counters are not mapped, so they answer PSLVERR
+  assign mapped = sel_id || sel_version || sel_ctrl || sel_status || sel_sc_cfg ||
+      sel_irq_status || sel_irq_enable || (|sel_part_mask) || sel_car_ctrl || sel_car_base_lo ||
+      sel_car_base_hi || sel_car_cmd || sel_maint_cmd || sel_maint_start_lo ||
+      sel_maint_start_hi || sel_maint_end_lo || sel_maint_end_hi || sel_maint_sel ||
+      (|sel_stash_base_lo) || (|sel_stash_base_hi) || (|sel_stash_cfg) || sel_err_inj ||
+      sel_err_inj_bits;
+
+  // CAR commands and maintenance starts are refused below, so no walk is ever running
+  assign car_live = 1'b0;
+  assign car_busy = 1'b0;
+  assign maint_busy = 1'b0;
+
+  // Check CTRL: the slice count changes only on a disabled, empty and idle block
+  assign ctrl_wr = ctrl_t'(i_pwdata[$bits(ctrl_t)-1:0]);
+  assign ctrl_legal = (ctrl_wr.slices_log2 != SLICES_ILLEGAL) &&
+      ((ctrl_wr.slices_log2 == ctrl_r.slices_log2) ||
+       (!ctrl_r.enable && !ctrl_wr.enable && i_empty && i_idle));
+
+  // Check SC_CFG and the partition masks
+  assign sc_cfg_legal = i_pwdata[SCT_LIMIT_LSB+:SCT_LIMIT_W] <= SCT_LIMIT_MAX;
+  assign part_mask_legal = i_pwdata[NUM_WAYS-1:0] != '0;
+
+  // Check CAR_CTRL and CAR_CMD; entry and exit answer PSLVERR because no walker runs them
+  assign car_ctrl_wr = car_ctrl_t'({
+    i_pwdata[CAR_PART_LSB+:PART_W],
+    i_pwdata[CAR_EXIT_LSB+:$bits(car_exit_e)],
+    i_pwdata[CAR_WAYS_LSB+:CAR_WAYS_W]
+  });
+  assign car_ctrl_legal = !car_live && !car_busy && (car_ctrl_wr.ways != '0) &&
+      (car_ctrl_wr.ways <= CAR_WAYS_MAX) && (car_ctrl_wr.exit_mode <= CAR_EXIT_DISCARD);
+  assign car_cmd_legal = i_pwdata[CAR_CMD_W-1:0] == '0;
+
+  // Check MAINT_CMD; a start answers PSLVERR because no engine runs it
+  assign maint_cmd_legal = !i_pwdata[MAINT_START_BIT];
+
+  // Select the check of the addressed register
+  always_comb begin
+    value_legal = 1'b1;
+    if (sel_ctrl) value_legal = ctrl_legal;
+    if (sel_sc_cfg) value_legal = sc_cfg_legal;
+    if (|sel_part_mask) value_legal = part_mask_legal;
+    if (sel_car_ctrl) value_legal = car_ctrl_legal;
+    if (sel_car_cmd) value_legal = car_cmd_legal;
+    if (sel_maint_cmd) value_legal = maint_cmd_legal;
+    if (|(sel_stash_base_lo & ~stash_base_lo_legal)) value_legal = 1'b0;
+    if (|(sel_stash_cfg & ~stash_cfg_legal)) value_legal = 1'b0;
+  end
+
+  assign write_error = !mapped || (i_pstrb != '1) || !value_legal;
+  assign write_en    = write_access && !write_error;
+
+  // Control registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctrl_r.enable         <= 1'b0;
+      ctrl_r.slices_log2    <= SLICES_RESET;
+      ctrl_r.policy_plru    <= 1'b0;
+      ctrl_r.ret_enable     <= 1'b0;
+      ctrl_r.probe_parallel <= 1'b0;
+      sc_cfg_r.alpha        <= ALPHA_RESET;
+      sc_cfg_r.sct_limit    <= SCT_LIMIT_MAX;
+      for (int n = 0; n < NUM_PARTS; n++) begin
+        part_mask_r[n] <= '1;
+      end
+    end else begin
+      if (write_en && sel_ctrl) begin
+        ctrl_r <= ctrl_wr;
+      end
+      if (write_en && sel_sc_cfg) begin
+        sc_cfg_r.alpha     <= i_pwdata[ALPHA_W-1:0];
+        sc_cfg_r.sct_limit <= i_pwdata[SCT_LIMIT_LSB+:SCT_LIMIT_W];
+      end
+      for (int n = 0; n < NUM_PARTS; n++) begin
+        if (write_en && sel_part_mask[n]) begin
+          part_mask_r[n] <= i_pwdata[NUM_WAYS-1:0];
+        end
+      end
+    end
+  end
+
+  // CAR registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      car_ctrl_r.part      <= '0;
+      car_ctrl_r.exit_mode <= CAR_EXIT_KEEP;
+      car_ctrl_r.ways      <= CAR_WAYS_W'(1);
+      car_base_r           <= '0;
+    end else begin
+      if (write_en && sel_car_ctrl) begin
+        car_ctrl_r <= car_ctrl_wr;
+      end
+      if (write_en && sel_car_base_lo) begin
+        car_base_r[APB_DATA_W-1:0] <= i_pwdata;
+      end
+      if (write_en && sel_car_base_hi) begin
+        car_base_r[ADDR_W-1:APB_DATA_W] <= i_pwdata[BASE_HI_W-1:0];
+      end
+    end
+  end
+
+  // Maintenance and injection registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      maint_cmd_r   <= '0;
+      maint_start_r <= '0;
+      maint_end_r   <= '0;
+      maint_sel_r   <= '0;
+      err_inj_r     <= '0;
+      inj_bits_r    <= '0;
+    end else begin
+      if (write_en && sel_maint_cmd) begin
+        maint_cmd_r.op    <= i_pwdata[MAINT_OP_LSB+:2];
+        maint_cmd_r.scope <= i_pwdata[MAINT_SCOPE_LSB+:2];
+      end
+      if (write_en && sel_maint_start_lo) begin
+        maint_start_r[APB_DATA_W-1:0] <= i_pwdata;
+      end
+      if (write_en && sel_maint_start_hi) begin
+        maint_start_r[ADDR_W-1:APB_DATA_W] <= i_pwdata[BASE_HI_W-1:0];
+      end
+      if (write_en && sel_maint_end_lo) begin
+        maint_end_r[APB_DATA_W-1:0] <= i_pwdata;
+      end
+      if (write_en && sel_maint_end_hi) begin
+        maint_end_r[ADDR_W-1:APB_DATA_W] <= i_pwdata[BASE_HI_W-1:0];
+      end
+      if (write_en && sel_maint_sel) begin
+        maint_sel_r.part  <= i_pwdata[MAINT_SEL_PART_LSB+:PART_W];
+        maint_sel_r.set   <= i_pwdata[MAINT_SEL_SET_LSB+:SET_W];
+        maint_sel_r.way   <= i_pwdata[MAINT_SEL_WAY_LSB+:WAY_W];
+        maint_sel_r.slice <= i_pwdata[MAINT_SEL_SLICE_LSB+:SLICE_W];
+      end
+      if (write_en && sel_err_inj) begin
+        err_inj_r <= i_pwdata[ERR_INJ_W-1:0];
+      end
+      if (write_en && sel_err_inj_bits) begin
+        inj_bits_r.bit_a <= i_pwdata[INJ_BIT_A_LSB+:INJ_BIT_W];
+        inj_bits_r.bit_b <= i_pwdata[INJ_BIT_B_LSB+:INJ_BIT_W];
+      end
+    end
+  end
+
+  // Stash windows of the radio ports
+  for (genvar r = 0; r < STASH_PORTS; r++) begin : g_stash
+    pt_regs_stash u_stash (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_wr_base_lo   (write_en && sel_stash_base_lo[r]),
+      .i_wr_base_hi   (write_en && sel_stash_base_hi[r]),
+      .i_wr_cfg       (write_en && sel_stash_cfg[r]),
+      .i_wdata        (i_pwdata),
+      .o_base_lo_legal(stash_base_lo_legal[r]),
+      .o_cfg_legal    (stash_cfg_legal[r]),
+      .o_base_lo      (stash_base_lo_rd[r]),
+      .o_base_hi      (stash_base_hi_rd[r]),
+      .o_cfg          (stash_cfg_rd[r]),
+      .o_win          (stash_win[r])
+    );
+  end
+
+  // Interrupts: a new event wins over a clear in the same cycle
+  assign irq_set[IRQ_ERR_BIT]   = i_mem_err;
+  assign irq_set[IRQ_MAINT_BIT] = 1'b0;
+  assign irq_clear              = (write_en && sel_irq_status) ? i_pwdata[IRQ_W-1:0] : '0;
+  assign irq_status_nxt         = (irq_status_r & ~irq_clear) | irq_set;
+  assign irq_enable_nxt         = (write_en && sel_irq_enable) ? i_pwdata[IRQ_W-1:0] : irq_enable_r;
+
+  // Register the interrupt lines from the next state, so they follow the registers exactly
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_status_r <= '0;
+      irq_enable_r <= '0;
+      irq_out_r    <= '0;
+    end else begin
+      irq_status_r <= irq_status_nxt;
+      irq_enable_r <= irq_enable_nxt;
+      irq_out_r    <= irq_status_nxt & irq_enable_nxt;
+    end
+  end
+
+  assign o_irq_err   = irq_out_r[IRQ_ERR_BIT];
+  assign o_irq_maint = irq_out_r[IRQ_MAINT_BIT];
+
+  // Assemble STATUS
+  always_comb begin
+    status_word                        = '0;
+    status_word[STATUS_INIT_DONE_BIT]  = i_init_done;
+    status_word[STATUS_MEM_READY_BIT]  = i_mem_ready;
+    status_word[STATUS_IDLE_BIT]       = i_idle;
+    status_word[STATUS_EMPTY_BIT]      = i_empty;
+    status_word[STATUS_CAR_LIVE_BIT]   = car_live;
+    status_word[STATUS_CAR_BUSY_BIT]   = car_busy;
+    status_word[STATUS_MAINT_BUSY_BIT] = maint_busy;
+  end
+
+  // Read multiplexer; selects are one-hot
+  always_comb begin
+    read_word = '0;
+    if (sel_id) read_word = ID_VALUE;
+    if (sel_version) read_word = VERSION_VALUE;
+    if (sel_ctrl) read_word = word_t'(ctrl_r);
+    if (sel_status) read_word = status_word;
+    if (sel_sc_cfg) begin
+      read_word[ALPHA_W-1:0]                = sc_cfg_r.alpha;
+      read_word[SCT_LIMIT_LSB+:SCT_LIMIT_W] = sc_cfg_r.sct_limit;
+    end
+    if (sel_irq_status) read_word = word_t'(irq_status_r);
+    if (sel_irq_enable) read_word = word_t'(irq_enable_r);
+    for (int n = 0; n < NUM_PARTS; n++) begin
+      if (sel_part_mask[n]) read_word = word_t'(part_mask_r[n]);
+    end
+    if (sel_car_ctrl) begin
+      read_word[CAR_WAYS_LSB+:CAR_WAYS_W]        = car_ctrl_r.ways;
+      read_word[CAR_EXIT_LSB+:$bits(car_exit_e)] = car_ctrl_r.exit_mode;
+      read_word[CAR_PART_LSB+:PART_W]            = car_ctrl_r.part;
+    end
+    if (sel_car_base_lo) read_word = car_base_r[APB_DATA_W-1:0];
+    if (sel_car_base_hi) read_word = word_t'(car_base_r[ADDR_W-1:APB_DATA_W]);
+    if (sel_maint_cmd) begin
+      read_word[MAINT_OP_LSB+:2]    = maint_cmd_r.op;
+      read_word[MAINT_SCOPE_LSB+:2] = maint_cmd_r.scope;
+      read_word[APB_DATA_W-1]       = maint_busy;
+    end
+    if (sel_maint_start_lo) read_word = maint_start_r[APB_DATA_W-1:0];
+    if (sel_maint_start_hi) read_word = word_t'(maint_start_r[ADDR_W-1:APB_DATA_W]);
+    if (sel_maint_end_lo) read_word = maint_end_r[APB_DATA_W-1:0];
+    if (sel_maint_end_hi) read_word = word_t'(maint_end_r[ADDR_W-1:APB_DATA_W]);
+    if (sel_maint_sel) begin
+      read_word[MAINT_SEL_PART_LSB+:PART_W]   = maint_sel_r.part;
+      read_word[MAINT_SEL_SET_LSB+:SET_W]     = maint_sel_r.set;
+      read_word[MAINT_SEL_WAY_LSB+:WAY_W]     = maint_sel_r.way;
+      read_word[MAINT_SEL_SLICE_LSB+:SLICE_W] = maint_sel_r.slice;
+    end
+    for (int r = 0; r < STASH_PORTS; r++) begin
+      if (sel_stash_base_lo[r]) read_word = stash_base_lo_rd[r];
+      if (sel_stash_base_hi[r]) read_word = stash_base_hi_rd[r];
+      if (sel_stash_cfg[r]) read_word = stash_cfg_rd[r];
+    end
+    if (sel_err_inj) read_word = word_t'(err_inj_r);
+    if (sel_err_inj_bits) begin
+      read_word[INJ_BIT_A_LSB+:INJ_BIT_W] = inj_bits_r.bit_a;
+      read_word[INJ_BIT_B_LSB+:INJ_BIT_W] = inj_bits_r.bit_b;
+    end
+  end
+
+  // Answer in the first access cycle; an error read returns zero
+  assign o_pready  = 1'b1;
+  assign o_prdata  = (read_access && mapped) ? read_word : '0;
+  assign o_pslverr = access && (i_pwrite ? write_error : !mapped);
+
+  // Configuration
+  always_comb begin
+    o_cfg = '0;
+    o_cfg.enable = ctrl_r.enable;
+    o_cfg.slices_log2 = ctrl_r.slices_log2;
+    o_cfg.policy_plru = ctrl_r.policy_plru;
+    o_cfg.ret_enable = ctrl_r.ret_enable;
+    o_cfg.probe_parallel = ctrl_r.probe_parallel;
+    o_cfg.alpha = sc_cfg_r.alpha;
+    o_cfg.sct_limit = sc_cfg_r.sct_limit;
+    o_cfg.part_mask = part_mask_r;
+    o_cfg.car_live = car_live;
+    o_cfg.car_base = car_base_r;
+    o_cfg.car_size = ADDR_W'(car_ctrl_r.ways) << (CAR_WAY_LOG2 + 32'(ctrl_r.slices_log2));
+    o_cfg.lock_mask = car_live ? way_mask_t'((LOCK_W'(1) << car_ctrl_r.ways) - LOCK_W'(1)) : '0;
+    o_cfg.car_part = car_ctrl_r.part;
+    o_cfg.stash = stash_win;
+  end
+
+  // APB handshake
+  always_comb begin
+    part_masks_nonzero = 1'b1;
+    for (int n = 0; n < NUM_PARTS; n++) begin
+      if (part_mask_r[n] == '0) part_masks_nonzero = 1'b0;
+    end
+  end
+
+  a_pready_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> o_pready);
+
+  a_pslverr_in_access_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> access);
+
+  a_prdata_zero_on_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (access && o_pslverr) |-> o_prdata == '0);
+
+  // Decode invariants
+  a_select_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {
+        sel_id,
+        sel_version,
+        sel_ctrl,
+        sel_status,
+        sel_sc_cfg,
+        sel_irq_status,
+        sel_irq_enable,
+        sel_part_mask,
+        sel_car_ctrl,
+        sel_car_base_lo,
+        sel_car_base_hi,
+        sel_car_cmd,
+        sel_maint_cmd,
+        sel_maint_start_lo,
+        sel_maint_start_hi,
+        sel_maint_end_lo,
+        sel_maint_end_hi,
+        sel_maint_sel,
+        sel_stash_base_lo,
+        sel_stash_base_hi,
+        sel_stash_cfg,
+        sel_err_inj,
+        sel_err_inj_bits
+      }
+  ));
+
+  // Register invariants
+  a_slices_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctrl_r.slices_log2 != SLICES_ILLEGAL);
+
+  a_slices_change_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (write_en && sel_ctrl && (ctrl_wr.slices_log2 != ctrl_r.slices_log2))
+      |-> (!ctrl_r.enable && !ctrl_wr.enable && i_empty && i_idle));
+
+  a_sct_limit_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sc_cfg_r.sct_limit <= SCT_LIMIT_MAX);
+
+  a_part_masks_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) part_masks_nonzero);
+
+  a_car_ways_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (car_ctrl_r.ways != '0) && (car_ctrl_r.ways <= CAR_WAYS_MAX));
+
+  a_irq_err_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_irq_err == (irq_status_r[IRQ_ERR_BIT] && irq_enable_r[IRQ_ERR_BIT]));
+
+  a_irq_maint_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_irq_maint == (irq_status_r[IRQ_MAINT_BIT] && irq_enable_r[IRQ_MAINT_BIT]));
 
 endmodule
