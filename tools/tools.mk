@@ -1,0 +1,15 @@
+# EDA tool commands. Only this folder names the synthesis, simulation,
+# layout and equivalence tools; the rest of the project uses these variables.
+
+SYNTH        ?= gatesyn
+SIM          ?= poppy
+ROUTER       ?= laypnr
+EQUIV        ?= eqcheck
+
+# Simulator: run a SystemVerilog testbench, or build a C++ harness with
+# Verilator's options (one harness serves both simulators)
+SIM_RUN      := $(SIM) sim
+SIM_VERILATE := $(SIM) verilate
+
+# Synthesis lint: $(ELAB) TOP FILE_LIST MACRO_LIST OUTPUT_DIR
+ELAB         := tools/elab.sh
