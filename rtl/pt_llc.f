@@ -1,0 +1,52 @@
+rtl/pt_pkg.sv
+rtl/pt_data_pkg.sv
+rtl/pt_ingress_pkg.sv
+rtl/pt_mshr_pkg.sv
+rtl/pt_regs_pkg.sv
+rtl/pt_slice_pkg.sv
+rtl/pt_data_array.sv
+rtl/pt_data_bank.sv
+rtl/pt_hazard_cam.sv
+rtl/pt_ingress.sv
+rtl/pt_ingress_fifo.sv
+rtl/pt_ingress_rd.sv
+rtl/pt_ingress_rr_arb.sv
+rtl/pt_ingress_skid.sv
+rtl/pt_ingress_wr.sv
+rtl/pt_mem_arb.sv
+rtl/pt_mem_fifo.sv
+rtl/pt_mem_port.sv
+rtl/pt_mem_rd_path.sv
+rtl/pt_mem_wr_path.sv
+rtl/pt_mem_wr_table.sv
+rtl/pt_mshr_arb.sv
+rtl/pt_mshr_entry.sv
+rtl/pt_mshr_file.sv
+rtl/pt_mshr_fill_buf.sv
+rtl/pt_mshr_find_first.sv
+rtl/pt_ram_1p.sv
+rtl/pt_ram_1r1w.sv
+rtl/pt_regs.sv
+rtl/pt_regs_stash.sv
+rtl/pt_repl_select.sv
+rtl/pt_repl_update.sv
+rtl/pt_replay_queue.sv
+rtl/pt_req_xbar.sv
+rtl/pt_resp_xbar.sv
+rtl/pt_return_queue.sv
+rtl/pt_rob.sv
+rtl/pt_secded_dec.sv
+rtl/pt_secded_enc.sv
+rtl/pt_slice.sv
+rtl/pt_slice_arb.sv
+rtl/pt_slice_ctrl.sv
+rtl/pt_slice_fifo.sv
+rtl/pt_slice_lookup.sv
+rtl/pt_slice_victim.sv
+rtl/pt_state_array.sv
+rtl/pt_sync.sv
+rtl/pt_tag_array.sv
+rtl/pt_tag_ecc.sv
+rtl/pt_wbb.sv
+rtl/pt_wtrk.sv
+rtl/pt_llc.sv
