@@ -1,0 +1,119 @@
+#!/usr/bin/env bash
+# Top-level test runner
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+build="$root/build/dv"
+list="$root/dv/tests/testlist"
+known="$root/dv/tests/known_failures.txt"
+# Settings from the environment: the verilating command, extra options (coverage),
+# parallel tests, a test-name filter and the design's file list
+verilate=${DV_VERILATE:-verilator}
+jobs=${DV_JOBS:-$(nproc)}
+filter=${DV_FILTER:-.}
+filelist=${DV_FILELIST:-rtl/pt_llc.f}
+work="$build/$(basename "$filelist" .f)"
+objdir="$work/obj"
+binary="$objdir/pt_llc_tb"
+
+if [[ ! -f "$list" ]]; then
+  echo "no test list at dv/tests/testlist"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+mkdir -p "$work/logs"
+results=$(mktemp -d "$work/results.XXXXXX")
+trap 'rm -rf "$results"' EXIT
+
+# Build
+echo "building the testbench with $verilate"
+cd "$root" || exit 2
+# Build under a lock, so runs started together share one build
+exec 9>"$work/build.lock"
+flock 9
+# shellcheck disable=SC2086
+if ! $verilate --cc --exe --build -j "$jobs" \
+    --top-module pt_llc --assert --x-assign unique --x-initial unique \
+    -Wno-fatal -Wno-lint -Wno-style \
+    -Mdir "$objdir" -o pt_llc_tb \
+    --output-groups 0 --output-split-cfuncs 2000 \
+    -CFLAGS "-std=c++17 -I$root/dv/tb" \
+    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+    ${DV_VFLAGS:-} \
+    -f "$filelist" dv/tb/*.cpp >"$work/logs/build.log" 2>&1; then
+  tail -n 40 "$work/logs/build.log"
+  echo "build failed"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+flock -u 9
+
+# Known failures: test name, optional seed, reason
+declare -A known_reason
+if [[ -f "$known" ]]; then
+  while read -r name rest; do
+    [[ -z "$name" || "$name" == \#* ]] && continue
+    known_reason[$name]="$rest"
+  done <"$known"
+fi
+
+# Run one test; prints its line and leaves its result
+run_one() {
+  local name=$1 seed=$2
+  shift 2
+  local log="$work/logs/${name}_${seed}.log"
+  local start end status
+  start=$(date +%s)
+  timeout 900 "$binary" "+test=$name" "+seed=$seed" \
+    +verilator+rand+reset+2 "+verilator+seed+$seed" "$@" >"$log" 2>&1
+  status=$?
+  end=$(date +%s)
+  local verdict=PASS
+  [[ $status -ne 0 ]] && verdict=FAIL
+  local extra=""
+  [[ $status -eq 124 ]] && extra=" (timed out)"
+  grep -h '^MEASURE' "$log" | sed 's/^/    /'
+  echo "$verdict $name seed $seed in $((end - start)) s$extra"
+  echo "$verdict" >"$results/${name}_${seed}"
+}
+
+selected=$(grep -v '^#' "$list" | awk 'NF' | awk '{print $1}' | grep -cE "$filter")
+echo "running $selected tests, $jobs at a time"
+if [[ $selected -eq 0 ]]; then
+  echo "no test matches '$filter'"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+while read -r name seed args; do
+  [[ -z "$name" || "$name" == \#* ]] && continue
+  [[ "$name" =~ $filter ]] || continue
+  while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
+  # shellcheck disable=SC2086
+  run_one "$name" "$seed" $args &
+done <"$list"
+wait
+
+# Summary
+passed=0
+failed=0
+unexpected=0
+while read -r name seed args; do
+  [[ -z "$name" || "$name" == \#* ]] && continue
+  [[ "$name" =~ $filter ]] || continue
+  result=$(cat "$results/${name}_${seed}" 2>/dev/null || echo FAIL)
+  if [[ "$result" == PASS ]]; then
+    passed=$((passed + 1))
+    [[ -n "${known_reason[$name]+x}" ]] && echo "note: $name passes but is listed as a known failure"
+  else
+    failed=$((failed + 1))
+    if [[ -n "${known_reason[$name]+x}" ]]; then
+      echo "known failure: $name seed $seed: ${known_reason[$name]}"
+    else
+      unexpected=$((unexpected + 1))
+      echo "failure: $name seed $seed (log ${work#"$root"/}/logs/${name}_${seed}.log)"
+    fi
+  fi
+done <"$list"
+echo "$passed passed, $failed failed"
+[[ $unexpected -eq 0 ]]

@@ -1,0 +1,105 @@
+// DDR controller model behind the manager port
+
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <random>
+#include <set>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "pins.h"
+
+struct DdrKnobs {
+  int lat_min = 60;
+  int lat_max = 60;
+  // Back-pressure in percent
+  int ar_stall = 0;
+  int aw_stall = 0;
+  int w_stall = 0;
+  // Let R beats of different IDs interleave
+  bool interleave = false;
+};
+
+class DdrModel {
+ public:
+  explicit DdrModel(uint64_t seed);
+
+  void drive(MgrPins& pins, bool mem_ready, uint64_t cycle);
+  void sample(const MgrPins& pins, uint64_t cycle);
+  // Drops everything in flight; data already written stays
+  void reset();
+
+  // Memory image
+  LineData read_line(uint64_t line) const;
+  void write_line(uint64_t line, const LineData& data);
+  const std::unordered_map<uint64_t, LineData>& image() const { return mem_; }
+
+  // Error injection: reads of the line return SLVERR while set
+  void set_error(uint64_t line, bool on, uint64_t cycle);
+  bool error_in(uint64_t line, uint64_t from, uint64_t to) const;
+
+  bool idle() const;
+  uint64_t oldest_open(uint64_t now) const;
+
+  DdrKnobs knobs;
+  std::vector<std::string> faults;
+
+  // Statistics
+  uint64_t r_busy = 0;
+  uint64_t reads = 0;
+  uint64_t writes = 0;
+  uint64_t max_reads_open = 0;
+  std::map<uint64_t, int> line_reads;
+  // Line and strobes of every write, in the order they were applied
+  std::vector<std::pair<uint64_t, uint64_t>> write_log;
+
+ private:
+  struct Read {
+    uint64_t line;
+    uint8_t id;
+    uint64_t ready_at;
+    uint64_t t_accept;
+    LineData data;
+    bool err;
+    int beat;
+  };
+  struct Write {
+    uint64_t line;
+    uint8_t id;
+    uint64_t t_accept;
+    int beats;
+    LineData data;
+    uint64_t strobes;
+    uint64_t ready_at;
+  };
+
+  void fault(uint64_t cycle, const std::string& text);
+  bool line_writing(uint64_t line) const;
+
+  std::mt19937_64 rng_;
+  std::unordered_map<uint64_t, LineData> mem_;
+  std::map<uint64_t, std::vector<std::pair<uint64_t, uint64_t>>> errors_;
+
+  std::deque<Read> reads_;
+  std::deque<Write> writes_;
+  std::deque<size_t> w_order_;
+  int current_read_ = -1;
+  int current_b_ = -1;
+
+  // Drive decisions for this cycle
+  bool ar_ready_ = false;
+  bool aw_ready_ = false;
+  bool w_ready_ = false;
+  bool mem_ready_ = false;
+  int low_cycles_ = 0;
+
+  MgrPins last_{};
+  bool have_last_ = false;
+  bool ar_hold_ok_ = false;
+  bool aw_hold_ok_ = false;
+  bool w_hold_ok_ = false;
+};

@@ -1,0 +1,116 @@
+// Top-level test environment
+
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "apb_bfm.h"
+#include "ddr_model.h"
+#include "pins.h"
+#include "port_bfm.h"
+#include "ref_model.h"
+#include "txn.h"
+
+// Register map
+namespace reg {
+constexpr uint16_t kId = 0x000;
+constexpr uint16_t kVersion = 0x004;
+constexpr uint16_t kCtrl = 0x008;
+constexpr uint16_t kStatus = 0x00C;
+constexpr uint16_t kScCfg = 0x010;
+constexpr uint16_t kIrqEnable = 0x018;
+constexpr uint16_t kPartMask0 = 0x020;
+constexpr uint32_t kCtrlEnable = 1u << 0;
+constexpr int kCtrlSlicesShift = 1;
+constexpr uint32_t kCtrlPolicy = 1u << 3;
+constexpr uint32_t kStatusInitDone = 1u << 0;
+constexpr uint32_t kStatusMemReady = 1u << 1;
+constexpr uint32_t kStatusIdle = 1u << 2;
+constexpr uint32_t kStatusEmpty = 1u << 3;
+}  // namespace reg
+
+// Random traffic shape
+struct TrafficShape {
+  uint64_t base = 0;
+  int lines = 256;
+  int write_pct = 50;
+  int max_len = 15;
+  bool narrow = true;
+  bool unaligned = true;
+  bool fixed = true;
+  bool wrap = true;
+  bool sparse_strobes = true;
+  uint8_t part = 0;
+  bool random_part = false;
+  // Spread lines over this many sets with 32 KiB strides, so sets overflow
+  int conflict_sets = 0;
+};
+
+class Env {
+ public:
+  Env(Dut* dut, uint64_t seed);
+  void attach(Dut* dut) { dut_ = dut; }
+  // Drain waits for STATUS.IDLE as well as for the models
+  void wait_for_idle(bool on) { wait_idle_ = on; }
+
+  // Clock and reset
+  void step();
+  void run(uint64_t cycles);
+  void reset(int cycles = 8);
+  bool wait_init(uint64_t timeout = 4000);
+  void set_mem_ready(bool on);
+
+  // Registers
+  uint32_t apb_read(uint16_t addr, bool* slverr = nullptr);
+  bool apb_write(uint16_t addr, uint32_t data, uint8_t strb = 0xF);
+  bool configure(bool enable, int slices_log2, bool plru = false);
+
+  // Traffic
+  TxnPtr read(int port, uint64_t addr, int len = 3, int size = 4, int burst = 1, int id = -1,
+              uint8_t user = 0);
+  TxnPtr write(int port, uint64_t addr, int len = 3, int size = 4, int burst = 1, int id = -1,
+               uint8_t user = 0, bool full_strobes = true);
+  TxnPtr random_txn(int port, const TrafficShape& shape);
+  bool drain(uint64_t timeout = 200000);
+  bool wait_done(const TxnPtr& txn, uint64_t timeout = 100000);
+  // Read back every line written so far and check it
+  bool readback(int port = 0);
+
+  // Results
+  void fault(const std::string& text);
+  int collect_faults();
+  bool ok() const { return faults.empty(); }
+  void note(const char* format, ...);
+
+  uint64_t cycle = 0;
+  uint64_t seed;
+  std::mt19937_64 rng;
+  Pins pins;
+  std::vector<std::unique_ptr<PortBfm>> port;
+  DdrModel ddr;
+  RefModel model;
+  ApbBfm apb;
+  std::vector<std::string> faults;
+  bool hung = false;
+  bool check_reset_quiet = true;
+  uint64_t hang_limit = 20000;
+  uint64_t reset_release = 0;
+  uint64_t reads_done = 0;
+  uint64_t writes_done = 0;
+
+ private:
+  void check_quiet();
+  int ready_at(uint64_t cycle) const;
+
+  Dut* dut_;
+  std::vector<std::pair<uint64_t, bool>> ready_log_;
+  bool in_reset_ = false;
+  bool assert_seen_ = false;
+  bool wait_idle_ = true;
+  int reset_cycles_ = 0;
+};
