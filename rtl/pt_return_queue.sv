@@ -1,0 +1,112 @@
+// Read return queue
+
+module pt_return_queue
+  import pt_pkg::*;
+  import pt_slice_pkg::*;
+(
+  input logic i_clk,
+  input logic i_rst_n,
+
+  // Slots reserved by reads at P0 and given back at P3 by reads that miss
+  input  logic                    i_reserve,
+  input  logic                    i_release,
+  output logic [RETURN_CNT_W-1:0] o_free,
+
+  // Halves from the data array, which never waits
+  // Corrected-word flags go to the error counters, not to the requester
+  input logic  i_dres_valid,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input dres_t i_dres,
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Answers from the MSHR file
+  input  logic     i_ret_valid,
+  output logic     o_ret_ready,
+  input  rd_resp_t i_ret,
+
+  // To the response crossbar
+  output logic     o_rd_valid,
+  input  logic     i_rd_ready,
+  output rd_resp_t o_rd,
+
+  output logic o_empty
+);
+
+  localparam int unsigned PTR_W = $clog2(RETURN_DEPTH);
+  localparam int unsigned LINE_SLOTS = 2;
+
+  rd_resp_t [RETURN_DEPTH-1:0] entry_r;
+  logic     [       PTR_W-1:0] head_r;
+  logic     [       PTR_W-1:0] tail_r;
+  logic     [RETURN_CNT_W-1:0] count_r;
+  logic     [RETURN_CNT_W-1:0] reserved_r;
+  logic                        dres_push;
+  logic                        ret_push;
+  logic                        pop;
+  rd_resp_t                    dres_entry;
+
+  // Turn a data half into a response; err marks 16-byte beats with an uncorrectable word
+  assign dres_push       = i_dres_valid && i_dres.dst == DDST_RESP;
+  assign dres_entry.port = i_dres.port;
+  assign dres_entry.slot = i_dres.slot;
+  assign dres_entry.half = i_dres.half;
+  assign dres_entry.err  = {|i_dres.poison[3:2], |i_dres.poison[1:0]};
+  assign dres_entry.data = i_dres.data;
+
+  // Keep room for a read reserved in the same cycle
+  assign o_free          = RETURN_CNT_W'(RETURN_DEPTH) - count_r - reserved_r;
+  assign o_ret_ready     = o_free > RETURN_CNT_W'(LINE_SLOTS);
+  assign ret_push        = i_ret_valid && o_ret_ready;
+  assign pop             = o_rd_valid && i_rd_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r     <= '0;
+      tail_r     <= '0;
+      count_r    <= '0;
+      reserved_r <= '0;
+    end else begin
+      head_r <= head_r + PTR_W'(pop);
+      tail_r <= tail_r + PTR_W'(dres_push) + PTR_W'(ret_push);
+      count_r <= count_r + RETURN_CNT_W'(dres_push) + RETURN_CNT_W'(ret_push) - RETURN_CNT_W'(pop);
+      reserved_r <= reserved_r + (i_reserve ? RETURN_CNT_W'(LINE_SLOTS) : '0) -
+          (i_release ? RETURN_CNT_W'(LINE_SLOTS) : '0) - RETURN_CNT_W'(dres_push);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (dres_push) entry_r[tail_r] <= dres_entry;
+    if (ret_push) entry_r[tail_r+PTR_W'(dres_push)] <= i_ret;
+  end
+
+  assign o_rd_valid = count_r != '0;
+  assign o_rd       = entry_r[head_r];
+  assign o_empty    = (count_r == '0) && (reserved_r == '0);
+
+`ifndef SYNTHESIS
+  // Output held until taken
+  a_rd_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_rd_valid && !i_rd_ready) |=> (o_rd_valid && $stable(
+      o_rd
+  )));
+
+  // MSHR answer held until taken
+  a_ret_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_ret_valid && !o_ret_ready) |=> (i_ret_valid && $stable(
+      i_ret
+  )));
+
+  // Every data half was reserved, and the queue never overflows
+  a_dres_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dres_push |-> reserved_r != '0);
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      count_r + reserved_r <= RETURN_CNT_W'(RETURN_DEPTH));
+  a_release_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_release |-> reserved_r >= RETURN_CNT_W'(LINE_SLOTS));
+`endif
+
+endmodule

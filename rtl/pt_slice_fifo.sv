@@ -1,0 +1,77 @@
+// Slice FIFO with reserved slots
+
+module pt_slice_fifo #(
+  parameter  int unsigned WIDTH = 8,
+  parameter  int unsigned DEPTH = 8,
+  localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+) (
+  input logic i_clk,
+  input logic i_rst_n,
+
+  // A slot is reserved ahead of its push and given back with it or without it
+  input  logic             i_reserve,
+  input  logic             i_release,
+  output logic [CNT_W-1:0] o_free,
+
+  input logic             i_push,
+  input logic [WIDTH-1:0] i_data,
+
+  output logic             o_valid,
+  input  logic             i_ready,
+  output logic [WIDTH-1:0] o_data,
+
+  output logic o_empty
+);
+
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+
+  logic [DEPTH-1:0][WIDTH-1:0] entry_r;
+  logic [PTR_W-1:0]            head_r;
+  logic [PTR_W-1:0]            tail_r;
+  logic [CNT_W-1:0]            count_r;
+  logic [CNT_W-1:0]            reserved_r;
+  logic                        pop;
+
+  assign pop    = o_valid && i_ready;
+  assign o_free = CNT_W'(DEPTH) - count_r - reserved_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r     <= '0;
+      tail_r     <= '0;
+      count_r    <= '0;
+      reserved_r <= '0;
+    end else begin
+      head_r     <= head_r + PTR_W'(pop);
+      tail_r     <= tail_r + PTR_W'(i_push);
+      count_r    <= count_r + CNT_W'(i_push) - CNT_W'(pop);
+      reserved_r <= reserved_r + CNT_W'(i_reserve) - CNT_W'(i_release);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_push) entry_r[tail_r] <= i_data;
+  end
+
+  assign o_valid = count_r != '0;
+  assign o_data  = entry_r[head_r];
+  assign o_empty = (count_r == '0) && (reserved_r == '0);
+
+`ifndef SYNTHESIS
+  // Output held until taken
+  a_out_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_valid && !i_ready) |=> (o_valid && $stable(
+      o_data
+  )));
+
+  // A push uses a slot reserved earlier or in this cycle
+  a_push_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> i_release);
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r + reserved_r <= CNT_W'(DEPTH));
+  a_release_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release |-> reserved_r != '0);
+`endif
+
+endmodule

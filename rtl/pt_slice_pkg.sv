@@ -1,0 +1,137 @@
+// Slice pipeline package
+
+package pt_slice_pkg;
+  import pt_pkg::*;
+
+  // Replay queue
+  localparam int unsigned REPLAY_W = $clog2(REPLAY_DEPTH);
+  localparam int unsigned REPLAY_BACKOFF = 6;
+  localparam int unsigned BACKOFF_W = 3;
+
+  // Return and write-ack queues
+  localparam int unsigned RETURN_DEPTH = 16;
+  localparam int unsigned RETURN_CNT_W = $clog2(RETURN_DEPTH + 1);
+  localparam int unsigned WACK_DEPTH = 8;
+  localparam int unsigned WACK_CNT_W = $clog2(WACK_DEPTH + 1);
+
+  // Bank busy counters hold the cycles left after the command cycle
+  localparam int unsigned BUSY_W = 3;
+
+  // Valid line count of one slice
+  localparam int unsigned LINE_COUNT_W = $clog2(NUM_SETS * NUM_WAYS + 1);
+
+  // A Hamming code over the 14 meta bits needs 5 check bits and SECDED one more, so the
+  // slice stores a 6-bit code rather than TAG_META_ECC_W bits.
+  localparam int unsigned META_CHECK_W = 5;
+  localparam int unsigned META_ECC_W = META_CHECK_W + 1;
+
+  typedef struct packed {
+    tag_t                  tag;
+    logic                  tag_parity;
+    tag_meta_t             meta;
+    logic [META_ECC_W-1:0] meta_ecc;
+  } slice_tag_t;
+
+  localparam int unsigned SLICE_TAG_W = $bits(slice_tag_t);
+
+  // Code positions of the meta bits, skipping the powers of two
+  localparam logic [TAG_META_W-1:0][META_CHECK_W-1:0] META_POS = {
+    5'd19, 5'd18, 5'd17, 5'd15, 5'd14, 5'd13, 5'd12, 5'd11, 5'd10, 5'd9, 5'd7, 5'd6, 5'd5, 5'd3
+  };
+
+  function automatic logic [META_CHECK_W-1:0] meta_check(input tag_meta_t meta);
+    logic [  TAG_META_W-1:0] bits;
+    logic [META_CHECK_W-1:0] check;
+    bits  = meta;
+    check = '0;
+    for (int i = 0; i < TAG_META_W; i++) begin
+      for (int j = 0; j < META_CHECK_W; j++) begin
+        if (META_POS[i][j]) check[j] ^= bits[i];
+      end
+    end
+    return check;
+  endfunction
+
+  // Build a stored tag entry with its parity and meta code
+  function automatic slice_tag_t tag_encode(input tag_t tag, input tag_meta_t meta);
+    slice_tag_t                    entry;
+    logic       [META_CHECK_W-1:0] check;
+    check            = meta_check(meta);
+    entry.tag        = tag;
+    entry.tag_parity = ^tag;
+    entry.meta       = meta;
+    entry.meta_ecc   = {^{meta, check}, check};
+    return entry;
+  endfunction
+
+  // Pipeline pass kinds
+  typedef enum logic [2:0] {
+    PASS_REQ     = 3'd0,
+    PASS_SELECT  = 3'd1,
+    PASS_INSTALL = 3'd2,
+    PASS_INIT    = 3'd3,
+    PASS_INVAL   = 3'd4
+  } pass_kind_e;
+
+  // One operation in P0 to P3. addr is the request's or MSHR's line; init and invalidation
+  // passes use only its set bits.
+  typedef struct packed {
+    pass_kind_e          kind;
+    line_addr_t          addr;
+    req_kind_e           req_kind;
+    part_t               part;
+    port_t               port;
+    logic [ROB_W-1:0]    tag;
+    mshr_idx_t           mshr;
+    way_t                way;
+    logic                dirty;
+    logic                was_valid;
+    logic                from_replay;
+    logic [REPLAY_W-1:0] replay_idx;
+    word_flags_t         poison;
+    line_mask_t          wmask;
+    line_data_t          data;
+  } pass_t;
+
+  // Pass in P3 with its lookup results
+  typedef struct packed {
+    pass_t       pass;
+    logic        hit;
+    way_t        hit_way;
+    logic        victim_found;
+    way_t        victim_way;
+    repl_state_t victim_repl;
+    set_state_t  state;
+    logic        mshr_hit;
+    mshr_idx_t   mshr_idx;
+    logic        mshr_live;
+    logic        victim_hit;
+    logic        wbb_hit;
+    logic        replay_hit;
+    logic        older_p2;
+    logic        older_p3;
+    logic        install_ok;
+    logic        inval_done;
+    logic        part_empty;
+    logic        in_car;
+  } stage3_t;
+
+  function automatic line_addr_t addr_line(input logic [ADDR_W-1:0] addr);
+    return line_addr_t'(addr >> OFFSET_W);
+  endfunction
+
+  function automatic logic is_access(input req_kind_e kind);
+    return kind inside {REQ_READ, REQ_WRITE, REQ_WRITE_NA, REQ_STASH};
+  endfunction
+
+  function automatic logic is_write(input req_kind_e kind);
+    return kind inside {REQ_WRITE, REQ_WRITE_NA, REQ_STASH};
+  endfunction
+
+  // Candidate ways of a partition, without locked ways while CAR is live
+  function automatic way_mask_t alloc_ways(input way_mask_t part_mask, input logic car_live,
+                                           input way_mask_t lock_mask);
+    return part_mask & ~(car_live ? lock_mask : '0);
+  endfunction
+
+endpackage

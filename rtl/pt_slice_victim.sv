@@ -1,0 +1,111 @@
+// Victim read-out into the write-back buffer
+
+module pt_slice_victim
+  import pt_pkg::*;
+  import pt_slice_pkg::*;
+(
+  input logic i_clk,
+  input logic i_rst_n,
+
+  // Read-out started at P3
+  input  logic       i_read,
+  input  line_addr_t i_addr,
+  output logic       o_credit,
+
+  // Victim halves from the data array
+  // A victim half needs no port, slot or corrected-word flags
+  input logic  i_dres_valid,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input dres_t i_dres,
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Lines from the MSHR file, behind victims
+  input  logic      i_mshr_valid,
+  output logic      o_mshr_ready,
+  input  wb_entry_t i_mshr,
+
+  // WBB input
+  output logic                o_push_valid,
+  input  logic                i_push_ready,
+  output wb_entry_t           o_push,
+  input  logic      [WBB_W:0] i_free_count,
+
+  output logic o_idle
+);
+
+  localparam int unsigned ADDR_DEPTH = 4;
+  localparam int unsigned PTR_W = $clog2(ADDR_DEPTH);
+
+  line_addr_t [      ADDR_DEPTH-1:0] addr_r;
+  logic       [           PTR_W-1:0] head_r;
+  logic       [           PTR_W-1:0] tail_r;
+  logic       [             PTR_W:0] pending_r;
+  logic       [             WBB_W:0] reserved_r;
+  half_data_t                        low_data_r;
+  logic       [WORDS_PER_LINE/2-1:0] low_poison_r;
+  logic                              victim_half;
+  logic                              victim_push;
+  logic                              mshr_push;
+  wb_entry_t                         victim_entry;
+
+  assign victim_half = i_dres_valid && i_dres.dst == DDST_VICTIM;
+  assign victim_push = victim_half && i_dres.half;
+
+  // Hold the low half until the high half arrives
+  always_ff @(posedge i_clk) begin
+    if (victim_half && !i_dres.half) begin
+      low_data_r   <= i_dres.data;
+      low_poison_r <= i_dres.poison;
+    end
+  end
+
+  // Victim addresses in read-out order
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r     <= '0;
+      tail_r     <= '0;
+      pending_r  <= '0;
+      reserved_r <= '0;
+    end else begin
+      tail_r     <= tail_r + PTR_W'(i_read);
+      head_r     <= head_r + PTR_W'(victim_push);
+      pending_r  <= pending_r + (PTR_W + 1)'(i_read) - (PTR_W + 1)'(victim_push);
+      reserved_r <= reserved_r + (WBB_W + 1)'(i_read) - (WBB_W + 1)'(victim_push);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_read) addr_r[tail_r] <= i_addr;
+  end
+
+  assign victim_entry.addr   = addr_r[head_r];
+  assign victim_entry.mask   = '1;
+  assign victim_entry.poison = {i_dres.poison, low_poison_r};
+  assign victim_entry.data   = {i_dres.data, low_data_r};
+
+  // A victim takes the WBB input first; MSHR lines use entries no victim has reserved
+  assign o_mshr_ready        = !victim_push && i_push_ready && (i_free_count > reserved_r);
+  assign mshr_push           = i_mshr_valid && o_mshr_ready;
+  assign o_credit            = i_free_count > (reserved_r + (WBB_W + 1)'(mshr_push));
+
+  assign o_push_valid        = victim_push || mshr_push;
+  assign o_push              = victim_push ? victim_entry : i_mshr;
+  assign o_idle              = pending_r == '0;
+
+`ifndef SYNTHESIS
+  // A victim always finds its reserved entry
+  a_victim_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) victim_push |-> i_push_ready);
+
+  // Every victim half belongs to a read-out
+  a_victim_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) victim_half |-> pending_r != '0);
+
+  // Address FIFO and reservations stay in range
+  a_pending_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r <= (PTR_W + 1)'(ADDR_DEPTH));
+  a_reserved_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reserved_r <= i_free_count);
+`endif
+
+endmodule
