@@ -77,6 +77,19 @@ Replay queue
 
 Eight entries. A request that matches a replay-queue entry joins the queue behind it, so requests to one line are performed in the order the slice accepted them. An entry is re-issued when the resource it waited for changes (an MSHR or WBB entry freed, a victim released, a full queue drained) or after a short fixed back-off, oldest first per line. While the queue is full, ``o_req_ready`` is low; internal operations keep their priority, so MSHRs always drain.
 
+Implementation rules of the pipeline
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+- A tag-error invalidation has the highest priority at P0, so it is taken the cycle after the error is seen and cannot race an install. It skips a way that is reserved or was just installed.
+- A select pass waits one cycle at P0 when the pass in P1 is on the same set, so victim choice needs no path back from P3.
+- A younger request that matches an older pass to the same line in P2 or P3 replays if it misses or if the older pass replayed; a hit goes ahead. The victim check compares line addresses.
+- A matched MSHR must still be valid at P2 and P3, or the request replays.
+- Passes re-issued from the replay queue ignore replay-queue matches; only new requests join the queue behind an entry for their line.
+- Data commands leave one register after P3, so the data array takes its command straight from a flop. Every command has the same offset, so bank timing is unchanged.
+- A write that meets a miss while memory is not ready inside the live CAR window is acknowledged with an error at P3 and never reaches the MSHR file. Outside the window, misses accepted while memory was ready allocate normally and wait in the memory port.
+- The WBB free count is taken one cycle after a push, and an MSHR index reads invalid for at least one cycle between free and reuse.
+- The return queue holds 16 halves.
+
 Read hits and the return path
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 

@@ -286,7 +286,7 @@ package pt_pkg;
   } tag_meta_t;
 
   localparam int unsigned TAG_META_W = $bits(tag_meta_t);
-  localparam int unsigned TAG_META_ECC_W = 5;
+  localparam int unsigned TAG_META_ECC_W = 6;
 
   typedef struct packed {
     tag_t tag;

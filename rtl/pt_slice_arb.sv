@@ -182,7 +182,7 @@ module pt_slice_arb
 
     cand[SRC_NEW] = req_pass(i_req, 1'b0, '0);
     cand_valid[SRC_NEW]       = i_req_valid && init_done_r &&
-        ((REPLAY_W + 1)'(i_replay_count) + (REPLAY_W + 1)'(i_new_in_flight) <
+        (i_replay_count + (REPLAY_W + 1)'(i_new_in_flight) <
          (REPLAY_W + 1)'(REPLAY_DEPTH));
   end
 

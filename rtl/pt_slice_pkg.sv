@@ -20,17 +20,10 @@ package pt_slice_pkg;
   // Valid line count of one slice
   localparam int unsigned LINE_COUNT_W = $clog2(NUM_SETS * NUM_WAYS + 1);
 
-  // A Hamming code over the 14 meta bits needs 5 check bits and SECDED one more, so the
-  // slice stores a 6-bit code rather than TAG_META_ECC_W bits.
-  localparam int unsigned META_CHECK_W = 5;
-  localparam int unsigned META_ECC_W = META_CHECK_W + 1;
+  // Hamming check bits over the 14 meta bits; the code adds an overall parity bit
+  localparam int unsigned META_CHECK_W = TAG_META_ECC_W - 1;
 
-  typedef struct packed {
-    tag_t                  tag;
-    logic                  tag_parity;
-    tag_meta_t             meta;
-    logic [META_ECC_W-1:0] meta_ecc;
-  } slice_tag_t;
+  typedef tag_entry_t slice_tag_t;
 
   localparam int unsigned SLICE_TAG_W = $bits(slice_tag_t);
 
