@@ -1,0 +1,87 @@
+#!/usr/bin/env bash
+# Draw mutant lines from the RTL and pick a fault for each from a fixed operator list.
+# Usage: dv/mutants/draw.sh COUNT SEED >> dv/mutants/mutants.tsv
+# Half of the rows are control lines and half data lines, in draw order.
+# Columns of the output: file, line, class, old text, new text (tab separated).
+set -euo pipefail
+count=${1:?count}
+seed=${2:?seed}
+cd "$(dirname "$0")/../.."
+
+# Operators, tried in order; the first one that matches the line is applied once
+operators=(
+  '=='   '!='
+  '!='   '=='
+  '&&'   '||'
+  '||'   '&&'
+  '<='   '>'
+  '>='   '<'
+  '+ 1'  '- 1'
+  '- 1'  '+ 1'
+  "1'b1" "1'b0"
+  "1'b0" "1'b1"
+  ' & '  ' | '
+  ' | '  ' & '
+  '~'    ''
+  '!'    ''
+)
+
+# List candidate lines: logic statements only, no comments, assertions or declarations
+candidates() {
+  local file
+  for file in rtl/pt_*.sv; do
+    [[ $file == rtl/pt_pkg.sv ]] && continue
+    awk -v f="$file" '
+      /^\s*\/\// { next }
+      in_assert { if ($0 ~ /;\s*$/) in_assert = 0; next }
+      /assert|assume|cover/ { if ($0 !~ /;\s*$/) in_assert = 1; next }
+      /assert|assume|cover|\|->|\|=>|\$error|\$fatal|i_rst_n|localparam|parameter|^\s*(input|output|logic|typedef|import)/ { next }
+      /(==|!=|&&|\|\||<=|>=|\+ 1|- 1|1.b[01]| & | \| |~|!)/ { print f "\t" NR }
+    ' "$file"
+  done
+}
+
+# Classify: a line inside an if/case condition or an enable/valid/ready expression is control
+classify() {
+  local text=$1
+  if [[ $text =~ (if|case|valid|ready|_en|state|busy|full|empty|hit|stall|grant|req) ]]; then
+    echo control
+  else
+    echo data
+  fi
+}
+
+nonblocking='^[[:space:]]*[A-Za-z_][A-Za-z0-9_.]*(\[[^]]*\])*[[:space:]]*<='
+quota=$((count / 2))
+controls=0
+datas=0
+candidates | shuf --random-source=<(yes "$seed") |
+while IFS=$'\t' read -r file line; do
+  ((controls >= quota && datas >= count - quota)) && break
+  text=$(sed -n "${line}p" "$file")
+  class=$(classify "$text")
+  if [[ $class == control ]]; then
+    ((controls < quota)) || continue
+  else
+    ((datas < count - quota)) || continue
+  fi
+  for ((i = 0; i < ${#operators[@]}; i += 2)); do
+    old=${operators[i]}
+    new=${operators[i + 1]}
+    if [[ $text == *"$old"* ]]; then
+      # Mutate the first occurrence only, skipping '<=' used as a nonblocking assignment
+      if [[ $old == '<=' && $text =~ $nonblocking ]]; then
+        continue
+      fi
+      mutated=${text/"$old"/"$new"}
+      printf '%s\t%s\t%s\t%s\t%s\n' "$file" "$line" "$class" \
+        "$(echo "$text" | sed 's/^[[:space:]]*//')" "$(echo "$mutated" | sed 's/^[[:space:]]*//')"
+      if [[ $class == control ]]; then
+        controls=$((controls + 1))
+      else
+        datas=$((datas + 1))
+      fi
+      break
+    fi
+  done
+done
