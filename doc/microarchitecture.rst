@@ -156,6 +156,21 @@ The select pass chooses the victim at P2 with ``pt_repl_select`` from the candid
 
 The install pass re-checks its reserved way at P1 against the current mask and lock state. If the way has left the mask or is now locked, the pass writes the way invalid (so a victim already read out leaves no second copy) and answers ``MRES_REJECTED``.
 
+Rules from the protocol models
+------------------------------
+
+The Murphi models in ``model/`` check the slice's line protocol and pipeline at the smallest colliding sizes. Their findings are rules of this design; those marked for set cooperation apply when that unit is built.
+
+- The compare by chosen victim covers the way itself, also when the way is invalid: a select pass in P1 treats the way chosen by a select pass in P3 as reserved. A select pass is held at P0 while a pass on its set is in P1, so its P1 always overlaps the older select's P3.
+- A new request is accepted only while the replay-queue entries plus the requests in P0 to P3 are fewer than the queue's depth, because every request in flight may replay.
+- An MSHR in the probing state is in the hazard CAM (set cooperation).
+- An MSHR whose line becomes complete while its memory read is out (a victim forwarded in parallel probe mode) waits for the fill and discards it before it selects, installs or is freed, because the read's ID names the MSHR (set cooperation).
+- A no-allocate write that misses its home set probes the retained copies like any miss, and a probe hit updates the copy in place (set cooperation).
+- A retained line chosen by a pending retention select pass is a miss for probes, because its data has already left (set cooperation).
+- A write that allocates an MSHR is committed at allocation, also in the probing state; a probe hit then writes its bytes into the retained copy.
+- A victim forwarded into an MSHR merges under the bytes the MSHR already holds, and makes the MSHR dirty if the victim was dirty.
+- The compare with older passes replays a younger pass on any older pass to the same line that misses or replays; only a hit goes ahead.
+
 Replacement
 -----------
 

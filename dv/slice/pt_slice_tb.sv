@@ -1,0 +1,711 @@
+// Slice testbench
+
+module pt_slice_tb;
+  import pt_pkg::*;
+
+  // The testbench keeps its own state in one clock process, updated in order, and starts every
+  // counter at its declared value.
+  /* verilator lint_off BLKSEQ */
+  /* verilator lint_off PROCASSINIT */
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  localparam int unsigned MAX_ERRORS = 10;
+  localparam int unsigned INIT_TIMEOUT = 4000;
+  localparam longint unsigned STALL_LIMIT = 20000;
+  localparam longint unsigned DRAIN_LIMIT = 50000;
+  localparam int unsigned READ_SLOTS = NUM_PORTS * ROB_LINES;
+  localparam int unsigned WRITE_SLOTS = NUM_PORTS * WTRK_DEPTH;
+
+  // Settings (plusargs)
+  int unsigned seed;
+  int unsigned num_requests;
+  int unsigned num_sets_used;
+  int unsigned num_tags_used;
+  int unsigned max_outstanding;
+  int unsigned read_pct;
+  int unsigned na_pct;
+  int unsigned full_pct;
+  int unsigned ready_pct;
+  int unsigned mem_ready_pct;
+  int unsigned min_latency;
+  int unsigned max_latency;
+  int unsigned mask_change_pct;
+  int unsigned narrow_masks;
+  int unsigned cache_enable;
+  int unsigned reset_at;
+  int unsigned same_line_pct;
+  int unsigned gap_max;
+  int unsigned toggle_pct;
+  int unsigned retention;
+
+  logic        clk;
+  logic        rst_n;
+  cfg_t        cfg;
+
+  logic        req_valid;
+  logic        req_ready;
+  line_req_t   req;
+  logic        rd_valid;
+  logic        rd_ready;
+  rd_resp_t    rd;
+  logic        wack_valid;
+  logic        wack_ready;
+  wr_ack_t     wack;
+  logic        mrd_valid;
+  logic        mrd_ready;
+  mem_rd_t     mrd;
+  logic        fill_valid;
+  mem_fill_t   fill;
+  logic        wb_valid;
+  logic        wb_ready;
+  wb_entry_t   wb;
+  logic        init_done;
+  logic        idle;
+  logic        empty;
+
+  pt_slice #(
+    .SLICE_ID(0)
+  ) dut (
+    .i_clk       (clk),
+    .i_rst_n     (rst_n),
+    .i_cfg       (cfg),
+    .i_mem_ready (1'b1),
+    .i_req_valid (req_valid),
+    .o_req_ready (req_ready),
+    .i_req       (req),
+    .o_rd_valid  (rd_valid),
+    .i_rd_ready  (rd_ready),
+    .o_rd        (rd),
+    .o_wack_valid(wack_valid),
+    .i_wack_ready(wack_ready),
+    .o_wack      (wack),
+    .o_mrd_valid (mrd_valid),
+    .i_mrd_ready (mrd_ready),
+    .o_mrd       (mrd),
+    .i_fill_valid(fill_valid),
+    .i_fill      (fill),
+    .o_wb_valid  (wb_valid),
+    .i_wb_ready  (wb_ready),
+    .o_wb        (wb),
+    .o_init_done (init_done),
+    .o_idle      (idle),
+    .o_empty     (empty)
+  );
+
+  // Memory image, and the line as the slice must hold it after every accepted write
+  line_data_t dram      [line_addr_t];
+  line_data_t model_line[line_addr_t];
+  line_addr_t lines     [          $];
+
+  // Outstanding reads: expected line, later writes that may show through, halves seen
+  typedef struct {
+    logic            busy;
+    line_addr_t      addr;
+    line_data_t      expect_data;
+    logic [1:0]      halves;
+    longint unsigned issued;
+  } read_rec_t;
+
+  typedef struct {
+    line_addr_t  addr;
+    line_mask_t  mask;
+    line_data_t  data;
+    int unsigned reader;
+  } overlap_t;
+
+  typedef struct {
+    logic            busy;
+    line_addr_t      addr;
+    longint unsigned issued;
+  } write_rec_t;
+
+  read_rec_t  reads   [ READ_SLOTS];
+  write_rec_t writes  [WRITE_SLOTS];
+  overlap_t   overlaps[          $];
+
+  // Memory reads in flight, one per MSHR, and the fill beats still to send
+  typedef struct {
+    mshr_idx_t       idx;
+    logic            beat;
+    half_data_t      data;
+    longint unsigned due;
+  } beat_t;
+
+  logic            [NUM_MSHR-1:0] mrd_busy = '0;
+  line_addr_t                     mrd_line          [   NUM_MSHR];
+  int unsigned                    reads_of_line     [line_addr_t];
+  logic            [         1:0] mrd_beats_left    [   NUM_MSHR];
+  beat_t                          beats             [          $];
+
+  // Progress
+  longint unsigned                cycle = 0;
+  longint unsigned                last_progress = 0;
+  int unsigned                    errors = 0;
+  int unsigned                    issued_reads = 0;
+  int unsigned                    issued_writes = 0;
+  int unsigned                    done_reads = 0;
+  int unsigned                    done_writes = 0;
+  int unsigned                    mem_reads = 0;
+  int unsigned                    mem_writes = 0;
+  int unsigned                    outstanding = 0;
+  int unsigned                    mask_changes = 0;
+
+  // Fail with a message, stopping after MAX_ERRORS
+  function automatic void fail(input string msg);
+    errors++;
+    $display("[%0d] ERROR: %s", cycle, msg);
+    if (errors >= MAX_ERRORS) begin
+      $display("too many errors, stopping");
+      $fatal(1, "slice testbench failed");
+    end
+  endfunction
+
+  // Deterministic initial contents of a line that was never written
+  function automatic line_data_t initial_line(input line_addr_t addr);
+    line_data_t value;
+    for (int w = 0; w < LINE_W / 64; w++) begin
+      value[w*64+:64] = {addr[31:0], 8'hA5, 8'(w), 16'(addr[LINE_ADDR_W-1:32])} ^ 64'h5DEE_CE66_D1CE_4E5B;
+    end
+    return value;
+  endfunction
+
+  function automatic line_data_t dram_line(input line_addr_t addr);
+    if (!dram.exists(addr)) dram[addr] = initial_line(addr);
+    return dram[addr];
+  endfunction
+
+  function automatic line_data_t model_value(input line_addr_t addr);
+    if (!model_line.exists(addr)) model_line[addr] = dram_line(addr);
+    return model_line[addr];
+  endfunction
+
+  function automatic line_data_t merge_bytes(input line_data_t base, input line_data_t data,
+                                             input line_mask_t mask);
+    line_data_t value;
+    value = base;
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      if (mask[b]) value[b*8+:8] = data[b*8+:8];
+    end
+    return value;
+  endfunction
+
+  function automatic logic [31:0] rand_range(input int unsigned low, input int unsigned high);
+    return low + ($urandom % (high - low + 1));
+  endfunction
+
+  // Request generation
+
+  line_addr_t last_line;
+
+  // Reuse the last line often, so that requests to one line arrive cycles apart
+  function automatic line_addr_t pick_line();
+    if (lines.size() == 0 || $urandom % 100 >= same_line_pct)
+      last_line = lines[$urandom%lines.size()];
+    return last_line;
+  endfunction
+
+  function automatic line_mask_t pick_mask();
+    line_mask_t  mask;
+    int unsigned style;
+    if ($urandom % 100 < full_pct) return '1;
+    style = $urandom % 3;
+    if (style == 0) begin
+      mask                      = '0;
+      mask[($urandom%4)*16+:16] = '1;
+    end else if (style == 1) begin
+      mask = {$urandom, $urandom};
+    end else begin
+      mask                      = '0;
+      mask[$urandom%LINE_BYTES] = 1'b1;
+    end
+    if (mask == '0) mask[0] = 1'b1;
+    return mask;
+  endfunction
+
+  function automatic line_data_t random_line();
+    line_data_t value;
+    for (int w = 0; w < LINE_W / 32; w++) value[w*32+:32] = $urandom;
+    return value;
+  endfunction
+
+  function automatic int find_free_read();
+    int start;
+    start = int'($urandom % READ_SLOTS);
+    for (int i = 0; i < READ_SLOTS; i++) begin
+      int slot_index;
+      slot_index = (start + i) % READ_SLOTS;
+      if (!reads[slot_index].busy) return slot_index;
+    end
+    return -1;
+  endfunction
+
+  function automatic int find_free_write();
+    int start;
+    start = int'($urandom % WRITE_SLOTS);
+    for (int i = 0; i < WRITE_SLOTS; i++) begin
+      int slot_index;
+      slot_index = (start + i) % WRITE_SLOTS;
+      if (!writes[slot_index].busy) return slot_index;
+    end
+    return -1;
+  endfunction
+
+  // Build the next request; returns 0 when no slot or tracker entry is free
+  function automatic logic make_request(output line_req_t next);
+    int slot_index;
+    next      = '0;
+    next.addr = pick_line();
+    next.part = part_t'($urandom % NUM_PARTS);
+    if ($urandom % 100 < read_pct) begin
+      slot_index = find_free_read();
+      if (slot_index < 0) return 1'b0;
+      next.kind  = REQ_READ;
+      next.port  = port_t'(slot_index / ROB_LINES);
+      next.tag   = ROB_W'(slot_index % ROB_LINES);
+      next.wmask = '1;
+    end else begin
+      slot_index = find_free_write();
+      if (slot_index < 0) return 1'b0;
+      next.kind  = ($urandom % 100 < na_pct) ? REQ_WRITE_NA : REQ_WRITE;
+      next.port  = port_t'(slot_index / WTRK_DEPTH);
+      next.tag   = ROB_W'(slot_index % WTRK_DEPTH);
+      next.wmask = pick_mask();
+      next.wdata = random_line();
+    end
+    return 1'b1;
+  endfunction
+
+  // Record an accepted request in the model
+  function automatic void accept_request(input line_req_t accepted);
+    int         slot_index;
+    line_data_t value;
+    value = model_value(accepted.addr);
+    if (accepted.kind == REQ_READ) begin
+      slot_index = int'(accepted.port) * ROB_LINES + int'(accepted.tag);
+      if (reads[slot_index].busy) fail($sformatf("read slot %0d reused while busy", slot_index));
+      reads[slot_index].busy        = 1'b1;
+      reads[slot_index].addr        = accepted.addr;
+      reads[slot_index].expect_data = value;
+      reads[slot_index].halves      = '0;
+      reads[slot_index].issued      = cycle;
+      issued_reads++;
+    end else begin
+      slot_index = int'(accepted.port) * WTRK_DEPTH + int'(accepted.tag[WTRK_W-1:0]);
+      if (writes[slot_index].busy) fail($sformatf("write entry %0d reused while busy", slot_index));
+      writes[slot_index].busy   = 1'b1;
+      writes[slot_index].addr   = accepted.addr;
+      writes[slot_index].issued = cycle;
+      model_line[accepted.addr] = merge_bytes(value, accepted.wdata, accepted.wmask);
+      issued_writes++;
+
+      // A write accepted while a read of its line waits may show through in that read
+      for (int r = 0; r < READ_SLOTS; r++) begin
+        if (reads[r].busy && reads[r].addr == accepted.addr) begin
+          overlaps.push_back('{accepted.addr, accepted.wmask, accepted.wdata, r});
+        end
+      end
+    end
+    outstanding++;
+  endfunction
+
+  // Check one half of a read against the model
+  function automatic void check_read(input rd_resp_t resp);
+    int         slot_index;
+    line_data_t expect_data;
+    half_data_t got;
+    slot_index = int'(resp.port) * ROB_LINES + int'(resp.slot);
+    if (int'(resp.port) >= NUM_PORTS || !reads[slot_index].busy) begin
+      fail($sformatf(
+           "read data for port %0d slot %0d that has no read outstanding", resp.port, resp.slot));
+      return;
+    end
+    if (reads[slot_index].halves[resp.half]) begin
+      fail($sformatf(
+           "half %0d of read port %0d slot %0d answered twice", resp.half, resp.port, resp.slot));
+      return;
+    end
+    if (resp.err != '0) begin
+      fail($sformatf(
+           "read port %0d slot %0d line %h returned an error",
+           resp.port,
+           resp.slot,
+           reads[slot_index].addr
+           ));
+    end
+    expect_data = reads[slot_index].expect_data;
+    got         = resp.data;
+    for (int b = 0; b < LINE_BYTES / 2; b++) begin
+      int unsigned line_byte;
+      logic        ok;
+      line_byte = resp.half * (LINE_BYTES / 2) + b;
+      ok        = got[b*8+:8] == expect_data[line_byte*8+:8];
+      foreach (overlaps[o]) begin
+        if (overlaps[o].reader == slot_index && overlaps[o].mask[line_byte]
+            && got[b*8+:8] == overlaps[o].data[line_byte*8+:8]) begin
+          ok = 1'b1;
+        end
+      end
+      if (!ok) begin
+        fail($sformatf(
+             "read port %0d slot %0d line %h byte %0d: got %h, expected %h",
+             resp.port,
+             resp.slot,
+             reads[slot_index].addr,
+             line_byte,
+             got[b*8+:8],
+             expect_data[line_byte*8+:8]
+             ));
+        break;
+      end
+    end
+    reads[slot_index].halves[resp.half] = 1'b1;
+    if (reads[slot_index].halves == 2'b11) begin
+      reads[slot_index].busy = 1'b0;
+      for (int o = overlaps.size() - 1; o >= 0; o--) begin
+        if (overlaps[o].reader == slot_index) overlaps.delete(o);
+      end
+      done_reads++;
+      outstanding--;
+      last_progress = cycle;
+    end
+  endfunction
+
+  function automatic void check_wack(input wr_ack_t ack);
+    int slot_index;
+    slot_index = int'(ack.port) * WTRK_DEPTH + int'(ack.idx);
+    if (int'(ack.port) >= NUM_PORTS || !writes[slot_index].busy) begin
+      fail($sformatf(
+           "write ack for port %0d entry %0d that has no write outstanding", ack.port, ack.idx));
+      return;
+    end
+    if (ack.err) fail($sformatf("write port %0d entry %0d returned an error", ack.port, ack.idx));
+    writes[slot_index].busy = 1'b0;
+    done_writes++;
+    outstanding--;
+    last_progress = cycle;
+  endfunction
+
+  // Memory side: capture the line when the read is accepted, return beats later in any order
+  function automatic void accept_mem_read(input mem_rd_t request);
+    line_data_t      value;
+    longint unsigned due;
+    if (mrd_busy[request.idx])
+      fail($sformatf("memory read ID %0d reused while in flight", request.idx));
+    if (reads_of_line.exists(request.addr) && reads_of_line[request.addr] != 0) begin
+      fail($sformatf("second memory read of line %h while one is in flight", request.addr));
+    end
+    if (!reads_of_line.exists(request.addr)) reads_of_line[request.addr] = 0;
+    reads_of_line[request.addr]++;
+    mrd_busy[request.idx]       = 1'b1;
+    mrd_line[request.idx]       = request.addr;
+    mrd_beats_left[request.idx] = 2'd2;
+    value                       = dram_line(request.addr);
+    due                         = cycle + longint'(rand_range(min_latency, max_latency));
+    beats.push_back('{request.idx, 1'b0, value[HALF_W-1:0], due});
+    beats.push_back('{request.idx, 1'b1, value[LINE_W-1:HALF_W], due + longint'(rand_range(0, 4))});
+    mem_reads++;
+  endfunction
+
+  function automatic void accept_write_back(input wb_entry_t entry);
+    if (entry.mask == '0) fail($sformatf("write-back of line %h with no byte enabled", entry.addr));
+    if (entry.poison != '0) fail($sformatf("write-back of line %h carries poison", entry.addr));
+    dram[entry.addr] = merge_bytes(dram_line(entry.addr), entry.data, entry.mask);
+    mem_writes++;
+  endfunction
+
+  // Pick a due fill beat, oldest of a random pair; beat 1 never goes before beat 0
+  function automatic int pick_beat();
+    int candidates[$];
+    foreach (beats[i]) begin
+      if (beats[i].due <= cycle) begin
+        logic blocked;
+        blocked = 1'b0;
+        if (beats[i].beat) begin
+          foreach (beats[j]) begin
+            if (beats[j].idx == beats[i].idx && !beats[j].beat) blocked = 1'b1;
+          end
+        end
+        if (!blocked) candidates.push_back(i);
+      end
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom%candidates.size()];
+  endfunction
+
+  function automatic way_mask_t random_mask();
+    way_mask_t mask;
+    if (narrow_masks == 2 || (narrow_masks != 0 && $urandom % 2 == 0)) begin
+      mask                    = '0;
+      mask[$urandom%NUM_WAYS] = 1'b1;
+      if (narrow_masks == 1 && $urandom % 2 == 0) mask[$urandom%NUM_WAYS] = 1'b1;
+    end else begin
+      mask = way_mask_t'($urandom);
+    end
+    if (mask == '0) mask = '1;
+    return mask;
+  endfunction
+
+  // Clock
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // Settings and address pool
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("requests=%d", num_requests)) num_requests = 4000;
+    if (!$value$plusargs("sets=%d", num_sets_used)) num_sets_used = 4;
+    if (!$value$plusargs("tags=%d", num_tags_used)) num_tags_used = 24;
+    if (!$value$plusargs("outstanding=%d", max_outstanding)) max_outstanding = 48;
+    if (!$value$plusargs("read_pct=%d", read_pct)) read_pct = 55;
+    if (!$value$plusargs("na_pct=%d", na_pct)) na_pct = 10;
+    if (!$value$plusargs("full_pct=%d", full_pct)) full_pct = 40;
+    if (!$value$plusargs("ready_pct=%d", ready_pct)) ready_pct = 80;
+    if (!$value$plusargs("mem_ready_pct=%d", mem_ready_pct)) mem_ready_pct = 80;
+    if (!$value$plusargs("min_latency=%d", min_latency)) min_latency = 4;
+    if (!$value$plusargs("max_latency=%d", max_latency)) max_latency = 80;
+    if (!$value$plusargs("mask_change_pct=%d", mask_change_pct)) mask_change_pct = 0;
+    if (!$value$plusargs("narrow=%d", narrow_masks)) narrow_masks = 1;
+    if (!$value$plusargs("enable=%d", cache_enable)) cache_enable = 1;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    if (!$value$plusargs("same_line_pct=%d", same_line_pct)) same_line_pct = 10;
+    if (!$value$plusargs("gap_max=%d", gap_max)) gap_max = 0;
+    if (!$value$plusargs("toggle_pct=%d", toggle_pct)) toggle_pct = 0;
+    if (!$value$plusargs("retention=%d", retention)) retention = 0;
+    void'($urandom(seed));
+    $display("slice testbench: seed %0d, %0d requests over %0d sets x %0d tags, enable %0d", seed,
+             num_requests, num_sets_used, num_tags_used, cache_enable);
+
+    // Lines of a few sets with more tags than ways, so sets overflow
+    for (int s = 0; s < int'(num_sets_used); s++) begin
+      set_t set_index;
+      set_index = set_t'($urandom);
+      for (int t = 0; t < int'(num_tags_used); t++) begin
+        lines.push_back({tag_t'($urandom), set_index});
+      end
+    end
+  end
+
+  // Configuration
+  function automatic cfg_t initial_cfg();
+    cfg_t value;
+    value                = '0;
+    value.enable         = cache_enable[0];
+    value.slices_log2    = 2'd0;
+    value.policy_plru    = seed[0];
+    value.ret_enable     = retention != 0;
+    value.probe_parallel = retention == 2;
+    value.alpha          = ALPHA_RESET;
+    value.sct_limit      = 3'd4;
+    for (int p = 0; p < NUM_PARTS; p++) value.part_mask[p] = random_mask();
+    value.car_size  = '0;
+    value.lock_mask = '0;
+    return value;
+  endfunction
+
+  // Clear the slice-side model after a reset: the cache is empty and DRAM keeps its data
+  function automatic void reset_model();
+    model_line.delete();
+    overlaps.delete();
+    beats.delete();
+    for (int i = 0; i < READ_SLOTS; i++) reads[i].busy = 1'b0;
+    for (int i = 0; i < WRITE_SLOTS; i++) writes[i].busy = 1'b0;
+    mrd_busy = '0;
+    reads_of_line.delete();
+    outstanding = 0;
+  endfunction
+
+  // Main sequence
+  typedef enum logic [1:0] {
+    PHASE_RESET,
+    PHASE_INIT,
+    PHASE_TRAFFIC
+  } phase_e;
+
+  phase_e      phase = PHASE_RESET;
+  int unsigned phase_cycles = 0;
+  line_req_t   next_req;
+  logic        have_next = 1'b0;
+  int unsigned accepted_requests = 0;
+  logic        draining = 1'b0;
+  logic        readback = 1'b0;
+  int unsigned readback_index = 0;
+  int unsigned gap = 0;
+
+  always @(posedge clk) begin
+    int picked;
+    cycle++;
+    phase_cycles++;
+
+    // Reset, then wait for the initialization walk
+    if (phase == PHASE_RESET) begin
+      rst_n      <= 1'b0;
+      req_valid  <= 1'b0;
+      rd_ready   <= 1'b0;
+      wack_ready <= 1'b0;
+      mrd_ready  <= 1'b0;
+      fill_valid <= 1'b0;
+      wb_ready   <= 1'b0;
+      if (phase_cycles == 1) cfg <= initial_cfg();
+      if (phase_cycles >= 8) begin
+        rst_n <= 1'b1;
+        phase        = PHASE_INIT;
+        phase_cycles = 0;
+      end
+    end else if (phase == PHASE_INIT) begin
+      if (init_done) begin
+        $display("[%0d] initialization done", cycle);
+        if (!empty) fail("o_empty low after initialization");
+        phase         = PHASE_TRAFFIC;
+        last_progress = cycle;
+      end else if (phase_cycles > INIT_TIMEOUT) begin
+        $fatal(1, "FAIL seed %0d: o_init_done did not rise within %0d cycles", seed, INIT_TIMEOUT);
+      end
+    end
+
+    // Handshakes of this edge, sampled before the design updates
+    if (phase == PHASE_TRAFFIC) begin
+      if (req_valid && req_ready) begin
+        accept_request(req);
+        accepted_requests++;
+        gap       = gap_max == 0 ? 0 : $urandom % (gap_max + 1);
+        have_next = 1'b0;
+      end
+      if (rd_valid && rd_ready) check_read(rd);
+      if (wack_valid && wack_ready) check_wack(wack);
+      if (mrd_valid && mrd_ready) accept_mem_read(mrd);
+      if (wb_valid && wb_ready) accept_write_back(wb);
+      if (fill_valid) begin
+        mrd_beats_left[fill.idx]--;
+        if (mrd_beats_left[fill.idx] == 0) begin
+          mrd_busy[fill.idx] = 1'b0;
+          reads_of_line[mrd_line[fill.idx]]--;
+        end
+      end
+    end
+
+    // Reset in mid-traffic: the cache loses everything, DRAM keeps what it was given
+    if (reset_at != 0 && accepted_requests >= reset_at && phase == PHASE_TRAFFIC) begin
+      $display("[%0d] reset in mid-traffic after %0d requests", cycle, accepted_requests);
+      reset_at = 0;
+      reset_model();
+      have_next    = 1'b0;
+      phase        = PHASE_RESET;
+      phase_cycles = 0;
+      rst_n      <= 1'b0;
+      req_valid  <= 1'b0;
+      fill_valid <= 1'b0;
+    end
+
+    if (phase == PHASE_TRAFFIC) begin
+      // Next request: hold the offered one until it is taken
+      if (gap != 0) gap--;
+      else if (!have_next && !draining && accepted_requests < num_requests
+               && outstanding < max_outstanding) begin
+        have_next = make_request(next_req);
+      end
+      if (!have_next && readback && readback_index < lines.size()
+          && outstanding < max_outstanding) begin
+        int slot_index;
+        slot_index = find_free_read();
+        if (slot_index >= 0) begin
+          next_req       = '0;
+          next_req.kind  = REQ_READ;
+          next_req.addr  = lines[readback_index];
+          next_req.port  = port_t'(slot_index / ROB_LINES);
+          next_req.tag   = ROB_W'(slot_index % ROB_LINES);
+          next_req.wmask = '1;
+          have_next      = 1'b1;
+          readback_index++;
+        end
+      end
+      req_valid <= have_next;
+      if (have_next) req <= next_req;
+
+      // Back-pressure on every output
+      rd_ready   <= $urandom % 100 < ready_pct;
+      wack_ready <= $urandom % 100 < ready_pct;
+      mrd_ready  <= $urandom % 100 < mem_ready_pct;
+      wb_ready   <= $urandom % 100 < mem_ready_pct;
+
+      // One fill beat a cycle
+      picked = pick_beat();
+      if (picked >= 0) begin
+        fill_valid <= 1'b1;
+        fill <= '{
+            idx: beats[picked].idx,
+            beat: beats[picked].beat,
+            err: 1'b0,
+            data: beats[picked].data
+        };
+        beats.delete(picked);
+      end else begin
+        fill_valid <= 1'b0;
+      end
+
+      // Partition masks change under traffic
+      if (mask_change_pct != 0 && $urandom % 1000 < mask_change_pct) begin
+        cfg.part_mask[$urandom%NUM_PARTS] <= random_mask();
+        mask_changes++;
+      end
+
+      // Cache enable and replacement policy change under traffic
+      if (toggle_pct != 0 && $urandom % 1000 < toggle_pct) begin
+        if ($urandom % 2 == 0) cfg.enable <= !cfg.enable;
+        else cfg.policy_plru <= !cfg.policy_plru;
+      end
+
+      // Phases: traffic, drain, read-back of every line, final drain
+      if (!draining && accepted_requests >= num_requests && !have_next) begin
+        draining = 1'b1;
+        $display("[%0d] %0d requests accepted, draining", cycle, accepted_requests);
+      end
+      if (draining && !readback && outstanding == 0) begin
+        readback = 1'b1;
+        $display("[%0d] drained, reading back %0d lines", cycle, lines.size());
+      end
+      if (readback && readback_index >= lines.size() && outstanding == 0 && !have_next
+          && beats.size() == 0) begin
+        if (!idle) begin
+          if (cycle - last_progress > 200) fail("o_idle stays low with nothing in flight");
+        end else begin
+          $display(
+              "[%0d] reads %0d, writes %0d, memory reads %0d, write-backs %0d, mask writes %0d",
+              cycle, done_reads, done_writes, mem_reads, mem_writes, mask_changes);
+          if (errors == 0) begin
+            $display("PASS seed %0d", seed);
+            $finish;
+          end else begin
+            $fatal(1, "FAIL seed %0d: %0d errors", seed, errors);
+          end
+        end
+      end
+
+      // Deadlock watchdog
+      if (outstanding != 0 && cycle - last_progress > STALL_LIMIT) begin
+        $display("[%0d] no response for %0d cycles with %0d requests outstanding", cycle,
+                 STALL_LIMIT, outstanding);
+        for (int i = 0; i < READ_SLOTS; i++) begin
+          if (reads[i].busy) begin
+            $display("  read port %0d slot %0d line %h since %0d, halves %b", i / ROB_LINES,
+                     i % ROB_LINES, reads[i].addr, reads[i].issued, reads[i].halves);
+          end
+        end
+        for (int i = 0; i < WRITE_SLOTS; i++) begin
+          if (writes[i].busy) begin
+            $display("  write port %0d entry %0d line %h since %0d", i / WTRK_DEPTH,
+                     i % WTRK_DEPTH, writes[i].addr, writes[i].issued);
+          end
+        end
+        $fatal(1, "FAIL seed %0d: requests not answered", seed);
+      end
+      if (cycle > DRAIN_LIMIT + 200 * longint'(num_requests)) begin
+        $fatal(1, "FAIL seed %0d: test did not finish", seed);
+      end
+      if (cycle % 5000 == 0) begin
+        $display("[%0d] accepted %0d, reads %0d, writes %0d, outstanding %0d", cycle,
+                 accepted_requests, done_reads, done_writes, outstanding);
+      end
+    end
+  end
+
+endmodule
