@@ -483,6 +483,7 @@ module pt_slice_tb;
         lines.push_back({tag_t'($urandom), set_index});
       end
     end
+    last_line = lines[0];
   end
 
   // Configuration
@@ -545,7 +546,10 @@ module pt_slice_tb;
       mrd_ready  <= 1'b0;
       fill_valid <= 1'b0;
       wb_ready   <= 1'b0;
-      if (phase_cycles == 1) cfg <= initial_cfg();
+      if (phase_cycles == 1) begin
+        cfg <= initial_cfg();
+        reset_model();
+      end
       if (phase_cycles >= 8) begin
         rst_n <= 1'b1;
         phase        = PHASE_INIT;

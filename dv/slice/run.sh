@@ -38,18 +38,25 @@ if [[ -n "${SLICE_SEEDS:-}" ]]; then
   runs=("${selected[@]}")
 fi
 
-# Build
-echo "slice: building the testbench"
+# Build with Verilator, unless SLICE_SIM names a script that compiles and runs in one step
+# (arguments: top, file list, testbench, plusargs)
 mkdir -p "$build/logs"
 cd "$root" || exit 2
-if ! "$verilator" --binary --timing --assert -j "$jobs" \
-    -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
-    --top-module pt_slice_tb --Mdir "$build/obj" -o pt_slice_tb \
-    -f "$filelist" dv/slice/pt_slice_tb.sv > "$build/logs/build.log" 2>&1; then
-  tail -n 40 "$build/logs/build.log"
-  echo "slice: build failed"
-  echo "0 passed, ${#runs[@]} failed"
-  exit 1
+if [[ -n "${SLICE_SIM:-}" ]]; then
+  echo "slice: running in $SLICE_SIM"
+  runner=("$SLICE_SIM" pt_slice_tb "$filelist" dv/slice/pt_slice_tb.sv)
+else
+  echo "slice: building the testbench"
+  if ! "$verilator" --binary --timing --assert -j "$jobs" \
+      -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
+      --top-module pt_slice_tb --Mdir "$build/obj" -o pt_slice_tb \
+      -f "$filelist" dv/slice/pt_slice_tb.sv > "$build/logs/build.log" 2>&1; then
+    tail -n 40 "$build/logs/build.log"
+    echo "slice: build failed"
+    echo "0 passed, ${#runs[@]} failed"
+    exit 1
+  fi
+  runner=("$build/obj/pt_slice_tb")
 fi
 
 # Run
@@ -60,7 +67,7 @@ for run in "${runs[@]}"; do
   args=${run#* }
   log="$build/logs/seed$seed.log"
   echo "slice: seed $seed $args"
-  if timeout 600 "$build/obj/pt_slice_tb" "+seed=$seed" $args > "$log" 2>&1 \
+  if timeout 600 "${runner[@]}" "+seed=$seed" $args > "$log" 2>&1 \
       && grep -q "^PASS seed $seed" "$log"; then
     passed=$((passed + 1))
     echo "slice: seed $seed passed ($(grep -c ERROR "$log") errors)"
