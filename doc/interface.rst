@@ -194,7 +194,7 @@ Tags carry parity, and their valid, retained, source and partition fields a SECD
 
 A memory read with RRESP not OKAY answers every read waiting for that line with SLVERR and installs nothing; written bytes merged into the miss go to DRAM as a strobed write. A write-back with BRESP not OKAY is logged.
 
-The error log keeps the first uncorrectable or memory error (kind, slice, set, way, line address, syndrome), an overflow flag for later ones and saturating counts. Logging an error sets ``IRQ_STATUS.ERR``.
+The error log keeps the first uncorrectable or memory error (kind, slice, set, way, line address, syndrome), an overflow flag for later ones and saturating counts. Logging an error sets ``IRQ_STATUS.ERR``. ``ERR_STATUS.KIND`` is 0 for an uncorrectable data word, 1 for a tag error, 2 for a memory read error and 3 for a memory write error.
 
 Registers
 ---------
