@@ -22,9 +22,10 @@ module pt_ingress_fifo #(
   logic [  PTR_W-1:0]            tail_r;
   logic [COUNT_W-1:0]            count_r;
 
-  // Storage
+  // Storage. The free tail entry takes the input in every cycle, so the push strobe, which
+  // is decided late, reaches only the pointers.
   always_ff @(posedge i_clk) begin
-    if (i_push) begin
+    if (!o_full) begin
       entry_r[tail_r] <= i_data;
     end
   end

@@ -93,7 +93,7 @@ module pt_ingress_rd
   );
 
   // Start a burst when its slots are free
-  assign head_fits          = LINES_W'(i_free_slots) >= head.lines;
+  assign head_fits          = i_free_slots >= head.lines;
   assign head_start         = !split_active_r && head_valid && head_fits && !i_desc_full;
   assign ar_pop             = head_start && (head.err || i_req_take);
 

@@ -274,6 +274,14 @@ module pt_ingress_wr
       aw_push |-> i_awsize <= SIZE_W'(MAX_SIZE) && i_awburst != 2'b11 &&
       (i_awburst != AXI_BURST_FIXED || i_awlen <= AXI_LEN_W'(MAX_FIXED_LEN)));
 
+  a_wrap_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      aw_push && i_awburst == AXI_BURST_WRAP |->
+      (i_awlen == 8'd1 || i_awlen == 8'd3 || i_awlen == 8'd7 || i_awlen == 8'd15) &&
+      (i_awaddr[LANE_W-1:0] & size_mask(
+      i_awsize
+  )) == '0);
+
   a_incr_in_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       aw_push && i_awburst == AXI_BURST_INCR |->

@@ -47,64 +47,69 @@ module pt_rob
   } r_beat_t;
 
   // Slot accounting
-  rob_ptr_t                                   alloc_ptr_r;
-  rob_ptr_t                                   free_ptr_r;
-  logic       [        ROB_W:0]               free_cnt_r;
-  logic       [        ROB_W:0]               release_cnt;
+  rob_ptr_t                                    alloc_ptr_r;
+  rob_ptr_t                                    free_ptr_r;
+  logic       [        ROB_W:0]                free_cnt_r;
+  logic       [        ROB_W:0]                release_cnt;
+  logic       [        ROB_W:0]                free_cnt_plain;
+  logic       [        ROB_W:0]                free_cnt_alloc;
 
   // Per-slot fill toggles and beat errors
-  logic       [  ROB_LINES-1:0][  HALVES-1:0] filled_r;
-  logic       [  ROB_LINES-1:0][QUARTERS-1:0] err_r;
+  logic       [  ROB_LINES-1:0][   HALVES-1:0] filled_r;
+  logic       [  ROB_LINES-1:0][ QUARTERS-1:0] err_r;
 
   // Burst queue
-  rob_burst_t                                 desc_head;
-  logic                                       desc_valid;
-  logic                                       desc_pop;
+  rob_burst_t                                  desc_head;
+  logic                                        desc_valid;
+  logic                                        desc_pop;
 
   // Beat engine
-  logic                                       cur_valid_r;
-  rob_burst_t                                 cur_r;
-  page_off_t                                  beat_addr_r;
-  rob_ptr_t                                   beat_slot_r;
-  logic       [  AXI_LEN_W-1:0]               beats_left_r;
-  wrap_mask_t                                 cur_wrap;
-  logic                                       beat_half;
-  logic                                       beat_quarter;
-  logic       [      ROB_W-1:0]               beat_index;
-  logic                                       beat_last;
-  logic       [     HALVES-1:0]               stored;
-  logic       [     HALVES-1:0]               arriving;
-  logic       [     HALVES-1:0]               present;
-  logic                                       releasing;
-  logic                                       data_ready;
-  logic                                       credit;
-  logic                                       issue;
-  logic                                       beat_err;
-  page_off_t                                  next_addr;
-  logic                                       next_cross;
-  rob_ptr_t                                   next_slot;
-  logic       [WRAP_LINE_W-1:0]               wrap_index;
-  logic                                       load_cur;
+  logic                                        cur_valid_r;
+  rob_burst_t                                  cur_r;
+  page_off_t                                   beat_addr_r;
+  rob_ptr_t                                    beat_slot_r;
+  logic       [  ROB_LINES-1:0]                beat_onehot_r;
+  logic       [  ROB_LINES-1:0]                beat_onehot_nxt;
+  logic       [     HALVES-1:0][ROB_LINES-1:0] filled_by_half;
+  logic       [  AXI_LEN_W-1:0]                beats_left_r;
+  wrap_mask_t                                  cur_wrap;
+  logic                                        beat_half;
+  logic                                        beat_quarter;
+  logic       [      ROB_W-1:0]                beat_index;
+  logic                                        beat_last;
+  logic       [     HALVES-1:0]                stored;
+  logic       [     HALVES-1:0]                arriving;
+  logic       [     HALVES-1:0]                present;
+  logic                                        releasing;
+  logic                                        data_ready;
+  logic                                        credit;
+  logic                                        issue;
+  logic                                        beat_err;
+  page_off_t                                   next_addr;
+  logic                                        next_cross;
+  rob_ptr_t                                    next_slot;
+  logic       [WRAP_LINE_W-1:0]                wrap_index;
+  logic                                        load_cur;
 
   // Data stage
-  logic                                       d_valid_r;
-  logic       [     S_ID_W-1:0]               d_id_r;
-  logic       [            1:0]               d_resp_r;
-  logic                                       d_last_r;
-  logic                                       d_half_r;
-  logic                                       d_quarter_r;
-  logic                                       d_bypass_r;
-  logic                                       d_zero_r;
-  half_data_t                                 bypass_data_r;
-  logic       [     HALVES-1:0][  HALF_W-1:0] ram_rdata;
-  logic       [     HALVES-1:0]               ram_re;
-  logic       [     HALVES-1:0]               ram_we;
-  half_data_t                                 d_half_data;
-  r_beat_t                                    r_in;
-  r_beat_t                                    r_out;
-  logic       [  R_COUNT_W-1:0]               r_held_r;
-  logic                                       r_pop;
-  logic                                       r_full;
+  logic                                        d_valid_r;
+  logic       [     S_ID_W-1:0]                d_id_r;
+  logic       [            1:0]                d_resp_r;
+  logic                                        d_last_r;
+  logic                                        d_half_r;
+  logic                                        d_quarter_r;
+  logic                                        d_bypass_r;
+  logic                                        d_zero_r;
+  half_data_t                                  bypass_data_r;
+  logic       [     HALVES-1:0][   HALF_W-1:0] ram_rdata;
+  logic       [     HALVES-1:0]                ram_re;
+  logic       [     HALVES-1:0]                ram_we;
+  half_data_t                                  d_half_data;
+  r_beat_t                                     r_in;
+  r_beat_t                                     r_out;
+  logic       [  R_COUNT_W-1:0]                r_held_r;
+  logic                                        r_pop;
+  logic                                        r_full;
 
   // Store the halves in two RAMs
   for (genvar h = 0; h < HALVES; h++) begin : g_half
@@ -154,14 +159,18 @@ module pt_rob
     .o_full (o_desc_full)
   );
 
-  // Check the beat's half
+  // Check the beat's half. The slot is also kept one-hot, so the fill bits are looked up with an
+  // AND-OR instead of a 64-way decode on the issue path, and the lap bit is applied last.
   assign cur_wrap     = wrap_mask(cur_r.len, cur_r.size);
   assign beat_half    = beat_addr_r[OFFSET_W-1];
   assign beat_quarter = beat_addr_r[OFFSET_W-2];
   assign beat_index   = beat_slot_r[ROB_W-1:0];
   assign beat_last    = beats_left_r == '0;
   for (genvar h = 0; h < HALVES; h++) begin : g_present
-    assign stored[h]   = filled_r[beat_index][h] != beat_slot_r[ROB_W];
+    for (genvar slot = 0; slot < ROB_LINES; slot++) begin : g_slot
+      assign filled_by_half[h][slot] = filled_r[slot][h];
+    end
+    assign stored[h]   = (|(beat_onehot_r & filled_by_half[h])) != beat_slot_r[ROB_W];
     assign arriving[h] = i_rd_valid && i_rd.slot == beat_index && i_rd.half == 1'(h);
     assign present[h]  = stored[h] || arriving[h];
   end
@@ -205,6 +214,15 @@ module pt_rob
     end
   end
 
+  always_comb begin
+    beat_onehot_nxt = beat_onehot_r;
+    if (load_cur) begin
+      beat_onehot_nxt = ROB_LINES'(1) << desc_head.slot[ROB_W-1:0];
+    end else if (issue) begin
+      beat_onehot_nxt = ROB_LINES'(1) << next_slot[ROB_W-1:0];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (load_cur) begin
       cur_r        <= desc_head;
@@ -215,6 +233,14 @@ module pt_rob
       beat_addr_r  <= next_addr;
       beat_slot_r  <= next_slot;
       beats_left_r <= beats_left_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_onehot_r <= '0;
+    end else begin
+      beat_onehot_r <= beat_onehot_nxt;
     end
   end
 
@@ -235,6 +261,11 @@ module pt_rob
     end
   end
 
+  // Count free slots. Both sums are formed before the allocation strobe, which is decided late
+  // in the splitter, picks one.
+  assign free_cnt_plain = free_cnt_r + release_cnt;
+  assign free_cnt_alloc = free_cnt_r - (ROB_W + 1)'(i_alloc_lines) + release_cnt;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       alloc_ptr_r <= '0;
@@ -245,7 +276,7 @@ module pt_rob
         alloc_ptr_r <= alloc_ptr_r + (ROB_W + 1)'(i_alloc_lines);
       end
       free_ptr_r <= free_ptr_r + release_cnt;
-      free_cnt_r <= free_cnt_r + release_cnt - (i_alloc_valid ? (ROB_W + 1)'(i_alloc_lines) : '0);
+      free_cnt_r <= i_alloc_valid ? free_cnt_alloc : free_cnt_plain;
     end
   end
 
@@ -261,17 +292,17 @@ module pt_rob
     end
   end
 
+  // Load the beat stage every cycle, so that only d_valid_r waits for the issue decision. The
+  // bypass copy takes every arriving half and is used only when it was the issued beat's.
   always_ff @(posedge i_clk) begin
-    if (issue) begin
-      d_id_r      <= cur_r.id;
-      d_resp_r    <= (cur_r.err || beat_err) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-      d_last_r    <= beat_last;
-      d_half_r    <= beat_half;
-      d_quarter_r <= beat_quarter;
-      d_bypass_r  <= arriving[beat_half];
-      d_zero_r    <= cur_r.err;
-    end
-    if (issue && arriving[beat_half]) begin
+    d_id_r      <= cur_r.id;
+    d_resp_r    <= (cur_r.err || beat_err) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+    d_last_r    <= beat_last;
+    d_half_r    <= beat_half;
+    d_quarter_r <= beat_quarter;
+    d_bypass_r  <= arriving[beat_half];
+    d_zero_r    <= cur_r.err;
+    if (i_rd_valid) begin
       bypass_data_r <= i_rd.data;
     end
   end
@@ -344,6 +375,10 @@ module pt_rob
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rd_valid |-> filled_r[i_rd.slot][i_rd.half] ==
       (free_ptr_r[ROB_W] ^ (i_rd.slot < free_ptr_r[ROB_W-1:0])));
+
+  a_onehot_matches_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cur_valid_r |-> beat_onehot_r == ROB_LINES'(1) << beat_index);
 
   a_r_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) d_valid_r |-> !r_full);
