@@ -1,7 +1,8 @@
 // Round-robin arbiter
 
 module pt_mshr_arb #(
-  parameter int unsigned N = 32
+  parameter int unsigned N     = 32,
+  parameter int unsigned IDX_W = $clog2(N)
 ) (
   input  logic         i_clk,
   input  logic         i_rst_n,
@@ -11,62 +12,70 @@ module pt_mshr_arb #(
   output logic         o_any
 );
 
-  localparam int unsigned LEVELS = $clog2(N);
+  logic [IDX_W-1:0] last_r;
+  logic [    N-1:0] above;
+  logic [    N-1:0] masked;
+  logic [IDX_W-1:0] masked_index;
+  logic             masked_any;
+  logic [IDX_W-1:0] plain_index;
+  logic             plain_any;
+  logic [IDX_W-1:0] grant_index;
 
-  logic [N-1:0] above_r;
-  logic [N-1:0] masked;
-  logic [N-1:0] masked_onehot;
-  logic         masked_any;
-  logic [N-1:0] plain_onehot;
-  logic         plain_any;
-  logic [N-1:0] spread        [LEVELS+1];
-  logic [N-1:0] next_above;
+  // Mask off the requests at or below the last grant
+  always_comb begin
+    for (int unsigned pos = 0; pos < N; pos++) begin
+      above[pos] = IDX_W'(pos) > last_r;
+    end
+  end
 
-  assign masked = i_req & above_r;
+  assign masked = i_req & above;
 
   // Search above the last grant and from the bottom in parallel
   pt_mshr_find_first #(
-    .N(N)
+    .N    (N),
+    .IDX_W(IDX_W)
   ) u_masked (
-    .i_bits  (masked),
-    .o_onehot(masked_onehot),
-    .o_any   (masked_any)
+    .i_bits (masked),
+    .o_index(masked_index),
+    .o_any  (masked_any)
   );
 
   pt_mshr_find_first #(
-    .N(N)
+    .N    (N),
+    .IDX_W(IDX_W)
   ) u_plain (
-    .i_bits  (i_req),
-    .o_onehot(plain_onehot),
-    .o_any   (plain_any)
+    .i_bits (i_req),
+    .o_index(plain_index),
+    .o_any  (plain_any)
   );
 
-  assign o_grant   = masked_any ? masked_onehot : plain_onehot;
-  assign o_any     = plain_any;
+  assign grant_index = masked_any ? masked_index : plain_index;
+  assign o_any       = plain_any;
+  assign o_grant     = plain_any ? ({{(N - 1) {1'b0}}, 1'b1} << grant_index) : '0;
 
-  // Mark every position above the grant, in log2(N) levels
-  assign spread[0] = o_grant;
-  for (genvar level = 0; level < LEVELS; level++) begin : g_level
-    assign spread[level+1] = spread[level] | (spread[level] << (1 << level));
-  end
-
-  assign next_above = spread[LEVELS] << 1;
-
+  // Remember the winner; after reset the search starts at the bottom
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      above_r <= '0;
+      last_r <= IDX_W'(N - 1);
     end else if (i_taken && o_any) begin
-      above_r <= next_above;
+      last_r <= grant_index;
     end
   end
 
 `ifndef SYNTHESIS
+  logic [N-1:0] lower;
+
+  assign lower = (o_grant - 1'b1) & i_req;
+
   a_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_grant));
   a_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~i_req) == '0);
   a_any_grants :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_any == (o_grant != '0));
+  a_grant_round_robin :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_any |-> (masked_any ? ((lower & above) == '0 && above[grant_index]) : (lower == '0)));
 `endif
 
 endmodule

@@ -66,6 +66,9 @@ module pt_mshr_entry
 
   mshr_state_e                     state_r;
   mshr_state_e                     state_nxt;
+  mshr_state_e                     state_step;
+  mshr_state_e                     alloc_state;
+  logic                            valid_nxt;
   mshr_state_e                     finish_state;
   line_addr_t                      addr_r;
   part_t                           part_r;
@@ -98,7 +101,17 @@ module pt_mshr_entry
   logic         [   BACKOFF_W-1:0] backoff_nxt;
   logic                            valid_r;
   logic                            rd_mergeable_r;
+  logic                            rd_mergeable_nxt;
   logic                            wr_mergeable_r;
+  logic                            wr_mergeable_nxt;
+  logic                            alloc_fill;
+  logic                            fill_stays;
+  logic                            pass_req_r;
+  logic                            wb_req_r;
+  logic                            ans_req_r;
+  logic                            ans_req_nxt;
+  logic                            enter_pass;
+  logic                            enter_wb;
 
   assign ans_finished = ans_done_r || (tcount_r == '0);
   assign finish_state = ans_finished ? ST_FREE : ST_DONE;
@@ -106,10 +119,24 @@ module pt_mshr_entry
   assign fill_err_nxt = fill_err_r || (i_fill && i_fill_err);
   assign dirty_nxt    = i_alloc ? i_cmd_write : (dirty_r || i_merge_wr);
 
-  // Step the entry. The last fill beat also counts a write merged in the same cycle, because
-  // a merge is honoured while the mergeable bit is still set.
+  // Pick the state a new allocation enters
   always_comb begin
-    state_nxt        = state_r;
+    if (i_cmd_mem_err) begin
+      alloc_state = ST_DONE;
+    end else if (i_cmd_write && i_cmd_noalloc) begin
+      alloc_state = ST_WB;
+    end else if (i_cmd_write && i_cmd_full) begin
+      alloc_state = ST_SELECT;
+    end else begin
+      alloc_state = ST_FILL;
+    end
+  end
+
+  // Step the entry. The last fill beat also counts a write merged in the same cycle, because
+  // a merge is honoured while the mergeable bit is still set. The step leaves out the P3
+  // command, which arrives late and only starts a free entry, so it is applied last.
+  always_comb begin
+    state_step       = state_r;
     line_whole_nxt   = line_whole_r;
     mrd_pending_nxt  = mrd_pending_r && !i_mrd_taken;
     beats_nxt        = beats_r;
@@ -120,51 +147,36 @@ module pt_mshr_entry
     if (i_fill) beats_nxt[i_fill_beat] = 1'b1;
 
     unique case (state_r)
-      ST_FREE: begin
-        if (i_alloc) begin
-          beats_nxt      = '0;
-          line_whole_nxt = i_cmd_write && i_cmd_full;
-          if (i_cmd_mem_err) begin
-            state_nxt = ST_DONE;
-          end else if (i_cmd_write && i_cmd_noalloc) begin
-            state_nxt = ST_WB;
-          end else if (i_cmd_write && i_cmd_full) begin
-            state_nxt = ST_SELECT;
-          end else begin
-            state_nxt       = ST_FILL;
-            mrd_pending_nxt = 1'b1;
-          end
-        end
-      end
+      ST_FREE: ;
 
       ST_FILL: begin
         if (fill_last) begin
           line_whole_nxt = !fill_err_nxt;
           if (fill_err_nxt || noalloc_r) begin
-            state_nxt = dirty_nxt ? ST_WB : ST_DONE;
+            state_step = dirty_nxt ? ST_WB : ST_DONE;
           end else begin
-            state_nxt = ST_SELECT;
+            state_step = ST_SELECT;
           end
         end
       end
 
       ST_SELECT: begin
-        if (i_pass_taken) state_nxt = ST_SELECT_WAIT;
+        if (i_pass_taken) state_step = ST_SELECT_WAIT;
       end
 
       ST_SELECT_WAIT: begin
         if (i_mres) begin
           unique case (i_mres_kind)
             MRES_SELECTED: begin
-              state_nxt        = ST_INSTALL;
+              state_step       = ST_INSTALL;
               resv_valid_nxt   = 1'b1;
               victim_valid_nxt = i_mres_victim_valid;
             end
             MRES_NO_WAY: begin
-              state_nxt = dirty_r ? ST_WB : finish_state;
+              state_step = dirty_r ? ST_WB : finish_state;
             end
             MRES_RETRY: begin
-              state_nxt   = ST_BACKOFF;
+              state_step  = ST_BACKOFF;
               backoff_nxt = BACKOFF_W'(BACKOFF_CYCLES - 1);
             end
             default: ;
@@ -174,11 +186,11 @@ module pt_mshr_entry
 
       ST_BACKOFF: begin
         backoff_nxt = backoff_r - 1'b1;
-        if (backoff_r == '0) state_nxt = ST_SELECT;
+        if (backoff_r == '0) state_step = ST_SELECT;
       end
 
       ST_INSTALL: begin
-        if (i_pass_taken) state_nxt = ST_INSTALL_WAIT;
+        if (i_pass_taken) state_step = ST_INSTALL_WAIT;
       end
 
       ST_INSTALL_WAIT: begin
@@ -186,28 +198,76 @@ module pt_mshr_entry
           resv_valid_nxt   = 1'b0;
           victim_valid_nxt = 1'b0;
           if (i_mres_kind == MRES_INSTALLED) begin
-            state_nxt = finish_state;
+            state_step = finish_state;
           end else begin
-            state_nxt = ST_SELECT;
+            state_step = ST_SELECT;
           end
         end
       end
 
       ST_WB: begin
-        if (i_pass_taken) state_nxt = ST_WB_WAIT;
+        if (i_pass_taken) state_step = ST_WB_WAIT;
       end
 
       ST_WB_WAIT: begin
-        if (i_wb_done) state_nxt = finish_state;
+        if (i_wb_done) state_step = finish_state;
       end
 
       ST_DONE: begin
-        if (ans_finished) state_nxt = ST_FREE;
+        if (ans_finished) state_step = ST_FREE;
       end
 
-      default: state_nxt = ST_FREE;
+      default: state_step = ST_FREE;
     endcase
+
+    if (i_alloc) begin
+      beats_nxt       = '0;
+      line_whole_nxt  = i_cmd_write && i_cmd_full;
+      mrd_pending_nxt = alloc_state == ST_FILL;
+    end
   end
+
+  assign state_nxt  = i_alloc ? alloc_state : state_step;
+  assign valid_nxt  = i_alloc || (state_step != ST_FREE);
+
+  // Find the mergeable bits with the P3 command last, because it arrives late in the cycle. An
+  // entry is mergeable while it waits for its fill and, for reads, has a free target slot.
+  assign alloc_fill = !i_cmd_mem_err && !(i_cmd_write && (i_cmd_noalloc || i_cmd_full));
+  assign fill_stays = (state_r == ST_FILL) && !fill_last;
+
+  always_comb begin
+    if (i_alloc) begin
+      rd_mergeable_nxt = alloc_fill;
+      wr_mergeable_nxt = alloc_fill;
+    end else begin
+      rd_mergeable_nxt = fill_stays && (i_merge_rd ? (tcount_r < tcount_t'(MSHR_TARGETS - 1)) :
+                                                     (tcount_r < tcount_t'(MSHR_TARGETS)));
+      wr_mergeable_nxt = fill_stays;
+    end
+  end
+
+  // Register the requests to the file's arbiters from the next state, so that each arbiter
+  // starts from flops. A new allocation answers at once only a read that memory cannot serve.
+  always_comb begin
+    if (i_alloc) begin
+      ans_req_nxt = !i_cmd_write && i_cmd_mem_err;
+    end else begin
+      ans_req_nxt = (state_step != ST_FREE) && (state_step != ST_FILL) &&
+          ((tcount_r != '0) || i_merge_rd) && !ans_done_r && !i_ans_done && !ans_active_r &&
+          !i_ans_taken;
+    end
+  end
+
+  // Find the transitions into the states that request a pass or a write-back. A request ends
+  // only when it is taken, so the taken strobe, which comes from the arbiter, is applied last.
+  assign enter_pass = (i_alloc && (alloc_state == ST_SELECT)) ||
+      ((state_r == ST_FILL) && fill_last && !fill_err_nxt && !noalloc_r) ||
+      ((state_r == ST_SELECT_WAIT) && i_mres && (i_mres_kind == MRES_SELECTED)) ||
+      ((state_r == ST_BACKOFF) && (backoff_r == '0)) ||
+      ((state_r == ST_INSTALL_WAIT) && i_mres && (i_mres_kind != MRES_INSTALLED));
+  assign enter_wb = (i_alloc && (alloc_state == ST_WB)) ||
+      ((state_r == ST_FILL) && fill_last && (fill_err_nxt || noalloc_r) && dirty_nxt) ||
+      ((state_r == ST_SELECT_WAIT) && i_mres && (i_mres_kind == MRES_NO_WAY) && dirty_r);
 
   // Count read targets
   always_comb begin
@@ -239,6 +299,9 @@ module pt_mshr_entry
       valid_r        <= 1'b0;
       rd_mergeable_r <= 1'b0;
       wr_mergeable_r <= 1'b0;
+      pass_req_r     <= 1'b0;
+      wb_req_r       <= 1'b0;
+      ans_req_r      <= 1'b0;
     end else begin
       state_r        <= state_nxt;
       line_whole_r   <= line_whole_nxt;
@@ -249,9 +312,12 @@ module pt_mshr_entry
       resv_valid_r   <= resv_valid_nxt;
       victim_valid_r <= victim_valid_nxt;
       backoff_r      <= backoff_nxt;
-      valid_r        <= state_nxt != ST_FREE;
-      rd_mergeable_r <= (state_nxt == ST_FILL) && (tcount_nxt < tcount_t'(MSHR_TARGETS));
-      wr_mergeable_r <= state_nxt == ST_FILL;
+      valid_r        <= valid_nxt;
+      rd_mergeable_r <= rd_mergeable_nxt;
+      wr_mergeable_r <= wr_mergeable_nxt;
+      pass_req_r     <= (pass_req_r && !i_pass_taken) || enter_pass;
+      wb_req_r       <= (wb_req_r && !i_pass_taken) || enter_wb;
+      ans_req_r      <= ans_req_nxt;
       if (i_alloc) begin
         noalloc_r  <= i_cmd_noalloc;
         mem_err_r  <= i_cmd_mem_err;
@@ -286,28 +352,27 @@ module pt_mshr_entry
     end
   end
 
-  assign o_valid = valid_r;
+  assign o_valid        = valid_r;
   assign o_rd_mergeable = rd_mergeable_r;
   assign o_wr_mergeable = wr_mergeable_r;
-  assign o_addr = addr_r;
-  assign o_part = part_r;
-  assign o_resv_valid = resv_valid_r;
-  assign o_resv_way = resv_way_r;
+  assign o_addr         = addr_r;
+  assign o_part         = part_r;
+  assign o_resv_valid   = resv_valid_r;
+  assign o_resv_way     = resv_way_r;
   assign o_victim_valid = victim_valid_r;
-  assign o_victim_addr = victim_addr_r;
+  assign o_victim_addr  = victim_addr_r;
 
-  assign o_mrd_req = mrd_pending_r;
-  assign o_pass_req = (state_r == ST_SELECT) || (state_r == ST_INSTALL);
-  assign o_pass_kind = (state_r == ST_INSTALL) ? MOP_INSTALL : MOP_SELECT;
-  assign o_wb_req = state_r == ST_WB;
-  assign o_ans_req      = valid_r && (state_r != ST_FILL) && (tcount_r != '0) &&
-                          !ans_done_r && !ans_active_r;
+  assign o_mrd_req      = mrd_pending_r;
+  assign o_pass_req     = pass_req_r;
+  assign o_pass_kind    = (state_r == ST_INSTALL) ? MOP_INSTALL : MOP_SELECT;
+  assign o_wb_req       = wb_req_r;
+  assign o_ans_req      = ans_req_r;
 
-  assign o_dirty = dirty_r;
-  assign o_err = fill_err_r || mem_err_r;
-  assign o_line_whole = line_whole_r;
-  assign o_num_targets = tcount_r;
-  assign o_targets = targets_r;
+  assign o_dirty        = dirty_r;
+  assign o_err          = fill_err_r || mem_err_r;
+  assign o_line_whole   = line_whole_r;
+  assign o_num_targets  = tcount_r;
+  assign o_targets      = targets_r;
 
 `ifndef SYNTHESIS
   a_alloc_free :
@@ -348,6 +413,16 @@ module pt_mshr_entry
   a_resv_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       resv_valid_r |-> state_r inside {ST_INSTALL, ST_INSTALL_WAIT});
+  a_requests_match_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pass_req_r == ((state_r == ST_SELECT) || (state_r == ST_INSTALL)) &&
+      wb_req_r == (state_r == ST_WB) &&
+      ans_req_r == (valid_r && (state_r != ST_FILL) && (tcount_r != '0) && !ans_done_r &&
+                    !ans_active_r));
+  a_mergeable_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_mergeable_r == (state_r == ST_FILL) &&
+      rd_mergeable_r == ((state_r == ST_FILL) && (tcount_r < tcount_t'(MSHR_TARGETS))));
   a_valid_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r == (state_r != ST_FREE));
 `endif

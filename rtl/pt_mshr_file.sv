@@ -93,9 +93,11 @@ module pt_mshr_file
 
   // Allocation
   logic         [    NUM_MSHR-1:0]                   free_vec;
-  logic         [    NUM_MSHR-1:0]                   free_onehot;
   mshr_idx_t                                         free_idx;
   logic                                              free_any;
+  logic         [    NUM_MSHR-1:0]                   free_vec_excl;
+  mshr_idx_t                                         free_idx_excl;
+  logic                                              free_any_excl;
   logic                                              alloc_ready_r;
   mshr_idx_t                                         alloc_idx_r;
 
@@ -110,25 +112,25 @@ module pt_mshr_file
 
   // Line reader for passes and write-backs
   logic                                              wb_open;
-  logic         [    NUM_MSHR-1:0]                   lrd_req;
-  logic         [    NUM_MSHR-1:0]                   lrd_grant;
-  mshr_idx_t                                         lrd_grant_idx;
-  logic                                              lrd_any;
-  logic                                              lrd_load;
-  logic                                              lrd_advance;
-  logic                                              lrd_valid_r;
-  logic                                              lrd_is_wb_r;
-  logic         [    NUM_MSHR-1:0]                   lrd_sel_r;
-  mshr_idx_t                                         lrd_idx_r;
-  mop_kind_e                                         lrd_kind_r;
+  logic         [    NUM_MSHR-1:0]                   reader_req;
+  logic         [    NUM_MSHR-1:0]                   reader_grant;
+  mshr_idx_t                                         reader_grant_idx;
+  logic                                              reader_any;
+  logic                                              reader_load;
+  logic                                              reader_advance;
+  logic                                              reader_valid_r;
+  logic                                              reader_is_wb_r;
+  logic         [    NUM_MSHR-1:0]                   reader_sel_r;
+  mshr_idx_t                                         reader_idx_r;
+  mop_kind_e                                         reader_kind_r;
   line_data_t                                        line_data;
   line_mask_t                                        line_mask;
   word_flags_t                                       line_poison;
-  line_addr_t                                        lrd_addr;
-  part_t                                             lrd_part;
-  way_t                                              lrd_way;
-  logic                                              lrd_dirty;
-  logic                                              lrd_whole;
+  line_addr_t                                        reader_addr;
+  part_t                                             reader_part;
+  way_t                                              reader_way;
+  logic                                              reader_dirty;
+  logic                                              reader_whole;
   logic                                              mop_valid_r;
   mop_t                                              mop_r;
   logic                                              wb_valid_r;
@@ -244,28 +246,40 @@ module pt_mshr_file
     .i_half       (ret_half_r),
     .o_half_data  (half_data),
     .o_half_poison(half_poison),
-    .i_line_sel   (lrd_sel_r),
+    .i_line_sel   (reader_sel_r),
     .o_line_data  (line_data),
     .o_line_mask  (line_mask),
     .o_line_poison(line_poison)
   );
 
   // Offer the lowest free entry, leaving out one taken this cycle
-  assign free_vec = ~valid & ~alloc_vec;
-  assign free_idx = onehot_index(free_onehot);
+  // Both candidates come from registered state only, so the command from P3 just selects one.
+  assign free_vec      = ~valid;
+  assign free_vec_excl = ~valid & ~index_onehot(alloc_idx_r);
 
   pt_mshr_find_first #(
     .N(NUM_MSHR)
   ) u_free (
-    .i_bits  (free_vec),
-    .o_onehot(free_onehot),
-    .o_any   (free_any)
+    .i_bits (free_vec),
+    .o_index(free_idx),
+    .o_any  (free_any)
+  );
+
+  pt_mshr_find_first #(
+    .N(NUM_MSHR)
+  ) u_free_excl (
+    .i_bits (free_vec_excl),
+    .o_index(free_idx_excl),
+    .o_any  (free_any_excl)
   );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       alloc_ready_r <= 1'b1;
       alloc_idx_r   <= '0;
+    end else if (cmd_alloc) begin
+      alloc_ready_r <= free_any_excl;
+      alloc_idx_r   <= free_idx_excl;
     end else begin
       alloc_ready_r <= free_any;
       alloc_idx_r   <= free_idx;
@@ -319,58 +333,58 @@ module pt_mshr_file
 
   // Pick the next pass or write-back. A write-back is picked only while its output is empty,
   // so it never waits in the reader and never holds up a pass behind it.
-  assign wb_open = !wb_valid_r && !(lrd_valid_r && lrd_is_wb_r);
-  assign lrd_req = pass_req | (wb_open ? wb_req : '0);
-  assign lrd_advance = lrd_valid_r && (lrd_is_wb_r ? (!wb_valid_r || i_wb_ready) :
+  assign wb_open = !wb_valid_r && !(reader_valid_r && reader_is_wb_r);
+  assign reader_req = pass_req | (wb_open ? wb_req : '0);
+  assign reader_advance = reader_valid_r && (reader_is_wb_r ? (!wb_valid_r || i_wb_ready) :
                                                      (!mop_valid_r || i_mop_ready));
-  assign lrd_load = !lrd_valid_r || lrd_advance;
+  assign reader_load = !reader_valid_r || reader_advance;
 
   pt_mshr_arb #(
     .N(NUM_MSHR)
-  ) u_lrd_arb (
+  ) u_reader_arb (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .i_req  (lrd_req),
-    .i_taken(lrd_load),
-    .o_grant(lrd_grant),
-    .o_any  (lrd_any)
+    .i_req  (reader_req),
+    .i_taken(reader_load),
+    .o_grant(reader_grant),
+    .o_any  (reader_any)
   );
 
-  assign pass_taken_vec = lrd_load ? lrd_grant : '0;
-  assign lrd_grant_idx  = onehot_index(lrd_grant);
+  assign pass_taken_vec   = reader_load ? reader_grant : '0;
+  assign reader_grant_idx = onehot_index(reader_grant);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lrd_valid_r <= 1'b0;
-      lrd_sel_r   <= '0;
-    end else if (lrd_load) begin
-      lrd_valid_r <= lrd_any;
-      lrd_sel_r   <= lrd_grant;
+      reader_valid_r <= 1'b0;
+      reader_sel_r   <= '0;
+    end else if (reader_load) begin
+      reader_valid_r <= reader_any;
+      reader_sel_r   <= reader_grant;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (lrd_load && lrd_any) begin
-      lrd_idx_r   <= lrd_grant_idx;
-      lrd_is_wb_r <= |(lrd_grant & wb_req);
-      lrd_kind_r  <= |(lrd_grant & install_req) ? MOP_INSTALL : MOP_SELECT;
+    if (reader_load && reader_any) begin
+      reader_idx_r   <= reader_grant_idx;
+      reader_is_wb_r <= |(reader_grant & wb_req);
+      reader_kind_r  <= |(reader_grant & install_req) ? MOP_INSTALL : MOP_SELECT;
     end
   end
 
   // Read the picked entry
   always_comb begin
-    lrd_addr  = '0;
-    lrd_part  = '0;
-    lrd_way   = '0;
-    lrd_dirty = 1'b0;
-    lrd_whole = 1'b0;
+    reader_addr  = '0;
+    reader_part  = '0;
+    reader_way   = '0;
+    reader_dirty = 1'b0;
+    reader_whole = 1'b0;
     for (int e = 0; e < NUM_MSHR; e++) begin
-      if (lrd_sel_r[e]) begin
-        lrd_addr |= o_addr[e];
-        lrd_part |= part[e];
-        lrd_way |= o_resv_way[e];
-        lrd_dirty |= dirty[e];
-        lrd_whole |= line_whole[e];
+      if (reader_sel_r[e]) begin
+        reader_addr |= o_addr[e];
+        reader_part |= part[e];
+        reader_way |= o_resv_way[e];
+        reader_dirty |= dirty[e];
+        reader_whole |= line_whole[e];
       end
     end
   end
@@ -379,7 +393,7 @@ module pt_mshr_file
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mop_valid_r <= 1'b0;
-    end else if (lrd_advance && !lrd_is_wb_r) begin
+    end else if (reader_advance && !reader_is_wb_r) begin
       mop_valid_r <= 1'b1;
     end else if (i_mop_ready) begin
       mop_valid_r <= 1'b0;
@@ -387,13 +401,13 @@ module pt_mshr_file
   end
 
   always_ff @(posedge i_clk) begin
-    if (lrd_advance && !lrd_is_wb_r) begin
-      mop_r.kind   <= lrd_kind_r;
-      mop_r.idx    <= lrd_idx_r;
-      mop_r.addr   <= lrd_addr;
-      mop_r.part   <= lrd_part;
-      mop_r.way    <= lrd_way;
-      mop_r.dirty  <= lrd_dirty;
+    if (reader_advance && !reader_is_wb_r) begin
+      mop_r.kind   <= reader_kind_r;
+      mop_r.idx    <= reader_idx_r;
+      mop_r.addr   <= reader_addr;
+      mop_r.part   <= reader_part;
+      mop_r.way    <= reader_way;
+      mop_r.dirty  <= reader_dirty;
       mop_r.poison <= line_poison;
       mop_r.data   <= line_data;
     end
@@ -408,18 +422,18 @@ module pt_mshr_file
     if (!i_rst_n) begin
       wb_valid_r <= 1'b0;
       wb_sel_r   <= '0;
-    end else if (lrd_advance && lrd_is_wb_r) begin
+    end else if (reader_advance && reader_is_wb_r) begin
       wb_valid_r <= 1'b1;
-      wb_sel_r   <= lrd_sel_r;
+      wb_sel_r   <= reader_sel_r;
     end else if (i_wb_ready) begin
       wb_valid_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (lrd_advance && lrd_is_wb_r) begin
-      wb_r.addr   <= lrd_addr;
-      wb_r.mask   <= lrd_whole ? '1 : line_mask;
+    if (reader_advance && reader_is_wb_r) begin
+      wb_r.addr   <= reader_addr;
+      wb_r.mask   <= reader_whole ? '1 : line_mask;
       wb_r.poison <= line_poison;
       wb_r.data   <= line_data;
     end
