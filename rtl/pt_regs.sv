@@ -31,89 +31,107 @@ module pt_regs
   output logic o_irq_maint
 );
 
+  // APB setup phase copies
+  logic                          setup;
+  logic       [  APB_ADDR_W-1:0] paddr_r;
+  logic       [  APB_DATA_W-1:0] pwdata_r;
+  logic       [APB_DATA_W/8-1:0] pstrb_r;
+
   // APB access phase
-  logic                         access;
-  logic                         write_access;
-  logic                         read_access;
+  logic                          access;
+  logic                          write_access;
+  logic                          read_access;
 
   // Address decode
-  logic                         sel_id;
-  logic                         sel_version;
-  logic                         sel_ctrl;
-  logic                         sel_status;
-  logic                         sel_sc_cfg;
-  logic                         sel_irq_status;
-  logic                         sel_irq_enable;
-  logic       [  NUM_PARTS-1:0] sel_part_mask;
-  logic                         sel_car_ctrl;
-  logic                         sel_car_base_lo;
-  logic                         sel_car_base_hi;
-  logic                         sel_car_cmd;
-  logic                         sel_maint_cmd;
-  logic                         sel_maint_start_lo;
-  logic                         sel_maint_start_hi;
-  logic                         sel_maint_end_lo;
-  logic                         sel_maint_end_hi;
-  logic                         sel_maint_sel;
-  logic       [STASH_PORTS-1:0] sel_stash_base_lo;
-  logic       [STASH_PORTS-1:0] sel_stash_base_hi;
-  logic       [STASH_PORTS-1:0] sel_stash_cfg;
-  logic                         sel_err_inj;
-  logic                         sel_err_inj_bits;
-  logic                         mapped;
+  logic                          sel_id;
+  logic                          sel_version;
+  logic                          sel_ctrl;
+  logic                          sel_status;
+  logic                          sel_sc_cfg;
+  logic                          sel_irq_status;
+  logic                          sel_irq_enable;
+  logic       [   NUM_PARTS-1:0] sel_part_mask;
+  logic                          sel_car_ctrl;
+  logic                          sel_car_base_lo;
+  logic                          sel_car_base_hi;
+  logic                          sel_car_cmd;
+  logic                          sel_maint_cmd;
+  logic                          sel_maint_start_lo;
+  logic                          sel_maint_start_hi;
+  logic                          sel_maint_end_lo;
+  logic                          sel_maint_end_hi;
+  logic                          sel_maint_sel;
+  logic       [ STASH_PORTS-1:0] sel_stash_base_lo;
+  logic       [ STASH_PORTS-1:0] sel_stash_base_hi;
+  logic       [ STASH_PORTS-1:0] sel_stash_cfg;
+  logic                          sel_err_inj;
+  logic                          sel_err_inj_bits;
+  logic                          mapped;
 
   // Write checks
-  ctrl_t                        ctrl_wr;
-  logic                         ctrl_legal;
-  logic                         sc_cfg_legal;
-  logic                         part_mask_legal;
-  car_ctrl_t                    car_ctrl_wr;
-  logic                         car_ctrl_legal;
-  logic                         car_cmd_legal;
-  logic                         maint_cmd_legal;
-  logic       [STASH_PORTS-1:0] stash_base_lo_legal;
-  logic       [STASH_PORTS-1:0] stash_cfg_legal;
-  logic                         value_legal;
-  logic                         write_error;
-  logic                         write_en;
+  ctrl_t                         ctrl_wr;
+  logic                          ctrl_legal;
+  logic                          sc_cfg_legal;
+  logic                          part_mask_legal;
+  car_ctrl_t                     car_ctrl_wr;
+  logic                          car_ctrl_legal;
+  logic                          car_cmd_legal;
+  logic                          maint_cmd_legal;
+  logic       [ STASH_PORTS-1:0] stash_base_lo_legal;
+  logic       [ STASH_PORTS-1:0] stash_cfg_legal;
+  logic                          value_legal;
+  logic                          write_error;
+  logic                          write_en;
 
   // Registers
-  ctrl_t                        ctrl_r;
-  sc_cfg_t                      sc_cfg_r;
-  logic       [      IRQ_W-1:0] irq_status_r;
-  logic       [      IRQ_W-1:0] irq_status_nxt;
-  logic       [      IRQ_W-1:0] irq_enable_r;
-  logic       [      IRQ_W-1:0] irq_enable_nxt;
-  logic       [      IRQ_W-1:0] irq_set;
-  logic       [      IRQ_W-1:0] irq_clear;
-  logic       [      IRQ_W-1:0] irq_out_r;
-  way_mask_t  [  NUM_PARTS-1:0] part_mask_r;
-  car_ctrl_t                    car_ctrl_r;
-  logic       [     ADDR_W-1:0] car_base_r;
-  maint_cmd_t                   maint_cmd_r;
-  logic       [     ADDR_W-1:0] maint_start_r;
-  logic       [     ADDR_W-1:0] maint_end_r;
-  maint_sel_t                   maint_sel_r;
-  logic       [  ERR_INJ_W-1:0] err_inj_r;
-  inj_bits_t                    inj_bits_r;
+  ctrl_t                         ctrl_r;
+  sc_cfg_t                       sc_cfg_r;
+  logic       [       IRQ_W-1:0] irq_status_r;
+  logic       [       IRQ_W-1:0] irq_status_nxt;
+  logic       [       IRQ_W-1:0] irq_enable_r;
+  logic       [       IRQ_W-1:0] irq_enable_nxt;
+  logic       [       IRQ_W-1:0] irq_set;
+  logic       [       IRQ_W-1:0] irq_clear;
+  logic       [       IRQ_W-1:0] irq_out_r;
+  way_mask_t  [   NUM_PARTS-1:0] part_mask_r;
+  car_ctrl_t                     car_ctrl_r;
+  logic       [      ADDR_W-1:0] car_base_r;
+  maint_cmd_t                    maint_cmd_r;
+  logic       [      ADDR_W-1:0] maint_start_r;
+  logic       [      ADDR_W-1:0] maint_end_r;
+  maint_sel_t                    maint_sel_r;
+  logic       [   ERR_INJ_W-1:0] err_inj_r;
+  inj_bits_t                     inj_bits_r;
 
   // Stash windows
-  word_t      [STASH_PORTS-1:0] stash_base_lo_rd;
-  word_t      [STASH_PORTS-1:0] stash_base_hi_rd;
-  word_t      [STASH_PORTS-1:0] stash_cfg_rd;
-  stash_win_t [STASH_PORTS-1:0] stash_win;
+  word_t      [ STASH_PORTS-1:0] stash_base_lo_rd;
+  word_t      [ STASH_PORTS-1:0] stash_base_hi_rd;
+  word_t      [ STASH_PORTS-1:0] stash_cfg_rd;
+  stash_win_t [ STASH_PORTS-1:0] stash_win;
 
   // CAR and maintenance state
-  logic                         car_live;
-  logic                         car_busy;
-  logic                         maint_busy;
+  logic                          car_live;
+  logic                          car_busy;
+  logic                          maint_busy;
 
   // Assertion terms
-  logic                         part_masks_nonzero;
+  logic                          part_masks_nonzero;
 
   // Read path
-  word_t                        status_word;
-  word_t                        read_word;
+  word_t                         status_word;
+  word_t                         read_word;
+
+  // Capture the transfer in its setup phase. APB holds the address and data through the access
+  // phase, so decoding the copies keeps the input delay off the register enables.
+  assign setup = i_psel && !i_penable;
+
+  always_ff @(posedge i_clk) begin
+    if (setup) begin
+      paddr_r  <= i_paddr;
+      pwdata_r <= i_pwdata;
+      pstrb_r  <= i_pstrb;
+    end
+  end
 
   // Decode the access phase
   assign access       = i_psel && i_penable;
@@ -122,32 +140,32 @@ module pt_regs
 
   // Decode the address
   always_comb begin
-    sel_id             = (i_paddr == REG_ID);
-    sel_version        = (i_paddr == REG_VERSION);
-    sel_ctrl           = (i_paddr == REG_CTRL);
-    sel_status         = (i_paddr == REG_STATUS);
-    sel_sc_cfg         = (i_paddr == REG_SC_CFG);
-    sel_irq_status     = (i_paddr == REG_IRQ_STATUS);
-    sel_irq_enable     = (i_paddr == REG_IRQ_ENABLE);
-    sel_car_ctrl       = (i_paddr == REG_CAR_CTRL);
-    sel_car_base_lo    = (i_paddr == REG_CAR_BASE_LO);
-    sel_car_base_hi    = (i_paddr == REG_CAR_BASE_HI);
-    sel_car_cmd        = (i_paddr == REG_CAR_CMD);
-    sel_maint_cmd      = (i_paddr == REG_MAINT_CMD);
-    sel_maint_start_lo = (i_paddr == REG_MAINT_START_LO);
-    sel_maint_start_hi = (i_paddr == REG_MAINT_START_HI);
-    sel_maint_end_lo   = (i_paddr == REG_MAINT_END_LO);
-    sel_maint_end_hi   = (i_paddr == REG_MAINT_END_HI);
-    sel_maint_sel      = (i_paddr == REG_MAINT_SEL);
-    sel_err_inj        = (i_paddr == REG_ERR_INJ);
-    sel_err_inj_bits   = (i_paddr == REG_ERR_INJ_BITS);
+    sel_id             = (paddr_r == REG_ID);
+    sel_version        = (paddr_r == REG_VERSION);
+    sel_ctrl           = (paddr_r == REG_CTRL);
+    sel_status         = (paddr_r == REG_STATUS);
+    sel_sc_cfg         = (paddr_r == REG_SC_CFG);
+    sel_irq_status     = (paddr_r == REG_IRQ_STATUS);
+    sel_irq_enable     = (paddr_r == REG_IRQ_ENABLE);
+    sel_car_ctrl       = (paddr_r == REG_CAR_CTRL);
+    sel_car_base_lo    = (paddr_r == REG_CAR_BASE_LO);
+    sel_car_base_hi    = (paddr_r == REG_CAR_BASE_HI);
+    sel_car_cmd        = (paddr_r == REG_CAR_CMD);
+    sel_maint_cmd      = (paddr_r == REG_MAINT_CMD);
+    sel_maint_start_lo = (paddr_r == REG_MAINT_START_LO);
+    sel_maint_start_hi = (paddr_r == REG_MAINT_START_HI);
+    sel_maint_end_lo   = (paddr_r == REG_MAINT_END_LO);
+    sel_maint_end_hi   = (paddr_r == REG_MAINT_END_HI);
+    sel_maint_sel      = (paddr_r == REG_MAINT_SEL);
+    sel_err_inj        = (paddr_r == REG_ERR_INJ);
+    sel_err_inj_bits   = (paddr_r == REG_ERR_INJ_BITS);
     for (int n = 0; n < NUM_PARTS; n++) begin
-      sel_part_mask[n] = (i_paddr == REG_PART_MASK0 + APB_ADDR_W'(PART_MASK_STRIDE * n));
+      sel_part_mask[n] = (paddr_r == REG_PART_MASK0 + APB_ADDR_W'(PART_MASK_STRIDE * n));
     end
     for (int r = 0; r < STASH_PORTS; r++) begin
-      sel_stash_base_lo[r] = (i_paddr == REG_STASH0_BASE_LO + APB_ADDR_W'(STASH_STRIDE * r));
-      sel_stash_base_hi[r] = (i_paddr == REG_STASH0_BASE_HI + APB_ADDR_W'(STASH_STRIDE * r));
-      sel_stash_cfg[r]     = (i_paddr == REG_STASH0_CFG + APB_ADDR_W'(STASH_STRIDE * r));
+      sel_stash_base_lo[r] = (paddr_r == REG_STASH0_BASE_LO + APB_ADDR_W'(STASH_STRIDE * r));
+      sel_stash_base_hi[r] = (paddr_r == REG_STASH0_BASE_HI + APB_ADDR_W'(STASH_STRIDE * r));
+      sel_stash_cfg[r]     = (paddr_r == REG_STASH0_CFG + APB_ADDR_W'(STASH_STRIDE * r));
     end
   end
 
@@ -165,27 +183,27 @@ module pt_regs
   assign maint_busy = 1'b0;
 
   // Check CTRL: the slice count changes only on a disabled, empty and idle block
-  assign ctrl_wr = ctrl_t'(i_pwdata[$bits(ctrl_t)-1:0]);
+  assign ctrl_wr = ctrl_t'(pwdata_r[$bits(ctrl_t)-1:0]);
   assign ctrl_legal = (ctrl_wr.slices_log2 != SLICES_ILLEGAL) &&
       ((ctrl_wr.slices_log2 == ctrl_r.slices_log2) ||
        (!ctrl_r.enable && !ctrl_wr.enable && i_empty && i_idle));
 
   // Check SC_CFG and the partition masks
-  assign sc_cfg_legal = i_pwdata[SCT_LIMIT_LSB+:SCT_LIMIT_W] <= SCT_LIMIT_MAX;
-  assign part_mask_legal = i_pwdata[NUM_WAYS-1:0] != '0;
+  assign sc_cfg_legal = pwdata_r[SCT_LIMIT_LSB+:SCT_LIMIT_W] <= SCT_LIMIT_MAX;
+  assign part_mask_legal = pwdata_r[NUM_WAYS-1:0] != '0;
 
   // Check CAR_CTRL and CAR_CMD; entry and exit answer PSLVERR because no walker runs them
   assign car_ctrl_wr = car_ctrl_t'({
-    i_pwdata[CAR_PART_LSB+:PART_W],
-    i_pwdata[CAR_EXIT_LSB+:$bits(car_exit_e)],
-    i_pwdata[CAR_WAYS_LSB+:CAR_WAYS_W]
+    pwdata_r[CAR_PART_LSB+:PART_W],
+    pwdata_r[CAR_EXIT_LSB+:$bits(car_exit_e)],
+    pwdata_r[CAR_WAYS_LSB+:CAR_WAYS_W]
   });
   assign car_ctrl_legal = !car_live && !car_busy && (car_ctrl_wr.ways != '0) &&
       (car_ctrl_wr.ways <= CAR_WAYS_MAX) && (car_ctrl_wr.exit_mode <= CAR_EXIT_DISCARD);
-  assign car_cmd_legal = i_pwdata[CAR_CMD_W-1:0] == '0;
+  assign car_cmd_legal = pwdata_r[CAR_CMD_W-1:0] == '0;
 
   // Check MAINT_CMD; a start answers PSLVERR because no engine runs it
-  assign maint_cmd_legal = !i_pwdata[MAINT_START_BIT];
+  assign maint_cmd_legal = !pwdata_r[MAINT_START_BIT];
 
   // Select the check of the addressed register
   always_comb begin
@@ -200,7 +218,7 @@ module pt_regs
     if (|(sel_stash_cfg & ~stash_cfg_legal)) value_legal = 1'b0;
   end
 
-  assign write_error = !mapped || (i_pstrb != '1) || !value_legal;
+  assign write_error = !mapped || (pstrb_r != '1) || !value_legal;
   assign write_en    = write_access && !write_error;
 
   // Control registers
@@ -221,12 +239,12 @@ module pt_regs
         ctrl_r <= ctrl_wr;
       end
       if (write_en && sel_sc_cfg) begin
-        sc_cfg_r.alpha     <= i_pwdata[ALPHA_W-1:0];
-        sc_cfg_r.sct_limit <= i_pwdata[SCT_LIMIT_LSB+:SCT_LIMIT_W];
+        sc_cfg_r.alpha     <= pwdata_r[ALPHA_W-1:0];
+        sc_cfg_r.sct_limit <= pwdata_r[SCT_LIMIT_LSB+:SCT_LIMIT_W];
       end
       for (int n = 0; n < NUM_PARTS; n++) begin
         if (write_en && sel_part_mask[n]) begin
-          part_mask_r[n] <= i_pwdata[NUM_WAYS-1:0];
+          part_mask_r[n] <= pwdata_r[NUM_WAYS-1:0];
         end
       end
     end
@@ -244,10 +262,10 @@ module pt_regs
         car_ctrl_r <= car_ctrl_wr;
       end
       if (write_en && sel_car_base_lo) begin
-        car_base_r[APB_DATA_W-1:0] <= i_pwdata;
+        car_base_r[APB_DATA_W-1:0] <= pwdata_r;
       end
       if (write_en && sel_car_base_hi) begin
-        car_base_r[ADDR_W-1:APB_DATA_W] <= i_pwdata[BASE_HI_W-1:0];
+        car_base_r[ADDR_W-1:APB_DATA_W] <= pwdata_r[BASE_HI_W-1:0];
       end
     end
   end
@@ -263,33 +281,33 @@ module pt_regs
       inj_bits_r    <= '0;
     end else begin
       if (write_en && sel_maint_cmd) begin
-        maint_cmd_r.op    <= i_pwdata[MAINT_OP_LSB+:2];
-        maint_cmd_r.scope <= i_pwdata[MAINT_SCOPE_LSB+:2];
+        maint_cmd_r.op    <= pwdata_r[MAINT_OP_LSB+:2];
+        maint_cmd_r.scope <= pwdata_r[MAINT_SCOPE_LSB+:2];
       end
       if (write_en && sel_maint_start_lo) begin
-        maint_start_r[APB_DATA_W-1:0] <= i_pwdata;
+        maint_start_r[APB_DATA_W-1:0] <= pwdata_r;
       end
       if (write_en && sel_maint_start_hi) begin
-        maint_start_r[ADDR_W-1:APB_DATA_W] <= i_pwdata[BASE_HI_W-1:0];
+        maint_start_r[ADDR_W-1:APB_DATA_W] <= pwdata_r[BASE_HI_W-1:0];
       end
       if (write_en && sel_maint_end_lo) begin
-        maint_end_r[APB_DATA_W-1:0] <= i_pwdata;
+        maint_end_r[APB_DATA_W-1:0] <= pwdata_r;
       end
       if (write_en && sel_maint_end_hi) begin
-        maint_end_r[ADDR_W-1:APB_DATA_W] <= i_pwdata[BASE_HI_W-1:0];
+        maint_end_r[ADDR_W-1:APB_DATA_W] <= pwdata_r[BASE_HI_W-1:0];
       end
       if (write_en && sel_maint_sel) begin
-        maint_sel_r.part  <= i_pwdata[MAINT_SEL_PART_LSB+:PART_W];
-        maint_sel_r.set   <= i_pwdata[MAINT_SEL_SET_LSB+:SET_W];
-        maint_sel_r.way   <= i_pwdata[MAINT_SEL_WAY_LSB+:WAY_W];
-        maint_sel_r.slice <= i_pwdata[MAINT_SEL_SLICE_LSB+:SLICE_W];
+        maint_sel_r.part  <= pwdata_r[MAINT_SEL_PART_LSB+:PART_W];
+        maint_sel_r.set   <= pwdata_r[MAINT_SEL_SET_LSB+:SET_W];
+        maint_sel_r.way   <= pwdata_r[MAINT_SEL_WAY_LSB+:WAY_W];
+        maint_sel_r.slice <= pwdata_r[MAINT_SEL_SLICE_LSB+:SLICE_W];
       end
       if (write_en && sel_err_inj) begin
-        err_inj_r <= i_pwdata[ERR_INJ_W-1:0];
+        err_inj_r <= pwdata_r[ERR_INJ_W-1:0];
       end
       if (write_en && sel_err_inj_bits) begin
-        inj_bits_r.bit_a <= i_pwdata[INJ_BIT_A_LSB+:INJ_BIT_W];
-        inj_bits_r.bit_b <= i_pwdata[INJ_BIT_B_LSB+:INJ_BIT_W];
+        inj_bits_r.bit_a <= pwdata_r[INJ_BIT_A_LSB+:INJ_BIT_W];
+        inj_bits_r.bit_b <= pwdata_r[INJ_BIT_B_LSB+:INJ_BIT_W];
       end
     end
   end
@@ -302,7 +320,7 @@ module pt_regs
       .i_wr_base_lo   (write_en && sel_stash_base_lo[r]),
       .i_wr_base_hi   (write_en && sel_stash_base_hi[r]),
       .i_wr_cfg       (write_en && sel_stash_cfg[r]),
-      .i_wdata        (i_pwdata),
+      .i_wdata        (pwdata_r),
       .o_base_lo_legal(stash_base_lo_legal[r]),
       .o_cfg_legal    (stash_cfg_legal[r]),
       .o_base_lo      (stash_base_lo_rd[r]),
@@ -315,9 +333,9 @@ module pt_regs
   // Interrupts: a new event wins over a clear in the same cycle
   assign irq_set[IRQ_ERR_BIT]   = i_mem_err;
   assign irq_set[IRQ_MAINT_BIT] = 1'b0;
-  assign irq_clear              = (write_en && sel_irq_status) ? i_pwdata[IRQ_W-1:0] : '0;
+  assign irq_clear              = (write_en && sel_irq_status) ? pwdata_r[IRQ_W-1:0] : '0;
   assign irq_status_nxt         = (irq_status_r & ~irq_clear) | irq_set;
-  assign irq_enable_nxt         = (write_en && sel_irq_enable) ? i_pwdata[IRQ_W-1:0] : irq_enable_r;
+  assign irq_enable_nxt         = (write_en && sel_irq_enable) ? pwdata_r[IRQ_W-1:0] : irq_enable_r;
 
   // Register the interrupt lines from the next state, so they follow the registers exactly
   always_ff @(posedge i_clk) begin
@@ -422,6 +440,22 @@ module pt_regs
   end
 
   // APB handshake
+  a_setup_before_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> $past(
+      i_psel
+  ) && $past(
+      !i_penable
+  ) || $past(
+      !i_rst_n
+  ));
+
+  a_access_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access && !$past(
+      !i_rst_n
+  ) |-> i_paddr == paddr_r && i_pwrite == $past(
+      i_pwrite
+  ) && (!i_pwrite || (i_pwdata == pwdata_r && i_pstrb == pstrb_r)));
+
   always_comb begin
     part_masks_nonzero = 1'b1;
     for (int n = 0; n < NUM_PARTS; n++) begin

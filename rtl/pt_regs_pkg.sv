@@ -7,7 +7,6 @@ package pt_regs_pkg;
   localparam int unsigned BASE_HI_W = ADDR_W - APB_DATA_W;
   localparam int unsigned PART_MASK_STRIDE = 4;
   localparam int unsigned STASH_STRIDE = 16;
-  localparam logic [APB_ADDR_W-1:0] REG_ERR_INJ_BITS = REG_ERR_INJ + APB_ADDR_W'(4);
 
   // CTRL values
   localparam logic [1:0] SLICES_RESET = 2'd2;
