@@ -83,7 +83,7 @@ The manager port is 256 bits wide. Every transfer is one line: a burst of two be
 - Writes carry WSTRB from the bytes being written. A whole-line write-back has every strobe set; a write that bypasses the cache carries only the bytes written. AWUSER[0] is set when any 8-byte word of the line is poisoned; such words carry their data as stored, and the controller should mark them.
 - The block never has two writes of one line outstanding, and never reads a line while a write of it awaits its B, so the DDR controller may reorder different IDs freely.
 - W beats of a write may be issued before its AW, as AXI4 allows.
-- While memory-ready is low, nothing is issued on AR, AW or W.
+- While memory-ready is low, no new transfer is offered on AR, AW or W. A transfer already offered when memory-ready falls stays offered until it is taken, and a W burst already started is completed, as AXI4 requires.
 
 Address mapping
 ---------------
@@ -311,4 +311,4 @@ The block is linearizable per line: every line request to a line is performed at
 Memory-ready
 ------------
 
-Before memory-ready, the block answers every access outside the live CAR window with SLVERR and issues nothing on the manager port. If memory-ready falls after rising, the manager port stops issuing at once and new accesses outside the window get SLVERR again; transfers already accepted wait until it rises. Memory-ready should not fall while accesses are in flight.
+Before memory-ready, the block answers every access outside the live CAR window with SLVERR and issues nothing on the manager port. If memory-ready falls after rising, the manager port offers no new transfer (one already offered stays offered, as AXI4 requires) and new accesses outside the window get SLVERR again; transfers already accepted wait until it rises. Memory-ready should not fall while accesses are in flight.

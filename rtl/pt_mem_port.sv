@@ -251,17 +251,8 @@ module pt_mem_port
     end
   end
 
-  // Nothing issued while memory is not ready
-  a_no_ar_unready :
-  assert property (!i_mem_ready |-> !o_m_arvalid);
 
-  a_no_aw_unready :
-  assert property (!i_mem_ready |-> !o_m_awvalid);
-
-  a_no_w_unready :
-  assert property (!i_mem_ready |-> !o_m_wvalid);
-
-  // Handshake stability; a fall of memory-ready is the one allowed withdrawal
+  // Handshake stability
   logic [M_ID_W+ADDR_W+AXI_LEN_W+5-1:0] ar_payload;
   logic [M_ID_W+ADDR_W+AXI_LEN_W+6-1:0] aw_payload;
   logic [          M_DATA_W+M_STRB_W:0] w_payload;
@@ -277,13 +268,27 @@ module pt_mem_port
   assign w_wait     = o_m_wvalid && !i_m_wready;
 
   a_ar_stable :
-  assert property (ar_wait |=> !i_mem_ready || (o_m_arvalid && $stable(ar_payload)));
+  assert property (ar_wait |=> o_m_arvalid && $stable(ar_payload));
 
   a_aw_stable :
-  assert property (aw_wait |=> !i_mem_ready || (o_m_awvalid && $stable(aw_payload)));
+  assert property (aw_wait |=> o_m_awvalid && $stable(aw_payload));
 
   a_w_stable :
-  assert property (w_wait |=> !i_mem_ready || (o_m_wvalid && $stable(w_payload)));
+  assert property (w_wait |=> o_m_wvalid && $stable(w_payload));
+
+  // Nothing new offered while memory is not ready; a transfer already offered stays
+  logic w_mid_burst;
+
+  assign w_mid_burst = o_m_wvalid && i_m_wready && !o_m_wlast;
+
+  a_no_new_ar_unready :
+  assert property (!i_mem_ready && !$past(ar_wait) |-> !o_m_arvalid);
+
+  a_no_new_aw_unready :
+  assert property (!i_mem_ready && !$past(aw_wait) |-> !o_m_awvalid);
+
+  a_no_new_w_unready :
+  assert property (!i_mem_ready && !$past(w_wait || w_mid_burst) |-> !o_m_wvalid);
 
   // IDs in flight are unique
   a_ar_id_unique :

@@ -62,6 +62,7 @@ module pt_mem_rd_path
   logic      [      AR_W-1:0]                  issue_out_bits;
   ar_entry_t                                   issue_out;
   logic                                        issue_valid;
+  logic                                        ar_hold_r;
   logic                                        issue_full;
 
   // Register each slice's requests
@@ -169,9 +170,18 @@ module pt_mem_rd_path
     .o_full (issue_full)
   );
 
+  // Keep an offered AR valid until it is taken, also when memory-ready falls
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_hold_r <= 1'b0;
+    end else begin
+      ar_hold_r <= o_ar_valid && !i_ar_ready;
+    end
+  end
+
   // Drive AR with ID {slice, MSHR}
   assign issue_out  = ar_entry_t'(issue_out_bits);
-  assign o_ar_valid = issue_valid && i_mem_ready;
+  assign o_ar_valid = issue_valid && (i_mem_ready || ar_hold_r);
   assign o_ar_id    = {issue_out.slice, issue_out.idx};
   assign o_ar_addr  = issue_out.addr;
 

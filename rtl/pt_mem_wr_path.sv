@@ -72,6 +72,8 @@ module pt_mem_wr_path
   logic       [   COUNT_W-1:0]                  count_r;
   logic                                         retire;
   logic                                         aw_fire;
+  logic                                         aw_hold_r;
+  logic                                         w_hold_r;
   logic                                         w_fire;
   line_data_t                                   w_line;
   line_mask_t                                   w_mask;
@@ -117,26 +119,38 @@ module pt_mem_wr_path
   // Enter the line in the table at hand-off
   // The line is in the table from here, before its AW, so that a read issued
   // by the slice after the hand-off can never overtake it.
-  assign o_table_alloc      = accept;
+  assign o_table_alloc = accept;
   assign o_table_alloc_addr = accept_entry.addr;
 
   // Issue AW and W independently, both in buffer order
   // W never waits for AWREADY, because a subordinate may wait for W before it
   // takes AW.
-  assign o_aw_valid         = buf_valid_r[aw_ptr_r] && !aw_done_r[aw_ptr_r] && i_mem_ready;
-  assign o_aw_id            = {buf_r[aw_ptr_r].slice, buf_r[aw_ptr_r].slot};
-  assign o_aw_addr          = buf_r[aw_ptr_r].addr;
-  assign o_aw_poison        = buf_r[aw_ptr_r].poison;
-  assign o_w_valid          = buf_valid_r[w_ptr_r] && !w_done_r[w_ptr_r] && i_mem_ready;
-  assign w_line             = buf_r[w_ptr_r].data;
-  assign w_mask             = buf_r[w_ptr_r].mask;
-  assign o_w_data           = w_beat_r ? w_line[LINE_W-1:HALF_W] : w_line[HALF_W-1:0];
-  assign o_w_strb           = w_beat_r ? w_mask[LINE_BYTES-1:M_STRB_W] : w_mask[M_STRB_W-1:0];
-  assign o_w_last           = w_beat_r;
+  assign o_aw_valid = buf_valid_r[aw_ptr_r] && !aw_done_r[aw_ptr_r] && (i_mem_ready || aw_hold_r);
+  assign o_aw_id = {buf_r[aw_ptr_r].slice, buf_r[aw_ptr_r].slot};
+  assign o_aw_addr = buf_r[aw_ptr_r].addr;
+  assign o_aw_poison = buf_r[aw_ptr_r].poison;
+  assign o_w_valid = buf_valid_r[w_ptr_r] && !w_done_r[w_ptr_r] && (i_mem_ready || w_hold_r);
+  assign w_line = buf_r[w_ptr_r].data;
+  assign w_mask = buf_r[w_ptr_r].mask;
+  assign o_w_data = w_beat_r ? w_line[LINE_W-1:HALF_W] : w_line[HALF_W-1:0];
+  assign o_w_strb = w_beat_r ? w_mask[LINE_BYTES-1:M_STRB_W] : w_mask[M_STRB_W-1:0];
+  assign o_w_last = w_beat_r;
 
-  assign aw_fire            = o_aw_valid && i_aw_ready;
-  assign w_fire             = o_w_valid && i_w_ready;
-  assign retire             = buf_valid_r[head_r] && aw_done_r[head_r] && w_done_r[head_r];
+  // Keep an offered AW valid until it is taken, and a W burst going until its last beat,
+  // also when memory-ready falls
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_hold_r <= 1'b0;
+      w_hold_r  <= 1'b0;
+    end else begin
+      aw_hold_r <= o_aw_valid && !i_aw_ready;
+      w_hold_r  <= o_w_valid && !(i_w_ready && o_w_last);
+    end
+  end
+
+  assign aw_fire = o_aw_valid && i_aw_ready;
+  assign w_fire  = o_w_valid && i_w_ready;
+  assign retire  = buf_valid_r[head_r] && aw_done_r[head_r] && w_done_r[head_r];
 
   always_ff @(posedge i_clk) begin
     if (accept) begin

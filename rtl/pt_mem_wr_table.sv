@@ -32,10 +32,16 @@ module pt_mem_wr_table
   logic       [SLOT_W-1:0] free_slot_r;
   logic                    free_avail_nxt;
   logic       [SLOT_W-1:0] free_slot_nxt;
+  logic       [ DEPTH-1:0] first_free;
+  logic       [ DEPTH-1:0] second_free;
+  logic       [ DEPTH-1:0] first_onehot;
+  logic       [ DEPTH-1:0] second_onehot;
   logic                    first_avail;
   logic       [SLOT_W-1:0] first_slot;
   logic                    second_avail;
   logic       [SLOT_W-1:0] second_slot;
+  logic       [ DEPTH-1:0] first_prefix   [SLOT_W+1];
+  logic       [ DEPTH-1:0] second_prefix  [SLOT_W+1];
 
   // Update occupancy
   always_comb begin
@@ -51,20 +57,28 @@ module pt_mem_wr_table
   // Find the next free slot one cycle ahead
   // The search reads only registered state, so that the allocate strobe picks
   // between two ready answers. A slot released this cycle is seen next cycle.
+  // Both searches OR every lower slot in log2(DEPTH) levels.
+  assign first_free       = ~valid_r;
+  assign second_free      = ~valid_r & ~({{(DEPTH - 1) {1'b0}}, 1'b1} << free_slot_r);
+
+  assign first_prefix[0]  = first_free;
+  assign second_prefix[0] = second_free;
+  for (genvar level = 0; level < SLOT_W; level++) begin : g_prefix
+    assign first_prefix[level+1]  = first_prefix[level] | (first_prefix[level] << (1 << level));
+    assign second_prefix[level+1] = second_prefix[level] | (second_prefix[level] << (1 << level));
+  end
+
+  assign first_onehot  = first_free & ~(first_prefix[SLOT_W] << 1);
+  assign second_onehot = second_free & ~(second_prefix[SLOT_W] << 1);
+  assign first_avail   = first_prefix[SLOT_W][DEPTH-1];
+  assign second_avail  = second_prefix[SLOT_W][DEPTH-1];
+
   always_comb begin
-    first_avail  = 1'b0;
-    first_slot   = '0;
-    second_avail = 1'b0;
-    second_slot  = '0;
+    first_slot  = '0;
+    second_slot = '0;
     for (int unsigned slot = 0; slot < DEPTH; slot++) begin
-      if (!first_avail && !valid_r[slot]) begin
-        first_avail = 1'b1;
-        first_slot  = SLOT_W'(slot);
-      end
-      if (!second_avail && !valid_r[slot] && SLOT_W'(slot) != free_slot_r) begin
-        second_avail = 1'b1;
-        second_slot  = SLOT_W'(slot);
-      end
+      if (first_onehot[slot]) first_slot |= SLOT_W'(slot);
+      if (second_onehot[slot]) second_slot |= SLOT_W'(slot);
     end
     free_avail_nxt = i_alloc ? second_avail : first_avail;
     free_slot_nxt  = i_alloc ? second_slot : first_slot;
