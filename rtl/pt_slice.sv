@@ -89,6 +89,8 @@ module pt_slice
   // Lookup
   logic                          p1_valid;
   set_t                          p1_set;
+  logic                          p2_valid;
+  set_t                          p2_set;
   logic       [             1:0] new_in_flight;
   logic                          pipe_busy;
   logic                          inval_valid;
@@ -169,6 +171,8 @@ module pt_slice
     .i_wack_free      (wack_free),
     .i_p1_valid       (p1_valid),
     .i_p1_set         (p1_set),
+    .i_p2_valid       (p2_valid),
+    .i_p2_set         (p2_set),
     .o_valid          (p0_valid),
     .o_pass           (p0_pass),
     .o_return_reserve (return_reserve),
@@ -197,6 +201,8 @@ module pt_slice
     .i_state_wdata    (state_wdata),
     .o_p1_valid       (p1_valid),
     .o_p1_set         (p1_set),
+    .o_p2_valid       (p2_valid),
+    .o_p2_set         (p2_set),
     .o_new_in_flight  (new_in_flight),
     .o_busy           (pipe_busy),
     .o_inval_valid    (inval_valid),

@@ -33,6 +33,8 @@ module pt_slice_arb
   input logic [  WACK_CNT_W-1:0] i_wack_free,
   input logic                    i_p1_valid,
   input set_t                    i_p1_set,
+  input logic                    i_p2_valid,
+  input set_t                    i_p2_set,
 
   // Granted pass into P1
   output logic  o_valid,
@@ -60,7 +62,14 @@ module pt_slice_arb
 
   pass_t [NUM_SOURCES-1:0]             cand;
   logic  [NUM_SOURCES-1:0]             cand_valid;
+  logic  [NUM_SOURCES-1:0]             cand_free;
   logic  [NUM_SOURCES-1:0]             cand_ok;
+  logic  [NUM_SOURCES-1:0][BANK_W-1:0] cand_bank;
+  set_t  [NUM_SOURCES-1:0]             cand_set;
+  logic  [NUM_SOURCES-1:0]             set_in_flight;
+  logic                                mop_wait;
+  logic                                hold_bank;
+  logic                                hold_return;
   logic  [NUM_SOURCES-1:0][BUSY_W-1:0] cand_busy;
   logic  [NUM_SOURCES-1:0]             grant;
   logic  [     BUSY_W-1:0]             grant_busy;
@@ -110,24 +119,52 @@ module pt_slice_arb
     return (kind == PASS_SELECT) || (kind == PASS_REQ && req_kind == REQ_READ);
   endfunction
 
+  // Find candidates whose set is in P1 or P2
+  always_comb begin
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      set_in_flight[s] = (i_p1_valid && i_p1_set == cand_set[s]) ||
+          (i_p2_valid && i_p2_set == cand_set[s]);
+    end
+  end
+
   // Check a candidate's bank, return path, queue credits and set interlock
   always_comb begin
     for (int s = 0; s < NUM_SOURCES; s++) begin
       cand_busy[s] = pass_busy(cand[s].kind, cand[s].req_kind, &cand[s].wmask);
-      cand_ok[s]   = cand_valid[s];
-      if (cand_busy[s] != '0 && bank_busy_r[addr_bank(cand[s].addr)] != '0) cand_ok[s] = 1'b0;
-      if (pass_reads(cand[s].kind, cand[s].req_kind) && return_busy_r != '0) cand_ok[s] = 1'b0;
+      cand_bank[s] = addr_bank(cand[s].addr);
+      cand_set[s]  = addr_set(cand[s].addr);
+      cand_free[s] = cand_valid[s];
+      if (cand_busy[s] != '0 && bank_busy_r[cand_bank[s]] != '0) cand_free[s] = 1'b0;
+      if (pass_reads(cand[s].kind, cand[s].req_kind) && return_busy_r != '0) cand_free[s] = 1'b0;
       if (cand[s].kind == PASS_REQ && cand[s].req_kind == REQ_READ &&
           i_return_free < RETURN_CNT_W'(2)) begin
-        cand_ok[s] = 1'b0;
+        cand_free[s] = 1'b0;
       end
       if (cand[s].kind == PASS_REQ && is_write(cand[s].req_kind) && i_wack_free == '0) begin
-        cand_ok[s] = 1'b0;
+        cand_free[s] = 1'b0;
       end
-      // Hold a select pass one cycle behind a pass on its set, so that its victim choice in
-      // P2 sees the state that pass writes in P3
-      if (cand[s].kind == PASS_SELECT && i_p1_valid && i_p1_set == addr_set(cand[s].addr)) begin
-        cand_ok[s] = 1'b0;
+      // Hold a select pass while a pass on its set is in P1 or P2, so that no state write
+      // reaches its set between its state read and its victim choice
+      if (cand[s].kind == PASS_SELECT && set_in_flight[s]) cand_free[s] = 1'b0;
+    end
+  end
+
+  // Keep the bank and the return path of a waiting MSHR pass from lower sources. A select
+  // needs both at once, and lower sources taking one at a time can starve it for good while
+  // every MSHR waits for its select. The hold comes from registered inputs only.
+  assign mop_wait    = cand_valid[SRC_MOP] && !cand_free[SRC_MOP];
+  assign hold_bank   = mop_wait && cand_busy[SRC_MOP] != '0;
+  assign hold_return = mop_wait && pass_reads(cand[SRC_MOP].kind, cand[SRC_MOP].req_kind);
+
+  // Apply the hold to lower sources
+  always_comb begin
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      cand_ok[s] = cand_free[s];
+      if (s > SRC_MOP) begin
+        if (hold_bank && cand_busy[s] != '0 && cand_bank[s] == cand_bank[SRC_MOP]) begin
+          cand_ok[s] = 1'b0;
+        end
+        if (hold_return && pass_reads(cand[s].kind, cand[s].req_kind)) cand_ok[s] = 1'b0;
       end
     end
   end
@@ -263,6 +300,11 @@ module pt_slice_arb
   a_init_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !init_done_r |-> !(grant[SRC_REPLAY] || grant[SRC_NEW]));
+
+  // A waiting MSHR pass is granted within a few cycles, since lower sources keep off its
+  // bank and return path
+  a_mop_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mop_valid |-> ##[0:15] o_mop_ready);
 
   // An invalidation is taken at once, which closes its race with installs
   a_inval_at_once :

@@ -37,6 +37,8 @@ module pt_slice_lookup
   // Pipeline view for the arbiter
   output logic       o_p1_valid,
   output set_t       o_p1_set,
+  output logic       o_p2_valid,
+  output set_t       o_p2_set,
   output logic [1:0] o_new_in_flight,
   output logic       o_busy,
 
@@ -89,7 +91,8 @@ module pt_slice_lookup
   way_t                       p2_hit_way;
   way_t                       p2_err_way;
   set_state_t                 p2_state;
-  way_mask_t                  p2_alloc_ways;
+  set_state_t                 p2_ram_state;
+  way_mask_t                  p2_alloc_ways_r;
   way_mask_t                  p2_cand;
   logic                       p2_victim_found;
   way_t                       p2_victim_way;
@@ -176,14 +179,15 @@ module pt_slice_lookup
   );
 
   pt_state_array u_state_array (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_read  (p1_valid_r),
-    .i_rset  (p1_set),
-    .i_write (i_state_write),
-    .i_wset  (p3_set),
-    .i_wstate(i_state_wdata),
-    .o_state (p2_state)
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_read     (p1_valid_r),
+    .i_rset     (p1_set),
+    .i_write    (i_state_write),
+    .i_wset     (p3_set),
+    .i_wstate   (i_state_wdata),
+    .o_state    (p2_state),
+    .o_ram_state(p2_ram_state)
   );
 
   // P1: hazard CAM against entries and older passes
@@ -239,6 +243,7 @@ module pt_slice_lookup
     p1_pass_r       <= i_pass;
     p2_pass_r       <= p1_pass_r;
     p2_install_ok_r <= p1_install_ok;
+    p2_alloc_ways_r <= p1_alloc_ways;
     p2_inval_done_r <= !p1_way_busy;
   end
 
@@ -268,17 +273,17 @@ module pt_slice_lookup
     end
   end
 
-  // The select interlock keeps a pass on this set out of P3, so no older choice is pending
-  assign p2_alloc_ways = alloc_ways(
-      i_cfg.part_mask[p2_pass_r.part], i_cfg.car_live, i_cfg.lock_mask
-  );
-  assign p2_cand = p2_alloc_ways & ~cam_resv_ways;
+  // Choose among the ways allowed at P1, as if a mask write came a cycle later, because the
+  // install pass checks its way against the mask again. The select interlock keeps every other
+  // pass on this set out of P2 and P3, so the victim comes from the RAM word alone and no older
+  // choice is pending.
+  assign p2_cand = p2_alloc_ways_r & ~cam_resv_ways;
 
   pt_repl_select u_repl_select (
     .i_plru (i_cfg.policy_plru),
     .i_valid(p2_raw_valid),
     .i_cand (p2_cand),
-    .i_state(p2_state.repl),
+    .i_state(p2_ram_state.repl),
     .o_found(p2_victim_found),
     .o_way  (p2_victim_way),
     .o_state(p2_victim_repl)
@@ -306,7 +311,7 @@ module pt_slice_lookup
     p3_r.older_p3     <= cam_older_p3;
     p3_r.install_ok   <= p2_install_ok_r;
     p3_r.inval_done   <= p2_inval_done_r;
-    p3_r.part_empty   <= p2_alloc_ways == '0;
+    p3_r.part_empty   <= p2_alloc_ways_r == '0;
     p3_r.in_car       <= i_cfg.car_live && p2_car_above_r && (p2_pass_r.addr < car_end_r);
     p3_tags_r         <= p2_tag;
     p3_way_ok_r       <= p2_way_ok;
@@ -340,6 +345,8 @@ module pt_slice_lookup
   // Pipeline view
   assign o_p1_valid = p1_valid_r;
   assign o_p1_set = p1_set;
+  assign o_p2_valid = p2_valid_r;
+  assign o_p2_set = p2_set;
   assign o_new_in_flight = 2'(p1_valid_r && p1_pass_r.kind == PASS_REQ && !p1_pass_r.from_replay) +
       2'(p2_valid_r && p2_pass_r.kind == PASS_REQ && !p2_pass_r.from_replay) +
       2'(p3_valid_r && p3_r.pass.kind == PASS_REQ && !p3_r.pass.from_replay);
@@ -356,6 +363,12 @@ module pt_slice_lookup
       (p1_valid_r && p1_pass_r.kind == PASS_INSTALL && p1_wentry.meta.valid) |->
       (i_cfg.part_mask[p1_pass_r.part][p1_pass_r.way] &&
        !(i_cfg.car_live && i_cfg.lock_mask[p1_pass_r.way])));
+
+  // A select pass sees no state write that the RAM word lacks
+  a_select_unforwarded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (p2_valid_r && p2_pass_r.kind == PASS_SELECT) |->
+      ((p2_state == p2_ram_state) && !(i_state_write && p3_set == p2_set)));
 
   // A chosen victim is a candidate
   a_victim_candidate :
