@@ -4,15 +4,17 @@ set -uo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 build="$root/build/dv"
-list="$root/dv/tests/testlist"
+list=${DV_TESTLIST:-"$root/dv/tests/testlist"}
 known="$root/dv/tests/known_failures.txt"
 # Settings from the environment: the verilating command, extra options (coverage),
-# parallel tests, a test-name filter and the design's file list
+# parallel tests, a test-name filter, the design's file list, another test list,
+# the work folder and the time limit of one test in seconds
 verilate=${DV_VERILATE:-verilator}
 jobs=${DV_JOBS:-$(nproc)}
 filter=${DV_FILTER:-.}
 filelist=${DV_FILELIST:-rtl/pt_llc.f}
-work="$build/$(basename "$filelist" .f)"
+work=${DV_WORK:-"$build/$(basename "$filelist" .f)"}
+limit=${DV_TIMEOUT:-900}
 objdir="$work/obj"
 binary="$objdir/pt_llc_tb"
 
@@ -64,7 +66,7 @@ run_one() {
   local log="$work/logs/${name}_${seed}.log"
   local start end status
   start=$(date +%s)
-  timeout 900 "$binary" "+test=$name" "+seed=$seed" \
+  timeout "$limit" "$binary" "+test=$name" "+seed=$seed" \
     +verilator+rand+reset+2 "+verilator+seed+$seed" "$@" >"$log" 2>&1
   status=$?
   end=$(date +%s)

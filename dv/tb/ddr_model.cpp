@@ -32,7 +32,8 @@ LineData DdrModel::read_line(uint64_t line) const {
 
 void DdrModel::write_line(uint64_t line, const LineData& data) { mem_[line] = data; }
 
-void DdrModel::set_error(uint64_t line, bool on, uint64_t cycle) {
+void DdrModel::set_error(uint64_t line, bool on, uint64_t cycle, int beats) {
+  error_beats_[line] = beats;
   auto& spans = errors_[line];
   if (on) {
     if (spans.empty() || spans.back().second != kOpen) spans.emplace_back(cycle, kOpen);
@@ -57,7 +58,7 @@ bool DdrModel::line_writing(uint64_t line) const {
   return false;
 }
 
-bool DdrModel::idle() const { return reads_.empty() && writes_.empty(); }
+bool DdrModel::idle() const { return reads_.empty() && writes_.empty() && early_w_.empty(); }
 
 uint64_t DdrModel::oldest_open(uint64_t now) const {
   uint64_t oldest = now;
@@ -74,6 +75,10 @@ void DdrModel::drive(MgrPins& pins, bool mem_ready, uint64_t cycle) {
   ar_ready_ = percent(rng_) >= knobs.ar_stall;
   aw_ready_ = percent(rng_) >= knobs.aw_stall;
   w_ready_ = !w_order_.empty() && percent(rng_) >= knobs.w_stall;
+  if (knobs.aw_after_w) {
+    aw_ready_ = aw_ready_ && !early_w_.empty() && early_w_.front().beats == 2;
+    w_ready_ = percent(rng_) >= knobs.w_stall;
+  }
   pins.arready = ar_ready_;
   pins.awready = aw_ready_;
   pins.wready = w_ready_;
@@ -105,7 +110,7 @@ void DdrModel::drive(MgrPins& pins, bool mem_ready, uint64_t cycle) {
     const Read& r = reads_[current_read_];
     pins.rid = r.id;
     for (int i = 0; i < kMgrBytes; i++) pins.rdata[i] = r.data[r.beat * kMgrBytes + i];
-    pins.rresp = r.err ? kRespSlverr : kRespOkay;
+    pins.rresp = (r.err && ((r.err_beats >> r.beat) & 1)) ? kRespSlverr : kRespOkay;
     pins.rlast = r.beat == 1;
   }
 
@@ -191,11 +196,16 @@ void DdrModel::sample(const MgrPins& pins, uint64_t cycle) {
     r.ready_at = cycle + latency(rng_);
     r.data = read_line(line);
     r.err = error_in(line, cycle, cycle);
+    r.err_beats = r.err ? error_beats_[line] : 0;
     r.beat = 0;
     reads_.push_back(r);
     reads++;
     line_reads[line]++;
     if (reads_.size() > max_reads_open) max_reads_open = reads_.size();
+    uint64_t same_slice = 0;
+    for (const Read& open : reads_) same_slice += (open.id >> 5) == (pins.arid >> 5);
+    uint64_t& slice_max = max_slice_reads[(pins.arid >> 5) & 3];
+    if (same_slice > slice_max) slice_max = same_slice;
   }
 
   // Accept a write
@@ -222,13 +232,45 @@ void DdrModel::sample(const MgrPins& pins, uint64_t cycle) {
     w.data = read_line(line);
     w.strobes = 0;
     w.ready_at = 0;
-    writes_.push_back(w);
-    w_order_.push_back(writes_.size() - 1);
+    if (knobs.aw_after_w && !early_w_.empty()) {
+      // The data came first: apply it now
+      const EarlyW& early = early_w_.front();
+      for (int i = 0; i < kLineBytes; i++) {
+        if ((early.strobes >> i) & 1) w.data[i] = early.data[i];
+      }
+      w.strobes = early.strobes;
+      w.beats = early.beats;
+      w.ready_at = cycle + 8 + (rng_() % 32);
+      early_w_.pop_front();
+      writes_.push_back(w);
+    } else {
+      writes_.push_back(w);
+      w_order_.push_back(writes_.size() - 1);
+    }
     writes++;
+    if (writes_.size() > max_writes_open) max_writes_open = writes_.size();
+  }
+
+  // Gather write data ahead of the address
+  if (knobs.aw_after_w && pins.wvalid && pins.wready) {
+    if (early_w_.empty() || early_w_.back().beats == 2) early_w_.emplace_back();
+    EarlyW& early = early_w_.back();
+    for (int i = 0; i < kMgrBytes; i++) {
+      if ((pins.wstrb >> i) & 1) {
+        early.data[early.beats * kMgrBytes + i] = pins.wdata[i];
+        early.strobes |= 1ULL << (early.beats * kMgrBytes + i);
+      }
+    }
+    early.beats++;
+    if (pins.wlast != (early.beats == 2)) {
+      snprintf(buf, sizeof(buf), "WLAST %d on beat %d of a write ahead of its AW", pins.wlast,
+               early.beats);
+      fault(cycle, buf);
+    }
   }
 
   // Gather write data in AW order
-  if (pins.wvalid && pins.wready) {
+  if (!knobs.aw_after_w && pins.wvalid && pins.wready) {
     Write& w = writes_[w_order_.front()];
     for (int i = 0; i < kMgrBytes; i++) {
       if ((pins.wstrb >> i) & 1) {
@@ -243,7 +285,12 @@ void DdrModel::sample(const MgrPins& pins, uint64_t cycle) {
       fault(cycle, buf);
     }
     if (w.beats == 2) {
-      w.ready_at = cycle + 8 + (rng_() % 32);
+      if (knobs.b_lat_max > 0) {
+        std::uniform_int_distribution<int> b_latency(knobs.b_lat_min, knobs.b_lat_max);
+        w.ready_at = cycle + b_latency(rng_);
+      } else {
+        w.ready_at = cycle + 8 + (rng_() % 32);
+      }
       w_order_.pop_front();
     }
   }
@@ -276,6 +323,7 @@ void DdrModel::reset() {
   reads_.clear();
   writes_.clear();
   w_order_.clear();
+  early_w_.clear();
   current_read_ = -1;
   current_b_ = -1;
   have_last_ = false;

@@ -2,6 +2,7 @@
 
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <deque>
 #include <map>
@@ -22,6 +23,11 @@ struct DdrKnobs {
   int w_stall = 0;
   // Let R beats of different IDs interleave
   bool interleave = false;
+  // Cycles from the last W beat to B; 0 keeps the default of 8 to 39
+  int b_lat_min = 0;
+  int b_lat_max = 0;
+  // Take an AW only once its two W beats are in, as a controller that waits for write data
+  bool aw_after_w = false;
 };
 
 class DdrModel {
@@ -38,8 +44,9 @@ class DdrModel {
   void write_line(uint64_t line, const LineData& data);
   const std::unordered_map<uint64_t, LineData>& image() const { return mem_; }
 
-  // Error injection: reads of the line return SLVERR while set
-  void set_error(uint64_t line, bool on, uint64_t cycle);
+  // Error injection: reads of the line return SLVERR while set, on the beats in `beats`
+  // (bit 0 the low half)
+  void set_error(uint64_t line, bool on, uint64_t cycle, int beats = 3);
   bool error_in(uint64_t line, uint64_t from, uint64_t to) const;
 
   bool idle() const;
@@ -53,6 +60,9 @@ class DdrModel {
   uint64_t reads = 0;
   uint64_t writes = 0;
   uint64_t max_reads_open = 0;
+  uint64_t max_writes_open = 0;
+  // Most reads open at once per slice (ARID[6:5])
+  std::array<uint64_t, 4> max_slice_reads{};
   std::map<uint64_t, int> line_reads;
   // Line and strobes of every write, in the order they were applied
   std::vector<std::pair<uint64_t, uint64_t>> write_log;
@@ -65,6 +75,7 @@ class DdrModel {
     uint64_t t_accept;
     LineData data;
     bool err;
+    int err_beats;
     int beat;
   };
   struct Write {
@@ -83,6 +94,14 @@ class DdrModel {
   std::mt19937_64 rng_;
   std::unordered_map<uint64_t, LineData> mem_;
   std::map<uint64_t, std::vector<std::pair<uint64_t, uint64_t>>> errors_;
+  std::map<uint64_t, int> error_beats_;
+  // W beats taken ahead of their AW: data, strobes and beats per line
+  struct EarlyW {
+    LineData data{};
+    uint64_t strobes = 0;
+    int beats = 0;
+  };
+  std::deque<EarlyW> early_w_;
 
   std::deque<Read> reads_;
   std::deque<Write> writes_;

@@ -165,6 +165,9 @@ void Env::step() {
       }
       note("memory: %llu reads, %llu writes issued so far",
            static_cast<unsigned long long>(ddr.reads), static_cast<unsigned long long>(ddr.writes));
+      note("manager port now: AR valid %d ready %d, AW valid %d ready %d, W valid %d ready %d",
+           pins.m.arvalid, pins.m.arready, pins.m.awvalid, pins.m.awready, pins.m.wvalid,
+           pins.m.wready);
     }
   }
 }
@@ -289,6 +292,7 @@ TxnPtr Env::random_txn(int p, const TrafficShape& shape) {
     const uint64_t way = line / shape.conflict_sets;
     addr = shape.base + set * kLineBytes + way * 32768;
   }
+  if (!shape.pool.empty()) addr = shape.pool[rng() % shape.pool.size()] * kLineBytes;
   int size = shape.narrow ? static_cast<int>(rng() % 5) : 4;
   int burst = kBurstIncr;
   const int pick = static_cast<int>(rng() % 10);

@@ -49,6 +49,8 @@ struct TrafficShape {
   bool random_part = false;
   // Spread lines over this many sets with 32 KiB strides, so sets overflow
   int conflict_sets = 0;
+  // Draw line addresses (PA[39:6]) from this list instead, when it is not empty
+  std::vector<uint64_t> pool;
 };
 
 class Env {

@@ -34,7 +34,7 @@ bool PortBfm::idle() const {
 uint64_t PortBfm::oldest_open(uint64_t now) const {
   uint64_t oldest = now;
   if (ar_on_) oldest = std::min(oldest, rd_queue_.front()->t_issue);
-  if (aw_on_) oldest = std::min(oldest, wr_queue_.front()->t_issue);
+  if (aw_on_ || aw_held_) oldest = std::min(oldest, wr_queue_.front()->t_issue);
   for (const auto& [id, list] : rd_open_) {
     if (!list.empty() && list.front()->t_issue < oldest) oldest = list.front()->t_issue;
   }
@@ -69,7 +69,7 @@ void PortBfm::drive(SubPins& pins, uint64_t cycle) {
   }
 
   // Offer the next write; its data may follow in the same cycle
-  if (!aw_on_ && !wr_queue_.empty() && writes_open_ < knobs.max_writes &&
+  if (!aw_on_ && !aw_held_ && !wr_queue_.empty() && writes_open_ < knobs.max_writes &&
       percent(rng_) >= knobs.aw_gap) {
     aw_on_ = true;
     AxiTxn& t = *wr_queue_.front();
@@ -78,6 +78,17 @@ void PortBfm::drive(SubPins& pins, uint64_t cycle) {
     t.serial = next_serial++;
     w_queue_.push_back(wr_queue_.front());
     if (on_issue) on_issue(wr_queue_.front());
+
+    // Hold the address back while the data goes ahead, as AXI4 allows
+    if (knobs.w_first > 0 && percent(rng_) < knobs.w_first) {
+      aw_on_ = false;
+      aw_held_ = true;
+      aw_release_ = cycle + 1 + rng_() % 8;
+    }
+  }
+  if (aw_held_ && cycle >= aw_release_) {
+    aw_held_ = false;
+    aw_on_ = true;
   }
   pins.awvalid = aw_on_;
   if (aw_on_) {
@@ -237,6 +248,7 @@ void PortBfm::reset() {
   w_beat_ = 0;
   ar_on_ = false;
   aw_on_ = false;
+  aw_held_ = false;
   w_on_ = false;
   have_last_ = false;
 }
@@ -252,7 +264,7 @@ std::vector<std::string> PortBfm::describe_open() const {
     lines.push_back(buf);
   };
   if (ar_on_) add(*rd_queue_.front(), "AR not accepted");
-  if (aw_on_) add(*wr_queue_.front(), "AW not accepted");
+  if (aw_on_ || aw_held_) add(*wr_queue_.front(), "AW not accepted");
   for (const auto& [id, list] : rd_open_) {
     for (const auto& t : list) add(*t, "waiting for R");
   }

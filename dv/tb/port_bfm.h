@@ -22,6 +22,8 @@ struct PortKnobs {
   int b_stall = 0;
   int max_reads = kMaxOutstanding;
   int max_writes = kMaxOutstanding;
+  // Percent of writes whose W beats are offered up to 8 cycles before their AW
+  int w_first = 0;
 };
 
 class PortBfm {
@@ -67,6 +69,8 @@ class PortBfm {
   // Current drive decisions
   bool ar_on_ = false;
   bool aw_on_ = false;
+  bool aw_held_ = false;
+  uint64_t aw_release_ = 0;
   bool w_on_ = false;
   bool r_ready_ = false;
   bool b_ready_ = false;

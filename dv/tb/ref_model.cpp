@@ -2,6 +2,7 @@
 
 #include "ref_model.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <limits>
 
@@ -20,25 +21,27 @@ uint8_t RefModel::initial(uint64_t byte_addr) const {
 // Write f lands after write e
 bool RefModel::after(const Entry& f, const Entry& e) const {
   if (f.serial == e.serial) return false;
-  if (f.ws > e.we) return true;
+  if (f.ws > visible(e)) return true;
+  if (std::find(f.before.begin(), f.before.end(), e.serial) != f.before.end()) return true;
   return f.port == e.port && f.id == e.id && f.serial > e.serial;
+}
+
+// A write visible before rs lands after e
+bool RefModel::dominated(const std::vector<Entry>& hist, const Entry& e, uint64_t rs) const {
+  for (const Entry& f : hist) {
+    if (!f.final || f.dead || visible(f) >= rs) continue;
+    if (after(f, e)) return true;
+  }
+  return false;
 }
 
 void RefModel::base_values(const std::vector<Entry>& hist, uint64_t rs, std::set<uint8_t>& out,
                            uint64_t byte_addr) const {
   bool any = false;
   for (const Entry& e : hist) {
-    if (!e.final || e.dead || e.we >= rs) continue;
-    bool dominated = false;
-    for (const Entry& f : hist) {
-      if (!f.final || f.dead || f.we >= rs) continue;
-      if (after(f, e)) {
-        dominated = true;
-        break;
-      }
-    }
+    if (!e.final || e.dead || visible(e) >= rs) continue;
     any = true;
-    if (!dominated) out.insert(e.value);
+    if (!dominated(hist, e, rs)) out.insert(e.value);
   }
   if (!any) out.insert(initial(byte_addr));
 }
@@ -53,9 +56,44 @@ std::set<uint8_t> RefModel::legal(uint64_t byte_addr, uint64_t rs, uint64_t re) 
   base_values(it->second, rs, values, byte_addr);
   for (const Entry& e : it->second) {
     if (e.dead) continue;
-    if (e.ws <= re && e.we >= rs) values.insert(e.value);
+    if (e.ws <= re && e.we >= rs && !dominated(it->second, e, rs)) values.insert(e.value);
   }
   return values;
+}
+
+// A read of [rs, re] returned got. When exactly one write can have supplied it, that write
+// was visible by re, and every write finished before rs landed before it.
+void RefModel::learn(uint64_t byte_addr, uint8_t got, uint64_t rs, uint64_t re) {
+  auto it = bytes_.find(byte_addr);
+  if (it == bytes_.end()) return;
+  std::vector<Entry>& hist = it->second;
+  bool any_base = false;
+  std::set<uint64_t> sources;
+  for (const Entry& e : hist) {
+    if (e.dead) continue;
+    const bool base = e.final && visible(e) < rs;
+    any_base = any_base || base;
+    const bool in_flight = e.ws <= re && e.we >= rs;
+    if (!base && !in_flight) continue;
+    if (dominated(hist, e, rs)) continue;
+    if (e.value == got) sources.insert(e.serial);
+  }
+  if (sources.size() != 1) return;
+  if (!any_base && initial(byte_addr) == got) return;
+  const uint64_t serial = *sources.begin();
+  Entry* source = nullptr;
+  for (Entry& e : hist) {
+    if (e.serial == serial && e.final) source = &e;
+  }
+  if (source == nullptr || source->value != got) return;
+  if (re < source->seen) source->seen = re;
+  for (const Entry& f : hist) {
+    if (f.serial == serial || !f.final || f.dead || f.we >= rs) continue;
+    if (std::find(source->before.begin(), source->before.end(), f.serial) ==
+        source->before.end()) {
+      source->before.push_back(f.serial);
+    }
+  }
 }
 
 std::set<uint8_t> RefModel::legal_now(uint64_t byte_addr, uint64_t now) const {
@@ -75,7 +113,7 @@ void RefModel::write_start(const AxiTxn& txn) {
       const uint64_t byte_addr = bus_base + lane;
       std::vector<Entry>& hist = bytes_[byte_addr];
       hist.push_back(Entry{txn.wdata[n][lane], txn.t_issue, kPending, txn.port, txn.id, txn.serial,
-                           false, false});
+                           false, false, kPending, {}});
       last[byte_addr] = hist.size() - 1;
       list.push_back(byte_addr);
       touched_.insert(line_of(byte_addr));
@@ -96,8 +134,13 @@ std::vector<std::string> RefModel::write_end(const AxiTxn& txn) {
     if (ready == 1) expect = kRespOkay;
   }
   if (expect >= 0 && txn.bresp != expect) {
-    snprintf(buf, sizeof(buf), "write port %d id %d addr %010llx: BRESP %d, expected %d", txn.port,
-             txn.id, static_cast<unsigned long long>(txn.addr), txn.bresp, expect);
+    snprintf(buf, sizeof(buf),
+             "write port %d id %d addr %010llx len %d: BRESP %d, expected %d (accepted %llu, "
+             "last W %llu, done %llu)",
+             txn.port, txn.id, static_cast<unsigned long long>(txn.addr), txn.len, txn.bresp,
+             expect, static_cast<unsigned long long>(txn.t_accept),
+             static_cast<unsigned long long>(txn.t_wlast),
+             static_cast<unsigned long long>(txn.t_done));
     faults.push_back(buf);
   }
 
@@ -166,8 +209,10 @@ std::vector<std::string> RefModel::read_end(const AxiTxn& txn) {
     }
     if (expect < 0 && !error_allowed) expect = kRespOkay;
     if (expect >= 0 && resp != expect) {
-      snprintf(buf, sizeof(buf), "read port %d id %d addr %010llx beat %zu: RRESP %d, expected %d",
-               txn.port, txn.id, static_cast<unsigned long long>(txn.addr), n, resp, expect);
+      snprintf(buf, sizeof(buf),
+               "read port %d id %d addr %010llx beat %zu: RRESP %d, expected %d (accepted %llu)",
+               txn.port, txn.id, static_cast<unsigned long long>(txn.addr), n, resp, expect,
+               static_cast<unsigned long long>(txn.t_accept));
       faults.push_back(buf);
       continue;
     }
@@ -207,7 +252,10 @@ std::vector<std::string> RefModel::read_end(const AxiTxn& txn) {
       const std::set<uint8_t> values = legal(byte_addr, txn.t_issue, txn.t_done);
       const uint8_t got = txn.rdata[n][lane];
       bytes_checked++;
-      if (values.count(got)) continue;
+      if (values.count(got)) {
+        learn(byte_addr, got, txn.t_issue, txn.t_done);
+        continue;
+      }
       std::string expect_text;
       for (uint8_t v : values) {
         snprintf(buf, sizeof(buf), "%s%02x", expect_text.empty() ? "" : "|", v);

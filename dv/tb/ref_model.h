@@ -44,10 +44,18 @@ class RefModel {
     uint64_t serial;
     bool final;
     bool dead;
+    // Completion of a read that returned this write, and writes known to land before it
+    uint64_t seen;
+    std::vector<uint64_t> before;
   };
 
   uint8_t initial(uint64_t byte_addr) const;
+  // The write is known to be visible from this cycle
+  static uint64_t visible(const Entry& e) { return e.we < e.seen ? e.we : e.seen; }
   bool after(const Entry& f, const Entry& e) const;
+  bool dominated(const std::vector<Entry>& hist, const Entry& e, uint64_t rs) const;
+  // Narrows the history with what a read that returned `got` proves
+  void learn(uint64_t byte_addr, uint8_t got, uint64_t rs, uint64_t re);
   void base_values(const std::vector<Entry>& hist, uint64_t rs, std::set<uint8_t>& out,
                    uint64_t byte_addr) const;
   std::set<uint8_t> legal(uint64_t byte_addr, uint64_t rs, uint64_t re) const;

@@ -6,14 +6,12 @@
 #include <cstdio>
 
 #include "axi_util.h"
+#include "test_util.h"
 
-namespace {
-
-constexpr int kAllPorts = 0x1F;
-constexpr uint64_t kWay = 32768;
+namespace tb {
 
 // Reset, wait for initialization and set the mode
-bool bring_up(Env& env, bool enable, int slices_log2, bool mem_ready = true) {
+bool bring_up(Env& env, bool enable, int slices_log2, bool mem_ready) {
   if (env.hung) return false;
   env.set_mem_ready(mem_ready);
   env.reset();
@@ -21,7 +19,7 @@ bool bring_up(Env& env, bool enable, int slices_log2, bool mem_ready = true) {
   return env.configure(enable, slices_log2);
 }
 
-void push_random(Env& env, int per_port, const TrafficShape& shape, int ports = kAllPorts) {
+void push_random(Env& env, int per_port, const TrafficShape& shape, int ports) {
   for (int i = 0; i < per_port; i++) {
     for (int p = 0; p < kNumPorts; p++) {
       if ((ports >> p) & 1) env.random_txn(p, shape);
@@ -63,6 +61,25 @@ void check_dram(Env& env) {
   }
 }
 
+// Longest INCR burst from addr that stays inside its 4 KiB page
+int page_len(uint64_t addr, int len, int size) {
+  const uint64_t aligned = addr & ~((1ULL << size) - 1);
+  const int room = static_cast<int>((4096 - (aligned & 4095)) >> size);
+  return std::min(len, room - 1);
+}
+
+// Warm lines into the cache with one read each
+void warm(Env& env, int p, const std::vector<uint64_t>& lines) {
+  for (uint64_t line : lines) env.read(p, line * kLineBytes, 3, 4, kBurstIncr);
+  env.drain();
+}
+
+}  // namespace tb
+
+namespace {
+
+using namespace tb;
+
 void random_run(Env& env, bool enable, int slices_log2, bool stress, int per_port,
                 bool plru = false) {
   if (!bring_up(env, enable, slices_log2)) return;
@@ -85,19 +102,6 @@ void random_run(Env& env, bool enable, int slices_log2, bool stress, int per_por
            static_cast<unsigned long long>(env.ddr.writes));
   if (!enable) check_dram(env);
   env.readback();
-}
-
-// Longest INCR burst from addr that stays inside its 4 KiB page
-int page_len(uint64_t addr, int len, int size) {
-  const uint64_t aligned = addr & ~((1ULL << size) - 1);
-  const int room = static_cast<int>((4096 - (aligned & 4095)) >> size);
-  return std::min(len, room - 1);
-}
-
-// Warm lines into the cache with one read each
-void warm(Env& env, int p, const std::vector<uint64_t>& lines) {
-  for (uint64_t line : lines) env.read(p, line * kLineBytes, 3, 4, kBurstIncr);
-  env.drain();
 }
 
 // Tests
@@ -250,6 +254,7 @@ void test_masks_under_traffic(Env& env) {
     uint32_t mask = static_cast<uint32_t>(env.rng() & 0xFFFF);
     if ((env.rng() % 3) == 0) mask = 1u << (env.rng() % 16);
     if (mask == 0) mask = 0x8000;
+    env.note("partition %d mask %04x", part, mask);
     if (!env.apb_write(reg::kPartMask0 + 4 * part, mask)) env.fault("legal mask write refused");
     writes++;
   }
@@ -828,7 +833,7 @@ void test_selftest(Env& env) {
 }  // namespace
 
 const std::map<std::string, TestFn>& test_registry() {
-  static const std::map<std::string, TestFn> tests = {
+  static std::map<std::string, TestFn> tests = {
       {"smoke", test_smoke},
       {"smoke_enabled", test_smoke_enabled},
       {"directed_disabled", test_directed_disabled},
@@ -863,5 +868,10 @@ const std::map<std::string, TestFn>& test_registry() {
       {"backdoor", test_backdoor},
       {"stalled_port", test_stalled_port},
   };
+  static const bool merged = [] {
+    for (const auto& [name, fn] : corner_tests()) tests.emplace(name, fn);
+    return true;
+  }();
+  (void)merged;
   return tests;
 }
