@@ -13,3 +13,9 @@ SIM_VERILATE := $(SIM) verilate
 
 # Synthesis lint: $(ELAB) TOP FILE_LIST MACRO_LIST OUTPUT_DIR
 ELAB         := tools/elab.sh
+
+# Synthesis and timing: $(SYNTH_SCRIPT) TOP FILE_LIST SDC OUTPUT_DIR
+SYNTH_SCRIPT := tools/synth.sh
+
+# Simulator: compile and run a SystemVerilog testbench in one step
+SIM_SV       := tools/sim_sv.sh
