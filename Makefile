@@ -11,14 +11,16 @@ SLANG        ?= slang
 VERIBLE      ?= verible-verilog-format
 FORMAT_FILES ?= $(wildcard rtl/*.sv rtl/*/*.sv dv/*/*.sv dv/*/*/*.sv)
 
-.PHONY: help lint elab test format model clean
+.PHONY: help lint elab test synth format model mutants clean
 
 help:
 	@echo "make lint     Verilator -Wall and slang on the shipped file list"
 	@echo "make elab     synthesis lint: no latch, loop, undriven or multiply driven net"
-	@echo "make test     unit and top-level tests (dv/run_tests.sh)"
+	@echo "make test     slice testbench and top-level tests"
+	@echo "make synth    synthesis and timing of the whole block (outside CI)"
 	@echo "make format   reformat the SystemVerilog sources with Verible"
 	@echo "make model    model-check the line protocol and pipeline"
+	@echo "make mutants  run the mutant table against its tests (dv/mutants/run.sh)"
 	@echo "make clean    remove the build folder"
 
 lint:
@@ -32,13 +34,20 @@ elab:
 	$(ELAB) $(TOP) $(SHIPPED) $(MACROS) $(BUILD)/elab
 
 test:
+	SLICE_SIM=$(SIM_SV) ./dv/slice/run.sh
 	./dv/run_tests.sh
+
+synth:
+	$(SYNTH_SCRIPT) $(TOP) $(SHIPPED) syn/pt_llc.sdc $(BUILD)/synth
 
 format:
 	$(VERIBLE) --flagfile=.verible-format --inplace $(FORMAT_FILES)
 
 model:
 	$(MAKE) -C model
+
+mutants:
+	./dv/mutants/run.sh $(MUTANTS)
 
 clean:
 	rm -rf $(BUILD)
