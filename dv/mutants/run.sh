@@ -1,0 +1,349 @@
+#!/usr/bin/env bash
+# Mutant runner
+# Usage: dv/mutants/run.sh [ID ...]   (no ID runs every row of dv/mutants/mutants.tsv)
+# Settings: MUTANT_JOBS mutants at a time (2), MUTANT_BUILD_JOBS compile jobs each (2),
+# MUTANT_TIMEOUT seconds per test run (600), MUTANT_BASELINE=0 skips the unmutated run,
+# MUTANT_KEEP=1 keeps each copy's compiled model, MUTANT_SEARCH=1 runs every test of
+# MUTANT_TESTLIST (dv/tests/testlist) against each mutant and names the tests that kill it.
+set -uo pipefail
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+table="$root/dv/mutants/mutants.tsv"
+waivers="$root/dv/mutants/waivers.tsv"
+testlist="$root/dv/tests/testlist"
+search_list=${MUTANT_TESTLIST:-$testlist}
+runner="$root/dv/run_tests.sh"
+out="$root/build/mutants"
+mutant_jobs=${MUTANT_JOBS:-2}
+build_jobs=${MUTANT_BUILD_JOBS:-2}
+limit=${MUTANT_TIMEOUT:-600}
+baseline=${MUTANT_BASELINE:-1}
+keep=${MUTANT_KEEP:-0}
+search=${MUTANT_SEARCH:-0}
+[[ $search == 1 ]] && out="$out/search"
+# Allow a whole run (build and test) this long before it counts as a time-out
+run_limit=$((limit + 3600))
+
+cd "$root" || exit 2
+
+# Check that the runner takes a test list, a work folder and a time limit
+for setting in DV_TESTLIST DV_WORK DV_TIMEOUT DV_FILELIST DV_JOBS; do
+  if ! grep -q "$setting" "$runner"; then
+    echo "error: dv/run_tests.sh does not read $setting"
+    exit 2
+  fi
+done
+
+# Reuse compiled objects between copies where a compiler cache is installed
+if [[ -z "${OBJCACHE:-}" ]] && command -v ccache >/dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR="$root/build/mutants/ccache"
+  export CCACHE_BASEDIR="$root/build/mutants"
+  export CCACHE_NOHASHDIR=1
+fi
+
+# Read the table and the waivers
+declare -A row_file=() row_line=() row_old=() row_new=() row_test=() row_seed=() waived=()
+ids=()
+while IFS=$'\t' read -r id unit class file line old new test; do
+  [[ -z "$id" || $id == \#* ]] && continue
+  row_file[$id]=$file
+  row_line[$id]=$line
+  row_old[$id]=$old
+  row_new[$id]=$new
+  row_test[$id]=${test% *}
+  row_seed[$id]=${test##* }
+  ids+=("$id")
+done <"$table"
+if [[ -f "$waivers" ]]; then
+  while IFS=$'\t' read -r id reason; do
+    [[ -z "$id" || $id == \#* ]] && continue
+    waived[$id]=$reason
+  done <"$waivers"
+fi
+if ((${#waived[@]} > 2)); then
+  echo "error: ${#waived[@]} waivers in dv/mutants/waivers.tsv, at most 2 are allowed"
+  exit 2
+fi
+
+# Select rows
+if (($# > 0)); then
+  for id in "$@"; do
+    if [[ -z "${row_file[$id]+x}" ]]; then
+      echo "error: no mutant $id in dv/mutants/mutants.tsv"
+      exit 2
+    fi
+  done
+  selected=("$@")
+else
+  selected=("${ids[@]}")
+fi
+
+# Find the test's line in the test list (name, seed and extra arguments)
+test_entry() {
+  awk -v name="$1" -v seed="$2" '$1 == name && $2 == seed { print; exit }' "$testlist"
+}
+
+# Copy the RTL snapshot and write a file list for the copy
+make_copy() {
+  local dir=$1
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r "$out/snapshot" "$dir/rtl"
+  sed -E "s#(^|[+=])rtl/#\1$dir/rtl/#" "$dir/rtl/pt_llc.f" >"$dir/files.f"
+}
+
+# Find the row's line: the given one, else the nearest line with exactly the old text
+locate() {
+  local file=$1 line=$2
+  OLD=$3 awk -v want="$line" '
+    {
+      text = $0
+      sub(/^[ \t]+/, "", text)
+      sub(/[ \t]+$/, "", text)
+      if (text != ENVIRON["OLD"]) next
+      distance = NR > want ? NR - want : want - NR
+      if (best == "" || distance < best_distance) {
+        best = NR
+        best_distance = distance
+      }
+    }
+    END { print best }
+  ' "$file"
+}
+
+# Replace the old text with the new one on that line, keeping its indent
+apply() {
+  local file=$1 line=$2
+  OLD=$3 NEW=$4 awk -v at="$line" '
+    NR == at {
+      indent = $0
+      sub(/[^ \t].*$/, "", indent)
+      $0 = indent ENVIRON["NEW"]
+    }
+    { print }
+  ' "$file" >"$file.new" && mv "$file.new" "$file"
+}
+
+# Build and run one test list through the project's runner
+run_tests() {
+  local dir=$1
+  env DV_JOBS="$build_jobs" DV_FILELIST="$dir/files.f" DV_TESTLIST="$dir/testlist" \
+    DV_WORK="$dir/work" DV_TIMEOUT="$limit" DV_FILTER=. \
+    timeout "$run_limit" "$runner" >"$dir/run.log" 2>&1
+  local status=$?
+  # Note when the model was built, to split build and test time
+  stat -c %Y "$dir/work/obj/pt_llc_tb" >"$dir/built_at" 2>/dev/null || date +%s >"$dir/built_at"
+  [[ $keep == 1 ]] || rm -rf "$dir/work/obj"
+  return $status
+}
+
+# Read the verdicts of a run: write the failing tests to killers and print the outcome
+# and the test seconds
+judge() {
+  local dir=$1
+  local name seed _ verdict time seconds=0 failed=0 timed_out=0 missing=0
+  : >"$dir/killers"
+  if grep -q '^build failed' "$dir/run.log"; then
+    echo "no build 0"
+    return
+  fi
+  while read -r name seed _; do
+    verdict=$(grep -E "^(PASS|FAIL) $name seed $seed " "$dir/run.log" | tail -n 1)
+    if [[ -z $verdict ]]; then
+      missing=1
+      continue
+    fi
+    time=$(sed -nE 's/.* in ([0-9]+) s.*/\1/p' <<<"$verdict")
+    seconds=$((seconds + ${time:-0}))
+    if [[ $verdict == *"(timed out)"* ]]; then
+      timed_out=1
+    elif [[ $verdict == FAIL* ]]; then
+      failed=1
+      echo "$name $seed" >>"$dir/killers"
+    fi
+  done <"$dir/testlist"
+  if ((failed)); then
+    echo "killed $seconds"
+  elif ((timed_out)); then
+    echo "time-out $seconds"
+  elif ((missing)); then
+    echo "error $seconds"
+  else
+    echo "survived $seconds"
+  fi
+}
+
+# List the tests to run: the row's own test, or every test of the list
+write_testlist() {
+  local dir=$1 name=$2 seed=$3
+  if [[ $search == 1 ]]; then
+    awk 'NF && $1 !~ /^#/' "$search_list" >"$dir/testlist"
+  else
+    test_entry "$name" "$seed" >"$dir/testlist"
+  fi
+  [[ -s "$dir/testlist" ]]
+}
+
+# Run one mutant and write its result line: id, outcome, line used, build and test seconds
+run_mutant() {
+  local id=$1
+  local dir="$out/$id"
+  local file=${row_file[$id]} name=${row_test[$id]} seed=${row_seed[$id]}
+  local start found outcome built_at status
+  start=$(date +%s)
+  make_copy "$dir"
+
+  # Apply the fault
+  found=$(locate "$dir/$file" "${row_line[$id]}" "${row_old[$id]}")
+  if [[ -z $found ]]; then
+    printf '%s\tline gone\t-\t0\t0\n' "$id" >"$dir/result"
+    return
+  fi
+  apply "$dir/$file" "$found" "${row_old[$id]}" "${row_new[$id]}"
+  diff "$out/snapshot/${file#rtl/}" "$dir/$file" >"$dir/mutant.diff"
+  if [[ $(grep -c '^[<>]' "$dir/mutant.diff") -ne 2 ]]; then
+    printf '%s\terror\t%s\t0\t0\n' "$id" "$found" >"$dir/result"
+    return
+  fi
+
+  # Run the row's test
+  if ! write_testlist "$dir" "$name" "$seed"; then
+    printf '%s\tno such test\t%s\t0\t0\n' "$id" "$found" >"$dir/result"
+    return
+  fi
+  run_tests "$dir"
+  status=$?
+  read -r outcome _ < <(judge "$dir")
+  [[ $outcome == no ]] && outcome="no build"
+  [[ $status -eq 124 ]] && outcome=time-out
+  built_at=$(cat "$dir/built_at")
+  printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$outcome" "$found" \
+    "$((built_at - start))" "$(($(date +%s) - built_at))" >"$dir/result"
+}
+
+# Run the row's tests on an unmodified copy, so that a kill means the fault
+run_baseline() {
+  local dir="$out/baseline"
+  local start id
+  start=$(date +%s)
+  make_copy "$dir"
+  if [[ $search == 1 ]]; then
+    write_testlist "$dir" - -
+  else
+    for id in "${selected[@]}"; do
+      test_entry "${row_test[$id]}" "${row_seed[$id]}"
+    done | sort -u >"$dir/testlist"
+  fi
+  run_tests "$dir"
+  echo "$(($(date +%s) - start))" >"$dir/result"
+}
+
+# Report one finished job
+report() {
+  local id=$1 outcome line build_time test_time
+  if [[ $id == baseline ]]; then
+    echo "baseline: $(grep -cE '^PASS ' "$out/baseline/run.log") passed," \
+      "$(grep -cE '^FAIL ' "$out/baseline/run.log") failed in $(cat "$out/baseline/result") s"
+    return
+  fi
+  IFS=$'\t' read -r _ outcome line build_time test_time <"$out/$id/result"
+  printf '%-4s %-9s %s:%s  %s %s  build %s s, test %s s\n' "$id" "$outcome" \
+    "${row_file[$id]}" "$line" "${row_test[$id]}" "${row_seed[$id]}" "$build_time" "$test_time"
+  if [[ $search == 1 && -s "$out/$id/killers" ]]; then
+    echo "     killed by: $(tr '\n' ',' <"$out/$id/killers" | sed 's/,$//; s/,/, /g')"
+  fi
+}
+
+# Take one snapshot of the RTL, so that every copy starts from the same design
+mkdir -p "$out"
+rm -rf "$out/snapshot"
+cp -r rtl "$out/snapshot"
+overall_start=$(date +%s)
+queue=()
+[[ $baseline == 1 ]] && queue+=(baseline)
+queue+=("${selected[@]}")
+echo "running ${#selected[@]} mutants, $mutant_jobs at a time with $build_jobs compile jobs each"
+
+# Run the jobs with limited parallelism and report each as it ends
+declare -A job_of=()
+reap() {
+  local pid
+  wait -n
+  for pid in "${!job_of[@]}"; do
+    if ! kill -0 "$pid" 2>/dev/null; then
+      report "${job_of[$pid]}"
+      unset "job_of[$pid]"
+    fi
+  done
+}
+for id in "${queue[@]}"; do
+  while ((${#job_of[@]} >= mutant_jobs)); do
+    reap
+  done
+  echo "$id: started"
+  if [[ $id == baseline ]]; then
+    run_baseline &
+  else
+    run_mutant "$id" &
+  fi
+  job_of[$!]=$id
+done
+while ((${#job_of[@]} > 0)); do
+  reap
+done
+total=$(($(date +%s) - overall_start))
+
+# Check the baseline: a test that fails without a fault proves nothing
+declare -A base_fail=()
+if [[ $baseline == 1 ]]; then
+  while read -r verdict name _ seed _; do
+    [[ $verdict == PASS ]] || base_fail["$name $seed"]=1
+  done < <(grep -E '^(PASS|FAIL) ' "$out/baseline/run.log")
+  while read -r name seed _; do
+    if ! grep -qE "^PASS $name seed $seed " "$out/baseline/run.log"; then
+      base_fail["$name $seed"]=1
+    fi
+  done <"$out/baseline/testlist"
+fi
+
+# Summarize
+declare -A count=()
+failures=()
+printf '%-4s %-9s %-8s %-18s %8s %8s\n' id outcome line test build_s test_s >"$out/summary.txt"
+for id in "${selected[@]}"; do
+  IFS=$'\t' read -r _ outcome line build_time test_time <"$out/$id/result"
+  test="${row_test[$id]} ${row_seed[$id]}"
+  [[ $search == 1 ]] && test=all
+  if [[ $search == 1 && $outcome == killed ]]; then
+    outcome=survived
+    while read -r name seed; do
+      [[ -n "${base_fail[$name $seed]+x}" ]] || outcome=killed
+    done <"$out/$id/killers"
+  elif [[ $search == 0 && -n "${base_fail[$test]+x}" ]]; then
+    outcome=invalid
+  elif [[ $outcome == survived && -n "${waived[$id]+x}" ]]; then
+    outcome=waived
+  fi
+  count[$outcome]=$((${count[$outcome]:-0} + 1))
+  printf '%-4s %-9s %-8s %-18s %8s %8s\n' "$id" "$outcome" "$line" "$test" \
+    "$build_time" "$test_time" >>"$out/summary.txt"
+  case $outcome in
+    killed | waived) ;;
+    survived) failures+=("$id survived: needs a new test or an equivalence proof") ;;
+    time-out) failures+=("$id timed out") ;;
+    "no build" | "line gone") failures+=("$id $outcome: remove the row from the table") ;;
+    invalid) failures+=("$id: its test $test fails without the fault") ;;
+    *) failures+=("$id: $outcome") ;;
+  esac
+done
+cat "$out/summary.txt"
+for failure in "${failures[@]}"; do
+  echo "failure: $failure"
+done
+summary=""
+for outcome in killed survived waived time-out "no build" "line gone" invalid error "no such test"; do
+  [[ -n "${count[$outcome]:-}" ]] && summary+="${count[$outcome]} $outcome, "
+done
+echo "mutants: ${#selected[@]} run in $total s: ${summary%, }"
+((${#failures[@]} == 0))
