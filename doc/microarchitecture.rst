@@ -81,7 +81,8 @@ Implementation rules of the pipeline
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 - A tag-error invalidation has the highest priority at P0, so it is taken the cycle after the error is seen and cannot race an install. It skips a way that is reserved or was just installed.
-- A select pass waits one cycle at P0 when the pass in P1 is on the same set, so victim choice needs no path back from P3.
+- A select pass waits at P0 while a pass on its set is in P1 or P2, so no state write reaches its set between its state read and its victim choice.
+- A waiting MSHR pass keeps its bank and the return path from lower sources. A select needs both at once, and lower sources taking one at a time could otherwise starve it while every MSHR waits for its select.
 - A younger request that matches an older pass to the same line in P2 or P3 replays if it misses or if the older pass replayed; a hit goes ahead. The victim check compares line addresses.
 - A matched MSHR must still be valid at P2 and P3, or the request replays.
 - Passes re-issued from the replay queue ignore replay-queue matches; only new requests join the queue behind an entry for their line.
@@ -161,7 +162,7 @@ Rules from the protocol models
 
 The Murphi models in ``model/`` check the slice's line protocol and pipeline at the smallest colliding sizes. Their findings are rules of this design; those marked for set cooperation apply when that unit is built.
 
-- The compare by chosen victim covers the way itself, also when the way is invalid: a select pass in P1 treats the way chosen by a select pass in P3 as reserved. A select pass is held at P0 while a pass on its set is in P1, so its P1 always overlaps the older select's P3.
+- The compare by chosen victim covers the way itself, also when the way is invalid: a select pass in P1 treats the way chosen by a select pass in P3 as reserved, and a select pass is held at P0 while a pass on its set is in P1 or P2.
 - A new request is accepted only while the replay-queue entries plus the requests in P0 to P3 are fewer than the queue's depth, because every request in flight may replay.
 - An MSHR in the probing state is in the hazard CAM (set cooperation).
 - An MSHR whose line becomes complete while its memory read is out (a victim forwarded in parallel probe mode) waits for the fill and discards it before it selects, installs or is freed, because the read's ID names the MSHR (set cooperation).

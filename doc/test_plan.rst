@@ -51,7 +51,7 @@ A test that fails is listed with a one-line reason in ``dv/tests/known_failures.
 Tests
 -----
 
-Requirements are named by their heading in the customer's requirements. Review findings are the rows of the design review table (DR1 to DR14, R1 to R6).
+Requirements are named by their heading in the customer's requirements. Review findings are the rows of the design review table (DR1 to DR14, R1 to R6, M1 to M5).
 
 .. list-table::
    :header-rows: 1
@@ -286,6 +286,15 @@ These features are not built yet. Their tests are planned as follows and join th
    * - ``sc_forward_victim``
      - A dirty retained copy evicted while a miss for it has its memory read out: the fill data is ignored and the read returns the retained data.
      - DR3
+   * - ``sc_fill_wait``
+     - As ``sc_forward_victim`` in parallel probe mode, with the memory read answered only after the forwarded victim: the MSHR waits for its fill, discards it and installs the forwarded line; no fill reaches a freed MSHR (model check ``fill_wait``).
+     - M3
+   * - ``sc_na_probe``
+     - A no-allocate write (stash payload or disabled allocation) to part of a retained line, then a read: the read returns the written bytes (model check ``na_probe``).
+     - M4
+   * - ``sc_probe_held``
+     - A partial write to a dirty retained line while a retention insert displaces it: the write is kept and reaches DRAM when the line is evicted (model check ``probe_held``).
+     - M5
    * - ``sc_count_zero_reuse``
      - A pointer count reaches zero in the cycle a new retention picks that destination; the pointer stays valid and its count is one.
      - Corner case
