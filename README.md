@@ -92,3 +92,4 @@ Each line is a feature not yet built, a target or check not yet met, or a weakne
 - A double-bit error in a tag's meta code guesses the valid bit, so the valid-line count behind `STATUS.EMPTY` can drift by one.
 - Verilator does not check the bounded-progress assertions written with `##[0:N]`, so a starved MSHR pass is found only by the testbench's hang watchdog.
 - When memory-ready falls, a transfer already offered on the manager port stays offered, as AXI4 requires, so the controller can still take it.
+- Three units carry their own small FIFO and round-robin arbiter (`pt_ingress_fifo`, `pt_mem_fifo`, `pt_slice_fifo`; `pt_ingress_rr_arb`, `pt_mem_arb`, `pt_mshr_arb`), which should become one shared module each.
