@@ -153,7 +153,7 @@ Implementation choices of ``pt_mshr_file``:
 Victims
 ^^^^^^^
 
-The select pass chooses the victim at P2 with ``pt_repl_select`` from the candidates: the partition's mask as it is now, minus locked ways, minus ways reserved by other MSHRs in the same set. Invalid candidates are taken first, lowest way first. At P3, if the victim is valid and dirty, the pass reads it out of the data array (``DDST_VICTIM``) into the WBB; it reserves a WBB entry for this first, or answers ``MRES_RETRY``. A valid victim stays hittable until its install pass writes the tag, but its address is held in the hazard CAM from P3 on, so requests to it replay.
+The select pass chooses the victim at P2 with ``pt_repl_select`` from the candidates: the partition's mask as it was when the pass was at P1, minus locked ways, minus ways reserved by other MSHRs in the same set. Invalid candidates are taken first, lowest way first. At P3, if the victim is valid and dirty, the pass reads it out of the data array (``DDST_VICTIM``) into the WBB; it reserves a WBB entry for this first, or answers ``MRES_RETRY``. A valid victim stays hittable until its install pass writes the tag, but its address is held in the hazard CAM from P3 on, so requests to it replay.
 
 The install pass re-checks its reserved way at P1 against the current mask and lock state. If the way has left the mask or is now locked, the pass writes the way invalid (so a victim already read out leaves no second copy) and answers ``MRES_REJECTED``.
 
@@ -162,7 +162,7 @@ Rules from the protocol models
 
 The Murphi models in ``model/`` check the slice's line protocol and pipeline at the smallest colliding sizes. Their findings are rules of this design; those marked for set cooperation apply when that unit is built.
 
-- The compare by chosen victim covers the way itself, also when the way is invalid: a select pass in P1 treats the way chosen by a select pass in P3 as reserved, and a select pass is held at P0 while a pass on its set is in P1 or P2.
+- The compare by chosen victim covers the way itself, also when the way is invalid. The pipeline meets this by holding a select pass at P0 while a pass on its set is in P1 or P2, so two selects of one set never overlap; the hazard CAM's compare of a P1 select with a P3 select is kept as a second guard.
 - A new request is accepted only while the replay-queue entries plus the requests in P0 to P3 are fewer than the queue's depth, because every request in flight may replay.
 - An MSHR in the probing state is in the hazard CAM (set cooperation).
 - An MSHR whose line becomes complete while its memory read is out (a victim forwarded in parallel probe mode) waits for the fill and discards it before it selects, installs or is freed, because the read's ID names the MSHR (set cooperation).
