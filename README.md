@@ -76,7 +76,7 @@ Each line is a feature not yet built, a target or check not yet met, or a weakne
 
 - Not built: set cooperation, stash classification, the CAR and maintenance engine, the error log and error injection, and the counters. The review cases that need them (DR2, DR3, DR9, DR11, DR13, DR14, R2, R3, R6 and the CAR half of R5) are rules in the specification and cases in the test plan, not tests.
 - The miss count with retention on and off for a skewed ring-buffer trace is not reported, because set cooperation is not built.
-- Timing is not met at 600 MHz. `make synth` runs on the netlist at the ASAP7 slow corner (wires estimated by fan-out) gave worst setup slacks between -44 ps and -149 ps, the best figure so far being -116 ps for the whole block, on the P2 victim selection that takes the state RAM's output through the 16-step lowest-way chain of `pt_repl_select`; the write-back hand-off into the memory port's write table has missed by up to 51 ps. Run-to-run noise is about 50 to 100 ps. Hold is not timed.
+- Timing is not met at 600 MHz. `make synth` times the netlist at the ASAP7 slow corner with wires estimated by fan-out. Its last full run on the current design gave a worst setup slack of -116 ps, in the ingress reorder buffer, and the P2 victim selection missed by 44 to 115 ps in the four slices (the state RAM's output through the 16-step lowest-way chain of `pt_repl_select`). An earlier run gave -148.6 ps, and the write-back hand-off into the memory port's write table has missed by up to 51 ps. Run-to-run noise is about 50 to 100 ps. Hold is not timed.
 - `make pnr`, equivalence checking of a routed netlist and a gate-level test have not been run.
 - Line and branch coverage, formal proofs and the mutant run are not part of CI yet.
 - The top-level suite runs in Verilator, two-state; the simulator runs it several times slower, so only the slice testbench runs four-state in CI.
