@@ -112,10 +112,10 @@ locate() {
   ' "$file"
 }
 
-# Replace the old text with the new one on that line, keeping its indent
+# Replace that line with the new text, keeping its indent
 apply() {
   local file=$1 line=$2
-  OLD=$3 NEW=$4 awk -v at="$line" '
+  NEW=$3 awk -v at="$line" '
     NR == at {
       indent = $0
       sub(/[^ \t].*$/, "", indent)
@@ -200,7 +200,7 @@ run_mutant() {
     printf '%s\tline gone\t-\t0\t0\n' "$id" >"$dir/result"
     return
   fi
-  apply "$dir/$file" "$found" "${row_old[$id]}" "${row_new[$id]}"
+  apply "$dir/$file" "$found" "${row_new[$id]}"
   diff "$out/snapshot/${file#rtl/}" "$dir/$file" >"$dir/mutant.diff"
   if [[ $(grep -c '^[<>]' "$dir/mutant.diff") -ne 2 ]]; then
     printf '%s\terror\t%s\t0\t0\n' "$id" "$found" >"$dir/result"
