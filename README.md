@@ -44,9 +44,9 @@ All figures are with four slices, from `make test`.
 
 | Target | Required | Measured | Test |
 |---|---|---|---|
-| Unloaded read hit, AR accepted to first R beat | at most 16 cycles | 13 cycles | `perf_hit_latency` |
-| Five ports of random 64-byte read hits, share of R beats | at least 90% | 97.1% (worst port) | `perf_hit_bandwidth` |
-| Two ports streaming misses at 150-cycle memory latency, memory R busy | at least 85% | 98.0% | `perf_miss_stream` |
+| Unloaded read hit, AR accepted to first R beat | at most 16 cycles | 14 cycles | `perf_hit_latency` |
+| Five ports of random 64-byte read hits, share of R beats | at least 90% | 98.4% (worst port) | `perf_hit_bandwidth` |
+| Two ports streaming misses at 150-cycle memory latency, memory R busy | at least 85% | 95.8% | `perf_miss_stream` |
 
 ## Running
 
@@ -79,7 +79,7 @@ Each line is a feature not yet built, a target or check not yet met, or a weakne
 - Timing is not met at 600 MHz. `make synth` times the netlist at the ASAP7 slow corner with wires estimated by fan-out. Its last full run on the current design gave a worst setup slack of -116 ps, in the ingress reorder buffer, and the P2 victim selection missed by 44 to 115 ps in the four slices (the state RAM's output through the 16-step lowest-way chain of `pt_repl_select`). An earlier run gave -148.6 ps, and the write-back hand-off into the memory port's write table has missed by up to 51 ps. Run-to-run noise is about 50 to 100 ps. Hold is not timed.
 - `make pnr`, equivalence checking of a routed netlist and a gate-level test have not been run.
 - Line and branch coverage, formal proofs and the mutant run are not part of CI yet. A mutant needs a full rebuild of the top (about three minutes on two cores), so the table does not fit the ten-minute CI; `make mutants` runs it outside CI.
-- Three mutants survive their tests (`dv/mutants/README.rst`): M01 (victim flag of a select pass that takes an invalid way), M13 (any register write clears the `IRQ_STATUS` bits set in its data; no test reads `IRQ_STATUS` while a bit is set) and M29 (replay-queue free search; its equivalence check did not finish).
+- Two mutants survive their tests (`dv/mutants/README.rst`): M01 (victim flag of a select pass that takes an invalid way) and M13 (any register write clears the `IRQ_STATUS` bits set in its data; no test reads `IRQ_STATUS` while a bit is set), so `make mutants` fails. M29 was proved equivalent with eqy and is waived; that proof's configuration is not in the repository.
 - The top-level suite runs in Verilator, two-state; the simulator runs it several times slower, so only the slice testbench runs four-state in CI.
 - The models check the rule that a request replays behind any older pass to its line; the pipeline lets a hit go ahead, which no model checks.
 - A poisoned word (check bits inverted) that takes one more bit flip decodes as a corrected good word for 16 of its 72 bit positions.
