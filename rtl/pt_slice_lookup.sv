@@ -99,6 +99,7 @@ module pt_slice_lookup
   repl_state_t                p2_victim_repl;
   logic                       p2_victim_hit;
   logic                       p2_inval_blocked;
+  way_mask_t                  inval_raw_valid_r;
   logic                       cam_mshr_hit;
   mshr_idx_t                  cam_mshr_idx;
   logic                       cam_victim_hit;
@@ -339,8 +340,11 @@ module pt_slice_lookup
   always_ff @(posedge i_clk) begin
     o_inval_set       <= p2_set;
     o_inval_way       <= p2_err_way;
-    o_inval_was_valid <= p2_raw_valid[p2_err_way];
+    inval_raw_valid_r <= p2_raw_valid;
   end
+
+  // Pick the way's valid bit after the register, since the error way is known late in P2
+  assign o_inval_was_valid = inval_raw_valid_r[o_inval_way];
 
   // Pipeline view
   assign o_p1_valid = p1_valid_r;
