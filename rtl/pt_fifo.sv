@@ -1,6 +1,6 @@
-// Ingress flop FIFO
+// Flop FIFO
 
-module pt_ingress_fifo #(
+module pt_fifo #(
   parameter int unsigned WIDTH = 8,
   parameter int unsigned DEPTH = 2
 ) (
@@ -60,7 +60,7 @@ module pt_ingress_fifo #(
 `ifndef SYNTHESIS
   initial begin
     assert (DEPTH >= 2 && (DEPTH & (DEPTH - 1)) == 0)
-    else $fatal(1, "pt_ingress_fifo: DEPTH must be a power of two");
+    else $fatal(1, "pt_fifo: DEPTH must be a power of two");
   end
 
   a_no_overflow :

@@ -78,7 +78,7 @@ module pt_ingress_rd
     ar_in.lines = i_mem_ready ? rd_lines(i_araddr[OFFSET_W-1:0], i_arlen, i_arsize, i_arburst) : '0;
   end
 
-  pt_ingress_fifo #(
+  pt_fifo #(
     .WIDTH($bits(burst_t)),
     .DEPTH(AR_DEPTH)
   ) u_ar_fifo (

@@ -106,7 +106,7 @@ module pt_ingress_wr
     aw_in.lines = i_mem_ready ? wr_lines(i_awaddr[OFFSET_W-1:0], i_awlen, i_awsize, i_awburst) : '0;
   end
 
-  pt_ingress_fifo #(
+  pt_fifo #(
     .WIDTH($bits(burst_t)),
     .DEPTH(AW_DEPTH)
   ) u_aw_fifo (

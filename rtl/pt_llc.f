@@ -8,22 +8,19 @@ rtl/pt_data_array.sv
 rtl/pt_data_bank.sv
 rtl/pt_hazard_cam.sv
 rtl/pt_ingress.sv
-rtl/pt_ingress_fifo.sv
+rtl/pt_fifo.sv
 rtl/pt_ingress_rd.sv
-rtl/pt_ingress_rr_arb.sv
 rtl/pt_ingress_skid.sv
 rtl/pt_ingress_wr.sv
-rtl/pt_mem_arb.sv
-rtl/pt_mem_fifo.sv
 rtl/pt_mem_port.sv
 rtl/pt_mem_rd_path.sv
 rtl/pt_mem_wr_path.sv
 rtl/pt_mem_wr_table.sv
-rtl/pt_mshr_arb.sv
+rtl/pt_rr_arb.sv
 rtl/pt_mshr_entry.sv
 rtl/pt_mshr_file.sv
 rtl/pt_mshr_fill_buf.sv
-rtl/pt_mshr_find_first.sv
+rtl/pt_find_first.sv
 rtl/pt_ram_1p.sv
 rtl/pt_ram_1r1w.sv
 rtl/pt_regs.sv

@@ -67,7 +67,7 @@ module pt_mem_rd_path
 
   // Register each slice's requests
   for (genvar s = 0; s < MAX_SLICES; s++) begin : g_input
-    pt_mem_fifo #(
+    pt_fifo #(
       .DEPTH(INPUT_DEPTH),
       .WIDTH(RD_W)
     ) u_input (
@@ -132,17 +132,17 @@ module pt_mem_rd_path
   // Arbitrate round-robin among slices
   assign issue_room = !issue_full;
 
-  pt_mem_arb #(
-    .NUM_REQ(MAX_SLICES)
+  pt_rr_arb #(
+    .N(MAX_SLICES)
   ) u_arb (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_req  (candidate & {MAX_SLICES{issue_room}}),
-    .i_take (issue_room),
-    .o_grant(grant)
+    .i_advance(issue_room),
+    .o_grant  (grant),
+    .o_any    (issue_push)
   );
 
-  assign issue_push = |grant;
 
   always_comb begin
     issue_in = '0;
@@ -156,7 +156,7 @@ module pt_mem_rd_path
   end
 
   // Queue reads for AR
-  pt_mem_fifo #(
+  pt_fifo #(
     .DEPTH(ISSUE_DEPTH),
     .WIDTH(AR_W)
   ) u_issue (

@@ -89,18 +89,18 @@ module pt_mem_wr_path
   // Arbitrate round-robin among slices
   assign accept_room = (count_r < COUNT_W'(BUF_DEPTH)) && i_table_free_avail;
 
-  pt_mem_arb #(
-    .NUM_REQ(MAX_SLICES)
+  pt_rr_arb #(
+    .N(MAX_SLICES)
   ) u_arb (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_req  (i_wb_valid & ~wb_blocked & {MAX_SLICES{accept_room}}),
-    .i_take (accept_room),
-    .o_grant(grant)
+    .i_advance(accept_room),
+    .o_grant  (grant),
+    .o_any    (accept)
   );
 
   assign o_wb_ready = grant;
-  assign accept     = |grant;
 
   always_comb begin
     accept_entry      = '0;

@@ -257,7 +257,7 @@ module pt_mshr_file
   assign free_vec      = ~valid;
   assign free_vec_excl = ~valid & ~index_onehot(alloc_idx_r);
 
-  pt_mshr_find_first #(
+  pt_find_first #(
     .N(NUM_MSHR)
   ) u_free (
     .i_bits (free_vec),
@@ -265,7 +265,7 @@ module pt_mshr_file
     .o_any  (free_any)
   );
 
-  pt_mshr_find_first #(
+  pt_find_first #(
     .N(NUM_MSHR)
   ) u_free_excl (
     .i_bits (free_vec_excl),
@@ -292,13 +292,13 @@ module pt_mshr_file
   // Issue memory reads round-robin
   assign mrd_load      = !mrd_valid_r || i_mrd_ready;
 
-  pt_mshr_arb #(
+  pt_rr_arb #(
     .N(NUM_MSHR)
   ) u_mrd_arb (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_req  (mrd_req),
-    .i_taken(mrd_load),
+    .i_advance(mrd_load),
     .o_grant(mrd_grant),
     .o_any  (mrd_any)
   );
@@ -339,13 +339,13 @@ module pt_mshr_file
                                                      (!mop_valid_r || i_mop_ready));
   assign reader_load = !reader_valid_r || reader_advance;
 
-  pt_mshr_arb #(
+  pt_rr_arb #(
     .N(NUM_MSHR)
   ) u_reader_arb (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_req  (reader_req),
-    .i_taken(reader_load),
+    .i_advance(reader_load),
     .o_grant(reader_grant),
     .o_any  (reader_any)
   );
@@ -451,13 +451,13 @@ module pt_mshr_file
   assign ret_last    = ret_half_r && (tcount_t'(ret_target_r) == ret_count_r - 1'b1);
   assign ret_pick    = !ret_busy_r || (ret_step && ret_last);
 
-  pt_mshr_arb #(
+  pt_rr_arb #(
     .N(NUM_MSHR)
   ) u_ans_arb (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_req  (ans_req),
-    .i_taken(ret_pick),
+    .i_advance(ret_pick),
     .o_grant(ans_grant),
     .o_any  (ans_any)
   );

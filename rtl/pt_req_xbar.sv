@@ -20,6 +20,7 @@ module pt_req_xbar
 
   logic      [MAX_SLICES-1:0][NUM_PORTS-1:0] request;
   logic      [MAX_SLICES-1:0][NUM_PORTS-1:0] grant;
+  logic      [MAX_SLICES-1:0]                request_any;
   logic      [MAX_SLICES-1:0]                slice_ready;
   logic      [MAX_SLICES-1:0]                slice_push;
   line_req_t [MAX_SLICES-1:0]                slice_in;
@@ -32,17 +33,18 @@ module pt_req_xbar
     end
 
     // Pick one port a cycle while the output has room
-    pt_ingress_rr_arb #(
+    pt_rr_arb #(
       .N(NUM_PORTS)
     ) u_arb (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_req    (request[s]),
       .i_advance(slice_ready[s]),
-      .o_grant  (grant[s])
+      .o_grant  (grant[s]),
+      .o_any    (request_any[s])
     );
 
-    assign slice_push[s] = slice_ready[s] && request[s] != '0;
+    assign slice_push[s] = slice_ready[s] && request_any[s];
 
     always_comb begin
       slice_in[s] = '0;

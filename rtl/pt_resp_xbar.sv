@@ -23,6 +23,8 @@ module pt_resp_xbar
   logic     [NUM_PORTS-1:0][MAX_SLICES-1:0] rd_grant;
   logic     [NUM_PORTS-1:0][MAX_SLICES-1:0] wack_request;
   logic     [NUM_PORTS-1:0][MAX_SLICES-1:0] wack_grant;
+  logic     [NUM_PORTS-1:0]                 rd_any;
+  logic     [NUM_PORTS-1:0]                 wack_any;
   logic     [NUM_PORTS-1:0]                 rd_valid_r;
   rd_resp_t [NUM_PORTS-1:0]                 rd_r;
   logic     [NUM_PORTS-1:0]                 wack_valid_r;
@@ -38,24 +40,26 @@ module pt_resp_xbar
     end
 
     // Pick one read half and one write ack a cycle
-    pt_ingress_rr_arb #(
+    pt_rr_arb #(
       .N(MAX_SLICES)
     ) u_rd_arb (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_req    (rd_request[p]),
       .i_advance(1'b1),
-      .o_grant  (rd_grant[p])
+      .o_grant  (rd_grant[p]),
+      .o_any    (rd_any[p])
     );
 
-    pt_ingress_rr_arb #(
+    pt_rr_arb #(
       .N(MAX_SLICES)
     ) u_wack_arb (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_req    (wack_request[p]),
       .i_advance(1'b1),
-      .o_grant  (wack_grant[p])
+      .o_grant  (wack_grant[p]),
+      .o_any    (wack_any[p])
     );
 
     always_comb begin
@@ -73,16 +77,16 @@ module pt_resp_xbar
         rd_valid_r[p]   <= 1'b0;
         wack_valid_r[p] <= 1'b0;
       end else begin
-        rd_valid_r[p]   <= rd_request[p] != '0;
-        wack_valid_r[p] <= wack_request[p] != '0;
+        rd_valid_r[p]   <= rd_any[p];
+        wack_valid_r[p] <= wack_any[p];
       end
     end
 
     always_ff @(posedge i_clk) begin
-      if (rd_request[p] != '0) begin
+      if (rd_any[p]) begin
         rd_r[p] <= rd_pick[p];
       end
-      if (wack_request[p] != '0) begin
+      if (wack_any[p]) begin
         wack_r[p] <= wack_pick[p];
       end
     end

@@ -145,7 +145,7 @@ module pt_rob
   end
 
   // Queue bursts in acceptance order
-  pt_ingress_fifo #(
+  pt_fifo #(
     .WIDTH($bits(rob_burst_t)),
     .DEPTH(MAX_RD_OUT)
   ) u_desc_fifo (
@@ -329,7 +329,7 @@ module pt_rob
     r_in.data = d_zero_r ? '0 : d_half_data[d_quarter_r*S_DATA_W+:S_DATA_W];
   end
 
-  pt_ingress_fifo #(
+  pt_fifo #(
     .WIDTH($bits(r_beat_t)),
     .DEPTH(R_DEPTH)
   ) u_r_fifo (

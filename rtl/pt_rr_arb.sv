@@ -1,13 +1,13 @@
 // Round-robin arbiter
 
-module pt_mshr_arb #(
-  parameter int unsigned N     = 32,
-  parameter int unsigned IDX_W = $clog2(N)
+module pt_rr_arb #(
+  parameter int unsigned N     = 4,
+  parameter int unsigned IDX_W = (N > 1) ? $clog2(N) : 1
 ) (
   input  logic         i_clk,
   input  logic         i_rst_n,
   input  logic [N-1:0] i_req,
-  input  logic         i_taken,
+  input  logic         i_advance,
   output logic [N-1:0] o_grant,
   output logic         o_any
 );
@@ -31,7 +31,7 @@ module pt_mshr_arb #(
   assign masked = i_req & above;
 
   // Search above the last grant and from the bottom in parallel
-  pt_mshr_find_first #(
+  pt_find_first #(
     .N    (N),
     .IDX_W(IDX_W)
   ) u_masked (
@@ -40,7 +40,7 @@ module pt_mshr_arb #(
     .o_any  (masked_any)
   );
 
-  pt_mshr_find_first #(
+  pt_find_first #(
     .N    (N),
     .IDX_W(IDX_W)
   ) u_plain (
@@ -57,7 +57,7 @@ module pt_mshr_arb #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       last_r <= IDX_W'(N - 1);
-    end else if (i_taken && o_any) begin
+    end else if (i_advance && o_any) begin
       last_r <= grant_index;
     end
   end
