@@ -33,8 +33,11 @@ lint:
 elab:
 	$(ELAB) $(TOP) $(SHIPPED) $(MACROS) $(BUILD)/elab
 
+UNIT_TBS     := $(filter-out dv/slice/run.sh dv/mutants/run.sh,$(wildcard dv/*/run.sh))
+
 test:
 	SLICE_SIM=$(SIM_SV) ./dv/slice/run.sh
+	for tb in $(UNIT_TBS); do ./$$tb || exit 1; done
 	./dv/run_tests.sh
 
 synth:

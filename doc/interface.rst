@@ -119,6 +119,8 @@ A dirty victim is written back to DRAM as a whole line. Masks may overlap and ma
 
 A hit is served from the cache whatever its partition and mask. A write hit updates the line in place and marks it dirty.
 
+A write that sets no strobe in a line (WSTRB zero on every beat that touches it) completes with OKAY for that line and changes neither the cache nor DRAM. It allocates nothing and causes no memory traffic.
+
 Stash hint
 ^^^^^^^^^^
 
@@ -183,6 +185,8 @@ Flush and discard raise ``MAINT_DONE`` when done. Accesses to the window during 
 Maintenance
 -----------
 
+``MAINT_CMD.OP`` is 1 for clean, 2 for invalidate and 3 for clean-and-invalidate. ``MAINT_CMD.SCOPE`` is 0 for an address range, 1 for a partition, 2 for one set and way of one slice (``MAINT_SEL.SLICE``) and 3 for the whole cache.
+
 One maintenance command runs at a time: clean (write back dirty lines, keep them), invalidate (drop lines without write-back), or clean-and-invalidate, over an address range (``MAINT_START`` to ``MAINT_END``, inclusive, line granular), a partition (lines whose stored partition is ``MAINT_SEL.PART``), a set and way (``MAINT_SEL``), or all. Locked CAR ways are skipped while CAR is live. The command runs under traffic. When ``MAINT_DONE`` is raised, every write acknowledged before the command was started and covered by its scope is in DRAM (its B received), and for an invalidate, no line of its scope acknowledged before the start remains in the cache. Lines that traffic brings in during the command may or may not be affected.
 
 Errors
@@ -194,7 +198,28 @@ Tags carry parity, and their valid, retained, source and partition fields a SECD
 
 A memory read with RRESP not OKAY answers every read waiting for that line with SLVERR and installs nothing; written bytes merged into the miss go to DRAM as a strobed write. A write-back with BRESP not OKAY is logged.
 
-The error log keeps the first uncorrectable or memory error (kind, slice, set, way, line address, syndrome), an overflow flag for later ones and saturating counts. Logging an error sets ``IRQ_STATUS.ERR``. ``ERR_STATUS.KIND`` is 0 for an uncorrectable data word, 1 for a tag error, 2 for a memory read error and 3 for a memory write error.
+The error log keeps the first uncorrectable or memory error (kind, slice, set, way, line address, syndrome), an overflow flag for later ones and saturating counts. ``ERR_STATUS.KIND`` is 0 for an uncorrectable data word, 1 for a tag error, 2 for a memory read error and 3 for a memory write error.
+
+An error is logged when ``ERR_STATUS.VALID`` is clear. An error that arrives while VALID is set sets OVERFLOW and leaves the log unchanged. When several errors arrive in one cycle, the one from the lowest slice is logged (data before tag before memory read within a slice, and the memory port's write errors last) and the others set OVERFLOW. Every uncorrectable or memory error sets ``IRQ_STATUS.ERR``, whether it is logged or not. Corrected errors are only counted.
+
+=============  ==================================================================
+Kind           Logged fields
+=============  ==================================================================
+data word      slice, set, way and line address of the line read; SYNDROME is the
+               8-bit check syndrome of the lowest uncorrectable word of the 32-byte
+               half that was read
+tag            slice, set and way of the entry; line address from the stored tag
+               and the set; SYNDROME bit 0 is the tag parity mismatch and bits 6:1
+               the meta code syndrome
+memory read    slice and set of the line, way 0, its line address; SYNDROME holds
+               RRESP
+memory write   slice and set of the line, way 0, its line address; SYNDROME holds
+               BRESP
+=============  ==================================================================
+
+``ERR_COUNT.CORRECTED`` adds one for every corrected 8-byte word read from the data array, by any read (hits, victims and partial-write merges), and ``ERR_COUNT.UNCORRECTABLE`` adds one for every uncorrectable word read, every tag error and every memory error response. Both saturate at 0xFFFF.
+
+Error injection flips bits of the next row stored after ``ERR_INJ`` is written with ARM set. With TAG clear, that is the next data row written in slice ``ERR_INJ.SLICE`` by any write (an install writes two rows, the low 32 bytes first). A data row holds the four 8-byte words of one half of a line in bits 255:0 (word w in bits 64w+63:64w) and their check bytes in bits 287:256 (word w's in bits 263+8w:256+8w). With TAG set, it is the next tag entry written in that slice, including an invalidation. A tag entry is 46 bits: the tag in bits 45:21, its parity in bit 20, valid in bit 19, retained in bit 18, the source set in bits 17:9, the partition in bits 8:6 and the meta code in bits 5:0. BIT_A is flipped, and BIT_B as well when DOUBLE is set.
 
 Registers
 ---------
@@ -230,7 +255,7 @@ Address     Name                Access  Contents
 0x108       ERR_ADDR_LO         RO      PA[31:0] of the line
 0x10C       ERR_ADDR_HI         RO      [7:0] PA[39:32]
 0x110       ERR_COUNT           RW      [15:0] corrected, [31:16] uncorrectable; saturating; any write clears
-0x140       ERR_INJ             RW      [0] ARM, [1] TAG, [3:2] SLICE, [4] DOUBLE
+0x140       ERR_INJ             RW      [0] ARM (clears itself when done), [1] TAG, [3:2] SLICE, [4] DOUBLE
 0x144       ERR_INJ_BITS        RW      [8:0] BIT_A, [24:16] BIT_B
 0x200+16p   CNT_OCCUPANCYp      RO      lines held by partition p in all slices
 0x204+16p   CNT_MISSESp         RO      home misses of partition p's allocating accesses
@@ -240,7 +265,7 @@ Address     Name                Access  Contents
 0x28C       CNT_CLEAR           WO      [0] clears every miss, hit and retention counter
 ==========  ==================  ======  ==================================================
 
-Event counters are 32 bits and wrap.
+Event counters are 32 bits and wrap. Every line request that looks up its home set counts once, under its partition (AxUSER[2:0], or the window's partition for a stash header line): a home hit adds to ``CNT_HITSp``, and a home miss of an allocating access adds to ``CNT_MISSESp``, also when a retained copy then hits. A request that replays is counted when it is finally performed. ``CNT_RET_INSERTS`` counts retained lines installed in their destination, and ``CNT_RET_HITS`` counts accesses served from a retained copy. ``CNT_OCCUPANCYp`` is the number of valid lines whose stored partition is p, retained copies and CAR lines included, and is never cleared by ``CNT_CLEAR``.
 
 CTRL
 ^^^^

@@ -186,6 +186,70 @@ Write-back buffer and memory port
 
 Each WBB hands off at most one entry every other cycle, which matches the W rate, and frees the entry at the hand-off.
 
+Set cooperation
+---------------
+
+Set cooperation lives in each slice. ``pt_sc_pressure`` holds the 512 pressure counters in flops with the background sweep, ``pt_sc_decide`` makes the retention decision, ``pt_retq`` is the two-entry retention queue, and ``pt_sc_pkg`` has the pointer arithmetic (``sct_inc``, ``sct_dec``). The SCT rows (``sct_row_t``, 512 rows of four 15-bit slots) sit in a 1R1W RAM behind the wrapper. Like the state RAM, a row is read at P1 (address at P0) and written at P3, and the pipeline forwards a P3 write to the younger passes in P1 and P2 of the same row.
+
+Every pass reads exactly one SCT row:
+
+=======================  ==================================================
+Pass                     SCT row read at P1
+=======================  ==================================================
+request, replay          the home set (destinations to probe)
+MSHR select              the home set (pointer for a retention)
+MSHR install             the displaced line's source set, if it is retained
+retention select         the source set of the queued line (count return)
+retention install        the displaced line's source set, if it is retained
+walker inspect           its own set
+walker invalidate        the invalidated line's source set, if it is retained
+=======================  ==================================================
+
+A home lookup matches a way that is valid, not retained and has the line's tag. A probe of destination d for home set s matches a way of d that is valid, retained, has source set s and the line's tag, and is not reserved by a pending select (its data has already left).
+
+Pressure is updated at P3, one update a cycle: an access pass that hits its home set subtracts one, and an allocating access that misses its home set adds one. Reads of the counters are combinational; the pipeline reads p(s) and the four destination pressures of the row at P2 from registered set numbers. The sweep reads eight counters a cycle and, after its 64th cycle, registers the minimum, the maximum, the four lowest sets by (pressure, set) and the thresholds ``hpt64`` = 64 max - a (max - min) and ``lpt64`` = 64 min + a (max - min). ``o_low_p`` follows every update of those four sets. Set s is a source when 64 p(s) > ``hpt64`` and set d a destination when 64 p(d) < ``lpt64``. Nothing is retained before the first sweep completes.
+
+Retention is decided at P3 of an MSHR select pass whose victim is valid and not retained, with ``CTRL.RET_EN`` set and ``noretain`` clear. If the decision retains, the victim is read out to the retention queue (``DDST_RETQ``, whether clean or dirty), the queue takes the entry at P3, the home row's pointer is created or incremented in the same P3 write, and the MSHR gets ``MRES_SELECTED`` as usual. The queue entry then issues a select pass on its destination, with candidates from the line's own partition mask minus locked, reserved and held ways. That pass never retains its victim. A dirty victim goes to the WBB (``MRES_RETRY`` without a credit). A retained victim whose line has a valid MSHR is forwarded into that MSHR instead. With no candidate the pass answers ``MRES_NO_WAY``, returns the count in the source row (``sct_dec``) and the queue hands a dirty line to the WBB and drops a clean one. Otherwise an install pass writes the tag as retained with the source set and partition, the state with the line's dirty bit and the data with its poison flags, and decrements the row of a retained line it displaces.
+
+After a home miss with valid pointers in any slot, the MSHR is allocated with ``probing`` set and ``read_now`` equal to ``CTRL.PROBE_PAR``, and the slice runs a probe pass on each valid pointer's destination in slot order. A probe that hits serves the request in place (a read from the copy to the requester, a write into the copy, which becomes dirty) and updates the destination's replacement state; its P3 sends ``MCMD_PROBE_HIT`` and the later probes of that request are dropped. After the last probe misses, ``MCMD_PROBE_MISS`` is sent. The write of a probing request is acknowledged at its allocation. Probe passes do not change pressure.
+
+A select pass (MSHR, retention or walker) whose victim is a retained line, or a walker invalidation of one, compares the victim's line address ({tag, source set}) with the valid MSHRs. On a match the pass sends ``MCMD_FWD`` for that MSHR at P3 and reads the victim with ``DDST_FWD`` and the MSHR in ``slot``; the two halves reach the MSHR file through ``i_fwd``. The entry merges them under the bytes it already holds, becomes dirty if the victim was dirty, and from then on ignores its memory data, waiting for a fill already requested before it selects, installs or is freed.
+
+Set walker
+----------
+
+Each slice has a set walker (``pt_set_walker``) beside it, started by the shared controller (``pt_maint_ctrl``). The walker works on one (set, way) at a time per hold, with up to ``WALK_HOLDS`` holds in flight. A hold (``o_hold_valid`` with set and way) makes the way unavailable to victim selection, like a reserved way, and to tag-error invalidation; it is raised at least one cycle before the walker offers an operation on that way. Once the walker knows the line in the way, it also raises ``o_hold_addr`` with the line's address, which the hazard CAM compares like a victim in transit, so requests to that line replay until the hold drops.
+
+========================  ===============================================================
+Operation                 Effect in the pipeline
+========================  ===============================================================
+``WOP_INSPECT``           reads the tag entry (meta corrected), the dirty bit and the SCT row
+                          of the set; answers ``WRES_BUSY`` if the way is reserved by an
+                          MSHR or the retention queue, else ``WRES_DONE`` with the entry
+``WOP_CLEAN``             if the way holds a valid dirty line, reads it out to the WBB and
+                          clears its dirty bit; ``WRES_RETRY`` without a WBB credit
+``WOP_INVAL``             writes the way invalid at P1; at P3 reads the line out to the WBB
+                          if ``writeback`` is set and it is dirty, decrements the source row
+                          of a retained line (from ``entry``) and clears the dirty bit. The
+                          pipeline takes the WBB credit at P0, because a tag write cannot
+                          be retried
+``WOP_PRESET``            writes the way valid with ``addr``'s tag, not retained, in ``part``,
+                          marks it dirty, writes the data as zeros
+========================  ===============================================================
+
+``WOP_CLEAN`` and ``WOP_INVAL`` carry the line's address in ``addr``. If it matches a valid MSHR, they answer ``WRES_BUSY`` and do nothing, and the walker retries later. Results come back in issue order and carry the hold index.
+
+The slice reports what the walker needs to drain: ``o_mshr_busy`` (entries in use, including those waiting to discard a fill), ``o_mshr_free`` (entries freed this cycle), ``o_retq_empty``, ``o_wbb_count`` and ``o_wbb_pop`` (an entry handed to the memory port). The memory port reports its written lines awaiting B (``o_wr_busy``) and their release (``o_wr_free``). With these, a walker waits at the start of a command for every MSHR that was in use to be freed, and the controller waits at the end for every WBB entry and every write in the table at that moment to complete, so the maintenance guarantee holds without stopping traffic.
+
+The controller drives ``cfg.noretain`` while a command runs, so no new retention can move a line behind the walker, ``cfg.lock_mask`` from the start of CAR entry to the end of its exit, and ``cfg.car_live`` from the end of the preset until the exit starts. With S slices and N ways, lock way k of set s in slice h holds the window line of chunk k (the window's k-th S x 32 KiB piece) whose set is s and whose slice hash is h.
+
+Errors and counters
+-------------------
+
+Each slice reports three error sources a cycle (``o_err``): the data array (uncorrectable words of a half, with ``dop.addr``), the tag lookup (parity or uncorrectable meta code) and the MSHR file (fills with an error). ``o_corrected`` counts the corrected words of the half read this cycle. The memory port reports write responses with an error. The register file keeps the log and counts and fills the slice field from the source. ``ERR_INJ`` reaches the slice as ``inj_t``; the slice routes a data injection to the data array and a tag injection to the tag array, and ``o_inj_done`` pulses when the bits were flipped.
+
+Each slice reports its counter events at P3 in ``slice_evt_t``: a home hit or allocating home miss of an access when it is performed, a line installed (``occ_inc``) or removed (``occ_dec``, by displacement or any invalidation) with its stored partition, a retention install and a probe hit. A tag entry whose meta code is uncorrectable is removed without reading its valid bit or partition from the entry, so the slice keeps them in its state RAM as well, which keeps ``STATUS.EMPTY`` and the occupancy exact.
+
 Reset and initialization
 ------------------------
 

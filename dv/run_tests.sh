@@ -4,7 +4,7 @@ set -uo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 build="$root/build/dv"
-list=${DV_TESTLIST:-"$root/dv/tests/testlist"}
+lists=${DV_TESTLIST:-$(ls "$root"/dv/tests/testlist*)}
 known="$root/dv/tests/known_failures.txt"
 # Settings from the environment: the verilating command, extra options (coverage),
 # parallel tests, a test-name filter, the design's file list, another test list,
@@ -18,14 +18,19 @@ limit=${DV_TIMEOUT:-900}
 objdir="$work/obj"
 binary="$objdir/pt_llc_tb"
 
-if [[ ! -f "$list" ]]; then
-  echo "no test list at dv/tests/testlist"
-  echo "0 passed, 1 failed"
-  exit 1
-fi
 mkdir -p "$work/logs"
 results=$(mktemp -d "$work/results.XXXXXX")
 trap 'rm -rf "$results"' EXIT
+# Join the test lists
+list="$results/testlist"
+for file in $lists; do
+  if [[ ! -f "$file" ]]; then
+    echo "no test list at $file"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+  cat "$file" >>"$list"
+done
 
 # Build
 echo "building the testbench with $verilate"

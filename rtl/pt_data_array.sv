@@ -9,11 +9,22 @@ module pt_data_array
 
   // One operation a cycle; the pipeline keeps each bank's busy time
   input logic i_dop_valid,
+  /* verilator lint_off UNUSEDSIGNAL */
   input dop_t i_dop,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // One corrected half a cycle, DATA_RD_LAT and DATA_RD_LAT + 1 cycles after a read
   output logic  o_dres_valid,
-  output dres_t o_dres
+  output dres_t o_dres,
+
+  // Error injection on the next row written, and uncorrectable and corrected words
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  inj_t     i_inj,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic     o_inj_done,
+  output logic     o_err_valid,
+  output err_rep_t o_err,
+  output logic [2:0] o_corrected
 );
 
   // Pipeline stages after the command cycle: 1 reads row 1, 2 and 3 hold the raw rows, 3 and 4
@@ -50,6 +61,12 @@ module pt_data_array
   half_data_t   [     LANES-1:0]                merge_data;
   row_flags_t   [     LANES-1:0]                merge_poison;
 
+  // Error reporting and injection
+  assign o_inj_done  = 1'b0;
+  assign o_err_valid = 1'b0;
+  assign o_err       = '0;
+  assign o_corrected = '0;
+
   // Decode the command
   assign cmd_valid = i_dop_valid && (i_dop.kind inside {DOP_READ, DOP_WRITE, DOP_WRITE_PARTIAL});
 
@@ -60,6 +77,7 @@ module pt_data_array
     cmd.dst        = i_dop.dst;
     cmd.port       = i_dop.port;
     cmd.slot       = i_dop.slot;
+    cmd.dirty      = i_dop.dirty;
     line_in.wmask  = i_dop.wmask;
     line_in.poison = i_dop.poison;
     line_in.wdata  = i_dop.wdata;
@@ -225,6 +243,7 @@ module pt_data_array
       o_dres.dst       = stage_r[3].dst;
       o_dres.port      = stage_r[3].port;
       o_dres.slot      = stage_r[3].slot;
+      o_dres.dirty     = stage_r[3].dirty;
       o_dres.half      = 1'b0;
       o_dres.poison    = dec_r[0].poison;
       o_dres.corrected = dec_r[0].corrected;
@@ -233,6 +252,7 @@ module pt_data_array
       o_dres.dst       = stage_r[4].dst;
       o_dres.port      = stage_r[4].port;
       o_dres.slot      = stage_r[4].slot;
+      o_dres.dirty     = stage_r[4].dirty;
       o_dres.half      = 1'b1;
       o_dres.poison    = dec_r[1].poison;
       o_dres.corrected = dec_r[1].corrected;

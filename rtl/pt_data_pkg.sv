@@ -45,6 +45,7 @@ package pt_data_pkg;
     ddst_e            dst;
     port_t            port;
     logic [ROB_W-1:0] slot;
+    logic             dirty;
   } data_cmd_t;
 
   // Write data of a whole line and of one row

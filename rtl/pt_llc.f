@@ -4,6 +4,7 @@ rtl/pt_ingress_pkg.sv
 rtl/pt_mshr_pkg.sv
 rtl/pt_regs_pkg.sv
 rtl/pt_slice_pkg.sv
+rtl/pt_sc_pkg.sv
 rtl/pt_data_array.sv
 rtl/pt_data_bank.sv
 rtl/pt_hazard_cam.sv
@@ -46,4 +47,9 @@ rtl/pt_tag_array.sv
 rtl/pt_tag_ecc.sv
 rtl/pt_wbb.sv
 rtl/pt_wtrk.sv
+rtl/pt_sc_pressure.sv
+rtl/pt_sc_decide.sv
+rtl/pt_retq.sv
+rtl/pt_set_walker.sv
+rtl/pt_maint_ctrl.sv
 rtl/pt_llc.sv

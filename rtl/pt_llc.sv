@@ -106,8 +106,11 @@ module pt_llc
   logic                       accept_en;
   logic                       block_idle;
   logic                       block_empty;
-  logic                       mem_bresp_err;
   logic                       mem_idle;
+  logic                       mem_err_valid;
+  err_rep_t                   mem_err;
+  logic      [MEM_WR_SLOTS-1:0] mem_wr_busy;
+  logic      [MEM_WR_SLOTS-1:0] mem_wr_free;
 
   // Ingress to request crossbar
   logic      [ NUM_PORTS-1:0] ing_req_valid;
@@ -149,6 +152,39 @@ module pt_llc
   logic      [MAX_SLICES-1:0] slc_init_done;
   logic      [MAX_SLICES-1:0] slc_idle;
   logic      [MAX_SLICES-1:0] slc_empty;
+
+  // Set walkers and their slices
+  logic       [MAX_SLICES-1:0]                 walk_start;
+  walk_cmd_t                                   walk_cmd;
+  logic       [MAX_SLICES-1:0]                 walk_busy;
+  logic       [MAX_SLICES-1:0]                 walk_done;
+  logic       [MAX_SLICES-1:0]                 wop_valid;
+  logic       [MAX_SLICES-1:0]                 wop_ready;
+  walk_op_t   [MAX_SLICES-1:0]                 wop;
+  logic       [MAX_SLICES-1:0]                 wres_valid;
+  walk_res_t  [MAX_SLICES-1:0]                 wres;
+  logic       [MAX_SLICES-1:0][WALK_HOLDS-1:0] hold_valid;
+  set_t       [MAX_SLICES-1:0][WALK_HOLDS-1:0] hold_set;
+  way_t       [MAX_SLICES-1:0][WALK_HOLDS-1:0] hold_way;
+  logic       [MAX_SLICES-1:0][WALK_HOLDS-1:0] hold_addr_valid;
+  line_addr_t [MAX_SLICES-1:0][WALK_HOLDS-1:0] hold_addr;
+  logic       [MAX_SLICES-1:0][  NUM_MSHR-1:0] slc_mshr_busy;
+  logic       [MAX_SLICES-1:0][  NUM_MSHR-1:0] slc_mshr_free;
+  logic       [MAX_SLICES-1:0]                 slc_retq_empty;
+  logic       [MAX_SLICES-1:0][     WBB_W:0]   slc_wbb_count;
+  logic       [MAX_SLICES-1:0]                 slc_wbb_pop;
+
+  // Maintenance and CAR
+  maint_req_t                                  maint_req;
+  maint_status_t                               maint_status;
+
+  // Errors, injection and counter events
+  logic       [MAX_SLICES-1:0][SLICE_ERR_SRC-1:0] slc_err_valid;
+  err_rep_t   [MAX_SLICES-1:0][SLICE_ERR_SRC-1:0] slc_err;
+  logic       [MAX_SLICES-1:0][              2:0] slc_corrected;
+  inj_t       [MAX_SLICES-1:0]                    slc_inj;
+  logic       [MAX_SLICES-1:0]                    slc_inj_done;
+  slice_evt_t [MAX_SLICES-1:0]                    slc_evt;
 
   // Ingress ports
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
@@ -257,11 +293,75 @@ module pt_llc
       .o_wb_valid  (slc_wb_valid[s]),
       .i_wb_ready  (slc_wb_ready[s]),
       .o_wb        (slc_wb[s]),
+      .i_wop_valid      (wop_valid[s]),
+      .o_wop_ready      (wop_ready[s]),
+      .i_wop            (wop[s]),
+      .o_wres_valid     (wres_valid[s]),
+      .o_wres           (wres[s]),
+      .i_hold_valid     (hold_valid[s]),
+      .i_hold_set       (hold_set[s]),
+      .i_hold_way       (hold_way[s]),
+      .i_hold_addr_valid(hold_addr_valid[s]),
+      .i_hold_addr      (hold_addr[s]),
+      .o_mshr_busy      (slc_mshr_busy[s]),
+      .o_mshr_free      (slc_mshr_free[s]),
+      .o_retq_empty     (slc_retq_empty[s]),
+      .o_wbb_count      (slc_wbb_count[s]),
+      .o_wbb_pop        (slc_wbb_pop[s]),
+      .o_err_valid      (slc_err_valid[s]),
+      .o_err            (slc_err[s]),
+      .o_corrected      (slc_corrected[s]),
+      .i_inj            (slc_inj[s]),
+      .o_inj_done       (slc_inj_done[s]),
+      .o_evt            (slc_evt[s]),
       .o_init_done (slc_init_done[s]),
       .o_idle      (slc_idle[s]),
       .o_empty     (slc_empty[s])
     );
+
+    pt_set_walker #(
+      .SLICE_ID(s)
+    ) u_walker (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_mem_ready      (mem_ready),
+      .i_start          (walk_start[s]),
+      .i_cmd            (walk_cmd),
+      .o_busy           (walk_busy[s]),
+      .o_done           (walk_done[s]),
+      .o_wop_valid      (wop_valid[s]),
+      .i_wop_ready      (wop_ready[s]),
+      .o_wop            (wop[s]),
+      .i_wres_valid     (wres_valid[s]),
+      .i_wres           (wres[s]),
+      .o_hold_valid     (hold_valid[s]),
+      .o_hold_set       (hold_set[s]),
+      .o_hold_way       (hold_way[s]),
+      .o_hold_addr_valid(hold_addr_valid[s]),
+      .o_hold_addr      (hold_addr[s]),
+      .i_mshr_busy      (slc_mshr_busy[s]),
+      .i_mshr_free      (slc_mshr_free[s]),
+      .i_retq_empty     (slc_retq_empty[s]),
+      .i_wbb_count      (slc_wbb_count[s]),
+      .i_wbb_pop        (slc_wbb_pop[s])
+    );
   end
+
+  // Maintenance and CAR controller
+  pt_maint_ctrl u_maint_ctrl (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_mem_ready  (mem_ready),
+    .i_slices_log2(cfg.slices_log2),
+    .i_req        (maint_req),
+    .o_status     (maint_status),
+    .o_walk_start (walk_start),
+    .o_walk_cmd   (walk_cmd),
+    .i_walk_busy  (walk_busy),
+    .i_walk_done  (walk_done),
+    .i_wr_busy    (mem_wr_busy),
+    .i_wr_free    (mem_wr_free)
+  );
 
   // Memory port
   pt_mem_port u_mem_port (
@@ -306,7 +406,10 @@ module pt_llc
     .i_m_rdata   (i_m_rdata),
     .i_m_rresp   (i_m_rresp),
     .i_m_rlast   (i_m_rlast),
-    .o_bresp_err (mem_bresp_err),
+    .o_err_valid (mem_err_valid),
+    .o_err       (mem_err),
+    .o_wr_busy   (mem_wr_busy),
+    .o_wr_free   (mem_wr_free),
     .o_idle      (mem_idle)
   );
 
@@ -334,7 +437,16 @@ module pt_llc
     .i_mem_ready(mem_ready),
     .i_idle     (block_idle),
     .i_empty    (block_empty),
-    .i_mem_err  (mem_bresp_err),
+    .i_slice_err_valid(slc_err_valid),
+    .i_slice_err      (slc_err),
+    .i_corrected      (slc_corrected),
+    .i_mem_err_valid  (mem_err_valid),
+    .i_mem_err        (mem_err),
+    .i_evt            (slc_evt),
+    .o_inj            (slc_inj),
+    .i_inj_done       (slc_inj_done),
+    .o_maint_req      (maint_req),
+    .i_maint_status   (maint_status),
     .o_irq_err  (o_irq_err),
     .o_irq_maint(o_irq_maint)
   );

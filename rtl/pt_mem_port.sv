@@ -49,7 +49,10 @@ module pt_mem_port
   input  logic [          1:0] i_m_rresp,
   input  logic                 i_m_rlast,
 
-  output logic o_bresp_err,
+  output logic     o_err_valid,
+  output err_rep_t o_err,
+  output logic [MEM_WR_SLOTS-1:0] o_wr_busy,
+  output logic [MEM_WR_SLOTS-1:0] o_wr_free,
   output logic o_idle
 );
 
@@ -175,7 +178,14 @@ module pt_mem_port
     end
   end
 
-  assign o_bresp_err = bresp_err_r;
+  always_comb begin
+    o_err_valid = bresp_err_r;
+    o_err       = '0;
+    o_err.kind  = ERR_MEM_WRITE;
+  end
+
+  assign o_wr_busy = '0;
+  assign o_wr_free = '0;
 
   // Forward every R beat to its slice, registered
   assign o_m_rready  = 1'b1;

@@ -24,14 +24,18 @@ module pt_mshr_file
 
   // Commands from P3
   input logic      i_cmd_valid,
+  /* verilator lint_off UNUSEDSIGNAL */
   input mshr_cmd_t i_cmd,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Passes for the pipeline and their outcomes
   output logic  o_mop_valid,
   input  logic  i_mop_ready,
   output mop_t  o_mop,
   input  logic  i_mres_valid,
+  /* verilator lint_off UNUSEDSIGNAL */
   input  mres_t i_mres,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Memory reads and fills
   output logic      o_mrd_valid,
@@ -50,10 +54,30 @@ module pt_mshr_file
   input  logic      i_wb_ready,
   output wb_entry_t o_wb,
 
+  // Victim halves forwarded into an entry whose line they are
+  /* verilator lint_off UNUSEDSIGNAL */
+  input logic      i_fwd_valid,
+  input mshr_fwd_t i_fwd,
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Fill errors for the error log
+  output logic     o_err_valid,
+  output err_rep_t o_err,
+
+  // Entries in use, and entries freed this cycle
+  output logic [NUM_MSHR-1:0] o_busy,
+  output logic [NUM_MSHR-1:0] o_free,
+
   output logic o_idle
 );
 
   localparam int unsigned HALF_WORDS = WORDS_PER_LINE / 2;
+
+  // Forwarding, error reports and drain tracking
+  assign o_err_valid = 1'b0;
+  assign o_err       = '0;
+  assign o_busy      = '0;
+  assign o_free      = '0;
 
   // Command decode
   logic                                              cmd_write;
@@ -410,6 +434,7 @@ module pt_mshr_file
       mop_r.dirty  <= reader_dirty;
       mop_r.poison <= line_poison;
       mop_r.data   <= line_data;
+      mop_r.victim <= '0;
     end
   end
 

@@ -46,6 +46,7 @@ package pt_pkg;
   localparam int unsigned M_STRB_W = M_DATA_W / 8;
   localparam int unsigned M_ID_W = 7;
   localparam int unsigned M_RD_OUT = 128;
+  localparam int unsigned MEM_WR_SLOTS = 1 << (M_ID_W - SLICE_W);
 
   // Slice resources
   localparam int unsigned NUM_MSHR = 32;
@@ -58,6 +59,22 @@ package pt_pkg;
   localparam int unsigned PRESSURE_W = 4;
   localparam int unsigned SCT_COUNT_W = 5;
   localparam int unsigned RETQ_DEPTH = 2;
+  localparam int unsigned RETQ_W = 1;
+  localparam int unsigned SCT_SLOT_W = 2;
+  localparam int unsigned SCT_COUNT_MAX = NUM_WAYS + RETQ_DEPTH;
+  localparam int unsigned ALPHA_W = 6;
+  localparam int unsigned THRESH_W = PRESSURE_W + ALPHA_W;
+  localparam int unsigned SCAN_PER_CYCLE = 8;
+
+  // Set walker
+  localparam int unsigned WALK_HOLDS = 4;
+  localparam int unsigned WALK_HOLD_W = 2;
+
+  // Errors and counters
+  localparam int unsigned SLICE_ERR_SRC = 3;
+  localparam int unsigned SYNDROME_W = 8;
+  localparam int unsigned OCC_W = $clog2(MAX_SLICES * NUM_SETS * NUM_WAYS + 1);
+  localparam int unsigned CNT_W = 32;
 
   // Data array timing seen by the slice pipeline
   localparam int unsigned DATA_RD_LAT = 3;
@@ -188,10 +205,16 @@ package pt_pkg;
   } wb_entry_t;
 
   // Pipeline to MSHR file, issued from P3
-  typedef enum logic [1:0] {
-    MCMD_ALLOC = 2'd0,
-    MCMD_MERGE_RD = 2'd1,
-    MCMD_MERGE_WR = 2'd2
+  // MCMD_PROBE_HIT and MCMD_PROBE_MISS end the probing state of entry idx: a hit drops the
+  // entry (after discarding a fill already requested), a miss makes it an ordinary miss.
+  // MCMD_FWD announces a victim forwarded into entry idx; its halves follow on the forward port.
+  typedef enum logic [2:0] {
+    MCMD_ALLOC = 3'd0,
+    MCMD_MERGE_RD = 3'd1,
+    MCMD_MERGE_WR = 3'd2,
+    MCMD_PROBE_HIT = 3'd3,
+    MCMD_PROBE_MISS = 3'd4,
+    MCMD_FWD = 3'd5
   } mshr_cmd_e;
 
   typedef struct packed {
@@ -202,6 +225,8 @@ package pt_pkg;
     part_t part;
     logic noalloc;
     logic mem_err;
+    logic probing;
+    logic read_now;
     port_t port;
     logic [ROB_W-1:0] tag;
     line_mask_t wmask;
@@ -214,6 +239,14 @@ package pt_pkg;
     MOP_INSTALL = 2'd1
   } mop_kind_e;
 
+  // An install pass carries what its select pass returned about the line it displaces
+  typedef struct packed {
+    logic valid;
+    logic retained;
+    set_t src_set;
+    part_t part;
+  } victim_info_t;
+
   typedef struct packed {
     mop_kind_e kind;
     mshr_idx_t idx;
@@ -222,6 +255,7 @@ package pt_pkg;
     way_t way;
     logic dirty;
     word_flags_t poison;
+    victim_info_t victim;
     line_data_t data;
   } mop_t;
 
@@ -240,6 +274,7 @@ package pt_pkg;
     way_t way;
     logic victim_valid;
     line_addr_t victim_addr;
+    victim_info_t victim;
   } mres_t;
 
   // Pipeline to data array
@@ -249,18 +284,25 @@ package pt_pkg;
     DOP_WRITE_PARTIAL = 2'd2
   } dop_kind_e;
 
-  typedef enum logic [0:0] {
-    DDST_RESP = 1'b0,
-    DDST_VICTIM = 1'b1
+  // Read destinations: a read target, the write-back buffer, the retention queue (slot holds
+  // the queue entry) or an MSHR that takes a forwarded victim (slot holds the MSHR)
+  typedef enum logic [1:0] {
+    DDST_RESP = 2'd0,
+    DDST_VICTIM = 2'd1,
+    DDST_RETQ = 2'd2,
+    DDST_FWD = 2'd3
   } ddst_e;
 
+  // addr is the line held in (set, way), for the error log; dirty is carried to the result
   typedef struct packed {
     dop_kind_e kind;
     set_t set;
     way_t way;
+    line_addr_t addr;
     ddst_e dst;
     port_t port;
     logic [ROB_W-1:0] slot;
+    logic dirty;
     word_flags_t poison;
     line_mask_t wmask;
     line_data_t wdata;
@@ -271,6 +313,7 @@ package pt_pkg;
     ddst_e dst;
     port_t port;
     logic [ROB_W-1:0] slot;
+    logic dirty;
     logic half;
     logic [WORDS_PER_LINE/2-1:0] poison;
     logic [WORDS_PER_LINE/2-1:0] corrected;
@@ -306,6 +349,201 @@ package pt_pkg;
     repl_state_t repl;
   } set_state_t;
 
+  // CAR exit modes
+  typedef enum logic [1:0] {
+    CAR_EXIT_KEEP = 2'd0,
+    CAR_EXIT_FLUSH = 2'd1,
+    CAR_EXIT_DISCARD = 2'd2
+  } car_exit_e;
+
+  // Set-cooperation table: one row of SCT_K pointer slots per set
+  typedef logic [SCT_COUNT_W-1:0] sct_count_t;
+  typedef logic [PRESSURE_W-1:0] pressure_t;
+
+  typedef struct packed {
+    logic valid;
+    set_t dest;
+    sct_count_t count;
+  } sct_slot_t;
+
+  typedef sct_slot_t [SCT_K-1:0] sct_row_t;
+
+  // Registered results of the last completed pressure sweep
+  typedef struct packed {
+    pressure_t min;
+    pressure_t max;
+    logic [THRESH_W-1:0] hpt64;
+    logic [THRESH_W-1:0] lpt64;
+    set_t [SCT_K-1:0] low_set;
+  } sc_sweep_t;
+
+  // Retention decision for a victim
+  typedef struct packed {
+    logic retain;
+    logic new_ptr;
+    logic [SCT_SLOT_W-1:0] slot;
+    set_t dest;
+  } sc_decision_t;
+
+  // Retention queue entry: the victim L of source set src_set, bound for dest
+  typedef struct packed {
+    line_addr_t addr;
+    set_t src_set;
+    set_t dest;
+    logic [SCT_SLOT_W-1:0] slot;
+    part_t part;
+    logic dirty;
+  } retq_push_t;
+
+  // Retention queue to pipeline: its select and install passes on the destination set
+  typedef struct packed {
+    mop_kind_e kind;
+    logic [RETQ_W-1:0] idx;
+    line_addr_t addr;
+    set_t src_set;
+    set_t dest;
+    logic [SCT_SLOT_W-1:0] slot;
+    part_t part;
+    way_t way;
+    logic dirty;
+    word_flags_t poison;
+    victim_info_t victim;
+    line_data_t data;
+  } retq_pass_t;
+
+  // Forwarded victim half into an MSHR
+  typedef struct packed {
+    mshr_idx_t idx;
+    logic half;
+    logic dirty;
+    logic [WORDS_PER_LINE/2-1:0] poison;
+    half_data_t data;
+  } mshr_fwd_t;
+
+  // Set-walker operations on one (set, way); see the microarchitecture
+  typedef enum logic [2:0] {
+    WOP_INSPECT = 3'd0,
+    WOP_CLEAN = 3'd1,
+    WOP_INVAL = 3'd2,
+    WOP_PRESET = 3'd3
+  } wop_kind_e;
+
+  typedef struct packed {
+    wop_kind_e kind;
+    logic [WALK_HOLD_W-1:0] hold;
+    set_t set;
+    way_t way;
+    logic writeback;
+    victim_info_t entry;
+    line_addr_t addr;
+    part_t part;
+  } walk_op_t;
+
+  typedef enum logic [1:0] {
+    WRES_DONE = 2'd0,
+    WRES_BUSY = 2'd1,
+    WRES_RETRY = 2'd2
+  } wres_kind_e;
+
+  typedef struct packed {
+    wres_kind_e kind;
+    logic [WALK_HOLD_W-1:0] hold;
+    victim_info_t entry;
+    tag_t tag;
+    logic dirty;
+    sct_row_t sct;
+  } walk_res_t;
+
+  // Controller to set walker
+  typedef enum logic [2:0] {
+    WCMD_MAINT = 3'd0,
+    WCMD_CAR_ENTER = 3'd1,
+    WCMD_CAR_FLUSH = 3'd2,
+    WCMD_CAR_DISCARD = 3'd3
+  } wcmd_kind_e;
+
+  typedef enum logic [1:0] {
+    MSCOPE_RANGE = 2'd0,
+    MSCOPE_PART = 2'd1,
+    MSCOPE_SETWAY = 2'd2,
+    MSCOPE_ALL = 2'd3
+  } maint_scope_e;
+
+  // OP: 1 clean, 2 invalidate, 3 clean and invalidate
+  typedef struct packed {
+    wcmd_kind_e kind;
+    logic [1:0] op;
+    maint_scope_e scope;
+    line_addr_t start;
+    line_addr_t last;
+    part_t part;
+    set_t set;
+    way_t way;
+    logic [WAY_W:0] car_ways;
+    line_addr_t car_base;
+    part_t car_part;
+    logic [1:0] slices_log2;
+    logic writeback;
+  } walk_cmd_t;
+
+  // Registers to controller
+  typedef struct packed {
+    logic maint_start;
+    logic car_enter;
+    logic car_exit;
+    walk_cmd_t cmd;
+    car_exit_e exit_mode;
+  } maint_req_t;
+
+  // Controller to registers and slices
+  typedef struct packed {
+    logic maint_busy;
+    logic car_busy;
+    logic car_live;
+    logic done;
+    way_mask_t lock_mask;
+    logic noretain;
+  } maint_status_t;
+
+  // Error reports; KIND as in ERR_STATUS
+  typedef enum logic [1:0] {
+    ERR_DATA_UE = 2'd0,
+    ERR_TAG = 2'd1,
+    ERR_MEM_READ = 2'd2,
+    ERR_MEM_WRITE = 2'd3
+  } err_kind_e;
+
+  typedef struct packed {
+    err_kind_e kind;
+    slice_t slice;
+    set_t set;
+    way_t way;
+    line_addr_t addr;
+    logic [SYNDROME_W-1:0] syndrome;
+  } err_rep_t;
+
+  // Error injection armed for one slice
+  typedef struct packed {
+    logic arm;
+    logic tag;
+    logic two_bits;
+    logic [8:0] bit_a;
+    logic [8:0] bit_b;
+  } inj_t;
+
+  // Counter events of one slice, from its decisions at P3
+  typedef struct packed {
+    logic hit;
+    logic miss;
+    part_t access_part;
+    logic occ_inc;
+    part_t inc_part;
+    logic occ_dec;
+    part_t dec_part;
+    logic ret_insert;
+    logic ret_hit;
+  } slice_evt_t;
+
   // Stash ring window of one radio port
   typedef struct packed {
     logic enable;
@@ -316,14 +554,9 @@ package pt_pkg;
     part_t part;
   } stash_win_t;
 
-  // CAR exit modes
-  typedef enum logic [1:0] {
-    CAR_EXIT_KEEP = 2'd0,
-    CAR_EXIT_FLUSH = 2'd1,
-    CAR_EXIT_DISCARD = 2'd2
-  } car_exit_e;
-
-  // Run-time configuration from the register file
+  // Run-time configuration from the register file. lock_mask is the set of locked ways (zero
+  // when none is locked), car_live marks a live CAR window, and noretain holds off new
+  // retentions while a maintenance or CAR walk runs.
   typedef struct packed {
     logic enable;
     logic [1:0] slices_log2;
@@ -337,6 +570,7 @@ package pt_pkg;
     logic [ADDR_W-1:0] car_base;
     logic [ADDR_W-1:0] car_size;
     way_mask_t lock_mask;
+    logic noretain;
     part_t car_part;
     stash_win_t [STASH_PORTS-1:0] stash;
   } cfg_t;

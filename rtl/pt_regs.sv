@@ -25,7 +25,24 @@ module pt_regs
   input  logic i_mem_ready,
   input  logic i_idle,
   input  logic i_empty,
-  input  logic i_mem_err,
+
+  // Error reports, corrected words and counter events
+  /* verilator lint_off UNUSEDSIGNAL */
+  input logic       [MAX_SLICES-1:0][SLICE_ERR_SRC-1:0] i_slice_err_valid,
+  input err_rep_t   [MAX_SLICES-1:0][SLICE_ERR_SRC-1:0] i_slice_err,
+  input logic       [MAX_SLICES-1:0][              2:0] i_corrected,
+  input logic                                           i_mem_err_valid,
+  input err_rep_t                                       i_mem_err,
+  input slice_evt_t [MAX_SLICES-1:0]                    i_evt,
+
+  // Error injection, one slice at a time
+  output inj_t [MAX_SLICES-1:0] o_inj,
+  input  logic [MAX_SLICES-1:0] i_inj_done,
+
+  // Maintenance and CAR commands, and their status
+  output maint_req_t    o_maint_req,
+  input  maint_status_t i_maint_status,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   output logic o_irq_err,
   output logic o_irq_maint
@@ -331,7 +348,9 @@ module pt_regs
   end
 
   // Interrupts: a new event wins over a clear in the same cycle
-  assign irq_set[IRQ_ERR_BIT]   = i_mem_err;
+  assign irq_set[IRQ_ERR_BIT]   = i_mem_err_valid;
+  assign o_inj                  = '0;
+  assign o_maint_req            = '0;
   assign irq_set[IRQ_MAINT_BIT] = 1'b0;
   assign irq_clear              = (write_en && sel_irq_status) ? pwdata_r[IRQ_W-1:0] : '0;
   assign irq_status_nxt         = (irq_status_r & ~irq_clear) | irq_set;

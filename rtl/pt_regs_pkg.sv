@@ -22,7 +22,6 @@ package pt_regs_pkg;
   localparam int unsigned STATUS_MAINT_BUSY_BIT = 6;
 
   // SC_CFG fields
-  localparam int unsigned ALPHA_W = 6;
   localparam int unsigned SCT_LIMIT_LSB = 8;
   localparam int unsigned SCT_LIMIT_W = 3;
   localparam logic [SCT_LIMIT_W-1:0] SCT_LIMIT_MAX = SCT_LIMIT_W'(SCT_K);

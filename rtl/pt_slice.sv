@@ -38,6 +38,33 @@ module pt_slice
   input  logic      i_wb_ready,
   output wb_entry_t o_wb,
 
+  // Set-walker operations, the ways and lines the walker holds, and drain tracking
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic                        i_wop_valid,
+  output logic                        o_wop_ready,
+  input  walk_op_t                    i_wop,
+  output logic                        o_wres_valid,
+  output walk_res_t                   o_wres,
+  input  logic       [WALK_HOLDS-1:0] i_hold_valid,
+  input  set_t       [WALK_HOLDS-1:0] i_hold_set,
+  input  way_t       [WALK_HOLDS-1:0] i_hold_way,
+  input  logic       [WALK_HOLDS-1:0] i_hold_addr_valid,
+  input  line_addr_t [WALK_HOLDS-1:0] i_hold_addr,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic       [  NUM_MSHR-1:0] o_mshr_busy,
+  output logic       [  NUM_MSHR-1:0] o_mshr_free,
+  output logic                        o_retq_empty,
+  output logic       [     WBB_W:0]   o_wbb_count,
+  output logic                        o_wbb_pop,
+
+  // Errors, error injection and counter events
+  output logic       [SLICE_ERR_SRC-1:0] o_err_valid,
+  output err_rep_t   [SLICE_ERR_SRC-1:0] o_err,
+  output logic       [              2:0] o_corrected,
+  input  inj_t                           i_inj,
+  output logic                           o_inj_done,
+  output slice_evt_t                     o_evt,
+
   // Status
   output logic o_init_done,
   output logic o_idle,
@@ -147,6 +174,15 @@ module pt_slice
   logic                          victim_idle;
   logic                          init_done;
   logic                          idle_r;
+
+  // Errors and injection
+  logic                          data_err_valid;
+  err_rep_t                      data_err;
+  logic                          data_inj_done;
+  logic                          fill_err_valid;
+  err_rep_t                      fill_err;
+  inj_t                          data_inj;
+  mshr_fwd_t                     fwd;
 
   pt_slice_arb u_arb (
     .i_clk            (i_clk),
@@ -318,8 +354,16 @@ module pt_slice
     .o_wb_valid    (mshr_wb_valid),
     .i_wb_ready    (mshr_wb_ready),
     .o_wb          (mshr_wb),
+    .i_fwd_valid   (1'b0),
+    .i_fwd         (fwd),
+    .o_err_valid   (fill_err_valid),
+    .o_err         (fill_err),
+    .o_busy        (o_mshr_busy),
+    .o_free        (o_mshr_free),
     .o_idle        (mshr_idle)
   );
+
+  assign fwd = '0;
 
   pt_data_array u_data_array (
     .i_clk       (i_clk),
@@ -327,8 +371,19 @@ module pt_slice
     .i_dop_valid (dop_valid),
     .i_dop       (dop),
     .o_dres_valid(dres_valid),
-    .o_dres      (dres)
+    .o_dres      (dres),
+    .i_inj       (data_inj),
+    .o_inj_done  (data_inj_done),
+    .o_err_valid (data_err_valid),
+    .o_err       (data_err),
+    .o_corrected (o_corrected)
   );
+
+  // Route an armed injection to the data array or the tag array
+  always_comb begin
+    data_inj     = i_inj;
+    data_inj.arm = i_inj.arm && !i_inj.tag;
+  end
 
   pt_return_queue u_return_queue (
     .i_clk       (i_clk),
@@ -411,6 +466,22 @@ module pt_slice
 
   assign o_idle      = idle_r;
   assign o_init_done = init_done;
+
+  // Walker interface, not yet served
+  assign o_wop_ready  = 1'b0;
+  assign o_wres_valid = 1'b0;
+  assign o_wres       = '0;
+  assign o_retq_empty = 1'b1;
+  assign o_wbb_count  = (WBB_W + 1)'(NUM_WBB) - wbb_free_count;
+  assign o_wbb_pop    = o_wb_valid && i_wb_ready;
+
+  // Error reports: data words, tags, fills
+  assign o_err_valid  = {fill_err_valid, 1'b0, data_err_valid};
+  assign o_err[0]     = data_err;
+  assign o_err[1]     = '0;
+  assign o_err[2]     = fill_err;
+  assign o_inj_done   = data_inj_done;
+  assign o_evt        = '0;
 
 `ifndef SYNTHESIS
   // Request crossbar handshake

@@ -191,6 +191,7 @@ module pt_slice_ctrl
     dop_valid = 1'b0;
     dop       = '0;
     dop.set   = set;
+    dop.addr  = pass.addr;
     dop.port  = pass.port;
     dop.slot  = pass.tag;
     dop.wmask = pass.wmask;
