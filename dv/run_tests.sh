@@ -47,7 +47,7 @@ if ! $verilate --cc --exe --build -j "$jobs" \
     -CFLAGS "-std=c++17 -I$root/dv/tb" \
     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
     ${DV_VFLAGS:-} \
-    -f "$filelist" dv/tb/*.cpp >"$work/logs/build.log" 2>&1; then
+    -f "$filelist" $(ls dv/tb/*.sv 2>/dev/null) dv/tb/*.cpp >"$work/logs/build.log" 2>&1; then
   tail -n 40 "$work/logs/build.log"
   echo "build failed"
   echo "0 passed, 1 failed"
