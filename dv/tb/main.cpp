@@ -68,6 +68,7 @@ int main(int argc, char** argv) {
   printf("test %s seed %llu\n", name.c_str(), static_cast<unsigned long long>(seed));
   fflush(stdout);
   found->second(*env);
+  if (!has_flag(argc, argv, "+loopback")) end_of_test_checks(*env);
   env->collect_faults();
   dut->finish();
   // A planted fault must be found

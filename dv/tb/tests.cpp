@@ -832,6 +832,11 @@ void test_selftest(Env& env) {
 
 }  // namespace
 
+std::map<std::string, TestFn>& extra_tests() {
+  static std::map<std::string, TestFn> tests;
+  return tests;
+}
+
 const std::map<std::string, TestFn>& test_registry() {
   static std::map<std::string, TestFn> tests = {
       {"smoke", test_smoke},
@@ -870,6 +875,7 @@ const std::map<std::string, TestFn>& test_registry() {
   };
   static const bool merged = [] {
     for (const auto& [name, fn] : corner_tests()) tests.emplace(name, fn);
+    for (const auto& [name, fn] : extra_tests()) tests.emplace(name, fn);
     return true;
   }();
   (void)merged;
