@@ -1,12 +1,20 @@
 #!/usr/bin/env bash
 # Draw mutant lines from the RTL and pick a fault for each from a fixed operator list.
-# Usage: dv/mutants/draw.sh COUNT SEED >> dv/mutants/mutants.tsv
+# Usage: dv/mutants/draw.sh COUNT SEED [FILE ...] >> dv/mutants/mutants.tsv
+# With FILE arguments the lines are drawn from those files only (the units added since the
+# last draw); without, from every RTL file.
 # Half of the rows are control lines and half data lines, in draw order.
 # Columns of the output: file, line, class, old text, new text (tab separated).
 set -euo pipefail
 count=${1:?count}
 seed=${2:?seed}
+shift 2
 cd "$(dirname "$0")/../.."
+if (($# > 0)); then
+  files=("$@")
+else
+  files=(rtl/pt_*.sv)
+fi
 
 # Operators, tried in order; the first one that matches the line is applied once
 operators=(
@@ -29,7 +37,7 @@ operators=(
 # List candidate lines: logic statements only, no comments, assertions or declarations
 candidates() {
   local file
-  for file in rtl/pt_*.sv; do
+  for file in "${files[@]}"; do
     [[ $file == rtl/pt_pkg.sv ]] && continue
     awk -v f="$file" '
       /^\s*\/\// { next }
