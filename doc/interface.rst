@@ -148,7 +148,7 @@ When a victim L is chosen in set s, it is retained if all of the following hold,
 
 #. Retention is on, s is a source, and L is not itself a retained line.
 #. If s has valid pointers in slots below the limit, the one whose destination has the lowest current pressure (ties to the lower slot) is used when that pressure makes it a destination.
-#. Otherwise, if a slot below the limit is free (the lowest free slot is used), the first of the four registered lowest sets that is not s, is not already a destination of s, and is currently a destination gets a new pointer with count 0.
+#. Otherwise, if a slot below the limit is free (the lowest free slot is used), the first of the four registered lowest sets that is not s, is not already a destination of s, and is currently a destination gets a new pointer. A pointer's count includes the line on its way to the destination, so a new pointer starts at 1.
 #. The two-entry retention queue has room.
 
 Otherwise L is evicted normally. A retained line is installed in its destination in a way of its own partition's current mask, never a locked way, with the usual victim choice, and the line it displaces is evicted, never retained itself. It keeps its partition, dirty state and poison. If no way qualifies, L is evicted and the count is returned. Evicting or invalidating a retained line decrements its pointer's count.
@@ -161,7 +161,7 @@ A request that misses its home set searches the destinations of the home set's v
 One-slice tie-breaks
 ^^^^^^^^^^^^^^^^^^^^
 
-A reference model of one slice needs these choices, all fixed above: invalid ways first, lowest number; the SRRIP and PLRU rules; pointer use by lowest destination pressure, then lowest slot; new pointers in the lowest free slot below the limit; the four lowest sets by pressure, then by set number; probes in slot order. The thresholds and the four lowest sets come from the last completed sweep. In a directed test, leave at least 64 idle cycles after a change of pressure for a sweep to complete.
+A reference model of one slice needs these choices, all fixed above: invalid ways first, lowest number; the SRRIP and PLRU rules; pointer use by lowest destination pressure, then lowest slot; new pointers in the lowest free slot below the limit; the four lowest sets by pressure, then by set number; probes in slot order. The thresholds and the four lowest sets come from the last completed sweep. Sweeps run back to back from reset, and each one takes effect 5 cycles after its last read, with the ``SC_CFG.ALPHA`` of that moment. A pressure change can therefore take up to 133 cycles to reach the thresholds; in a directed test, leave at least 140 idle cycles after a change of pressure.
 
 Cache-as-RAM
 ------------
