@@ -19,12 +19,12 @@ module pt_data_array
 
   // Error injection on the next row written, and uncorrectable and corrected words
   /* verilator lint_off UNUSEDSIGNAL */
-  input  inj_t     i_inj,
+  input  inj_t           i_inj,
   /* verilator lint_on UNUSEDSIGNAL */
-  output logic     o_inj_done,
-  output logic     o_err_valid,
-  output err_rep_t o_err,
-  output logic [2:0] o_corrected
+  output logic           o_inj_done,
+  output logic           o_err_valid,
+  output err_rep_t       o_err,
+  output logic     [2:0] o_corrected
 );
 
   // Pipeline stages after the command cycle: 1 reads row 1, 2 and 3 hold the raw rows, 3 and 4
@@ -36,36 +36,57 @@ module pt_data_array
   localparam int unsigned SRC_MERGE0 = 2;
   localparam int unsigned SRC_MERGE1 = 3;
 
-  data_cmd_t                                    cmd;
-  logic                                         cmd_valid;
-  logic         [  NUM_STAGES:1]                stage_valid_r;
-  data_cmd_t    [  NUM_STAGES:1]                stage_r;
-  logic         [  NUM_STAGES:1]                stage_read;
-  logic         [NUM_STAGES-1:1]                stage_fetch;
-  logic         [  NUM_STAGES:1]                stage_partial;
-  line_write_t                                  line_in;
-  line_write_t  [NUM_STAGES-1:1]                line_r;
-  row_write_t                                   row4_r;
+  data_cmd_t                                           cmd;
+  logic                                                cmd_valid;
+  logic         [         NUM_STAGES:1]                stage_valid_r;
+  data_cmd_t    [         NUM_STAGES:1]                stage_r;
+  logic         [         NUM_STAGES:1]                stage_read;
+  logic         [       NUM_STAGES-1:1]                stage_fetch;
+  logic         [         NUM_STAGES:1]                stage_partial;
+  line_write_t                                         line_in;
+  line_write_t  [       NUM_STAGES-1:1]                line_r;
+  row_write_t                                          row4_r;
 
-  bank_access_t [NUM_ACCESS-1:0]                access;
-  ecc_data_t    [NUM_ACCESS-1:0][ROW_WORDS-1:0] enc_data;
-  row_flags_t   [NUM_ACCESS-1:0]                enc_poison;
-  ecc_check_t                                   enc_check     [NUM_ACCESS][ROW_WORDS];
-  row_t         [NUM_ACCESS-1:0]                enc_row;
-  row_t         [ NUM_BANKS-1:0]                bank_rdata;
+  bank_access_t [       NUM_ACCESS-1:0]                access;
+  ecc_data_t    [       NUM_ACCESS-1:0][ROW_WORDS-1:0] enc_data;
+  row_flags_t   [       NUM_ACCESS-1:0]                enc_poison;
+  ecc_check_t                                          enc_check       [NUM_ACCESS][ROW_WORDS];
+  row_t         [       NUM_ACCESS-1:0]                enc_row;
+  row_t         [        NUM_BANKS-1:0]                bank_rdata;
 
-  row_t         [     LANES-1:0]                raw_r;
-  row_decoded_t [     LANES-1:0]                dec;
-  row_decoded_t [     LANES-1:0]                dec_r;
-  row_write_t   [     LANES-1:0]                merge_write;
-  half_data_t   [     LANES-1:0]                merge_data;
-  row_flags_t   [     LANES-1:0]                merge_poison;
+  // Error injection
+  row_flip_t                                           inj_flip_r;
+  logic                                                inj_live_r;
+  logic                                                inj_taken_r;
+  logic                                                inj_done_r;
+  logic         [       NUM_ACCESS-1:0]                row_written;
+  logic         [       NUM_ACCESS-1:0]                inj_pick;
+  row_flip_t    [       NUM_ACCESS-1:0]                inj_row_flip;
+  logic                                                inject;
 
-  // Error reporting and injection
-  assign o_inj_done  = 1'b0;
-  assign o_err_valid = 1'b0;
-  assign o_err       = '0;
-  assign o_corrected = '0;
+  row_t         [            LANES-1:0]                raw_r;
+  row_decoded_t [            LANES-1:0]                dec;
+  row_decoded_t [            LANES-1:0]                dec_r;
+  row_write_t   [            LANES-1:0]                merge_write;
+  half_data_t   [            LANES-1:0]                merge_data;
+  row_flags_t   [            LANES-1:0]                merge_poison;
+
+  // Error reports
+  logic         [            LANES-1:0]                lane_valid;
+  logic         [            LANES-1:0]                lane_ue;
+  data_cmd_t    [            LANES-1:0]                lane_cmd;
+  row_count_t   [            LANES-1:0]                lane_ue_count;
+  row_count_t   [            LANES-1:0]                lane_corrected;
+  ecc_check_t   [            LANES-1:0]                lane_syndrome;
+  err_rep_t     [            LANES-1:0]                lane_report;
+  err_rep_t     [  ERR_QUEUE_DEPTH-1:0]                queue_r;
+  err_rep_t     [  ERR_QUEUE_DEPTH-1:0]                queue_nxt;
+  logic         [ERR_QUEUE_COUNT_W-1:0]                queue_count_r;
+  logic         [ERR_QUEUE_COUNT_W-1:0]                queue_count_nxt;
+  logic                                                queue_drop;
+  logic         [  CORRECTED_ACC_W-1:0]                corrected_acc_r;
+  logic         [  CORRECTED_ACC_W-1:0]                corrected_in;
+  logic         [  CORRECTED_ACC_W-1:0]                corrected_out;
 
   // Decode the command
   assign cmd_valid = i_dop_valid && (i_dop.kind inside {DOP_READ, DOP_WRITE, DOP_WRITE_PARTIAL});
@@ -74,6 +95,7 @@ module pt_data_array
     cmd.kind       = i_dop.kind;
     cmd.bank       = i_dop.set[BANK_W-1:0];
     cmd.row_base   = {i_dop.set[SET_W-1:BANK_W], i_dop.way};
+    cmd.addr       = i_dop.addr;
     cmd.dst        = i_dop.dst;
     cmd.port       = i_dop.port;
     cmd.slot       = i_dop.slot;
@@ -159,18 +181,61 @@ module pt_data_array
     end
   end
 
+  // Take the armed flip mask one cycle after the register file
+  always_ff @(posedge i_clk) begin
+    inj_flip_r <= inj_flip(i_inj.bit_a, i_inj.bit_b, i_inj.two_bits);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inj_live_r  <= 1'b0;
+      inj_taken_r <= 1'b0;
+      inj_done_r  <= 1'b0;
+    end else begin
+      inj_live_r  <= i_inj.arm;
+      inj_taken_r <= inj_live_r && (inj_taken_r || inject);
+      inj_done_r  <= inject;
+    end
+  end
+
+  // Pick the row to corrupt. Rows written in one cycle belong to different commands, and the
+  // oldest command's row counts as written first.
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_ACCESS; s++) begin
+      row_written[s] = access[s].valid && access[s].write;
+    end
+    inj_pick[SRC_MERGE1] = row_written[SRC_MERGE1];
+    inj_pick[SRC_MERGE0] = row_written[SRC_MERGE0] && !row_written[SRC_MERGE1];
+    inj_pick[SRC_ROW1]   = row_written[SRC_ROW1] && !row_written[SRC_MERGE1] &&
+        !row_written[SRC_MERGE0];
+    inj_pick[SRC_ROW0]   = row_written[SRC_ROW0] && !row_written[SRC_MERGE1] &&
+        !row_written[SRC_MERGE0] && !row_written[SRC_ROW1];
+    inj_pick = inj_pick & {NUM_ACCESS{inj_live_r && !inj_taken_r}};
+    for (int unsigned s = 0; s < NUM_ACCESS; s++) begin
+      inj_row_flip[s] = inj_flip_r & {BANK_ROW_W{inj_pick[s]}};
+    end
+  end
+
+  assign inject     = |inj_pick;
+  assign o_inj_done = inj_done_r;
+
   // Encode every written row. A poisoned word gets every check bit inverted, so it reads
-  // back as uncorrectable.
+  // back as uncorrectable. The injected flips join the data after the encoder and the
+  // inversion term beside it, so they add one XOR to the row.
   for (genvar s = 0; s < NUM_ACCESS; s++) begin : g_enc_src
     for (genvar w = 0; w < ROW_WORDS; w++) begin : g_enc_word
+      ecc_check_t check_flip;
+
       pt_secded_enc u_enc (
         .i_data (enc_data[s][w]),
         .o_check(enc_check[s][w])
       );
 
-      assign enc_row[s][w*ECC_DATA_W+:ECC_DATA_W] = enc_data[s][w];
-      assign enc_row[s][ROW_DATA_W+w*ECC_CHECK_W+:ECC_CHECK_W] =
-          enc_check[s][w] ^ {ECC_CHECK_W{enc_poison[s][w]}};
+      assign check_flip = {ECC_CHECK_W{enc_poison[s][w]}} ^
+          inj_row_flip[s][ROW_DATA_W+w*ECC_CHECK_W+:ECC_CHECK_W];
+      assign enc_row[s][w*ECC_DATA_W+:ECC_DATA_W] =
+          enc_data[s][w] ^ inj_row_flip[s][w*ECC_DATA_W+:ECC_DATA_W];
+      assign enc_row[s][ROW_DATA_W+w*ECC_CHECK_W+:ECC_CHECK_W] = enc_check[s][w] ^ check_flip;
     end
   end
 
@@ -204,7 +269,8 @@ module pt_data_array
         .i_check        (raw_r[lane][ROW_DATA_W+w*ECC_CHECK_W+:ECC_CHECK_W]),
         .o_data         (dec[lane].data[w*ECC_DATA_W+:ECC_DATA_W]),
         .o_corrected    (dec[lane].corrected[w]),
-        .o_uncorrectable(dec[lane].poison[w])
+        .o_uncorrectable(dec[lane].poison[w]),
+        .o_syndrome     (dec[lane].syndrome[w])
       );
     end
   end
@@ -260,7 +326,119 @@ module pt_data_array
     end
   end
 
+  // Summarize each corrected half: lane 0 in stage 3, lane 1 in stage 4, any read kind
+  assign lane_valid[0] = stage_read[3] || stage_partial[3];
+  assign lane_valid[1] = stage_read[4] || stage_partial[4];
+  assign lane_cmd[0]   = stage_r[3];
+  assign lane_cmd[1]   = stage_r[4];
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      lane_ue_count[lane]  = '0;
+      lane_corrected[lane] = '0;
+      lane_syndrome[lane]  = '0;
+      for (int w = ROW_WORDS - 1; w >= 0; w--) begin
+        lane_ue_count[lane]  = lane_ue_count[lane] + row_count_t'(dec_r[lane].poison[w]);
+        lane_corrected[lane] = lane_corrected[lane] + row_count_t'(dec_r[lane].corrected[w]);
+        if (dec_r[lane].poison[w]) lane_syndrome[lane] = dec_r[lane].syndrome[w];
+      end
+      lane_ue[lane] = lane_valid[lane] && (dec_r[lane].poison != '0);
+    end
+  end
+
+  // Build the reports. The slice field carries the number of uncorrectable words of the half
+  // minus one, because the register file fills in the slice from the source it arrived on.
+  always_comb begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      lane_report[lane].kind = ERR_DATA_UE;
+      lane_report[lane].slice = slice_t'(lane_ue_count[lane] - 1'b1);
+      lane_report[lane].set = {lane_cmd[lane].row_base[ROW_BASE_W-1:WAY_W], lane_cmd[lane].bank};
+      lane_report[lane].way = lane_cmd[lane].row_base[WAY_W-1:0];
+      lane_report[lane].addr = lane_cmd[lane].addr;
+      lane_report[lane].syndrome = lane_syndrome[lane];
+    end
+  end
+
+  // Queue the reports, one out a cycle. Both lanes can report in one cycle when a partial
+  // write and a read are issued back to back, and lane 1 holds the older command.
+  always_comb begin
+    int unsigned fill;
+    queue_nxt  = queue_r;
+    queue_drop = 1'b0;
+    fill       = 0;
+    if (queue_count_r != '0) begin
+      for (int unsigned i = 0; i + 1 < ERR_QUEUE_DEPTH; i++) begin
+        queue_nxt[i] = queue_r[i+1];
+      end
+      fill = int'(queue_count_r) - 1;
+    end else begin
+      fill = 0;
+    end
+    for (int lane = LANES - 1; lane >= 0; lane--) begin
+      if (lane_ue[lane]) begin
+        if (fill < ERR_QUEUE_DEPTH) begin
+          queue_nxt[fill] = lane_report[lane];
+          fill            = fill + 1;
+        end else begin
+          queue_drop = 1'b1;
+        end
+      end
+    end
+    queue_count_nxt = ERR_QUEUE_COUNT_W'(fill);
+  end
+
+  always_ff @(posedge i_clk) begin
+    queue_r <= queue_nxt;
+  end
+
+  // Pass the corrected words on at up to CORRECTED_MAX a cycle
+  assign corrected_in = CORRECTED_ACC_W'(lane_valid[0] ? lane_corrected[0] : '0) +
+      CORRECTED_ACC_W'(lane_valid[1] ? lane_corrected[1] : '0);
+  assign corrected_out = (corrected_acc_r > CORRECTED_ACC_W'(CORRECTED_MAX)) ?
+      CORRECTED_ACC_W'(CORRECTED_MAX) : corrected_acc_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_count_r   <= '0;
+      corrected_acc_r <= '0;
+    end else begin
+      queue_count_r   <= queue_count_nxt;
+      corrected_acc_r <= corrected_acc_r - corrected_out + corrected_in;
+    end
+  end
+
+  assign o_err_valid = queue_count_r != '0;
+  assign o_err       = queue_r[0];
+  assign o_corrected = corrected_out[2:0];
+
 `ifndef SYNTHESIS
+  // Error reports and counts are never lost
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !queue_drop);
+
+  a_corrected_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ({1'b0, corrected_acc_r} - {1'b0, corrected_out} + {1'b0, corrected_in}) <
+      (CORRECTED_ACC_W + 1)'(1 << CORRECTED_ACC_W));
+
+  a_queue_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      queue_count_r <= ERR_QUEUE_COUNT_W'(ERR_QUEUE_DEPTH));
+
+  a_report_has_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_err_valid |-> o_err.kind == ERR_DATA_UE);
+
+  // One injection an arming, on exactly one row
+  a_inject_one_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(inj_pick));
+
+  a_inject_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inject |=> !inject);
+
+  a_inject_armed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inject |-> $past(i_inj.arm));
+
   // Only defined operations
   a_known_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dop_valid |-> cmd_valid);

@@ -42,6 +42,7 @@ package pt_data_pkg;
     dop_kind_e        kind;
     bank_t            bank;
     row_base_t        row_base;
+    line_addr_t       addr;
     ddst_e            dst;
     port_t            port;
     logic [ROB_W-1:0] slot;
@@ -61,12 +62,41 @@ package pt_data_pkg;
     half_data_t           wdata;
   } row_write_t;
 
-  // Corrected row
+  // Corrected row, with the syndrome of every word for the error log
+  typedef ecc_check_t [ROW_WORDS-1:0] row_syndrome_t;
+
   typedef struct packed {
-    row_flags_t poison;
-    row_flags_t corrected;
-    half_data_t data;
+    row_flags_t    poison;
+    row_flags_t    corrected;
+    row_syndrome_t syndrome;
+    half_data_t    data;
   } row_decoded_t;
+
+  // Words counted in one row, 0 to ROW_WORDS
+  localparam int unsigned ROW_COUNT_W = $clog2(ROW_WORDS + 1);
+  typedef logic [ROW_COUNT_W-1:0] row_count_t;
+
+  // Error reports waiting for the register file
+  localparam int unsigned ERR_QUEUE_DEPTH = 4;
+  localparam int unsigned ERR_QUEUE_COUNT_W = $clog2(ERR_QUEUE_DEPTH + 1);
+
+  // Corrected words not yet passed on; o_corrected passes at most CORRECTED_MAX a cycle
+  localparam int unsigned CORRECTED_ACC_W = 5;
+  localparam int unsigned CORRECTED_MAX = 7;
+
+  // Row bits that error injection can flip
+  typedef logic [BANK_ROW_W-1:0] row_flip_t;
+
+  function automatic row_flip_t inj_flip(input logic [8:0] bit_a, input logic [8:0] bit_b,
+                                         input logic two_bits);
+    row_flip_t flip;
+    flip = '0;
+    for (int unsigned i = 0; i < BANK_ROW_W; i++) begin
+      if (int'(bit_a) == i) flip[i] = 1'b1;
+      if (two_bits && (int'(bit_b) == i)) flip[i] = 1'b1;
+    end
+    return flip;
+  endfunction
 
   // One half of a line write
   function automatic row_write_t row_write(input line_write_t line, input logic half);

@@ -7,7 +7,8 @@ module pt_secded_dec
   input  ecc_check_t i_check,
   output ecc_data_t  o_data,
   output logic       o_corrected,
-  output logic       o_uncorrectable
+  output logic       o_uncorrectable,
+  output ecc_check_t o_syndrome
 );
 
   ecc_check_t expected_check;
@@ -21,7 +22,8 @@ module pt_secded_dec
     .o_check(expected_check)
   );
 
-  assign syndrome = expected_check ^ i_check;
+  assign syndrome   = expected_check ^ i_check;
+  assign o_syndrome = syndrome;
 
   // Locate a single data-bit error
   for (genvar i = 0; i < ECC_DATA_W; i++) begin : g_bit
