@@ -49,11 +49,11 @@ module pt_mem_port
   input  logic [          1:0] i_m_rresp,
   input  logic                 i_m_rlast,
 
-  output logic     o_err_valid,
-  output err_rep_t o_err,
-  output logic [MEM_WR_SLOTS-1:0] o_wr_busy,
-  output logic [MEM_WR_SLOTS-1:0] o_wr_free,
-  output logic o_idle
+  output logic                        o_err_valid,
+  output err_rep_t                    o_err,
+  output logic     [MEM_WR_SLOTS-1:0] o_wr_busy,
+  output logic     [MEM_WR_SLOTS-1:0] o_wr_free,
+  output logic                        o_idle
 );
 
   // Write IDs are {slice, table slot}. The slot alone finds the write at B,
@@ -87,7 +87,10 @@ module pt_mem_port
 
   logic       [  MAX_SLICES-1:0] fill_valid_r;
   mem_fill_t                     fill_r;
+  logic       [TABLE_SLOT_W-1:0] b_slot;
   logic                          bresp_err_r;
+  err_rep_t                      bresp_rep_r;
+  logic       [ TABLE_DEPTH-1:0] wr_free_r;
 
   // Written lines awaiting B
   pt_mem_wr_table #(
@@ -101,7 +104,7 @@ module pt_mem_port
     .o_free_avail  (table_free_avail),
     .o_free_slot   (table_free_slot),
     .i_release     (table_release),
-    .i_release_slot(i_m_bid[TABLE_SLOT_W-1:0]),
+    .i_release_slot(b_slot),
     .o_valid       (table_valid),
     .o_addr        (table_addr),
     .o_empty       (table_empty)
@@ -168,24 +171,37 @@ module pt_mem_port
 
   // Take every B and free its table slot
   assign o_m_bready    = 1'b1;
+  assign b_slot        = i_m_bid[TABLE_SLOT_W-1:0];
   assign table_release = i_m_bvalid;
 
+  // Report a write that failed, with the line its slot held
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bresp_err_r <= 1'b0;
+      wr_free_r   <= '0;
     end else begin
       bresp_err_r <= i_m_bvalid && (i_m_bresp != AXI_RESP_OKAY);
+      wr_free_r   <= i_m_bvalid ? ({{(TABLE_DEPTH - 1) {1'b0}}, 1'b1} << b_slot) : '0;
     end
   end
 
-  always_comb begin
-    o_err_valid = bresp_err_r;
-    o_err       = '0;
-    o_err.kind  = ERR_MEM_WRITE;
+  always_ff @(posedge i_clk) begin
+    if (i_m_bvalid) begin
+      bresp_rep_r.kind     <= ERR_MEM_WRITE;
+      bresp_rep_r.slice    <= i_m_bid[M_ID_W-1-:SLICE_W];
+      bresp_rep_r.set      <= addr_set(table_addr[b_slot]);
+      bresp_rep_r.way      <= '0;
+      bresp_rep_r.addr     <= table_addr[b_slot];
+      bresp_rep_r.syndrome <= SYNDROME_W'(i_m_bresp);
+    end
   end
 
-  assign o_wr_busy = '0;
-  assign o_wr_free = '0;
+  assign o_err_valid = bresp_err_r;
+  assign o_err       = bresp_rep_r;
+
+  // Lines awaiting B, and the slots released a cycle after their B, as the valid bits drop
+  assign o_wr_busy   = table_valid;
+  assign o_wr_free   = wr_free_r;
 
   // Forward every R beat to its slice, registered
   assign o_m_rready  = 1'b1;
@@ -322,6 +338,13 @@ module pt_mem_port
 
   a_table_no_overflow :
   assert property (table_alloc |-> table_free_avail);
+
+  // A released slot drops its busy bit in the cycle it is reported free
+  a_wr_free_was_busy :
+  assert property ((o_wr_free & ~$past(o_wr_busy)) == '0);
+
+  a_wr_free_clears :
+  assert property ((o_wr_free & o_wr_busy) == '0);
 `endif
 
 endmodule

@@ -55,6 +55,7 @@ module pt_mem_wr_path
 
   logic       [MAX_SLICES-1:0][TABLE_DEPTH-1:0] wb_match;
   logic       [MAX_SLICES-1:0]                  wb_blocked;
+  logic       [MAX_SLICES-1:0]                  wb_blocked_r;
   logic                                         accept_room;
   logic       [MAX_SLICES-1:0]                  grant;
   logic                                         accept;
@@ -78,12 +79,24 @@ module pt_mem_wr_path
   line_data_t                                   w_line;
   line_mask_t                                   w_mask;
 
-  // Hold a slice whose write-back hits a line still awaiting B
+  // Hold a slice whose write-back hits a line still awaiting B. The compare is registered,
+  // which is safe because the WBB presents its head's address at least one cycle before it
+  // offers the head. A line is only ever in one slice, so an entry allocated in the compare
+  // cycle is another slice's line, or the WBB's own popped head, which is never offered in
+  // the next cycle. A slot released in the compare cycle blocks for one cycle more.
   for (genvar s = 0; s < MAX_SLICES; s++) begin : g_match
     for (genvar t = 0; t < TABLE_DEPTH; t++) begin : g_slot
       assign wb_match[s][t] = i_table_valid[t] && (i_table_addr[t] == i_wb[s].addr);
     end
     assign wb_blocked[s] = |wb_match[s];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_blocked_r <= '0;
+    end else begin
+      wb_blocked_r <= wb_blocked;
+    end
   end
 
   // Arbitrate round-robin among slices
@@ -92,9 +105,9 @@ module pt_mem_wr_path
   pt_rr_arb #(
     .N(MAX_SLICES)
   ) u_arb (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_req  (i_wb_valid & ~wb_blocked & {MAX_SLICES{accept_room}}),
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_req    (i_wb_valid & ~wb_blocked_r & {MAX_SLICES{accept_room}}),
     .i_advance(accept_room),
     .o_grant  (grant),
     .o_any    (accept)
@@ -152,8 +165,9 @@ module pt_mem_wr_path
   assign w_fire  = o_w_valid && i_w_ready;
   assign retire  = buf_valid_r[head_r] && aw_done_r[head_r] && w_done_r[head_r];
 
+  // Write the tail slot whenever it is free, so the hand-off strobe only sets its valid bit
   always_ff @(posedge i_clk) begin
-    if (accept) begin
+    if (!buf_valid_r[tail_r]) begin
       buf_r[tail_r] <= accept_entry;
     end
   end
@@ -226,13 +240,17 @@ module pt_mem_wr_path
   a_w_from_valid :
   assert property (w_fire |-> buf_valid_r[w_ptr_r]);
 
-  // A line enters the table only once
+  // A line enters the table only once, checked against the table as it is now
   a_accept_line_not_in_table :
   assert property (accept |-> (grant & wb_blocked) == '0);
 
   for (genvar s = 0; s < MAX_SLICES; s++) begin : g_check
     a_wb_stable :
     assert property (i_wb_valid[s] && !o_wb_ready[s] |=> i_wb_valid[s] && $stable(i_wb[s]));
+
+    // The registered compare needs the head's address a cycle ahead
+    a_wb_addr_ahead :
+    assert property (i_wb_valid[s] |-> $past(i_wb[s].addr) == i_wb[s].addr);
   end
 `endif
 

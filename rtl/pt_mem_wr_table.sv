@@ -96,8 +96,10 @@ module pt_mem_wr_table
     end
   end
 
+  // Write the next free slot's address every cycle, so the allocate strobe only sets its
+  // valid bit. A free slot's address is never looked at.
   always_ff @(posedge i_clk) begin
-    if (i_alloc) begin
+    if (free_avail_r) begin
       addr_r[free_slot_r] <= i_alloc_addr;
     end
   end
