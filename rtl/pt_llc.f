@@ -26,6 +26,8 @@ rtl/pt_ram_1p.sv
 rtl/pt_ram_1r1w.sv
 rtl/pt_regs.sv
 rtl/pt_regs_stash.sv
+rtl/pt_err_log.sv
+rtl/pt_counters.sv
 rtl/pt_repl_select.sv
 rtl/pt_repl_update.sv
 rtl/pt_replay_queue.sv

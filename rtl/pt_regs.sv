@@ -27,7 +27,6 @@ module pt_regs
   input  logic i_empty,
 
   // Error reports, corrected words and counter events
-  /* verilator lint_off UNUSEDSIGNAL */
   input logic       [MAX_SLICES-1:0][SLICE_ERR_SRC-1:0] i_slice_err_valid,
   input err_rep_t   [MAX_SLICES-1:0][SLICE_ERR_SRC-1:0] i_slice_err,
   input logic       [MAX_SLICES-1:0][              2:0] i_corrected,
@@ -42,7 +41,6 @@ module pt_regs
   // Maintenance and CAR commands, and their status
   output maint_req_t    o_maint_req,
   input  maint_status_t i_maint_status,
-  /* verilator lint_on UNUSEDSIGNAL */
 
   output logic o_irq_err,
   output logic o_irq_maint
@@ -81,8 +79,19 @@ module pt_regs
   logic       [ STASH_PORTS-1:0] sel_stash_base_lo;
   logic       [ STASH_PORTS-1:0] sel_stash_base_hi;
   logic       [ STASH_PORTS-1:0] sel_stash_cfg;
+  logic                          sel_err_status;
+  logic                          sel_err_loc;
+  logic                          sel_err_addr_lo;
+  logic                          sel_err_addr_hi;
+  logic                          sel_err_count;
   logic                          sel_err_inj;
   logic                          sel_err_inj_bits;
+  logic       [   NUM_PARTS-1:0] sel_cnt_occupancy;
+  logic       [   NUM_PARTS-1:0] sel_cnt_misses;
+  logic       [   NUM_PARTS-1:0] sel_cnt_hits;
+  logic                          sel_cnt_ret_inserts;
+  logic                          sel_cnt_ret_hits;
+  logic                          sel_cnt_clear;
   logic                          mapped;
 
   // Write checks
@@ -93,7 +102,15 @@ module pt_regs
   car_ctrl_t                     car_ctrl_wr;
   logic                          car_ctrl_legal;
   logic                          car_cmd_legal;
+  logic                          car_enter_wr;
+  logic                          car_exit_wr;
+  logic       [ CAR_ALIGN_W-1:0] car_align_log2;
+  logic       [ CAR_ALIGN_W-1:0] car_ways_log2;
+  logic                          car_base_aligned_r;
+  logic       [      ADDR_W-1:0] car_align_mask;
+  logic                          maint_start_wr;
   logic                          maint_cmd_legal;
+  logic                          maint_slice_legal;
   logic       [ STASH_PORTS-1:0] stash_base_lo_legal;
   logic       [ STASH_PORTS-1:0] stash_cfg_legal;
   logic                          value_legal;
@@ -117,8 +134,10 @@ module pt_regs
   logic       [      ADDR_W-1:0] maint_start_r;
   logic       [      ADDR_W-1:0] maint_end_r;
   maint_sel_t                    maint_sel_r;
-  logic       [   ERR_INJ_W-1:0] err_inj_r;
+  err_inj_t                      err_inj_r;
   inj_bits_t                     inj_bits_r;
+  logic       [ LAUNCH_HOLD-1:0] inj_quiet_r;
+  logic                          inj_done;
 
   // Stash windows
   word_t      [ STASH_PORTS-1:0] stash_base_lo_rd;
@@ -130,6 +149,29 @@ module pt_regs
   logic                          car_live;
   logic                          car_busy;
   logic                          maint_busy;
+  logic                          maint_go_r;
+  logic                          car_enter_r;
+  logic                          car_exit_r;
+  logic       [ LAUNCH_HOLD-1:0] maint_launch_r;
+  logic       [ LAUNCH_HOLD-1:0] car_launch_r;
+  walk_cmd_t                     walk_cmd;
+
+  // Error log and counters
+  logic                          err_clear_valid;
+  logic                          err_clear_overflow;
+  logic                          err_clear_counts;
+  logic                          err_valid;
+  logic                          err_overflow;
+  err_rep_t                      err_entry;
+  logic       [ ERR_COUNT_W-1:0] err_corrected;
+  logic       [ ERR_COUNT_W-1:0] err_uncorrectable;
+  logic                          err_irq;
+  logic                          cnt_clear;
+  occ_count_t [   NUM_PARTS-1:0] cnt_occupancy;
+  evt_count_t [   NUM_PARTS-1:0] cnt_misses;
+  evt_count_t [   NUM_PARTS-1:0] cnt_hits;
+  evt_count_t                    cnt_ret_inserts;
+  evt_count_t                    cnt_ret_hits;
 
   // Assertion terms
   logic                          part_masks_nonzero;
@@ -157,27 +199,39 @@ module pt_regs
 
   // Decode the address
   always_comb begin
-    sel_id             = (paddr_r == REG_ID);
-    sel_version        = (paddr_r == REG_VERSION);
-    sel_ctrl           = (paddr_r == REG_CTRL);
-    sel_status         = (paddr_r == REG_STATUS);
-    sel_sc_cfg         = (paddr_r == REG_SC_CFG);
-    sel_irq_status     = (paddr_r == REG_IRQ_STATUS);
-    sel_irq_enable     = (paddr_r == REG_IRQ_ENABLE);
-    sel_car_ctrl       = (paddr_r == REG_CAR_CTRL);
-    sel_car_base_lo    = (paddr_r == REG_CAR_BASE_LO);
-    sel_car_base_hi    = (paddr_r == REG_CAR_BASE_HI);
-    sel_car_cmd        = (paddr_r == REG_CAR_CMD);
-    sel_maint_cmd      = (paddr_r == REG_MAINT_CMD);
-    sel_maint_start_lo = (paddr_r == REG_MAINT_START_LO);
-    sel_maint_start_hi = (paddr_r == REG_MAINT_START_HI);
-    sel_maint_end_lo   = (paddr_r == REG_MAINT_END_LO);
-    sel_maint_end_hi   = (paddr_r == REG_MAINT_END_HI);
-    sel_maint_sel      = (paddr_r == REG_MAINT_SEL);
-    sel_err_inj        = (paddr_r == REG_ERR_INJ);
-    sel_err_inj_bits   = (paddr_r == REG_ERR_INJ_BITS);
+    sel_id              = (paddr_r == REG_ID);
+    sel_version         = (paddr_r == REG_VERSION);
+    sel_ctrl            = (paddr_r == REG_CTRL);
+    sel_status          = (paddr_r == REG_STATUS);
+    sel_sc_cfg          = (paddr_r == REG_SC_CFG);
+    sel_irq_status      = (paddr_r == REG_IRQ_STATUS);
+    sel_irq_enable      = (paddr_r == REG_IRQ_ENABLE);
+    sel_car_ctrl        = (paddr_r == REG_CAR_CTRL);
+    sel_car_base_lo     = (paddr_r == REG_CAR_BASE_LO);
+    sel_car_base_hi     = (paddr_r == REG_CAR_BASE_HI);
+    sel_car_cmd         = (paddr_r == REG_CAR_CMD);
+    sel_maint_cmd       = (paddr_r == REG_MAINT_CMD);
+    sel_maint_start_lo  = (paddr_r == REG_MAINT_START_LO);
+    sel_maint_start_hi  = (paddr_r == REG_MAINT_START_HI);
+    sel_maint_end_lo    = (paddr_r == REG_MAINT_END_LO);
+    sel_maint_end_hi    = (paddr_r == REG_MAINT_END_HI);
+    sel_maint_sel       = (paddr_r == REG_MAINT_SEL);
+    sel_err_status      = (paddr_r == REG_ERR_STATUS);
+    sel_err_loc         = (paddr_r == REG_ERR_LOC);
+    sel_err_addr_lo     = (paddr_r == REG_ERR_ADDR_LO);
+    sel_err_addr_hi     = (paddr_r == REG_ERR_ADDR_HI);
+    sel_err_count       = (paddr_r == REG_ERR_COUNT);
+    sel_err_inj         = (paddr_r == REG_ERR_INJ);
+    sel_err_inj_bits    = (paddr_r == REG_ERR_INJ_BITS);
+    sel_cnt_ret_inserts = (paddr_r == REG_CNT_RET_INSERTS);
+    sel_cnt_ret_hits    = (paddr_r == REG_CNT_RET_HITS);
+    sel_cnt_clear       = (paddr_r == REG_CNT_CLEAR);
     for (int n = 0; n < NUM_PARTS; n++) begin
       sel_part_mask[n] = (paddr_r == REG_PART_MASK0 + APB_ADDR_W'(PART_MASK_STRIDE * n));
+      sel_cnt_occupancy[n] = (paddr_r ==
+          REG_CNT_BASE + APB_ADDR_W'(CNT_STRIDE * n + CNT_OCCUPANCY_OFFSET));
+      sel_cnt_misses[n] = (paddr_r == REG_CNT_BASE + APB_ADDR_W'(CNT_STRIDE * n + CNT_MISSES_OFFSET));
+      sel_cnt_hits[n] = (paddr_r == REG_CNT_BASE + APB_ADDR_W'(CNT_STRIDE * n + CNT_HITS_OFFSET));
     end
     for (int r = 0; r < STASH_PORTS; r++) begin
       sel_stash_base_lo[r] = (paddr_r == REG_STASH0_BASE_LO + APB_ADDR_W'(STASH_STRIDE * r));
@@ -186,18 +240,20 @@ module pt_regs
     end
   end
 
-  // Error log, error counts and event counters are not mapped, so they answer PSLVERR
   assign mapped = sel_id || sel_version || sel_ctrl || sel_status || sel_sc_cfg ||
       sel_irq_status || sel_irq_enable || (|sel_part_mask) || sel_car_ctrl || sel_car_base_lo ||
       sel_car_base_hi || sel_car_cmd || sel_maint_cmd || sel_maint_start_lo ||
       sel_maint_start_hi || sel_maint_end_lo || sel_maint_end_hi || sel_maint_sel ||
-      (|sel_stash_base_lo) || (|sel_stash_base_hi) || (|sel_stash_cfg) || sel_err_inj ||
-      sel_err_inj_bits;
+      (|sel_stash_base_lo) || (|sel_stash_base_hi) || (|sel_stash_cfg) || sel_err_status ||
+      sel_err_loc || sel_err_addr_lo || sel_err_addr_hi || sel_err_count || sel_err_inj ||
+      sel_err_inj_bits || (|sel_cnt_occupancy) || (|sel_cnt_misses) || (|sel_cnt_hits) ||
+      sel_cnt_ret_inserts || sel_cnt_ret_hits || sel_cnt_clear;
 
-  // CAR commands and maintenance starts are refused below, so no walk is ever running
-  assign car_live = 1'b0;
-  assign car_busy = 1'b0;
-  assign maint_busy = 1'b0;
+  // Take CAR and maintenance state from the controller. A command just issued counts as
+  // busy for LAUNCH_HOLD cycles, until the controller's own flag can show it.
+  assign car_live = i_maint_status.car_live;
+  assign car_busy = i_maint_status.car_busy || (|car_launch_r);
+  assign maint_busy = i_maint_status.maint_busy || (|maint_launch_r);
 
   // Check CTRL: the slice count changes only on a disabled, empty and idle block
   assign ctrl_wr = ctrl_t'(pwdata_r[$bits(ctrl_t)-1:0]);
@@ -209,7 +265,7 @@ module pt_regs
   assign sc_cfg_legal = pwdata_r[SCT_LIMIT_LSB+:SCT_LIMIT_W] <= SCT_LIMIT_MAX;
   assign part_mask_legal = pwdata_r[NUM_WAYS-1:0] != '0;
 
-  // Check CAR_CTRL and CAR_CMD; entry and exit answer PSLVERR because no walker runs them
+  // Check CAR_CTRL and CAR_CMD
   assign car_ctrl_wr = car_ctrl_t'({
     pwdata_r[CAR_PART_LSB+:PART_W],
     pwdata_r[CAR_EXIT_LSB+:$bits(car_exit_e)],
@@ -217,10 +273,41 @@ module pt_regs
   });
   assign car_ctrl_legal = !car_live && !car_busy && (car_ctrl_wr.ways != '0) &&
       (car_ctrl_wr.ways <= CAR_WAYS_MAX) && (car_ctrl_wr.exit_mode <= CAR_EXIT_DISCARD);
-  assign car_cmd_legal = pwdata_r[CAR_CMD_W-1:0] == '0;
+  assign car_enter_wr = pwdata_r[CAR_ENTER_BIT];
+  assign car_exit_wr = pwdata_r[CAR_EXIT_BIT];
 
-  // Check MAINT_CMD; a start answers PSLVERR because no engine runs it
-  assign maint_cmd_legal = !pwdata_r[MAINT_START_BIT];
+  // Check the window base against the power of two at or above WAYS x S x 32 KiB. The check
+  // reads only registers, so it is registered to keep it off the write enables.
+  assign car_ways_log2 = ceil_log2_ways(car_ctrl_r.ways);
+  assign car_align_log2 = car_ways_log2 + CAR_ALIGN_W'(CAR_WAY_LOG2) +
+      CAR_ALIGN_W'(ctrl_r.slices_log2);
+  assign car_align_mask = (ADDR_W'(1) << car_align_log2) - ADDR_W'(1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      car_base_aligned_r <= 1'b0;
+    end else begin
+      car_base_aligned_r <= (car_base_r & car_align_mask) == '0;
+    end
+  end
+
+  always_comb begin
+    car_cmd_legal = 1'b1;
+    if (car_enter_wr && car_exit_wr) begin
+      car_cmd_legal = 1'b0;
+    end else if (car_enter_wr) begin
+      car_cmd_legal = !car_live && !car_busy && ctrl_r.enable && car_base_aligned_r;
+    end else if (car_exit_wr) begin
+      car_cmd_legal = car_live && !car_busy;
+    end
+  end
+
+  // Check MAINT_CMD: one command at a time, and a set/way command on an enabled slice
+  assign maint_start_wr = pwdata_r[MAINT_START_BIT];
+  assign maint_slice_legal = (pwdata_r[MAINT_SCOPE_LSB+:2] != MSCOPE_SETWAY) ||
+      ((32'(maint_sel_r.slice) >> ctrl_r.slices_log2) == 0);
+  assign maint_cmd_legal = !maint_start_wr || (!maint_busy && !car_busy &&
+      (pwdata_r[MAINT_OP_LSB+:2] != '0) && maint_slice_legal);
 
   // Select the check of the addressed register
   always_comb begin
@@ -320,7 +407,9 @@ module pt_regs
         maint_sel_r.slice <= pwdata_r[MAINT_SEL_SLICE_LSB+:SLICE_W];
       end
       if (write_en && sel_err_inj) begin
-        err_inj_r <= pwdata_r[ERR_INJ_W-1:0];
+        err_inj_r <= err_inj_t'(pwdata_r[ERR_INJ_W-1:0]);
+      end else if (inj_done) begin
+        err_inj_r.arm <= 1'b0;
       end
       if (write_en && sel_err_inj_bits) begin
         inj_bits_r.bit_a <= pwdata_r[INJ_BIT_A_LSB+:INJ_BIT_W];
@@ -347,11 +436,130 @@ module pt_regs
     );
   end
 
+  // Injection: only the chosen slice sees the arming. For LAUNCH_HOLD cycles after ERR_INJ
+  // is written the arming is withheld and a done is ignored, so a done of the previous
+  // arming cannot end the new one and the slice sees the arming drop before it starts.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inj_quiet_r <= '0;
+    end else begin
+      inj_quiet_r <= {inj_quiet_r[LAUNCH_HOLD-2:0], write_en && sel_err_inj};
+    end
+  end
+
+  assign inj_done = i_inj_done[err_inj_r.slice] && !(|inj_quiet_r);
+
+  always_comb begin
+    for (int unsigned s = 0; s < MAX_SLICES; s++) begin
+      o_inj[s] = '0;
+      if (err_inj_r.slice == slice_t'(s)) begin
+        o_inj[s].arm      = err_inj_r.arm && !(|inj_quiet_r);
+        o_inj[s].tag      = err_inj_r.tag;
+        o_inj[s].two_bits = err_inj_r.two_bits;
+        o_inj[s].bit_a    = inj_bits_r.bit_a;
+        o_inj[s].bit_b    = inj_bits_r.bit_b;
+      end
+    end
+  end
+
+  // Issue maintenance and CAR commands as one-cycle pulses after the write
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      maint_go_r     <= 1'b0;
+      car_enter_r    <= 1'b0;
+      car_exit_r     <= 1'b0;
+      maint_launch_r <= '0;
+      car_launch_r   <= '0;
+    end else begin
+      maint_go_r <= write_en && sel_maint_cmd && maint_start_wr;
+      car_enter_r <= write_en && sel_car_cmd && car_enter_wr;
+      car_exit_r <= write_en && sel_car_cmd && car_exit_wr;
+      maint_launch_r <= {
+        maint_launch_r[LAUNCH_HOLD-2:0], write_en && sel_maint_cmd && maint_start_wr
+      };
+      car_launch_r <= {
+        car_launch_r[LAUNCH_HOLD-2:0], write_en && sel_car_cmd && (car_enter_wr || car_exit_wr)
+      };
+    end
+  end
+
+  // Fill the walk command from the registers, which already hold the command's write
+  always_comb begin
+    walk_cmd           = '0;
+    walk_cmd.kind      = WCMD_MAINT;
+    walk_cmd.writeback = maint_cmd_r.op[0];
+    if (car_enter_r) begin
+      walk_cmd.kind      = WCMD_CAR_ENTER;
+      walk_cmd.writeback = 1'b1;
+    end else if (car_exit_r) begin
+      walk_cmd.kind      = (car_ctrl_r.exit_mode == CAR_EXIT_DISCARD) ? WCMD_CAR_DISCARD :
+          WCMD_CAR_FLUSH;
+      walk_cmd.writeback = car_ctrl_r.exit_mode == CAR_EXIT_FLUSH;
+    end
+    walk_cmd.op          = maint_cmd_r.op;
+    walk_cmd.scope       = maint_scope_e'(maint_cmd_r.scope);
+    walk_cmd.start       = maint_start_r[ADDR_W-1:OFFSET_W];
+    walk_cmd.last        = maint_end_r[ADDR_W-1:OFFSET_W];
+    walk_cmd.part        = maint_sel_r.part;
+    walk_cmd.set         = maint_sel_r.set;
+    walk_cmd.way         = maint_sel_r.way;
+    walk_cmd.car_ways    = car_ctrl_r.ways;
+    walk_cmd.car_base    = car_base_r[ADDR_W-1:OFFSET_W];
+    walk_cmd.car_part    = car_ctrl_r.part;
+    walk_cmd.slices_log2 = ctrl_r.slices_log2;
+  end
+
+  always_comb begin
+    o_maint_req             = '0;
+    o_maint_req.maint_start = maint_go_r;
+    o_maint_req.car_enter   = car_enter_r;
+    o_maint_req.car_exit    = car_exit_r;
+    o_maint_req.cmd         = walk_cmd;
+    o_maint_req.exit_mode   = car_ctrl_r.exit_mode;
+  end
+
+  // Error log and error counts
+  assign err_clear_valid    = write_en && sel_err_status && pwdata_r[ERR_VALID_BIT];
+  assign err_clear_overflow = write_en && sel_err_status && pwdata_r[ERR_OVERFLOW_BIT];
+  assign err_clear_counts   = write_en && sel_err_count;
+
+  pt_err_log u_err_log (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_slice_err_valid(i_slice_err_valid),
+    .i_slice_err      (i_slice_err),
+    .i_corrected      (i_corrected),
+    .i_mem_err_valid  (i_mem_err_valid),
+    .i_mem_err        (i_mem_err),
+    .i_clear_valid    (err_clear_valid),
+    .i_clear_overflow (err_clear_overflow),
+    .i_clear_counts   (err_clear_counts),
+    .o_valid          (err_valid),
+    .o_overflow       (err_overflow),
+    .o_entry          (err_entry),
+    .o_corrected      (err_corrected),
+    .o_uncorrectable  (err_uncorrectable),
+    .o_irq            (err_irq)
+  );
+
+  // Event counters
+  assign cnt_clear = write_en && sel_cnt_clear && pwdata_r[CNT_CLEAR_BIT];
+
+  pt_counters u_counters (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_evt        (i_evt),
+    .i_clear      (cnt_clear),
+    .o_occupancy  (cnt_occupancy),
+    .o_misses     (cnt_misses),
+    .o_hits       (cnt_hits),
+    .o_ret_inserts(cnt_ret_inserts),
+    .o_ret_hits   (cnt_ret_hits)
+  );
+
   // Interrupts: a new event wins over a clear in the same cycle
-  assign irq_set[IRQ_ERR_BIT]   = i_mem_err_valid;
-  assign o_inj                  = '0;
-  assign o_maint_req            = '0;
-  assign irq_set[IRQ_MAINT_BIT] = 1'b0;
+  assign irq_set[IRQ_ERR_BIT]   = err_irq;
+  assign irq_set[IRQ_MAINT_BIT] = i_maint_status.done;
   assign irq_clear              = (write_en && sel_irq_status) ? pwdata_r[IRQ_W-1:0] : '0;
   assign irq_status_nxt         = (irq_status_r & ~irq_clear) | irq_set;
   assign irq_enable_nxt         = (write_en && sel_irq_enable) ? pwdata_r[IRQ_W-1:0] : irq_enable_r;
@@ -427,7 +635,31 @@ module pt_regs
       if (sel_stash_base_hi[r]) read_word = stash_base_hi_rd[r];
       if (sel_stash_cfg[r]) read_word = stash_cfg_rd[r];
     end
+    if (sel_err_status) begin
+      read_word[ERR_VALID_BIT]                   = err_valid;
+      read_word[ERR_OVERFLOW_BIT]                = err_overflow;
+      read_word[ERR_KIND_LSB+:$bits(err_kind_e)] = err_entry.kind;
+    end
+    if (sel_err_loc) begin
+      read_word[ERR_LOC_SLICE_LSB+:SLICE_W]       = err_entry.slice;
+      read_word[ERR_LOC_SET_LSB+:SET_W]           = err_entry.set;
+      read_word[ERR_LOC_WAY_LSB+:WAY_W]           = err_entry.way;
+      read_word[ERR_LOC_SYNDROME_LSB+:SYNDROME_W] = err_entry.syndrome;
+    end
+    if (sel_err_addr_lo) read_word = {err_entry.addr[LINE_LO_W-1:0], OFFSET_W'(0)};
+    if (sel_err_addr_hi) read_word = word_t'(err_entry.addr[LINE_ADDR_W-1:LINE_LO_W]);
+    if (sel_err_count) begin
+      read_word[ERR_COUNT_W-1:0]                    = err_corrected;
+      read_word[ERR_UNCORRECTABLE_LSB+:ERR_COUNT_W] = err_uncorrectable;
+    end
     if (sel_err_inj) read_word = word_t'(err_inj_r);
+    for (int n = 0; n < NUM_PARTS; n++) begin
+      if (sel_cnt_occupancy[n]) read_word = word_t'(cnt_occupancy[n]);
+      if (sel_cnt_misses[n]) read_word = cnt_misses[n];
+      if (sel_cnt_hits[n]) read_word = cnt_hits[n];
+    end
+    if (sel_cnt_ret_inserts) read_word = cnt_ret_inserts;
+    if (sel_cnt_ret_hits) read_word = cnt_ret_hits;
     if (sel_err_inj_bits) begin
       read_word[INJ_BIT_A_LSB+:INJ_BIT_W] = inj_bits_r.bit_a;
       read_word[INJ_BIT_B_LSB+:INJ_BIT_W] = inj_bits_r.bit_b;
@@ -441,21 +673,22 @@ module pt_regs
 
   // Configuration
   always_comb begin
-    o_cfg = '0;
-    o_cfg.enable = ctrl_r.enable;
-    o_cfg.slices_log2 = ctrl_r.slices_log2;
-    o_cfg.policy_plru = ctrl_r.policy_plru;
-    o_cfg.ret_enable = ctrl_r.ret_enable;
+    o_cfg                = '0;
+    o_cfg.enable         = ctrl_r.enable;
+    o_cfg.slices_log2    = ctrl_r.slices_log2;
+    o_cfg.policy_plru    = ctrl_r.policy_plru;
+    o_cfg.ret_enable     = ctrl_r.ret_enable;
     o_cfg.probe_parallel = ctrl_r.probe_parallel;
-    o_cfg.alpha = sc_cfg_r.alpha;
-    o_cfg.sct_limit = sc_cfg_r.sct_limit;
-    o_cfg.part_mask = part_mask_r;
-    o_cfg.car_live = car_live;
-    o_cfg.car_base = car_base_r;
-    o_cfg.car_size = ADDR_W'(car_ctrl_r.ways) << (CAR_WAY_LOG2 + 32'(ctrl_r.slices_log2));
-    o_cfg.lock_mask = car_live ? way_mask_t'((LOCK_W'(1) << car_ctrl_r.ways) - LOCK_W'(1)) : '0;
-    o_cfg.car_part = car_ctrl_r.part;
-    o_cfg.stash = stash_win;
+    o_cfg.alpha          = sc_cfg_r.alpha;
+    o_cfg.sct_limit      = sc_cfg_r.sct_limit;
+    o_cfg.part_mask      = part_mask_r;
+    o_cfg.car_live       = i_maint_status.car_live;
+    o_cfg.car_base       = car_base_r;
+    o_cfg.car_size       = ADDR_W'(car_ctrl_r.ways) << (CAR_WAY_LOG2 + 32'(ctrl_r.slices_log2));
+    o_cfg.lock_mask      = i_maint_status.lock_mask;
+    o_cfg.noretain       = i_maint_status.noretain;
+    o_cfg.car_part       = car_ctrl_r.part;
+    o_cfg.stash          = stash_win;
   end
 
   // APB handshake
@@ -516,8 +749,19 @@ module pt_regs
         sel_stash_base_lo,
         sel_stash_base_hi,
         sel_stash_cfg,
+        sel_err_status,
+        sel_err_loc,
+        sel_err_addr_lo,
+        sel_err_addr_hi,
+        sel_err_count,
         sel_err_inj,
-        sel_err_inj_bits
+        sel_err_inj_bits,
+        sel_cnt_occupancy,
+        sel_cnt_misses,
+        sel_cnt_hits,
+        sel_cnt_ret_inserts,
+        sel_cnt_ret_hits,
+        sel_cnt_clear
       }
   ));
 
@@ -543,6 +787,44 @@ module pt_regs
   a_irq_err_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_irq_err == (irq_status_r[IRQ_ERR_BIT] && irq_enable_r[IRQ_ERR_BIT]));
+
+  // Commands leave only as legal single pulses
+  a_one_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {maint_go_r, car_enter_r, car_exit_r}
+  ));
+
+  a_maint_start_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      maint_go_r |-> (maint_cmd_r.op != '0) && !$past(
+      i_maint_status.maint_busy
+  ));
+
+  a_car_enter_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) car_enter_r |-> ctrl_r.enable && !$past(
+      i_maint_status.car_live
+  ) && !$past(
+      i_maint_status.car_busy
+  ));
+
+  a_car_exit_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) car_exit_r |-> $past(
+      i_maint_status.car_live
+  ) && !$past(
+      i_maint_status.car_busy
+  ));
+
+  // Only the chosen slice sees an arming
+  logic [MAX_SLICES-1:0] inj_arms;
+
+  always_comb begin
+    for (int unsigned s = 0; s < MAX_SLICES; s++) begin
+      inj_arms[s] = o_inj[s].arm;
+    end
+  end
+
+  a_inj_one_slice :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(inj_arms));
 
   a_irq_maint_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

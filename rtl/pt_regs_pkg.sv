@@ -37,9 +37,18 @@ package pt_regs_pkg;
   localparam int unsigned CAR_EXIT_LSB = 8;
   localparam int unsigned CAR_PART_LSB = 12;
   localparam logic [CAR_WAYS_W-1:0] CAR_WAYS_MAX = CAR_WAYS_W'(NUM_WAYS);
-  localparam int unsigned CAR_CMD_W = 2;
   localparam int unsigned CAR_WAY_LOG2 = 15;
-  localparam int unsigned LOCK_W = NUM_WAYS + 1;
+  localparam int unsigned CAR_ALIGN_W = $clog2(ADDR_W);
+
+  // Smallest k with 2^k >= ways, for ways of 1 to 16
+  function automatic logic [CAR_ALIGN_W-1:0] ceil_log2_ways(input logic [CAR_WAYS_W-1:0] ways);
+    logic [CAR_ALIGN_W-1:0] k;
+    k = '0;
+    for (int unsigned i = 1; i < CAR_WAYS_W; i++) begin
+      if ((CAR_WAYS_W'(1) << (i - 1)) < ways) k = CAR_ALIGN_W'(i);
+    end
+    return k;
+  endfunction
 
   // MAINT_CMD and MAINT_SEL fields
   localparam int unsigned MAINT_OP_LSB = 0;
@@ -50,6 +59,45 @@ package pt_regs_pkg;
   localparam int unsigned MAINT_SEL_WAY_LSB = 16;
   localparam int unsigned MAINT_SEL_SLICE_LSB = 20;
 
+  // ERR_STATUS, ERR_LOC and ERR_COUNT fields
+  localparam int unsigned ERR_VALID_BIT = 0;
+  localparam int unsigned ERR_OVERFLOW_BIT = 1;
+  localparam int unsigned ERR_KIND_LSB = 2;
+  localparam int unsigned ERR_LOC_SLICE_LSB = 0;
+  localparam int unsigned ERR_LOC_SET_LSB = 4;
+  localparam int unsigned ERR_LOC_WAY_LSB = 16;
+  localparam int unsigned ERR_LOC_SYNDROME_LSB = 24;
+  localparam int unsigned ERR_COUNT_W = 16;
+  localparam int unsigned ERR_UNCORRECTABLE_LSB = 16;
+  localparam int unsigned LINE_LO_W = APB_DATA_W - OFFSET_W;
+
+  // Error sources: three a slice (data array, tag lookup, fill), then the memory port
+  localparam int unsigned ERR_SRC_DATA = 0;
+  localparam int unsigned NUM_ERR_SRC = MAX_SLICES * SLICE_ERR_SRC + 1;
+  localparam int unsigned ERR_SRC_MEM = NUM_ERR_SRC - 1;
+
+  // Per-cycle increments of the error counts: up to four words per data report, and up to
+  // seven corrected words a slice
+  localparam int unsigned ERR_WORDS_W = 3;
+  localparam int unsigned ERR_INC_W = 5;
+  localparam int unsigned CORRECTED_W = 3;
+
+  // Event counters: at most one event of a kind per slice a cycle
+  localparam int unsigned CNT_STRIDE = 16;
+  localparam int unsigned CNT_OCCUPANCY_OFFSET = 0;
+  localparam int unsigned CNT_MISSES_OFFSET = 4;
+  localparam int unsigned CNT_HITS_OFFSET = 8;
+  localparam int unsigned EVT_INC_W = $clog2(MAX_SLICES + 1);
+  localparam int unsigned OCC_MAX = MAX_SLICES * NUM_SETS * NUM_WAYS;
+  localparam int unsigned CNT_CLEAR_BIT = 0;
+
+  // CAR_CMD bits
+  localparam int unsigned CAR_ENTER_BIT = 0;
+  localparam int unsigned CAR_EXIT_BIT = 1;
+
+  // Cycles a new command shows busy before the controller's own busy flag takes over
+  localparam int unsigned LAUNCH_HOLD = 2;
+
   // ERR_INJ and ERR_INJ_BITS fields
   localparam int unsigned ERR_INJ_W = 5;
   localparam int unsigned INJ_BIT_W = 9;
@@ -57,6 +105,8 @@ package pt_regs_pkg;
   localparam int unsigned INJ_BIT_B_LSB = 16;
 
   typedef logic [APB_DATA_W-1:0] word_t;
+  typedef logic [OCC_W-1:0] occ_count_t;
+  typedef logic [CNT_W-1:0] evt_count_t;
 
   // CTRL
   typedef struct packed {
@@ -94,6 +144,14 @@ package pt_regs_pkg;
     logic [INJ_BIT_W-1:0] bit_b;
     logic [INJ_BIT_W-1:0] bit_a;
   } inj_bits_t;
+
+  typedef struct packed {
+    logic   two_bits;
+    slice_t slice;
+    logic   tag;
+    logic   arm;
+  } err_inj_t;
+
 
   // STASHr_CFG fields
   localparam int unsigned STASH_BUF_SIZE_LSB = 0;

@@ -1,0 +1,190 @@
+// Event counters
+
+module pt_counters
+  import pt_pkg::*;
+  import pt_regs_pkg::*;
+(
+  input logic i_clk,
+  input logic i_rst_n,
+
+  // Events of every slice, and CNT_CLEAR
+  input slice_evt_t [MAX_SLICES-1:0] i_evt,
+  input logic                        i_clear,
+
+  output logic [NUM_PARTS-1:0][OCC_W-1:0] o_occupancy,
+  output logic [NUM_PARTS-1:0][CNT_W-1:0] o_misses,
+  output logic [NUM_PARTS-1:0][CNT_W-1:0] o_hits,
+  output logic [    CNT_W-1:0]            o_ret_inserts,
+  output logic [    CNT_W-1:0]            o_ret_hits
+);
+
+  typedef logic [EVT_INC_W-1:0] evt_inc_t;
+
+  slice_evt_t [MAX_SLICES-1:0]            evt_r;
+
+  evt_inc_t   [ NUM_PARTS-1:0]            hit_inc;
+  evt_inc_t   [ NUM_PARTS-1:0]            miss_inc;
+  evt_inc_t   [ NUM_PARTS-1:0]            occ_up;
+  evt_inc_t   [ NUM_PARTS-1:0]            occ_down;
+  evt_inc_t                               ret_insert_inc;
+  evt_inc_t                               ret_hit_inc;
+
+  evt_inc_t   [ NUM_PARTS-1:0]            hit_inc_r;
+  evt_inc_t   [ NUM_PARTS-1:0]            miss_inc_r;
+  evt_inc_t   [ NUM_PARTS-1:0]            occ_up_r;
+  evt_inc_t   [ NUM_PARTS-1:0]            occ_down_r;
+  evt_inc_t                               ret_insert_inc_r;
+  evt_inc_t                               ret_hit_inc_r;
+
+  logic       [ NUM_PARTS-1:0][OCC_W-1:0] occupancy_r;
+  logic       [ NUM_PARTS-1:0][CNT_W-1:0] misses_r;
+  logic       [ NUM_PARTS-1:0][CNT_W-1:0] hits_r;
+  logic       [     CNT_W-1:0]            ret_inserts_r;
+  logic       [     CNT_W-1:0]            ret_hits_r;
+
+  // Register the events where they arrive
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evt_r <= '0;
+    end else begin
+      evt_r <= i_evt;
+      if (i_clear) begin
+        for (int unsigned s = 0; s < MAX_SLICES; s++) begin
+          evt_r[s].hit        <= 1'b0;
+          evt_r[s].miss       <= 1'b0;
+          evt_r[s].ret_insert <= 1'b0;
+          evt_r[s].ret_hit    <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Count the events of each partition in the cycle
+  always_comb begin
+    ret_insert_inc = '0;
+    ret_hit_inc    = '0;
+    for (int unsigned p = 0; p < NUM_PARTS; p++) begin
+      hit_inc[p]  = '0;
+      miss_inc[p] = '0;
+      occ_up[p]   = '0;
+      occ_down[p] = '0;
+      for (int unsigned s = 0; s < MAX_SLICES; s++) begin
+        hit_inc[p] = hit_inc[p] + evt_inc_t'(evt_r[s].hit && (evt_r[s].access_part == part_t'(p)));
+        miss_inc[p] = miss_inc[p] +
+            evt_inc_t'(evt_r[s].miss && (evt_r[s].access_part == part_t'(p)));
+        occ_up[p] = occ_up[p] + evt_inc_t'(evt_r[s].occ_inc && (evt_r[s].inc_part == part_t'(p)));
+        occ_down[p] = occ_down[p] +
+            evt_inc_t'(evt_r[s].occ_dec && (evt_r[s].dec_part == part_t'(p)));
+      end
+    end
+    for (int unsigned s = 0; s < MAX_SLICES; s++) begin
+      ret_insert_inc = ret_insert_inc + evt_inc_t'(evt_r[s].ret_insert);
+      ret_hit_inc    = ret_hit_inc + evt_inc_t'(evt_r[s].ret_hit);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hit_inc_r        <= '0;
+      miss_inc_r       <= '0;
+      occ_up_r         <= '0;
+      occ_down_r       <= '0;
+      ret_insert_inc_r <= '0;
+      ret_hit_inc_r    <= '0;
+    end else begin
+      hit_inc_r        <= i_clear ? '0 : hit_inc;
+      miss_inc_r       <= i_clear ? '0 : miss_inc;
+      occ_up_r         <= occ_up;
+      occ_down_r       <= occ_down;
+      ret_insert_inc_r <= i_clear ? '0 : ret_insert_inc;
+      ret_hit_inc_r    <= i_clear ? '0 : ret_hit_inc;
+    end
+  end
+
+  // Occupancy follows every install and removal, and no write clears it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      occupancy_r <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PARTS; p++) begin
+        occupancy_r[p] <= occupancy_r[p] + OCC_W'(occ_up_r[p]) - OCC_W'(occ_down_r[p]);
+      end
+    end
+  end
+
+  // Event counters wrap. CNT_CLEAR also drops the events still on their way.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      misses_r      <= '0;
+      hits_r        <= '0;
+      ret_inserts_r <= '0;
+      ret_hits_r    <= '0;
+    end else if (i_clear) begin
+      misses_r      <= '0;
+      hits_r        <= '0;
+      ret_inserts_r <= '0;
+      ret_hits_r    <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PARTS; p++) begin
+        misses_r[p] <= misses_r[p] + CNT_W'(miss_inc_r[p]);
+        hits_r[p]   <= hits_r[p] + CNT_W'(hit_inc_r[p]);
+      end
+      ret_inserts_r <= ret_inserts_r + CNT_W'(ret_insert_inc_r);
+      ret_hits_r    <= ret_hits_r + CNT_W'(ret_hit_inc_r);
+    end
+  end
+
+  assign o_occupancy   = occupancy_r;
+  assign o_misses      = misses_r;
+  assign o_hits        = hits_r;
+  assign o_ret_inserts = ret_inserts_r;
+  assign o_ret_hits    = ret_hits_r;
+
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  default disable iff (!i_rst_n);
+
+  logic [OCC_W+2:0] occupancy_total;
+
+  always_comb begin
+    occupancy_total = '0;
+    for (int unsigned p = 0; p < NUM_PARTS; p++) begin
+      occupancy_total = occupancy_total + (OCC_W + 3)'(occupancy_r[p]);
+    end
+  end
+
+  // A hit and a miss are never reported for one access
+  for (genvar s = 0; s < MAX_SLICES; s++) begin : g_check
+    a_hit_or_miss :
+    assert property (!(i_evt[s].hit && i_evt[s].miss));
+  end
+
+  // Occupancy never removes a line it did not count, and never exceeds the capacity
+  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_occupancy
+    a_no_underflow :
+    assert property ((OCC_W + 1)'(occupancy_r[p]) + (OCC_W + 1)'(occ_up_r[p]) >=
+        (OCC_W + 1)'(occ_down_r[p]));
+  end
+
+  a_within_capacity :
+  assert property (occupancy_total <= (OCC_W + 3)'(OCC_MAX));
+
+  // Counters change only by their events
+  a_ret_inserts_step :
+  assert property (!$past(
+      i_clear
+  ) |-> ret_inserts_r == $past(
+      ret_inserts_r
+  ) + CNT_W'($past(
+      ret_insert_inc_r
+  )));
+
+  a_cleared :
+  assert property ($past(
+      i_clear
+  ) |-> (misses_r == '0) && (hits_r == '0) && (ret_inserts_r == '0) && (ret_hits_r == '0));
+`endif
+
+endmodule
