@@ -39,9 +39,18 @@
 #define PT_LLC_CNT_RET_HITS       0x284u
 #define PT_LLC_CNT_CLEAR          0x28Cu
 
+/* Counts */
+#define PT_LLC_NUM_PARTS          8u
+#define PT_LLC_NUM_STASH          3u
+#define PT_LLC_NUM_SLICES         4u
+#define PT_LLC_NUM_WAYS           16u
+
 /* Fixed values */
 #define PT_LLC_ID_VALUE           0x50544C43u
 #define PT_LLC_VERSION_VALUE      0x00010000u
+
+/* Upper part of a 40-bit address in the _HI registers */
+#define PT_LLC_ADDR_HI_MASK       0xFFu
 
 /* CTRL fields */
 #define PT_LLC_CTRL_ENABLE        (1u << 0)
@@ -53,6 +62,7 @@
 #define PT_LLC_CTRL_POLICY_PLRU   (1u << 3)
 #define PT_LLC_CTRL_RET_EN        (1u << 4)
 #define PT_LLC_CTRL_PROBE_PAR     (1u << 5)
+#define PT_LLC_CTRL_RESET         PT_LLC_CTRL_SLICES_4
 
 /* STATUS fields */
 #define PT_LLC_STATUS_INIT_DONE   (1u << 0)
@@ -64,53 +74,131 @@
 #define PT_LLC_STATUS_MAINT_BUSY  (1u << 6)
 
 /* SC_CFG fields */
+#define PT_LLC_SC_CFG_ALPHA_SHIFT     0u
 #define PT_LLC_SC_CFG_ALPHA_MASK      0x3Fu
 #define PT_LLC_SC_CFG_SCT_LIMIT_SHIFT 8u
 #define PT_LLC_SC_CFG_SCT_LIMIT_MASK  (7u << 8)
+#define PT_LLC_SC_CFG_SCT_LIMIT_MAX   4u
+#define PT_LLC_SC_CFG_RESET           (13u | (4u << 8))
 
 /* IRQ_STATUS and IRQ_ENABLE fields */
 #define PT_LLC_IRQ_ERR            (1u << 0)
 #define PT_LLC_IRQ_MAINT_DONE     (1u << 1)
 
+/* PART_MASKn */
+#define PT_LLC_PART_MASK_MASK     0xFFFFu
+#define PT_LLC_PART_MASK_RESET    0xFFFFu
+
 /* CAR_CTRL and CAR_CMD fields */
+#define PT_LLC_CAR_CTRL_WAYS_SHIFT 0u
 #define PT_LLC_CAR_CTRL_WAYS_MASK  0x1Fu
 #define PT_LLC_CAR_CTRL_EXIT_SHIFT 8u
+#define PT_LLC_CAR_CTRL_EXIT_MASK  (3u << 8)
 #define PT_LLC_CAR_CTRL_PART_SHIFT 12u
+#define PT_LLC_CAR_CTRL_PART_MASK  (7u << 12)
+#define PT_LLC_CAR_CTRL_RESET      1u
 #define PT_LLC_CAR_EXIT_KEEP       0u
 #define PT_LLC_CAR_EXIT_FLUSH      1u
 #define PT_LLC_CAR_EXIT_DISCARD    2u
 #define PT_LLC_CAR_CMD_ENTER       (1u << 0)
 #define PT_LLC_CAR_CMD_EXIT        (1u << 1)
 
-/* MAINT_CMD and MAINT_SEL fields */
+/* MAINT_CMD fields */
+#define PT_LLC_MAINT_OP_SHIFT       0u
+#define PT_LLC_MAINT_OP_MASK        3u
 #define PT_LLC_MAINT_OP_CLEAN       1u
 #define PT_LLC_MAINT_OP_INVAL       2u
 #define PT_LLC_MAINT_OP_CLEAN_INVAL 3u
 #define PT_LLC_MAINT_SCOPE_SHIFT    4u
+#define PT_LLC_MAINT_SCOPE_MASK     (3u << 4)
 #define PT_LLC_MAINT_SCOPE_RANGE    0u
 #define PT_LLC_MAINT_SCOPE_PART     1u
 #define PT_LLC_MAINT_SCOPE_SET_WAY  2u
 #define PT_LLC_MAINT_SCOPE_ALL      3u
 #define PT_LLC_MAINT_START          (1u << 8)
 #define PT_LLC_MAINT_BUSY           (1u << 31)
-#define PT_LLC_MAINT_SEL_SET_SHIFT  4u
-#define PT_LLC_MAINT_SEL_WAY_SHIFT  16u
-#define PT_LLC_MAINT_SEL_SLICE_SHIFT 20u
 
-/* STASH_CFG fields */
-#define PT_LLC_STASH_BUF_SIZE_MASK  0x3u
+/* MAINT_SEL fields */
+#define PT_LLC_MAINT_SEL_PART_SHIFT  0u
+#define PT_LLC_MAINT_SEL_PART_MASK   7u
+#define PT_LLC_MAINT_SEL_SET_SHIFT   4u
+#define PT_LLC_MAINT_SEL_SET_MASK    (0x1FFu << 4)
+#define PT_LLC_MAINT_SEL_WAY_SHIFT   16u
+#define PT_LLC_MAINT_SEL_WAY_MASK    (0xFu << 16)
+#define PT_LLC_MAINT_SEL_SLICE_SHIFT 20u
+#define PT_LLC_MAINT_SEL_SLICE_MASK  (3u << 20)
+
+/* STASHr_CFG fields */
+#define PT_LLC_STASH_BUF_SIZE_SHIFT  0u
+#define PT_LLC_STASH_BUF_SIZE_MASK   0x3u
+#define PT_LLC_STASH_BUF_2K          0u
+#define PT_LLC_STASH_BUF_4K          1u
+#define PT_LLC_STASH_BUF_8K          2u
+#define PT_LLC_STASH_BUF_16K         3u
 #define PT_LLC_STASH_HDR_LINES_SHIFT 4u
-#define PT_LLC_STASH_NUM_BUFS_SHIFT 16u
-#define PT_LLC_STASH_PART_SHIFT     28u
-#define PT_LLC_STASH_EN             (1u << 31)
+#define PT_LLC_STASH_HDR_LINES_MASK  (0xFu << 4)
+#define PT_LLC_STASH_HDR_LINES_MAX   8u
+#define PT_LLC_STASH_NUM_BUFS_SHIFT  16u
+#define PT_LLC_STASH_NUM_BUFS_MASK   (0x7FFu << 16)
+#define PT_LLC_STASH_PART_SHIFT      28u
+#define PT_LLC_STASH_PART_MASK       (7u << 28)
+#define PT_LLC_STASH_EN              (1u << 31)
+#define PT_LLC_STASH_CFG_RESET       ((1u << 4) | (1u << 16))
 
 /* ERR_STATUS fields */
 #define PT_LLC_ERR_VALID            (1u << 0)
 #define PT_LLC_ERR_OVERFLOW         (1u << 1)
 #define PT_LLC_ERR_KIND_SHIFT       2u
+#define PT_LLC_ERR_KIND_MASK        (7u << 2)
+#define PT_LLC_ERR_KIND_DATA        0u
+#define PT_LLC_ERR_KIND_TAG         1u
+#define PT_LLC_ERR_KIND_MEM_READ    2u
+#define PT_LLC_ERR_KIND_MEM_WRITE   3u
+
+/* ERR_LOC fields */
+#define PT_LLC_ERR_LOC_SLICE_SHIFT    0u
+#define PT_LLC_ERR_LOC_SLICE_MASK     3u
+#define PT_LLC_ERR_LOC_SET_SHIFT      4u
+#define PT_LLC_ERR_LOC_SET_MASK       (0x1FFu << 4)
+#define PT_LLC_ERR_LOC_WAY_SHIFT      16u
+#define PT_LLC_ERR_LOC_WAY_MASK       (0xFu << 16)
+#define PT_LLC_ERR_LOC_SYNDROME_SHIFT 24u
+#define PT_LLC_ERR_LOC_SYNDROME_MASK  (0xFFu << 24)
+
+/* ERR_COUNT fields */
+#define PT_LLC_ERR_COUNT_CORRECTED_SHIFT     0u
+#define PT_LLC_ERR_COUNT_CORRECTED_MASK      0xFFFFu
+#define PT_LLC_ERR_COUNT_UNCORRECTABLE_SHIFT 16u
+#define PT_LLC_ERR_COUNT_UNCORRECTABLE_MASK  (0xFFFFu << 16)
+
+/* ERR_INJ and ERR_INJ_BITS fields */
+#define PT_LLC_ERR_INJ_ARM          (1u << 0)
+#define PT_LLC_ERR_INJ_TAG          (1u << 1)
+#define PT_LLC_ERR_INJ_SLICE_SHIFT  2u
+#define PT_LLC_ERR_INJ_SLICE_MASK   (3u << 2)
+#define PT_LLC_ERR_INJ_DOUBLE       (1u << 4)
+#define PT_LLC_ERR_INJ_BIT_A_SHIFT  0u
+#define PT_LLC_ERR_INJ_BIT_A_MASK   0x1FFu
+#define PT_LLC_ERR_INJ_BIT_B_SHIFT  16u
+#define PT_LLC_ERR_INJ_BIT_B_MASK   (0x1FFu << 16)
+
+/* Bit positions for ERR_INJ_BITS: a data row and a tag entry */
+#define PT_LLC_ROW_DATA_BIT(w, b)   (64u * (w) + (b))
+#define PT_LLC_ROW_CHECK_BIT(w, b)  (256u + 8u * (w) + (b))
+#define PT_LLC_TAG_META_CODE_SHIFT  0u
+#define PT_LLC_TAG_PART_SHIFT       6u
+#define PT_LLC_TAG_SOURCE_SHIFT     9u
+#define PT_LLC_TAG_RETAINED_BIT     18u
+#define PT_LLC_TAG_VALID_BIT        19u
+#define PT_LLC_TAG_PARITY_BIT       20u
+#define PT_LLC_TAG_TAG_SHIFT        21u
+
+/* CNT_CLEAR fields */
+#define PT_LLC_CNT_CLEAR_ALL        (1u << 0)
 
 /* AXI user encodings */
 #define PT_LLC_AXUSER_PART(p)       ((p) & 7u)
 #define PT_LLC_AWUSER_STASH         (1u << 3)
+#define PT_LLC_M_AWUSER_POISON      (1u << 0)
 
 #endif
