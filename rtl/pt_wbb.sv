@@ -68,7 +68,8 @@ module pt_wbb
   // Occupancy and order
   // The head's data is valid one cycle after a read of an unchanged head. A
   // pop moves the head, so hand-offs come at most every other cycle, which
-  // matches the two W beats of a line.
+  // matches the two W beats of a line. The head's address is therefore shown
+  // a cycle before the head is offered, and the memory port relies on that.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r   <= '0;
@@ -118,6 +119,10 @@ module pt_wbb
 
   a_mem_stable :
   assert property (o_mem_valid && !i_mem_ready |=> o_mem_valid && $stable(o_mem));
+
+  // The memory port checks the head's address a cycle before it takes the head
+  a_mem_addr_ahead :
+  assert property (o_mem_valid |-> $past(o_mem.addr) == o_mem.addr);
 
   // Occupancy
   a_no_overflow :
