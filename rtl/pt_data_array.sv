@@ -60,6 +60,7 @@ module pt_data_array
   logic                                                inj_taken_r;
   logic                                                inj_done_r;
   logic         [       NUM_ACCESS-1:0]                row_written;
+  logic         [       NUM_ACCESS-1:0]                inj_flip_sel;
   logic         [       NUM_ACCESS-1:0]                inj_pick;
   row_flip_t    [       NUM_ACCESS-1:0]                inj_row_flip;
   logic                                                inject;
@@ -79,6 +80,8 @@ module pt_data_array
   row_count_t   [            LANES-1:0]                lane_corrected;
   ecc_check_t   [            LANES-1:0]                lane_syndrome;
   err_rep_t     [            LANES-1:0]                lane_report;
+  logic         [            LANES-1:0]                lane_ue_r;
+  err_rep_t     [            LANES-1:0]                lane_report_r;
   err_rep_t     [  ERR_QUEUE_DEPTH-1:0]                queue_r;
   err_rep_t     [  ERR_QUEUE_DEPTH-1:0]                queue_nxt;
   logic         [ERR_QUEUE_COUNT_W-1:0]                queue_count_r;
@@ -86,6 +89,7 @@ module pt_data_array
   logic                                                queue_drop;
   logic         [  CORRECTED_ACC_W-1:0]                corrected_acc_r;
   logic         [  CORRECTED_ACC_W-1:0]                corrected_in;
+  logic         [  CORRECTED_ACC_W-1:0]                corrected_in_r;
   logic         [  CORRECTED_ACC_W-1:0]                corrected_out;
 
   // Decode the command
@@ -199,20 +203,23 @@ module pt_data_array
   end
 
   // Pick the row to corrupt. Rows written in one cycle belong to different commands, and the
-  // oldest command's row counts as written first.
+  // oldest command's row counts as written first. The new command's row 0 gets the flips
+  // whenever no older row is written, also when it is not a write, so that the wide flip
+  // select never waits for the command's decode.
   always_comb begin
     for (int unsigned s = 0; s < NUM_ACCESS; s++) begin
       row_written[s] = access[s].valid && access[s].write;
     end
-    inj_pick[SRC_MERGE1] = row_written[SRC_MERGE1];
-    inj_pick[SRC_MERGE0] = row_written[SRC_MERGE0] && !row_written[SRC_MERGE1];
-    inj_pick[SRC_ROW1]   = row_written[SRC_ROW1] && !row_written[SRC_MERGE1] &&
+    inj_flip_sel[SRC_MERGE1] = row_written[SRC_MERGE1];
+    inj_flip_sel[SRC_MERGE0] = row_written[SRC_MERGE0] && !row_written[SRC_MERGE1];
+    inj_flip_sel[SRC_ROW1]   = row_written[SRC_ROW1] && !row_written[SRC_MERGE1] &&
         !row_written[SRC_MERGE0];
-    inj_pick[SRC_ROW0]   = row_written[SRC_ROW0] && !row_written[SRC_MERGE1] &&
-        !row_written[SRC_MERGE0] && !row_written[SRC_ROW1];
-    inj_pick = inj_pick & {NUM_ACCESS{inj_live_r && !inj_taken_r}};
+    inj_flip_sel[SRC_ROW0]   = !row_written[SRC_MERGE1] && !row_written[SRC_MERGE0] &&
+        !row_written[SRC_ROW1];
+    inj_flip_sel = inj_flip_sel & {NUM_ACCESS{inj_live_r && !inj_taken_r}};
+    inj_pick = inj_flip_sel & row_written;
     for (int unsigned s = 0; s < NUM_ACCESS; s++) begin
-      inj_row_flip[s] = inj_flip_r & {BANK_ROW_W{inj_pick[s]}};
+      inj_row_flip[s] = inj_flip_r & {BANK_ROW_W{inj_flip_sel[s]}};
     end
   end
 
@@ -359,6 +366,21 @@ module pt_data_array
     end
   end
 
+  // Register the reports and the corrected words of the cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_ue_r      <= '0;
+      corrected_in_r <= '0;
+    end else begin
+      lane_ue_r      <= lane_ue;
+      corrected_in_r <= corrected_in;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    lane_report_r <= lane_report;
+  end
+
   // Queue the reports, one out a cycle. Both lanes can report in one cycle when a partial
   // write and a read are issued back to back, and lane 1 holds the older command.
   always_comb begin
@@ -375,9 +397,9 @@ module pt_data_array
       fill = 0;
     end
     for (int lane = LANES - 1; lane >= 0; lane--) begin
-      if (lane_ue[lane]) begin
+      if (lane_ue_r[lane]) begin
         if (fill < ERR_QUEUE_DEPTH) begin
-          queue_nxt[fill] = lane_report[lane];
+          queue_nxt[fill] = lane_report_r[lane];
           fill            = fill + 1;
         end else begin
           queue_drop = 1'b1;
@@ -403,7 +425,7 @@ module pt_data_array
       corrected_acc_r <= '0;
     end else begin
       queue_count_r   <= queue_count_nxt;
-      corrected_acc_r <= corrected_acc_r - corrected_out + corrected_in;
+      corrected_acc_r <= corrected_acc_r - corrected_out + corrected_in_r;
     end
   end
 
@@ -418,7 +440,7 @@ module pt_data_array
 
   a_corrected_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ({1'b0, corrected_acc_r} - {1'b0, corrected_out} + {1'b0, corrected_in}) <
+      ({1'b0, corrected_acc_r} - {1'b0, corrected_out} + {1'b0, corrected_in_r}) <
       (CORRECTED_ACC_W + 1)'(1 << CORRECTED_ACC_W));
 
   a_queue_count_range :
