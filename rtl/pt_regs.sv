@@ -483,7 +483,8 @@ module pt_regs
     end
   end
 
-  // Fill the walk command from the registers, which already hold the command's write
+  // Fill the walk command from the registers, which already hold the command's write. The
+  // command has no slice field, so a set/way command names its slice in the low bits of start.
   always_comb begin
     walk_cmd           = '0;
     walk_cmd.kind      = WCMD_MAINT;
@@ -507,6 +508,9 @@ module pt_regs
     walk_cmd.car_base    = car_base_r[ADDR_W-1:OFFSET_W];
     walk_cmd.car_part    = car_ctrl_r.part;
     walk_cmd.slices_log2 = ctrl_r.slices_log2;
+    if (maint_cmd_r.scope == MSCOPE_SETWAY) begin
+      walk_cmd.start = line_addr_t'(maint_sel_r.slice);
+    end
   end
 
   always_comb begin
