@@ -80,7 +80,7 @@ package pt_data_pkg;
   localparam int unsigned ERR_QUEUE_DEPTH = 4;
   localparam int unsigned ERR_QUEUE_COUNT_W = $clog2(ERR_QUEUE_DEPTH + 1);
 
-  // Corrected words not yet passed on; o_corrected passes at most CORRECTED_MAX a cycle
+  // Corrected words waiting to be passed on, at most CORRECTED_MAX a cycle
   localparam int unsigned CORRECTED_ACC_W = 5;
   localparam int unsigned CORRECTED_MAX = 7;
 
