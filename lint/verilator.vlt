@@ -15,3 +15,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pt_regs.sv" -match "*Signal is not used:
 // it needs.
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*Bits of signal are not used: 'i_cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*Bits of function variable are not used: 'cfg'*"
+
+// The set-cooperation package serves the pressure array, the decision, the
+// retention queue and the set walker, and each uses only some of its parameters.
+lint_off -rule UNUSEDPARAM -file "*rtl/pt_sc_pkg.sv"
+
+// The retention decision reads the thresholds and the lowest sets of the sweep
+// result, not its minimum and maximum.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pt_sc_decide.sv" -match "*Bits of signal are not used: 'i_sweep'*"

@@ -1,19 +1,21 @@
 // Retention queue
 
-/* verilator lint_off UNUSEDSIGNAL */
 module pt_retq
   import pt_pkg::*;
+  import pt_sc_pkg::*;
 (
   input logic i_clk,
   input logic i_rst_n,
 
   // Victims to retain, from P3 of a select pass, and their data from the data array
-  input  logic              i_push_valid,
-  input  retq_push_t        i_push,
-  output logic              o_room,
-  output logic [RETQ_W-1:0] o_push_idx,
-  input  logic              i_data_valid,
-  input  dres_t             i_data,
+  input  logic                    i_push_valid,
+  input  retq_push_t              i_push,
+  output logic                    o_room,
+  output logic       [RETQ_W-1:0] o_push_idx,
+  input  logic                    i_data_valid,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  dres_t                   i_data,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Lines and ways held for the hazard CAM and victim selection
   output logic       [RETQ_DEPTH-1:0] o_cam_valid,
@@ -29,7 +31,9 @@ module pt_retq
   input  logic       i_pass_ready,
   output retq_pass_t o_pass,
   input  logic       i_res_valid,
+  /* verilator lint_off UNUSEDSIGNAL */
   input  mres_t      i_res,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Lines that could not be retained, for the write-back buffer
   output logic      o_wb_valid,
@@ -38,21 +42,341 @@ module pt_retq
 
   output logic o_empty
 );
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign o_room         = 1'b0;
-  assign o_push_idx     = '0;
-  assign o_cam_valid    = '0;
-  assign o_cam_addr     = '0;
-  assign o_resv_valid   = '0;
-  assign o_resv_set     = '0;
-  assign o_resv_way     = '0;
-  assign o_victim_valid = '0;
-  assign o_victim_addr  = '0;
-  assign o_pass_valid   = 1'b0;
-  assign o_pass         = '0;
-  assign o_wb_valid     = 1'b0;
-  assign o_wb           = '0;
-  assign o_empty        = 1'b1;
+  localparam int unsigned ENTRIES = RETQ_DEPTH;
+  localparam int unsigned HALF_WORDS = WORDS_PER_LINE / 2;
+
+  typedef logic [ENTRIES-1:0] entry_vec_t;
+  typedef logic [RETQ_W-1:0] entry_idx_t;
+
+  retq_state_e  [ENTRIES-1:0]                     state_r;
+  retq_state_e  [ENTRIES-1:0]                     state_nxt;
+  retq_push_t   [ENTRIES-1:0]                     line_r;
+  logic         [ENTRIES-1:0]                     dirty_r;
+  line_data_t   [ENTRIES-1:0]                     data_r;
+  word_flags_t  [ENTRIES-1:0]                     poison_r;
+  logic         [ENTRIES-1:0][               1:0] halves_r;
+  logic         [ENTRIES-1:0][RETQ_BACKOFF_W-1:0] backoff_r;
+  way_t         [ENTRIES-1:0]                     way_r;
+  logic         [ENTRIES-1:0]                     victim_valid_r;
+  line_addr_t   [ENTRIES-1:0]                     victim_addr_r;
+  victim_info_t [ENTRIES-1:0]                     victim_info_r;
+  logic         [ENTRIES-1:0][       ENTRIES-1:0] older_r;
+
+  entry_vec_t                                     busy;
+  entry_vec_t                                     data_done;
+  entry_vec_t                                     push_hit;
+  entry_vec_t                                     data_hit;
+  entry_vec_t                                     res_hit;
+  entry_vec_t                                     pass_req;
+  entry_vec_t                                     pass_grant;
+  entry_vec_t                                     pass_taken;
+  entry_vec_t                                     wb_req;
+  entry_vec_t                                     wb_grant;
+  entry_vec_t                                     wb_taken;
+  entry_idx_t                                     free_idx;
+  logic                                           any_free;
+  entry_idx_t                                     pass_idx;
+  entry_idx_t                                     wb_idx;
+  logic                                           pass_hold_r;
+  entry_idx_t                                     pass_hold_idx_r;
+  logic                                           wb_hold_r;
+  entry_idx_t                                     wb_hold_idx_r;
+  logic                                           data_for_us;
+
+  // Find the entry a push takes
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      busy[e]      = state_r[e] != RQ_FREE;
+      data_done[e] = &halves_r[e];
+    end
+  end
+
+  pt_find_first #(
+    .N    (ENTRIES),
+    .IDX_W(RETQ_W)
+  ) u_free (
+    .i_bits (~busy),
+    .o_index(free_idx),
+    .o_any  (any_free)
+  );
+
+  assign o_room      = any_free;
+  assign o_push_idx  = free_idx;
+
+  // Decode the strobes of each entry
+  assign data_for_us = i_data_valid && (i_data.dst == DDST_RETQ);
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      push_hit[e] = i_push_valid && (free_idx == entry_idx_t'(e));
+      data_hit[e] = data_for_us && (i_data.slot[RETQ_W-1:0] == entry_idx_t'(e));
+      res_hit[e]  = i_res_valid && (i_res.idx[RETQ_W-1:0] == entry_idx_t'(e));
+    end
+  end
+
+  // Request passes and write-backs. An install waits for both halves of the line.
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      pass_req[e] = (state_r[e] == RQ_SELECT) || ((state_r[e] == RQ_INSTALL) && data_done[e]);
+      wb_req[e]   = (state_r[e] == RQ_EVICT) && data_done[e] && dirty_r[e];
+    end
+  end
+
+  // Grant the oldest requester. An offer that was not taken is held, so the payload stays
+  // stable until the pipeline takes it.
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      pass_grant[e] = pass_req[e];
+      wb_grant[e]   = wb_req[e];
+      for (int f = 0; f < ENTRIES; f++) begin
+        if (f != e) begin
+          pass_grant[e] &= !(pass_req[f] && older_r[f][e]);
+          wb_grant[e] &= !(wb_req[f] && older_r[f][e]);
+        end
+      end
+    end
+    pass_idx = '0;
+    wb_idx   = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (pass_grant[e]) pass_idx |= entry_idx_t'(e);
+      if (wb_grant[e]) wb_idx |= entry_idx_t'(e);
+    end
+    if (pass_hold_r) pass_idx = pass_hold_idx_r;
+    if (wb_hold_r) wb_idx = wb_hold_idx_r;
+  end
+
+  assign o_pass_valid = |pass_req;
+  assign o_wb_valid   = |wb_req;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      pass_taken[e] = o_pass_valid && i_pass_ready && (pass_idx == entry_idx_t'(e));
+      wb_taken[e]   = o_wb_valid && i_wb_ready && (wb_idx == entry_idx_t'(e));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pass_hold_r     <= 1'b0;
+      pass_hold_idx_r <= '0;
+      wb_hold_r       <= 1'b0;
+      wb_hold_idx_r   <= '0;
+    end else begin
+      pass_hold_r     <= o_pass_valid && !i_pass_ready;
+      pass_hold_idx_r <= pass_idx;
+      wb_hold_r       <= o_wb_valid && !i_wb_ready;
+      wb_hold_idx_r   <= wb_idx;
+    end
+  end
+
+  // Build the pass and the write-back of the granted entry
+  always_comb begin
+    o_pass.kind    = (state_r[pass_idx] == RQ_INSTALL) ? MOP_INSTALL : MOP_SELECT;
+    o_pass.idx     = pass_idx;
+    o_pass.addr    = line_r[pass_idx].addr;
+    o_pass.src_set = line_r[pass_idx].src_set;
+    o_pass.dest    = line_r[pass_idx].dest;
+    o_pass.slot    = line_r[pass_idx].slot;
+    o_pass.part    = line_r[pass_idx].part;
+    o_pass.way     = way_r[pass_idx];
+    o_pass.dirty   = dirty_r[pass_idx];
+    o_pass.poison  = poison_r[pass_idx];
+    o_pass.victim  = victim_info_r[pass_idx];
+    o_pass.data    = data_r[pass_idx];
+  end
+
+  assign o_wb.addr   = line_r[wb_idx].addr;
+  assign o_wb.mask   = '1;
+  assign o_wb.poison = poison_r[wb_idx];
+  assign o_wb.data   = data_r[wb_idx];
+
+  // Step each entry
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      state_nxt[e] = state_r[e];
+      unique case (state_r[e])
+        RQ_FREE: begin
+          if (push_hit[e]) state_nxt[e] = RQ_SELECT;
+        end
+
+        RQ_SELECT: begin
+          if (pass_taken[e]) state_nxt[e] = RQ_SELECT_WAIT;
+        end
+
+        RQ_SELECT_WAIT: begin
+          if (res_hit[e]) begin
+            unique case (i_res.kind)
+              MRES_SELECTED: state_nxt[e] = RQ_INSTALL;
+              MRES_RETRY:    state_nxt[e] = RQ_BACKOFF;
+              default:       state_nxt[e] = RQ_EVICT;
+            endcase
+          end
+        end
+
+        RQ_BACKOFF: begin
+          if (backoff_r[e] == '0) state_nxt[e] = RQ_SELECT;
+        end
+
+        RQ_INSTALL: begin
+          if (pass_taken[e]) state_nxt[e] = RQ_INSTALL_WAIT;
+        end
+
+        RQ_INSTALL_WAIT: begin
+          if (res_hit[e]) begin
+            state_nxt[e] = (i_res.kind == MRES_INSTALLED) ? RQ_FREE : RQ_SELECT;
+          end
+        end
+
+        RQ_EVICT: begin
+          if (data_done[e] && (!dirty_r[e] || wb_taken[e])) state_nxt[e] = RQ_FREE;
+        end
+
+        default: state_nxt[e] = RQ_FREE;
+      endcase
+    end
+  end
+
+  // Hold control state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r        <= {ENTRIES{RQ_FREE}};
+      halves_r       <= '0;
+      backoff_r      <= '0;
+      victim_valid_r <= '0;
+      older_r        <= '0;
+    end else begin
+      state_r <= state_nxt;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (push_hit[e]) begin
+          halves_r[e] <= '0;
+        end else if (data_hit[e]) begin
+          halves_r[e][i_data.half] <= 1'b1;
+        end
+
+        if ((state_r[e] == RQ_SELECT_WAIT) && res_hit[e]) begin
+          backoff_r[e] <= RETQ_BACKOFF_W'(RETQ_BACKOFF_CYCLES - 1);
+        end else if (state_r[e] == RQ_BACKOFF) begin
+          backoff_r[e] <= backoff_r[e] - 1'b1;
+        end
+
+        if ((state_r[e] == RQ_SELECT_WAIT) && res_hit[e]) begin
+          victim_valid_r[e] <= i_res.victim_valid;
+        end
+
+        // Make every entry already in use older than a new one
+        if (push_hit[e]) begin
+          for (int f = 0; f < ENTRIES; f++) begin
+            older_r[e][f] <= 1'b0;
+            if (f != e) older_r[f][e] <= busy[f];
+          end
+        end
+      end
+    end
+  end
+
+  // Hold the line, its data and the way it was given
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (push_hit[e]) begin
+        line_r[e]  <= i_push;
+        dirty_r[e] <= i_push.dirty;
+      end else if (data_hit[e]) begin
+        dirty_r[e] <= dirty_r[e] || i_data.dirty;
+      end
+
+      if (data_hit[e]) begin
+        data_r[e][i_data.half*HALF_W+:HALF_W]           <= i_data.data;
+        poison_r[e][i_data.half*HALF_WORDS+:HALF_WORDS] <= i_data.poison;
+      end
+
+      if ((state_r[e] == RQ_SELECT_WAIT) && res_hit[e]) begin
+        way_r[e]         <= i_res.way;
+        victim_addr_r[e] <= i_res.victim_addr;
+        victim_info_r[e] <= i_res.victim;
+      end
+    end
+  end
+
+  // Registered view
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      o_cam_valid[e]    = busy[e];
+      o_cam_addr[e]     = line_r[e].addr;
+      o_resv_valid[e]   = (state_r[e] == RQ_INSTALL) || (state_r[e] == RQ_INSTALL_WAIT);
+      o_resv_set[e]     = line_r[e].dest;
+      o_resv_way[e]     = way_r[e];
+      o_victim_valid[e] = o_resv_valid[e] && victim_valid_r[e];
+      o_victim_addr[e]  = victim_addr_r[e];
+    end
+  end
+
+  assign o_empty = !(|busy);
+
+`ifndef SYNTHESIS
+  a_push_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push_valid |-> o_room);
+
+  a_data_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      data_for_us |-> busy[i_data.slot[RETQ_W-1:0]] &&
+      !halves_r[i_data.slot[RETQ_W-1:0]][i_data.half] &&
+      (i_data.slot[ROB_W-1:RETQ_W] == '0));
+
+  a_res_waited :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_res_valid |-> (state_r[i_res.idx[RETQ_W-1:0]] inside {RQ_SELECT_WAIT, RQ_INSTALL_WAIT}) &&
+      (i_res.idx[MSHR_W-1:RETQ_W] == '0));
+
+  a_res_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_res_valid && (state_r[i_res.idx[RETQ_W-1:0]] == RQ_SELECT_WAIT) |->
+      i_res.kind inside {MRES_SELECTED, MRES_NO_WAY, MRES_RETRY});
+
+  a_res_install :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_res_valid && (state_r[i_res.idx[RETQ_W-1:0]] == RQ_INSTALL_WAIT) |->
+      i_res.kind inside {MRES_INSTALLED, MRES_REJECTED});
+
+  a_pass_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pass_valid && !i_pass_ready |=> o_pass_valid && $stable(
+      o_pass
+  ));
+
+  a_wb_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wb_valid && !i_wb_ready |=> o_wb_valid && $stable(
+      o_wb
+  ));
+
+  a_pass_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pass_valid |-> pass_req[pass_idx]);
+
+  a_wb_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wb_valid |-> wb_req[wb_idx]);
+
+  a_install_has_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pass_valid && (o_pass.kind == MOP_INSTALL) |-> data_done[pass_idx]);
+
+  // Check that of two entries in use, exactly one is older
+  function automatic logic ages_consistent();
+    logic ok;
+    ok = 1'b1;
+    for (int e = 0; e < ENTRIES; e++) begin
+      for (int f = 0; f < ENTRIES; f++) begin
+        if ((e != f) && busy[e] && busy[f]) ok &= older_r[e][f] != older_r[f][e];
+      end
+    end
+    return ok;
+  endfunction
+
+  a_age_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ages_consistent());
+
+  a_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_empty == (busy == '0));
+`endif
 
 endmodule

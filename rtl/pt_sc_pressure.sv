@@ -1,14 +1,14 @@
 // Set pressure counters and sweep
 
-/* verilator lint_off UNUSEDSIGNAL */
 module pt_sc_pressure
   import pt_pkg::*;
+  import pt_sc_pkg::*;
 #(
   parameter int unsigned NUM_RD = 1 + SCT_K
 ) (
-  input logic                 i_clk,
-  input logic                 i_rst_n,
-  input logic [ALPHA_W-1:0]   i_alpha,
+  input logic               i_clk,
+  input logic               i_rst_n,
+  input logic [ALPHA_W-1:0] i_alpha,
 
   // One saturating update a cycle, from P3
   input logic i_upd_valid,
@@ -20,15 +20,359 @@ module pt_sc_pressure
   output pressure_t [NUM_RD-1:0] o_rd_p,
 
   // Results of the last completed sweep, and the current pressure of its lowest sets
-  output sc_sweep_t                o_sweep,
-  output logic                     o_sweep_valid,
-  output pressure_t [SCT_K-1:0]    o_low_p
+  output sc_sweep_t             o_sweep,
+  output logic                  o_sweep_valid,
+  output pressure_t [SCT_K-1:0] o_low_p
 );
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign o_rd_p        = '0;
-  assign o_sweep       = '0;
-  assign o_sweep_valid = 1'b0;
-  assign o_low_p       = '0;
+  localparam int unsigned LANES = SCAN_PER_CYCLE;
+  localparam int unsigned KEEP = SCT_K;
+  localparam int unsigned MERGE_RANK_W = $clog2(2 * KEEP);
+
+  typedef logic [RANK_W-1:0] rank_t;
+  typedef logic [MERGE_RANK_W-1:0] merge_rank_t;
+
+  pressure_t    [  NUM_SETS-1:0] count_r;
+  logic         [SCAN_IDX_W-1:0] scan_idx_r;
+
+  // Read stage
+  sweep_entry_t [     LANES-1:0] lane_nxt;
+  sweep_entry_t [     LANES-1:0] lane_r;
+  logic                          lane_valid_r;
+  logic                          lane_first_r;
+  logic                          lane_last_r;
+
+  // Batch stage
+  sweep_entry_t [     LANES-1:0] lane_now;
+  rank_t        [     LANES-1:0] lane_rank;
+  sweep_entry_t [      KEEP-1:0] batch_nxt;
+  pressure_t                     batch_max_nxt;
+  sweep_entry_t [      KEEP-1:0] batch_r;
+  pressure_t                     batch_max_r;
+  logic                          batch_valid_r;
+  logic                          batch_first_r;
+  logic                          batch_last_r;
+
+  // Merge stage
+  sweep_entry_t [      KEEP-1:0] batch_now;
+  sweep_entry_t [      KEEP-1:0] kept_now;
+  merge_rank_t  [      KEEP-1:0] kept_rank;
+  merge_rank_t  [      KEEP-1:0] batch_rank;
+  sweep_entry_t [      KEEP-1:0] merged;
+  sweep_entry_t [      KEEP-1:0] kept_r;
+  pressure_t                     run_max_r;
+  logic                          kept_valid_r;
+  logic                          kept_last_r;
+
+  // Capture, multiply and publish stages
+  sweep_entry_t [      KEEP-1:0] cap_low_r;
+  pressure_t                     cap_min_r;
+  pressure_t                     cap_max_r;
+  pressure_t                     cap_diff_r;
+  logic                          cap_valid_r;
+  sweep_entry_t [      KEEP-1:0] mul_low_r;
+  pressure_t                     mul_min_r;
+  pressure_t                     mul_max_r;
+  logic         [  THRESH_W-1:0] mul_product_r;
+  logic                          mul_valid_r;
+  sc_sweep_t                     sweep_nxt;
+  sc_sweep_t                     sweep_r;
+  logic                          sweep_valid_r;
+  pressure_t    [      KEEP-1:0] low_p_r;
+
+  // Track a swept entry through this cycle's update
+  function automatic sweep_entry_t track(input sweep_entry_t entry, input logic upd_valid,
+                                         input set_t upd_set, input logic upd_up);
+    sweep_entry_t result;
+    result       = entry;
+    result.cur_p = pressure_track(entry.cur_p, entry.set, upd_valid, upd_set, upd_up);
+    return result;
+  endfunction
+
+  // Update one counter
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+    end else if (i_upd_valid) begin
+      count_r[i_upd_set] <= pressure_step(count_r[i_upd_set], i_upd_up);
+    end
+  end
+
+  // Read ports
+  always_comb begin
+    for (int r = 0; r < NUM_RD; r++) begin
+      o_rd_p[r] = count_r[i_rd_set[r]];
+    end
+  end
+
+  // Read eight counters a cycle, set 0 first after reset
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      lane_nxt[l].set = {scan_idx_r, LANE_W'(l)};
+      lane_nxt[l].scan_p = count_r[lane_nxt[l].set];
+      lane_nxt[l].cur_p =
+          pressure_track(lane_nxt[l].scan_p, lane_nxt[l].set, i_upd_valid, i_upd_set, i_upd_up);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      scan_idx_r   <= '0;
+      lane_valid_r <= 1'b0;
+      lane_first_r <= 1'b0;
+      lane_last_r  <= 1'b0;
+    end else begin
+      scan_idx_r   <= scan_idx_r + 1'b1;
+      lane_valid_r <= 1'b1;
+      lane_first_r <= scan_idx_r == '0;
+      lane_last_r  <= scan_idx_r == '1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    lane_r <= lane_nxt;
+  end
+
+  // Rank the batch by pressure, lower lane first on a tie
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      lane_now[i]  = track(lane_r[i], i_upd_valid, i_upd_set, i_upd_up);
+      lane_rank[i] = '0;
+      for (int j = 0; j < LANES; j++) begin
+        if (j < i) begin
+          lane_rank[i] += rank_t'(lane_r[j].scan_p <= lane_r[i].scan_p);
+        end else if (j > i) begin
+          lane_rank[i] += rank_t'(lane_r[j].scan_p < lane_r[i].scan_p);
+        end
+      end
+    end
+  end
+
+  // Keep the four lowest of the batch in order, and its maximum
+  always_comb begin
+    batch_nxt     = '0;
+    batch_max_nxt = '0;
+    for (int k = 0; k < KEEP; k++) begin
+      for (int i = 0; i < LANES; i++) begin
+        if (lane_rank[i] == rank_t'(k)) batch_nxt[k] |= lane_now[i];
+      end
+    end
+    for (int i = 0; i < LANES; i++) begin
+      if (lane_r[i].scan_p > batch_max_nxt) batch_max_nxt = lane_r[i].scan_p;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      batch_valid_r <= 1'b0;
+      batch_first_r <= 1'b0;
+      batch_last_r  <= 1'b0;
+    end else begin
+      batch_valid_r <= lane_valid_r;
+      batch_first_r <= lane_valid_r && lane_first_r;
+      batch_last_r  <= lane_valid_r && lane_last_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    batch_r     <= batch_nxt;
+    batch_max_r <= batch_max_nxt;
+  end
+
+  // Merge the batch into the kept sets. Every kept set was swept before every batch set, so a
+  // kept set wins a tie.
+  always_comb begin
+    for (int i = 0; i < KEEP; i++) begin
+      kept_now[i]   = track(kept_r[i], i_upd_valid, i_upd_set, i_upd_up);
+      batch_now[i]  = track(batch_r[i], i_upd_valid, i_upd_set, i_upd_up);
+      kept_rank[i]  = merge_rank_t'(i);
+      batch_rank[i] = merge_rank_t'(i);
+      for (int j = 0; j < KEEP; j++) begin
+        kept_rank[i] += merge_rank_t'(batch_r[j].scan_p < kept_r[i].scan_p);
+        batch_rank[i] += merge_rank_t'(kept_r[j].scan_p <= batch_r[i].scan_p);
+      end
+    end
+  end
+
+  always_comb begin
+    merged = '0;
+    for (int k = 0; k < KEEP; k++) begin
+      for (int i = 0; i < KEEP; i++) begin
+        if (kept_rank[i] == merge_rank_t'(k)) merged[k] |= kept_now[i];
+        if (batch_rank[i] == merge_rank_t'(k)) merged[k] |= batch_now[i];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kept_valid_r <= 1'b0;
+      kept_last_r  <= 1'b0;
+    end else begin
+      kept_valid_r <= kept_valid_r || batch_first_r;
+      kept_last_r  <= batch_last_r && (kept_valid_r || batch_first_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (batch_first_r) begin
+      kept_r    <= batch_now;
+      run_max_r <= batch_max_r;
+    end else begin
+      kept_r    <= merged;
+      run_max_r <= (batch_max_r > run_max_r) ? batch_max_r : run_max_r;
+    end
+  end
+
+  // Capture the sweep after its last merge
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cap_valid_r <= 1'b0;
+    end else begin
+      cap_valid_r <= kept_last_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (kept_last_r) begin
+      cap_low_r  <= kept_now;
+      cap_min_r  <= kept_r[0].scan_p;
+      cap_max_r  <= run_max_r;
+      cap_diff_r <= run_max_r - kept_r[0].scan_p;
+    end else begin
+      for (int k = 0; k < KEEP; k++) begin
+        cap_low_r[k] <= track(cap_low_r[k], i_upd_valid, i_upd_set, i_upd_up);
+      end
+    end
+  end
+
+  // Multiply the spread by alpha. Alpha is sampled here, once a sweep.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mul_valid_r <= 1'b0;
+    end else begin
+      mul_valid_r <= cap_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < KEEP; k++) begin
+      mul_low_r[k] <= track(cap_low_r[k], i_upd_valid, i_upd_set, i_upd_up);
+    end
+    if (cap_valid_r) begin
+      mul_min_r     <= cap_min_r;
+      mul_max_r     <= cap_max_r;
+      mul_product_r <= THRESH_W'(i_alpha) * THRESH_W'(cap_diff_r);
+    end
+  end
+
+  // Compute the thresholds
+  always_comb begin
+    sweep_nxt.min   = mul_min_r;
+    sweep_nxt.max   = mul_max_r;
+    sweep_nxt.hpt64 = {mul_max_r, ALPHA_W'(0)} - mul_product_r;
+    sweep_nxt.lpt64 = {mul_min_r, ALPHA_W'(0)} + mul_product_r;
+    for (int k = 0; k < KEEP; k++) begin
+      sweep_nxt.low_set[k] = mul_low_r[k].set;
+    end
+  end
+
+  // Publish the sweep, and follow the lowest sets' pressure afterwards
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_r       <= '0;
+      sweep_valid_r <= 1'b0;
+      low_p_r       <= '0;
+    end else if (mul_valid_r) begin
+      sweep_r       <= sweep_nxt;
+      sweep_valid_r <= 1'b1;
+      for (int k = 0; k < KEEP; k++) begin
+        low_p_r[k] <=
+            pressure_track(mul_low_r[k].cur_p, mul_low_r[k].set, i_upd_valid, i_upd_set, i_upd_up);
+      end
+    end else begin
+      for (int k = 0; k < KEEP; k++) begin
+        low_p_r[k] <=
+            pressure_track(low_p_r[k], sweep_r.low_set[k], i_upd_valid, i_upd_set, i_upd_up);
+      end
+    end
+  end
+
+  assign o_sweep       = sweep_r;
+  assign o_sweep_valid = sweep_valid_r;
+  assign o_low_p       = low_p_r;
+
+`ifndef SYNTHESIS
+  // Check that a tracked entry holds its set's current counter
+  function automatic logic tracked(input sweep_entry_t [KEEP-1:0] entries);
+    logic ok;
+    ok = 1'b1;
+    for (int k = 0; k < KEEP; k++) begin
+      ok &= entries[k].cur_p == count_r[entries[k].set];
+    end
+    return ok;
+  endfunction
+
+  // Check that kept entries are ordered by pressure, then set
+  function automatic logic ordered(input sweep_entry_t [KEEP-1:0] entries);
+    logic ok;
+    ok = 1'b1;
+    for (int k = 0; k + 1 < KEEP; k++) begin
+      ok &= (entries[k].scan_p < entries[k+1].scan_p) ||
+          ((entries[k].scan_p == entries[k+1].scan_p) && (entries[k].set < entries[k+1].set));
+    end
+    return ok;
+  endfunction
+
+  function automatic logic low_p_current();
+    logic ok;
+    ok = 1'b1;
+    for (int k = 0; k < KEEP; k++) begin
+      ok &= low_p_r[k] == count_r[sweep_r.low_set[k]];
+    end
+    return ok;
+  endfunction
+
+  function automatic logic ranks_unique();
+    logic ok;
+    ok = 1'b1;
+    for (int k = 0; k < KEEP; k++) begin
+      logic [2*KEEP-1:0] hits;
+      for (int i = 0; i < KEEP; i++) begin
+        hits[i]      = kept_rank[i] == merge_rank_t'(k);
+        hits[KEEP+i] = batch_rank[i] == merge_rank_t'(k);
+      end
+      ok &= $onehot(hits);
+    end
+    return ok;
+  endfunction
+
+  a_kept_ordered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) kept_valid_r |-> ordered(kept_r));
+
+  a_batch_ordered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) batch_valid_r |-> ordered(batch_r));
+
+  a_merge_ranks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      kept_valid_r && batch_valid_r && !batch_first_r |-> ranks_unique());
+
+  a_kept_tracked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) kept_valid_r |-> tracked(kept_r));
+
+  a_capture_tracked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cap_valid_r || mul_valid_r || sweep_valid_r |->
+      tracked(
+      cap_low_r
+  ));
+
+  a_low_p_tracked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_valid_r |-> low_p_current());
+
+  a_min_max :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_valid_r |->
+      sweep_r.min <= sweep_r.max);
+`endif
 
 endmodule
