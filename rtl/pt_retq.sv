@@ -338,10 +338,25 @@ module pt_retq
       i_res_valid && (state_r[i_res.idx[RETQ_W-1:0]] == RQ_INSTALL_WAIT) |->
       i_res.kind inside {MRES_INSTALLED, MRES_REJECTED});
 
+  // Keep the fields a pass of its kind carries. A select carries no data, so a half that
+  // arrives while the select is offered does not change the offer.
+  function automatic retq_pass_t pass_fields(input retq_pass_t value);
+    retq_pass_t result;
+    result = value;
+    if (value.kind == MOP_SELECT) begin
+      result.way    = '0;
+      result.dirty  = 1'b0;
+      result.poison = '0;
+      result.victim = '0;
+      result.data   = '0;
+    end
+    return result;
+  endfunction
+
   a_pass_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_pass_valid && !i_pass_ready |=> o_pass_valid && $stable(
-      o_pass
+      pass_fields(o_pass)
   ));
 
   a_wb_held :
