@@ -32,6 +32,9 @@ module pt_sc_pressure
   typedef logic [RANK_W-1:0] rank_t;
   typedef logic [MERGE_RANK_W-1:0] merge_rank_t;
 
+  logic                          upd_valid_r;
+  set_t                          upd_set_r;
+  logic                          upd_up_r;
   pressure_t    [  NUM_SETS-1:0] count_r;
   logic         [SCAN_IDX_W-1:0] scan_idx_r;
 
@@ -89,19 +92,34 @@ module pt_sc_pressure
     return result;
   endfunction
 
-  // Update one counter
+  // Register the update. It reaches the counters a cycle later, and every reader adds it
+  // on the way out, so the update input drives only these flops.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      upd_valid_r <= 1'b0;
+      upd_set_r   <= '0;
+      upd_up_r    <= 1'b0;
+    end else begin
+      upd_valid_r <= i_upd_valid;
+      upd_set_r   <= i_upd_set;
+      upd_up_r    <= i_upd_up;
+    end
+  end
+
+  // Apply the registered update
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
-    end else if (i_upd_valid) begin
-      count_r[i_upd_set] <= pressure_step(count_r[i_upd_set], i_upd_up);
+    end else if (upd_valid_r) begin
+      count_r[upd_set_r] <= pressure_step(count_r[upd_set_r], upd_up_r);
     end
   end
 
   // Read ports
   always_comb begin
     for (int r = 0; r < NUM_RD; r++) begin
-      o_rd_p[r] = count_r[i_rd_set[r]];
+      o_rd_p[r] =
+          pressure_track(count_r[i_rd_set[r]], i_rd_set[r], upd_valid_r, upd_set_r, upd_up_r);
     end
   end
 
@@ -109,9 +127,9 @@ module pt_sc_pressure
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       lane_nxt[l].set = {scan_idx_r, LANE_W'(l)};
-      lane_nxt[l].scan_p = count_r[lane_nxt[l].set];
-      lane_nxt[l].cur_p =
-          pressure_track(lane_nxt[l].scan_p, lane_nxt[l].set, i_upd_valid, i_upd_set, i_upd_up);
+      lane_nxt[l].scan_p = pressure_track(count_r[lane_nxt[l].set], lane_nxt[l].set, upd_valid_r,
+                                          upd_set_r, upd_up_r);
+      lane_nxt[l].cur_p = lane_nxt[l].scan_p;
     end
   end
 
@@ -136,7 +154,7 @@ module pt_sc_pressure
   // Rank the batch by pressure, lower lane first on a tie
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
-      lane_now[i]  = track(lane_r[i], i_upd_valid, i_upd_set, i_upd_up);
+      lane_now[i]  = track(lane_r[i], upd_valid_r, upd_set_r, upd_up_r);
       lane_rank[i] = '0;
       for (int j = 0; j < LANES; j++) begin
         if (j < i) begin
@@ -148,7 +166,7 @@ module pt_sc_pressure
     end
   end
 
-  // Keep the four lowest of the batch in order, and its maximum
+  // Keep the four lowest of the batch in order, and the highest
   always_comb begin
     batch_nxt     = '0;
     batch_max_nxt = '0;
@@ -158,7 +176,7 @@ module pt_sc_pressure
       end
     end
     for (int i = 0; i < LANES; i++) begin
-      if (lane_r[i].scan_p > batch_max_nxt) batch_max_nxt = lane_r[i].scan_p;
+      if (lane_rank[i] == rank_t'(LANES - 1)) batch_max_nxt |= lane_r[i].scan_p;
     end
   end
 
@@ -183,8 +201,8 @@ module pt_sc_pressure
   // kept set wins a tie.
   always_comb begin
     for (int i = 0; i < KEEP; i++) begin
-      kept_now[i]   = track(kept_r[i], i_upd_valid, i_upd_set, i_upd_up);
-      batch_now[i]  = track(batch_r[i], i_upd_valid, i_upd_set, i_upd_up);
+      kept_now[i]   = track(kept_r[i], upd_valid_r, upd_set_r, upd_up_r);
+      batch_now[i]  = track(batch_r[i], upd_valid_r, upd_set_r, upd_up_r);
       kept_rank[i]  = merge_rank_t'(i);
       batch_rank[i] = merge_rank_t'(i);
       for (int j = 0; j < KEEP; j++) begin
@@ -241,7 +259,7 @@ module pt_sc_pressure
       cap_diff_r <= run_max_r - kept_r[0].scan_p;
     end else begin
       for (int k = 0; k < KEEP; k++) begin
-        cap_low_r[k] <= track(cap_low_r[k], i_upd_valid, i_upd_set, i_upd_up);
+        cap_low_r[k] <= track(cap_low_r[k], upd_valid_r, upd_set_r, upd_up_r);
       end
     end
   end
@@ -257,7 +275,7 @@ module pt_sc_pressure
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < KEEP; k++) begin
-      mul_low_r[k] <= track(cap_low_r[k], i_upd_valid, i_upd_set, i_upd_up);
+      mul_low_r[k] <= track(cap_low_r[k], upd_valid_r, upd_set_r, upd_up_r);
     end
     if (cap_valid_r) begin
       mul_min_r     <= cap_min_r;
@@ -288,19 +306,24 @@ module pt_sc_pressure
       sweep_valid_r <= 1'b1;
       for (int k = 0; k < KEEP; k++) begin
         low_p_r[k] <=
-            pressure_track(mul_low_r[k].cur_p, mul_low_r[k].set, i_upd_valid, i_upd_set, i_upd_up);
+            pressure_track(mul_low_r[k].cur_p, mul_low_r[k].set, upd_valid_r, upd_set_r, upd_up_r);
       end
     end else begin
       for (int k = 0; k < KEEP; k++) begin
         low_p_r[k] <=
-            pressure_track(low_p_r[k], sweep_r.low_set[k], i_upd_valid, i_upd_set, i_upd_up);
+            pressure_track(low_p_r[k], sweep_r.low_set[k], upd_valid_r, upd_set_r, upd_up_r);
       end
     end
   end
 
   assign o_sweep       = sweep_r;
   assign o_sweep_valid = sweep_valid_r;
-  assign o_low_p       = low_p_r;
+
+  always_comb begin
+    for (int k = 0; k < KEEP; k++) begin
+      o_low_p[k] = pressure_track(low_p_r[k], sweep_r.low_set[k], upd_valid_r, upd_set_r, upd_up_r);
+    end
+  end
 
 `ifndef SYNTHESIS
   // Check that a tracked entry holds its set's current counter

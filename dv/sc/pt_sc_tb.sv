@@ -861,6 +861,7 @@ module pt_sc_tb;
   int                 q_since         [RETQ_DEPTH];
   int                 q_must          [RETQ_DEPTH];
   int                 q_earliest      [RETQ_DEPTH];
+  logic               q_exact         [RETQ_DEPTH];
   int                 q_changed       [RETQ_DEPTH];
   int                 push_seq;
 
@@ -1029,7 +1030,10 @@ module pt_sc_tb;
       // Oldest first among entries that have been asking
       if (fresh_offer) begin
         for (int e = 0; e < RETQ_DEPTH; e++) begin
-          if ((e != offered) && (q_pass_due(e) < cycle) && (q_seq[e] < q_seq[offered])) begin
+          if ((e != offered) && (q_pass_due(
+                  e
+              ) <= cycle) && ((q_state[e] != Q_SELECT) || q_exact[e]) &&
+                  (q_seq[e] < q_seq[offered])) begin
             fail($sformatf("pass of entry %0d offered ahead of older entry %0d", offered, e));
           end
         end
@@ -1181,7 +1185,8 @@ module pt_sc_tb;
       q_halves[e]   = '0;
       q_data_at[e]  = 1 << 30;
       q_seq[e]      = push_seq++;
-      q_must[e]     = cycle + 2;
+      q_must[e]     = cycle + 1;
+      q_exact[e]    = 1'b1;
       q_earliest[e] = cycle + 1;
       q_vvalid[e]   = 1'b0;
       q_enter(e, Q_SELECT);
@@ -1234,6 +1239,7 @@ module pt_sc_tb;
         MRES_RETRY: begin
           q_enter(e, Q_SELECT);
           q_must[e]     = cycle + BACKOFF_BOUND;
+          q_exact[e]    = 1'b0;
           q_earliest[e] = cycle + 2;
           n_retries++;
         end
@@ -1247,7 +1253,8 @@ module pt_sc_tb;
         end
         default: begin
           q_enter(e, Q_SELECT);
-          q_must[e]     = cycle + 2;
+          q_must[e]     = cycle + 1;
+          q_exact[e]    = 1'b1;
           q_earliest[e] = cycle + 1;
           n_rejects++;
         end
