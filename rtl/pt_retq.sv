@@ -63,25 +63,28 @@ module pt_retq
   victim_info_t [ENTRIES-1:0]                     victim_info_r;
   logic         [ENTRIES-1:0][       ENTRIES-1:0] older_r;
 
+  logic         [ENTRIES-1:0][               1:0] halves_nxt;
+  logic         [ENTRIES-1:0]                     dirty_nxt;
+  logic         [ENTRIES-1:0][       ENTRIES-1:0] older_nxt;
   entry_vec_t                                     busy;
   entry_vec_t                                     data_done;
   entry_vec_t                                     push_hit;
   entry_vec_t                                     data_hit;
   entry_vec_t                                     res_hit;
   entry_vec_t                                     pass_req;
+  entry_vec_t                                     pass_req_nxt;
   entry_vec_t                                     pass_grant;
   entry_vec_t                                     pass_taken;
   entry_vec_t                                     wb_req;
+  entry_vec_t                                     wb_req_nxt;
   entry_vec_t                                     wb_grant;
   entry_vec_t                                     wb_taken;
   entry_idx_t                                     free_idx;
   logic                                           any_free;
-  entry_idx_t                                     pass_idx;
-  entry_idx_t                                     wb_idx;
-  logic                                           pass_hold_r;
-  entry_idx_t                                     pass_hold_idx_r;
-  logic                                           wb_hold_r;
-  entry_idx_t                                     wb_hold_idx_r;
+  entry_idx_t                                     pass_idx_nxt;
+  entry_idx_t                                     pass_idx_r;
+  entry_idx_t                                     wb_idx_nxt;
+  entry_idx_t                                     wb_idx_r;
   logic                                           data_for_us;
 
   // Find the entry a push takes
@@ -123,73 +126,15 @@ module pt_retq
     end
   end
 
-  // Grant the oldest requester. An offer that was not taken is held, so the payload stays
-  // stable until the pipeline takes it.
-  always_comb begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      pass_grant[e] = pass_req[e];
-      wb_grant[e]   = wb_req[e];
-      for (int f = 0; f < ENTRIES; f++) begin
-        if (f != e) begin
-          pass_grant[e] &= !(pass_req[f] && older_r[f][e]);
-          wb_grant[e] &= !(wb_req[f] && older_r[f][e]);
-        end
-      end
-    end
-    pass_idx = '0;
-    wb_idx   = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (pass_grant[e]) pass_idx |= entry_idx_t'(e);
-      if (wb_grant[e]) wb_idx |= entry_idx_t'(e);
-    end
-    if (pass_hold_r) pass_idx = pass_hold_idx_r;
-    if (wb_hold_r) wb_idx = wb_hold_idx_r;
-  end
-
   assign o_pass_valid = |pass_req;
   assign o_wb_valid   = |wb_req;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      pass_taken[e] = o_pass_valid && i_pass_ready && (pass_idx == entry_idx_t'(e));
-      wb_taken[e]   = o_wb_valid && i_wb_ready && (wb_idx == entry_idx_t'(e));
+      pass_taken[e] = o_pass_valid && i_pass_ready && (pass_idx_r == entry_idx_t'(e));
+      wb_taken[e]   = o_wb_valid && i_wb_ready && (wb_idx_r == entry_idx_t'(e));
     end
   end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pass_hold_r     <= 1'b0;
-      pass_hold_idx_r <= '0;
-      wb_hold_r       <= 1'b0;
-      wb_hold_idx_r   <= '0;
-    end else begin
-      pass_hold_r     <= o_pass_valid && !i_pass_ready;
-      pass_hold_idx_r <= pass_idx;
-      wb_hold_r       <= o_wb_valid && !i_wb_ready;
-      wb_hold_idx_r   <= wb_idx;
-    end
-  end
-
-  // Build the pass and the write-back of the granted entry
-  always_comb begin
-    o_pass.kind    = (state_r[pass_idx] == RQ_INSTALL) ? MOP_INSTALL : MOP_SELECT;
-    o_pass.idx     = pass_idx;
-    o_pass.addr    = line_r[pass_idx].addr;
-    o_pass.src_set = line_r[pass_idx].src_set;
-    o_pass.dest    = line_r[pass_idx].dest;
-    o_pass.slot    = line_r[pass_idx].slot;
-    o_pass.part    = line_r[pass_idx].part;
-    o_pass.way     = way_r[pass_idx];
-    o_pass.dirty   = dirty_r[pass_idx];
-    o_pass.poison  = poison_r[pass_idx];
-    o_pass.victim  = victim_info_r[pass_idx];
-    o_pass.data    = data_r[pass_idx];
-  end
-
-  assign o_wb.addr   = line_r[wb_idx].addr;
-  assign o_wb.mask   = '1;
-  assign o_wb.poison = poison_r[wb_idx];
-  assign o_wb.data   = data_r[wb_idx];
 
   // Step each entry
   always_comb begin
@@ -237,53 +182,110 @@ module pt_retq
     end
   end
 
+  // Track the halves, the dirty bit and the age of each entry. Every entry already in use is
+  // older than a new one.
+  always_comb begin
+    halves_nxt = halves_r;
+    dirty_nxt  = dirty_r;
+    older_nxt  = older_r;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (push_hit[e]) begin
+        halves_nxt[e] = '0;
+        dirty_nxt[e]  = i_push.dirty;
+        for (int f = 0; f < ENTRIES; f++) begin
+          older_nxt[e][f] = 1'b0;
+          if (f != e) older_nxt[f][e] = busy[f];
+        end
+      end else if (data_hit[e]) begin
+        halves_nxt[e][i_data.half] = 1'b1;
+        dirty_nxt[e]               = dirty_r[e] || i_data.dirty;
+      end
+    end
+  end
+
+  // Choose next cycle's offers from the next state, oldest requester first, so that the
+  // payload multiplexers are steered from flops. An offer that was not taken is held, so
+  // the payload stays stable until the pipeline takes it.
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      pass_req_nxt[e] = (state_nxt[e] == RQ_SELECT) ||
+          ((state_nxt[e] == RQ_INSTALL) && (&halves_nxt[e]));
+      wb_req_nxt[e] = (state_nxt[e] == RQ_EVICT) && (&halves_nxt[e]) && dirty_nxt[e];
+    end
+    for (int e = 0; e < ENTRIES; e++) begin
+      pass_grant[e] = pass_req_nxt[e];
+      wb_grant[e]   = wb_req_nxt[e];
+      for (int f = 0; f < ENTRIES; f++) begin
+        if (f != e) begin
+          pass_grant[e] &= !(pass_req_nxt[f] && older_nxt[f][e]);
+          wb_grant[e] &= !(wb_req_nxt[f] && older_nxt[f][e]);
+        end
+      end
+    end
+    pass_idx_nxt = '0;
+    wb_idx_nxt   = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (pass_grant[e]) pass_idx_nxt |= entry_idx_t'(e);
+      if (wb_grant[e]) wb_idx_nxt |= entry_idx_t'(e);
+    end
+    if (o_pass_valid && !i_pass_ready) pass_idx_nxt = pass_idx_r;
+    if (o_wb_valid && !i_wb_ready) wb_idx_nxt = wb_idx_r;
+  end
+
   // Hold control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r        <= {ENTRIES{RQ_FREE}};
       halves_r       <= '0;
+      dirty_r        <= '0;
+      older_r        <= '0;
       backoff_r      <= '0;
       victim_valid_r <= '0;
-      older_r        <= '0;
+      pass_idx_r     <= '0;
+      wb_idx_r       <= '0;
     end else begin
-      state_r <= state_nxt;
+      state_r    <= state_nxt;
+      halves_r   <= halves_nxt;
+      dirty_r    <= dirty_nxt;
+      older_r    <= older_nxt;
+      pass_idx_r <= pass_idx_nxt;
+      wb_idx_r   <= wb_idx_nxt;
       for (int e = 0; e < ENTRIES; e++) begin
-        if (push_hit[e]) begin
-          halves_r[e] <= '0;
-        end else if (data_hit[e]) begin
-          halves_r[e][i_data.half] <= 1'b1;
-        end
-
         if ((state_r[e] == RQ_SELECT_WAIT) && res_hit[e]) begin
-          backoff_r[e] <= RETQ_BACKOFF_W'(RETQ_BACKOFF_CYCLES - 1);
+          backoff_r[e]      <= RETQ_BACKOFF_W'(RETQ_BACKOFF_CYCLES - 1);
+          victim_valid_r[e] <= i_res.victim_valid;
         end else if (state_r[e] == RQ_BACKOFF) begin
           backoff_r[e] <= backoff_r[e] - 1'b1;
-        end
-
-        if ((state_r[e] == RQ_SELECT_WAIT) && res_hit[e]) begin
-          victim_valid_r[e] <= i_res.victim_valid;
-        end
-
-        // Make every entry already in use older than a new one
-        if (push_hit[e]) begin
-          for (int f = 0; f < ENTRIES; f++) begin
-            older_r[e][f] <= 1'b0;
-            if (f != e) older_r[f][e] <= busy[f];
-          end
         end
       end
     end
   end
 
+  // Build the pass and the write-back of the granted entry
+  always_comb begin
+    o_pass.kind    = (state_r[pass_idx_r] == RQ_INSTALL) ? MOP_INSTALL : MOP_SELECT;
+    o_pass.idx     = pass_idx_r;
+    o_pass.addr    = line_r[pass_idx_r].addr;
+    o_pass.src_set = line_r[pass_idx_r].src_set;
+    o_pass.dest    = line_r[pass_idx_r].dest;
+    o_pass.slot    = line_r[pass_idx_r].slot;
+    o_pass.part    = line_r[pass_idx_r].part;
+    o_pass.way     = way_r[pass_idx_r];
+    o_pass.dirty   = dirty_r[pass_idx_r];
+    o_pass.poison  = poison_r[pass_idx_r];
+    o_pass.victim  = victim_info_r[pass_idx_r];
+    o_pass.data    = data_r[pass_idx_r];
+  end
+
+  assign o_wb.addr   = line_r[wb_idx_r].addr;
+  assign o_wb.mask   = '1;
+  assign o_wb.poison = poison_r[wb_idx_r];
+  assign o_wb.data   = data_r[wb_idx_r];
+
   // Hold the line, its data and the way it was given
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < ENTRIES; e++) begin
-      if (push_hit[e]) begin
-        line_r[e]  <= i_push;
-        dirty_r[e] <= i_push.dirty;
-      end else if (data_hit[e]) begin
-        dirty_r[e] <= dirty_r[e] || i_data.dirty;
-      end
+      if (push_hit[e]) line_r[e] <= i_push;
 
       if (data_hit[e]) begin
         data_r[e][i_data.half*HALF_W+:HALF_W]           <= i_data.data;
@@ -366,14 +368,14 @@ module pt_retq
   ));
 
   a_pass_granted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pass_valid |-> pass_req[pass_idx]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pass_valid |-> pass_req[pass_idx_r]);
 
   a_wb_granted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wb_valid |-> wb_req[wb_idx]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wb_valid |-> wb_req[wb_idx_r]);
 
   a_install_has_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_pass_valid && (o_pass.kind == MOP_INSTALL) |-> data_done[pass_idx]);
+      o_pass_valid && (o_pass.kind == MOP_INSTALL) |-> data_done[pass_idx_r]);
 
   // Check that of two entries in use, exactly one is older
   function automatic logic ages_consistent();
