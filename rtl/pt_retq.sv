@@ -378,19 +378,20 @@ module pt_retq
       o_pass_valid && (o_pass.kind == MOP_INSTALL) |-> data_done[pass_idx_r]);
 
   // Check that of two entries in use, exactly one is older
-  function automatic logic ages_consistent();
+  function automatic logic ages_consistent(input entry_vec_t in_use,
+                                           input logic [ENTRIES-1:0][ENTRIES-1:0] older);
     logic ok;
     ok = 1'b1;
     for (int e = 0; e < ENTRIES; e++) begin
       for (int f = 0; f < ENTRIES; f++) begin
-        if ((e != f) && busy[e] && busy[f]) ok &= older_r[e][f] != older_r[f][e];
+        if ((e != f) && in_use[e] && in_use[f]) ok &= older[e][f] != older[f][e];
       end
     end
     return ok;
   endfunction
 
   a_age_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ages_consistent());
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ages_consistent(busy, older_r));
 
   a_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_empty == (busy == '0));

@@ -326,12 +326,14 @@ module pt_sc_pressure
   end
 
 `ifndef SYNTHESIS
-  // Check that a tracked entry holds its set's current counter
-  function automatic logic tracked(input sweep_entry_t [KEEP-1:0] entries);
+  // Check that a tracked entry holds its set's current counter. The checks take every value
+  // as an argument, so that the assertions sample them before the clock edge.
+  function automatic logic tracked(input sweep_entry_t [KEEP-1:0] entries,
+                                   input pressure_t [NUM_SETS-1:0] counts);
     logic ok;
     ok = 1'b1;
     for (int k = 0; k < KEEP; k++) begin
-      ok &= entries[k].cur_p == count_r[entries[k].set];
+      ok &= entries[k].cur_p == counts[entries[k].set];
     end
     return ok;
   endfunction
@@ -347,23 +349,26 @@ module pt_sc_pressure
     return ok;
   endfunction
 
-  function automatic logic low_p_current();
+  function automatic logic low_p_current(input pressure_t [KEEP-1:0] low_p,
+                                         input set_t [KEEP-1:0] low_set,
+                                         input pressure_t [NUM_SETS-1:0] counts);
     logic ok;
     ok = 1'b1;
     for (int k = 0; k < KEEP; k++) begin
-      ok &= low_p_r[k] == count_r[sweep_r.low_set[k]];
+      ok &= low_p[k] == counts[low_set[k]];
     end
     return ok;
   endfunction
 
-  function automatic logic ranks_unique();
+  function automatic logic ranks_unique(input merge_rank_t [KEEP-1:0] kept_ranks,
+                                        input merge_rank_t [KEEP-1:0] batch_ranks);
     logic ok;
     ok = 1'b1;
     for (int k = 0; k < KEEP; k++) begin
       logic [2*KEEP-1:0] hits;
       for (int i = 0; i < KEEP; i++) begin
-        hits[i]      = kept_rank[i] == merge_rank_t'(k);
-        hits[KEEP+i] = batch_rank[i] == merge_rank_t'(k);
+        hits[i]      = kept_ranks[i] == merge_rank_t'(k);
+        hits[KEEP+i] = batch_ranks[i] == merge_rank_t'(k);
       end
       ok &= $onehot(hits);
     end
@@ -378,20 +383,26 @@ module pt_sc_pressure
 
   a_merge_ranks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      kept_valid_r && batch_valid_r && !batch_first_r |-> ranks_unique());
+      kept_valid_r && batch_valid_r && !batch_first_r |-> ranks_unique(
+      kept_rank, batch_rank
+  ));
 
   a_kept_tracked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) kept_valid_r |-> tracked(kept_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) kept_valid_r |-> tracked(
+      kept_r, count_r
+  ));
 
   a_capture_tracked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cap_valid_r || mul_valid_r || sweep_valid_r |->
       tracked(
-      cap_low_r
+      cap_low_r, count_r
   ));
 
   a_low_p_tracked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_valid_r |-> low_p_current());
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_valid_r |-> low_p_current(
+      low_p_r, sweep_r.low_set, count_r
+  ));
 
   a_min_max :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_valid_r |->

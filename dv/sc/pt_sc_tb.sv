@@ -1,9 +1,9 @@
 // Set-cooperation unit testbench
 
 module pt_sc_tb;
-  import pt_pkg::*;
-
   timeunit 1ns; timeprecision 100ps;
+
+  import pt_pkg::*;
 
   localparam int NUM_RD = 1 + SCT_K;
   localparam int SWEEP_CYCLES = NUM_SETS / SCAN_PER_CYCLE;
@@ -834,6 +834,171 @@ module pt_sc_tb;
   endtask
 
   // ------------------------------------------------------------------------------------------
+  // Pointer arithmetic: the package functions against a model of one row
+  // ------------------------------------------------------------------------------------------
+
+  int sct_checked;
+
+  // A consistent row: distinct destinations, counts 1 to 18 in valid slots, 0 in free ones
+  function automatic sct_row_t random_row();
+    sct_row_t row;
+    for (int k = 0; k < SCT_K; k++) begin
+      bit unique_set;
+      row[k].valid = pct(60);
+      do begin
+        row[k].dest = set_t'(rnd(12));
+        unique_set  = 1'b1;
+        for (int j = 0; j < k; j++) unique_set &= row[j].dest != row[k].dest;
+      end while (!unique_set);
+      unique case (rnd(
+          4
+      ))
+        0:       row[k].count = sct_count_t'(1);
+        1:       row[k].count = sct_count_t'(SCT_COUNT_MAX);
+        default: row[k].count = sct_count_t'(1 + rnd(SCT_COUNT_MAX));
+      endcase
+      if (!row[k].valid) row[k].count = '0;
+    end
+    return row;
+  endfunction
+
+  // Expected row after one read-modify-write: add one line to slot (a new pointer to dest
+  // when new_ptr is set) and remove one line held in dec_dest
+  function automatic sct_row_t model_rmw(input sct_row_t row, input bit inc, input int slot,
+                                         input bit new_ptr, input set_t dest, input bit dec,
+                                         input set_t dec_dest);
+    int       counts [SCT_K];
+    bit       valid  [SCT_K];
+    sct_row_t result;
+    result = row;
+    for (int k = 0; k < SCT_K; k++) begin
+      counts[k] = row[k].valid ? int'(row[k].count) : 0;
+      valid[k]  = row[k].valid;
+    end
+    if (inc && new_ptr) begin
+      result[slot].dest = dest;
+      counts[slot]      = 1;
+      valid[slot]       = 1'b1;
+    end else if (inc) begin
+      counts[slot]++;
+    end
+    if (dec) begin
+      for (int k = 0; k < SCT_K; k++) begin
+        if (valid[k] && (result[k].dest == dec_dest)) counts[k]--;
+      end
+    end
+    for (int k = 0; k < SCT_K; k++) begin
+      result[k].valid = valid[k] && (counts[k] > 0);
+      result[k].count = sct_count_t'(result[k].valid ? counts[k] : 0);
+    end
+    return result;
+  endfunction
+
+  task automatic sct_expect(input string name, input sct_row_t got, input sct_row_t expected);
+    sct_checked++;
+    for (int k = 0; k < SCT_K; k++) begin
+      if ((got[k].valid != expected[k].valid) ||
+          (expected[k].valid && ((got[k].dest != expected[k].dest) ||
+                                 (got[k].count != expected[k].count)))) begin
+        fail($sformatf(
+             "%s: slot %0d valid %0d dest %0d count %0d, expected %0d %0d %0d",
+             name,
+             k,
+             got[k].valid,
+             got[k].dest,
+             got[k].count,
+             expected[k].valid,
+             expected[k].dest,
+             expected[k].count
+             ));
+      end
+    end
+  endtask
+
+  task automatic sct_test();
+    int       trials;
+    sct_row_t row;
+    sct_row_t got;
+    trials = arg_or("vectors", 100000);
+    $display("sct: directed cases");
+
+    // A pointer at one, decremented and picked in the same write, stays valid at one
+    row    = '0;
+    row[2] = pointer(40, 1);
+    got    = pt_sc_pkg::sct_update(row, 1'b1, 2'd2, 1'b0, 9'd0, 1'b1, 9'd40);
+    sct_expect("decrement and increment of a pointer at 1", got, row);
+    got = pt_sc_pkg::sct_inc(pt_sc_pkg::sct_dec(row, 9'd40), 2'd2, 1'b0, 9'd0);
+    sct_expect("increment of a pointer just freed", got, row);
+
+    // The count runs from 18 down to 0 and the pointer is freed only at 0
+    row[2] = pointer(40, 18);
+    for (int count = 17; count >= 0; count--) begin
+      row = pt_sc_pkg::sct_dec(row, 9'd40);
+      if ((row[2].valid != (count != 0)) || (row[2].valid && (row[2].count != 5'(count)))) begin
+        fail($sformatf(
+             "countdown: valid %0d count %0d, expected count %0d", row[2].valid, row[2].count, count
+             ));
+      end
+    end
+
+    // A new pointer in a slot that holds a stale destination
+    row         = '0;
+    row[0]      = pointer(40, 3);
+    row[1].dest = 9'd40;
+    got         = pt_sc_pkg::sct_inc(row, 2'd1, 1'b1, 9'd41);
+    sct_expect("new pointer over a stale destination", got, model_rmw(
+               row, 1'b1, 1, 1'b1, 9'd41, 1'b0, 9'd0));
+
+    // A decrement of a destination that has no pointer changes nothing
+    got = pt_sc_pkg::sct_dec(row, 9'd99);
+    sct_expect("decrement of an absent destination", got, row);
+
+    $display("sct: %0d random read-modify-writes", trials);
+    for (int t = 0; t < trials; t++) begin
+      bit   inc;
+      bit   dec;
+      bit   new_ptr;
+      int   slot;
+      set_t dest;
+      set_t dec_dest;
+      int   valid_slots[$];
+      int   free_slots [$];
+      row = random_row();
+      for (int k = 0; k < SCT_K; k++) begin
+        if (row[k].valid) valid_slots.push_back(k);
+        else free_slots.push_back(k);
+      end
+      inc     = pct(70);
+      dec     = pct(60) && (valid_slots.size() != 0);
+      new_ptr = (free_slots.size() != 0) && ((valid_slots.size() == 0) || pct(40));
+      if (new_ptr) begin
+        slot = free_slots[rnd(free_slots.size())];
+        dest = set_t'(100 + rnd(4));
+      end else begin
+        slot = (valid_slots.size() != 0) ? valid_slots[rnd(valid_slots.size())] : 0;
+        dest = '0;
+        inc &= (valid_slots.size() != 0) && (row[slot].count < 5'(SCT_COUNT_MAX));
+      end
+      dec_dest = dec ? row[valid_slots[rnd(valid_slots.size())]].dest : set_t'(200);
+      if (dec && inc && !new_ptr && pct(50)) dec_dest = row[slot].dest;
+      got = pt_sc_pkg::sct_update(row, inc, 2'(slot), new_ptr, dest, dec, dec_dest);
+      sct_expect($sformatf("trial %0d", t), got, model_rmw(
+                 row, inc, slot, new_ptr, dest, dec, dec_dest));
+      if (inc && !dec) begin
+        got = pt_sc_pkg::sct_inc(row, 2'(slot), new_ptr, dest);
+        sct_expect($sformatf("trial %0d increment", t), got, model_rmw(
+                   row, 1'b1, slot, new_ptr, dest, 1'b0, dec_dest));
+      end
+      if (dec && !inc) begin
+        got = pt_sc_pkg::sct_dec(row, dec_dest);
+        sct_expect($sformatf("trial %0d decrement", t), got, model_rmw(
+                   row, 1'b0, slot, 1'b0, dest, 1'b1, dec_dest));
+      end
+    end
+    $display("sct: %0d rows checked", sct_checked);
+  endtask
+
+  // ------------------------------------------------------------------------------------------
   // Retention queue: scoreboard of pushes, passes, results and write-backs
   // ------------------------------------------------------------------------------------------
 
@@ -1340,6 +1505,7 @@ module pt_sc_tb;
       "decide":            decide_vectors();
       "decide_directed":   decide_directed();
       "retq":              retq_random();
+      "sct":               sct_test();
       default:             fail($sformatf("unknown test %s", test));
     endcase
 

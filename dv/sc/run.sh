@@ -22,6 +22,7 @@ runs=(
   "11 +test=retq +cycles=20000 +data_delay=14 +noway_pct=40 +latency=2"
   "12 +test=retq +cycles=20000 +push_pct=80 +retry_pct=40 +reject_pct=40"
   "13 +test=retq +cycles=20000 +push_pct=60 +reset_at=9001"
+  "14 +test=sct +vectors=100000"
 )
 if [[ -n "${SC_SEEDS:-}" ]]; then
   selected=()
@@ -33,19 +34,25 @@ if [[ -n "${SC_SEEDS:-}" ]]; then
   runs=("${selected[@]}")
 fi
 
-# Build with Verilator
+# Build with Verilator, unless SC_SIM names a script that compiles and runs in one step
+# (arguments: top, file list, testbench, plusargs)
 mkdir -p "$build/logs"
 cd "$root" || exit 2
-echo "sc: building the testbench"
-if ! "$verilator" --binary --timing --assert -j "$jobs" \
-    -Wno-fatal -Wno-lint -Wno-style \
-    --top-module pt_sc_tb --Mdir "$build/obj" -o pt_sc_tb \
-    rtl/pt_pkg.sv rtl/pt_sc_pkg.sv rtl/pt_find_first.sv rtl/pt_sc_pressure.sv \
-    rtl/pt_sc_decide.sv rtl/pt_retq.sv dv/sc/pt_sc_tb.sv > "$build/logs/build.log" 2>&1; then
-  tail -n 40 "$build/logs/build.log"
-  echo "sc: build failed"
-  echo "0 passed, ${#runs[@]} failed"
-  exit 1
+if [[ -n "${SC_SIM:-}" ]]; then
+  echo "sc: running in $SC_SIM"
+  runner=("$SC_SIM" pt_sc_tb dv/sc/pt_sc.f dv/sc/pt_sc_tb.sv)
+else
+  echo "sc: building the testbench"
+  if ! "$verilator" --binary --timing --assert -j "$jobs" \
+      -Wno-fatal -Wno-lint -Wno-style \
+      --top-module pt_sc_tb --Mdir "$build/obj" -o pt_sc_tb \
+      -f dv/sc/pt_sc.f dv/sc/pt_sc_tb.sv > "$build/logs/build.log" 2>&1; then
+    tail -n 40 "$build/logs/build.log"
+    echo "sc: build failed"
+    echo "0 passed, ${#runs[@]} failed"
+    exit 1
+  fi
+  runner=("$build/obj/pt_sc_tb")
 fi
 
 # Run
@@ -56,8 +63,8 @@ for run in "${runs[@]}"; do
   args=${run#* }
   log="$build/logs/seed$seed.log"
   echo "sc: seed $seed $args"
-  if timeout 600 "$build/obj/pt_sc_tb" "+seed=$seed" $args > "$log" 2>&1 \
-      && grep -q "^PASS seed $seed " "$log"; then
+  if timeout 600 "${runner[@]}" "+seed=$seed" $args > "$log" 2>&1 \
+      && grep -q "^PASS seed $seed " "$log" && ! grep -qE "ERROR|%Error" "$log"; then
     passed=$((passed + 1))
     echo "sc: seed $seed passed"
   else
