@@ -1476,9 +1476,10 @@ module pt_sc_tb;
     for (int c = 0; c < HANG_CYCLES && !(empty && data_sched.size() == 0); c++) retq_cycle(1'b0);
     repeat (8) retq_cycle(1'b0);
     if (!empty) fail("queue did not drain");
-    $display(
-        "retq: %0d pushes, %0d installs, %0d rejects, %0d retries, %0d no way (%0d written back, %0d dropped), %0d pushes refused while full",
-        n_pushes, n_installs, n_rejects, n_retries, n_noway, n_wbs, n_drops, n_full);
+    $display("retq: %0d pushes, %0d installs, %0d rejects, %0d retries", n_pushes, n_installs,
+             n_rejects, n_retries);
+    $display("retq: %0d no way (%0d written back, %0d dropped), %0d pushes refused while full",
+             n_noway, n_wbs, n_drops, n_full);
     if ((n_pushes < 20) || (n_installs < 5)) fail("too little traffic through the queue");
   endtask
 
