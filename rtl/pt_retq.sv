@@ -129,6 +129,7 @@ module pt_retq
   assign o_pass_valid = |pass_req;
   assign o_wb_valid   = |wb_req;
 
+  // Find the offers taken
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       pass_taken[e] = o_pass_valid && i_pass_ready && (pass_idx_r == entry_idx_t'(e));
@@ -300,7 +301,7 @@ module pt_retq
     end
   end
 
-  // Registered view
+  // Show the entries to the hazard CAM and victim selection
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       o_cam_valid[e]    = busy[e];

@@ -68,6 +68,7 @@ module pt_sc_decide
 
   assign use_ptr = |ptr_dest;
 
+  // Encode the pick
   always_comb begin
     best_slot = '0;
     for (int k = 0; k < SCT_K; k++) begin

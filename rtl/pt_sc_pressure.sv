@@ -83,7 +83,7 @@ module pt_sc_pressure
   logic                          sweep_valid_r;
   pressure_t    [      KEEP-1:0] low_p_r;
 
-  // Track a swept entry through this cycle's update
+  // Apply the pending update to a swept entry
   function automatic sweep_entry_t track(input sweep_entry_t entry, input logic upd_valid,
                                          input set_t upd_set, input logic upd_up);
     sweep_entry_t result;
@@ -115,7 +115,7 @@ module pt_sc_pressure
     end
   end
 
-  // Read ports
+  // Read the counters, adding the pending update
   always_comb begin
     for (int r = 0; r < NUM_RD; r++) begin
       o_rd_p[r] =
@@ -133,6 +133,7 @@ module pt_sc_pressure
     end
   end
 
+  // Advance the sweep
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       scan_idx_r   <= '0;
@@ -147,6 +148,7 @@ module pt_sc_pressure
     end
   end
 
+  // Register the batch
   always_ff @(posedge i_clk) begin
     lane_r <= lane_nxt;
   end
@@ -180,6 +182,7 @@ module pt_sc_pressure
     end
   end
 
+  // Pass the batch on
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       batch_valid_r <= 1'b0;
@@ -212,6 +215,7 @@ module pt_sc_pressure
     end
   end
 
+  // Pick the entry of each rank
   always_comb begin
     merged = '0;
     for (int k = 0; k < KEEP; k++) begin
@@ -232,6 +236,7 @@ module pt_sc_pressure
     end
   end
 
+  // Restart the kept sets with the first batch of a sweep
   always_ff @(posedge i_clk) begin
     if (batch_first_r) begin
       kept_r    <= batch_now;
@@ -319,6 +324,7 @@ module pt_sc_pressure
   assign o_sweep       = sweep_r;
   assign o_sweep_valid = sweep_valid_r;
 
+  // Add the pending update to the low-set pressures
   always_comb begin
     for (int k = 0; k < KEEP; k++) begin
       o_low_p[k] = pressure_track(low_p_r[k], sweep_r.low_set[k], upd_valid_r, upd_set_r, upd_up_r);
