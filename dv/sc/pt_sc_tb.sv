@@ -398,6 +398,8 @@ module pt_sc_tb;
         if (sweep_valid) fail("sweep valid in reset");
         rst_n = 1'b1;
         pressure_model_reset();
+        // Update a counter in the first cycle after reset
+        pressure_cycle(1'b1, pool[rnd(pool_size)], 1'b1);
       end
       pressure_alpha_step();
       // Drift the pressure: hot sets climb, others fall, with phases of mostly one direction
@@ -1052,6 +1054,7 @@ module pt_sc_tb;
   int                 n_drops;
   int                 n_full;
 
+  logic               force_push;
   logic               prev_pass_valid;
   logic               prev_pass_ready;
   retq_pass_t         prev_pass;
@@ -1290,7 +1293,8 @@ module pt_sc_tb;
     pass_ready = pct(r_ready_pct);
     wb_ready   = pct(r_wb_ready_pct);
     push_valid = 1'b0;
-    if (allow_push && pct(r_push_pct)) begin
+    if (allow_push && (force_push || pct(r_push_pct))) begin
+      force_push = 1'b0;
       if (room) begin
         push_valid   = 1'b1;
         push.addr    = {25'(rnd(1 << 25)), 9'(rnd(NUM_SETS))};
@@ -1453,6 +1457,7 @@ module pt_sc_tb;
     $display("retq: %0d cycles, push %0d%%, ready %0d%%, data delay up to %0d, latency %0d",
              cycles, r_push_pct, r_ready_pct, r_data_delay, r_latency);
     retq_model_reset();
+    force_push = 1'b1;
     for (int c = 0; c < cycles; c++) begin
       if (c == reset_at) begin
         $display("retq: reset at cycle %0d with %0d entries in use", c, $countones(cam_valid));
@@ -1462,6 +1467,7 @@ module pt_sc_tb;
         if (!empty || pass_valid || wb_valid || !room) fail("queue not at rest in reset");
         rst_n = 1'b1;
         retq_model_reset();
+        force_push = 1'b1;
       end
       retq_cycle(1'b1);
       if ((c % 5000) == 4999) begin
