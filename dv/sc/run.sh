@@ -44,6 +44,7 @@ if [[ -n "${SC_SIM:-}" ]]; then
 else
   echo "sc: building the testbench"
   if ! "$verilator" --binary --timing --assert -j "$jobs" \
+      --x-assign unique --x-initial unique \
       -Wno-fatal -Wno-lint -Wno-style \
       --top-module pt_sc_tb --Mdir "$build/obj" -o pt_sc_tb \
       -f dv/sc/pt_sc.f dv/sc/pt_sc_tb.sv > "$build/logs/build.log" 2>&1; then
@@ -53,6 +54,7 @@ else
     exit 1
   fi
   runner=("$build/obj/pt_sc_tb")
+  random_state=1
 fi
 
 # Run
@@ -62,6 +64,10 @@ for run in "${runs[@]}"; do
   seed=${run%% *}
   args=${run#* }
   log="$build/logs/seed$seed.log"
+  # Start every flop from a random value of the seed, so that nothing relies on initial values
+  if [[ -n "${random_state:-}" ]]; then
+    args="$args +verilator+rand+reset+2 +verilator+seed+$seed"
+  fi
   echo "sc: seed $seed $args"
   if timeout 600 "${runner[@]}" "+seed=$seed" $args > "$log" 2>&1 \
       && grep -q "^PASS seed $seed " "$log" && ! grep -qE "ERROR|%Error" "$log"; then
