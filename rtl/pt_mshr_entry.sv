@@ -11,6 +11,9 @@ module pt_mshr_entry
   input logic         i_alloc,
   input logic         i_merge_rd,
   input logic         i_merge_wr,
+  input logic         i_probe_hit,
+  input logic         i_probe_miss,
+  input logic         i_fwd_cmd,
   input line_addr_t   i_cmd_addr,
   input part_t        i_cmd_part,
   input mshr_target_t i_cmd_target,
@@ -18,6 +21,11 @@ module pt_mshr_entry
   input logic         i_cmd_full,
   input logic         i_cmd_noalloc,
   input logic         i_cmd_mem_err,
+  input logic         i_cmd_probing,
+  input logic         i_cmd_read_now,
+
+  // Write merges held off in the next cycle for the whole file
+  input logic i_wr_block,
 
   // Memory read and fill beats
   input logic i_mrd_taken,
@@ -25,29 +33,37 @@ module pt_mshr_entry
   input logic i_fill_beat,
   input logic i_fill_err,
 
+  // Forwarded victim halves
+  input logic i_fwd_half,
+  input logic i_fwd_half_sel,
+  input logic i_fwd_dirty,
+
   // Passes, their outcomes and the write-back
-  input logic       i_pass_taken,
-  input logic       i_mres,
-  input mres_kind_e i_mres_kind,
-  input way_t       i_mres_way,
-  input logic       i_mres_victim_valid,
-  input line_addr_t i_mres_victim_addr,
-  input logic       i_wb_done,
+  input logic         i_pass_taken,
+  input logic         i_mres,
+  input mres_kind_e   i_mres_kind,
+  input way_t         i_mres_way,
+  input logic         i_mres_victim_valid,
+  input line_addr_t   i_mres_victim_addr,
+  input victim_info_t i_mres_victim,
+  input logic         i_wb_done,
 
   // Answer engine
   input logic i_ans_taken,
   input logic i_ans_done,
 
   // Registered view
-  output logic       o_valid,
-  output logic       o_rd_mergeable,
-  output logic       o_wr_mergeable,
-  output line_addr_t o_addr,
-  output part_t      o_part,
-  output logic       o_resv_valid,
-  output way_t       o_resv_way,
-  output logic       o_victim_valid,
-  output line_addr_t o_victim_addr,
+  output logic         o_valid,
+  output logic         o_busy,
+  output logic         o_rd_mergeable,
+  output logic         o_wr_mergeable,
+  output line_addr_t   o_addr,
+  output part_t        o_part,
+  output logic         o_resv_valid,
+  output way_t         o_resv_way,
+  output logic         o_victim_valid,
+  output line_addr_t   o_victim_addr,
+  output victim_info_t o_victim,
 
   // Requests
   output logic      o_mrd_req,
@@ -55,6 +71,9 @@ module pt_mshr_entry
   output mop_kind_e o_pass_kind,
   output logic      o_wb_req,
   output logic      o_ans_req,
+
+  // A memory read of this entry completed with an error
+  output logic o_fill_error,
 
   // Line attributes
   output logic                            o_dirty,
@@ -68,23 +87,36 @@ module pt_mshr_entry
   mshr_state_e                     state_nxt;
   mshr_state_e                     state_step;
   mshr_state_e                     alloc_state;
-  logic                            valid_nxt;
   mshr_state_e                     finish_state;
+  mshr_state_e                     line_state;
   line_addr_t                      addr_r;
   part_t                           part_r;
   logic                            noalloc_r;
   logic                            mem_err_r;
+  logic                            need_data_r;
   logic                            fill_err_r;
   logic                            fill_err_nxt;
+  logic                            beat_err_r;
   logic                            dirty_r;
   logic                            dirty_nxt;
   logic                            line_whole_r;
   logic                            line_whole_nxt;
   logic                            mrd_pending_r;
   logic                            mrd_pending_nxt;
+  logic                            read_deferred_r;
+  logic                            read_deferred_nxt;
+  logic                            read_out_r;
+  logic                            read_out_nxt;
+  logic                            read_done;
   logic         [             1:0] beats_r;
   logic         [             1:0] beats_nxt;
-  logic                            fill_last;
+  logic                            fwd_r;
+  logic                            fwd_nxt;
+  logic         [             1:0] fwd_halves_r;
+  logic         [             1:0] fwd_halves_nxt;
+  logic                            fwd_waiting;
+  logic                            got_data;
+  logic                            complete;
   tcount_t                         tcount_r;
   tcount_t                         tcount_nxt;
   mshr_target_t [MSHR_TARGETS-1:0] targets_r;
@@ -97,31 +129,87 @@ module pt_mshr_entry
   logic                            victim_valid_r;
   logic                            victim_valid_nxt;
   line_addr_t                      victim_addr_r;
+  victim_info_t                    victim_r;
   logic         [   BACKOFF_W-1:0] backoff_r;
   logic         [   BACKOFF_W-1:0] backoff_nxt;
   logic                            valid_r;
+  logic                            busy_r;
   logic                            rd_mergeable_r;
   logic                            rd_mergeable_nxt;
   logic                            wr_mergeable_r;
   logic                            wr_mergeable_nxt;
   logic                            alloc_fill;
-  logic                            fill_stays;
+  logic                            merge_room;
   logic                            pass_req_r;
   logic                            wb_req_r;
   logic                            ans_req_r;
   logic                            ans_req_nxt;
-  logic                            enter_pass;
-  logic                            enter_wb;
 
-  assign ans_finished = ans_done_r || (tcount_r == '0);
+  // Track the memory read. Fill beats are counted even when the entry ignores their data,
+  // because the entry may not be freed while its read is out.
+  assign read_done = i_fill && beats_r[~i_fill_beat];
+  assign read_out_nxt = (read_out_r && !read_done) || i_mrd_taken;
+  assign mrd_pending_nxt = (mrd_pending_r && !i_mrd_taken && !i_fwd_cmd && !i_probe_hit) ||
+      (i_probe_miss && read_deferred_r && !fwd_r && !i_fwd_cmd);
+  assign read_deferred_nxt = read_deferred_r && !i_probe_miss && !i_probe_hit && !i_fwd_cmd;
+
+  always_comb begin
+    beats_nxt = beats_r;
+    if (i_fill) beats_nxt[i_fill_beat] = 1'b1;
+  end
+
+  // Track a forwarded victim. From its announcement on, memory data and errors are ignored.
+  assign fwd_nxt = fwd_r || i_fwd_cmd;
+
+  always_comb begin
+    fwd_halves_nxt = fwd_halves_r;
+    if (i_fwd_half) fwd_halves_nxt[i_fwd_half_sel] = 1'b1;
+  end
+
+  assign fwd_waiting  = fwd_nxt && (fwd_halves_nxt != 2'b11);
+  assign fill_err_nxt = (fill_err_r || (i_fill && i_fill_err && !fwd_r)) && !i_fwd_cmd;
+
+  // Find when the line is complete: its data has arrived, from memory or forwarded, and no
+  // read of the entry is still out
+  assign got_data = fwd_nxt ? !fwd_waiting : (beats_nxt == 2'b11);
+  assign complete = (!need_data_r || got_data) && !read_out_nxt && !mrd_pending_nxt &&
+      !read_deferred_nxt && !fwd_waiting;
+
+  assign dirty_nxt = i_alloc ? i_cmd_write :
+      (dirty_r || i_merge_wr || (i_fwd_half && i_fwd_dirty)) && !i_probe_hit;
+  assign line_whole_nxt = i_alloc ? (i_cmd_write && i_cmd_full) :
+      (line_whole_r || (fwd_nxt && !fwd_waiting) ||
+       (need_data_r && !fwd_nxt && (beats_nxt == 2'b11) && !fill_err_nxt));
+
+  // Count read targets
+  always_comb begin
+    tcount_nxt = tcount_r;
+    if (i_alloc) begin
+      tcount_nxt = i_cmd_write ? tcount_t'(0) : tcount_t'(1);
+    end else if (i_probe_hit) begin
+      tcount_nxt = '0;
+    end else if (i_merge_rd) begin
+      tcount_nxt = tcount_r + 1'b1;
+    end
+  end
+
+  assign ans_finished = ans_done_r || (tcount_nxt == '0);
   assign finish_state = ans_finished ? ST_FREE : ST_DONE;
-  assign fill_last    = i_fill && beats_r[~i_fill_beat];
-  assign fill_err_nxt = fill_err_r || (i_fill && i_fill_err);
-  assign dirty_nxt    = i_alloc ? i_cmd_write : (dirty_r || i_merge_wr);
+
+  // Pick the state after a complete line
+  always_comb begin
+    if (fill_err_nxt || mem_err_r || noalloc_r) begin
+      line_state = dirty_nxt ? ST_WB : finish_state;
+    end else begin
+      line_state = ST_SELECT;
+    end
+  end
 
   // Pick the state a new allocation enters
   always_comb begin
-    if (i_cmd_mem_err) begin
+    if (i_cmd_probing) begin
+      alloc_state = ST_PROBE;
+    end else if (i_cmd_mem_err) begin
       alloc_state = ST_DONE;
     end else if (i_cmd_write && i_cmd_noalloc) begin
       alloc_state = ST_WB;
@@ -132,32 +220,33 @@ module pt_mshr_entry
     end
   end
 
-  // Step the entry. The last fill beat also counts a write merged in the same cycle, because
-  // a merge is honoured while the mergeable bit is still set. The step leaves out the P3
-  // command, which arrives late and only starts a free entry, so it is applied last.
+  assign alloc_fill = !i_cmd_mem_err && !(i_cmd_write && (i_cmd_noalloc || i_cmd_full));
+
+  // Step the entry. The P3 command that allocates arrives late and only starts a free
+  // entry, so it is applied last.
   always_comb begin
     state_step       = state_r;
-    line_whole_nxt   = line_whole_r;
-    mrd_pending_nxt  = mrd_pending_r && !i_mrd_taken;
-    beats_nxt        = beats_r;
     resv_valid_nxt   = resv_valid_r;
     victim_valid_nxt = victim_valid_r;
     backoff_nxt      = backoff_r;
 
-    if (i_fill) beats_nxt[i_fill_beat] = 1'b1;
-
     unique case (state_r)
       ST_FREE: ;
 
-      ST_FILL: begin
-        if (fill_last) begin
-          line_whole_nxt = !fill_err_nxt;
-          if (fill_err_nxt || noalloc_r) begin
-            state_step = dirty_nxt ? ST_WB : ST_DONE;
-          end else begin
-            state_step = ST_SELECT;
-          end
+      ST_PROBE: begin
+        if (i_probe_hit) begin
+          state_step = (read_out_nxt || fwd_waiting) ? ST_DISCARD : ST_FREE;
+        end else if (i_probe_miss) begin
+          state_step = ST_FILL;
         end
+      end
+
+      ST_FILL: begin
+        if (complete) state_step = line_state;
+      end
+
+      ST_DISCARD: begin
+        if (!read_out_nxt && !fwd_waiting) state_step = ST_FREE;
       end
 
       ST_SELECT: begin
@@ -219,30 +308,24 @@ module pt_mshr_entry
 
       default: state_step = ST_FREE;
     endcase
-
-    if (i_alloc) begin
-      beats_nxt       = '0;
-      line_whole_nxt  = i_cmd_write && i_cmd_full;
-      mrd_pending_nxt = alloc_state == ST_FILL;
-    end
   end
 
-  assign state_nxt  = i_alloc ? alloc_state : state_step;
-  assign valid_nxt  = i_alloc || (state_step != ST_FREE);
+  assign state_nxt = i_alloc ? alloc_state : state_step;
 
-  // Find the mergeable bits with the P3 command last, because it arrives late in the cycle. An
-  // entry is mergeable while it waits for its fill and, for reads, has a free target slot.
-  assign alloc_fill = !i_cmd_mem_err && !(i_cmd_write && (i_cmd_noalloc || i_cmd_full));
-  assign fill_stays = (state_r == ST_FILL) && !fill_last;
+  // Find the mergeable bits with the P3 command last, because it arrives late in the cycle.
+  // An entry is mergeable while it waits for its line. A write merge is refused in the cycle
+  // after a write to the same entry, whose row the fill buffer is still writing.
+  assign merge_room = i_merge_rd ? (tcount_r < tcount_t'(MSHR_TARGETS - 1)) :
+                                   (tcount_r < tcount_t'(MSHR_TARGETS));
 
   always_comb begin
     if (i_alloc) begin
-      rd_mergeable_nxt = alloc_fill;
-      wr_mergeable_nxt = alloc_fill;
+      rd_mergeable_nxt = alloc_fill && !i_cmd_probing;
+      wr_mergeable_nxt = alloc_fill && !i_cmd_probing && !i_cmd_write && !i_wr_block;
     end else begin
-      rd_mergeable_nxt = fill_stays && (i_merge_rd ? (tcount_r < tcount_t'(MSHR_TARGETS - 1)) :
-                                                     (tcount_r < tcount_t'(MSHR_TARGETS)));
-      wr_mergeable_nxt = fill_stays;
+      rd_mergeable_nxt = (state_step == ST_FILL) && need_data_r && merge_room;
+      wr_mergeable_nxt = (state_step == ST_FILL) && need_data_r && !i_merge_wr && !i_fwd_half &&
+          !i_wr_block;
     end
   end
 
@@ -250,81 +333,80 @@ module pt_mshr_entry
   // starts from flops. A new allocation answers at once only a read that memory cannot serve.
   always_comb begin
     if (i_alloc) begin
-      ans_req_nxt = !i_cmd_write && i_cmd_mem_err;
+      ans_req_nxt = !i_cmd_write && i_cmd_mem_err && !i_cmd_probing;
     end else begin
-      ans_req_nxt = (state_step != ST_FREE) && (state_step != ST_FILL) &&
-          ((tcount_r != '0) || i_merge_rd) && !ans_done_r && !i_ans_done && !ans_active_r &&
-          !i_ans_taken;
-    end
-  end
-
-  // Find the transitions into the states that request a pass or a write-back. A request ends
-  // only when it is taken, so the taken strobe, which comes from the arbiter, is applied last.
-  assign enter_pass = (i_alloc && (alloc_state == ST_SELECT)) ||
-      ((state_r == ST_FILL) && fill_last && !fill_err_nxt && !noalloc_r) ||
-      ((state_r == ST_SELECT_WAIT) && i_mres && (i_mres_kind == MRES_SELECTED)) ||
-      ((state_r == ST_BACKOFF) && (backoff_r == '0)) ||
-      ((state_r == ST_INSTALL_WAIT) && i_mres && (i_mres_kind != MRES_INSTALLED));
-  assign enter_wb = (i_alloc && (alloc_state == ST_WB)) ||
-      ((state_r == ST_FILL) && fill_last && (fill_err_nxt || noalloc_r) && dirty_nxt) ||
-      ((state_r == ST_SELECT_WAIT) && i_mres && (i_mres_kind == MRES_NO_WAY) && dirty_r);
-
-  // Count read targets
-  always_comb begin
-    tcount_nxt = tcount_r;
-    if (i_alloc) begin
-      tcount_nxt = i_cmd_write ? tcount_t'(0) : tcount_t'(1);
-    end else if (i_merge_rd) begin
-      tcount_nxt = tcount_r + 1'b1;
+      ans_req_nxt = !(state_step inside {ST_FREE, ST_FILL, ST_PROBE, ST_DISCARD}) &&
+          (tcount_nxt != '0) && !ans_done_r && !i_ans_done && !ans_active_r && !i_ans_taken;
     end
   end
 
   // Hold control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r        <= ST_FREE;
-      noalloc_r      <= 1'b0;
-      mem_err_r      <= 1'b0;
-      fill_err_r     <= 1'b0;
-      dirty_r        <= 1'b0;
-      line_whole_r   <= 1'b0;
-      mrd_pending_r  <= 1'b0;
-      beats_r        <= '0;
-      tcount_r       <= '0;
-      ans_active_r   <= 1'b0;
-      ans_done_r     <= 1'b0;
-      resv_valid_r   <= 1'b0;
-      victim_valid_r <= 1'b0;
-      backoff_r      <= '0;
-      valid_r        <= 1'b0;
-      rd_mergeable_r <= 1'b0;
-      wr_mergeable_r <= 1'b0;
-      pass_req_r     <= 1'b0;
-      wb_req_r       <= 1'b0;
-      ans_req_r      <= 1'b0;
+      state_r         <= ST_FREE;
+      noalloc_r       <= 1'b0;
+      mem_err_r       <= 1'b0;
+      need_data_r     <= 1'b0;
+      fill_err_r      <= 1'b0;
+      beat_err_r      <= 1'b0;
+      dirty_r         <= 1'b0;
+      line_whole_r    <= 1'b0;
+      mrd_pending_r   <= 1'b0;
+      read_deferred_r <= 1'b0;
+      read_out_r      <= 1'b0;
+      beats_r         <= '0;
+      fwd_r           <= 1'b0;
+      fwd_halves_r    <= '0;
+      tcount_r        <= '0;
+      ans_active_r    <= 1'b0;
+      ans_done_r      <= 1'b0;
+      resv_valid_r    <= 1'b0;
+      victim_valid_r  <= 1'b0;
+      backoff_r       <= '0;
+      valid_r         <= 1'b0;
+      busy_r          <= 1'b0;
+      rd_mergeable_r  <= 1'b0;
+      wr_mergeable_r  <= 1'b0;
+      pass_req_r      <= 1'b0;
+      wb_req_r        <= 1'b0;
+      ans_req_r       <= 1'b0;
     end else begin
       state_r        <= state_nxt;
-      line_whole_r   <= line_whole_nxt;
-      mrd_pending_r  <= mrd_pending_nxt;
-      beats_r        <= beats_nxt;
-      tcount_r       <= tcount_nxt;
       dirty_r        <= dirty_nxt;
+      line_whole_r   <= line_whole_nxt;
+      tcount_r       <= tcount_nxt;
       resv_valid_r   <= resv_valid_nxt;
       victim_valid_r <= victim_valid_nxt;
       backoff_r      <= backoff_nxt;
-      valid_r        <= valid_nxt;
+      valid_r        <= i_alloc || !(state_step inside {ST_FREE, ST_DISCARD});
+      busy_r         <= i_alloc || (state_step != ST_FREE);
       rd_mergeable_r <= rd_mergeable_nxt;
       wr_mergeable_r <= wr_mergeable_nxt;
-      pass_req_r     <= (pass_req_r && !i_pass_taken) || enter_pass;
-      wb_req_r       <= (wb_req_r && !i_pass_taken) || enter_wb;
+      pass_req_r     <= state_nxt inside {ST_SELECT, ST_INSTALL};
+      wb_req_r       <= state_nxt == ST_WB;
       ans_req_r      <= ans_req_nxt;
       if (i_alloc) begin
-        noalloc_r  <= i_cmd_noalloc;
-        mem_err_r  <= i_cmd_mem_err;
-        fill_err_r <= 1'b0;
-        ans_done_r <= 1'b0;
+        noalloc_r       <= i_cmd_noalloc;
+        mem_err_r       <= i_cmd_mem_err;
+        need_data_r     <= alloc_fill;
+        fill_err_r      <= 1'b0;
+        beat_err_r      <= 1'b0;
+        mrd_pending_r   <= alloc_fill && (!i_cmd_probing || i_cmd_read_now);
+        read_deferred_r <= alloc_fill && i_cmd_probing && !i_cmd_read_now;
+        read_out_r      <= 1'b0;
+        beats_r         <= '0;
+        fwd_r           <= 1'b0;
+        fwd_halves_r    <= '0;
+        ans_done_r      <= 1'b0;
       end else begin
-        fill_err_r <= fill_err_nxt;
+        fill_err_r      <= fill_err_nxt;
+        beat_err_r      <= beat_err_r || (i_fill && i_fill_err);
+        mrd_pending_r   <= mrd_pending_nxt;
+        read_deferred_r <= read_deferred_nxt;
+        read_out_r      <= read_out_nxt;
+        beats_r         <= beats_nxt;
+        fwd_r           <= fwd_nxt;
+        fwd_halves_r    <= fwd_halves_nxt;
         if (i_ans_done) ans_done_r <= 1'b1;
       end
       if (i_ans_taken) begin
@@ -349,10 +431,12 @@ module pt_mshr_entry
     if (i_mres && (state_r == ST_SELECT_WAIT)) begin
       resv_way_r    <= i_mres_way;
       victim_addr_r <= i_mres_victim_addr;
+      victim_r      <= i_mres_victim;
     end
   end
 
   assign o_valid        = valid_r;
+  assign o_busy         = busy_r;
   assign o_rd_mergeable = rd_mergeable_r;
   assign o_wr_mergeable = wr_mergeable_r;
   assign o_addr         = addr_r;
@@ -361,12 +445,15 @@ module pt_mshr_entry
   assign o_resv_way     = resv_way_r;
   assign o_victim_valid = victim_valid_r;
   assign o_victim_addr  = victim_addr_r;
+  assign o_victim       = victim_r;
 
   assign o_mrd_req      = mrd_pending_r;
   assign o_pass_req     = pass_req_r;
   assign o_pass_kind    = (state_r == ST_INSTALL) ? MOP_INSTALL : MOP_SELECT;
   assign o_wb_req       = wb_req_r;
   assign o_ans_req      = ans_req_r;
+
+  assign o_fill_error   = read_done && (beat_err_r || i_fill_err);
 
   assign o_dirty        = dirty_r;
   assign o_err          = fill_err_r || mem_err_r;
@@ -385,7 +472,16 @@ module pt_mshr_entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tcount_r <= tcount_t'(MSHR_TARGETS));
   a_fill_waited :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_fill |-> (state_r == ST_FILL) && !mrd_pending_r && !beats_r[i_fill_beat]);
+      i_fill |-> read_out_r && !beats_r[i_fill_beat]);
+  a_probe_result_waited :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_probe_hit || i_probe_miss |-> state_r == ST_PROBE);
+  a_fwd_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fwd_cmd |-> (state_r inside {ST_PROBE, ST_FILL}) && !fwd_r);
+  a_fwd_half_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fwd_half |-> fwd_r && !fwd_halves_r[i_fwd_half_sel]);
   a_mres_select :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_mres && (state_r == ST_SELECT_WAIT) |->
@@ -407,24 +503,33 @@ module pt_mshr_entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ans_taken |-> o_ans_req);
   a_ans_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ans_done |-> ans_active_r);
-  a_free_answered :
+  a_free_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r && (state_nxt == ST_FREE) |-> ans_finished && !ans_active_r && !mrd_pending_r);
+      busy_r && (state_nxt == ST_FREE) |->
+      ans_finished && !ans_active_r && !mrd_pending_nxt && !read_out_nxt && !fwd_waiting);
   a_resv_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       resv_valid_r |-> state_r inside {ST_INSTALL, ST_INSTALL_WAIT});
   a_requests_match_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pass_req_r == ((state_r == ST_SELECT) || (state_r == ST_INSTALL)) &&
-      wb_req_r == (state_r == ST_WB) &&
-      ans_req_r == (valid_r && (state_r != ST_FILL) && (tcount_r != '0) && !ans_done_r &&
-                    !ans_active_r));
+      pass_req_r == (state_r inside {ST_SELECT, ST_INSTALL}) && wb_req_r == (state_r == ST_WB) &&
+      ans_req_r == (!(state_r inside {ST_FREE, ST_FILL, ST_PROBE, ST_DISCARD}) &&
+                    (tcount_r != '0) && !ans_done_r && !ans_active_r));
   a_mergeable_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wr_mergeable_r == (state_r == ST_FILL) &&
-      rd_mergeable_r == ((state_r == ST_FILL) && (tcount_r < tcount_t'(MSHR_TARGETS))));
+      (rd_mergeable_r || wr_mergeable_r) |-> (state_r == ST_FILL) && need_data_r);
+  a_rd_mergeable_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rd_mergeable_r |-> tcount_r < tcount_t'(MSHR_TARGETS));
+  a_probe_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r inside {ST_PROBE, ST_DISCARD} |-> !ans_active_r && !resv_valid_r);
+  a_discard_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_DISCARD |-> (tcount_r == '0) && !mrd_pending_r && !read_deferred_r);
   a_valid_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r == (state_r != ST_FREE));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r == !(state_r inside {ST_FREE, ST_DISCARD}) && busy_r == (state_r != ST_FREE));
 `endif
 
 endmodule

@@ -33,9 +33,7 @@ module pt_mshr_file
   input  logic  i_mop_ready,
   output mop_t  o_mop,
   input  logic  i_mres_valid,
-  /* verilator lint_off UNUSEDSIGNAL */
   input  mres_t i_mres,
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Memory reads and fills
   output logic      o_mrd_valid,
@@ -55,10 +53,8 @@ module pt_mshr_file
   output wb_entry_t o_wb,
 
   // Victim halves forwarded into an entry whose line they are
-  /* verilator lint_off UNUSEDSIGNAL */
   input logic      i_fwd_valid,
   input mshr_fwd_t i_fwd,
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Fill errors for the error log
   output logic     o_err_valid,
@@ -72,12 +68,7 @@ module pt_mshr_file
 );
 
   localparam int unsigned HALF_WORDS = WORDS_PER_LINE / 2;
-
-  // Forwarding, error reports and drain tracking
-  assign o_err_valid = 1'b0;
-  assign o_err       = '0;
-  assign o_busy      = '0;
-  assign o_free      = '0;
+  localparam int unsigned FWD_COUNT_W = 4;
 
   // Command decode
   logic                                              cmd_write;
@@ -85,21 +76,37 @@ module pt_mshr_file
   logic                                              cmd_alloc;
   logic                                              cmd_merge_rd;
   logic                                              cmd_merge_wr;
+  logic                                              cmd_probe_hit;
+  logic                                              cmd_probe_miss;
+  logic                                              cmd_fwd;
   logic         [    NUM_MSHR-1:0]                   cmd_sel;
   logic         [    NUM_MSHR-1:0]                   alloc_vec;
   logic         [    NUM_MSHR-1:0]                   merge_rd_vec;
   logic         [    NUM_MSHR-1:0]                   merge_wr_vec;
+  logic         [    NUM_MSHR-1:0]                   probe_hit_vec;
+  logic         [    NUM_MSHR-1:0]                   probe_miss_vec;
+  logic         [    NUM_MSHR-1:0]                   fwd_cmd_vec;
   mshr_target_t                                      cmd_target;
+
+  // Forward window
+  logic         [ FWD_COUNT_W-1:0]                   fwd_expect_r;
+  logic         [ FWD_COUNT_W-1:0]                   fwd_expect_nxt;
+  logic                                              fwd_block_nxt;
+  logic                                              wr_block_nxt;
+  logic         [    NUM_MSHR-1:0]                   fwd_half_vec;
 
   // Entry outputs
   logic         [    NUM_MSHR-1:0]                   valid;
+  logic         [    NUM_MSHR-1:0]                   busy;
   part_t        [    NUM_MSHR-1:0]                   part;
+  victim_info_t [    NUM_MSHR-1:0]                   victim;
   logic         [    NUM_MSHR-1:0]                   mrd_req;
   logic         [    NUM_MSHR-1:0]                   pass_req;
   mop_kind_e    [    NUM_MSHR-1:0]                   pass_kind;
   logic         [    NUM_MSHR-1:0]                   install_req;
   logic         [    NUM_MSHR-1:0]                   wb_req;
   logic         [    NUM_MSHR-1:0]                   ans_req;
+  logic         [    NUM_MSHR-1:0]                   fill_error;
   logic         [    NUM_MSHR-1:0]                   dirty;
   logic         [    NUM_MSHR-1:0]                   err;
   logic         [    NUM_MSHR-1:0]                   line_whole;
@@ -134,7 +141,21 @@ module pt_mshr_file
   logic                                              mrd_valid_r;
   mem_rd_t                                           mrd_r;
 
-  // Line reader for passes and write-backs
+  // Fill-buffer reads
+  logic         [ NUM_READERS-1:0]                   rd_req;
+  mshr_idx_t    [ NUM_READERS-1:0]                   rd_idx;
+  logic         [ NUM_READERS-1:0]                   rd_grant;
+  logic                                              rd_starved;
+  logic         [ NUM_READERS-1:0]                   line_valid;
+  line_data_t                                        line_data;
+  line_mask_t                                        line_mask;
+  word_flags_t                                       line_poison;
+
+  // Pass and write-back reader
+  logic                                              mop_free;
+  logic                                              wb_free;
+  logic                                              line_to_mop;
+  logic                                              line_to_wb;
   logic                                              wb_open;
   logic         [    NUM_MSHR-1:0]                   reader_req;
   logic         [    NUM_MSHR-1:0]                   reader_grant;
@@ -142,19 +163,25 @@ module pt_mshr_file
   logic                                              reader_any;
   logic                                              reader_load;
   logic                                              reader_advance;
+  logic                                              reader_needs_line;
+  logic                                              reader_dest_free;
+  logic                                              select_load;
   logic                                              reader_valid_r;
   logic                                              reader_is_wb_r;
   logic         [    NUM_MSHR-1:0]                   reader_sel_r;
   mshr_idx_t                                         reader_idx_r;
   mop_kind_e                                         reader_kind_r;
-  line_data_t                                        line_data;
-  line_mask_t                                        line_mask;
-  word_flags_t                                       line_poison;
-  line_addr_t                                        reader_addr;
-  part_t                                             reader_part;
-  way_t                                              reader_way;
-  logic                                              reader_dirty;
-  logic                                              reader_whole;
+  logic                                              pend_is_wb_r;
+  logic         [    NUM_MSHR-1:0]                   pend_sel_r;
+  mshr_idx_t                                         pend_idx_r;
+  logic         [    NUM_MSHR-1:0]                   attr_sel;
+  line_addr_t                                        attr_addr;
+  part_t                                             attr_part;
+  way_t                                              attr_way;
+  logic                                              attr_dirty;
+  victim_info_t                                      attr_victim;
+  line_addr_t                                        wb_addr;
+  logic                                              wb_whole;
   logic                                              mop_valid_r;
   mop_t                                              mop_r;
   logic                                              wb_valid_r;
@@ -164,39 +191,76 @@ module pt_mshr_file
   // Answer engine
   logic         [    NUM_MSHR-1:0]                   ans_grant;
   logic                                              ans_any;
+  logic                                              ans_pick_err;
   logic                                              ret_load;
   logic                                              ret_step;
   logic                                              ret_last;
   logic                                              ret_pick;
   logic                                              ret_busy_r;
+  logic                                              ret_have_line_r;
+  logic                                              ret_reading_r;
+  logic                                              ret_err_r;
   logic         [    NUM_MSHR-1:0]                   ret_sel_r;
+  mshr_idx_t                                         ret_idx_r;
   logic         [    TARGET_W-1:0]                   ret_target_r;
   logic                                              ret_half_r;
   tcount_t                                           ret_count_r;
   tcount_t                                           ans_count;
   mshr_target_t [MSHR_TARGETS-1:0]                   ret_targets;
-  logic                                              ret_err;
+  line_data_t                                        ret_line_r;
+  word_flags_t                                       ret_poison_r;
   half_data_t                                        half_data;
-  logic         [  HALF_WORDS-1:0]                   half_poison;
+  half_flags_t                                       half_poison;
   logic                                              ret_valid_r;
   rd_resp_t                                          ret_r;
 
+  // Error reports and drain tracking
+  logic                                              err_valid_r;
+  err_rep_t                                          err_r;
+  line_addr_t                                        err_addr;
+  logic         [    NUM_MSHR-1:0]                   busy_q;
+
   // Decode the P3 command. A new write marked mem_err has been answered with an error and is
   // dropped, while merges are honoured whatever their mem_err says.
-  assign cmd_write    = i_cmd.kind inside {REQ_WRITE, REQ_WRITE_NA, REQ_STASH};
-  assign cmd_full     = &i_cmd.wmask;
-  assign cmd_alloc    = i_cmd_valid && (i_cmd.cmd == MCMD_ALLOC) && !(i_cmd.mem_err && cmd_write);
-  assign cmd_merge_rd = i_cmd_valid && (i_cmd.cmd == MCMD_MERGE_RD);
-  assign cmd_merge_wr = i_cmd_valid && (i_cmd.cmd == MCMD_MERGE_WR);
-  assign cmd_sel      = index_onehot(i_cmd.idx);
-  assign alloc_vec    = cmd_alloc ? cmd_sel : '0;
-  assign merge_rd_vec = cmd_merge_rd ? cmd_sel : '0;
-  assign merge_wr_vec = cmd_merge_wr ? cmd_sel : '0;
-  assign cmd_target   = '{port: i_cmd.port, slot: i_cmd.tag};
+  assign cmd_write      = i_cmd.kind inside {REQ_WRITE, REQ_WRITE_NA, REQ_STASH};
+  assign cmd_full       = &i_cmd.wmask;
+  assign cmd_alloc      = i_cmd_valid && (i_cmd.cmd == MCMD_ALLOC) &&
+      !(i_cmd.mem_err && cmd_write);
+  assign cmd_merge_rd   = i_cmd_valid && (i_cmd.cmd == MCMD_MERGE_RD);
+  assign cmd_merge_wr   = i_cmd_valid && (i_cmd.cmd == MCMD_MERGE_WR);
+  assign cmd_probe_hit  = i_cmd_valid && (i_cmd.cmd == MCMD_PROBE_HIT);
+  assign cmd_probe_miss = i_cmd_valid && (i_cmd.cmd == MCMD_PROBE_MISS);
+  assign cmd_fwd        = i_cmd_valid && (i_cmd.cmd == MCMD_FWD);
+  assign cmd_sel        = index_onehot(i_cmd.idx);
+  assign alloc_vec      = cmd_alloc ? cmd_sel : '0;
+  assign merge_rd_vec   = cmd_merge_rd ? cmd_sel : '0;
+  assign merge_wr_vec   = cmd_merge_wr ? cmd_sel : '0;
+  assign probe_hit_vec  = cmd_probe_hit ? cmd_sel : '0;
+  assign probe_miss_vec = cmd_probe_miss ? cmd_sel : '0;
+  assign fwd_cmd_vec    = cmd_fwd ? cmd_sel : '0;
+  assign cmd_target     = '{port: i_cmd.port, slot: i_cmd.tag};
 
-  // Decode fills and pass outcomes
-  assign fill_vec     = i_fill_valid ? index_onehot(i_fill.idx) : '0;
-  assign mres_vec     = i_mres_valid ? index_onehot(i_mres.idx) : '0;
+  // Decode fills, forwarded halves and pass outcomes
+  assign fill_vec       = i_fill_valid ? index_onehot(i_fill.idx) : '0;
+  assign fwd_half_vec   = i_fwd_valid ? index_onehot(i_fwd.idx) : '0;
+  assign mres_vec       = i_mres_valid ? index_onehot(i_mres.idx) : '0;
+
+  // Count the forwarded halves still due. While any is due, and for the cycle after the last,
+  // new allocations and write merges are refused, so P3 writes and forwarded halves never
+  // meet in the fill buffer. A write merge is also refused for a cycle when a line read
+  // waited for the fill buffer's port, which the merge's read-modify-write takes.
+  assign fwd_expect_nxt = fwd_expect_r + (cmd_fwd ? FWD_COUNT_W'(2) : '0) -
+      (i_fwd_valid ? FWD_COUNT_W'(1) : '0);
+  assign fwd_block_nxt = cmd_fwd || i_fwd_valid || (fwd_expect_nxt != '0);
+  assign wr_block_nxt = fwd_block_nxt || rd_starved;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fwd_expect_r <= '0;
+    end else begin
+      fwd_expect_r <= fwd_expect_nxt;
+    end
+  end
 
   // Build the entries
   for (genvar e = 0; e < NUM_MSHR; e++) begin : g_entry
@@ -206,6 +270,9 @@ module pt_mshr_file
       .i_alloc            (alloc_vec[e]),
       .i_merge_rd         (merge_rd_vec[e]),
       .i_merge_wr         (merge_wr_vec[e]),
+      .i_probe_hit        (probe_hit_vec[e]),
+      .i_probe_miss       (probe_miss_vec[e]),
+      .i_fwd_cmd          (fwd_cmd_vec[e]),
       .i_cmd_addr         (i_cmd.addr),
       .i_cmd_part         (i_cmd.part),
       .i_cmd_target       (cmd_target),
@@ -213,20 +280,28 @@ module pt_mshr_file
       .i_cmd_full         (cmd_full),
       .i_cmd_noalloc      (i_cmd.noalloc),
       .i_cmd_mem_err      (i_cmd.mem_err),
+      .i_cmd_probing      (i_cmd.probing),
+      .i_cmd_read_now     (i_cmd.read_now),
+      .i_wr_block         (wr_block_nxt),
       .i_mrd_taken        (mrd_taken_vec[e]),
       .i_fill             (fill_vec[e]),
       .i_fill_beat        (i_fill.beat),
       .i_fill_err         (i_fill.err),
+      .i_fwd_half         (fwd_half_vec[e]),
+      .i_fwd_half_sel     (i_fwd.half),
+      .i_fwd_dirty        (i_fwd.dirty),
       .i_pass_taken       (pass_taken_vec[e]),
       .i_mres             (mres_vec[e]),
       .i_mres_kind        (i_mres.kind),
       .i_mres_way         (i_mres.way),
       .i_mres_victim_valid(i_mres.victim_valid),
       .i_mres_victim_addr (i_mres.victim_addr),
+      .i_mres_victim      (i_mres.victim),
       .i_wb_done          (wb_done_vec[e]),
       .i_ans_taken        (ans_taken_vec[e]),
       .i_ans_done         (ans_done_vec[e]),
       .o_valid            (valid[e]),
+      .o_busy             (busy[e]),
       .o_rd_mergeable     (o_rd_mergeable[e]),
       .o_wr_mergeable     (o_wr_mergeable[e]),
       .o_addr             (o_addr[e]),
@@ -235,11 +310,13 @@ module pt_mshr_file
       .o_resv_way         (o_resv_way[e]),
       .o_victim_valid     (o_victim_valid[e]),
       .o_victim_addr      (o_victim_addr[e]),
+      .o_victim           (victim[e]),
       .o_mrd_req          (mrd_req[e]),
       .o_pass_req         (pass_req[e]),
       .o_pass_kind        (pass_kind[e]),
       .o_wb_req           (wb_req[e]),
       .o_ans_req          (ans_req[e]),
+      .o_fill_error       (fill_error[e]),
       .o_dirty            (dirty[e]),
       .o_err              (err[e]),
       .o_line_whole       (line_whole[e]),
@@ -252,6 +329,7 @@ module pt_mshr_file
   end
 
   assign o_valid = valid;
+  assign o_busy  = busy;
 
   // Fill buffers
   pt_mshr_fill_buf u_fill_buf (
@@ -262,24 +340,27 @@ module pt_mshr_file
     .i_wr_idx     (i_cmd.idx),
     .i_wr_mask    (cmd_write ? i_cmd.wmask : '0),
     .i_wr_data    (i_cmd.wdata),
+    .i_fwd_valid  (i_fwd_valid),
+    .i_fwd        (i_fwd),
     .i_fill_valid (i_fill_valid),
     .i_fill_idx   (i_fill.idx),
     .i_fill_beat  (i_fill.beat),
     .i_fill_data  (i_fill.data),
-    .i_half_sel   (ret_sel_r),
-    .i_half       (ret_half_r),
-    .o_half_data  (half_data),
-    .o_half_poison(half_poison),
-    .i_line_sel   (reader_sel_r),
+    .i_rd_req     (rd_req),
+    .i_rd_idx     (rd_idx),
+    .o_rd_grant   (rd_grant),
+    .o_rd_starved (rd_starved),
+    .o_line_valid (line_valid),
     .o_line_data  (line_data),
     .o_line_mask  (line_mask),
     .o_line_poison(line_poison)
   );
 
-  // Offer the lowest free entry, leaving out one taken this cycle
-  // Both candidates come from registered state only, so the command from P3 just selects one.
-  assign free_vec      = ~valid;
-  assign free_vec_excl = ~valid & ~index_onehot(alloc_idx_r);
+  // Offer the lowest free entry, leaving out one taken this cycle. Both candidates come from
+  // registered state only, so the command from P3 just selects one. An entry waiting to
+  // discard a fill is not free.
+  assign free_vec      = ~busy;
+  assign free_vec_excl = ~busy & ~index_onehot(alloc_idx_r);
 
   pt_find_first #(
     .N(NUM_MSHR)
@@ -302,10 +383,10 @@ module pt_mshr_file
       alloc_ready_r <= 1'b1;
       alloc_idx_r   <= '0;
     end else if (cmd_alloc) begin
-      alloc_ready_r <= free_any_excl;
+      alloc_ready_r <= free_any_excl && !fwd_block_nxt;
       alloc_idx_r   <= free_idx_excl;
     end else begin
-      alloc_ready_r <= free_any;
+      alloc_ready_r <= free_any && !fwd_block_nxt;
       alloc_idx_r   <= free_idx;
     end
   end
@@ -319,12 +400,12 @@ module pt_mshr_file
   pt_rr_arb #(
     .N(NUM_MSHR)
   ) u_mrd_arb (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_req  (mrd_req),
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_req    (mrd_req),
     .i_advance(mrd_load),
-    .o_grant(mrd_grant),
-    .o_any  (mrd_any)
+    .o_grant  (mrd_grant),
+    .o_any    (mrd_any)
   );
 
   assign mrd_taken_vec = mrd_load ? mrd_grant : '0;
@@ -353,25 +434,35 @@ module pt_mshr_file
   end
 
   assign o_mrd_valid = mrd_valid_r;
-  assign o_mrd = mrd_r;
+  assign o_mrd       = mrd_r;
+
+  // Find where the fill buffer's line goes this cycle, and which outputs can take a line
+  // read now, whose data arrives in the next cycle
+  assign line_to_mop = line_valid[READER_PASS] && !pend_is_wb_r;
+  assign line_to_wb  = line_valid[READER_PASS] && pend_is_wb_r;
+  assign mop_free    = (!mop_valid_r || i_mop_ready) && !line_to_mop;
+  assign wb_free     = (!wb_valid_r || i_wb_ready) && !line_to_wb;
 
   // Pick the next pass or write-back. A write-back is picked only while its output is empty,
-  // so it never waits in the reader and never holds up a pass behind it.
-  assign wb_open = !wb_valid_r && !(reader_valid_r && reader_is_wb_r);
+  // so it never waits in the reader for long and never holds up a pass behind it.
+  assign wb_open = !wb_valid_r && !(reader_valid_r && reader_is_wb_r) && !line_to_wb;
   assign reader_req = pass_req | (wb_open ? wb_req : '0);
-  assign reader_advance = reader_valid_r && (reader_is_wb_r ? (!wb_valid_r || i_wb_ready) :
-                                                     (!mop_valid_r || i_mop_ready));
+  assign reader_needs_line = reader_is_wb_r || (reader_kind_r == MOP_INSTALL);
+  assign reader_dest_free = reader_is_wb_r ? wb_free : mop_free;
+  assign select_load = reader_valid_r && !reader_needs_line && mop_free;
+  assign reader_advance = reader_valid_r && (reader_needs_line ? rd_grant[READER_PASS] :
+                                                                 mop_free);
   assign reader_load = !reader_valid_r || reader_advance;
 
   pt_rr_arb #(
     .N(NUM_MSHR)
   ) u_reader_arb (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_req  (reader_req),
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_req    (reader_req),
     .i_advance(reader_load),
-    .o_grant(reader_grant),
-    .o_any  (reader_any)
+    .o_grant  (reader_grant),
+    .o_any    (reader_any)
   );
 
   assign pass_taken_vec   = reader_load ? reader_grant : '0;
@@ -395,29 +486,62 @@ module pt_mshr_file
     end
   end
 
-  // Read the picked entry
+  // Read the line for an install or a write-back
+  assign rd_req[READER_PASS] = reader_valid_r && reader_needs_line && reader_dest_free;
+  assign rd_idx[READER_PASS] = reader_idx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_sel_r <= '0;
+    end else if (rd_grant[READER_PASS]) begin
+      pend_sel_r <= reader_sel_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_grant[READER_PASS]) begin
+      pend_is_wb_r <= reader_is_wb_r;
+      pend_idx_r   <= reader_idx_r;
+    end
+  end
+
+  // Read the attributes of the entry a pass or write-back is loaded for. A select and a
+  // write-back line can load in one cycle, so each has its own view.
+  assign attr_sel = select_load ? reader_sel_r : pend_sel_r;
+
   always_comb begin
-    reader_addr  = '0;
-    reader_part  = '0;
-    reader_way   = '0;
-    reader_dirty = 1'b0;
-    reader_whole = 1'b0;
+    wb_addr  = '0;
+    wb_whole = 1'b0;
     for (int e = 0; e < NUM_MSHR; e++) begin
-      if (reader_sel_r[e]) begin
-        reader_addr |= o_addr[e];
-        reader_part |= part[e];
-        reader_way |= o_resv_way[e];
-        reader_dirty |= dirty[e];
-        reader_whole |= line_whole[e];
+      if (pend_sel_r[e]) begin
+        wb_addr |= o_addr[e];
+        wb_whole |= line_whole[e];
       end
     end
   end
 
-  // Load the pass register
+  always_comb begin
+    attr_addr   = '0;
+    attr_part   = '0;
+    attr_way    = '0;
+    attr_dirty  = 1'b0;
+    attr_victim = '0;
+    for (int e = 0; e < NUM_MSHR; e++) begin
+      if (attr_sel[e]) begin
+        attr_addr |= o_addr[e];
+        attr_part |= part[e];
+        attr_way |= o_resv_way[e];
+        attr_dirty |= dirty[e];
+        attr_victim |= victim[e];
+      end
+    end
+  end
+
+  // Load the pass register: a select from the entry alone, an install with its line
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mop_valid_r <= 1'b0;
-    end else if (reader_advance && !reader_is_wb_r) begin
+    end else if (select_load || line_to_mop) begin
       mop_valid_r <= 1'b1;
     end else if (i_mop_ready) begin
       mop_valid_r <= 1'b0;
@@ -425,40 +549,50 @@ module pt_mshr_file
   end
 
   always_ff @(posedge i_clk) begin
-    if (reader_advance && !reader_is_wb_r) begin
-      mop_r.kind   <= reader_kind_r;
+    if (select_load) begin
+      mop_r.kind   <= MOP_SELECT;
       mop_r.idx    <= reader_idx_r;
-      mop_r.addr   <= reader_addr;
-      mop_r.part   <= reader_part;
-      mop_r.way    <= reader_way;
-      mop_r.dirty  <= reader_dirty;
-      mop_r.poison <= line_poison;
-      mop_r.data   <= line_data;
+      mop_r.addr   <= attr_addr;
+      mop_r.part   <= attr_part;
+      mop_r.way    <= attr_way;
+      mop_r.dirty  <= attr_dirty;
+      mop_r.poison <= '0;
       mop_r.victim <= '0;
+      mop_r.data   <= '0;
+    end else if (line_to_mop) begin
+      mop_r.kind   <= MOP_INSTALL;
+      mop_r.idx    <= pend_idx_r;
+      mop_r.addr   <= attr_addr;
+      mop_r.part   <= attr_part;
+      mop_r.way    <= attr_way;
+      mop_r.dirty  <= attr_dirty;
+      mop_r.poison <= line_poison;
+      mop_r.victim <= attr_victim;
+      mop_r.data   <= line_data;
     end
   end
 
   assign o_mop_valid = mop_valid_r;
   assign o_mop       = mop_r;
 
-  // Load the write-back register: the whole line once the read has completed, else the
+  // Load the write-back register: the whole line once its data is complete, else the
   // written bytes alone
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wb_valid_r <= 1'b0;
       wb_sel_r   <= '0;
-    end else if (reader_advance && reader_is_wb_r) begin
+    end else if (line_to_wb) begin
       wb_valid_r <= 1'b1;
-      wb_sel_r   <= reader_sel_r;
+      wb_sel_r   <= pend_sel_r;
     end else if (i_wb_ready) begin
       wb_valid_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (reader_advance && reader_is_wb_r) begin
-      wb_r.addr   <= reader_addr;
-      wb_r.mask   <= reader_whole ? '1 : line_mask;
+    if (line_to_wb) begin
+      wb_r.addr   <= wb_addr;
+      wb_r.mask   <= wb_whole ? '1 : line_mask;
       wb_r.poison <= line_poison;
       wb_r.data   <= line_data;
     end
@@ -468,27 +602,28 @@ module pt_mshr_file
   assign o_wb_valid  = wb_valid_r;
   assign o_wb        = wb_r;
 
-  // Answer one entry at a time, its targets in order, two halves each. The entry is told it
-  // is done once its last half is in the answer register, so it may be freed with that half
-  // still waiting there.
-  assign ret_load    = !ret_valid_r || i_ret_ready;
-  assign ret_step    = ret_busy_r && ret_load;
-  assign ret_last    = ret_half_r && (tcount_t'(ret_target_r) == ret_count_r - 1'b1);
-  assign ret_pick    = !ret_busy_r || (ret_step && ret_last);
+  // Answer one entry at a time, its targets in order, two halves each, from a copy of its
+  // line. The entry is told it is done once its last half is in the answer register, so it
+  // may be freed with that half still waiting there.
+  assign ret_load = !ret_valid_r || i_ret_ready;
+  assign ret_step = ret_busy_r && ret_have_line_r && ret_load;
+  assign ret_last = ret_half_r && (tcount_t'(ret_target_r) == ret_count_r - 1'b1);
+  assign ret_pick = !ret_busy_r || (ret_step && ret_last);
 
   pt_rr_arb #(
     .N(NUM_MSHR)
   ) u_ans_arb (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_req  (ans_req),
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_req    (ans_req),
     .i_advance(ret_pick),
-    .o_grant(ans_grant),
-    .o_any  (ans_any)
+    .o_grant  (ans_grant),
+    .o_any    (ans_any)
   );
 
   assign ans_taken_vec = ret_pick ? ans_grant : '0;
   assign ans_done_vec  = (ret_step && ret_last) ? ret_sel_r : '0;
+  assign ans_pick_err  = |(ans_grant & err);
 
   always_comb begin
     ans_count = '0;
@@ -497,36 +632,61 @@ module pt_mshr_file
     end
   end
 
+  // An erroneous entry answers with zero data, so it needs no line read
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ret_busy_r   <= 1'b0;
-      ret_sel_r    <= '0;
-      ret_target_r <= '0;
-      ret_half_r   <= 1'b0;
-      ret_count_r  <= '0;
+      ret_busy_r      <= 1'b0;
+      ret_have_line_r <= 1'b0;
+      ret_reading_r   <= 1'b0;
+      ret_err_r       <= 1'b0;
+      ret_sel_r       <= '0;
+      ret_idx_r       <= '0;
+      ret_target_r    <= '0;
+      ret_half_r      <= 1'b0;
+      ret_count_r     <= '0;
     end else if (ret_pick) begin
-      ret_busy_r   <= ans_any;
-      ret_sel_r    <= ans_grant;
-      ret_target_r <= '0;
-      ret_half_r   <= 1'b0;
-      ret_count_r  <= ans_count;
-    end else if (ret_step) begin
-      ret_half_r <= !ret_half_r;
-      if (ret_half_r) ret_target_r <= ret_target_r + 1'b1;
-    end
-  end
-
-  // Read the answering entry
-  always_comb begin
-    ret_targets = '0;
-    ret_err     = 1'b0;
-    for (int e = 0; e < NUM_MSHR; e++) begin
-      if (ret_sel_r[e]) begin
-        ret_targets |= targets[e];
-        ret_err |= err[e];
+      ret_busy_r      <= ans_any;
+      ret_have_line_r <= ans_pick_err;
+      ret_reading_r   <= 1'b0;
+      ret_err_r       <= ans_pick_err;
+      ret_sel_r       <= ans_grant;
+      ret_idx_r       <= onehot_index(ans_grant);
+      ret_target_r    <= '0;
+      ret_half_r      <= 1'b0;
+      ret_count_r     <= ans_count;
+    end else begin
+      if (rd_grant[READER_ANSWER]) ret_reading_r <= 1'b1;
+      if (line_valid[READER_ANSWER]) begin
+        ret_reading_r   <= 1'b0;
+        ret_have_line_r <= 1'b1;
+      end
+      if (ret_step) begin
+        ret_half_r <= !ret_half_r;
+        if (ret_half_r) ret_target_r <= ret_target_r + 1'b1;
       end
     end
   end
+
+  assign rd_req[READER_ANSWER] = ret_busy_r && !ret_have_line_r && !ret_reading_r;
+  assign rd_idx[READER_ANSWER] = ret_idx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (line_valid[READER_ANSWER]) begin
+      ret_line_r   <= line_data;
+      ret_poison_r <= line_poison;
+    end
+  end
+
+  // Read the answering entry's targets
+  always_comb begin
+    ret_targets = '0;
+    for (int e = 0; e < NUM_MSHR; e++) begin
+      if (ret_sel_r[e]) ret_targets |= targets[e];
+    end
+  end
+
+  assign half_data   = ret_line_r[ret_half_r*HALF_W+:HALF_W];
+  assign half_poison = ret_poison_r[ret_half_r*HALF_WORDS+:HALF_WORDS];
 
   // Load the answer register. An erroneous entry answers with zero data on every beat.
   always_ff @(posedge i_clk) begin
@@ -544,19 +704,61 @@ module pt_mshr_file
       ret_r.port <= ret_targets[ret_target_r].port;
       ret_r.slot <= ret_targets[ret_target_r].slot;
       ret_r.half <= ret_half_r;
-      ret_r.err  <= ret_err ? 2'b11 : {|half_poison[3:2], |half_poison[1:0]};
-      ret_r.data <= ret_err ? '0 : half_data;
+      ret_r.err  <= ret_err_r ? 2'b11 : {|half_poison[3:2], |half_poison[1:0]};
+      ret_r.data <= ret_err_r ? '0 : half_data;
     end
   end
 
   assign o_ret_valid = ret_valid_r;
   assign o_ret       = ret_r;
 
-  assign o_idle      = !(|valid) && !ret_valid_r && !wb_valid_r;
+  // Report a memory read that completed with an error. The fill beat carries only an error
+  // flag, so the syndrome shows it as SLVERR.
+  always_comb begin
+    err_addr = '0;
+    for (int e = 0; e < NUM_MSHR; e++) begin
+      if (fill_vec[e]) err_addr |= o_addr[e];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_valid_r <= 1'b0;
+    end else begin
+      err_valid_r <= |fill_error;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (|fill_error) begin
+      err_r          <= '0;
+      err_r.kind     <= ERR_MEM_READ;
+      err_r.set      <= addr_set(err_addr);
+      err_r.addr     <= err_addr;
+      err_r.syndrome <= SYNDROME_W'(AXI_RESP_SLVERR);
+    end
+  end
+
+  assign o_err_valid = err_valid_r;
+  assign o_err       = err_r;
+
+  // Mark entries in their first free cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_q <= '0;
+    end else begin
+      busy_q <= busy;
+    end
+  end
+
+  assign o_free = busy_q & ~busy;
+  assign o_idle = !(|busy) && !ret_valid_r && !wb_valid_r && !mop_valid_r;
 
 `ifndef SYNTHESIS
   logic                dup_addr;
   logic [NUM_MSHR-1:0] addr_match;
+  logic [  WAIT_W-1:0] fwd_wait_r;
+  logic [  WAIT_W-1:0] rd_wait_r   [NUM_READERS];
 
   // Compare the command with every entry
   always_comb begin
@@ -575,6 +777,19 @@ module pt_mshr_file
     end
   end
 
+  // Count the cycles a forwarded half and a line read have waited
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fwd_wait_r <= '0;
+      for (int c = 0; c < NUM_READERS; c++) rd_wait_r[c] <= '0;
+    end else begin
+      fwd_wait_r <= ((fwd_expect_r != '0) && !i_fwd_valid) ? fwd_wait_r + 1'b1 : '0;
+      for (int c = 0; c < NUM_READERS; c++) begin
+        rd_wait_r[c] <= (rd_req[c] && !rd_grant[c]) ? rd_wait_r[c] + 1'b1 : '0;
+      end
+    end
+  end
+
   a_one_entry_per_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !dup_addr);
   a_alloc_offered :
@@ -584,7 +799,8 @@ module pt_mshr_file
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_alloc |-> !(|(valid & addr_match)));
   a_cmd_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd_valid |-> i_cmd.cmd inside {MCMD_ALLOC, MCMD_MERGE_RD, MCMD_MERGE_WR});
+      i_cmd_valid |-> i_cmd.cmd inside {MCMD_ALLOC, MCMD_MERGE_RD, MCMD_MERGE_WR,
+                                        MCMD_PROBE_HIT, MCMD_PROBE_MISS, MCMD_FWD});
   a_merge_rd_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cmd_merge_rd |-> o_rd_mergeable[i_cmd.idx] && !cmd_write &&
@@ -593,12 +809,28 @@ module pt_mshr_file
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cmd_merge_wr |-> o_wr_mergeable[i_cmd.idx] && cmd_write &&
                        (o_addr[i_cmd.idx] == i_cmd.addr));
+  a_probe_result_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_probe_hit || cmd_probe_miss || cmd_fwd |-> o_valid[i_cmd.idx]);
   a_fill_waited :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_fill_valid |-> o_valid[i_fill.idx] && o_wr_mergeable[i_fill.idx] &&
-                       !(mrd_valid_r && (mrd_r.idx == i_fill.idx)));
+      i_fill_valid |-> o_busy[i_fill.idx] && !(mrd_valid_r && (mrd_r.idx == i_fill.idx)));
   a_mres_valid_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mres_valid |-> o_valid[i_mres.idx]);
+  a_fwd_announced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fwd_valid |-> fwd_expect_r != '0);
+  a_fwd_prompt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fwd_wait_r < WAIT_W'(FWD_WAIT_MAX));
+  a_read_prompt_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rd_wait_r[READER_PASS] < WAIT_W'(READ_WAIT_MAX));
+  a_read_prompt_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rd_wait_r[READER_ANSWER] < WAIT_W'(READ_WAIT_MAX));
+  a_line_one_dest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(select_load && line_to_mop) && !(line_to_mop && mop_valid_r && !i_mop_ready) &&
+      !(line_to_wb && wb_valid_r && !i_wb_ready));
 
   // Hold every handshake until taken
   a_mop_hold :
@@ -622,7 +854,7 @@ module pt_mshr_file
       o_wb
   ));
   a_alloc_idx_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_ready |-> !o_valid[o_alloc_idx]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_ready |-> !o_busy[o_alloc_idx]);
 `endif
 
 endmodule

@@ -12,7 +12,18 @@ package pt_mshr_pkg;
   localparam int unsigned BACKOFF_CYCLES = 8;
   localparam int unsigned BACKOFF_W = $clog2(BACKOFF_CYCLES);
 
-  // Entry states. The spare codes are kept for the probing states of set cooperation.
+  // Forwarded halves follow their MCMD_FWD within this many cycles
+  localparam int unsigned FWD_WAIT_MAX = 16;
+
+  // A line read waits at most this many cycles for the fill buffer's read port
+  localparam int unsigned READ_WAIT_MAX = 8;
+  localparam int unsigned WAIT_W = 5;
+
+  // Fill-buffer read clients
+  localparam int unsigned NUM_READERS = 2;
+  localparam int unsigned READER_PASS = 0;
+  localparam int unsigned READER_ANSWER = 1;
+
   typedef enum logic [3:0] {
     ST_FREE         = 4'd0,
     ST_FILL         = 4'd1,
@@ -23,11 +34,14 @@ package pt_mshr_pkg;
     ST_INSTALL_WAIT = 4'd6,
     ST_WB           = 4'd7,
     ST_WB_WAIT      = 4'd8,
-    ST_DONE         = 4'd9
+    ST_DONE         = 4'd9,
+    ST_PROBE        = 4'd10,
+    ST_DISCARD      = 4'd11
   } mshr_state_e;
 
   typedef logic [TCOUNT_W-1:0] tcount_t;
   typedef logic [NUM_MSHR-1:0] mshr_vec_t;
+  typedef logic [WORDS_PER_LINE/2-1:0] half_flags_t;
 
   // Read target: where the two halves of an answer go
   typedef struct packed {
@@ -52,6 +66,15 @@ package pt_mshr_pkg;
       if (onehot[e]) index |= mshr_idx_t'(e);
     end
     return index;
+  endfunction
+
+  // Find the words a byte mask covers whole
+  function automatic word_flags_t full_words(input line_mask_t mask);
+    word_flags_t words;
+    for (int w = 0; w < WORDS_PER_LINE; w++) begin
+      words[w] = &mask[w*(LINE_BYTES/WORDS_PER_LINE)+:LINE_BYTES/WORDS_PER_LINE];
+    end
+    return words;
   endfunction
 
 endpackage
