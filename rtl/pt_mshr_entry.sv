@@ -166,7 +166,7 @@ module pt_mshr_entry
     if (i_fwd_half) fwd_halves_nxt[i_fwd_half_sel] = 1'b1;
   end
 
-  assign fwd_waiting  = fwd_nxt && (fwd_halves_nxt != 2'b11);
+  assign fwd_waiting = fwd_nxt && (fwd_halves_nxt != 2'b11);
   assign fill_err_nxt = (fill_err_r || (i_fill && i_fill_err && !fwd_r)) && !i_fwd_cmd;
 
   // Find when the line is complete: its data has arrived, from memory or forwarded, and no

@@ -153,7 +153,6 @@ module pt_mshr_file
 
   // Pass and write-back reader
   logic                                              mop_free;
-  logic                                              wb_free;
   logic                                              line_to_mop;
   logic                                              line_to_wb;
   logic                                              wb_open;
@@ -222,28 +221,27 @@ module pt_mshr_file
 
   // Decode the P3 command. A new write marked mem_err has been answered with an error and is
   // dropped, while merges are honoured whatever their mem_err says.
-  assign cmd_write      = i_cmd.kind inside {REQ_WRITE, REQ_WRITE_NA, REQ_STASH};
-  assign cmd_full       = &i_cmd.wmask;
-  assign cmd_alloc      = i_cmd_valid && (i_cmd.cmd == MCMD_ALLOC) &&
-      !(i_cmd.mem_err && cmd_write);
-  assign cmd_merge_rd   = i_cmd_valid && (i_cmd.cmd == MCMD_MERGE_RD);
-  assign cmd_merge_wr   = i_cmd_valid && (i_cmd.cmd == MCMD_MERGE_WR);
-  assign cmd_probe_hit  = i_cmd_valid && (i_cmd.cmd == MCMD_PROBE_HIT);
+  assign cmd_write = i_cmd.kind inside {REQ_WRITE, REQ_WRITE_NA, REQ_STASH};
+  assign cmd_full = &i_cmd.wmask;
+  assign cmd_alloc = i_cmd_valid && (i_cmd.cmd == MCMD_ALLOC) && !(i_cmd.mem_err && cmd_write);
+  assign cmd_merge_rd = i_cmd_valid && (i_cmd.cmd == MCMD_MERGE_RD);
+  assign cmd_merge_wr = i_cmd_valid && (i_cmd.cmd == MCMD_MERGE_WR);
+  assign cmd_probe_hit = i_cmd_valid && (i_cmd.cmd == MCMD_PROBE_HIT);
   assign cmd_probe_miss = i_cmd_valid && (i_cmd.cmd == MCMD_PROBE_MISS);
-  assign cmd_fwd        = i_cmd_valid && (i_cmd.cmd == MCMD_FWD);
-  assign cmd_sel        = index_onehot(i_cmd.idx);
-  assign alloc_vec      = cmd_alloc ? cmd_sel : '0;
-  assign merge_rd_vec   = cmd_merge_rd ? cmd_sel : '0;
-  assign merge_wr_vec   = cmd_merge_wr ? cmd_sel : '0;
-  assign probe_hit_vec  = cmd_probe_hit ? cmd_sel : '0;
+  assign cmd_fwd = i_cmd_valid && (i_cmd.cmd == MCMD_FWD);
+  assign cmd_sel = index_onehot(i_cmd.idx);
+  assign alloc_vec = cmd_alloc ? cmd_sel : '0;
+  assign merge_rd_vec = cmd_merge_rd ? cmd_sel : '0;
+  assign merge_wr_vec = cmd_merge_wr ? cmd_sel : '0;
+  assign probe_hit_vec = cmd_probe_hit ? cmd_sel : '0;
   assign probe_miss_vec = cmd_probe_miss ? cmd_sel : '0;
-  assign fwd_cmd_vec    = cmd_fwd ? cmd_sel : '0;
-  assign cmd_target     = '{port: i_cmd.port, slot: i_cmd.tag};
+  assign fwd_cmd_vec = cmd_fwd ? cmd_sel : '0;
+  assign cmd_target = '{port: i_cmd.port, slot: i_cmd.tag};
 
   // Decode fills, forwarded halves and pass outcomes
-  assign fill_vec       = i_fill_valid ? index_onehot(i_fill.idx) : '0;
-  assign fwd_half_vec   = i_fwd_valid ? index_onehot(i_fwd.idx) : '0;
-  assign mres_vec       = i_mres_valid ? index_onehot(i_mres.idx) : '0;
+  assign fill_vec = i_fill_valid ? index_onehot(i_fill.idx) : '0;
+  assign fwd_half_vec = i_fwd_valid ? index_onehot(i_fwd.idx) : '0;
+  assign mres_vec = i_mres_valid ? index_onehot(i_mres.idx) : '0;
 
   // Count the forwarded halves still due. While any is due, and for the cycle after the last,
   // new allocations and write merges are refused, so P3 writes and forwarded halves never
@@ -434,24 +432,23 @@ module pt_mshr_file
   end
 
   assign o_mrd_valid = mrd_valid_r;
-  assign o_mrd       = mrd_r;
+  assign o_mrd = mrd_r;
 
-  // Find where the fill buffer's line goes this cycle, and which outputs can take a line
-  // read now, whose data arrives in the next cycle
+  // Find where the fill buffer's line goes this cycle, and which outputs are free. A line
+  // read is started only into an empty output, so the RAM read never waits for a ready.
   assign line_to_mop = line_valid[READER_PASS] && !pend_is_wb_r;
-  assign line_to_wb  = line_valid[READER_PASS] && pend_is_wb_r;
-  assign mop_free    = (!mop_valid_r || i_mop_ready) && !line_to_mop;
-  assign wb_free     = (!wb_valid_r || i_wb_ready) && !line_to_wb;
+  assign line_to_wb = line_valid[READER_PASS] && pend_is_wb_r;
+  assign mop_free = (!mop_valid_r || i_mop_ready) && !line_to_mop;
 
   // Pick the next pass or write-back. A write-back is picked only while its output is empty,
   // so it never waits in the reader for long and never holds up a pass behind it.
   assign wb_open = !wb_valid_r && !(reader_valid_r && reader_is_wb_r) && !line_to_wb;
   assign reader_req = pass_req | (wb_open ? wb_req : '0);
   assign reader_needs_line = reader_is_wb_r || (reader_kind_r == MOP_INSTALL);
-  assign reader_dest_free = reader_is_wb_r ? wb_free : mop_free;
+  assign reader_dest_free = reader_is_wb_r ? (!wb_valid_r && !line_to_wb) :
+                                             (!mop_valid_r && !line_to_mop);
   assign select_load = reader_valid_r && !reader_needs_line && mop_free;
-  assign reader_advance = reader_valid_r && (reader_needs_line ? rd_grant[READER_PASS] :
-                                                                 mop_free);
+  assign reader_advance = reader_valid_r && (reader_needs_line ? rd_grant[READER_PASS] : mop_free);
   assign reader_load = !reader_valid_r || reader_advance;
 
   pt_rr_arb #(
@@ -605,10 +602,10 @@ module pt_mshr_file
   // Answer one entry at a time, its targets in order, two halves each, from a copy of its
   // line. The entry is told it is done once its last half is in the answer register, so it
   // may be freed with that half still waiting there.
-  assign ret_load = !ret_valid_r || i_ret_ready;
-  assign ret_step = ret_busy_r && ret_have_line_r && ret_load;
-  assign ret_last = ret_half_r && (tcount_t'(ret_target_r) == ret_count_r - 1'b1);
-  assign ret_pick = !ret_busy_r || (ret_step && ret_last);
+  assign ret_load    = !ret_valid_r || i_ret_ready;
+  assign ret_step    = ret_busy_r && ret_have_line_r && ret_load;
+  assign ret_last    = ret_half_r && (tcount_t'(ret_target_r) == ret_count_r - 1'b1);
+  assign ret_pick    = !ret_busy_r || (ret_step && ret_last);
 
   pt_rr_arb #(
     .N(NUM_MSHR)
@@ -758,7 +755,7 @@ module pt_mshr_file
   logic                dup_addr;
   logic [NUM_MSHR-1:0] addr_match;
   logic [  WAIT_W-1:0] fwd_wait_r;
-  logic [  WAIT_W-1:0] rd_wait_r   [NUM_READERS];
+  logic [  WAIT_W-1:0] rd_wait_r  [NUM_READERS];
 
   // Compare the command with every entry
   always_comb begin

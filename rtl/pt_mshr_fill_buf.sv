@@ -27,68 +27,68 @@ module pt_mshr_fill_buf
   input half_data_t i_fill_data,
 
   // Line reads, one client granted a cycle, data in the next cycle
-  input  logic      [NUM_READERS-1:0] i_rd_req,
-  input  mshr_idx_t [NUM_READERS-1:0] i_rd_idx,
-  output logic      [NUM_READERS-1:0] o_rd_grant,
-  output logic                        o_rd_starved,
-  output logic      [NUM_READERS-1:0] o_line_valid,
-  output line_data_t                  o_line_data,
-  output line_mask_t                  o_line_mask,
-  output word_flags_t                 o_line_poison
+  input  logic        [NUM_READERS-1:0] i_rd_req,
+  input  mshr_idx_t   [NUM_READERS-1:0] i_rd_idx,
+  output logic        [NUM_READERS-1:0] o_rd_grant,
+  output logic                          o_rd_starved,
+  output logic        [NUM_READERS-1:0] o_line_valid,
+  output line_data_t                    o_line_data,
+  output line_mask_t                    o_line_mask,
+  output word_flags_t                   o_line_poison
 );
 
   localparam int unsigned HALF_BYTES = LINE_BYTES / 2;
   localparam int unsigned HALF_WORDS = WORDS_PER_LINE / 2;
 
   // Byte masks and poison flags in flops
-  line_mask_t  mask_r   [NUM_MSHR];
-  word_flags_t poison_r [NUM_MSHR];
+  line_mask_t                    mask_r         [NUM_MSHR];
+  word_flags_t                   poison_r       [NUM_MSHR];
 
   // Request-byte pipeline: S1 reads the old row, S2 merges and writes it
-  logic                              s1_valid_r;
-  logic                              s1_alloc_r;
-  logic                              s1_fwd_r;
-  logic                              s1_half_r;
-  mshr_idx_t                         s1_idx_r;
-  line_mask_t                        s1_mask_r;
-  line_data_t                        s1_data_r;
-  half_flags_t                       s1_poison_r;
-  logic                              s1_rmw;
-  logic                              s1_write;
-  logic       [                 1:0] s1_half_we;
-  line_mask_t                        s1_keep;
-  line_mask_t                        s1_entry_mask;
-  word_flags_t                       s1_entry_words;
-  logic                              s2_valid_r;
-  logic       [                 1:0] s2_half_we_r;
-  mshr_idx_t                         s2_idx_r;
-  line_mask_t                        s2_keep_r;
-  line_data_t                        s2_data_r;
-  line_data_t                        s2_row;
+  logic                          s1_valid_r;
+  logic                          s1_alloc_r;
+  logic                          s1_fwd_r;
+  logic                          s1_half_r;
+  mshr_idx_t                     s1_idx_r;
+  line_mask_t                    s1_mask_r;
+  line_data_t                    s1_data_r;
+  half_flags_t                   s1_poison_r;
+  logic                          s1_rmw;
+  logic                          s1_write;
+  logic        [            1:0] s1_half_we;
+  line_mask_t                    s1_keep;
+  line_mask_t                    s1_entry_mask;
+  word_flags_t                   s1_entry_words;
+  logic                          s2_valid_r;
+  logic        [            1:0] s2_half_we_r;
+  mshr_idx_t                     s2_idx_r;
+  line_mask_t                    s2_keep_r;
+  line_data_t                    s2_data_r;
+  line_data_t                    s2_row;
 
   // Fill beats, registered
-  logic                              fill_valid_r;
-  mshr_idx_t                         fill_idx_r;
-  logic                              fill_beat_r;
-  half_data_t                        fill_data_r;
+  logic                          fill_valid_r;
+  mshr_idx_t                     fill_idx_r;
+  logic                          fill_beat_r;
+  half_data_t                    fill_data_r;
 
   // RAM ports
-  logic                              req_re;
-  mshr_idx_t                         req_raddr;
-  line_data_t                        req_rdata;
-  logic                              mem_re;
-  half_data_t                        mem_lo_rdata;
-  half_data_t                        mem_hi_rdata;
+  logic                          req_re;
+  mshr_idx_t                     req_raddr;
+  line_data_t                    req_rdata;
+  logic                          mem_re;
+  half_data_t                    mem_lo_rdata;
+  half_data_t                    mem_hi_rdata;
 
   // Read arbitration
-  logic                              port_busy;
-  logic       [     NUM_READERS-1:0] rd_hazard;
-  logic       [     NUM_READERS-1:0] rd_eligible;
-  logic                              prefer_r;
-  mshr_idx_t                         rd_idx;
-  logic       [     NUM_READERS-1:0] line_valid_r;
-  line_mask_t                        line_mask_r;
-  word_flags_t                       line_poison_r;
+  logic                          port_busy;
+  logic        [NUM_READERS-1:0] rd_hazard;
+  logic        [NUM_READERS-1:0] rd_eligible;
+  logic                          prefer_r;
+  mshr_idx_t                     rd_idx;
+  logic        [NUM_READERS-1:0] line_valid_r;
+  line_mask_t                    line_mask_r;
+  word_flags_t                   line_poison_r;
 
   // Register P3 writes and forwarded halves into S1. The MSHR file keeps P3 writes away
   // while forwarded halves are due, so the two never meet.
@@ -151,9 +151,9 @@ module pt_mshr_fill_buf
   always_ff @(posedge i_clk) begin
     if (s1_write) begin
       s2_half_we_r <= s1_half_we;
-      s2_idx_r  <= s1_idx_r;
-      s2_keep_r <= s1_keep;
-      s2_data_r <= s1_data_r;
+      s2_idx_r     <= s1_idx_r;
+      s2_keep_r    <= s1_keep;
+      s2_data_r    <= s1_data_r;
     end
   end
 

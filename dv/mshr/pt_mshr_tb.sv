@@ -14,48 +14,51 @@ module pt_mshr_tb;
   localparam int unsigned HALF_BYTES = LINE_BYTES / 2;
 
   // Settings (plusargs)
-  int unsigned seed;
-  int unsigned ready_pct;
+  int unsigned                seed;
+  int unsigned                ready_pct;
 
-  logic clk;
-  logic rst_n;
+  // Memory reads are held back while this is set
+  logic                       mrd_hold = 1'b0;
 
-  logic [NUM_MSHR-1:0] valid;
-  line_addr_t [NUM_MSHR-1:0] addr;
-  logic [NUM_MSHR-1:0] rd_mergeable;
-  logic [NUM_MSHR-1:0] wr_mergeable;
-  logic alloc_ready;
-  mshr_idx_t alloc_idx;
-  logic [NUM_MSHR-1:0] resv_valid;
-  set_t [NUM_MSHR-1:0] resv_set;
-  way_t [NUM_MSHR-1:0] resv_way;
-  logic [NUM_MSHR-1:0] victim_valid;
-  line_addr_t [NUM_MSHR-1:0] victim_addr;
-  logic cmd_valid;
-  mshr_cmd_t cmd;
-  logic mop_valid;
-  logic mop_ready;
-  mop_t mop;
-  logic mres_valid;
-  mres_t mres;
-  logic mrd_valid;
-  logic mrd_ready;
-  mem_rd_t mrd;
-  logic fill_valid;
-  mem_fill_t fill;
-  logic ret_valid;
-  logic ret_ready;
-  rd_resp_t ret;
-  logic wb_valid;
-  logic wb_ready;
-  wb_entry_t wb;
-  logic fwd_valid;
-  mshr_fwd_t fwd;
-  logic err_valid;
-  err_rep_t err;
-  logic [NUM_MSHR-1:0] busy;
-  logic [NUM_MSHR-1:0] free;
-  logic idle;
+  logic                       clk;
+  logic                       rst_n;
+
+  logic        [NUM_MSHR-1:0] valid;
+  line_addr_t  [NUM_MSHR-1:0] addr;
+  logic        [NUM_MSHR-1:0] rd_mergeable;
+  logic        [NUM_MSHR-1:0] wr_mergeable;
+  logic                       alloc_ready;
+  mshr_idx_t                  alloc_idx;
+  logic        [NUM_MSHR-1:0] resv_valid;
+  set_t        [NUM_MSHR-1:0] resv_set;
+  way_t        [NUM_MSHR-1:0] resv_way;
+  logic        [NUM_MSHR-1:0] victim_valid;
+  line_addr_t  [NUM_MSHR-1:0] victim_addr;
+  logic                       cmd_valid;
+  mshr_cmd_t                  cmd;
+  logic                       mop_valid;
+  logic                       mop_ready;
+  mop_t                       mop;
+  logic                       mres_valid;
+  mres_t                      mres;
+  logic                       mrd_valid;
+  logic                       mrd_ready;
+  mem_rd_t                    mrd;
+  logic                       fill_valid;
+  mem_fill_t                  fill;
+  logic                       ret_valid;
+  logic                       ret_ready;
+  rd_resp_t                   ret;
+  logic                       wb_valid;
+  logic                       wb_ready;
+  wb_entry_t                  wb;
+  logic                       fwd_valid;
+  mshr_fwd_t                  fwd;
+  logic                       err_valid;
+  err_rep_t                   err;
+  logic        [NUM_MSHR-1:0] busy;
+  logic        [NUM_MSHR-1:0] free;
+  logic                       idle;
 
   pt_mshr_file dut (
     .i_clk         (clk),
@@ -102,12 +105,12 @@ module pt_mshr_tb;
   always #5 clk = !clk;
 
   // Outputs taken by the testbench, in order
-  rd_resp_t    ret_q      [$];
-  mop_t        mop_q      [$];
-  mem_rd_t     mrd_q      [$];
-  wb_entry_t   wb_q       [$];
-  err_rep_t    err_q      [$];
-  int unsigned free_count [NUM_MSHR];
+  rd_resp_t        ret_q     [       $];
+  mop_t            mop_q     [       $];
+  mem_rd_t         mrd_q     [       $];
+  wb_entry_t       wb_q      [       $];
+  err_rep_t        err_q     [       $];
+  int unsigned     free_count[NUM_MSHR];
   longint unsigned cycle = 0;
 
   // Record every transfer
@@ -130,7 +133,7 @@ module pt_mshr_tb;
     mop_ready <= ($urandom % 100) < ready_pct;
     ret_ready <= ($urandom % 100) < ready_pct;
     wb_ready  <= ($urandom % 100) < ready_pct;
-    mrd_ready <= ($urandom % 100) < ready_pct;
+    mrd_ready <= !mrd_hold && (($urandom % 100) < ready_pct);
   end
 
   // Test bookkeeping
@@ -220,7 +223,7 @@ module pt_mshr_tb;
   task automatic alloc(input req_kind_e kind, input line_addr_t line, input logic probing,
                        input logic read_now, input line_mask_t mask, input line_data_t data,
                        input logic [ROB_W-1:0] slot, output mshr_idx_t index);
-    mshr_cmd_t command;
+    mshr_cmd_t   command;
     int unsigned waited;
     waited = 0;
     @(negedge clk);
@@ -264,7 +267,7 @@ module pt_mshr_tb;
   task automatic merge(input logic write, input mshr_idx_t index, input line_addr_t line,
                        input line_mask_t mask, input line_data_t data,
                        input logic [ROB_W-1:0] slot);
-    mshr_cmd_t command;
+    mshr_cmd_t   command;
     int unsigned waited;
     waited = 0;
     @(negedge clk);
@@ -322,14 +325,14 @@ module pt_mshr_tb;
   task automatic send_mres(input mres_kind_e kind, input mshr_idx_t index, input way_t way,
                            input victim_info_t victim);
     @(negedge clk);
-    mres_valid          = 1'b1;
-    mres                = '0;
-    mres.kind           = kind;
-    mres.idx            = index;
-    mres.way            = way;
-    mres.victim_valid   = victim.valid;
-    mres.victim_addr    = {16'h0BAD, victim.src_set, 9'h0};
-    mres.victim         = victim;
+    mres_valid        = 1'b1;
+    mres              = '0;
+    mres.kind         = kind;
+    mres.idx          = index;
+    mres.way          = way;
+    mres.victim_valid = victim.valid;
+    mres.victim_addr  = {16'h0BAD, victim.src_set, 9'h0};
+    mres.victim       = victim;
     @(negedge clk);
     mres_valid = 1'b0;
   endtask
@@ -397,8 +400,15 @@ module pt_mshr_tb;
       end
       half = ret_q.pop_front();
       if (half.port != port || half.slot != slot || half.half != h[0]) begin
-        fail($sformatf("half to port %0d slot %0d half %0d, expected port %0d slot %0d half %0d",
-                       half.port, half.slot, half.half, port, slot, h));
+        fail($sformatf(
+             "half to port %0d slot %0d half %0d, expected port %0d slot %0d half %0d",
+             half.port,
+             half.slot,
+             half.half,
+             port,
+             slot,
+             h
+             ));
       end
       if (half.err != (error ? 2'b11 : 2'b00)) begin
         fail($sformatf("half %0d error %b, expected %b", h, half.err, error ? 2'b11 : 2'b00));
@@ -414,8 +424,15 @@ module pt_mshr_tb;
                              output mop_t pass);
     wait_mop(pass);
     if (pass.kind != kind || pass.idx != index || pass.addr != line) begin
-      fail($sformatf("pass kind %0d entry %0d line %h, expected kind %0d entry %0d line %h",
-                     pass.kind, pass.idx, pass.addr, kind, index, line));
+      fail($sformatf(
+           "pass kind %0d entry %0d line %h, expected kind %0d entry %0d line %h",
+           pass.kind,
+           pass.idx,
+           pass.addr,
+           kind,
+           index,
+           line
+           ));
     end
   endtask
 
@@ -680,11 +697,11 @@ module pt_mshr_tb;
     alloc(REQ_READ, line, 1'b0, 1'b0, '0, '0, 6'd22, index);
     wait_mrd(read);
     merge(1'b1, index, line, 64'hFF, written, '0);
-    send_fill(index, 1'b0, 1'b1, random_line()[0+:HALF_W]);
+    send_fill(index, 1'b0, 1'b1, random_line() [0+:HALF_W]);
     entry_cmd(MCMD_FWD, index, line);
     victim_data = random_line();
     send_fwd(index, 1'b1, '0, victim_data);
-    send_fill(index, 1'b1, 1'b0, random_line()[0+:HALF_W]);
+    send_fill(index, 1'b1, 1'b0, random_line() [0+:HALF_W]);
     expect_answer(3'd1, 6'd22, merge_bytes(victim_data, written, 64'hFF), 1'b0);
     select_install(index, line, merge_bytes(victim_data, written, 64'hFF), 1'b1, '0);
     repeat (4) @(negedge clk);
@@ -692,6 +709,39 @@ module pt_mshr_tb;
       fail($sformatf("%0d error reports for the dropped fill, expected 1", err_q.size()));
     end
     expect_freed(index);
+    end_test();
+  endtask
+
+  // A victim forwarded before the entry's read could leave: the read is never issued
+  task automatic test_fwd_read_held();
+    mshr_idx_t  blocker;
+    mshr_idx_t  index;
+    mem_rd_t    read;
+    line_addr_t line;
+    line_data_t victim_data;
+    begin_test("fwd_read_held");
+    line        = 34'h2_AAAA_0155;
+    victim_data = random_line();
+    mrd_hold    = 1'b1;
+    alloc(REQ_READ, line + 64, 1'b0, 1'b0, '0, '0, 6'd40, blocker);
+    alloc(REQ_READ, line, 1'b1, 1'b1, '0, '0, 6'd41, index);
+    entry_cmd(MCMD_FWD, index, line);
+    send_fwd(index, 1'b1, '0, victim_data);
+    entry_cmd(MCMD_PROBE_MISS, index, line);
+    expect_answer(3'd1, 6'd41, victim_data, 1'b0);
+    select_install(index, line, victim_data, 1'b1, '0);
+    repeat (10) @(negedge clk);
+    if (busy[index] || free_count[index] != 1) fail("forwarded entry not freed once");
+    mrd_hold = 1'b0;
+    wait_mrd(read);
+    if (read.idx != blocker) fail("memory read for the forwarded entry");
+    repeat (QUIET_CYCLES) @(negedge clk);
+    if (mrd_q.size() != 0) fail("second memory read");
+    send_line(blocker, victim_data, 1'b0, 1'b0);
+    expect_answer(3'd1, 6'd40, victim_data, 1'b0);
+    select_install(blocker, line + 64, victim_data, 1'b0, '0);
+    free_count[index] = 0;
+    expect_freed(blocker);
     end_test();
   endtask
 
@@ -772,7 +822,7 @@ module pt_mshr_tb;
       send_mres(MRES_NO_WAY, pass.idx, '0, '0);
     end
     for (int i = 0; i < NUM_MSHR; i++) begin
-      rd_resp_t half;
+      rd_resp_t    half;
       int unsigned waited;
       for (int h = 0; h < 2; h++) begin
         waited = 0;
@@ -817,6 +867,7 @@ module pt_mshr_tb;
     test_probe_write();
     test_fwd_no_read();
     test_fwd_read_out();
+    test_fwd_read_held();
     test_fill_error();
     test_many_misses();
 
