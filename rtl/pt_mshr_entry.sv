@@ -86,6 +86,21 @@ module pt_mshr_entry
   mshr_state_e                     state_r;
   mshr_state_e                     state_nxt;
   mshr_state_e                     state_step;
+  mshr_state_e                     wait_step;
+  mshr_state_e                     quiet_step;
+  mshr_state_e                     cmd_step;
+  logic                            cmd_override;
+  logic                            fill_done_now;
+  logic                            fill_nxt;
+  logic                            quiet_valid;
+  logic                            pass_frees;
+  logic                            quiet_ans;
+  logic                            valid_nxt;
+  logic                            busy_nxt;
+  logic                            pass_req_nxt;
+  logic                            wb_req_nxt;
+  mshr_state_e                     pass_step;
+  logic                            waiting;
   mshr_state_e                     alloc_state;
   mshr_state_e                     finish_state;
   mshr_state_e                     line_state;
@@ -117,6 +132,11 @@ module pt_mshr_entry
   logic                            fwd_waiting;
   logic                            got_data;
   logic                            complete;
+  logic                            fwd_waiting_quiet;
+  logic                            read_busy;
+  logic                            fill_err_quiet;
+  logic                            dirty_quiet;
+  logic                            line_error;
   tcount_t                         tcount_r;
   tcount_t                         tcount_nxt;
   mshr_target_t [MSHR_TARGETS-1:0] targets_r;
@@ -170,13 +190,19 @@ module pt_mshr_entry
   assign fill_err_nxt = (fill_err_r || (i_fill && i_fill_err && !fwd_r)) && !i_fwd_cmd;
 
   // Find when the line is complete: its data has arrived, from memory or forwarded, and no
-  // read of the entry is still out
-  assign got_data = fwd_nxt ? !fwd_waiting : (beats_nxt == 2'b11);
-  assign complete = (!need_data_r || got_data) && !read_out_nxt && !mrd_pending_nxt &&
-      !read_deferred_nxt && !fwd_waiting;
+  // read of the entry is still out. The P3 command is left out here, because it arrives late
+  // in the cycle, and is applied to the state last.
+  assign fwd_waiting_quiet = fwd_r && (fwd_halves_nxt != 2'b11);
+  assign got_data = fwd_r ? !fwd_waiting_quiet : (beats_nxt == 2'b11);
+  // A read still to be issued keeps the entry waiting whether or not it is taken now, so the
+  // read arbiter's grant stays out of these terms.
+  assign read_busy = mrd_pending_r || (read_out_r && !read_done);
+  assign complete = (!need_data_r || got_data) && !read_busy && !read_deferred_r &&
+      !fwd_waiting_quiet;
+  assign fill_err_quiet = fill_err_r || (i_fill && i_fill_err && !fwd_r);
+  assign dirty_quiet = dirty_r || (i_fwd_half && i_fwd_dirty);
 
-  assign dirty_nxt = i_alloc ? i_cmd_write :
-      (dirty_r || i_merge_wr || (i_fwd_half && i_fwd_dirty)) && !i_probe_hit;
+  assign dirty_nxt = i_alloc ? i_cmd_write : (dirty_quiet || i_merge_wr) && !i_probe_hit;
   assign line_whole_nxt = i_alloc ? (i_cmd_write && i_cmd_full) :
       (line_whole_r || (fwd_nxt && !fwd_waiting) ||
        (need_data_r && !fwd_nxt && (beats_nxt == 2'b11) && !fill_err_nxt));
@@ -193,17 +219,13 @@ module pt_mshr_entry
     end
   end
 
-  assign ans_finished = ans_done_r || (tcount_nxt == '0);
+  assign ans_finished = ans_done_r || (tcount_r == '0);
   assign finish_state = ans_finished ? ST_FREE : ST_DONE;
 
-  // Pick the state after a complete line
-  always_comb begin
-    if (fill_err_nxt || mem_err_r || noalloc_r) begin
-      line_state = dirty_nxt ? ST_WB : finish_state;
-    end else begin
-      line_state = ST_SELECT;
-    end
-  end
+  // Pick the state after a complete line. An error or the no-allocate path ends in a
+  // write-back of the written bytes, or in the answers alone.
+  assign line_error   = fill_err_quiet || mem_err_r || noalloc_r;
+  assign line_state   = !line_error ? ST_SELECT : (dirty_quiet ? ST_WB : finish_state);
 
   // Pick the state a new allocation enters
   always_comb begin
@@ -222,50 +244,38 @@ module pt_mshr_entry
 
   assign alloc_fill = !i_cmd_mem_err && !(i_cmd_write && (i_cmd_noalloc || i_cmd_full));
 
-  // Step the entry. The P3 command that allocates arrives late and only starts a free
-  // entry, so it is applied last.
+  // Step an entry that waits for its line, leaving out the P3 command
   always_comb begin
-    state_step       = state_r;
+    wait_step = state_r;
+    if (fill_done_now) wait_step = line_state;
+    if ((state_r == ST_DISCARD) && !read_busy && !fwd_waiting_quiet) wait_step = ST_FREE;
+  end
+
+  // Step an entry that has its line: passes, write-back and answers
+  always_comb begin
+    pass_step        = state_r;
     resv_valid_nxt   = resv_valid_r;
     victim_valid_nxt = victim_valid_r;
     backoff_nxt      = backoff_r;
 
     unique case (state_r)
-      ST_FREE: ;
-
-      ST_PROBE: begin
-        if (i_probe_hit) begin
-          state_step = (read_out_nxt || fwd_waiting) ? ST_DISCARD : ST_FREE;
-        end else if (i_probe_miss) begin
-          state_step = ST_FILL;
-        end
-      end
-
-      ST_FILL: begin
-        if (complete) state_step = line_state;
-      end
-
-      ST_DISCARD: begin
-        if (!read_out_nxt && !fwd_waiting) state_step = ST_FREE;
-      end
-
       ST_SELECT: begin
-        if (i_pass_taken) state_step = ST_SELECT_WAIT;
+        if (i_pass_taken) pass_step = ST_SELECT_WAIT;
       end
 
       ST_SELECT_WAIT: begin
         if (i_mres) begin
           unique case (i_mres_kind)
             MRES_SELECTED: begin
-              state_step       = ST_INSTALL;
+              pass_step        = ST_INSTALL;
               resv_valid_nxt   = 1'b1;
               victim_valid_nxt = i_mres_victim_valid;
             end
             MRES_NO_WAY: begin
-              state_step = dirty_r ? ST_WB : finish_state;
+              pass_step = dirty_r ? ST_WB : finish_state;
             end
             MRES_RETRY: begin
-              state_step  = ST_BACKOFF;
+              pass_step   = ST_BACKOFF;
               backoff_nxt = BACKOFF_W'(BACKOFF_CYCLES - 1);
             end
             default: ;
@@ -275,11 +285,11 @@ module pt_mshr_entry
 
       ST_BACKOFF: begin
         backoff_nxt = backoff_r - 1'b1;
-        if (backoff_r == '0) state_step = ST_SELECT;
+        if (backoff_r == '0) pass_step = ST_SELECT;
       end
 
       ST_INSTALL: begin
-        if (i_pass_taken) state_step = ST_INSTALL_WAIT;
+        if (i_pass_taken) pass_step = ST_INSTALL_WAIT;
       end
 
       ST_INSTALL_WAIT: begin
@@ -287,30 +297,75 @@ module pt_mshr_entry
           resv_valid_nxt   = 1'b0;
           victim_valid_nxt = 1'b0;
           if (i_mres_kind == MRES_INSTALLED) begin
-            state_step = finish_state;
+            pass_step = finish_state;
           end else begin
-            state_step = ST_SELECT;
+            pass_step = ST_SELECT;
           end
         end
       end
 
       ST_WB: begin
-        if (i_pass_taken) state_step = ST_WB_WAIT;
+        if (i_pass_taken) pass_step = ST_WB_WAIT;
       end
 
       ST_WB_WAIT: begin
-        if (i_wb_done) state_step = finish_state;
+        if (i_wb_done) pass_step = finish_state;
       end
 
       ST_DONE: begin
-        if (ans_finished) state_step = ST_FREE;
+        if (ans_finished) pass_step = ST_FREE;
       end
 
-      default: state_step = ST_FREE;
+      default: ;
     endcase
   end
 
+  // Choose between the two by the registered state
+  assign waiting = state_r inside {ST_FREE, ST_PROBE, ST_FILL, ST_DISCARD};
+  assign quiet_step = waiting ? wait_step : pass_step;
+  assign fill_done_now = (state_r == ST_FILL) && complete;
+
+  // Apply the P3 command last, because it arrives late in the cycle. A forward keeps the
+  // entry waiting for its halves, and a merge in the cycle the line completes on the error
+  // path adds a write-back or an answer.
+  assign cmd_override = i_probe_hit || i_probe_miss || i_fwd_cmd ||
+      (fill_done_now && line_error && (i_merge_wr || (i_merge_rd && !dirty_quiet)));
+
+  always_comb begin
+    if (i_probe_hit) begin
+      cmd_step = (read_busy || fwd_waiting_quiet) ? ST_DISCARD : ST_FREE;
+    end else if (i_probe_miss) begin
+      cmd_step = ST_FILL;
+    end else if (i_fwd_cmd) begin
+      cmd_step = state_r;
+    end else if (i_merge_wr) begin
+      cmd_step = ST_WB;
+    end else begin
+      cmd_step = ST_DONE;
+    end
+  end
+
+  assign state_step = cmd_override ? cmd_step : quiet_step;
   assign state_nxt = i_alloc ? alloc_state : state_step;
+
+  // Derive the registered requests and views with the command terms outermost. An entry that
+  // has its line is never in the waiting states, and leaves the CAM only when it is freed.
+  assign pass_frees = ans_finished && ((state_r == ST_DONE) || ((state_r == ST_WB_WAIT) && i_wb_done) ||
+      (i_mres && (((state_r == ST_SELECT_WAIT) && (i_mres_kind == MRES_NO_WAY) && !dirty_r) ||
+                  ((state_r == ST_INSTALL_WAIT) && (i_mres_kind == MRES_INSTALLED)))));
+  assign quiet_valid = waiting ? !(wait_step inside {ST_FREE, ST_DISCARD}) : !pass_frees;
+  assign quiet_ans = (waiting ? !(wait_step inside {ST_FREE, ST_FILL, ST_PROBE, ST_DISCARD}) :
+                                !pass_frees) &&
+      (tcount_r != '0) && !ans_done_r && !i_ans_done && !ans_active_r && !i_ans_taken;
+  assign fill_nxt = cmd_override ? (i_probe_miss || (i_fwd_cmd && (state_r == ST_FILL))) :
+                                   (waiting && (wait_step == ST_FILL));
+  assign valid_nxt = i_alloc || (cmd_override ? !i_probe_hit : quiet_valid);
+  assign busy_nxt = i_alloc || (cmd_override ? (!i_probe_hit || read_busy || fwd_waiting_quiet) :
+                                               (waiting ? (wait_step != ST_FREE) : !pass_frees));
+  assign pass_req_nxt = i_alloc ? (alloc_state == ST_SELECT) :
+      ((quiet_step inside {ST_SELECT, ST_INSTALL}) && !cmd_override);
+  assign wb_req_nxt = i_alloc ? (alloc_state == ST_WB) :
+      (((quiet_step == ST_WB) && !i_fwd_cmd) || (fill_done_now && line_error && i_merge_wr));
 
   // Find the mergeable bits with the P3 command last, because it arrives late in the cycle.
   // An entry is mergeable while it waits for its line. A write merge is refused in the cycle
@@ -323,9 +378,8 @@ module pt_mshr_entry
       rd_mergeable_nxt = alloc_fill && !i_cmd_probing;
       wr_mergeable_nxt = alloc_fill && !i_cmd_probing && !i_cmd_write && !i_wr_block;
     end else begin
-      rd_mergeable_nxt = (state_step == ST_FILL) && need_data_r && merge_room;
-      wr_mergeable_nxt = (state_step == ST_FILL) && need_data_r && !i_merge_wr && !i_fwd_half &&
-          !i_wr_block;
+      rd_mergeable_nxt = fill_nxt && need_data_r && merge_room;
+      wr_mergeable_nxt = fill_nxt && need_data_r && !i_merge_wr && !i_fwd_half && !i_wr_block;
     end
   end
 
@@ -335,8 +389,7 @@ module pt_mshr_entry
     if (i_alloc) begin
       ans_req_nxt = !i_cmd_write && i_cmd_mem_err && !i_cmd_probing;
     end else begin
-      ans_req_nxt = !(state_step inside {ST_FREE, ST_FILL, ST_PROBE, ST_DISCARD}) &&
-          (tcount_nxt != '0) && !ans_done_r && !i_ans_done && !ans_active_r && !i_ans_taken;
+      ans_req_nxt = (quiet_ans && !i_fwd_cmd) || (i_merge_rd && fill_done_now);
     end
   end
 
@@ -378,12 +431,12 @@ module pt_mshr_entry
       resv_valid_r   <= resv_valid_nxt;
       victim_valid_r <= victim_valid_nxt;
       backoff_r      <= backoff_nxt;
-      valid_r        <= i_alloc || !(state_step inside {ST_FREE, ST_DISCARD});
-      busy_r         <= i_alloc || (state_step != ST_FREE);
+      valid_r        <= valid_nxt;
+      busy_r         <= busy_nxt;
       rd_mergeable_r <= rd_mergeable_nxt;
       wr_mergeable_r <= wr_mergeable_nxt;
-      pass_req_r     <= state_nxt inside {ST_SELECT, ST_INSTALL};
-      wb_req_r       <= state_nxt == ST_WB;
+      pass_req_r     <= pass_req_nxt;
+      wb_req_r       <= wb_req_nxt;
       ans_req_r      <= ans_req_nxt;
       if (i_alloc) begin
         noalloc_r       <= i_cmd_noalloc;
@@ -506,7 +559,8 @@ module pt_mshr_entry
   a_free_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       busy_r && (state_nxt == ST_FREE) |->
-      ans_finished && !ans_active_r && !mrd_pending_nxt && !read_out_nxt && !fwd_waiting);
+      (ans_done_r || (tcount_nxt == '0)) && !ans_active_r && !mrd_pending_nxt && !read_out_nxt &&
+      !fwd_waiting);
   a_resv_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       resv_valid_r |-> state_r inside {ST_INSTALL, ST_INSTALL_WAIT});

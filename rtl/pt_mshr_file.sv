@@ -94,6 +94,10 @@ module pt_mshr_file
   logic                                              fwd_block_nxt;
   logic                                              wr_block_nxt;
   logic         [    NUM_MSHR-1:0]                   fwd_half_vec;
+  logic                                              fwd_valid_q;
+  logic         [    NUM_MSHR-1:0]                   fwd_sel_q;
+  logic                                              fwd_half_q;
+  logic                                              fwd_dirty_q;
 
   // Entry outputs
   logic         [    NUM_MSHR-1:0]                   valid;
@@ -114,6 +118,10 @@ module pt_mshr_file
   mshr_target_t [    NUM_MSHR-1:0][MSHR_TARGETS-1:0] targets;
 
   // Per-entry events
+  logic                                              fill_valid_q;
+  logic         [    NUM_MSHR-1:0]                   fill_sel_q;
+  logic                                              fill_beat_q;
+  logic                                              fill_err_q;
   logic         [    NUM_MSHR-1:0]                   fill_vec;
   logic         [    NUM_MSHR-1:0]                   mres_vec;
   logic         [    NUM_MSHR-1:0]                   mrd_taken_vec;
@@ -221,35 +229,70 @@ module pt_mshr_file
 
   // Decode the P3 command. A new write marked mem_err has been answered with an error and is
   // dropped, while merges are honoured whatever their mem_err says.
-  assign cmd_write = i_cmd.kind inside {REQ_WRITE, REQ_WRITE_NA, REQ_STASH};
-  assign cmd_full = &i_cmd.wmask;
-  assign cmd_alloc = i_cmd_valid && (i_cmd.cmd == MCMD_ALLOC) && !(i_cmd.mem_err && cmd_write);
-  assign cmd_merge_rd = i_cmd_valid && (i_cmd.cmd == MCMD_MERGE_RD);
-  assign cmd_merge_wr = i_cmd_valid && (i_cmd.cmd == MCMD_MERGE_WR);
-  assign cmd_probe_hit = i_cmd_valid && (i_cmd.cmd == MCMD_PROBE_HIT);
+  assign cmd_write      = i_cmd.kind inside {REQ_WRITE, REQ_WRITE_NA, REQ_STASH};
+  assign cmd_full       = &i_cmd.wmask;
+  assign cmd_alloc      = i_cmd_valid && (i_cmd.cmd == MCMD_ALLOC) && !(i_cmd.mem_err && cmd_write);
+  assign cmd_merge_rd   = i_cmd_valid && (i_cmd.cmd == MCMD_MERGE_RD);
+  assign cmd_merge_wr   = i_cmd_valid && (i_cmd.cmd == MCMD_MERGE_WR);
+  assign cmd_probe_hit  = i_cmd_valid && (i_cmd.cmd == MCMD_PROBE_HIT);
   assign cmd_probe_miss = i_cmd_valid && (i_cmd.cmd == MCMD_PROBE_MISS);
-  assign cmd_fwd = i_cmd_valid && (i_cmd.cmd == MCMD_FWD);
-  assign cmd_sel = index_onehot(i_cmd.idx);
-  assign alloc_vec = cmd_alloc ? cmd_sel : '0;
-  assign merge_rd_vec = cmd_merge_rd ? cmd_sel : '0;
-  assign merge_wr_vec = cmd_merge_wr ? cmd_sel : '0;
-  assign probe_hit_vec = cmd_probe_hit ? cmd_sel : '0;
+  assign cmd_fwd        = i_cmd_valid && (i_cmd.cmd == MCMD_FWD);
+  assign cmd_sel        = index_onehot(i_cmd.idx);
+  assign alloc_vec      = cmd_alloc ? cmd_sel : '0;
+  assign merge_rd_vec   = cmd_merge_rd ? cmd_sel : '0;
+  assign merge_wr_vec   = cmd_merge_wr ? cmd_sel : '0;
+  assign probe_hit_vec  = cmd_probe_hit ? cmd_sel : '0;
   assign probe_miss_vec = cmd_probe_miss ? cmd_sel : '0;
-  assign fwd_cmd_vec = cmd_fwd ? cmd_sel : '0;
-  assign cmd_target = '{port: i_cmd.port, slot: i_cmd.tag};
+  assign fwd_cmd_vec    = cmd_fwd ? cmd_sel : '0;
+  assign cmd_target     = '{port: i_cmd.port, slot: i_cmd.tag};
 
   // Decode fills, forwarded halves and pass outcomes
-  assign fill_vec = i_fill_valid ? index_onehot(i_fill.idx) : '0;
-  assign fwd_half_vec = i_fwd_valid ? index_onehot(i_fwd.idx) : '0;
-  assign mres_vec = i_mres_valid ? index_onehot(i_mres.idx) : '0;
+  assign fill_vec       = fill_valid_q ? fill_sel_q : '0;
+  assign fwd_half_vec   = fwd_valid_q ? fwd_sel_q : '0;
+  assign mres_vec       = i_mres_valid ? index_onehot(i_mres.idx) : '0;
 
-  // Count the forwarded halves still due. While any is due, and for the cycle after the last,
+  // Register fill beats for the entries. The fill buffer stores a beat's data in the cycle the
+  // entries see it, so no entry can use a line before its data is stored.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_valid_q <= 1'b0;
+    end else begin
+      fill_valid_q <= i_fill_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_fill_valid) begin
+      fill_sel_q  <= index_onehot(i_fill.idx);
+      fill_beat_q <= i_fill.beat;
+      fill_err_q  <= i_fill.err;
+    end
+  end
+
+  // Register forwarded halves for the entries, as fill beats
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fwd_valid_q <= 1'b0;
+    end else begin
+      fwd_valid_q <= i_fwd_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_fwd_valid) begin
+      fwd_sel_q   <= index_onehot(i_fwd.idx);
+      fwd_half_q  <= i_fwd.half;
+      fwd_dirty_q <= i_fwd.dirty;
+    end
+  end
+
+  // Count the forwarded halves still due. While any is due, and in the cycle after the last,
   // new allocations and write merges are refused, so P3 writes and forwarded halves never
   // meet in the fill buffer. A write merge is also refused for a cycle when a line read
   // waited for the fill buffer's port, which the merge's read-modify-write takes.
   assign fwd_expect_nxt = fwd_expect_r + (cmd_fwd ? FWD_COUNT_W'(2) : '0) -
       (i_fwd_valid ? FWD_COUNT_W'(1) : '0);
-  assign fwd_block_nxt = cmd_fwd || i_fwd_valid || (fwd_expect_nxt != '0);
+  assign fwd_block_nxt = cmd_fwd || (fwd_expect_r != '0);
   assign wr_block_nxt = fwd_block_nxt || rd_starved;
 
   always_ff @(posedge i_clk) begin
@@ -283,11 +326,11 @@ module pt_mshr_file
       .i_wr_block         (wr_block_nxt),
       .i_mrd_taken        (mrd_taken_vec[e]),
       .i_fill             (fill_vec[e]),
-      .i_fill_beat        (i_fill.beat),
-      .i_fill_err         (i_fill.err),
+      .i_fill_beat        (fill_beat_q),
+      .i_fill_err         (fill_err_q),
       .i_fwd_half         (fwd_half_vec[e]),
-      .i_fwd_half_sel     (i_fwd.half),
-      .i_fwd_dirty        (i_fwd.dirty),
+      .i_fwd_half_sel     (fwd_half_q),
+      .i_fwd_dirty        (fwd_dirty_q),
       .i_pass_taken       (pass_taken_vec[e]),
       .i_mres             (mres_vec[e]),
       .i_mres_kind        (i_mres.kind),
