@@ -790,6 +790,84 @@ module pt_mshr_tb;
     end_test();
   endtask
 
+  // Send the last fill beat and a merge in the cycle the entry sees that beat, the last cycle
+  // in which it is mergeable
+  task automatic last_beat_merge(input mshr_idx_t index, input logic error, input half_data_t data,
+                                 input mshr_cmd_t command);
+    @(negedge clk);
+    fill_valid = 1'b1;
+    fill.idx   = index;
+    fill.beat  = 1'b1;
+    fill.err   = error;
+    fill.data  = data;
+    @(negedge clk);
+    fill_valid = 1'b0;
+    if (!(command.cmd == MCMD_MERGE_WR ? wr_mergeable[index] : rd_mergeable[index])) begin
+      fail("entry not mergeable in the cycle of its last beat");
+    end
+    cmd_valid = 1'b1;
+    cmd       = command;
+    @(negedge clk);
+    cmd_valid = 1'b0;
+    cmd       = '0;
+  endtask
+
+  // Merges in the cycle the line completes
+  task automatic test_last_beat_merge();
+    mshr_idx_t  index;
+    mem_rd_t    read;
+    wb_entry_t  line_out;
+    mshr_cmd_t  command;
+    line_addr_t line;
+    line_data_t memory;
+    line_data_t written;
+    line_mask_t mask;
+    begin_test("last_beat_merge");
+    line    = 34'h1_0101_0033;
+    memory  = random_line();
+    written = random_line();
+    mask    = {32'hFFFF_0000, 32'h0};
+
+    // A write merged as the failed fill completes still reaches memory
+    alloc(REQ_READ, line, 1'b0, 1'b0, '0, '0, 6'd50, index);
+    wait_mrd(read);
+    send_fill(index, 1'b0, 1'b1, memory[0+:HALF_W]);
+    command       = '0;
+    command.cmd   = MCMD_MERGE_WR;
+    command.idx   = index;
+    command.kind  = REQ_WRITE;
+    command.addr  = line;
+    command.wmask = mask;
+    command.wdata = written;
+    last_beat_merge(index, 1'b0, memory[HALF_W+:HALF_W], command);
+    expect_answer(3'd1, 6'd50, '0, 1'b1);
+    wait_wb(line_out);
+    if (line_out.addr != line || line_out.mask != mask) fail("write-back line or mask");
+    if (merge_bytes('0, line_out.data, mask) != merge_bytes('0, written, mask)) begin
+      fail("write-back data differs");
+    end
+    expect_freed(index);
+
+    // A read merged into a write's entry as its fill completes is answered
+    clear_free_counts();
+    err_q.delete();
+    alloc(REQ_WRITE, line, 1'b0, 1'b0, mask, written, '0, index);
+    wait_mrd(read);
+    send_fill(index, 1'b0, 1'b0, memory[0+:HALF_W]);
+    command      = '0;
+    command.cmd  = MCMD_MERGE_RD;
+    command.idx  = index;
+    command.kind = REQ_READ;
+    command.addr = line;
+    command.port = 3'd2;
+    command.tag  = 6'd51;
+    last_beat_merge(index, 1'b0, memory[HALF_W+:HALF_W], command);
+    expect_answer(3'd2, 6'd51, merge_bytes(memory, written, mask), 1'b0);
+    select_install(index, line, merge_bytes(memory, written, mask), 1'b1, '0);
+    expect_freed(index);
+    end_test();
+  endtask
+
   // Many misses at once, fills in reverse order
   task automatic test_many_misses();
     mshr_idx_t  index [NUM_MSHR];
@@ -869,6 +947,7 @@ module pt_mshr_tb;
     test_fwd_read_out();
     test_fwd_read_held();
     test_fill_error();
+    test_last_beat_merge();
     test_many_misses();
 
     $display("mshr: seed %0d: %0d passed, %0d failed", seed, tests_passed, tests_failed);
