@@ -194,6 +194,7 @@ module pt_mshr_entry
   // in the cycle, and is applied to the state last.
   assign fwd_waiting_quiet = fwd_r && (fwd_halves_nxt != 2'b11);
   assign got_data = fwd_r ? !fwd_waiting_quiet : (beats_nxt == 2'b11);
+
   // A read still to be issued keeps the entry waiting whether or not it is taken now, so the
   // read arbiter's grant stays out of these terms.
   assign read_busy = mrd_pending_r || (read_out_r && !read_done);

@@ -646,7 +646,7 @@ module pt_mshr_file
   // line. The entry is told it is done once its last half is in the answer register, so it
   // may be freed with that half still waiting there.
   assign ret_load    = !ret_valid_r || i_ret_ready;
-  assign ret_step    = ret_busy_r && ret_have_line_r && ret_load;
+  assign ret_step    = ret_busy_r && (ret_have_line_r || line_valid[READER_ANSWER]) && ret_load;
   assign ret_last    = ret_half_r && (tcount_t'(ret_target_r) == ret_count_r - 1'b1);
   assign ret_pick    = !ret_busy_r || (ret_step && ret_last);
 
@@ -725,8 +725,10 @@ module pt_mshr_file
     end
   end
 
-  assign half_data   = ret_line_r[ret_half_r*HALF_W+:HALF_W];
-  assign half_poison = ret_poison_r[ret_half_r*HALF_WORDS+:HALF_WORDS];
+  // Send the first half straight from the fill buffer when the answer register is free
+  assign half_data = ret_have_line_r ? ret_line_r[ret_half_r*HALF_W+:HALF_W] : line_data[0+:HALF_W];
+  assign half_poison = ret_have_line_r ? ret_poison_r[ret_half_r*HALF_WORDS+:HALF_WORDS] :
+                                         line_poison[0+:HALF_WORDS];
 
   // Load the answer register. An erroneous entry answers with zero data on every beat.
   always_ff @(posedge i_clk) begin
