@@ -118,8 +118,8 @@ module pt_mshr_entry
   logic                            line_whole_nxt;
   logic                            mrd_pending_r;
   logic                            mrd_pending_nxt;
-  logic                            read_deferred_r;
-  logic                            read_deferred_nxt;
+  logic                            read_held_r;
+  logic                            read_held_nxt;
   logic                            read_out_r;
   logic                            read_out_nxt;
   logic                            read_done;
@@ -170,8 +170,8 @@ module pt_mshr_entry
   assign read_done = i_fill && beats_r[~i_fill_beat];
   assign read_out_nxt = (read_out_r && !read_done) || i_mrd_taken;
   assign mrd_pending_nxt = (mrd_pending_r && !i_mrd_taken && !i_fwd_cmd && !i_probe_hit) ||
-      (i_probe_miss && read_deferred_r && !fwd_r && !i_fwd_cmd);
-  assign read_deferred_nxt = read_deferred_r && !i_probe_miss && !i_probe_hit && !i_fwd_cmd;
+      (i_probe_miss && read_held_r && !fwd_r && !i_fwd_cmd);
+  assign read_held_nxt = read_held_r && !i_probe_miss && !i_probe_hit && !i_fwd_cmd;
 
   always_comb begin
     beats_nxt = beats_r;
@@ -198,8 +198,7 @@ module pt_mshr_entry
   // A read still to be issued keeps the entry waiting whether or not it is taken now, so the
   // read arbiter's grant stays out of these terms.
   assign read_busy = mrd_pending_r || (read_out_r && !read_done);
-  assign complete = (!need_data_r || got_data) && !read_busy && !read_deferred_r &&
-      !fwd_waiting_quiet;
+  assign complete = (!need_data_r || got_data) && !read_busy && !read_held_r && !fwd_waiting_quiet;
   assign fill_err_quiet = fill_err_r || (i_fill && i_fill_err && !fwd_r);
   assign dirty_quiet = dirty_r || (i_fwd_half && i_fwd_dirty);
 
@@ -397,33 +396,33 @@ module pt_mshr_entry
   // Hold control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r         <= ST_FREE;
-      noalloc_r       <= 1'b0;
-      mem_err_r       <= 1'b0;
-      need_data_r     <= 1'b0;
-      fill_err_r      <= 1'b0;
-      beat_err_r      <= 1'b0;
-      dirty_r         <= 1'b0;
-      line_whole_r    <= 1'b0;
-      mrd_pending_r   <= 1'b0;
-      read_deferred_r <= 1'b0;
-      read_out_r      <= 1'b0;
-      beats_r         <= '0;
-      fwd_r           <= 1'b0;
-      fwd_halves_r    <= '0;
-      tcount_r        <= '0;
-      ans_active_r    <= 1'b0;
-      ans_done_r      <= 1'b0;
-      resv_valid_r    <= 1'b0;
-      victim_valid_r  <= 1'b0;
-      backoff_r       <= '0;
-      valid_r         <= 1'b0;
-      busy_r          <= 1'b0;
-      rd_mergeable_r  <= 1'b0;
-      wr_mergeable_r  <= 1'b0;
-      pass_req_r      <= 1'b0;
-      wb_req_r        <= 1'b0;
-      ans_req_r       <= 1'b0;
+      state_r        <= ST_FREE;
+      noalloc_r      <= 1'b0;
+      mem_err_r      <= 1'b0;
+      need_data_r    <= 1'b0;
+      fill_err_r     <= 1'b0;
+      beat_err_r     <= 1'b0;
+      dirty_r        <= 1'b0;
+      line_whole_r   <= 1'b0;
+      mrd_pending_r  <= 1'b0;
+      read_held_r    <= 1'b0;
+      read_out_r     <= 1'b0;
+      beats_r        <= '0;
+      fwd_r          <= 1'b0;
+      fwd_halves_r   <= '0;
+      tcount_r       <= '0;
+      ans_active_r   <= 1'b0;
+      ans_done_r     <= 1'b0;
+      resv_valid_r   <= 1'b0;
+      victim_valid_r <= 1'b0;
+      backoff_r      <= '0;
+      valid_r        <= 1'b0;
+      busy_r         <= 1'b0;
+      rd_mergeable_r <= 1'b0;
+      wr_mergeable_r <= 1'b0;
+      pass_req_r     <= 1'b0;
+      wb_req_r       <= 1'b0;
+      ans_req_r      <= 1'b0;
     end else begin
       state_r        <= state_nxt;
       dirty_r        <= dirty_nxt;
@@ -440,27 +439,27 @@ module pt_mshr_entry
       wb_req_r       <= wb_req_nxt;
       ans_req_r      <= ans_req_nxt;
       if (i_alloc) begin
-        noalloc_r       <= i_cmd_noalloc;
-        mem_err_r       <= i_cmd_mem_err;
-        need_data_r     <= alloc_fill;
-        fill_err_r      <= 1'b0;
-        beat_err_r      <= 1'b0;
-        mrd_pending_r   <= alloc_fill && (!i_cmd_probing || i_cmd_read_now);
-        read_deferred_r <= alloc_fill && i_cmd_probing && !i_cmd_read_now;
-        read_out_r      <= 1'b0;
-        beats_r         <= '0;
-        fwd_r           <= 1'b0;
-        fwd_halves_r    <= '0;
-        ans_done_r      <= 1'b0;
+        noalloc_r     <= i_cmd_noalloc;
+        mem_err_r     <= i_cmd_mem_err;
+        need_data_r   <= alloc_fill;
+        fill_err_r    <= 1'b0;
+        beat_err_r    <= 1'b0;
+        mrd_pending_r <= alloc_fill && (!i_cmd_probing || i_cmd_read_now);
+        read_held_r   <= alloc_fill && i_cmd_probing && !i_cmd_read_now;
+        read_out_r    <= 1'b0;
+        beats_r       <= '0;
+        fwd_r         <= 1'b0;
+        fwd_halves_r  <= '0;
+        ans_done_r    <= 1'b0;
       end else begin
-        fill_err_r      <= fill_err_nxt;
-        beat_err_r      <= beat_err_r || (i_fill && i_fill_err);
-        mrd_pending_r   <= mrd_pending_nxt;
-        read_deferred_r <= read_deferred_nxt;
-        read_out_r      <= read_out_nxt;
-        beats_r         <= beats_nxt;
-        fwd_r           <= fwd_nxt;
-        fwd_halves_r    <= fwd_halves_nxt;
+        fill_err_r    <= fill_err_nxt;
+        beat_err_r    <= beat_err_r || (i_fill && i_fill_err);
+        mrd_pending_r <= mrd_pending_nxt;
+        read_held_r   <= read_held_nxt;
+        read_out_r    <= read_out_nxt;
+        beats_r       <= beats_nxt;
+        fwd_r         <= fwd_nxt;
+        fwd_halves_r  <= fwd_halves_nxt;
         if (i_ans_done) ans_done_r <= 1'b1;
       end
       if (i_ans_taken) begin
@@ -581,7 +580,7 @@ module pt_mshr_entry
       state_r inside {ST_PROBE, ST_DISCARD} |-> !ans_active_r && !resv_valid_r);
   a_discard_dropped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == ST_DISCARD |-> (tcount_r == '0) && !mrd_pending_r && !read_deferred_r);
+      state_r == ST_DISCARD |-> (tcount_r == '0) && !mrd_pending_r && !read_held_r);
   a_valid_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       valid_r == !(state_r inside {ST_FREE, ST_DISCARD}) && busy_r == (state_r != ST_FREE));

@@ -229,27 +229,21 @@ module pt_mshr_file
 
   // Decode the P3 command. A new write marked mem_err has been answered with an error and is
   // dropped, while merges are honoured whatever their mem_err says.
-  assign cmd_write      = i_cmd.kind inside {REQ_WRITE, REQ_WRITE_NA, REQ_STASH};
-  assign cmd_full       = &i_cmd.wmask;
-  assign cmd_alloc      = i_cmd_valid && (i_cmd.cmd == MCMD_ALLOC) && !(i_cmd.mem_err && cmd_write);
-  assign cmd_merge_rd   = i_cmd_valid && (i_cmd.cmd == MCMD_MERGE_RD);
-  assign cmd_merge_wr   = i_cmd_valid && (i_cmd.cmd == MCMD_MERGE_WR);
-  assign cmd_probe_hit  = i_cmd_valid && (i_cmd.cmd == MCMD_PROBE_HIT);
-  assign cmd_probe_miss = i_cmd_valid && (i_cmd.cmd == MCMD_PROBE_MISS);
-  assign cmd_fwd        = i_cmd_valid && (i_cmd.cmd == MCMD_FWD);
-  assign cmd_sel        = index_onehot(i_cmd.idx);
-  assign alloc_vec      = cmd_alloc ? cmd_sel : '0;
-  assign merge_rd_vec   = cmd_merge_rd ? cmd_sel : '0;
-  assign merge_wr_vec   = cmd_merge_wr ? cmd_sel : '0;
-  assign probe_hit_vec  = cmd_probe_hit ? cmd_sel : '0;
-  assign probe_miss_vec = cmd_probe_miss ? cmd_sel : '0;
-  assign fwd_cmd_vec    = cmd_fwd ? cmd_sel : '0;
-  assign cmd_target     = '{port: i_cmd.port, slot: i_cmd.tag};
+  assign cmd_write    = i_cmd.kind inside {REQ_WRITE, REQ_WRITE_NA, REQ_STASH};
+  assign cmd_full     = &i_cmd.wmask;
+  assign cmd_alloc    = i_cmd_valid && (i_cmd.cmd == MCMD_ALLOC) && !(i_cmd.mem_err && cmd_write);
+  assign cmd_merge_rd = i_cmd_valid && (i_cmd.cmd == MCMD_MERGE_RD);
+  assign cmd_merge_wr = i_cmd_valid && (i_cmd.cmd == MCMD_MERGE_WR);
+  assign cmd_sel      = index_onehot(i_cmd.idx);
+  assign alloc_vec    = cmd_alloc ? cmd_sel : '0;
+  assign merge_rd_vec = cmd_merge_rd ? cmd_sel : '0;
+  assign merge_wr_vec = cmd_merge_wr ? cmd_sel : '0;
+  assign cmd_target   = '{port: i_cmd.port, slot: i_cmd.tag};
 
   // Decode fills, forwarded halves and pass outcomes
-  assign fill_vec       = fill_valid_q ? fill_sel_q : '0;
-  assign fwd_half_vec   = fwd_valid_q ? fwd_sel_q : '0;
-  assign mres_vec       = i_mres_valid ? index_onehot(i_mres.idx) : '0;
+  assign fill_vec     = fill_valid_q ? fill_sel_q : '0;
+  assign fwd_half_vec = fwd_valid_q ? fwd_sel_q : '0;
+  assign mres_vec     = i_mres_valid ? index_onehot(i_mres.idx) : '0;
 
   // Register fill beats for the entries. The fill buffer stores a beat's data in the cycle the
   // entries see it, so no entry can use a line before its data is stored.
@@ -285,6 +279,14 @@ module pt_mshr_file
       fwd_dirty_q <= i_fwd.dirty;
     end
   end
+
+  // Decode probe results and forwards
+  assign cmd_probe_hit = i_cmd_valid && (i_cmd.cmd == MCMD_PROBE_HIT);
+  assign cmd_probe_miss = i_cmd_valid && (i_cmd.cmd == MCMD_PROBE_MISS);
+  assign cmd_fwd = i_cmd_valid && (i_cmd.cmd == MCMD_FWD);
+  assign probe_hit_vec = cmd_probe_hit ? cmd_sel : '0;
+  assign probe_miss_vec = cmd_probe_miss ? cmd_sel : '0;
+  assign fwd_cmd_vec = cmd_fwd ? cmd_sel : '0;
 
   // Count the forwarded halves still due. While any is due, and in the cycle after the last,
   // new allocations and write merges are refused, so P3 writes and forwarded halves never
