@@ -11,6 +11,9 @@ module pt_mshr_entry
   input logic         i_alloc,
   input logic         i_merge_rd,
   input logic         i_merge_wr,
+  input logic         i_probe_hit,
+  input logic         i_probe_miss,
+  input logic         i_fwd_cmd,
   input line_addr_t   i_cmd_addr,
   input part_t        i_cmd_part,
   input mshr_target_t i_cmd_target,
@@ -18,6 +21,11 @@ module pt_mshr_entry
   input logic         i_cmd_full,
   input logic         i_cmd_noalloc,
   input logic         i_cmd_mem_err,
+  input logic         i_cmd_probing,
+  input logic         i_cmd_read_now,
+
+  // Write merges held off in the next cycle for the whole file
+  input logic i_wr_block,
 
   // Memory read and fill beats
   input logic i_mrd_taken,
@@ -25,29 +33,37 @@ module pt_mshr_entry
   input logic i_fill_beat,
   input logic i_fill_err,
 
+  // Forwarded victim halves
+  input logic i_fwd_half,
+  input logic i_fwd_half_sel,
+  input logic i_fwd_dirty,
+
   // Passes, their outcomes and the write-back
-  input logic       i_pass_taken,
-  input logic       i_mres,
-  input mres_kind_e i_mres_kind,
-  input way_t       i_mres_way,
-  input logic       i_mres_victim_valid,
-  input line_addr_t i_mres_victim_addr,
-  input logic       i_wb_done,
+  input logic         i_pass_taken,
+  input logic         i_mres,
+  input mres_kind_e   i_mres_kind,
+  input way_t         i_mres_way,
+  input logic         i_mres_victim_valid,
+  input line_addr_t   i_mres_victim_addr,
+  input victim_info_t i_mres_victim,
+  input logic         i_wb_done,
 
   // Answer engine
   input logic i_ans_taken,
   input logic i_ans_done,
 
   // Registered view
-  output logic       o_valid,
-  output logic       o_rd_mergeable,
-  output logic       o_wr_mergeable,
-  output line_addr_t o_addr,
-  output part_t      o_part,
-  output logic       o_resv_valid,
-  output way_t       o_resv_way,
-  output logic       o_victim_valid,
-  output line_addr_t o_victim_addr,
+  output logic         o_valid,
+  output logic         o_busy,
+  output logic         o_rd_mergeable,
+  output logic         o_wr_mergeable,
+  output line_addr_t   o_addr,
+  output part_t        o_part,
+  output logic         o_resv_valid,
+  output way_t         o_resv_way,
+  output logic         o_victim_valid,
+  output line_addr_t   o_victim_addr,
+  output victim_info_t o_victim,
 
   // Requests
   output logic      o_mrd_req,
@@ -55,6 +71,9 @@ module pt_mshr_entry
   output mop_kind_e o_pass_kind,
   output logic      o_wb_req,
   output logic      o_ans_req,
+
+  // A memory read of this entry completed with an error
+  output logic o_fill_error,
 
   // Line attributes
   output logic                            o_dirty,
@@ -67,24 +86,57 @@ module pt_mshr_entry
   mshr_state_e                     state_r;
   mshr_state_e                     state_nxt;
   mshr_state_e                     state_step;
-  mshr_state_e                     alloc_state;
+  mshr_state_e                     wait_step;
+  mshr_state_e                     quiet_step;
+  mshr_state_e                     cmd_step;
+  logic                            cmd_override;
+  logic                            fill_done_now;
+  logic                            fill_nxt;
+  logic                            quiet_valid;
+  logic                            pass_frees;
+  logic                            quiet_ans;
   logic                            valid_nxt;
+  logic                            busy_nxt;
+  logic                            pass_req_nxt;
+  logic                            wb_req_nxt;
+  mshr_state_e                     pass_step;
+  logic                            waiting;
+  mshr_state_e                     alloc_state;
   mshr_state_e                     finish_state;
+  mshr_state_e                     line_state;
   line_addr_t                      addr_r;
   part_t                           part_r;
   logic                            noalloc_r;
   logic                            mem_err_r;
+  logic                            need_data_r;
   logic                            fill_err_r;
   logic                            fill_err_nxt;
+  logic                            beat_err_r;
   logic                            dirty_r;
   logic                            dirty_nxt;
   logic                            line_whole_r;
   logic                            line_whole_nxt;
   logic                            mrd_pending_r;
   logic                            mrd_pending_nxt;
+  logic                            read_held_r;
+  logic                            read_held_nxt;
+  logic                            read_out_r;
+  logic                            read_out_nxt;
+  logic                            read_done;
   logic         [             1:0] beats_r;
   logic         [             1:0] beats_nxt;
-  logic                            fill_last;
+  logic                            fwd_r;
+  logic                            fwd_nxt;
+  logic         [             1:0] fwd_halves_r;
+  logic         [             1:0] fwd_halves_nxt;
+  logic                            fwd_waiting;
+  logic                            got_data;
+  logic                            complete;
+  logic                            fwd_waiting_quiet;
+  logic                            read_busy;
+  logic                            fill_err_quiet;
+  logic                            dirty_quiet;
+  logic                            line_error;
   tcount_t                         tcount_r;
   tcount_t                         tcount_nxt;
   mshr_target_t [MSHR_TARGETS-1:0] targets_r;
@@ -97,31 +149,89 @@ module pt_mshr_entry
   logic                            victim_valid_r;
   logic                            victim_valid_nxt;
   line_addr_t                      victim_addr_r;
+  victim_info_t                    victim_r;
   logic         [   BACKOFF_W-1:0] backoff_r;
   logic         [   BACKOFF_W-1:0] backoff_nxt;
   logic                            valid_r;
+  logic                            busy_r;
   logic                            rd_mergeable_r;
   logic                            rd_mergeable_nxt;
   logic                            wr_mergeable_r;
   logic                            wr_mergeable_nxt;
   logic                            alloc_fill;
-  logic                            fill_stays;
+  logic                            merge_room;
   logic                            pass_req_r;
   logic                            wb_req_r;
   logic                            ans_req_r;
   logic                            ans_req_nxt;
-  logic                            enter_pass;
-  logic                            enter_wb;
+
+  // Track the memory read. Fill beats are counted even when the entry ignores their data,
+  // because the entry may not be freed while its read is out.
+  assign read_done = i_fill && beats_r[~i_fill_beat];
+  assign read_out_nxt = (read_out_r && !read_done) || i_mrd_taken;
+  assign mrd_pending_nxt = (mrd_pending_r && !i_mrd_taken && !i_fwd_cmd && !i_probe_hit) ||
+      (i_probe_miss && read_held_r && !fwd_r && !i_fwd_cmd);
+  assign read_held_nxt = read_held_r && !i_probe_miss && !i_probe_hit && !i_fwd_cmd;
+
+  always_comb begin
+    beats_nxt = beats_r;
+    if (i_fill) beats_nxt[i_fill_beat] = 1'b1;
+  end
+
+  // Track a forwarded victim. From its announcement on, memory data and errors are ignored.
+  assign fwd_nxt = fwd_r || i_fwd_cmd;
+
+  always_comb begin
+    fwd_halves_nxt = fwd_halves_r;
+    if (i_fwd_half) fwd_halves_nxt[i_fwd_half_sel] = 1'b1;
+  end
+
+  assign fwd_waiting = fwd_nxt && (fwd_halves_nxt != 2'b11);
+  assign fill_err_nxt = (fill_err_r || (i_fill && i_fill_err && !fwd_r)) && !i_fwd_cmd;
+
+  // Find when the line is complete: its data has arrived, from memory or forwarded, and no
+  // read of the entry is still out. The P3 command is left out here, because it arrives late
+  // in the cycle, and is applied to the state last.
+  assign fwd_waiting_quiet = fwd_r && (fwd_halves_nxt != 2'b11);
+  assign got_data = fwd_r ? !fwd_waiting_quiet : (beats_nxt == 2'b11);
+
+  // A read still to be issued keeps the entry waiting whether or not it is taken now, so the
+  // read arbiter's grant stays out of these terms.
+  assign read_busy = mrd_pending_r || (read_out_r && !read_done);
+  assign complete = (!need_data_r || got_data) && !read_busy && !read_held_r && !fwd_waiting_quiet;
+  assign fill_err_quiet = fill_err_r || (i_fill && i_fill_err && !fwd_r);
+  assign dirty_quiet = dirty_r || (i_fwd_half && i_fwd_dirty);
+
+  assign dirty_nxt = i_alloc ? i_cmd_write : (dirty_quiet || i_merge_wr) && !i_probe_hit;
+  assign line_whole_nxt = i_alloc ? (i_cmd_write && i_cmd_full) :
+      (line_whole_r || (fwd_nxt && !fwd_waiting) ||
+       (need_data_r && !fwd_nxt && (beats_nxt == 2'b11) && !fill_err_nxt));
+
+  // Count read targets
+  always_comb begin
+    tcount_nxt = tcount_r;
+    if (i_alloc) begin
+      tcount_nxt = i_cmd_write ? tcount_t'(0) : tcount_t'(1);
+    end else if (i_probe_hit) begin
+      tcount_nxt = '0;
+    end else if (i_merge_rd) begin
+      tcount_nxt = tcount_r + 1'b1;
+    end
+  end
 
   assign ans_finished = ans_done_r || (tcount_r == '0);
   assign finish_state = ans_finished ? ST_FREE : ST_DONE;
-  assign fill_last    = i_fill && beats_r[~i_fill_beat];
-  assign fill_err_nxt = fill_err_r || (i_fill && i_fill_err);
-  assign dirty_nxt    = i_alloc ? i_cmd_write : (dirty_r || i_merge_wr);
+
+  // Pick the state after a complete line. An error or the no-allocate path ends in a
+  // write-back of the written bytes, or in the answers alone.
+  assign line_error   = fill_err_quiet || mem_err_r || noalloc_r;
+  assign line_state   = !line_error ? ST_SELECT : (dirty_quiet ? ST_WB : finish_state);
 
   // Pick the state a new allocation enters
   always_comb begin
-    if (i_cmd_mem_err) begin
+    if (i_cmd_probing) begin
+      alloc_state = ST_PROBE;
+    end else if (i_cmd_mem_err) begin
       alloc_state = ST_DONE;
     end else if (i_cmd_write && i_cmd_noalloc) begin
       alloc_state = ST_WB;
@@ -132,51 +242,40 @@ module pt_mshr_entry
     end
   end
 
-  // Step the entry. The last fill beat also counts a write merged in the same cycle, because
-  // a merge is honoured while the mergeable bit is still set. The step leaves out the P3
-  // command, which arrives late and only starts a free entry, so it is applied last.
+  assign alloc_fill = !i_cmd_mem_err && !(i_cmd_write && (i_cmd_noalloc || i_cmd_full));
+
+  // Step an entry that waits for its line, leaving out the P3 command
   always_comb begin
-    state_step       = state_r;
-    line_whole_nxt   = line_whole_r;
-    mrd_pending_nxt  = mrd_pending_r && !i_mrd_taken;
-    beats_nxt        = beats_r;
+    wait_step = state_r;
+    if (fill_done_now) wait_step = line_state;
+    if ((state_r == ST_DISCARD) && !read_busy && !fwd_waiting_quiet) wait_step = ST_FREE;
+  end
+
+  // Step an entry that has its line: passes, write-back and answers
+  always_comb begin
+    pass_step        = state_r;
     resv_valid_nxt   = resv_valid_r;
     victim_valid_nxt = victim_valid_r;
     backoff_nxt      = backoff_r;
 
-    if (i_fill) beats_nxt[i_fill_beat] = 1'b1;
-
     unique case (state_r)
-      ST_FREE: ;
-
-      ST_FILL: begin
-        if (fill_last) begin
-          line_whole_nxt = !fill_err_nxt;
-          if (fill_err_nxt || noalloc_r) begin
-            state_step = dirty_nxt ? ST_WB : ST_DONE;
-          end else begin
-            state_step = ST_SELECT;
-          end
-        end
-      end
-
       ST_SELECT: begin
-        if (i_pass_taken) state_step = ST_SELECT_WAIT;
+        if (i_pass_taken) pass_step = ST_SELECT_WAIT;
       end
 
       ST_SELECT_WAIT: begin
         if (i_mres) begin
           unique case (i_mres_kind)
             MRES_SELECTED: begin
-              state_step       = ST_INSTALL;
+              pass_step        = ST_INSTALL;
               resv_valid_nxt   = 1'b1;
               victim_valid_nxt = i_mres_victim_valid;
             end
             MRES_NO_WAY: begin
-              state_step = dirty_r ? ST_WB : finish_state;
+              pass_step = dirty_r ? ST_WB : finish_state;
             end
             MRES_RETRY: begin
-              state_step  = ST_BACKOFF;
+              pass_step   = ST_BACKOFF;
               backoff_nxt = BACKOFF_W'(BACKOFF_CYCLES - 1);
             end
             default: ;
@@ -186,11 +285,11 @@ module pt_mshr_entry
 
       ST_BACKOFF: begin
         backoff_nxt = backoff_r - 1'b1;
-        if (backoff_r == '0) state_step = ST_SELECT;
+        if (backoff_r == '0) pass_step = ST_SELECT;
       end
 
       ST_INSTALL: begin
-        if (i_pass_taken) state_step = ST_INSTALL_WAIT;
+        if (i_pass_taken) pass_step = ST_INSTALL_WAIT;
       end
 
       ST_INSTALL_WAIT: begin
@@ -198,51 +297,89 @@ module pt_mshr_entry
           resv_valid_nxt   = 1'b0;
           victim_valid_nxt = 1'b0;
           if (i_mres_kind == MRES_INSTALLED) begin
-            state_step = finish_state;
+            pass_step = finish_state;
           end else begin
-            state_step = ST_SELECT;
+            pass_step = ST_SELECT;
           end
         end
       end
 
       ST_WB: begin
-        if (i_pass_taken) state_step = ST_WB_WAIT;
+        if (i_pass_taken) pass_step = ST_WB_WAIT;
       end
 
       ST_WB_WAIT: begin
-        if (i_wb_done) state_step = finish_state;
+        if (i_wb_done) pass_step = finish_state;
       end
 
       ST_DONE: begin
-        if (ans_finished) state_step = ST_FREE;
+        if (ans_finished) pass_step = ST_FREE;
       end
 
-      default: state_step = ST_FREE;
+      default: ;
     endcase
+  end
 
-    if (i_alloc) begin
-      beats_nxt       = '0;
-      line_whole_nxt  = i_cmd_write && i_cmd_full;
-      mrd_pending_nxt = alloc_state == ST_FILL;
+  // Choose between the two by the registered state
+  assign waiting = state_r inside {ST_FREE, ST_PROBE, ST_FILL, ST_DISCARD};
+  assign quiet_step = waiting ? wait_step : pass_step;
+  assign fill_done_now = (state_r == ST_FILL) && complete;
+
+  // Apply the P3 command last, because it arrives late in the cycle. A forward keeps the
+  // entry waiting for its halves, and a merge in the cycle the line completes on the error
+  // path adds a write-back or an answer.
+  assign cmd_override = i_probe_hit || i_probe_miss || i_fwd_cmd ||
+      (fill_done_now && line_error && (i_merge_wr || (i_merge_rd && !dirty_quiet)));
+
+  always_comb begin
+    if (i_probe_hit) begin
+      cmd_step = (read_busy || fwd_waiting_quiet) ? ST_DISCARD : ST_FREE;
+    end else if (i_probe_miss) begin
+      cmd_step = ST_FILL;
+    end else if (i_fwd_cmd) begin
+      cmd_step = state_r;
+    end else if (i_merge_wr) begin
+      cmd_step = ST_WB;
+    end else begin
+      cmd_step = ST_DONE;
     end
   end
 
-  assign state_nxt  = i_alloc ? alloc_state : state_step;
-  assign valid_nxt  = i_alloc || (state_step != ST_FREE);
+  assign state_step = cmd_override ? cmd_step : quiet_step;
+  assign state_nxt = i_alloc ? alloc_state : state_step;
 
-  // Find the mergeable bits with the P3 command last, because it arrives late in the cycle. An
-  // entry is mergeable while it waits for its fill and, for reads, has a free target slot.
-  assign alloc_fill = !i_cmd_mem_err && !(i_cmd_write && (i_cmd_noalloc || i_cmd_full));
-  assign fill_stays = (state_r == ST_FILL) && !fill_last;
+  // Derive the registered requests and views with the command terms outermost. An entry that
+  // has its line is never in the waiting states, and leaves the CAM only when it is freed.
+  assign pass_frees = ans_finished && ((state_r == ST_DONE) || ((state_r == ST_WB_WAIT) && i_wb_done) ||
+      (i_mres && (((state_r == ST_SELECT_WAIT) && (i_mres_kind == MRES_NO_WAY) && !dirty_r) ||
+                  ((state_r == ST_INSTALL_WAIT) && (i_mres_kind == MRES_INSTALLED)))));
+  assign quiet_valid = waiting ? !(wait_step inside {ST_FREE, ST_DISCARD}) : !pass_frees;
+  assign quiet_ans = (waiting ? !(wait_step inside {ST_FREE, ST_FILL, ST_PROBE, ST_DISCARD}) :
+                                !pass_frees) &&
+      (tcount_r != '0) && !ans_done_r && !i_ans_done && !ans_active_r && !i_ans_taken;
+  assign fill_nxt = cmd_override ? (i_probe_miss || (i_fwd_cmd && (state_r == ST_FILL))) :
+                                   (waiting && (wait_step == ST_FILL));
+  assign valid_nxt = i_alloc || (cmd_override ? !i_probe_hit : quiet_valid);
+  assign busy_nxt = i_alloc || (cmd_override ? (!i_probe_hit || read_busy || fwd_waiting_quiet) :
+                                               (waiting ? (wait_step != ST_FREE) : !pass_frees));
+  assign pass_req_nxt = i_alloc ? (alloc_state == ST_SELECT) :
+      ((quiet_step inside {ST_SELECT, ST_INSTALL}) && !cmd_override);
+  assign wb_req_nxt = i_alloc ? (alloc_state == ST_WB) :
+      (((quiet_step == ST_WB) && !i_fwd_cmd) || (fill_done_now && line_error && i_merge_wr));
+
+  // Find the mergeable bits with the P3 command last, because it arrives late in the cycle.
+  // An entry is mergeable while it waits for its line. A write merge is refused in the cycle
+  // after a write to the same entry, whose row the fill buffer is still writing.
+  assign merge_room = i_merge_rd ? (tcount_r < tcount_t'(MSHR_TARGETS - 1)) :
+                                   (tcount_r < tcount_t'(MSHR_TARGETS));
 
   always_comb begin
     if (i_alloc) begin
-      rd_mergeable_nxt = alloc_fill;
-      wr_mergeable_nxt = alloc_fill;
+      rd_mergeable_nxt = alloc_fill && !i_cmd_probing;
+      wr_mergeable_nxt = alloc_fill && !i_cmd_probing && !i_cmd_write && !i_wr_block;
     end else begin
-      rd_mergeable_nxt = fill_stays && (i_merge_rd ? (tcount_r < tcount_t'(MSHR_TARGETS - 1)) :
-                                                     (tcount_r < tcount_t'(MSHR_TARGETS)));
-      wr_mergeable_nxt = fill_stays;
+      rd_mergeable_nxt = fill_nxt && need_data_r && merge_room;
+      wr_mergeable_nxt = fill_nxt && need_data_r && !i_merge_wr && !i_fwd_half && !i_wr_block;
     end
   end
 
@@ -250,32 +387,9 @@ module pt_mshr_entry
   // starts from flops. A new allocation answers at once only a read that memory cannot serve.
   always_comb begin
     if (i_alloc) begin
-      ans_req_nxt = !i_cmd_write && i_cmd_mem_err;
+      ans_req_nxt = !i_cmd_write && i_cmd_mem_err && !i_cmd_probing;
     end else begin
-      ans_req_nxt = (state_step != ST_FREE) && (state_step != ST_FILL) &&
-          ((tcount_r != '0) || i_merge_rd) && !ans_done_r && !i_ans_done && !ans_active_r &&
-          !i_ans_taken;
-    end
-  end
-
-  // Find the transitions into the states that request a pass or a write-back. A request ends
-  // only when it is taken, so the taken strobe, which comes from the arbiter, is applied last.
-  assign enter_pass = (i_alloc && (alloc_state == ST_SELECT)) ||
-      ((state_r == ST_FILL) && fill_last && !fill_err_nxt && !noalloc_r) ||
-      ((state_r == ST_SELECT_WAIT) && i_mres && (i_mres_kind == MRES_SELECTED)) ||
-      ((state_r == ST_BACKOFF) && (backoff_r == '0)) ||
-      ((state_r == ST_INSTALL_WAIT) && i_mres && (i_mres_kind != MRES_INSTALLED));
-  assign enter_wb = (i_alloc && (alloc_state == ST_WB)) ||
-      ((state_r == ST_FILL) && fill_last && (fill_err_nxt || noalloc_r) && dirty_nxt) ||
-      ((state_r == ST_SELECT_WAIT) && i_mres && (i_mres_kind == MRES_NO_WAY) && dirty_r);
-
-  // Count read targets
-  always_comb begin
-    tcount_nxt = tcount_r;
-    if (i_alloc) begin
-      tcount_nxt = i_cmd_write ? tcount_t'(0) : tcount_t'(1);
-    end else if (i_merge_rd) begin
-      tcount_nxt = tcount_r + 1'b1;
+      ans_req_nxt = (quiet_ans && !i_fwd_cmd) || (i_merge_rd && fill_done_now);
     end
   end
 
@@ -285,11 +399,17 @@ module pt_mshr_entry
       state_r        <= ST_FREE;
       noalloc_r      <= 1'b0;
       mem_err_r      <= 1'b0;
+      need_data_r    <= 1'b0;
       fill_err_r     <= 1'b0;
+      beat_err_r     <= 1'b0;
       dirty_r        <= 1'b0;
       line_whole_r   <= 1'b0;
       mrd_pending_r  <= 1'b0;
+      read_held_r    <= 1'b0;
+      read_out_r     <= 1'b0;
       beats_r        <= '0;
+      fwd_r          <= 1'b0;
+      fwd_halves_r   <= '0;
       tcount_r       <= '0;
       ans_active_r   <= 1'b0;
       ans_done_r     <= 1'b0;
@@ -297,6 +417,7 @@ module pt_mshr_entry
       victim_valid_r <= 1'b0;
       backoff_r      <= '0;
       valid_r        <= 1'b0;
+      busy_r         <= 1'b0;
       rd_mergeable_r <= 1'b0;
       wr_mergeable_r <= 1'b0;
       pass_req_r     <= 1'b0;
@@ -304,27 +425,41 @@ module pt_mshr_entry
       ans_req_r      <= 1'b0;
     end else begin
       state_r        <= state_nxt;
-      line_whole_r   <= line_whole_nxt;
-      mrd_pending_r  <= mrd_pending_nxt;
-      beats_r        <= beats_nxt;
-      tcount_r       <= tcount_nxt;
       dirty_r        <= dirty_nxt;
+      line_whole_r   <= line_whole_nxt;
+      tcount_r       <= tcount_nxt;
       resv_valid_r   <= resv_valid_nxt;
       victim_valid_r <= victim_valid_nxt;
       backoff_r      <= backoff_nxt;
       valid_r        <= valid_nxt;
+      busy_r         <= busy_nxt;
       rd_mergeable_r <= rd_mergeable_nxt;
       wr_mergeable_r <= wr_mergeable_nxt;
-      pass_req_r     <= (pass_req_r && !i_pass_taken) || enter_pass;
-      wb_req_r       <= (wb_req_r && !i_pass_taken) || enter_wb;
+      pass_req_r     <= pass_req_nxt;
+      wb_req_r       <= wb_req_nxt;
       ans_req_r      <= ans_req_nxt;
       if (i_alloc) begin
-        noalloc_r  <= i_cmd_noalloc;
-        mem_err_r  <= i_cmd_mem_err;
-        fill_err_r <= 1'b0;
-        ans_done_r <= 1'b0;
+        noalloc_r     <= i_cmd_noalloc;
+        mem_err_r     <= i_cmd_mem_err;
+        need_data_r   <= alloc_fill;
+        fill_err_r    <= 1'b0;
+        beat_err_r    <= 1'b0;
+        mrd_pending_r <= alloc_fill && (!i_cmd_probing || i_cmd_read_now);
+        read_held_r   <= alloc_fill && i_cmd_probing && !i_cmd_read_now;
+        read_out_r    <= 1'b0;
+        beats_r       <= '0;
+        fwd_r         <= 1'b0;
+        fwd_halves_r  <= '0;
+        ans_done_r    <= 1'b0;
       end else begin
-        fill_err_r <= fill_err_nxt;
+        fill_err_r    <= fill_err_nxt;
+        beat_err_r    <= beat_err_r || (i_fill && i_fill_err);
+        mrd_pending_r <= mrd_pending_nxt;
+        read_held_r   <= read_held_nxt;
+        read_out_r    <= read_out_nxt;
+        beats_r       <= beats_nxt;
+        fwd_r         <= fwd_nxt;
+        fwd_halves_r  <= fwd_halves_nxt;
         if (i_ans_done) ans_done_r <= 1'b1;
       end
       if (i_ans_taken) begin
@@ -349,10 +484,12 @@ module pt_mshr_entry
     if (i_mres && (state_r == ST_SELECT_WAIT)) begin
       resv_way_r    <= i_mres_way;
       victim_addr_r <= i_mres_victim_addr;
+      victim_r      <= i_mres_victim;
     end
   end
 
   assign o_valid        = valid_r;
+  assign o_busy         = busy_r;
   assign o_rd_mergeable = rd_mergeable_r;
   assign o_wr_mergeable = wr_mergeable_r;
   assign o_addr         = addr_r;
@@ -361,12 +498,15 @@ module pt_mshr_entry
   assign o_resv_way     = resv_way_r;
   assign o_victim_valid = victim_valid_r;
   assign o_victim_addr  = victim_addr_r;
+  assign o_victim       = victim_r;
 
   assign o_mrd_req      = mrd_pending_r;
   assign o_pass_req     = pass_req_r;
   assign o_pass_kind    = (state_r == ST_INSTALL) ? MOP_INSTALL : MOP_SELECT;
   assign o_wb_req       = wb_req_r;
   assign o_ans_req      = ans_req_r;
+
+  assign o_fill_error   = read_done && (beat_err_r || i_fill_err);
 
   assign o_dirty        = dirty_r;
   assign o_err          = fill_err_r || mem_err_r;
@@ -385,7 +525,16 @@ module pt_mshr_entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tcount_r <= tcount_t'(MSHR_TARGETS));
   a_fill_waited :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_fill |-> (state_r == ST_FILL) && !mrd_pending_r && !beats_r[i_fill_beat]);
+      i_fill |-> read_out_r && !beats_r[i_fill_beat]);
+  a_probe_result_waited :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_probe_hit || i_probe_miss |-> state_r == ST_PROBE);
+  a_fwd_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fwd_cmd |-> (state_r inside {ST_PROBE, ST_FILL}) && !fwd_r);
+  a_fwd_half_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fwd_half |-> fwd_r && !fwd_halves_r[i_fwd_half_sel]);
   a_mres_select :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_mres && (state_r == ST_SELECT_WAIT) |->
@@ -407,24 +556,34 @@ module pt_mshr_entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ans_taken |-> o_ans_req);
   a_ans_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ans_done |-> ans_active_r);
-  a_free_answered :
+  a_free_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r && (state_nxt == ST_FREE) |-> ans_finished && !ans_active_r && !mrd_pending_r);
+      busy_r && (state_nxt == ST_FREE) |->
+      (ans_done_r || (tcount_nxt == '0)) && !ans_active_r && !mrd_pending_nxt && !read_out_nxt &&
+      !fwd_waiting);
   a_resv_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       resv_valid_r |-> state_r inside {ST_INSTALL, ST_INSTALL_WAIT});
   a_requests_match_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pass_req_r == ((state_r == ST_SELECT) || (state_r == ST_INSTALL)) &&
-      wb_req_r == (state_r == ST_WB) &&
-      ans_req_r == (valid_r && (state_r != ST_FILL) && (tcount_r != '0) && !ans_done_r &&
-                    !ans_active_r));
+      pass_req_r == (state_r inside {ST_SELECT, ST_INSTALL}) && wb_req_r == (state_r == ST_WB) &&
+      ans_req_r == (!(state_r inside {ST_FREE, ST_FILL, ST_PROBE, ST_DISCARD}) &&
+                    (tcount_r != '0) && !ans_done_r && !ans_active_r));
   a_mergeable_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wr_mergeable_r == (state_r == ST_FILL) &&
-      rd_mergeable_r == ((state_r == ST_FILL) && (tcount_r < tcount_t'(MSHR_TARGETS))));
+      (rd_mergeable_r || wr_mergeable_r) |-> (state_r == ST_FILL) && need_data_r);
+  a_rd_mergeable_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rd_mergeable_r |-> tcount_r < tcount_t'(MSHR_TARGETS));
+  a_probe_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r inside {ST_PROBE, ST_DISCARD} |-> !ans_active_r && !resv_valid_r);
+  a_discard_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_DISCARD |-> (tcount_r == '0) && !mrd_pending_r && !read_held_r);
   a_valid_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r == (state_r != ST_FREE));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r == !(state_r inside {ST_FREE, ST_DISCARD}) && busy_r == (state_r != ST_FREE));
 `endif
 
 endmodule
