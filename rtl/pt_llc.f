@@ -5,6 +5,7 @@ rtl/pt_mshr_pkg.sv
 rtl/pt_regs_pkg.sv
 rtl/pt_slice_pkg.sv
 rtl/pt_sc_pkg.sv
+rtl/pt_walk_pkg.sv
 rtl/pt_data_array.sv
 rtl/pt_data_bank.sv
 rtl/pt_hazard_cam.sv

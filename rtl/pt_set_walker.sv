@@ -1,9 +1,8 @@
 // Set walker
 
-/* verilator lint_off UNUSEDSIGNAL */
-/* verilator lint_off UNUSEDPARAM */
 module pt_set_walker
   import pt_pkg::*;
+  import pt_walk_pkg::*;
 #(
   parameter int unsigned SLICE_ID = 0
 ) (
@@ -38,17 +37,612 @@ module pt_set_walker
   input logic [   WBB_W:0]   i_wbb_count,
   input logic                i_wbb_pop
 );
-  /* verilator lint_on UNUSEDPARAM */
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign o_busy            = 1'b0;
-  assign o_done            = 1'b0;
-  assign o_wop_valid       = 1'b0;
-  assign o_wop             = '0;
-  assign o_hold_valid      = '0;
-  assign o_hold_set        = '0;
-  assign o_hold_way        = '0;
-  assign o_hold_addr_valid = '0;
-  assign o_hold_addr       = '0;
+  localparam int unsigned WBB_COUNT_W = WBB_W + 1;
+  localparam slice_t OWN_SLICE = slice_t'(SLICE_ID);
+
+  // Command and walk bounds
+  walk_phase_e                       phase_r;
+  wcmd_kind_e                        kind_r;
+  logic             [          1:0]   op_r;
+  maint_scope_e                      scope_r;
+  part_t                             part_r;
+  logic             [     WAY_W:0]   car_ways_r;
+  line_addr_t                        car_base_r;
+  part_t                             car_part_r;
+  logic             [          1:0]   slices_log2_r;
+  way_t                              way_lo_r;
+  way_t                              way_hi_r;
+  logic                              writeback_r;
+  line_addr_t                        range_lo_r;
+  line_addr_t                        range_hi_r;
+  set_t                              home_first_r;
+  logic             [SET_COUNT_W-1:0] home_count_r;
+  logic                              range_rows_r;
+  logic             [WALK_SETTLE_W-1:0] settle_r;
+  logic             [   NUM_MSHR-1:0] mshr_wait_r;
+  logic             [WBB_COUNT_W-1:0] wbb_wait_r;
+
+  // Start decode
+  line_addr_t                        range_span;
+  logic                              range_empty;
+  logic                              range_all;
+  logic             [SET_COUNT_W-1:0] start_count;
+  logic             [     WAY_W:0]   start_way_lo;
+  way_t                              start_way_hi;
+  logic                              start_ways_none;
+  logic                              start_skip;
+  line_addr_t                        window_last;
+
+  // Generator
+  set_t                              gen_set_r;
+  way_t                              gen_way_r;
+  logic             [SET_COUNT_W-1:0] gen_left_r;
+  logic             [ SCT_SLOT_W-1:0] dest_slot_r;
+  way_t                              dest_way_r;
+  set_t                              last_row_set_r;
+  logic                              last_row_valid_r;
+  logic                              row_valid;
+  sct_row_t                          row_head;
+  logic                              row_full;
+  logic                              row_push;
+  logic                              row_pop;
+  sct_slot_t                         dest_ptr;
+  set_t                              dest_offset;
+  logic                              dest_usable;
+  logic                              dest_step;
+  logic                              cand_valid;
+  set_t                              cand_set;
+  way_t                              cand_way;
+  logic                              cand_conflict;
+  logic                              alloc;
+  logic             [  WALK_HOLDS-1:0] slot_free;
+  logic             [ WALK_HOLD_W-1:0] free_index;
+  logic                              free_any;
+  logic                              slots_idle;
+
+  // Way slots
+  slot_state_e      [  WALK_HOLDS-1:0] slot_state_r;
+  set_t             [  WALK_HOLDS-1:0] slot_set_r;
+  way_t             [  WALK_HOLDS-1:0] slot_way_r;
+  victim_info_t     [  WALK_HOLDS-1:0] slot_entry_r;
+  tag_t             [  WALK_HOLDS-1:0] slot_tag_r;
+  logic             [  WALK_HOLDS-1:0] slot_dirty_r;
+  wop_kind_e        [  WALK_HOLDS-1:0] slot_op_r;
+  logic             [  WALK_HOLDS-1:0] slot_writeback_r;
+  line_addr_t       [  WALK_HOLDS-1:0] slot_addr_r;
+  logic             [  WALK_HOLDS-1:0] slot_preset_r;
+  line_addr_t       [  WALK_HOLDS-1:0] slot_preset_addr_r;
+  logic             [  WALK_HOLDS-1:0] slot_want_row_r;
+  logic [WALK_HOLDS-1:0][WALK_BACKOFF_W-1:0] slot_count_r;
+
+  // Issue and results
+  logic             [  WALK_HOLDS-1:0] slot_ready;
+  logic             [ WALK_HOLD_W-1:0] grant_index;
+  logic                              grant_any;
+  logic                              issue;
+  logic                              wop_valid_r;
+  walk_op_t                          wop_r;
+  walk_op_t                          wop_nxt;
+  logic             [  WALK_HOLDS-1:0] result_hit;
+
+  // Decode the bounds of a new command
+  assign range_span  = i_cmd.last - i_cmd.start;
+  assign range_empty = i_cmd.last < i_cmd.start;
+  assign range_all   = !range_empty && (range_span >= LINE_ADDR_W'(NUM_SETS - 1));
+  assign window_last = i_cmd.car_base + car_lines(i_cmd.car_ways, i_cmd.slices_log2) - 1'b1;
+
+  always_comb begin
+    start_way_lo = '0;
+    start_way_hi = way_t'(NUM_WAYS - 1);
+    start_count  = SET_COUNT_W'(NUM_SETS);
+    start_skip   = 1'b0;
+    unique case (i_cmd.kind)
+      WCMD_MAINT: begin
+        start_way_lo = i_cmd.car_ways;
+        unique case (i_cmd.scope)
+          MSCOPE_RANGE: begin
+            if (range_empty) begin
+              start_count = '0;
+            end else if (!range_all) begin
+              start_count = SET_COUNT_W'(range_span[SET_W-1:0]) + 1'b1;
+            end
+          end
+          MSCOPE_SETWAY: begin
+            start_way_lo = {1'b0, i_cmd.way};
+            start_way_hi = i_cmd.way;
+            start_count  = SET_COUNT_W'(1);
+            start_skip   = (i_cmd.start[SLICE_W-1:0] != OWN_SLICE) ||
+                ({1'b0, i_cmd.way} < i_cmd.car_ways);
+          end
+          default: ;
+        endcase
+      end
+      WCMD_CAR_FLUSH, WCMD_CAR_DISCARD: begin
+        start_way_hi = way_t'(i_cmd.car_ways - 1'b1);
+      end
+      default: ;
+    endcase
+  end
+
+  assign start_ways_none = start_way_lo > {1'b0, start_way_hi};
+
+  // Pick the next (set, way) to inspect: retained-copy destinations first, then home sets
+  assign dest_ptr    = row_head[dest_slot_r];
+  assign dest_offset = dest_ptr.dest - home_first_r;
+  assign dest_usable = dest_ptr.valid && (dest_ptr.count != '0) &&
+      (SET_COUNT_W'(dest_offset) >= home_count_r);
+
+  always_comb begin
+    if (row_valid) begin
+      cand_valid = dest_usable;
+      cand_set   = dest_ptr.dest;
+      cand_way   = dest_way_r;
+    end else begin
+      cand_valid = gen_left_r != '0;
+      cand_set   = gen_set_r;
+      cand_way   = gen_way_r;
+    end
+  end
+
+  always_comb begin
+    cand_conflict = 1'b0;
+    for (int i = 0; i < WALK_HOLDS; i++) begin
+      slot_free[i] = slot_state_r[i] == SLOT_IDLE;
+      if (!slot_free[i] && slot_set_r[i] == cand_set && slot_way_r[i] == cand_way) begin
+        cand_conflict = 1'b1;
+      end
+    end
+  end
+
+  assign slots_idle = &slot_free;
+
+  pt_find_first #(
+    .N(WALK_HOLDS)
+  ) u_free (
+    .i_bits (slot_free),
+    .o_index(free_index),
+    .o_any  (free_any)
+  );
+
+  assign alloc     = (phase_r == WALK_RUN) && cand_valid && free_any && !cand_conflict;
+  assign dest_step = row_valid && (!dest_usable || (alloc && dest_way_r == way_hi_r));
+  assign row_pop   = dest_step && (dest_slot_r == SCT_SLOT_W'(SCT_K - 1));
+
+  // Step the generator
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gen_set_r        <= '0;
+      gen_way_r        <= '0;
+      gen_left_r       <= '0;
+      dest_slot_r      <= '0;
+      dest_way_r       <= '0;
+      last_row_set_r   <= '0;
+      last_row_valid_r <= 1'b0;
+    end else if (phase_r == WALK_IDLE) begin
+      gen_set_r        <= '0;
+      gen_way_r        <= start_way_lo[WAY_W-1:0];
+      gen_left_r       <= (start_ways_none || start_skip) ? '0 : start_count;
+      dest_slot_r      <= '0;
+      dest_way_r       <= start_way_lo[WAY_W-1:0];
+      last_row_valid_r <= 1'b0;
+      if (i_cmd.kind == WCMD_MAINT && i_cmd.scope == MSCOPE_RANGE) begin
+        gen_set_r <= addr_set(i_cmd.start);
+      end else if (i_cmd.kind == WCMD_MAINT && i_cmd.scope == MSCOPE_SETWAY) begin
+        gen_set_r <= i_cmd.set;
+      end
+    end else begin
+      if (alloc && !row_valid) begin
+        if (gen_way_r == way_hi_r) begin
+          gen_way_r  <= way_lo_r;
+          gen_set_r  <= gen_set_r + 1'b1;
+          gen_left_r <= gen_left_r - 1'b1;
+        end else begin
+          gen_way_r <= gen_way_r + 1'b1;
+        end
+      end
+
+      if (dest_step) begin
+        dest_slot_r <= dest_slot_r + 1'b1;
+        dest_way_r  <= way_lo_r;
+      end else if (alloc && row_valid) begin
+        dest_way_r <= dest_way_r + 1'b1;
+      end
+
+      if (row_push) begin
+        last_row_set_r   <= slot_set_r[i_wres.hold];
+        last_row_valid_r <= 1'b1;
+      end
+    end
+  end
+
+  // Keep the SCT row of each covered set of a range, once per set
+  always_comb begin
+    row_push = 1'b0;
+    if (i_wres_valid && i_wres.kind == WRES_DONE && slot_want_row_r[i_wres.hold] &&
+        slot_state_r[i_wres.hold] == SLOT_INSPECT_WAIT) begin
+      row_push = !last_row_valid_r || (last_row_set_r != slot_set_r[i_wres.hold]);
+      row_push = row_push && (i_wres.sct[0].valid || i_wres.sct[1].valid ||
+          i_wres.sct[2].valid || i_wres.sct[3].valid);
+    end
+  end
+
+  pt_fifo #(
+    .WIDTH($bits(sct_row_t)),
+    .DEPTH(WALK_HOLDS)
+  ) u_rows (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push (row_push),
+    .i_data (i_wres.sct),
+    .i_pop  (row_pop),
+    .o_data (row_head),
+    .o_valid(row_valid),
+    .o_full (row_full)
+  );
+
+  // Sequence the command
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r      <= WALK_IDLE;
+      kind_r        <= WCMD_MAINT;
+      op_r          <= '0;
+      scope_r       <= MSCOPE_ALL;
+      part_r        <= '0;
+      car_ways_r    <= '0;
+      car_base_r    <= '0;
+      car_part_r    <= '0;
+      slices_log2_r <= '0;
+      way_lo_r     <= '0;
+      way_hi_r     <= '0;
+      writeback_r  <= 1'b0;
+      range_lo_r   <= '0;
+      range_hi_r   <= '0;
+      home_first_r <= '0;
+      home_count_r <= '0;
+      range_rows_r <= 1'b0;
+      settle_r     <= '0;
+      mshr_wait_r  <= '0;
+      wbb_wait_r   <= '0;
+    end else begin
+      mshr_wait_r <= mshr_wait_r & ~i_mshr_free;
+
+      unique case (phase_r)
+        WALK_IDLE: begin
+          if (i_start) begin
+            kind_r        <= i_cmd.kind;
+            op_r          <= i_cmd.op;
+            scope_r       <= i_cmd.scope;
+            part_r        <= i_cmd.part;
+            car_ways_r    <= i_cmd.car_ways;
+            car_base_r    <= i_cmd.car_base;
+            car_part_r    <= i_cmd.car_part;
+            slices_log2_r <= i_cmd.slices_log2;
+            way_lo_r     <= start_way_lo[WAY_W-1:0];
+            way_hi_r     <= start_way_hi;
+            writeback_r  <= (i_cmd.kind == WCMD_CAR_ENTER) ? i_mem_ready : i_cmd.writeback;
+            range_lo_r   <= (i_cmd.kind == WCMD_CAR_ENTER) ? i_cmd.car_base : i_cmd.start;
+            range_hi_r   <= (i_cmd.kind == WCMD_CAR_ENTER) ? window_last : i_cmd.last;
+            home_first_r <= addr_set(i_cmd.start);
+            home_count_r <= start_count;
+            range_rows_r <= (i_cmd.kind == WCMD_MAINT) && (i_cmd.scope == MSCOPE_RANGE) &&
+                !range_all && !range_empty;
+            settle_r     <= WALK_SETTLE_W'(WALK_START_SETTLE);
+            mshr_wait_r  <= i_mshr_busy & ~i_mshr_free;
+            phase_r      <= start_skip ? WALK_DONE : WALK_SETTLE_IN;
+          end
+        end
+
+        WALK_SETTLE_IN: begin
+          settle_r <= settle_r - 1'b1;
+          if (settle_r == '0) begin
+            phase_r <= WALK_DRAIN_IN;
+          end
+        end
+
+        WALK_DRAIN_IN: begin
+          if (mshr_wait_r == '0 && i_retq_empty) begin
+            phase_r <= WALK_RUN;
+          end
+        end
+
+        WALK_RUN: begin
+          if (gen_left_r == '0 && !row_valid && slots_idle) begin
+            settle_r <= WALK_SETTLE_W'(WALK_END_SETTLE);
+            phase_r  <= WALK_SETTLE_OUT;
+          end
+        end
+
+        // Write-backs leave the data array a few cycles after their result, so the count is
+        // taken only once the last of them has reached the write-back buffer.
+        WALK_SETTLE_OUT: begin
+          settle_r <= settle_r - 1'b1;
+          if (settle_r == '0) begin
+            wbb_wait_r <= i_wbb_count - WBB_COUNT_W'(i_wbb_pop);
+            phase_r    <= WALK_DRAIN_OUT;
+          end
+        end
+
+        WALK_DRAIN_OUT: begin
+          if (wbb_wait_r == '0) begin
+            phase_r <= WALK_DONE;
+          end else if (i_wbb_pop) begin
+            wbb_wait_r <= wbb_wait_r - 1'b1;
+          end
+        end
+
+        WALK_DONE: phase_r <= WALK_IDLE;
+
+        default: phase_r <= WALK_IDLE;
+      endcase
+    end
+  end
+
+  assign o_busy = phase_r != WALK_IDLE;
+  assign o_done = phase_r == WALK_DONE;
+
+  // Way slots
+  for (genvar i = 0; i < WALK_HOLDS; i++) begin : g_slot
+    line_addr_t line;
+    logic       in_range;
+    logic       locked;
+    logic       scope_hit;
+    logic       act;
+    logic       preset;
+    wop_kind_e  act_op;
+    logic       act_writeback;
+    line_addr_t preset_addr;
+
+    // Decide from the inspected entry
+    assign line        = entry_line(slot_tag_r[i], slot_set_r[i], slot_entry_r[i].retained,
+                                    slot_entry_r[i].src_set);
+    assign in_range    = (line >= range_lo_r) && (line <= range_hi_r);
+    assign locked      = {1'b0, slot_way_r[i]} < car_ways_r;
+    assign preset_addr = car_line(car_base_r, slot_way_r[i], slot_set_r[i], OWN_SLICE,
+                                  slices_log2_r);
+
+    always_comb begin
+      unique case (scope_r)
+        MSCOPE_RANGE: scope_hit = in_range;
+        MSCOPE_PART:  scope_hit = slot_entry_r[i].part == part_r;
+        default:      scope_hit = 1'b1;
+      endcase
+    end
+
+    always_comb begin
+      act           = 1'b0;
+      preset        = 1'b0;
+      act_op        = WOP_INVAL;
+      act_writeback = writeback_r;
+      unique case (kind_r)
+        WCMD_MAINT: begin
+          act_writeback = op_r[0];
+          if (op_r == 2'd1) begin
+            act_op = WOP_CLEAN;
+            act    = slot_entry_r[i].valid && scope_hit && slot_dirty_r[i];
+          end else begin
+            act = slot_entry_r[i].valid && scope_hit && (op_r != '0);
+          end
+        end
+        WCMD_CAR_ENTER: begin
+          act    = slot_entry_r[i].valid && (locked || in_range);
+          preset = locked;
+        end
+        default: act = slot_entry_r[i].valid;
+      endcase
+    end
+
+    assign result_hit[i] = i_wres_valid && (i_wres.hold == WALK_HOLD_W'(i));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        slot_state_r[i]       <= SLOT_IDLE;
+        slot_set_r[i]         <= '0;
+        slot_way_r[i]         <= '0;
+        slot_entry_r[i]       <= '0;
+        slot_tag_r[i]         <= '0;
+        slot_dirty_r[i]       <= 1'b0;
+        slot_op_r[i]          <= WOP_INSPECT;
+        slot_writeback_r[i]   <= 1'b0;
+        slot_addr_r[i]        <= '0;
+        slot_preset_r[i]      <= 1'b0;
+        slot_preset_addr_r[i] <= '0;
+        slot_want_row_r[i]    <= 1'b0;
+        slot_count_r[i]       <= '0;
+      end else begin
+        unique case (slot_state_r[i])
+          SLOT_IDLE: begin
+            if (alloc && free_index == WALK_HOLD_W'(i)) begin
+              slot_state_r[i]    <= SLOT_HOLD;
+              slot_set_r[i]      <= cand_set;
+              slot_way_r[i]      <= cand_way;
+              slot_want_row_r[i] <= range_rows_r && !row_valid;
+            end
+          end
+
+          SLOT_HOLD: slot_state_r[i] <= SLOT_INSPECT;
+
+          SLOT_INSPECT: begin
+            if (issue && grant_index == WALK_HOLD_W'(i)) begin
+              slot_state_r[i] <= SLOT_INSPECT_WAIT;
+            end
+          end
+
+          SLOT_INSPECT_WAIT: begin
+            if (result_hit[i]) begin
+              if (i_wres.kind == WRES_DONE) begin
+                slot_state_r[i]    <= SLOT_DECIDE;
+                slot_entry_r[i]    <= i_wres.entry;
+                slot_tag_r[i]      <= i_wres.tag;
+                slot_dirty_r[i]    <= i_wres.dirty;
+                slot_want_row_r[i] <= 1'b0;
+              end else begin
+                slot_state_r[i] <= SLOT_BACKOFF;
+                slot_count_r[i] <= WALK_BACKOFF_W'(WALK_BACKOFF - 1);
+              end
+            end
+          end
+
+          SLOT_DECIDE: begin
+            slot_writeback_r[i]   <= act_writeback;
+            slot_preset_addr_r[i] <= preset_addr;
+            if (act) begin
+              slot_state_r[i]  <= SLOT_ACT_HOLD;
+              slot_op_r[i]     <= act_op;
+              slot_addr_r[i]   <= line;
+              slot_preset_r[i] <= preset;
+            end else if (preset) begin
+              slot_state_r[i]  <= SLOT_ACT_HOLD;
+              slot_op_r[i]     <= WOP_PRESET;
+              slot_addr_r[i]   <= preset_addr;
+              slot_preset_r[i] <= 1'b0;
+            end else begin
+              slot_state_r[i] <= SLOT_IDLE;
+            end
+          end
+
+          SLOT_ACT_HOLD: slot_state_r[i] <= SLOT_ACT;
+
+          SLOT_ACT: begin
+            if (issue && grant_index == WALK_HOLD_W'(i)) begin
+              slot_state_r[i] <= SLOT_ACT_WAIT;
+            end
+          end
+
+          SLOT_ACT_WAIT: begin
+            if (result_hit[i]) begin
+              if (i_wres.kind == WRES_DONE) begin
+                if (slot_preset_r[i]) begin
+                  slot_state_r[i]  <= SLOT_ACT_HOLD;
+                  slot_op_r[i]     <= WOP_PRESET;
+                  slot_addr_r[i]   <= slot_preset_addr_r[i];
+                  slot_preset_r[i] <= 1'b0;
+                end else begin
+                  slot_state_r[i] <= SLOT_IDLE;
+                end
+              end else if (i_wres.kind == WRES_BUSY && slot_op_r[i] != WOP_PRESET) begin
+                // The line has a miss in flight: let it finish, then look at the way again.
+                slot_state_r[i]  <= SLOT_BACKOFF;
+                slot_preset_r[i] <= 1'b0;
+                slot_count_r[i]  <= WALK_BACKOFF_W'(WALK_BACKOFF - 1);
+              end else begin
+                slot_state_r[i] <= SLOT_ACT_BACKOFF;
+                slot_count_r[i] <= WALK_BACKOFF_W'(WALK_BACKOFF - 1);
+              end
+            end
+          end
+
+          SLOT_ACT_BACKOFF: begin
+            slot_count_r[i] <= slot_count_r[i] - 1'b1;
+            if (slot_count_r[i] == '0) begin
+              slot_state_r[i] <= SLOT_ACT;
+            end
+          end
+
+          SLOT_BACKOFF: begin
+            slot_count_r[i] <= slot_count_r[i] - 1'b1;
+            if (slot_count_r[i] == '0) begin
+              slot_state_r[i] <= SLOT_HOLD;
+            end
+          end
+
+          default: slot_state_r[i] <= SLOT_IDLE;
+        endcase
+      end
+    end
+
+    // Drive the hold
+    assign slot_ready[i]        = (slot_state_r[i] == SLOT_INSPECT) || (slot_state_r[i] == SLOT_ACT);
+    assign o_hold_valid[i]      = (slot_state_r[i] != SLOT_IDLE) && (slot_state_r[i] != SLOT_BACKOFF);
+    assign o_hold_set[i]        = slot_set_r[i];
+    assign o_hold_way[i]        = slot_way_r[i];
+    assign o_hold_addr_valid[i] = (slot_state_r[i] == SLOT_ACT_HOLD) ||
+        (slot_state_r[i] == SLOT_ACT) || (slot_state_r[i] == SLOT_ACT_WAIT) ||
+        (slot_state_r[i] == SLOT_ACT_BACKOFF);
+    assign o_hold_addr[i]       = slot_addr_r[i];
+  end
+
+  // Pick the slot whose operation goes out next
+  pt_find_first #(
+    .N(WALK_HOLDS)
+  ) u_grant (
+    .i_bits (slot_ready),
+    .o_index(grant_index),
+    .o_any  (grant_any)
+  );
+
+  assign issue = grant_any && (!wop_valid_r || i_wop_ready);
+
+  always_comb begin
+    wop_nxt      = '0;
+    wop_nxt.hold = grant_index;
+    wop_nxt.set  = slot_set_r[grant_index];
+    wop_nxt.way  = slot_way_r[grant_index];
+    wop_nxt.part = car_part_r;
+    if (slot_state_r[grant_index] == SLOT_INSPECT) begin
+      wop_nxt.kind = WOP_INSPECT;
+    end else begin
+      wop_nxt.kind      = slot_op_r[grant_index];
+      wop_nxt.writeback = slot_writeback_r[grant_index];
+      wop_nxt.entry     = slot_entry_r[grant_index];
+      wop_nxt.addr      = slot_addr_r[grant_index];
+    end
+  end
+
+  // Register the operation offered to the slice
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wop_valid_r <= 1'b0;
+      wop_r       <= '0;
+    end else if (issue) begin
+      wop_valid_r <= 1'b1;
+      wop_r       <= wop_nxt;
+    end else if (i_wop_ready) begin
+      wop_valid_r <= 1'b0;
+    end
+  end
+
+  assign o_wop_valid = wop_valid_r;
+  assign o_wop       = wop_r;
+
+`ifndef SYNTHESIS
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> phase_r == WALK_IDLE);
+
+  a_wop_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wop_valid && !i_wop_ready |=> o_wop_valid && $stable(o_wop));
+
+  a_wop_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wop_valid |-> o_hold_valid[o_wop.hold] && o_hold_set[o_wop.hold] == o_wop.set &&
+      o_hold_way[o_wop.hold] == o_wop.way);
+
+  a_wop_addr_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wop_valid && o_wop.kind != WOP_INSPECT |->
+      o_hold_addr_valid[o_wop.hold] && o_hold_addr[o_wop.hold] == o_wop.addr);
+
+  a_result_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wres_valid |-> slot_state_r[i_wres.hold] == SLOT_INSPECT_WAIT ||
+      slot_state_r[i_wres.hold] == SLOT_ACT_WAIT);
+
+  a_row_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_push |-> !row_full);
+
+  a_walk_quiet_outside_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      phase_r != WALK_RUN |-> slots_idle && !o_wop_valid);
+
+  for (genvar i = 0; i < WALK_HOLDS; i++) begin : g_unique_hold
+    for (genvar j = i + 1; j < WALK_HOLDS; j++) begin : g_other
+      a_hold_unique :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !(o_hold_valid[i] && o_hold_valid[j] && o_hold_set[i] == o_hold_set[j] &&
+          o_hold_way[i] == o_hold_way[j]));
+    end
+  end
+`endif
 
 endmodule
