@@ -1,0 +1,1073 @@
+// Set walker and controller testbench
+
+module pt_walker_tb;
+  import pt_pkg::*;
+  import pt_walk_pkg::*;
+
+  // The testbench keeps its own state in one clock process, updated in order.
+  /* verilator lint_off BLKSEQ */
+  /* verilator lint_off PROCASSINIT */
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off WIDTHEXPAND */
+  /* verilator lint_off WIDTHTRUNC */
+
+  localparam int unsigned MAX_ERRORS = 20;
+  localparam longint unsigned CMD_LIMIT = 400000;
+  localparam tag_t POOL_TAG = 25'h0_1000;
+  localparam int unsigned POOL_TAGS = 16;
+  localparam line_addr_t WINDOW_AREA = 34'h1_0000_0000;
+
+  typedef struct packed {
+    logic  valid;
+    logic  retained;
+    set_t  src;
+    part_t part;
+    tag_t  tag;
+    logic  dirty;
+  } line_t;
+
+  typedef struct packed {
+    wcmd_kind_e   kind;
+    logic [1:0]   op;
+    maint_scope_e scope;
+    line_addr_t   start;
+    line_addr_t   last;
+    part_t        part;
+    set_t         set;
+    way_t         way;
+    slice_t       slice;
+  } tcmd_t;
+
+  typedef struct {
+    walk_op_t op;
+    longint   due;
+  } pend_op_t;
+
+  typedef struct {
+    int     id;
+    longint due;
+  } wbb_push_t;
+
+  // Settings (plusargs)
+  int unsigned seed;
+  int unsigned slices_log2;
+  int unsigned car_ways;
+  int unsigned exit_mode;
+  int unsigned num_maint;
+  int unsigned busy_pct;
+  int unsigned retry_pct;
+  int unsigned ready_pct;
+  int unsigned max_latency;
+  int unsigned mem_ready_at_entry;
+  int unsigned overlap;
+  int unsigned density;
+
+  // Design signals
+  logic clk;
+  logic rst_n;
+  logic mem_ready;
+  maint_req_t req;
+  maint_status_t status;
+  logic [MAX_SLICES-1:0] walk_start;
+  walk_cmd_t walk_cmd;
+  logic [MAX_SLICES-1:0] walk_busy;
+  logic [MAX_SLICES-1:0] walk_done;
+  logic [MEM_WR_SLOTS-1:0] wr_busy;
+  logic [MEM_WR_SLOTS-1:0] wr_free;
+
+  logic [MAX_SLICES-1:0] wop_valid;
+  logic [MAX_SLICES-1:0] wop_ready;
+  walk_op_t [MAX_SLICES-1:0] wop;
+  logic [MAX_SLICES-1:0] wres_valid;
+  walk_res_t [MAX_SLICES-1:0] wres;
+  logic [MAX_SLICES-1:0][WALK_HOLDS-1:0] hold_valid;
+  set_t [MAX_SLICES-1:0][WALK_HOLDS-1:0] hold_set;
+  way_t [MAX_SLICES-1:0][WALK_HOLDS-1:0] hold_way;
+  logic [MAX_SLICES-1:0][WALK_HOLDS-1:0] hold_addr_valid;
+  line_addr_t [MAX_SLICES-1:0][WALK_HOLDS-1:0] hold_addr;
+  logic [MAX_SLICES-1:0][NUM_MSHR-1:0] mshr_busy;
+  logic [MAX_SLICES-1:0][NUM_MSHR-1:0] mshr_free;
+  logic [MAX_SLICES-1:0] retq_empty;
+  logic [MAX_SLICES-1:0][WBB_W:0] wbb_count;
+  logic [MAX_SLICES-1:0] wbb_pop;
+
+  pt_maint_ctrl u_ctrl (
+    .i_clk        (clk),
+    .i_rst_n      (rst_n),
+    .i_mem_ready  (mem_ready),
+    .i_slices_log2(2'(slices_log2)),
+    .i_req        (req),
+    .o_status     (status),
+    .o_walk_start (walk_start),
+    .o_walk_cmd   (walk_cmd),
+    .i_walk_busy  (walk_busy),
+    .i_walk_done  (walk_done),
+    .i_wr_busy    (wr_busy),
+    .i_wr_free    (wr_free)
+  );
+
+  for (genvar s = 0; s < MAX_SLICES; s++) begin : g_slice
+    pt_set_walker #(
+      .SLICE_ID(s)
+    ) u_walker (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_mem_ready      (mem_ready),
+      .i_start          (walk_start[s]),
+      .i_cmd            (walk_cmd),
+      .o_busy           (walk_busy[s]),
+      .o_done           (walk_done[s]),
+      .o_wop_valid      (wop_valid[s]),
+      .i_wop_ready      (wop_ready[s]),
+      .o_wop            (wop[s]),
+      .i_wres_valid     (wres_valid[s]),
+      .i_wres           (wres[s]),
+      .o_hold_valid     (hold_valid[s]),
+      .o_hold_set       (hold_set[s]),
+      .o_hold_way       (hold_way[s]),
+      .o_hold_addr_valid(hold_addr_valid[s]),
+      .o_hold_addr      (hold_addr[s]),
+      .i_mshr_busy      (mshr_busy[s]),
+      .i_mshr_free      (mshr_free[s]),
+      .i_retq_empty     (retq_empty[s]),
+      .i_wbb_count      (wbb_count[s]),
+      .i_wbb_pop        (wbb_pop[s])
+    );
+  end
+
+  // Slice images
+  line_t img[MAX_SLICES][NUM_SETS][NUM_WAYS];
+  line_t start_img[MAX_SLICES][NUM_SETS][NUM_WAYS];
+  sct_row_t sct[MAX_SLICES][NUM_SETS];
+  sct_row_t start_sct[MAX_SLICES][NUM_SETS];
+  bit used[MAX_SLICES][line_addr_t];
+
+  // Stand-in pipelines
+  pend_op_t pend[MAX_SLICES][$];
+  longint last_due[MAX_SLICES];
+  bit outstanding[MAX_SLICES][WALK_HOLDS];
+  logic [WALK_HOLDS-1:0] prev_hold_valid[MAX_SLICES];
+  set_t prev_hold_set[MAX_SLICES][WALK_HOLDS];
+  way_t prev_hold_way[MAX_SLICES][WALK_HOLDS];
+  logic [WALK_HOLDS-1:0] prev_addr_valid[MAX_SLICES];
+  line_addr_t prev_addr[MAX_SLICES][WALK_HOLDS];
+  bit inspected[MAX_SLICES][NUM_SETS];
+
+  // Write-backs and writes in flight
+  int wbb_q[MAX_SLICES][$];
+  wbb_push_t wbb_pend[MAX_SLICES][$];
+  longint entry_created[$];
+  bit entry_walker[$];
+  bit entry_b[$];
+  int table_id[MEM_WR_SLOTS];
+  longint table_due[MEM_WR_SLOTS];
+  bit table_used[MEM_WR_SLOTS];
+  int table_insert[$];
+  line_addr_t exp_wb[$];
+  line_t exp_img[MAX_SLICES][NUM_SETS][NUM_WAYS];
+  bit seed_request;
+  line_addr_t act_wb[$];
+
+  // Drains in the slices
+  longint mshr_due[MAX_SLICES][NUM_MSHR];
+  logic [NUM_MSHR-1:0] start_busy[MAX_SLICES];
+  longint retq_due[MAX_SLICES];
+
+  // Commands
+  tcmd_t cmd_q[$];
+  tcmd_t cur;
+  bit cur_active;
+  bit cur_live;
+  bit cur_mem_ready;
+  longint cur_start;
+  int dones;
+  int expected_dones;
+  bit tb_car_live;
+  int tb_car_ways;
+  line_addr_t tb_car_base;
+  part_t tb_car_part;
+  bit preset_seen[line_addr_t];
+  int preset_count;
+  longint maint_req_cycle;
+  longint car_req_cycle;
+  bit maint_open;
+  bit car_open;
+  int walk_ops;
+  int inspects;
+
+  longint cycle;
+  int errors;
+
+  function automatic void error(input string msg);
+    errors++;
+    $display("[%0d] ERROR: %s", cycle, msg);
+    if (errors >= MAX_ERRORS) begin
+      $display("too many errors, stopping");
+      $display("FAIL seed %0d", seed);
+      $finish;
+    end
+  endfunction
+
+  function automatic int unsigned rand_range(input int unsigned low, input int unsigned high);
+    return low + ($urandom % (high - low + 1));
+  endfunction
+
+  function automatic int slices();
+    return 1 << slices_log2;
+  endfunction
+
+  function automatic line_addr_t window_lines(input int ways);
+    return line_addr_t'(ways) * line_addr_t'(slices()) * line_addr_t'(NUM_SETS);
+  endfunction
+
+  function automatic line_addr_t line_of(input line_t l, input set_t set);
+    return {l.tag, l.retained ? l.src : set};
+  endfunction
+
+  function automatic logic in_window(input line_addr_t addr);
+    return addr >= tb_car_base && addr < tb_car_base + window_lines(tb_car_ways);
+  endfunction
+
+  function automatic way_mask_t lock_of(input int ways);
+    return way_mask_t'((17'd1 << ways) - 1);
+  endfunction
+
+  // Exhaustive check of the window-line function against the slice hash
+  task automatic check_car_lines();
+    bit seen[line_addr_t];
+    line_addr_t base;
+    line_addr_t addr;
+    line_addr_t span;
+    int lines;
+    int sl;
+    for (sl = 0; sl <= 2; sl++) begin
+      for (int ways = 1; ways <= NUM_WAYS; ways++) begin
+        span = 1;
+        while (span < line_addr_t'(ways) * (line_addr_t'(NUM_SETS) << sl)) span = span << 1;
+        base = span * line_addr_t'(rand_range(1, 1000));
+        seen.delete();
+        lines = 0;
+        for (int s = 0; s < (1 << sl); s++) begin
+          for (int set = 0; set < NUM_SETS; set++) begin
+            for (int k = 0; k < ways; k++) begin
+              addr = car_line(base, way_t'(k), set_t'(set), slice_t'(s), 2'(sl));
+              if (slice_hash(addr, 2'(sl)) != slice_t'(s) || addr_set(addr) != set_t'(set) ||
+                  addr < base || addr >= base + line_addr_t'(ways) * (line_addr_t'(NUM_SETS) << sl) ||
+                  ((addr - base) >> (SET_W + sl)) != line_addr_t'(k) || seen.exists(addr)) begin
+                error($sformatf("window line: S %0d N %0d slice %0d set %0d chunk %0d gives %h",
+                                1 << sl, ways, s, set, k, addr));
+              end
+              seen[addr] = 1'b1;
+              lines++;
+            end
+          end
+        end
+        if (lines != ways * (NUM_SETS << sl)) error("window line count");
+      end
+      $display("window lines: S %0d, N 1 to 16 checked", 1 << sl);
+    end
+  endtask
+
+  // Image building
+  function automatic void add_pointer(input int s, input set_t src, input set_t dest, output bit ok);
+    ok = 1'b0;
+    for (int k = 0; k < SCT_K; k++) begin
+      if (sct[s][src][k].valid && sct[s][src][k].dest == dest) begin
+        sct[s][src][k].count++;
+        ok = 1'b1;
+        return;
+      end
+    end
+    for (int k = 0; k < SCT_K; k++) begin
+      if (!sct[s][src][k].valid) begin
+        sct[s][src][k] = '{valid: 1'b1, dest: dest, count: 1};
+        ok = 1'b1;
+        return;
+      end
+    end
+  endfunction
+
+  function automatic int free_way(input int s, input set_t set, input int lowest);
+    int start;
+    start = rand_range(lowest, NUM_WAYS - 1);
+    for (int i = 0; i < NUM_WAYS - lowest; i++) begin
+      int w;
+      w = lowest + (start - lowest + i) % (NUM_WAYS - lowest);
+      if (!img[s][set][w].valid) return w;
+    end
+    return -1;
+  endfunction
+
+  // Place a line at home, or retained in another set of its slice
+  function automatic void place(input line_addr_t addr, input bit retain, input int lowest);
+    int s;
+    set_t home;
+    set_t dest;
+    int w;
+    bit ok;
+    s    = slice_hash(addr, 2'(slices_log2));
+    home = addr_set(addr);
+    if (used[s].exists(addr)) return;
+    if (retain) begin
+      dest = set_t'($urandom);
+      if (dest == home) return;
+      w = free_way(s, dest, lowest);
+      if (w < 0) return;
+      add_pointer(s, home, dest, ok);
+      if (!ok) return;
+      img[s][dest][w] = '{valid: 1'b1, retained: 1'b1, src: home, part: part_t'($urandom),
+                          tag: addr_tag(addr), dirty: 1'($urandom)};
+    end else begin
+      w = free_way(s, home, lowest);
+      if (w < 0) return;
+      img[s][home][w] = '{valid: 1'b1, retained: 1'b0, src: '0, part: part_t'($urandom),
+                          tag: addr_tag(addr), dirty: 1'($urandom)};
+    end
+    used[s][addr] = 1'b1;
+  endfunction
+
+  function automatic line_addr_t pool_line();
+    return {POOL_TAG + tag_t'($urandom % POOL_TAGS), set_t'($urandom)};
+  endfunction
+
+  // Fill the ways above the locked ones with random lines
+  function automatic void fresh_image(input int lowest);
+    for (int s = 0; s < MAX_SLICES; s++) begin
+      used[s].delete();
+      for (int set = 0; set < NUM_SETS; set++) begin
+        sct[s][set] = '0;
+        for (int w = lowest; w < NUM_WAYS; w++) img[s][set][w] = '0;
+        for (int w = 0; w < lowest; w++) used[s][line_of(img[s][set][w], set_t'(set))] = 1'b1;
+      end
+    end
+    for (int i = 0; i < MAX_SLICES * NUM_SETS * NUM_WAYS * density / 100; i++) begin
+      place(pool_line(), ($urandom % 8) == 0, lowest);
+    end
+  endfunction
+
+  // Expected outcome of the command at its end, from the image at its start
+  function automatic void expect_image();
+    line_t l;
+    line_addr_t addr;
+    bit eligible;
+    exp_wb.delete();
+    for (int s = 0; s < MAX_SLICES; s++) begin
+      for (int set = 0; set < NUM_SETS; set++) begin
+        for (int w = 0; w < NUM_WAYS; w++) begin
+          l = start_img[s][set][w];
+          exp_img[s][set][w] = l;
+          addr = line_of(l, set_t'(set));
+          if (s >= slices() || !l.valid) continue;
+          unique case (cur.kind)
+            WCMD_MAINT: begin
+              eligible = !(cur_live && w < tb_car_ways);
+              unique case (cur.scope)
+                MSCOPE_RANGE: eligible &= addr >= cur.start && addr <= cur.last;
+                MSCOPE_PART: eligible &= l.part == cur.part;
+                MSCOPE_SETWAY:
+                eligible &= s == cur.slice && set == cur.set && w == cur.way;
+                default: ;
+              endcase
+              if (eligible) begin
+                if (cur.op != 2'd2 && l.dirty) exp_wb.push_back(addr);
+                if (cur.op == 2'd1) exp_img[s][set][w].dirty = 1'b0;
+                else exp_img[s][set][w] = '0;
+              end
+            end
+            WCMD_CAR_ENTER: begin
+              if (w < tb_car_ways || in_window(addr)) begin
+                if (cur_mem_ready && l.dirty) exp_wb.push_back(addr);
+                exp_img[s][set][w] = '0;
+              end
+            end
+            default: begin
+              if (w < tb_car_ways) begin
+                if (cur.kind == WCMD_CAR_FLUSH && l.dirty) exp_wb.push_back(addr);
+                exp_img[s][set][w] = '0;
+              end
+            end
+          endcase
+        end
+      end
+    end
+  endfunction
+
+  // Rebuild the pointer counts from the retained lines
+  function automatic void check_sct();
+    for (int s = 0; s < MAX_SLICES; s++) begin
+      for (int src = 0; src < NUM_SETS; src++) begin
+        for (int k = 0; k < SCT_K; k++) begin
+          int n;
+          if (!sct[s][src][k].valid) continue;
+          n = 0;
+          for (int w = 0; w < NUM_WAYS; w++) begin
+            line_t l;
+            l = img[s][sct[s][src][k].dest][w];
+            if (l.valid && l.retained && l.src == set_t'(src)) n++;
+          end
+          if (n != int'(sct[s][src][k].count)) begin
+            error($sformatf("slice %0d set %0d pointer %0d count %0d, %0d lines", s, src, k,
+                            sct[s][src][k].count, n));
+          end
+        end
+      end
+    end
+  endfunction
+
+  // End-of-command checks, from the testbench's own expectation
+  function automatic void finish_command();
+    line_addr_t exp_sorted[$];
+    line_addr_t act_sorted[$];
+    int mismatches;
+    expect_image();
+    mismatches = 0;
+    for (int s = 0; s < MAX_SLICES; s++) begin
+      for (int set = 0; set < NUM_SETS; set++) begin
+        for (int w = 0; w < NUM_WAYS; w++) begin
+          line_t e;
+          line_t a;
+          e = exp_img[s][set][w];
+          a = img[s][set][w];
+          if (cur.kind == WCMD_CAR_ENTER && w < tb_car_ways && s < slices()) begin
+            if (!a.valid || a.retained || !a.dirty || a.part != tb_car_part) begin
+              if (mismatches++ < 5) error($sformatf("slice %0d set %0d way %0d not preset", s,
+                                                      set, w));
+            end
+          end else if (e.valid != a.valid || (e.valid && e != a)) begin
+            if (mismatches++ < 5) begin
+              error($sformatf("slice %0d set %0d way %0d: expected %p, holds %p", s, set, w, e,
+                              a));
+            end
+          end
+        end
+      end
+    end
+    if (mismatches != 0) error($sformatf("%0d ways differ from the expected image", mismatches));
+
+    // Write-backs
+    exp_sorted = exp_wb;
+    act_sorted = act_wb;
+    exp_sorted.sort();
+    act_sorted.sort();
+    if (exp_sorted != act_sorted) begin
+      error($sformatf("write-backs: expected %0d, got %0d", exp_sorted.size(),
+                      act_sorted.size()));
+    end
+
+    // Presets cover the window once
+    if (cur.kind == WCMD_CAR_ENTER && preset_count != int'(window_lines(tb_car_ways))) begin
+      error($sformatf("presets: %0d of %0d window lines", preset_count,
+                      window_lines(tb_car_ways)));
+    end
+
+    // Every write before the start and every write-back of the walk has its B
+    for (int id = 0; id < entry_created.size(); id++) begin
+      if ((entry_created[id] < cur_start || entry_walker[id]) && !entry_b[id]) begin
+        error($sformatf("write %0d (created %0d) has no B at done", id, entry_created[id]));
+      end
+    end
+
+    // A range smaller than the cache walks only its sets and their destinations
+    if (cur.kind == WCMD_MAINT && cur.scope == MSCOPE_RANGE && cur.last - cur.start < NUM_SETS - 1)
+    begin
+      for (int s = 0; s < slices(); s++) begin
+        bit allowed[NUM_SETS];
+        for (int set = 0; set < NUM_SETS; set++) allowed[set] = 1'b0;
+        for (line_addr_t a = cur.start; a <= cur.last; a++) begin
+          allowed[addr_set(a)] = 1'b1;
+          for (int k = 0; k < SCT_K; k++) begin
+            if (start_sct[s][addr_set(a)][k].valid) allowed[start_sct[s][addr_set(a)][k].dest] = 1;
+          end
+        end
+        for (int set = 0; set < NUM_SETS; set++) begin
+          if (inspected[s][set] && !allowed[set]) begin
+            error($sformatf("range walk on slice %0d inspected set %0d", s, set));
+          end
+        end
+      end
+    end
+
+    check_sct();
+    $display("[%0d] command %s scope %0d op %0d done: %0d operations, %0d inspects, %0d write-backs",
+             cycle, cur.kind.name(), cur.scope, cur.op, walk_ops, inspects, act_sorted.size());
+  endfunction
+
+  // Is this action on (slice, set, way) allowed by the command
+  function automatic void check_action(input int s, input walk_op_t op);
+    line_t l;
+    line_addr_t addr;
+    bit ok;
+    l    = img[s][op.set][op.way];
+    addr = line_of(l, op.set);
+    if (op.kind == WOP_PRESET) begin
+      ok = cur.kind == WCMD_CAR_ENTER && op.way < tb_car_ways && in_window(op.addr) &&
+          slice_hash(op.addr, 2'(slices_log2)) == slice_t'(s) && addr_set(op.addr) == op.set &&
+          ((op.addr - tb_car_base) >> (SET_W + slices_log2)) == line_addr_t'(op.way) &&
+          op.part == tb_car_part && !preset_seen.exists(op.addr) && !l.valid;
+      if (!ok) error($sformatf("slice %0d: bad preset %p", s, op));
+      return;
+    end
+    if (!l.valid || op.addr != addr) begin
+      error($sformatf("slice %0d: %s of set %0d way %0d, which holds %p", s, op.kind.name(),
+                      op.set, op.way, l));
+      return;
+    end
+    if (op.kind == WOP_INVAL && (op.entry.retained != l.retained ||
+        (l.retained && op.entry.src_set != l.src))) begin
+      error($sformatf("slice %0d: invalidation carries entry %p for %p", s, op.entry, l));
+    end
+    unique case (cur.kind)
+      WCMD_MAINT: begin
+        ok = !(cur_live && op.way < tb_car_ways);
+        unique case (cur.scope)
+          MSCOPE_RANGE: ok &= addr >= cur.start && addr <= cur.last;
+          MSCOPE_PART: ok &= l.part == cur.part;
+          MSCOPE_SETWAY: ok &= s == cur.slice && op.set == cur.set && op.way == cur.way;
+          default: ;
+        endcase
+        if (cur.op == 2'd1) ok &= op.kind == WOP_CLEAN && l.dirty;
+        else ok &= op.kind == WOP_INVAL && op.writeback == (cur.op == 2'd3);
+      end
+      WCMD_CAR_ENTER: begin
+        ok = op.kind == WOP_INVAL && (op.way < tb_car_ways || in_window(addr)) &&
+            op.writeback == cur_mem_ready;
+      end
+      default: begin
+        ok = op.kind == WOP_INVAL && op.way < tb_car_ways &&
+            op.writeback == (cur.kind == WCMD_CAR_FLUSH);
+      end
+    endcase
+    if (!ok) error($sformatf("slice %0d: %s of %p outside the command", s, op.kind.name(), l));
+  endfunction
+
+  function automatic void push_writeback(input int s, input line_addr_t addr);
+    act_wb.push_back(addr);
+    entry_created.push_back(cycle);
+    entry_walker.push_back(1'b1);
+    entry_b.push_back(1'b0);
+    wbb_pend[s].push_back('{id: entry_created.size() - 1, due: cycle + rand_range(1, 8)});
+  endfunction
+
+  // Answer one operation from the image
+  function automatic walk_res_t answer(input int s, input walk_op_t op);
+    walk_res_t r;
+    line_t l;
+    int roll;
+    r      = '0;
+    r.hold = op.hold;
+    l      = img[s][op.set][op.way];
+    roll   = rand_range(0, 99);
+    if (op.kind == WOP_INSPECT) begin
+      inspects++;
+      inspected[s][op.set] = 1'b1;
+      if (roll < busy_pct) begin
+        r.kind = WRES_BUSY;
+        return r;
+      end
+      r.kind  = WRES_DONE;
+      r.entry = '{valid: l.valid, retained: l.retained, src_set: l.src, part: l.part};
+      r.tag   = l.tag;
+      r.dirty = l.dirty;
+      r.sct   = sct[s][op.set];
+      return r;
+    end
+    if (roll < retry_pct) begin
+      r.kind = WRES_RETRY;
+      return r;
+    end
+    if (roll < retry_pct + busy_pct) begin
+      r.kind = WRES_BUSY;
+      return r;
+    end
+    // No write-back buffer credit
+    if (l.valid && l.dirty && (op.kind == WOP_CLEAN || (op.kind == WOP_INVAL && op.writeback)) &&
+        wbb_q[s].size() + wbb_pend[s].size() >= NUM_WBB) begin
+      r.kind = WRES_RETRY;
+      return r;
+    end
+    r.kind = WRES_DONE;
+    walk_ops++;
+    check_action(s, op);
+    unique case (op.kind)
+      WOP_CLEAN: begin
+        if (l.valid && l.dirty) begin
+          push_writeback(s, line_of(l, op.set));
+          img[s][op.set][op.way].dirty = 1'b0;
+        end
+      end
+      WOP_INVAL: begin
+        if (l.valid && op.writeback && l.dirty) push_writeback(s, line_of(l, op.set));
+        if (l.valid && l.retained) begin
+          for (int k = 0; k < SCT_K; k++) begin
+            if (sct[s][l.src][k].valid && sct[s][l.src][k].dest == op.set) begin
+              sct[s][l.src][k].count--;
+              if (sct[s][l.src][k].count == 0) sct[s][l.src][k].valid = 1'b0;
+            end
+          end
+        end
+        img[s][op.set][op.way] = '0;
+      end
+      WOP_PRESET: begin
+        preset_seen[op.addr] = 1'b1;
+        preset_count++;
+        img[s][op.set][op.way] = '{valid: 1'b1, retained: 1'b0, src: '0, part: op.part,
+                                   tag: addr_tag(op.addr), dirty: 1'b1};
+      end
+      default: error("unknown operation");
+    endcase
+    return r;
+  endfunction
+
+  // Stand-in slices, drains and the memory port
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n) begin
+      // Commands start
+      if (walk_start != '0) begin
+        if (cmd_q.size() == 0) begin
+          error("walk started with no command requested");
+        end else begin
+          cur = cmd_q.pop_front();
+          cur_active = 1'b1;
+          cur_live = tb_car_live;
+          cur_mem_ready = mem_ready;
+          cur_start = cycle;
+          start_img = img;
+          start_sct = sct;
+          act_wb.delete();
+          walk_ops = 0;
+          inspects = 0;
+          for (int s = 0; s < MAX_SLICES; s++) begin
+            for (int set = 0; set < NUM_SETS; set++) inspected[s][set] = 1'b0;
+          end
+          if (cur.kind == WCMD_CAR_ENTER) begin
+            preset_seen.delete();
+            preset_count = 0;
+          end
+          if (walk_start != 4'((1 << slices()) - 1)) error("walkers of the enabled slices only");
+        end
+        for (int s = 0; s < MAX_SLICES; s++) begin
+          start_busy[s] = mshr_busy[s] & ~mshr_free[s];
+          retq_due[s] = cycle + rand_range(0, 60);
+        end
+      end
+
+      for (int s = 0; s < MAX_SLICES; s++) begin
+        // Operations offered
+        if (wop_valid[s] && wop_ready[s]) begin
+          walk_op_t op;
+          int h;
+          longint due;
+          op = wop[s];
+          h  = op.hold;
+          if (!cur_active || s >= slices()) error($sformatf("slice %0d: operation outside a walk", s));
+          if (start_busy[s] != '0 || cycle <= retq_due[s]) begin
+            error($sformatf("slice %0d: operation before the start drain", s));
+          end
+          if (!prev_hold_valid[s][h] || prev_hold_set[s][h] != op.set ||
+              prev_hold_way[s][h] != op.way || !hold_valid[s][h]) begin
+            error($sformatf("slice %0d: %s of set %0d way %0d without an earlier hold", s,
+                            op.kind.name(), op.set, op.way));
+          end
+          if (op.kind != WOP_INSPECT && (!prev_addr_valid[s][h] || prev_addr[s][h] != op.addr ||
+              !hold_addr_valid[s][h])) begin
+            error($sformatf("slice %0d: %s without the line's address held", s, op.kind.name()));
+          end
+          if (outstanding[s][h]) error($sformatf("slice %0d: hold %0d has two operations", s, h));
+          if (!status.noretain) error("walk operation without noretain");
+          if (cur.kind != WCMD_MAINT || cur_live) begin
+            if (status.lock_mask != lock_of(tb_car_ways)) error("lock mask during the walk");
+          end
+          if (cur.kind != WCMD_MAINT && status.car_live) error("CAR live during a CAR walk");
+          if (cur.kind == WCMD_MAINT && status.car_live != cur_live) error("CAR live changed");
+          outstanding[s][h] = 1'b1;
+          due = cycle + rand_range(1, max_latency);
+          if (due > last_due[s]) last_due[s] = due;
+          pend[s].push_back('{op: op, due: last_due[s]});
+        end
+
+        // Results, in issue order
+        wres_valid[s] <= 1'b0;
+        if (pend[s].size() != 0 && pend[s][0].due <= cycle) begin
+          pend_op_t p;
+          p = pend[s].pop_front();
+          if (!hold_valid[s][p.op.hold]) error($sformatf("slice %0d: hold dropped early", s));
+          outstanding[s][p.op.hold] = 1'b0;
+          wres_valid[s] <= 1'b1;
+          wres[s]       <= answer(s, p.op);
+        end
+        wop_ready[s] <= rand_range(0, 99) < ready_pct;
+
+        // Save the holds for the next cycle's checks
+        prev_hold_valid[s] = hold_valid[s];
+        prev_addr_valid[s] = hold_addr_valid[s];
+        for (int h = 0; h < WALK_HOLDS; h++) begin
+          prev_hold_set[s][h] = hold_set[s][h];
+          prev_hold_way[s][h] = hold_way[s][h];
+          prev_addr[s][h] = hold_addr[s][h];
+        end
+
+        // Write-back buffer
+        while (wbb_pend[s].size() != 0 && wbb_pend[s][0].due <= cycle) begin
+          wbb_q[s].push_back(wbb_pend[s].pop_front().id);
+        end
+        wbb_count[s] <= (WBB_W + 1)'(wbb_q[s].size());
+        wbb_pop[s]   <= 1'b0;
+        if (wbb_q[s].size() != 0 && rand_range(0, 99) < 30 && table_insert.size() == 0) begin
+          int free_slots;
+          free_slots = 0;
+          for (int t = 0; t < MEM_WR_SLOTS; t++) if (!table_used[t]) free_slots++;
+          if (free_slots > 1) begin
+            wbb_pop[s] <= 1'b1;
+            table_insert.push_back(wbb_q[s].pop_front());
+          end
+        end
+
+        // MSHRs and the retention queue
+        for (int m = 0; m < NUM_MSHR; m++) begin
+          mshr_free[s][m] <= 1'b0;
+          if (mshr_busy[s][m] && mshr_free[s][m]) begin
+            mshr_busy[s][m] <= 1'b0;
+            start_busy[s][m] = 1'b0;
+          end else if (mshr_busy[s][m] && mshr_due[s][m] <= cycle) begin
+            mshr_free[s][m] <= 1'b1;
+          end else if (!mshr_busy[s][m] && rand_range(0, 9999) < 5) begin
+            mshr_busy[s][m] <= 1'b1;
+            mshr_due[s][m] = cycle + rand_range(2, 300);
+          end
+        end
+        retq_empty[s] <= cycle >= retq_due[s];
+
+        // MSHRs in use before a command
+        if (seed_request && s < slices()) begin
+          for (int i = 0; i < 4; i++) begin
+            int m;
+            m = rand_range(0, NUM_MSHR - 1);
+            if (!mshr_busy[s][m]) begin
+              mshr_busy[s][m] <= 1'b1;
+              mshr_due[s][m] = cycle + rand_range(20, 500);
+            end
+          end
+        end
+      end
+      seed_request = 1'b0;
+
+      // Write table of the memory port; a line enters it the cycle after its hand-off
+      for (int t = 0; t < MEM_WR_SLOTS; t++) begin
+        wr_free[t] <= 1'b0;
+        if (table_used[t] && wr_free[t]) begin
+          table_used[t] = 1'b0;
+          wr_busy[t] <= 1'b0;
+        end else if (table_used[t] && table_due[t] <= cycle && !wr_free[t]) begin
+          wr_free[t] <= 1'b1;
+          entry_b[table_id[t]] = 1'b1;
+        end
+      end
+      if (table_insert.size() != 0) begin
+        for (int t = 0; t < MEM_WR_SLOTS; t++) begin
+          if (!table_used[t]) begin
+            table_used[t] = 1'b1;
+            table_id[t] = table_insert.pop_front();
+            table_due[t] = cycle + rand_range(5, 150);
+            wr_busy[t] <= 1'b1;
+            break;
+          end
+        end
+      end
+
+      // Status
+      if (walk_busy != '0 && !status.noretain) error("walker busy without noretain");
+      if (!status.done) begin
+        if (maint_open && cycle > maint_req_cycle + 2 && !status.maint_busy) error("MAINT_BUSY low");
+        if (car_open && cycle > car_req_cycle + 2 && !status.car_busy) error("CAR_BUSY low");
+      end
+      if (!maint_open && cycle > maint_req_cycle + 2 && status.maint_busy) error("MAINT_BUSY high");
+      if (!car_open && cycle > car_req_cycle + 2 && status.car_busy) error("CAR_BUSY high");
+      if (tb_car_live && cycle > car_req_cycle + 2) begin
+        if (!status.car_live || status.lock_mask != lock_of(tb_car_ways)) error("CAR not live");
+      end
+      if (status.done) begin
+        dones++;
+        if (!cur_active) begin
+          error("done without a command");
+        end else begin
+          if (walk_busy != '0) error("done while a walker is busy");
+          if (hold_valid != '0) error("done with a hold up");
+          for (int s = 0; s < MAX_SLICES; s++) if (pend[s].size() != 0) error("done too early");
+          finish_command();
+          if (cur.kind == WCMD_MAINT) begin
+            maint_open = 1'b0;
+            if (status.maint_busy) error("MAINT_BUSY at done");
+          end else begin
+            car_open = 1'b0;
+            if (status.car_busy) error("CAR_BUSY at done");
+          end
+          if (cur.kind == WCMD_CAR_ENTER) begin
+            tb_car_live = 1'b1;
+            if (!status.car_live || status.lock_mask != lock_of(tb_car_ways)) begin
+              error("CAR not live at the end of entry");
+            end
+          end
+          if (cur.kind == WCMD_CAR_FLUSH || cur.kind == WCMD_CAR_DISCARD) begin
+            if (status.car_live || status.lock_mask != '0) error("CAR still locked after exit");
+          end
+          cur_active = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Request helpers, as the register file gives them
+  task automatic pulse(input maint_req_t r);
+    @(posedge clk);
+    req <= r;
+    @(posedge clk);
+    req <= '0;
+  endtask
+
+  function automatic walk_cmd_t base_cmd();
+    walk_cmd_t c;
+    c             = '0;
+    c.car_ways    = (WAY_W + 1)'(car_ways);
+    c.car_base    = tb_car_base;
+    c.car_part    = tb_car_part;
+    c.slices_log2 = 2'(slices_log2);
+    return c;
+  endfunction
+
+  task automatic wait_dones(input int target);
+    longint limit;
+    limit = cycle + CMD_LIMIT;
+    while (dones < target && cycle < limit) @(posedge clk);
+    if (dones < target) begin
+      error("command did not finish");
+      $display("FAIL seed %0d", seed);
+      $finish;
+    end
+  endtask
+
+  // Seed write-backs and MSHRs in flight before a command
+  task automatic busy_before();
+    for (int s = 0; s < slices(); s++) begin
+      for (int i = 0; i < 3; i++) begin
+        entry_created.push_back(cycle);
+        entry_walker.push_back(1'b0);
+        entry_b.push_back(1'b0);
+        wbb_pend[s].push_back('{id: entry_created.size() - 1, due: cycle});
+      end
+    end
+    seed_request = 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+  endtask
+
+  function automatic tcmd_t random_maint();
+    tcmd_t c;
+    line_addr_t span;
+    int unsigned pick;
+    c       = '0;
+    c.kind  = WCMD_MAINT;
+    c.op    = 2'(rand_range(1, 3));
+    c.scope = maint_scope_e'(rand_range(0, 3));
+    c.part  = part_t'($urandom);
+    c.set   = set_t'($urandom);
+    c.way   = way_t'($urandom);
+    c.slice = slice_t'(rand_range(0, slices() - 1));
+    c.start = pool_line();
+    pick = rand_range(0, 3);
+    unique case (pick)
+      0: span = rand_range(0, 40);
+      1: span = rand_range(100, 511);
+      2: span = rand_range(512, 4000);
+      default: span = rand_range(0, 1000);
+    endcase
+    c.last = c.start + span;
+    if (c.scope == MSCOPE_SETWAY) begin
+      // Aim at a valid line most of the time
+      for (int i = 0; i < 20; i++) begin
+        if (img[c.slice][c.set][c.way].valid && !(tb_car_live && c.way < tb_car_ways)) break;
+        c.set = set_t'($urandom);
+        c.way = way_t'($urandom);
+      end
+    end
+    return c;
+  endfunction
+
+  task automatic run_maint(input tcmd_t c);
+    maint_req_t r;
+    int target;
+    $display("[%0d] maintenance op %0d scope %0d start %h last %h part %0d set %0d way %0d slice %0d",
+             cycle, c.op, c.scope, c.start, c.last, c.part, c.set, c.way, c.slice);
+    busy_before();
+    r                = '0;
+    r.maint_start    = 1'b1;
+    r.cmd            = base_cmd();
+    r.cmd.op         = c.op;
+    r.cmd.scope      = c.scope;
+    r.cmd.start      = c.start;
+    r.cmd.last       = c.last;
+    r.cmd.part       = c.part;
+    r.cmd.set        = c.set;
+    r.cmd.way        = c.way;
+    if (c.scope == MSCOPE_SETWAY) r.cmd.start = line_addr_t'(c.slice);
+    cmd_q.push_back(c);
+    target          = dones + 1;
+    maint_open      = 1'b1;
+    maint_req_cycle = cycle + 1;
+    pulse(r);
+    wait_dones(target);
+  endtask
+
+  task automatic car_enter(input bit with_maint);
+    maint_req_t r;
+    tcmd_t c;
+    tcmd_t m;
+    int target;
+    $display("[%0d] CAR entry: %0d ways, %0d slices, base %h, memory ready %0d", cycle, car_ways,
+             slices(), tb_car_base, mem_ready_at_entry);
+    fresh_image(0);
+    // Put some window lines in the cache beforehand, at home and retained
+    for (int i = 0; i < 200; i++) begin
+      place(tb_car_base + line_addr_t'(rand_range(0, window_lines(car_ways) - 1)),
+            ($urandom % 3) == 0, 0);
+    end
+    mem_ready <= 1'(mem_ready_at_entry);
+    busy_before();
+    tb_car_ways = car_ways;
+    c           = '0;
+    c.kind      = WCMD_CAR_ENTER;
+    cmd_q.push_back(c);
+    r           = '0;
+    r.car_enter = 1'b1;
+    r.cmd       = base_cmd();
+    target      = dones + 1;
+    car_open      = 1'b1;
+    car_req_cycle = cycle + 1;
+    pulse(r);
+    if (with_maint) begin
+      // A command given during entry waits for it and skips the locked ways
+      m = random_maint();
+      m.scope = MSCOPE_ALL;
+      cmd_q.push_back(m);
+      r             = '0;
+      r.maint_start = 1'b1;
+      r.cmd         = base_cmd();
+      r.cmd.op      = m.op;
+      r.cmd.scope   = m.scope;
+      maint_open      = 1'b1;
+      maint_req_cycle = cycle + 1;
+      pulse(r);
+      target++;
+    end
+    wait_dones(target);
+    mem_ready <= 1'b1;
+  endtask
+
+  task automatic car_exit(input car_exit_e mode);
+    maint_req_t r;
+    tcmd_t c;
+    int target;
+    $display("[%0d] CAR exit, mode %s", cycle, mode.name());
+    busy_before();
+    r           = '0;
+    r.car_exit  = 1'b1;
+    r.exit_mode = mode;
+    r.cmd       = base_cmd();
+    tb_car_live = 1'b0;
+    if (mode == CAR_EXIT_KEEP) begin
+      target = dones;
+      pulse(r);
+      repeat (2) @(posedge clk);
+      if (status.car_live || status.lock_mask != '0) error("keep exit left CAR locked");
+      repeat (100) @(posedge clk);
+      if (dones != target) error("done after a keep exit");
+      return;
+    end
+    c      = '0;
+    c.kind = (mode == CAR_EXIT_FLUSH) ? WCMD_CAR_FLUSH : WCMD_CAR_DISCARD;
+    cmd_q.push_back(c);
+    target        = dones + 1;
+    car_open      = 1'b1;
+    car_req_cycle = cycle + 1;
+    pulse(r);
+    wait_dones(target);
+  endtask
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("slices_log2=%d", slices_log2)) slices_log2 = 2;
+    if (!$value$plusargs("car_ways=%d", car_ways)) car_ways = 2;
+    if (!$value$plusargs("exit=%d", exit_mode)) exit_mode = 1;
+    if (!$value$plusargs("maint=%d", num_maint)) num_maint = 6;
+    if (!$value$plusargs("busy_pct=%d", busy_pct)) busy_pct = 5;
+    if (!$value$plusargs("retry_pct=%d", retry_pct)) retry_pct = 5;
+    if (!$value$plusargs("ready_pct=%d", ready_pct)) ready_pct = 70;
+    if (!$value$plusargs("max_latency=%d", max_latency)) max_latency = 8;
+    if (!$value$plusargs("mem_ready=%d", mem_ready_at_entry)) mem_ready_at_entry = 1;
+    if (!$value$plusargs("overlap=%d", overlap)) overlap = 0;
+    if (!$value$plusargs("density=%d", density)) density = 25;
+    void'($urandom(seed));
+    $display("walker testbench: seed %0d, %0d slices, %0d CAR ways, exit %0d, %0d commands", seed,
+             1 << slices_log2, car_ways, exit_mode, num_maint);
+
+    cycle = 0;
+    errors = 0;
+    dones = 0;
+    cur_active = 1'b0;
+    tb_car_live = 1'b0;
+    tb_car_ways = 0;
+    tb_car_part = part_t'($urandom);
+    tb_car_base = WINDOW_AREA + line_addr_t'(rand_range(0, 63)) * 34'h8000;
+    maint_open = 1'b0;
+    car_open = 1'b0;
+    maint_req_cycle = 0;
+    car_req_cycle = 0;
+    for (int s = 0; s < MAX_SLICES; s++) last_due[s] = 0;
+    for (int t = 0; t < MEM_WR_SLOTS; t++) table_used[t] = 1'b0;
+    seed_request = 1'b0;
+    req = '0;
+    mem_ready = 1'b1;
+    wop_ready = '0;
+    wres_valid = '0;
+    wres = '0;
+    mshr_busy = '0;
+    mshr_free = '0;
+    retq_empty = '1;
+    wbb_count = '0;
+    wbb_pop = '0;
+    wr_busy = '0;
+    wr_free = '0;
+    rst_n = 1'b0;
+
+    check_car_lines();
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    // Maintenance on a cache without CAR
+    for (int i = 0; i < num_maint; i++) begin
+      fresh_image(0);
+      run_maint(random_maint());
+    end
+
+    // CAR entry, maintenance while live, exit, and maintenance after it
+    car_enter(overlap != 0);
+    for (int i = 0; i < 2; i++) begin
+      fresh_image(car_ways);
+      run_maint(random_maint());
+    end
+    car_exit(car_exit_e'(exit_mode));
+    fresh_image(0);
+    run_maint(random_maint());
+
+    repeat (20) @(posedge clk);
+    if (errors == 0) $display("PASS seed %0d", seed);
+    else $display("FAIL seed %0d", seed);
+    $finish;
+  end
+
+endmodule
