@@ -27,32 +27,32 @@ module pt_maint_ctrl
   localparam int unsigned LOCK_W = NUM_WAYS + 1;
 
   // Requests waiting for the walkers
-  logic                                    maint_pend_r;
-  walk_cmd_t                               maint_cmd_r;
-  logic                                    car_pend_r;
-  walk_cmd_t                               car_cmd_r;
+  logic                                   maint_pend_r;
+  walk_cmd_t                              maint_cmd_r;
+  logic                                   car_pend_r;
+  walk_cmd_t                              car_cmd_r;
 
   // Running walk
-  ctrl_phase_e                             phase_r;
-  walk_cmd_t                               walk_cmd_r;
-  logic                                    walk_car_r;
-  logic        [      MAX_SLICES-1:0]      walk_start_r;
-  logic        [      MAX_SLICES-1:0]      walk_left_r;
-  logic        [    MEM_WR_SLOTS-1:0]      wr_wait_r;
+  ctrl_phase_e                            phase_r;
+  walk_cmd_t                              walk_cmd_r;
+  logic                                   walk_car_r;
+  logic        [          MAX_SLICES-1:0] walk_start_r;
+  logic        [          MAX_SLICES-1:0] walk_left_r;
+  logic        [        MEM_WR_SLOTS-1:0] wr_wait_r;
   logic        [$clog2(MEM_SETTLE+1)-1:0] settle_r;
-  logic                                    done_r;
+  logic                                   done_r;
 
   // CAR state
-  logic                                    car_live_r;
-  way_mask_t                               lock_mask_r;
-  logic        [           WAY_W:0]        car_ways_r;
+  logic                                   car_live_r;
+  way_mask_t                              lock_mask_r;
+  logic        [                 WAY_W:0] car_ways_r;
 
-  logic        [      MAX_SLICES-1:0]      slice_enable;
-  logic                                    launch;
-  logic                                    launch_car;
-  walk_cmd_t                               launch_cmd;
-  logic                                    keep_exit;
-  logic                                    walk_end;
+  logic        [          MAX_SLICES-1:0] slice_enable;
+  logic                                   launch;
+  logic                                   launch_car;
+  walk_cmd_t                              launch_cmd;
+  logic                                   keep_exit;
+  logic                                   walk_end;
 
   // Enabled slices
   always_comb begin
@@ -63,7 +63,7 @@ module pt_maint_ctrl
     endcase
   end
 
-  assign keep_exit = i_req.car_exit && (i_req.exit_mode == CAR_EXIT_KEEP);
+  assign keep_exit  = i_req.car_exit && (i_req.exit_mode == CAR_EXIT_KEEP);
 
   // Start the next walk, CAR first
   assign launch     = (phase_r == CTRL_IDLE) && (car_pend_r || maint_pend_r);
@@ -76,7 +76,7 @@ module pt_maint_ctrl
     end
   end
 
-  assign walk_end   = (phase_r == CTRL_WRITES) && ((wr_wait_r & ~i_wr_free) == '0);
+  assign walk_end = (phase_r == CTRL_WRITES) && ((wr_wait_r & ~i_wr_free) == '0);
 
   // Queue the requests
   always_ff @(posedge i_clk) begin
@@ -94,23 +94,22 @@ module pt_maint_ctrl
       end
 
       if (i_req.maint_start) begin
-        maint_pend_r           <= 1'b1;
-        maint_cmd_r            <= i_req.cmd;
-        maint_cmd_r.kind       <= WCMD_MAINT;
-        maint_cmd_r.writeback  <= i_req.cmd.op[0];
+        maint_pend_r          <= 1'b1;
+        maint_cmd_r           <= i_req.cmd;
+        maint_cmd_r.kind      <= WCMD_MAINT;
+        maint_cmd_r.writeback <= i_req.cmd.op[0];
       end
 
       if (i_req.car_enter) begin
-        car_pend_r            <= 1'b1;
-        car_cmd_r             <= i_req.cmd;
-        car_cmd_r.kind        <= WCMD_CAR_ENTER;
-        car_cmd_r.writeback   <= i_mem_ready;
+        car_pend_r          <= 1'b1;
+        car_cmd_r           <= i_req.cmd;
+        car_cmd_r.kind      <= WCMD_CAR_ENTER;
+        car_cmd_r.writeback <= i_mem_ready;
       end else if (i_req.car_exit && !keep_exit) begin
-        car_pend_r            <= 1'b1;
-        car_cmd_r.kind        <= (i_req.exit_mode == CAR_EXIT_FLUSH) ? WCMD_CAR_FLUSH :
-            WCMD_CAR_DISCARD;
-        car_cmd_r.writeback   <= i_req.exit_mode == CAR_EXIT_FLUSH;
-        car_cmd_r.car_ways    <= car_ways_r;
+        car_pend_r <= 1'b1;
+        car_cmd_r.kind <= (i_req.exit_mode == CAR_EXIT_FLUSH) ? WCMD_CAR_FLUSH : WCMD_CAR_DISCARD;
+        car_cmd_r.writeback <= i_req.exit_mode == CAR_EXIT_FLUSH;
+        car_cmd_r.car_ways <= car_ways_r;
       end
     end
   end
@@ -221,8 +220,7 @@ module pt_maint_ctrl
       |o_walk_start |-> (i_walk_busy & o_walk_start) == '0);
 
   a_done_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_walk_done & ~walk_left_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_walk_done & ~walk_left_r) == '0);
 
   a_one_maint :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

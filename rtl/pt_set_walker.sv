@@ -34,7 +34,7 @@ module pt_set_walker
   input logic [NUM_MSHR-1:0] i_mshr_busy,
   input logic [NUM_MSHR-1:0] i_mshr_free,
   input logic                i_retq_empty,
-  input logic [   WBB_W:0]   i_wbb_count,
+  input logic [     WBB_W:0] i_wbb_count,
   input logic                i_wbb_pop
 );
 
@@ -42,89 +42,89 @@ module pt_set_walker
   localparam slice_t OWN_SLICE = slice_t'(SLICE_ID);
 
   // Command and walk bounds
-  walk_phase_e                       phase_r;
-  wcmd_kind_e                        kind_r;
-  logic             [          1:0]   op_r;
-  maint_scope_e                      scope_r;
-  part_t                             part_r;
-  logic             [     WAY_W:0]   car_ways_r;
-  line_addr_t                        car_base_r;
-  part_t                             car_part_r;
-  logic             [          1:0]   slices_log2_r;
-  way_t                              way_lo_r;
-  way_t                              way_hi_r;
-  logic                              writeback_r;
-  line_addr_t                        range_lo_r;
-  line_addr_t                        range_hi_r;
-  set_t                              home_first_r;
-  logic             [SET_COUNT_W-1:0] home_count_r;
-  logic                              range_rows_r;
-  logic             [WALK_SETTLE_W-1:0] settle_r;
-  logic             [   NUM_MSHR-1:0] mshr_wait_r;
-  logic             [WBB_COUNT_W-1:0] wbb_wait_r;
+  walk_phase_e                      phase_r;
+  wcmd_kind_e                       kind_r;
+  logic         [              1:0] op_r;
+  maint_scope_e                     scope_r;
+  part_t                            part_r;
+  logic         [          WAY_W:0] car_ways_r;
+  line_addr_t                       car_base_r;
+  part_t                            car_part_r;
+  logic         [              1:0] slices_log2_r;
+  way_t                             way_lo_r;
+  way_t                             way_hi_r;
+  logic                             writeback_r;
+  line_addr_t                       range_lo_r;
+  line_addr_t                       range_hi_r;
+  set_t                             home_first_r;
+  logic         [  SET_COUNT_W-1:0] home_count_r;
+  logic                             range_rows_r;
+  logic         [WALK_SETTLE_W-1:0] settle_r;
+  logic         [     NUM_MSHR-1:0] mshr_wait_r;
+  logic         [  WBB_COUNT_W-1:0] wbb_wait_r;
 
   // Start decode
-  line_addr_t                        range_span;
-  logic                              range_empty;
-  logic                              range_all;
-  logic             [SET_COUNT_W-1:0] start_count;
-  logic             [     WAY_W:0]   start_way_lo;
-  way_t                              start_way_hi;
-  logic                              start_ways_none;
-  logic                              start_skip;
-  line_addr_t                        window_last;
+  line_addr_t                       range_span;
+  logic                             range_empty;
+  logic                             range_all;
+  logic         [  SET_COUNT_W-1:0] start_count;
+  logic         [          WAY_W:0] start_way_lo;
+  way_t                             start_way_hi;
+  logic                             start_ways_none;
+  logic                             start_skip;
+  line_addr_t                       window_last;
 
   // Generator
-  set_t                              gen_set_r;
-  way_t                              gen_way_r;
-  logic             [SET_COUNT_W-1:0] gen_left_r;
-  logic             [ SCT_SLOT_W-1:0] dest_slot_r;
-  way_t                              dest_way_r;
-  set_t                              last_row_set_r;
-  logic                              last_row_valid_r;
-  logic                              row_valid;
-  sct_row_t                          row_head;
-  logic                              row_full;
-  logic                              row_push;
-  logic                              row_pop;
-  sct_slot_t                         dest_ptr;
-  set_t                              dest_offset;
-  logic                              dest_usable;
-  logic                              dest_step;
-  logic                              cand_valid;
-  set_t                              cand_set;
-  way_t                              cand_way;
-  logic                              cand_conflict;
-  logic                              alloc;
-  logic             [  WALK_HOLDS-1:0] slot_free;
-  logic             [ WALK_HOLD_W-1:0] free_index;
-  logic                              free_any;
-  logic                              slots_idle;
+  set_t                             gen_set_r;
+  way_t                             gen_way_r;
+  logic         [  SET_COUNT_W-1:0] gen_left_r;
+  logic         [   SCT_SLOT_W-1:0] dest_slot_r;
+  way_t                             dest_way_r;
+  set_t                             last_row_set_r;
+  logic                             last_row_valid_r;
+  logic                             row_valid;
+  sct_row_t                         row_head;
+  logic                             row_full;
+  logic                             row_push;
+  logic                             row_pop;
+  sct_slot_t                        dest_ptr;
+  set_t                             dest_offset;
+  logic                             dest_usable;
+  logic                             dest_step;
+  logic                             cand_valid;
+  set_t                             cand_set;
+  way_t                             cand_way;
+  logic                             cand_conflict;
+  logic                             alloc;
+  logic         [   WALK_HOLDS-1:0] slot_free;
+  logic         [  WALK_HOLD_W-1:0] free_index;
+  logic                             free_any;
+  logic                             slots_idle;
 
   // Way slots
-  slot_state_e      [  WALK_HOLDS-1:0] slot_state_r;
-  set_t             [  WALK_HOLDS-1:0] slot_set_r;
-  way_t             [  WALK_HOLDS-1:0] slot_way_r;
-  victim_info_t     [  WALK_HOLDS-1:0] slot_entry_r;
-  tag_t             [  WALK_HOLDS-1:0] slot_tag_r;
-  logic             [  WALK_HOLDS-1:0] slot_dirty_r;
-  wop_kind_e        [  WALK_HOLDS-1:0] slot_op_r;
-  logic             [  WALK_HOLDS-1:0] slot_writeback_r;
-  line_addr_t       [  WALK_HOLDS-1:0] slot_addr_r;
-  logic             [  WALK_HOLDS-1:0] slot_preset_r;
-  line_addr_t       [  WALK_HOLDS-1:0] slot_preset_addr_r;
-  logic             [  WALK_HOLDS-1:0] slot_want_row_r;
-  logic [WALK_HOLDS-1:0][WALK_BACKOFF_W-1:0] slot_count_r;
+  slot_state_e  [   WALK_HOLDS-1:0] slot_state_r;
+  set_t         [   WALK_HOLDS-1:0] slot_set_r;
+  way_t         [   WALK_HOLDS-1:0] slot_way_r;
+  victim_info_t [   WALK_HOLDS-1:0] slot_entry_r;
+  tag_t         [   WALK_HOLDS-1:0] slot_tag_r;
+  logic         [   WALK_HOLDS-1:0] slot_dirty_r;
+  wop_kind_e    [   WALK_HOLDS-1:0] slot_op_r;
+  logic         [   WALK_HOLDS-1:0] slot_writeback_r;
+  line_addr_t   [   WALK_HOLDS-1:0] slot_addr_r;
+  logic         [   WALK_HOLDS-1:0] slot_preset_r;
+  line_addr_t   [   WALK_HOLDS-1:0] slot_preset_addr_r;
+  logic         [   WALK_HOLDS-1:0] slot_want_row_r;
+  backoff_t     [   WALK_HOLDS-1:0] slot_count_r;
 
   // Issue and results
-  logic             [  WALK_HOLDS-1:0] slot_ready;
-  logic             [ WALK_HOLD_W-1:0] grant_index;
-  logic                              grant_any;
-  logic                              issue;
-  logic                              wop_valid_r;
-  walk_op_t                          wop_r;
-  walk_op_t                          wop_nxt;
-  logic             [  WALK_HOLDS-1:0] result_hit;
+  logic         [   WALK_HOLDS-1:0] slot_ready;
+  logic         [  WALK_HOLD_W-1:0] grant_index;
+  logic                             grant_any;
+  logic                             issue;
+  logic                             wop_valid_r;
+  walk_op_t                         wop_r;
+  walk_op_t                         wop_nxt;
+  logic         [   WALK_HOLDS-1:0] result_hit;
 
   // Decode the bounds of a new command
   assign range_span  = i_cmd.last - i_cmd.start;
@@ -151,7 +151,7 @@ module pt_set_walker
           MSCOPE_SETWAY: begin
             start_way_lo = {1'b0, i_cmd.way};
             start_way_hi = i_cmd.way;
-            start_count  = SET_COUNT_W'(1);
+            start_count = SET_COUNT_W'(1);
             start_skip   = (i_cmd.start[SLICE_W-1:0] != OWN_SLICE) ||
                 ({1'b0, i_cmd.way} < i_cmd.car_ways);
           end
@@ -168,7 +168,7 @@ module pt_set_walker
   assign start_ways_none = start_way_lo > {1'b0, start_way_hi};
 
   // Pick the next (set, way) to inspect: retained-copy destinations first, then home sets
-  assign dest_ptr    = row_head[dest_slot_r];
+  assign dest_ptr = row_head[dest_slot_r];
   assign dest_offset = dest_ptr.dest - home_first_r;
   assign dest_usable = dest_ptr.valid && (dest_ptr.count != '0) &&
       (SET_COUNT_W'(dest_offset) >= home_count_r);
@@ -284,7 +284,7 @@ module pt_set_walker
   // Sequence the command
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      phase_r      <= WALK_IDLE;
+      phase_r       <= WALK_IDLE;
       kind_r        <= WCMD_MAINT;
       op_r          <= '0;
       scope_r       <= MSCOPE_ALL;
@@ -293,43 +293,43 @@ module pt_set_walker
       car_base_r    <= '0;
       car_part_r    <= '0;
       slices_log2_r <= '0;
-      way_lo_r     <= '0;
-      way_hi_r     <= '0;
-      writeback_r  <= 1'b0;
-      range_lo_r   <= '0;
-      range_hi_r   <= '0;
-      home_first_r <= '0;
-      home_count_r <= '0;
-      range_rows_r <= 1'b0;
-      settle_r     <= '0;
-      mshr_wait_r  <= '0;
-      wbb_wait_r   <= '0;
+      way_lo_r      <= '0;
+      way_hi_r      <= '0;
+      writeback_r   <= 1'b0;
+      range_lo_r    <= '0;
+      range_hi_r    <= '0;
+      home_first_r  <= '0;
+      home_count_r  <= '0;
+      range_rows_r  <= 1'b0;
+      settle_r      <= '0;
+      mshr_wait_r   <= '0;
+      wbb_wait_r    <= '0;
     end else begin
       mshr_wait_r <= mshr_wait_r & ~i_mshr_free;
 
       unique case (phase_r)
         WALK_IDLE: begin
           if (i_start) begin
-            kind_r        <= i_cmd.kind;
-            op_r          <= i_cmd.op;
-            scope_r       <= i_cmd.scope;
-            part_r        <= i_cmd.part;
-            car_ways_r    <= i_cmd.car_ways;
-            car_base_r    <= i_cmd.car_base;
-            car_part_r    <= i_cmd.car_part;
+            kind_r <= i_cmd.kind;
+            op_r <= i_cmd.op;
+            scope_r <= i_cmd.scope;
+            part_r <= i_cmd.part;
+            car_ways_r <= i_cmd.car_ways;
+            car_base_r <= i_cmd.car_base;
+            car_part_r <= i_cmd.car_part;
             slices_log2_r <= i_cmd.slices_log2;
-            way_lo_r     <= start_way_lo[WAY_W-1:0];
-            way_hi_r     <= start_way_hi;
-            writeback_r  <= (i_cmd.kind == WCMD_CAR_ENTER) ? i_mem_ready : i_cmd.writeback;
-            range_lo_r   <= (i_cmd.kind == WCMD_CAR_ENTER) ? i_cmd.car_base : i_cmd.start;
-            range_hi_r   <= (i_cmd.kind == WCMD_CAR_ENTER) ? window_last : i_cmd.last;
+            way_lo_r <= start_way_lo[WAY_W-1:0];
+            way_hi_r <= start_way_hi;
+            writeback_r <= (i_cmd.kind == WCMD_CAR_ENTER) ? i_mem_ready : i_cmd.writeback;
+            range_lo_r <= (i_cmd.kind == WCMD_CAR_ENTER) ? i_cmd.car_base : i_cmd.start;
+            range_hi_r <= (i_cmd.kind == WCMD_CAR_ENTER) ? window_last : i_cmd.last;
             home_first_r <= addr_set(i_cmd.start);
             home_count_r <= start_count;
             range_rows_r <= (i_cmd.kind == WCMD_MAINT) && (i_cmd.scope == MSCOPE_RANGE) &&
                 !range_all && !range_empty;
-            settle_r     <= WALK_SETTLE_W'(WALK_START_SETTLE);
-            mshr_wait_r  <= i_mshr_busy & ~i_mshr_free;
-            phase_r      <= start_skip ? WALK_DONE : WALK_SETTLE_IN;
+            settle_r <= WALK_SETTLE_W'(WALK_START_SETTLE);
+            mshr_wait_r <= i_mshr_busy & ~i_mshr_free;
+            phase_r <= start_skip ? WALK_DONE : WALK_SETTLE_IN;
           end
         end
 
@@ -394,12 +394,14 @@ module pt_set_walker
     line_addr_t preset_addr;
 
     // Decide from the inspected entry
-    assign line        = entry_line(slot_tag_r[i], slot_set_r[i], slot_entry_r[i].retained,
-                                    slot_entry_r[i].src_set);
-    assign in_range    = (line >= range_lo_r) && (line <= range_hi_r);
-    assign locked      = {1'b0, slot_way_r[i]} < car_ways_r;
-    assign preset_addr = car_line(car_base_r, slot_way_r[i], slot_set_r[i], OWN_SLICE,
-                                  slices_log2_r);
+    assign line = entry_line(
+        slot_tag_r[i], slot_set_r[i], slot_entry_r[i].retained, slot_entry_r[i].src_set
+    );
+    assign in_range = (line >= range_lo_r) && (line <= range_hi_r);
+    assign locked = {1'b0, slot_way_r[i]} < car_ways_r;
+    assign preset_addr = car_line(
+        car_base_r, slot_way_r[i], slot_set_r[i], OWN_SLICE, slices_log2_r
+    );
 
     always_comb begin
       unique case (scope_r)
@@ -552,14 +554,14 @@ module pt_set_walker
     end
 
     // Drive the hold
-    assign slot_ready[i]        = (slot_state_r[i] == SLOT_INSPECT) || (slot_state_r[i] == SLOT_ACT);
-    assign o_hold_valid[i]      = (slot_state_r[i] != SLOT_IDLE) && (slot_state_r[i] != SLOT_BACKOFF);
-    assign o_hold_set[i]        = slot_set_r[i];
-    assign o_hold_way[i]        = slot_way_r[i];
+    assign slot_ready[i] = (slot_state_r[i] == SLOT_INSPECT) || (slot_state_r[i] == SLOT_ACT);
+    assign o_hold_valid[i] = (slot_state_r[i] != SLOT_IDLE) && (slot_state_r[i] != SLOT_BACKOFF);
+    assign o_hold_set[i] = slot_set_r[i];
+    assign o_hold_way[i] = slot_way_r[i];
     assign o_hold_addr_valid[i] = (slot_state_r[i] == SLOT_ACT_HOLD) ||
         (slot_state_r[i] == SLOT_ACT) || (slot_state_r[i] == SLOT_ACT_WAIT) ||
         (slot_state_r[i] == SLOT_ACT_BACKOFF);
-    assign o_hold_addr[i]       = slot_addr_r[i];
+    assign o_hold_addr[i] = slot_addr_r[i];
   end
 
   // Pick the slot whose operation goes out next
@@ -611,7 +613,9 @@ module pt_set_walker
 
   a_wop_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wop_valid && !i_wop_ready |=> o_wop_valid && $stable(o_wop));
+      o_wop_valid && !i_wop_ready |=> o_wop_valid && $stable(
+      o_wop
+  ));
 
   a_wop_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -13,42 +13,44 @@ package pt_walk_pkg;
   localparam int unsigned SET_COUNT_W = SET_W + 1;
   localparam int unsigned MEM_SETTLE = 2;
 
+  typedef logic [WALK_BACKOFF_W-1:0] backoff_t;
+
   // Way slot of the walker
   typedef enum logic [3:0] {
-    SLOT_IDLE = 4'd0,
-    SLOT_HOLD = 4'd1,
-    SLOT_INSPECT = 4'd2,
+    SLOT_IDLE         = 4'd0,
+    SLOT_HOLD         = 4'd1,
+    SLOT_INSPECT      = 4'd2,
     SLOT_INSPECT_WAIT = 4'd3,
-    SLOT_DECIDE = 4'd4,
-    SLOT_ACT_HOLD = 4'd5,
-    SLOT_ACT = 4'd6,
-    SLOT_ACT_WAIT = 4'd7,
-    SLOT_ACT_BACKOFF = 4'd8,
-    SLOT_BACKOFF = 4'd9
+    SLOT_DECIDE       = 4'd4,
+    SLOT_ACT_HOLD     = 4'd5,
+    SLOT_ACT          = 4'd6,
+    SLOT_ACT_WAIT     = 4'd7,
+    SLOT_ACT_BACKOFF  = 4'd8,
+    SLOT_BACKOFF      = 4'd9
   } slot_state_e;
 
   // Walker phases
   typedef enum logic [2:0] {
-    WALK_IDLE = 3'd0,
-    WALK_SETTLE_IN = 3'd1,
-    WALK_DRAIN_IN = 3'd2,
-    WALK_RUN = 3'd3,
+    WALK_IDLE       = 3'd0,
+    WALK_SETTLE_IN  = 3'd1,
+    WALK_DRAIN_IN   = 3'd2,
+    WALK_RUN        = 3'd3,
     WALK_SETTLE_OUT = 3'd4,
-    WALK_DRAIN_OUT = 3'd5,
-    WALK_DONE = 3'd6
+    WALK_DRAIN_OUT  = 3'd5,
+    WALK_DONE       = 3'd6
   } walk_phase_e;
 
   // Controller phases
   typedef enum logic [1:0] {
-    CTRL_IDLE = 2'd0,
-    CTRL_WALK = 2'd1,
+    CTRL_IDLE   = 2'd0,
+    CTRL_WALK   = 2'd1,
     CTRL_SETTLE = 2'd2,
     CTRL_WRITES = 2'd3
   } ctrl_phase_e;
 
   // Line address of a way: a retained copy keeps its source set
-  function automatic line_addr_t entry_line(input tag_t tag, input set_t set,
-                                            input logic retained, input set_t src_set);
+  function automatic line_addr_t entry_line(input tag_t tag, input set_t set, input logic retained,
+                                            input set_t src_set);
     return {tag, retained ? src_set : set};
   endfunction
 
@@ -57,20 +59,20 @@ package pt_walk_pkg;
   function automatic line_addr_t car_line(input line_addr_t base, input way_t chunk,
                                           input set_t set, input slice_t slice,
                                           input logic [1:0] slices_log2);
-    line_addr_t addr;
-    logic [1:0] fold2;
-    logic       fold1;
+    line_addr_t       addr;
+    logic       [1:0] fold2;
+    logic             fold1;
 
     // Place the chunk above the slice bits
     unique case (slices_log2)
-      2'd2: addr = base | (line_addr_t'(chunk) << (SET_W + 2));
-      2'd1: addr = base | (line_addr_t'(chunk) << (SET_W + 1));
+      2'd2:    addr = base | (line_addr_t'(chunk) << (SET_W + 2));
+      2'd1:    addr = base | (line_addr_t'(chunk) << (SET_W + 1));
       default: addr = base | (line_addr_t'(chunk) << SET_W);
     endcase
     addr[SET_W-1:0] = set;
 
     // Fold the bits above the solved ones
-    fold2 = '0;
+    fold2           = '0;
     for (int i = SET_W + 2; i < LINE_ADDR_W; i += 2) begin
       fold2[0] ^= addr[i];
       if (i + 1 < LINE_ADDR_W) fold2[1] ^= addr[i+1];
@@ -79,8 +81,8 @@ package pt_walk_pkg;
 
     // Solve the slice bits
     unique case (slices_log2)
-      2'd2: addr[SET_W+1:SET_W] = slice ^ set[1:0] ^ fold2;
-      2'd1: addr[SET_W] = slice[0] ^ set[0] ^ fold1;
+      2'd2:    addr[SET_W+1:SET_W] = slice ^ set[1:0] ^ fold2;
+      2'd1:    addr[SET_W] = slice[0] ^ set[0] ^ fold1;
       default: ;
     endcase
     return addr;
@@ -90,8 +92,8 @@ package pt_walk_pkg;
   function automatic line_addr_t car_lines(input logic [WAY_W:0] ways,
                                            input logic [1:0] slices_log2);
     unique case (slices_log2)
-      2'd2: return line_addr_t'(ways) << (SET_W + 2);
-      2'd1: return line_addr_t'(ways) << (SET_W + 1);
+      2'd2:    return line_addr_t'(ways) << (SET_W + 2);
+      2'd1:    return line_addr_t'(ways) << (SET_W + 1);
       default: return line_addr_t'(ways) << SET_W;
     endcase
   endfunction

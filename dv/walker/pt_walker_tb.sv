@@ -49,47 +49,47 @@ module pt_walker_tb;
   } wbb_push_t;
 
   // Settings (plusargs)
-  int unsigned seed;
-  int unsigned slices_log2;
-  int unsigned car_ways;
-  int unsigned exit_mode;
-  int unsigned num_maint;
-  int unsigned busy_pct;
-  int unsigned retry_pct;
-  int unsigned ready_pct;
-  int unsigned max_latency;
-  int unsigned mem_ready_at_entry;
-  int unsigned overlap;
-  int unsigned density;
+  int unsigned                                      seed;
+  int unsigned                                      slices_log2;
+  int unsigned                                      car_ways;
+  int unsigned                                      exit_mode;
+  int unsigned                                      num_maint;
+  int unsigned                                      busy_pct;
+  int unsigned                                      retry_pct;
+  int unsigned                                      ready_pct;
+  int unsigned                                      max_latency;
+  int unsigned                                      mem_ready_at_entry;
+  int unsigned                                      overlap;
+  int unsigned                                      density;
 
   // Design signals
-  logic clk;
-  logic rst_n;
-  logic mem_ready;
-  maint_req_t req;
-  maint_status_t status;
-  logic [MAX_SLICES-1:0] walk_start;
-  walk_cmd_t walk_cmd;
-  logic [MAX_SLICES-1:0] walk_busy;
-  logic [MAX_SLICES-1:0] walk_done;
-  logic [MEM_WR_SLOTS-1:0] wr_busy;
-  logic [MEM_WR_SLOTS-1:0] wr_free;
+  logic                                             clk;
+  logic                                             rst_n;
+  logic                                             mem_ready;
+  maint_req_t                                       req;
+  maint_status_t                                    status;
+  logic          [  MAX_SLICES-1:0]                 walk_start;
+  walk_cmd_t                                        walk_cmd;
+  logic          [  MAX_SLICES-1:0]                 walk_busy;
+  logic          [  MAX_SLICES-1:0]                 walk_done;
+  logic          [MEM_WR_SLOTS-1:0]                 wr_busy;
+  logic          [MEM_WR_SLOTS-1:0]                 wr_free;
 
-  logic [MAX_SLICES-1:0] wop_valid;
-  logic [MAX_SLICES-1:0] wop_ready;
-  walk_op_t [MAX_SLICES-1:0] wop;
-  logic [MAX_SLICES-1:0] wres_valid;
-  walk_res_t [MAX_SLICES-1:0] wres;
-  logic [MAX_SLICES-1:0][WALK_HOLDS-1:0] hold_valid;
-  set_t [MAX_SLICES-1:0][WALK_HOLDS-1:0] hold_set;
-  way_t [MAX_SLICES-1:0][WALK_HOLDS-1:0] hold_way;
-  logic [MAX_SLICES-1:0][WALK_HOLDS-1:0] hold_addr_valid;
-  line_addr_t [MAX_SLICES-1:0][WALK_HOLDS-1:0] hold_addr;
-  logic [MAX_SLICES-1:0][NUM_MSHR-1:0] mshr_busy;
-  logic [MAX_SLICES-1:0][NUM_MSHR-1:0] mshr_free;
-  logic [MAX_SLICES-1:0] retq_empty;
-  logic [MAX_SLICES-1:0][WBB_W:0] wbb_count;
-  logic [MAX_SLICES-1:0] wbb_pop;
+  logic          [  MAX_SLICES-1:0]                 wop_valid;
+  logic          [  MAX_SLICES-1:0]                 wop_ready;
+  walk_op_t      [  MAX_SLICES-1:0]                 wop;
+  logic          [  MAX_SLICES-1:0]                 wres_valid;
+  walk_res_t     [  MAX_SLICES-1:0]                 wres;
+  logic          [  MAX_SLICES-1:0][WALK_HOLDS-1:0] hold_valid;
+  set_t          [  MAX_SLICES-1:0][WALK_HOLDS-1:0] hold_set;
+  way_t          [  MAX_SLICES-1:0][WALK_HOLDS-1:0] hold_way;
+  logic          [  MAX_SLICES-1:0][WALK_HOLDS-1:0] hold_addr_valid;
+  line_addr_t    [  MAX_SLICES-1:0][WALK_HOLDS-1:0] hold_addr;
+  logic          [  MAX_SLICES-1:0][  NUM_MSHR-1:0] mshr_busy;
+  logic          [  MAX_SLICES-1:0][  NUM_MSHR-1:0] mshr_free;
+  logic          [  MAX_SLICES-1:0]                 retq_empty;
+  logic          [  MAX_SLICES-1:0][       WBB_W:0] wbb_count;
+  logic          [  MAX_SLICES-1:0]                 wbb_pop;
 
   pt_maint_ctrl u_ctrl (
     .i_clk        (clk),
@@ -136,67 +136,67 @@ module pt_walker_tb;
   end
 
   // Slice images
-  line_t img[MAX_SLICES][NUM_SETS][NUM_WAYS];
-  line_t start_img[MAX_SLICES][NUM_SETS][NUM_WAYS];
-  sct_row_t sct[MAX_SLICES][NUM_SETS];
-  sct_row_t start_sct[MAX_SLICES][NUM_SETS];
-  bit used[MAX_SLICES][line_addr_t];
+  line_t                       img             [  MAX_SLICES] [   NUM_SETS] [NUM_WAYS];
+  line_t                       start_img       [  MAX_SLICES] [   NUM_SETS] [NUM_WAYS];
+  sct_row_t                    sct             [  MAX_SLICES] [   NUM_SETS];
+  sct_row_t                    start_sct       [  MAX_SLICES] [   NUM_SETS];
+  bit                          used            [  MAX_SLICES] [line_addr_t];
 
   // Stand-in pipelines
-  pend_op_t pend[MAX_SLICES][$];
-  longint last_due[MAX_SLICES];
-  bit outstanding[MAX_SLICES][WALK_HOLDS];
-  logic [WALK_HOLDS-1:0] prev_hold_valid[MAX_SLICES];
-  set_t prev_hold_set[MAX_SLICES][WALK_HOLDS];
-  way_t prev_hold_way[MAX_SLICES][WALK_HOLDS];
-  logic [WALK_HOLDS-1:0] prev_addr_valid[MAX_SLICES];
-  line_addr_t prev_addr[MAX_SLICES][WALK_HOLDS];
-  bit inspected[MAX_SLICES][NUM_SETS];
+  pend_op_t                    pend            [  MAX_SLICES] [          $];
+  longint                      last_due        [  MAX_SLICES];
+  bit                          outstanding     [  MAX_SLICES] [ WALK_HOLDS];
+  logic       [WALK_HOLDS-1:0] prev_hold_valid [  MAX_SLICES];
+  set_t                        prev_hold_set   [  MAX_SLICES] [ WALK_HOLDS];
+  way_t                        prev_hold_way   [  MAX_SLICES] [ WALK_HOLDS];
+  logic       [WALK_HOLDS-1:0] prev_addr_valid [  MAX_SLICES];
+  line_addr_t                  prev_addr       [  MAX_SLICES] [ WALK_HOLDS];
+  bit                          inspected       [  MAX_SLICES] [   NUM_SETS];
 
   // Write-backs and writes in flight
-  int wbb_q[MAX_SLICES][$];
-  wbb_push_t wbb_pend[MAX_SLICES][$];
-  longint entry_created[$];
-  bit entry_walker[$];
-  bit entry_b[$];
-  int table_id[MEM_WR_SLOTS];
-  longint table_due[MEM_WR_SLOTS];
-  bit table_used[MEM_WR_SLOTS];
-  int table_insert[$];
-  line_addr_t exp_wb[$];
-  line_t exp_img[MAX_SLICES][NUM_SETS][NUM_WAYS];
-  bit seed_request;
-  line_addr_t act_wb[$];
+  int                          wbb_q           [  MAX_SLICES] [          $];
+  wbb_push_t                   wbb_pend        [  MAX_SLICES] [          $];
+  longint                      entry_created   [           $];
+  bit                          entry_walker    [           $];
+  bit                          entry_b         [           $];
+  int                          table_id        [MEM_WR_SLOTS];
+  longint                      table_due       [MEM_WR_SLOTS];
+  bit                          table_used      [MEM_WR_SLOTS];
+  int                          table_insert    [           $];
+  line_addr_t                  exp_wb          [           $];
+  line_t                       exp_img         [  MAX_SLICES] [   NUM_SETS] [NUM_WAYS];
+  bit                          seed_request;
+  line_addr_t                  act_wb          [           $];
 
   // Drains in the slices
-  longint mshr_due[MAX_SLICES][NUM_MSHR];
-  logic [NUM_MSHR-1:0] start_busy[MAX_SLICES];
-  longint retq_due[MAX_SLICES];
+  longint                      mshr_due        [  MAX_SLICES] [   NUM_MSHR];
+  logic       [  NUM_MSHR-1:0] start_busy      [  MAX_SLICES];
+  longint                      retq_due        [  MAX_SLICES];
 
   // Commands
-  tcmd_t cmd_q[$];
-  tcmd_t cur;
-  bit cur_active;
-  bit cur_live;
-  bit cur_mem_ready;
-  longint cur_start;
-  int dones;
-  int expected_dones;
-  bit tb_car_live;
-  int tb_car_ways;
-  line_addr_t tb_car_base;
-  part_t tb_car_part;
-  bit preset_seen[line_addr_t];
-  int preset_count;
-  longint maint_req_cycle;
-  longint car_req_cycle;
-  bit maint_open;
-  bit car_open;
-  int walk_ops;
-  int inspects;
+  tcmd_t                       cmd_q           [           $];
+  tcmd_t                       cur;
+  bit                          cur_active;
+  bit                          cur_live;
+  bit                          cur_mem_ready;
+  longint                      cur_start;
+  int                          dones;
+  int                          expected_dones;
+  bit                          tb_car_live;
+  int                          tb_car_ways;
+  line_addr_t                  tb_car_base;
+  part_t                       tb_car_part;
+  bit                          preset_seen     [ line_addr_t];
+  int                          preset_count;
+  longint                      maint_req_cycle;
+  longint                      car_req_cycle;
+  bit                          maint_open;
+  bit                          car_open;
+  int                          walk_ops;
+  int                          inspects;
 
-  longint cycle;
-  int errors;
+  longint                      cycle;
+  int                          errors;
 
   function automatic void error(input string msg);
     errors++;
@@ -234,12 +234,12 @@ module pt_walker_tb;
 
   // Exhaustive check of the window-line function against the slice hash
   task automatic check_car_lines();
-    bit seen[line_addr_t];
+    bit         seen  [line_addr_t];
     line_addr_t base;
     line_addr_t addr;
     line_addr_t span;
-    int lines;
-    int sl;
+    int         lines;
+    int         sl;
     for (sl = 0; sl <= 2; sl++) begin
       for (int ways = 1; ways <= NUM_WAYS; ways++) begin
         span = 1;
@@ -251,11 +251,24 @@ module pt_walker_tb;
           for (int set = 0; set < NUM_SETS; set++) begin
             for (int k = 0; k < ways; k++) begin
               addr = car_line(base, way_t'(k), set_t'(set), slice_t'(s), 2'(sl));
-              if (slice_hash(addr, 2'(sl)) != slice_t'(s) || addr_set(addr) != set_t'(set) ||
-                  addr < base || addr >= base + line_addr_t'(ways) * (line_addr_t'(NUM_SETS) << sl) ||
-                  ((addr - base) >> (SET_W + sl)) != line_addr_t'(k) || seen.exists(addr)) begin
-                error($sformatf("window line: S %0d N %0d slice %0d set %0d chunk %0d gives %h",
-                                1 << sl, ways, s, set, k, addr));
+              if (slice_hash(
+                      addr, 2'(sl)
+                  ) != slice_t'(s) || addr_set(
+                      addr
+                  ) != set_t'(set) || addr < base ||
+                      addr >= base + line_addr_t'(ways) * (line_addr_t'(NUM_SETS) << sl) ||
+                      ((addr - base) >> (SET_W + sl)) != line_addr_t'(k) || seen.exists(
+                      addr
+                  )) begin
+                error($sformatf(
+                      "window line: S %0d N %0d slice %0d set %0d chunk %0d gives %h",
+                      1 << sl,
+                      ways,
+                      s,
+                      set,
+                      k,
+                      addr
+                      ));
               end
               seen[addr] = 1'b1;
               lines++;
@@ -269,7 +282,8 @@ module pt_walker_tb;
   endtask
 
   // Image building
-  function automatic void add_pointer(input int s, input set_t src, input set_t dest, output bit ok);
+  function automatic void add_pointer(input int s, input set_t src, input set_t dest,
+                                      output bit ok);
     ok = 1'b0;
     for (int k = 0; k < SCT_K; k++) begin
       if (sct[s][src][k].valid && sct[s][src][k].dest == dest) begin
@@ -281,7 +295,7 @@ module pt_walker_tb;
     for (int k = 0; k < SCT_K; k++) begin
       if (!sct[s][src][k].valid) begin
         sct[s][src][k] = '{valid: 1'b1, dest: dest, count: 1};
-        ok = 1'b1;
+        ok             = 1'b1;
         return;
       end
     end
@@ -300,11 +314,11 @@ module pt_walker_tb;
 
   // Place a line at home, or retained in another set of its slice
   function automatic void place(input line_addr_t addr, input bit retain, input int lowest);
-    int s;
+    int   s;
     set_t home;
     set_t dest;
-    int w;
-    bit ok;
+    int   w;
+    bit   ok;
     s    = slice_hash(addr, 2'(slices_log2));
     home = addr_set(addr);
     if (used[s].exists(addr)) return;
@@ -315,13 +329,25 @@ module pt_walker_tb;
       if (w < 0) return;
       add_pointer(s, home, dest, ok);
       if (!ok) return;
-      img[s][dest][w] = '{valid: 1'b1, retained: 1'b1, src: home, part: part_t'($urandom),
-                          tag: addr_tag(addr), dirty: 1'($urandom)};
+      img[s][dest][w] = '{
+          valid: 1'b1,
+          retained: 1'b1,
+          src: home,
+          part: part_t'($urandom),
+          tag: addr_tag(addr),
+          dirty: 1'($urandom)
+      };
     end else begin
       w = free_way(s, home, lowest);
       if (w < 0) return;
-      img[s][home][w] = '{valid: 1'b1, retained: 1'b0, src: '0, part: part_t'($urandom),
-                          tag: addr_tag(addr), dirty: 1'($urandom)};
+      img[s][home][w] = '{
+          valid: 1'b1,
+          retained: 1'b0,
+          src: '0,
+          part: part_t'($urandom),
+          tag: addr_tag(addr),
+          dirty: 1'($urandom)
+      };
     end
     used[s][addr] = 1'b1;
   endfunction
@@ -347,26 +373,25 @@ module pt_walker_tb;
 
   // Expected outcome of the command at its end, from the image at its start
   function automatic void expect_image();
-    line_t l;
+    line_t      l;
     line_addr_t addr;
-    bit eligible;
+    bit         eligible;
     exp_wb.delete();
     for (int s = 0; s < MAX_SLICES; s++) begin
       for (int set = 0; set < NUM_SETS; set++) begin
         for (int w = 0; w < NUM_WAYS; w++) begin
-          l = start_img[s][set][w];
+          l                  = start_img[s][set][w];
           exp_img[s][set][w] = l;
-          addr = line_of(l, set_t'(set));
+          addr               = line_of(l, set_t'(set));
           if (s >= slices() || !l.valid) continue;
           unique case (cur.kind)
             WCMD_MAINT: begin
               eligible = !(cur_live && w < tb_car_ways);
               unique case (cur.scope)
-                MSCOPE_RANGE: eligible &= addr >= cur.start && addr <= cur.last;
-                MSCOPE_PART: eligible &= l.part == cur.part;
-                MSCOPE_SETWAY:
-                eligible &= s == cur.slice && set == cur.set && w == cur.way;
-                default: ;
+                MSCOPE_RANGE:  eligible &= addr >= cur.start && addr <= cur.last;
+                MSCOPE_PART:   eligible &= l.part == cur.part;
+                MSCOPE_SETWAY: eligible &= s == cur.slice && set == cur.set && w == cur.way;
+                default:       ;
               endcase
               if (eligible) begin
                 if (cur.op != 2'd2 && l.dirty) exp_wb.push_back(addr);
@@ -406,8 +431,14 @@ module pt_walker_tb;
             if (l.valid && l.retained && l.src == set_t'(src)) n++;
           end
           if (n != int'(sct[s][src][k].count)) begin
-            error($sformatf("slice %0d set %0d pointer %0d count %0d, %0d lines", s, src, k,
-                            sct[s][src][k].count, n));
+            error($sformatf(
+                  "slice %0d set %0d pointer %0d count %0d, %0d lines",
+                  s,
+                  src,
+                  k,
+                  sct[s][src][k].count,
+                  n
+                  ));
           end
         end
       end
@@ -416,9 +447,9 @@ module pt_walker_tb;
 
   // End-of-command checks, from the testbench's own expectation
   function automatic void finish_command();
-    line_addr_t exp_sorted[$];
-    line_addr_t act_sorted[$];
-    int mismatches;
+    line_addr_t exp_sorted [$];
+    line_addr_t act_sorted [$];
+    int         mismatches;
     expect_image();
     mismatches = 0;
     for (int s = 0; s < MAX_SLICES; s++) begin
@@ -430,13 +461,12 @@ module pt_walker_tb;
           a = img[s][set][w];
           if (cur.kind == WCMD_CAR_ENTER && w < tb_car_ways && s < slices()) begin
             if (!a.valid || a.retained || !a.dirty || a.part != tb_car_part) begin
-              if (mismatches++ < 5) error($sformatf("slice %0d set %0d way %0d not preset", s,
-                                                      set, w));
+              if (mismatches++ < 5)
+                error($sformatf("slice %0d set %0d way %0d not preset", s, set, w));
             end
           end else if (e.valid != a.valid || (e.valid && e != a)) begin
             if (mismatches++ < 5) begin
-              error($sformatf("slice %0d set %0d way %0d: expected %p, holds %p", s, set, w, e,
-                              a));
+              error($sformatf("slice %0d set %0d way %0d: expected %p, holds %p", s, set, w, e, a));
             end
           end
         end
@@ -450,14 +480,12 @@ module pt_walker_tb;
     exp_sorted.sort();
     act_sorted.sort();
     if (exp_sorted != act_sorted) begin
-      error($sformatf("write-backs: expected %0d, got %0d", exp_sorted.size(),
-                      act_sorted.size()));
+      error($sformatf("write-backs: expected %0d, got %0d", exp_sorted.size(), act_sorted.size()));
     end
 
     // Presets cover the window once
     if (cur.kind == WCMD_CAR_ENTER && preset_count != int'(window_lines(tb_car_ways))) begin
-      error($sformatf("presets: %0d of %0d window lines", preset_count,
-                      window_lines(tb_car_ways)));
+      error($sformatf("presets: %0d of %0d window lines", preset_count, window_lines(tb_car_ways)));
     end
 
     // Every write before the start and every write-back of the walk has its B
@@ -488,15 +516,16 @@ module pt_walker_tb;
     end
 
     check_sct();
-    $display("[%0d] command %s scope %0d op %0d done: %0d operations, %0d inspects, %0d write-backs",
-             cycle, cur.kind.name(), cur.scope, cur.op, walk_ops, inspects, act_sorted.size());
+    $display(
+        "[%0d] command %s scope %0d op %0d done: %0d operations, %0d inspects, %0d write-backs",
+        cycle, cur.kind.name(), cur.scope, cur.op, walk_ops, inspects, act_sorted.size());
   endfunction
 
   // Is this action on (slice, set, way) allowed by the command
   function automatic void check_action(input int s, input walk_op_t op);
-    line_t l;
+    line_t      l;
     line_addr_t addr;
-    bit ok;
+    bit         ok;
     l    = img[s][op.set][op.way];
     addr = line_of(l, op.set);
     if (op.kind == WOP_PRESET) begin
@@ -508,8 +537,9 @@ module pt_walker_tb;
       return;
     end
     if (!l.valid || op.addr != addr) begin
-      error($sformatf("slice %0d: %s of set %0d way %0d, which holds %p", s, op.kind.name(),
-                      op.set, op.way, l));
+      error($sformatf(
+            "slice %0d: %s of set %0d way %0d, which holds %p", s, op.kind.name(), op.set, op.way, l
+            ));
       return;
     end
     if (op.kind == WOP_INVAL && (op.entry.retained != l.retained ||
@@ -520,10 +550,10 @@ module pt_walker_tb;
       WCMD_MAINT: begin
         ok = !(cur_live && op.way < tb_car_ways);
         unique case (cur.scope)
-          MSCOPE_RANGE: ok &= addr >= cur.start && addr <= cur.last;
-          MSCOPE_PART: ok &= l.part == cur.part;
+          MSCOPE_RANGE:  ok &= addr >= cur.start && addr <= cur.last;
+          MSCOPE_PART:   ok &= l.part == cur.part;
           MSCOPE_SETWAY: ok &= s == cur.slice && op.set == cur.set && op.way == cur.way;
-          default: ;
+          default:       ;
         endcase
         if (cur.op == 2'd1) ok &= op.kind == WOP_CLEAN && l.dirty;
         else ok &= op.kind == WOP_INVAL && op.writeback == (cur.op == 2'd3);
@@ -551,8 +581,8 @@ module pt_walker_tb;
   // Answer one operation from the image
   function automatic walk_res_t answer(input int s, input walk_op_t op);
     walk_res_t r;
-    line_t l;
-    int roll;
+    line_t     l;
+    int        roll;
     r      = '0;
     r.hold = op.hold;
     l      = img[s][op.set][op.way];
@@ -610,8 +640,14 @@ module pt_walker_tb;
       WOP_PRESET: begin
         preset_seen[op.addr] = 1'b1;
         preset_count++;
-        img[s][op.set][op.way] = '{valid: 1'b1, retained: 1'b0, src: '0, part: op.part,
-                                   tag: addr_tag(op.addr), dirty: 1'b1};
+        img[s][op.set][op.way] = '{
+            valid: 1'b1,
+            retained: 1'b0,
+            src: '0,
+            part: op.part,
+            tag: addr_tag(op.addr),
+            dirty: 1'b1
+        };
       end
       default: error("unknown operation");
     endcase
@@ -627,13 +663,13 @@ module pt_walker_tb;
         if (cmd_q.size() == 0) begin
           error("walk started with no command requested");
         end else begin
-          cur = cmd_q.pop_front();
-          cur_active = 1'b1;
-          cur_live = tb_car_live;
+          cur           = cmd_q.pop_front();
+          cur_active    = 1'b1;
+          cur_live      = tb_car_live;
           cur_mem_ready = mem_ready;
-          cur_start = cycle;
-          start_img = img;
-          start_sct = sct;
+          cur_start     = cycle;
+          start_img     = img;
+          start_sct     = sct;
           act_wb.delete();
           walk_ops = 0;
           inspects = 0;
@@ -648,7 +684,7 @@ module pt_walker_tb;
         end
         for (int s = 0; s < MAX_SLICES; s++) begin
           start_busy[s] = mshr_busy[s] & ~mshr_free[s];
-          retq_due[s] = cycle + rand_range(0, 60);
+          retq_due[s]   = cycle + rand_range(0, 60);
         end
       end
 
@@ -656,18 +692,24 @@ module pt_walker_tb;
         // Operations offered
         if (wop_valid[s] && wop_ready[s]) begin
           walk_op_t op;
-          int h;
-          longint due;
+          int       h;
+          longint   due;
           op = wop[s];
           h  = op.hold;
-          if (!cur_active || s >= slices()) error($sformatf("slice %0d: operation outside a walk", s));
+          if (!cur_active || s >= slices())
+            error($sformatf("slice %0d: operation outside a walk", s));
           if (start_busy[s] != '0 || cycle <= retq_due[s]) begin
             error($sformatf("slice %0d: operation before the start drain", s));
           end
           if (!prev_hold_valid[s][h] || prev_hold_set[s][h] != op.set ||
               prev_hold_way[s][h] != op.way || !hold_valid[s][h]) begin
-            error($sformatf("slice %0d: %s of set %0d way %0d without an earlier hold", s,
-                            op.kind.name(), op.set, op.way));
+            error($sformatf(
+                  "slice %0d: %s of set %0d way %0d without an earlier hold",
+                  s,
+                  op.kind.name(),
+                  op.set,
+                  op.way
+                  ));
           end
           if (op.kind != WOP_INSPECT && (!prev_addr_valid[s][h] || prev_addr[s][h] != op.addr ||
               !hold_addr_valid[s][h])) begin
@@ -681,7 +723,7 @@ module pt_walker_tb;
           if (cur.kind != WCMD_MAINT && status.car_live) error("CAR live during a CAR walk");
           if (cur.kind == WCMD_MAINT && status.car_live != cur_live) error("CAR live changed");
           outstanding[s][h] = 1'b1;
-          due = cycle + rand_range(1, max_latency);
+          due               = cycle + rand_range(1, max_latency);
           if (due > last_due[s]) last_due[s] = due;
           pend[s].push_back('{op: op, due: last_due[s]});
         end
@@ -704,7 +746,7 @@ module pt_walker_tb;
         for (int h = 0; h < WALK_HOLDS; h++) begin
           prev_hold_set[s][h] = hold_set[s][h];
           prev_hold_way[s][h] = hold_way[s][h];
-          prev_addr[s][h] = hold_addr[s][h];
+          prev_addr[s][h]     = hold_addr[s][h];
         end
 
         // Write-back buffer
@@ -767,8 +809,8 @@ module pt_walker_tb;
         for (int t = 0; t < MEM_WR_SLOTS; t++) begin
           if (!table_used[t]) begin
             table_used[t] = 1'b1;
-            table_id[t] = table_insert.pop_front();
-            table_due[t] = cycle + rand_range(5, 150);
+            table_id[t]   = table_insert.pop_front();
+            table_due[t]  = cycle + rand_range(5, 150);
             wr_busy[t] <= 1'b1;
             break;
           end
@@ -778,7 +820,8 @@ module pt_walker_tb;
       // Status
       if (walk_busy != '0 && !status.noretain) error("walker busy without noretain");
       if (!status.done) begin
-        if (maint_open && cycle > maint_req_cycle + 2 && !status.maint_busy) error("MAINT_BUSY low");
+        if (maint_open && cycle > maint_req_cycle + 2 && !status.maint_busy)
+          error("MAINT_BUSY low");
         if (car_open && cycle > car_req_cycle + 2 && !status.car_busy) error("CAR_BUSY low");
       end
       if (!maint_open && cycle > maint_req_cycle + 2 && status.maint_busy) error("MAINT_BUSY high");
@@ -862,8 +905,8 @@ module pt_walker_tb;
   endtask
 
   function automatic tcmd_t random_maint();
-    tcmd_t c;
-    line_addr_t span;
+    tcmd_t       c;
+    line_addr_t  span;
     int unsigned pick;
     c       = '0;
     c.kind  = WCMD_MAINT;
@@ -874,11 +917,11 @@ module pt_walker_tb;
     c.way   = way_t'($urandom);
     c.slice = slice_t'(rand_range(0, slices() - 1));
     c.start = pool_line();
-    pick = rand_range(0, 3);
+    pick    = rand_range(0, 3);
     unique case (pick)
-      0: span = rand_range(0, 40);
-      1: span = rand_range(100, 511);
-      2: span = rand_range(512, 4000);
+      0:       span = rand_range(0, 40);
+      1:       span = rand_range(100, 511);
+      2:       span = rand_range(512, 4000);
       default: span = rand_range(0, 1000);
     endcase
     c.last = c.start + span;
@@ -895,20 +938,21 @@ module pt_walker_tb;
 
   task automatic run_maint(input tcmd_t c);
     maint_req_t r;
-    int target;
-    $display("[%0d] maintenance op %0d scope %0d start %h last %h part %0d set %0d way %0d slice %0d",
-             cycle, c.op, c.scope, c.start, c.last, c.part, c.set, c.way, c.slice);
+    int         target;
+    $display(
+        "[%0d] maintenance op %0d scope %0d start %h last %h part %0d set %0d way %0d slice %0d",
+        cycle, c.op, c.scope, c.start, c.last, c.part, c.set, c.way, c.slice);
     busy_before();
-    r                = '0;
-    r.maint_start    = 1'b1;
-    r.cmd            = base_cmd();
-    r.cmd.op         = c.op;
-    r.cmd.scope      = c.scope;
-    r.cmd.start      = c.start;
-    r.cmd.last       = c.last;
-    r.cmd.part       = c.part;
-    r.cmd.set        = c.set;
-    r.cmd.way        = c.way;
+    r             = '0;
+    r.maint_start = 1'b1;
+    r.cmd         = base_cmd();
+    r.cmd.op      = c.op;
+    r.cmd.scope   = c.scope;
+    r.cmd.start   = c.start;
+    r.cmd.last    = c.last;
+    r.cmd.part    = c.part;
+    r.cmd.set     = c.set;
+    r.cmd.way     = c.way;
     if (c.scope == MSCOPE_SETWAY) r.cmd.start = line_addr_t'(c.slice);
     cmd_q.push_back(c);
     target          = dones + 1;
@@ -920,9 +964,9 @@ module pt_walker_tb;
 
   task automatic car_enter(input bit with_maint);
     maint_req_t r;
-    tcmd_t c;
-    tcmd_t m;
-    int target;
+    tcmd_t      c;
+    tcmd_t      m;
+    int         target;
     $display("[%0d] CAR entry: %0d ways, %0d slices, base %h, memory ready %0d", cycle, car_ways,
              slices(), tb_car_base, mem_ready_at_entry);
     fresh_image(0);
@@ -937,23 +981,23 @@ module pt_walker_tb;
     c           = '0;
     c.kind      = WCMD_CAR_ENTER;
     cmd_q.push_back(c);
-    r           = '0;
-    r.car_enter = 1'b1;
-    r.cmd       = base_cmd();
-    target      = dones + 1;
+    r             = '0;
+    r.car_enter   = 1'b1;
+    r.cmd         = base_cmd();
+    target        = dones + 1;
     car_open      = 1'b1;
     car_req_cycle = cycle + 1;
     pulse(r);
     if (with_maint) begin
       // A command given during entry waits for it and skips the locked ways
-      m = random_maint();
+      m       = random_maint();
       m.scope = MSCOPE_ALL;
       cmd_q.push_back(m);
-      r             = '0;
-      r.maint_start = 1'b1;
-      r.cmd         = base_cmd();
-      r.cmd.op      = m.op;
-      r.cmd.scope   = m.scope;
+      r               = '0;
+      r.maint_start   = 1'b1;
+      r.cmd           = base_cmd();
+      r.cmd.op        = m.op;
+      r.cmd.scope     = m.scope;
       maint_open      = 1'b1;
       maint_req_cycle = cycle + 1;
       pulse(r);
@@ -965,8 +1009,8 @@ module pt_walker_tb;
 
   task automatic car_exit(input car_exit_e mode);
     maint_req_t r;
-    tcmd_t c;
-    int target;
+    tcmd_t      c;
+    int         target;
     $display("[%0d] CAR exit, mode %s", cycle, mode.name());
     busy_before();
     r           = '0;
@@ -1013,34 +1057,34 @@ module pt_walker_tb;
     $display("walker testbench: seed %0d, %0d slices, %0d CAR ways, exit %0d, %0d commands", seed,
              1 << slices_log2, car_ways, exit_mode, num_maint);
 
-    cycle = 0;
-    errors = 0;
-    dones = 0;
-    cur_active = 1'b0;
-    tb_car_live = 1'b0;
-    tb_car_ways = 0;
-    tb_car_part = part_t'($urandom);
-    tb_car_base = WINDOW_AREA + line_addr_t'(rand_range(0, 63)) * 34'h8000;
-    maint_open = 1'b0;
-    car_open = 1'b0;
+    cycle           = 0;
+    errors          = 0;
+    dones           = 0;
+    cur_active      = 1'b0;
+    tb_car_live     = 1'b0;
+    tb_car_ways     = 0;
+    tb_car_part     = part_t'($urandom);
+    tb_car_base     = WINDOW_AREA + line_addr_t'(rand_range(0, 63)) * 34'h8000;
+    maint_open      = 1'b0;
+    car_open        = 1'b0;
     maint_req_cycle = 0;
-    car_req_cycle = 0;
+    car_req_cycle   = 0;
     for (int s = 0; s < MAX_SLICES; s++) last_due[s] = 0;
     for (int t = 0; t < MEM_WR_SLOTS; t++) table_used[t] = 1'b0;
     seed_request = 1'b0;
-    req = '0;
-    mem_ready = 1'b1;
-    wop_ready = '0;
-    wres_valid = '0;
-    wres = '0;
-    mshr_busy = '0;
-    mshr_free = '0;
-    retq_empty = '1;
-    wbb_count = '0;
-    wbb_pop = '0;
-    wr_busy = '0;
-    wr_free = '0;
-    rst_n = 1'b0;
+    req          = '0;
+    mem_ready    = 1'b1;
+    wop_ready    = '0;
+    wres_valid   = '0;
+    wres         = '0;
+    mshr_busy    = '0;
+    mshr_free    = '0;
+    retq_empty   = '1;
+    wbb_count    = '0;
+    wbb_pop      = '0;
+    wr_busy      = '0;
+    wr_free      = '0;
+    rst_n        = 1'b0;
 
     check_car_lines();
 
