@@ -43,17 +43,13 @@ module pt_set_walker
 
   // Command and walk bounds
   walk_phase_e                      phase_r;
-  wcmd_kind_e                       kind_r;
-  logic         [              1:0] op_r;
-  maint_scope_e                     scope_r;
-  part_t                            part_r;
-  logic         [          WAY_W:0] car_ways_r;
-  line_addr_t                       car_base_r;
-  part_t                            car_part_r;
-  logic         [              1:0] slices_log2_r;
+  walk_cmd_t                        cmd_r;
   way_t                             way_lo_r;
   way_t                             way_hi_r;
-  logic                             writeback_r;
+  logic                             mem_ready_r;
+  line_addr_t                       range_span_r;
+  logic                             range_empty_r;
+  line_addr_t                       window_last_r;
   line_addr_t                       range_lo_r;
   line_addr_t                       range_hi_r;
   set_t                             home_first_r;
@@ -64,15 +60,12 @@ module pt_set_walker
   logic         [  WBB_COUNT_W-1:0] wbb_wait_r;
 
   // Start decode
-  line_addr_t                       range_span;
-  logic                             range_empty;
   logic                             range_all;
   logic         [  SET_COUNT_W-1:0] start_count;
   logic         [          WAY_W:0] start_way_lo;
   way_t                             start_way_hi;
   logic                             start_ways_none;
   logic                             start_skip;
-  line_addr_t                       window_last;
 
   // Generator
   set_t                             gen_set_r;
@@ -127,39 +120,36 @@ module pt_set_walker
   logic         [   WALK_HOLDS-1:0] result_hit;
 
   // Decode the bounds of a new command
-  assign range_span  = i_cmd.last - i_cmd.start;
-  assign range_empty = i_cmd.last < i_cmd.start;
-  assign range_all   = !range_empty && (range_span >= LINE_ADDR_W'(NUM_SETS - 1));
-  assign window_last = i_cmd.car_base + car_lines(i_cmd.car_ways, i_cmd.slices_log2) - 1'b1;
+  assign range_all = !range_empty_r && (range_span_r >= LINE_ADDR_W'(NUM_SETS - 1));
 
   always_comb begin
     start_way_lo = '0;
     start_way_hi = way_t'(NUM_WAYS - 1);
     start_count  = SET_COUNT_W'(NUM_SETS);
     start_skip   = 1'b0;
-    unique case (i_cmd.kind)
+    unique case (cmd_r.kind)
       WCMD_MAINT: begin
-        start_way_lo = i_cmd.car_ways;
-        unique case (i_cmd.scope)
+        start_way_lo = cmd_r.car_ways;
+        unique case (cmd_r.scope)
           MSCOPE_RANGE: begin
-            if (range_empty) begin
+            if (range_empty_r) begin
               start_count = '0;
             end else if (!range_all) begin
-              start_count = SET_COUNT_W'(range_span[SET_W-1:0]) + 1'b1;
+              start_count = SET_COUNT_W'(range_span_r[SET_W-1:0]) + 1'b1;
             end
           end
           MSCOPE_SETWAY: begin
-            start_way_lo = {1'b0, i_cmd.way};
-            start_way_hi = i_cmd.way;
+            start_way_lo = {1'b0, cmd_r.way};
+            start_way_hi = cmd_r.way;
             start_count = SET_COUNT_W'(1);
-            start_skip   = (i_cmd.start[SLICE_W-1:0] != OWN_SLICE) ||
-                ({1'b0, i_cmd.way} < i_cmd.car_ways);
+            start_skip   = (cmd_r.start[SLICE_W-1:0] != OWN_SLICE) ||
+                ({1'b0, cmd_r.way} < cmd_r.car_ways);
           end
           default: ;
         endcase
       end
       WCMD_CAR_FLUSH, WCMD_CAR_DISCARD: begin
-        start_way_hi = way_t'(i_cmd.car_ways - 1'b1);
+        start_way_hi = way_t'(cmd_r.car_ways - 1'b1);
       end
       default: ;
     endcase
@@ -219,17 +209,17 @@ module pt_set_walker
       dest_way_r       <= '0;
       last_row_set_r   <= '0;
       last_row_valid_r <= 1'b0;
-    end else if (phase_r == WALK_IDLE) begin
+    end else if (phase_r == WALK_SETTLE_IN) begin
       gen_set_r        <= '0;
       gen_way_r        <= start_way_lo[WAY_W-1:0];
       gen_left_r       <= (start_ways_none || start_skip) ? '0 : start_count;
       dest_slot_r      <= '0;
       dest_way_r       <= start_way_lo[WAY_W-1:0];
       last_row_valid_r <= 1'b0;
-      if (i_cmd.kind == WCMD_MAINT && i_cmd.scope == MSCOPE_RANGE) begin
-        gen_set_r <= addr_set(i_cmd.start);
-      end else if (i_cmd.kind == WCMD_MAINT && i_cmd.scope == MSCOPE_SETWAY) begin
-        gen_set_r <= i_cmd.set;
+      if (cmd_r.kind == WCMD_MAINT && cmd_r.scope == MSCOPE_RANGE) begin
+        gen_set_r <= addr_set(cmd_r.start);
+      end else if (cmd_r.kind == WCMD_MAINT && cmd_r.scope == MSCOPE_SETWAY) begin
+        gen_set_r <= cmd_r.set;
       end
     end else begin
       if (alloc && !row_valid) begin
@@ -285,17 +275,13 @@ module pt_set_walker
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       phase_r       <= WALK_IDLE;
-      kind_r        <= WCMD_MAINT;
-      op_r          <= '0;
-      scope_r       <= MSCOPE_ALL;
-      part_r        <= '0;
-      car_ways_r    <= '0;
-      car_base_r    <= '0;
-      car_part_r    <= '0;
-      slices_log2_r <= '0;
+      cmd_r         <= '0;
+      mem_ready_r   <= 1'b0;
+      range_span_r  <= '0;
+      range_empty_r <= 1'b0;
+      window_last_r <= '0;
       way_lo_r      <= '0;
       way_hi_r      <= '0;
-      writeback_r   <= 1'b0;
       range_lo_r    <= '0;
       range_hi_r    <= '0;
       home_first_r  <= '0;
@@ -310,33 +296,30 @@ module pt_set_walker
       unique case (phase_r)
         WALK_IDLE: begin
           if (i_start) begin
-            kind_r <= i_cmd.kind;
-            op_r <= i_cmd.op;
-            scope_r <= i_cmd.scope;
-            part_r <= i_cmd.part;
-            car_ways_r <= i_cmd.car_ways;
-            car_base_r <= i_cmd.car_base;
-            car_part_r <= i_cmd.car_part;
-            slices_log2_r <= i_cmd.slices_log2;
-            way_lo_r <= start_way_lo[WAY_W-1:0];
-            way_hi_r <= start_way_hi;
-            writeback_r <= (i_cmd.kind == WCMD_CAR_ENTER) ? i_mem_ready : i_cmd.writeback;
-            range_lo_r <= (i_cmd.kind == WCMD_CAR_ENTER) ? i_cmd.car_base : i_cmd.start;
-            range_hi_r <= (i_cmd.kind == WCMD_CAR_ENTER) ? window_last : i_cmd.last;
-            home_first_r <= addr_set(i_cmd.start);
-            home_count_r <= start_count;
-            range_rows_r <= (i_cmd.kind == WCMD_MAINT) && (i_cmd.scope == MSCOPE_RANGE) &&
-                !range_all && !range_empty;
-            settle_r <= WALK_SETTLE_W'(WALK_START_SETTLE);
+            cmd_r       <= i_cmd;
+            mem_ready_r <= i_mem_ready;
+            settle_r    <= WALK_SETTLE_W'(WALK_START_SETTLE);
             mshr_wait_r <= i_mshr_busy & ~i_mshr_free;
-            phase_r <= start_skip ? WALK_DONE : WALK_SETTLE_IN;
+            phase_r     <= WALK_SETTLE_IN;
           end
         end
 
+        // Decode the bounds over the settle cycles, so no adder follows the command input
         WALK_SETTLE_IN: begin
           settle_r <= settle_r - 1'b1;
+          range_span_r <= cmd_r.last - cmd_r.start;
+          range_empty_r <= cmd_r.last < cmd_r.start;
+          window_last_r <= cmd_r.car_base + car_lines(cmd_r.car_ways, cmd_r.slices_log2) - 1'b1;
+          way_lo_r <= start_way_lo[WAY_W-1:0];
+          way_hi_r <= start_way_hi;
+          range_lo_r <= (cmd_r.kind == WCMD_CAR_ENTER) ? cmd_r.car_base : cmd_r.start;
+          range_hi_r <= (cmd_r.kind == WCMD_CAR_ENTER) ? window_last_r : cmd_r.last;
+          home_first_r <= addr_set(cmd_r.start);
+          home_count_r <= start_count;
+          range_rows_r  <= (cmd_r.kind == WCMD_MAINT) && (cmd_r.scope == MSCOPE_RANGE) &&
+              !range_all && !range_empty_r;
           if (settle_r == '0) begin
-            phase_r <= WALK_DRAIN_IN;
+            phase_r <= start_skip ? WALK_DONE : WALK_DRAIN_IN;
           end
         end
 
@@ -398,15 +381,15 @@ module pt_set_walker
         slot_tag_r[i], slot_set_r[i], slot_entry_r[i].retained, slot_entry_r[i].src_set
     );
     assign in_range = (line >= range_lo_r) && (line <= range_hi_r);
-    assign locked = {1'b0, slot_way_r[i]} < car_ways_r;
+    assign locked = {1'b0, slot_way_r[i]} < cmd_r.car_ways;
     assign preset_addr = car_line(
-        car_base_r, slot_way_r[i], slot_set_r[i], OWN_SLICE, slices_log2_r
+        cmd_r.car_base, slot_way_r[i], slot_set_r[i], OWN_SLICE, cmd_r.slices_log2
     );
 
     always_comb begin
-      unique case (scope_r)
+      unique case (cmd_r.scope)
         MSCOPE_RANGE: scope_hit = in_range;
-        MSCOPE_PART:  scope_hit = slot_entry_r[i].part == part_r;
+        MSCOPE_PART:  scope_hit = slot_entry_r[i].part == cmd_r.part;
         default:      scope_hit = 1'b1;
       endcase
     end
@@ -415,20 +398,21 @@ module pt_set_walker
       act           = 1'b0;
       preset        = 1'b0;
       act_op        = WOP_INVAL;
-      act_writeback = writeback_r;
-      unique case (kind_r)
+      act_writeback = cmd_r.writeback;
+      unique case (cmd_r.kind)
         WCMD_MAINT: begin
-          act_writeback = op_r[0];
-          if (op_r == 2'd1) begin
+          act_writeback = cmd_r.op[0];
+          if (cmd_r.op == 2'd1) begin
             act_op = WOP_CLEAN;
             act    = slot_entry_r[i].valid && scope_hit && slot_dirty_r[i];
           end else begin
-            act = slot_entry_r[i].valid && scope_hit && (op_r != '0);
+            act = slot_entry_r[i].valid && scope_hit && (cmd_r.op != '0);
           end
         end
         WCMD_CAR_ENTER: begin
-          act    = slot_entry_r[i].valid && (locked || in_range);
-          preset = locked;
+          act_writeback = mem_ready_r;
+          act           = slot_entry_r[i].valid && (locked || in_range);
+          preset        = locked;
         end
         default: act = slot_entry_r[i].valid;
       endcase
@@ -580,7 +564,7 @@ module pt_set_walker
     wop_nxt.hold = grant_index;
     wop_nxt.set  = slot_set_r[grant_index];
     wop_nxt.way  = slot_way_r[grant_index];
-    wop_nxt.part = car_part_r;
+    wop_nxt.part = cmd_r.car_part;
     if (slot_state_r[grant_index] == SLOT_INSPECT) begin
       wop_nxt.kind = WOP_INSPECT;
     end else begin
