@@ -61,6 +61,7 @@ module pt_walker_tb;
   int unsigned                                      mem_ready_at_entry;
   int unsigned                                      overlap;
   int unsigned                                      density;
+  int unsigned                                      reset_walk_at;
 
   // Design signals
   logic                                             clk;
@@ -657,7 +658,35 @@ module pt_walker_tb;
   // Stand-in slices, drains and the memory port
   always @(posedge clk) begin
     cycle++;
-    if (rst_n) begin
+    if (!rst_n) begin
+      // Restart the stand-ins empty; writes lost in the reset count as answered
+      cmd_q.delete();
+      cur_active  = 1'b0;
+      maint_open  = 1'b0;
+      car_open    = 1'b0;
+      tb_car_live = 1'b0;
+      for (int s = 0; s < MAX_SLICES; s++) begin
+        pend[s].delete();
+        wbb_q[s].delete();
+        wbb_pend[s].delete();
+        last_due[s]   = 0;
+        retq_due[s]   = 0;
+        start_busy[s] = '0;
+        for (int h = 0; h < WALK_HOLDS; h++) outstanding[s][h] = 1'b0;
+      end
+      for (int id = 0; id < entry_b.size(); id++) entry_b[id] = 1'b1;
+      for (int t = 0; t < MEM_WR_SLOTS; t++) table_used[t] = 1'b0;
+      table_insert.delete();
+      wop_ready  <= '0;
+      wres_valid <= '0;
+      mshr_busy  <= '0;
+      mshr_free  <= '0;
+      retq_empty <= '1;
+      wbb_count  <= '0;
+      wbb_pop    <= '0;
+      wr_busy    <= '0;
+      wr_free    <= '0;
+    end else begin
       // Commands start
       if (walk_start != '0) begin
         if (cmd_q.size() == 0) begin
@@ -936,7 +965,7 @@ module pt_walker_tb;
     return c;
   endfunction
 
-  task automatic run_maint(input tcmd_t c);
+  task automatic run_maint(input tcmd_t c, input bit reset_mid = 1'b0);
     maint_req_t r;
     int         target;
     $display(
@@ -959,7 +988,26 @@ module pt_walker_tb;
     maint_open      = 1'b1;
     maint_req_cycle = cycle + 1;
     pulse(r);
+    if (reset_mid) begin
+      repeat (rand_range(20, 3000)) @(posedge clk);
+      reset_walk();
+      return;
+    end
     wait_dones(target);
+  endtask
+
+  // Reset in the middle of a walk: the controller and walkers must come back idle with every
+  // status bit clear, and the stand-ins restart empty.
+  task automatic reset_walk();
+    $display("[%0d] reset during the walk", cycle);
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    if (status != '0 || walk_busy != '0 || hold_valid != '0 || wop_valid != '0) begin
+      error("controller or walkers not idle after reset");
+    end
   endtask
 
   task automatic car_enter(input bit with_maint);
@@ -1053,6 +1101,7 @@ module pt_walker_tb;
     if (!$value$plusargs("mem_ready=%d", mem_ready_at_entry)) mem_ready_at_entry = 1;
     if (!$value$plusargs("overlap=%d", overlap)) overlap = 0;
     if (!$value$plusargs("density=%d", density)) density = 25;
+    if (!$value$plusargs("reset_walk=%d", reset_walk_at)) reset_walk_at = 0;
     void'($urandom(seed));
     $display("walker testbench: seed %0d, %0d slices, %0d CAR ways, exit %0d, %0d commands", seed,
              1 << slices_log2, car_ways, exit_mode, num_maint);
@@ -1095,7 +1144,7 @@ module pt_walker_tb;
     // Maintenance on a cache without CAR
     for (int i = 0; i < num_maint; i++) begin
       fresh_image(0);
-      run_maint(random_maint());
+      run_maint(random_maint(), reset_walk_at == i + 1);
     end
 
     // CAR entry, maintenance while live, exit, and maintenance after it

@@ -10,11 +10,11 @@ jobs=${WALKER_JOBS:-2}
 # Seed, then the settings of that run
 runs=(
   "1 +slices_log2=2 +car_ways=2 +exit=1"
-  "2 +slices_log2=1 +car_ways=1 +exit=2"
+  "2 +slices_log2=1 +car_ways=1 +exit=2 +reset_walk=2"
   "3 +slices_log2=0 +car_ways=16 +exit=0"
   "4 +slices_log2=2 +car_ways=16 +exit=2 +mem_ready=0"
   "5 +slices_log2=1 +car_ways=2 +exit=1 +overlap=1 +busy_pct=20 +retry_pct=20"
-  "6 +slices_log2=0 +car_ways=1 +exit=1 +max_latency=20 +ready_pct=30"
+  "6 +slices_log2=0 +car_ways=1 +exit=1 +max_latency=20 +ready_pct=30 +reset_walk=4"
   "7 +slices_log2=2 +car_ways=1 +exit=0 +overlap=1 +density=60"
   "8 +slices_log2=1 +car_ways=16 +exit=1 +mem_ready=0 +busy_pct=15"
   "9 +slices_log2=0 +car_ways=2 +exit=2 +maint=10 +retry_pct=30"
