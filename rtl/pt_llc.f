@@ -40,6 +40,8 @@ rtl/pt_slice_arb.sv
 rtl/pt_slice_ctrl.sv
 rtl/pt_slice_fifo.sv
 rtl/pt_slice_lookup.sv
+rtl/pt_slice_probe.sv
+rtl/pt_slice_sct.sv
 rtl/pt_slice_victim.sv
 rtl/pt_state_array.sv
 rtl/pt_sync.sv

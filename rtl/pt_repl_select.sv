@@ -22,38 +22,70 @@ module pt_repl_select
 
   way_mask_t                     invalid_cand;
   rrpv_t       [   NUM_WAYS-1:0] rrpv;
+  way_mask_t   [RRPV_LEVELS-1:0] level_match;
+  // Value 0 is the top when no higher value is present, so its presence is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
   logic        [RRPV_LEVELS-1:0] level_present;
+  /* verilator lint_on UNUSEDSIGNAL */
+  way_t        [RRPV_LEVELS-1:0] level_way;
   rrpv_t                         rrpv_top;
   rrpv_t                         rrpv_age;
-  way_mask_t                     rrip_match;
+  way_t                          rrip_way;
   repl_state_t                   rrip_state;
+  way_t                          invalid_way;
+  logic                          invalid_any;
   logic        [ PLRU_NODES-1:0] lower_has;
   logic        [ PLRU_NODES-1:0] upper_has;
   logic        [ PLRU_NODES-1:0] plru_bits;
   way_t                          plru_way;
 
-  // Lowest set way of a mask
-  function automatic way_t lowest_way(input way_mask_t mask);
-    way_t way;
-    way = '0;
-    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
-      if (mask[w]) way = way_t'(w);
-    end
-    return way;
-  endfunction
+  // Every branch works from the inputs in parallel: a balanced find-first tree for the
+  // invalid candidates and one for each value level, so the choice is a few muxes after them
 
   assign invalid_cand = i_cand & ~i_valid;
 
-  // Find the highest value among the candidates
+  pt_find_first #(
+    .N(NUM_WAYS)
+  ) u_invalid (
+    .i_bits (invalid_cand),
+    .o_index(invalid_way),
+    .o_any  (invalid_any)
+  );
+
+  // Candidates at each value, and the lowest way of each level
   always_comb begin
-    level_present = '0;
     for (int unsigned w = 0; w < NUM_WAYS; w++) begin
       rrpv[w] = i_state[RRPV_W*w+:RRPV_W];
-      if (i_cand[w]) level_present[rrpv[w]] = 1'b1;
+      for (int unsigned v = 0; v < RRPV_LEVELS; v++) begin
+        level_match[v][w] = i_cand[w] && (rrpv[w] == rrpv_t'(v));
+      end
     end
-    rrpv_top = '0;
-    for (int unsigned v = 1; v < RRPV_LEVELS; v++) begin
-      if (level_present[v]) rrpv_top = rrpv_t'(v);
+  end
+
+  for (genvar v = 0; v < RRPV_LEVELS; v++) begin : g_level_ff
+    pt_find_first #(
+      .N(NUM_WAYS)
+    ) u_level (
+      .i_bits (level_match[v]),
+      .o_index(level_way[v]),
+      .o_any  (level_present[v])
+    );
+  end
+
+  // Highest value present, and the victim at it
+  always_comb begin
+    if (level_present[3]) begin
+      rrpv_top = 2'd3;
+      rrip_way = level_way[3];
+    end else if (level_present[2]) begin
+      rrpv_top = 2'd2;
+      rrip_way = level_way[2];
+    end else if (level_present[1]) begin
+      rrpv_top = 2'd1;
+      rrip_way = level_way[1];
+    end else begin
+      rrpv_top = 2'd0;
+      rrip_way = level_way[0];
     end
     rrpv_age = RRPV_MAX - rrpv_top;
   end
@@ -61,7 +93,6 @@ module pt_repl_select
   // Age every candidate so the victim reaches the top value
   always_comb begin
     for (int unsigned w = 0; w < NUM_WAYS; w++) begin
-      rrip_match[w]                = i_cand[w] && (rrpv[w] == rrpv_top);
       rrip_state[RRPV_W*w+:RRPV_W] = i_cand[w] ? rrpv[w] + rrpv_age : rrpv[w];
     end
   end
@@ -75,15 +106,18 @@ module pt_repl_select
     end
   end
 
-  // Walk the tree, leaving a half that holds no candidate
+  // Walk the tree, leaving a half that holds no candidate. Each level's direction is formed
+  // for every node of the level at once, and the path only selects among them.
   assign plru_bits = i_state[PLRU_NODES-1:0];
 
   always_comb begin
-    way_t node;
+    logic [PLRU_NODES-1:0] go_upper;
+    for (int unsigned n = 0; n < PLRU_NODES; n++) begin
+      go_upper[n] = plru_bits[n] ? upper_has[n] : !lower_has[n];
+    end
     plru_way = '0;
     for (int unsigned level = 0; level < PLRU_LEVELS; level++) begin
-      node     = way_t'((1 << level) - 1) + plru_way;
-      plru_way = {plru_way[WAY_W-2:0], plru_bits[node] ? upper_has[node] : !lower_has[node]};
+      plru_way[WAY_W-1-level] = go_upper[(1<<level)-1+32'(plru_way>>(WAY_W-level))];
     end
   end
 
@@ -92,12 +126,12 @@ module pt_repl_select
     o_found = |i_cand;
     o_way   = '0;
     o_state = i_state;
-    if (|invalid_cand) begin
-      o_way = lowest_way(invalid_cand);
+    if (invalid_any) begin
+      o_way = invalid_way;
     end else if (i_plru) begin
       o_way = plru_way;
     end else begin
-      o_way   = lowest_way(rrip_match);
+      o_way   = rrip_way;
       o_state = rrip_state;
     end
   end

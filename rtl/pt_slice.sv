@@ -1,7 +1,5 @@
 // Cache slice
 
-// The slice number is part of the fixed port list and is not needed inside yet
-/* verilator lint_off UNUSEDPARAM */
 module pt_slice
   import pt_pkg::*;
   import pt_slice_pkg::*;
@@ -39,7 +37,6 @@ module pt_slice
   output wb_entry_t o_wb,
 
   // Set-walker operations, the ways and lines the walker holds, and drain tracking
-  /* verilator lint_off UNUSEDSIGNAL */
   input  logic                        i_wop_valid,
   output logic                        o_wop_ready,
   input  walk_op_t                    i_wop,
@@ -50,7 +47,6 @@ module pt_slice
   input  way_t       [WALK_HOLDS-1:0] i_hold_way,
   input  logic       [WALK_HOLDS-1:0] i_hold_addr_valid,
   input  line_addr_t [WALK_HOLDS-1:0] i_hold_addr,
-  /* verilator lint_on UNUSEDSIGNAL */
   output logic       [  NUM_MSHR-1:0] o_mshr_busy,
   output logic       [  NUM_MSHR-1:0] o_mshr_free,
   output logic                        o_retq_empty,
@@ -71,7 +67,7 @@ module pt_slice
   output logic o_empty
 );
 
-  /* verilator lint_on UNUSEDPARAM */
+
   localparam int unsigned WACK_W = $bits(wr_ack_t);
 
   // MSHR file view
@@ -97,6 +93,50 @@ module pt_slice
   wb_entry_t                     mshr_wb;
   logic                          mshr_idle;
 
+  // Retention queue view
+  logic                          retq_room;
+  logic       [      RETQ_W-1:0] retq_push_idx;
+  logic                          retq_push;
+  retq_push_t                    retq_push_data;
+  logic       [  RETQ_DEPTH-1:0] retq_cam_valid;
+  line_addr_t [  RETQ_DEPTH-1:0] retq_cam_addr;
+  logic       [  RETQ_DEPTH-1:0] retq_resv_valid;
+  set_t       [  RETQ_DEPTH-1:0] retq_resv_set;
+  way_t       [  RETQ_DEPTH-1:0] retq_resv_way;
+  logic       [  RETQ_DEPTH-1:0] retq_victim_valid;
+  line_addr_t [  RETQ_DEPTH-1:0] retq_victim_addr;
+  logic                          retq_pass_valid;
+  logic                          retq_pass_ready;
+  retq_pass_t                    retq_pass;
+  logic                          retq_wb_valid;
+  logic                          retq_wb_ready;
+  wb_entry_t                     retq_wb;
+  logic                          retq_empty;
+  logic       [  RETQ_DEPTH-1:0] retq_cam_valid_q;
+  logic       [  WALK_HOLDS-1:0] hold_addr_valid_q;
+
+  // Pressure and decision
+  set_t       [       SCT_K:0]   prs_set;
+  pressure_t  [       SCT_K:0]   prs;
+  sc_sweep_t                     sweep;
+  logic                          sweep_valid;
+  pressure_t  [     SCT_K-1:0]   low_p;
+  sc_decision_t                  decision;
+  logic                          upd_valid;
+  set_t                          upd_set;
+  logic                          upd_up;
+
+  // Probe queue
+  logic                          probe_room;
+  logic                          probe_push;
+  logic                          probe_valid;
+  logic                          probe_ready;
+  pass_t                         probe_pass;
+  logic                          probe_done;
+  logic                          probe_served;
+  logic       [ PROBE_DEPTH-1:0] probe_hit;
+  logic                          probe_empty;
+
   // WBB view
   logic                          wbb_push_valid;
   logic                          wbb_push_ready;
@@ -111,6 +151,8 @@ module pt_slice
   pass_t                         p0_pass;
   logic                          return_reserve;
   logic                          wack_reserve;
+  logic                          wbb_hold;
+  logic                          wbb_hold_credit;
   logic                          replay_issue;
 
   // Lookup
@@ -123,24 +165,33 @@ module pt_slice
   logic                          inval_valid;
   set_t                          inval_set;
   way_t                          inval_way;
-  logic                          inval_was_valid;
+  victim_info_t                  inval_meta;
+  logic                          inval_meta_ok;
   logic                          p3_valid;
   stage3_t                       p3;
   logic                          p3_victim_valid;
   line_addr_t                    p3_victim_addr;
+  victim_info_t                  p3_victim_info;
+  tag_t                          p3_entry_tag;
 
   // Decision
   logic                          cmd_valid;
   mshr_cmd_t                     cmd;
   logic                          mres_valid;
+  logic                          rres_valid;
   mres_t                         mres;
   logic                          dop_valid;
   dop_t                          dop;
   logic                          victim_read;
+  logic                          victim_read_held;
+  logic                          victim_hold_drop;
   line_addr_t                    victim_read_addr;
   logic                          wbb_credit;
   logic                          state_write;
-  set_state_t                    state_wdata;
+  slice_state_t                  state_wdata;
+  logic                          sct_write;
+  set_t                          sct_wset;
+  sct_row_t                      sct_wrow;
   logic                          wack_push;
   wr_ack_t                       wack_push_data;
   logic                          wack_release;
@@ -179,9 +230,13 @@ module pt_slice
   logic                          data_err_valid;
   err_rep_t                      data_err;
   logic                          data_inj_done;
+  logic                          tag_inj_done;
+  logic                          tag_err_valid;
+  err_rep_t                      tag_err;
   logic                          fill_err_valid;
   err_rep_t                      fill_err;
   inj_t                          data_inj;
+  logic                          fwd_valid;
   mshr_fwd_t                     fwd;
 
   pt_slice_arb u_arb (
@@ -190,10 +245,20 @@ module pt_slice
     .i_inval_valid    (inval_valid),
     .i_inval_set      (inval_set),
     .i_inval_way      (inval_way),
-    .i_inval_was_valid(inval_was_valid),
+    .i_inval_meta     (inval_meta),
+    .i_inval_meta_ok  (inval_meta_ok),
     .i_mop_valid      (mop_valid),
     .o_mop_ready      (mop_ready),
     .i_mop            (mop),
+    .i_retq_valid     (retq_pass_valid),
+    .o_retq_ready     (retq_pass_ready),
+    .i_retq           (retq_pass),
+    .i_probe_valid    (probe_valid),
+    .o_probe_ready    (probe_ready),
+    .i_probe          (probe_pass),
+    .i_wop_valid      (i_wop_valid),
+    .o_wop_ready      (o_wop_ready),
+    .i_wop            (i_wop),
     .i_replay_valid   (replay_issue_valid),
     .i_replay_idx     (replay_issue_idx),
     .i_replay_req     (replay_issue_req),
@@ -205,6 +270,7 @@ module pt_slice
     .i_new_in_flight  (new_in_flight),
     .i_return_free    (return_free),
     .i_wack_free      (wack_free),
+    .i_wbb_hold_credit(wbb_hold_credit),
     .i_p1_valid       (p1_valid),
     .i_p1_set         (p1_set),
     .i_p2_valid       (p2_valid),
@@ -213,96 +279,235 @@ module pt_slice
     .o_pass           (p0_pass),
     .o_return_reserve (return_reserve),
     .o_wack_reserve   (wack_reserve),
+    .o_wbb_hold       (wbb_hold),
     .o_init_done      (init_done)
   );
 
   pt_slice_lookup u_lookup (
-    .i_clk            (i_clk),
-    .i_rst_n          (i_rst_n),
-    .i_cfg            (i_cfg),
-    .i_valid          (p0_valid),
-    .i_pass           (p0_pass),
-    .i_mshr_valid     (mshr_valid),
-    .i_mshr_addr      (mshr_addr),
-    .i_resv_valid     (resv_valid),
-    .i_resv_set       (resv_set),
-    .i_resv_way       (resv_way),
-    .i_victim_valid   (victim_valid),
-    .i_victim_addr    (victim_addr),
-    .i_wbb_valid      (wbb_cam_valid),
-    .i_wbb_addr       (wbb_cam_addr),
-    .i_replay_valid   (replay_valid),
-    .i_replay_addr    (replay_addr),
-    .i_state_write    (state_write),
-    .i_state_wdata    (state_wdata),
-    .o_p1_valid       (p1_valid),
-    .o_p1_set         (p1_set),
-    .o_p2_valid       (p2_valid),
-    .o_p2_set         (p2_set),
-    .o_new_in_flight  (new_in_flight),
-    .o_busy           (pipe_busy),
-    .o_inval_valid    (inval_valid),
-    .o_inval_set      (inval_set),
-    .o_inval_way      (inval_way),
-    .o_inval_was_valid(inval_was_valid),
-    .o_p3_valid       (p3_valid),
-    .o_p3             (p3),
-    .o_p3_victim_valid(p3_victim_valid),
-    .o_p3_victim_addr (p3_victim_addr)
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_cfg              (i_cfg),
+    .i_valid            (p0_valid),
+    .i_pass             (p0_pass),
+    .i_mshr_valid       (mshr_valid),
+    .i_mshr_addr        (mshr_addr),
+    .i_resv_valid       (resv_valid),
+    .i_resv_set         (resv_set),
+    .i_resv_way         (resv_way),
+    .i_victim_valid     (victim_valid),
+    .i_victim_addr      (victim_addr),
+    .i_retq_valid       (retq_cam_valid),
+    .i_retq_addr        (retq_cam_addr),
+    .i_retq_resv_valid  (retq_resv_valid),
+    .i_retq_resv_set    (retq_resv_set),
+    .i_retq_resv_way    (retq_resv_way),
+    .i_retq_victim_valid(retq_victim_valid),
+    .i_retq_victim_addr (retq_victim_addr),
+    .i_hold_valid       (i_hold_valid),
+    .i_hold_set         (i_hold_set),
+    .i_hold_way         (i_hold_way),
+    .i_hold_addr_valid  (i_hold_addr_valid),
+    .i_hold_addr        (i_hold_addr),
+    .i_wbb_valid        (wbb_cam_valid),
+    .i_wbb_addr         (wbb_cam_addr),
+    .i_replay_valid     (replay_valid),
+    .i_replay_addr      (replay_addr),
+    .i_state_write      (state_write),
+    .i_state_wdata      (state_wdata),
+    .i_sct_write        (sct_write),
+    .i_sct_wset         (sct_wset),
+    .i_sct_wrow         (sct_wrow),
+    .o_prs_set          (prs_set),
+    .i_prs              (prs),
+    .i_upd_valid        (upd_valid),
+    .i_upd_set          (upd_set),
+    .i_upd_up           (upd_up),
+    .i_inj              (i_inj),
+    .o_inj_done         (tag_inj_done),
+    .o_p1_valid         (p1_valid),
+    .o_p1_set           (p1_set),
+    .o_p2_valid         (p2_valid),
+    .o_p2_set           (p2_set),
+    .o_new_in_flight    (new_in_flight),
+    .o_busy             (pipe_busy),
+    .o_inval_valid      (inval_valid),
+    .o_inval_set        (inval_set),
+    .o_inval_way        (inval_way),
+    .o_inval_meta       (inval_meta),
+    .o_inval_meta_ok    (inval_meta_ok),
+    .o_err_valid        (tag_err_valid),
+    .o_err              (tag_err),
+    .o_p3_valid         (p3_valid),
+    .o_p3               (p3),
+    .o_p3_victim_valid  (p3_victim_valid),
+    .o_p3_victim_addr   (p3_victim_addr),
+    .o_p3_victim_info   (p3_victim_info),
+    .o_p3_entry_tag     (p3_entry_tag)
+  );
+
+  // Pressure counters, read at P2 and updated at P3
+  pt_sc_pressure u_sc_pressure (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_alpha      (i_cfg.alpha),
+    .i_upd_valid  (upd_valid),
+    .i_upd_set    (upd_set),
+    .i_upd_up     (upd_up),
+    .i_rd_set     (prs_set),
+    .o_rd_p       (prs),
+    .o_sweep      (sweep),
+    .o_sweep_valid(sweep_valid),
+    .o_low_p      (low_p)
+  );
+
+  // Retention decision for the victim of an MSHR select pass in P3
+  pt_sc_decide u_sc_decide (
+    .i_enable         (i_cfg.ret_enable && !i_cfg.noretain),
+    .i_limit          (i_cfg.sct_limit),
+    .i_src_set        (p3.pass.set),
+    .i_src_p          (p3.src_p),
+    .i_victim_valid   (p3_valid && p3.pass.kind == PASS_SELECT && !p3.pass.retq &&
+                       p3.victim_found && p3_victim_valid),
+    .i_victim_retained(p3_victim_info.retained),
+    .i_row            (p3.sct),
+    .i_dest_p         (p3.dest_p),
+    .i_sweep          (sweep),
+    .i_sweep_valid    (sweep_valid),
+    .i_low_p          (low_p),
+    .i_retq_room      (retq_room),
+    .o_decision       (decision)
   );
 
   pt_slice_ctrl u_ctrl (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_cfg           (i_cfg),
-    .i_mem_ready     (i_mem_ready),
-    .i_valid         (p3_valid),
-    .i_p3            (p3),
-    .i_victim_valid  (p3_victim_valid),
-    .i_victim_addr   (p3_victim_addr),
-    .i_mshr_valid    (mshr_valid),
-    .i_rd_mergeable  (mshr_rd_mergeable),
-    .i_wr_mergeable  (mshr_wr_mergeable),
-    .i_alloc_ready   (mshr_alloc_ready),
-    .i_alloc_idx     (mshr_alloc_idx),
-    .i_wbb_credit    (wbb_credit),
-    .o_cmd_valid     (cmd_valid),
-    .o_cmd           (cmd),
-    .o_mres_valid    (mres_valid),
-    .o_mres          (mres),
-    .o_dop_valid     (dop_valid),
-    .o_dop           (dop),
-    .o_victim_read   (victim_read),
-    .o_victim_addr   (victim_read_addr),
-    .o_state_write   (state_write),
-    .o_state_wdata   (state_wdata),
-    .o_wack_valid    (wack_push),
-    .o_wack          (wack_push_data),
-    .o_wack_release  (wack_release),
-    .o_return_release(return_release),
-    .o_replay_push   (replay_push),
-    .o_replay_req    (replay_push_req),
-    .o_replay_requeue(replay_requeue),
-    .o_replay_done   (replay_done),
-    .o_replay_idx    (replay_idx),
-    .o_empty         (o_empty)
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_cfg             (i_cfg),
+    .i_mem_ready       (i_mem_ready),
+    .i_valid           (p3_valid),
+    .i_p3              (p3),
+    .i_victim_valid    (p3_victim_valid),
+    .i_victim_addr     (p3_victim_addr),
+    .i_victim_info     (p3_victim_info),
+    .i_entry_tag       (p3_entry_tag),
+    .i_mshr_valid      (mshr_valid),
+    .i_mshr_addr       (mshr_addr),
+    .i_rd_mergeable    (mshr_rd_mergeable),
+    .i_wr_mergeable    (mshr_wr_mergeable),
+    .i_alloc_ready     (mshr_alloc_ready),
+    .i_alloc_idx       (mshr_alloc_idx),
+    .i_wbb_credit      (wbb_credit),
+    .i_decision        (decision),
+    .i_retq_room       (retq_room),
+    .i_retq_push_idx   (retq_push_idx),
+    .o_retq_push       (retq_push),
+    .o_retq_push_data  (retq_push_data),
+    .i_probe_room      (probe_room),
+    .i_probe_hit       (probe_hit),
+    .o_probe_push      (probe_push),
+    .o_probe_done      (probe_done),
+    .o_probe_served    (probe_served),
+    .o_cmd_valid       (cmd_valid),
+    .o_cmd             (cmd),
+    .o_mres_valid      (mres_valid),
+    .o_rres_valid      (rres_valid),
+    .o_mres            (mres),
+    .o_dop_valid       (dop_valid),
+    .o_dop             (dop),
+    .o_victim_read     (victim_read),
+    .o_victim_read_held(victim_read_held),
+    .o_victim_hold_drop(victim_hold_drop),
+    .o_victim_addr     (victim_read_addr),
+    .o_state_write     (state_write),
+    .o_state_wdata     (state_wdata),
+    .o_sct_write       (sct_write),
+    .o_sct_wset        (sct_wset),
+    .o_sct_wrow        (sct_wrow),
+    .o_upd_valid       (upd_valid),
+    .o_upd_set         (upd_set),
+    .o_upd_up          (upd_up),
+    .o_wack_valid      (wack_push),
+    .o_wack            (wack_push_data),
+    .o_wack_release    (wack_release),
+    .o_return_release  (return_release),
+    .o_replay_push     (replay_push),
+    .o_replay_req      (replay_push_req),
+    .o_replay_requeue  (replay_requeue),
+    .o_replay_done     (replay_done),
+    .o_replay_idx      (replay_idx),
+    .o_wres_valid      (o_wres_valid),
+    .o_wres            (o_wres),
+    .o_evt             (o_evt),
+    .o_empty           (o_empty)
   );
 
-  // Wake replayed requests when an MSHR, victim or WBB entry is released
+  // Probes of home misses with valid pointers
+  pt_slice_probe u_probe (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .o_room     (probe_room),
+    .i_push     (probe_push),
+    .i_push_pass(p3.pass),
+    .i_push_row (p3.sct),
+    .i_push_mshr(mshr_alloc_idx),
+    .o_valid    (probe_valid),
+    .i_ready    (probe_ready),
+    .o_pass     (probe_pass),
+    .i_done     (probe_done),
+    .i_done_idx (p3.pass.probe_idx),
+    .i_served   (probe_served),
+    .o_hit      (probe_hit),
+    .o_empty    (probe_empty)
+  );
+
+  // Retention queue
+  pt_retq u_retq (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_push_valid  (retq_push),
+    .i_push        (retq_push_data),
+    .o_room        (retq_room),
+    .o_push_idx    (retq_push_idx),
+    .i_data_valid  (dres_valid && dres.dst == DDST_RETQ),
+    .i_data        (dres),
+    .o_cam_valid   (retq_cam_valid),
+    .o_cam_addr    (retq_cam_addr),
+    .o_resv_valid  (retq_resv_valid),
+    .o_resv_set    (retq_resv_set),
+    .o_resv_way    (retq_resv_way),
+    .o_victim_valid(retq_victim_valid),
+    .o_victim_addr (retq_victim_addr),
+    .o_pass_valid  (retq_pass_valid),
+    .i_pass_ready  (retq_pass_ready),
+    .o_pass        (retq_pass),
+    .i_res_valid   (rres_valid),
+    .i_res         (mres),
+    .o_wb_valid    (retq_wb_valid),
+    .i_wb_ready    (retq_wb_ready),
+    .o_wb          (retq_wb),
+    .o_empty       (retq_empty)
+  );
+
+  // Wake replayed requests when an MSHR, victim, WBB entry, retention entry or walker line
+  // is released
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mshr_valid_q    <= '0;
-      victim_valid_q  <= '0;
-      wbb_cam_valid_q <= '0;
+      mshr_valid_q      <= '0;
+      victim_valid_q    <= '0;
+      wbb_cam_valid_q   <= '0;
+      retq_cam_valid_q  <= '0;
+      hold_addr_valid_q <= '0;
     end else begin
-      mshr_valid_q    <= mshr_valid;
-      victim_valid_q  <= victim_valid;
-      wbb_cam_valid_q <= wbb_cam_valid;
+      mshr_valid_q      <= mshr_valid;
+      victim_valid_q    <= victim_valid;
+      wbb_cam_valid_q   <= wbb_cam_valid;
+      retq_cam_valid_q  <= retq_cam_valid;
+      hold_addr_valid_q <= i_hold_addr_valid;
     end
   end
 
   assign replay_wake = (|(mshr_valid_q & ~mshr_valid)) || (|(victim_valid_q & ~victim_valid)) ||
-      (|(wbb_cam_valid_q & ~wbb_cam_valid));
+      (|(wbb_cam_valid_q & ~wbb_cam_valid)) || (|(retq_cam_valid_q & ~retq_cam_valid)) ||
+      (|(hold_addr_valid_q & ~i_hold_addr_valid));
 
   pt_replay_queue u_replay_queue (
     .i_clk        (i_clk),
@@ -354,7 +559,7 @@ module pt_slice
     .o_wb_valid    (mshr_wb_valid),
     .i_wb_ready    (mshr_wb_ready),
     .o_wb          (mshr_wb),
-    .i_fwd_valid   (1'b0),
+    .i_fwd_valid   (fwd_valid),
     .i_fwd         (fwd),
     .o_err_valid   (fill_err_valid),
     .o_err         (fill_err),
@@ -363,7 +568,13 @@ module pt_slice
     .o_idle        (mshr_idle)
   );
 
-  assign fwd = '0;
+  // A retained victim forwarded into the MSHR of its line
+  assign fwd_valid   = dres_valid && dres.dst == DDST_FWD;
+  assign fwd.idx     = dres.slot[MSHR_W-1:0];
+  assign fwd.half    = dres.half;
+  assign fwd.dirty   = dres.dirty;
+  assign fwd.poison  = dres.poison;
+  assign fwd.data    = dres.data;
 
   pt_data_array u_data_array (
     .i_clk       (i_clk),
@@ -422,21 +633,28 @@ module pt_slice
   assign o_wack = wr_ack_t'(wack_out);
 
   pt_slice_victim u_victim (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_read      (victim_read),
-    .i_addr      (victim_read_addr),
-    .o_credit    (wbb_credit),
-    .i_dres_valid(dres_valid),
-    .i_dres      (dres),
-    .i_mshr_valid(mshr_wb_valid),
-    .o_mshr_ready(mshr_wb_ready),
-    .i_mshr      (mshr_wb),
-    .o_push_valid(wbb_push_valid),
-    .i_push_ready(wbb_push_ready),
-    .o_push      (wbb_push),
-    .i_free_count(wbb_free_count),
-    .o_idle      (victim_idle)
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_read       (victim_read),
+    .i_read_held  (victim_read_held),
+    .i_addr       (victim_read_addr),
+    .o_credit     (wbb_credit),
+    .i_hold       (wbb_hold),
+    .i_hold_drop  (victim_hold_drop),
+    .o_hold_credit(wbb_hold_credit),
+    .i_dres_valid (dres_valid),
+    .i_dres       (dres),
+    .i_mshr_valid (mshr_wb_valid),
+    .o_mshr_ready (mshr_wb_ready),
+    .i_mshr       (mshr_wb),
+    .i_retq_valid (retq_wb_valid),
+    .o_retq_ready (retq_wb_ready),
+    .i_retq       (retq_wb),
+    .o_push_valid (wbb_push_valid),
+    .i_push_ready (wbb_push_ready),
+    .o_push       (wbb_push),
+    .i_free_count (wbb_free_count),
+    .o_idle       (victim_idle)
   );
 
   pt_wbb u_wbb (
@@ -460,28 +678,28 @@ module pt_slice
       idle_r <= 1'b0;
     end else begin
       idle_r <= !p0_valid && !pipe_busy && (replay_count == '0) && mshr_idle && wbb_idle &&
-          return_empty && wack_empty && victim_idle;
+          return_empty && wack_empty && victim_idle && retq_empty && probe_empty;
     end
   end
 
   assign o_idle      = idle_r;
   assign o_init_done = init_done;
 
-  // Walker interface, not yet served
-  assign o_wop_ready  = 1'b0;
-  assign o_wres_valid = 1'b0;
-  assign o_wres       = '0;
-  assign o_retq_empty = 1'b1;
+  // Walker drain tracking
+  assign o_retq_empty = retq_empty;
   assign o_wbb_count  = (WBB_W + 1)'(NUM_WBB) - wbb_free_count;
   assign o_wbb_pop    = o_wb_valid && i_wb_ready;
 
   // Error reports: data words, tags, fills
-  assign o_err_valid  = {fill_err_valid, 1'b0, data_err_valid};
-  assign o_err[0]     = data_err;
-  assign o_err[1]     = '0;
-  assign o_err[2]     = fill_err;
-  assign o_inj_done   = data_inj_done;
-  assign o_evt        = '0;
+  always_comb begin
+    o_err_valid    = {fill_err_valid, tag_err_valid, data_err_valid};
+    o_err[0]       = data_err;
+    o_err[1]       = tag_err;
+    o_err[1].slice = slice_t'(SLICE_ID);
+    o_err[2]       = fill_err;
+  end
+
+  assign o_inj_done = data_inj_done || tag_inj_done;
 
 `ifndef SYNTHESIS
   // Request crossbar handshake

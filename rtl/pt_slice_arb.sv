@@ -8,14 +8,30 @@ module pt_slice_arb
   input logic i_rst_n,
 
   // Sources, highest priority first
-  input logic i_inval_valid,
-  input set_t i_inval_set,
-  input way_t i_inval_way,
-  input logic i_inval_was_valid,
+  input logic         i_inval_valid,
+  input set_t         i_inval_set,
+  input way_t         i_inval_way,
+  input victim_info_t i_inval_meta,
+  input logic         i_inval_meta_ok,
 
   input  logic i_mop_valid,
   output logic o_mop_ready,
   input  mop_t i_mop,
+
+  input  logic       i_retq_valid,
+  output logic       o_retq_ready,
+  // The pointer slot of a queued line is not needed by its passes
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  retq_pass_t i_retq,
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  input  logic  i_probe_valid,
+  output logic  o_probe_ready,
+  input  pass_t i_probe,
+
+  input  logic     i_wop_valid,
+  output logic     o_wop_ready,
+  input  walk_op_t i_wop,
 
   input  logic                     i_replay_valid,
   input  logic      [REPLAY_W-1:0] i_replay_idx,
@@ -31,6 +47,7 @@ module pt_slice_arb
   input logic [             1:0] i_new_in_flight,
   input logic [RETURN_CNT_W-1:0] i_return_free,
   input logic [  WACK_CNT_W-1:0] i_wack_free,
+  input logic                    i_wbb_hold_credit,
   input logic                    i_p1_valid,
   input set_t                    i_p1_set,
   input logic                    i_p2_valid,
@@ -41,20 +58,30 @@ module pt_slice_arb
   output pass_t o_pass,
   output logic  o_return_reserve,
   output logic  o_wack_reserve,
+  output logic  o_wbb_hold,
 
   output logic o_init_done
 );
 
-  localparam int unsigned NUM_SOURCES = 5;
+  localparam int unsigned NUM_SOURCES = 8;
   localparam int unsigned SRC_INVAL = 0;
   localparam int unsigned SRC_MOP = 1;
-  localparam int unsigned SRC_INIT = 2;
-  localparam int unsigned SRC_REPLAY = 3;
-  localparam int unsigned SRC_NEW = 4;
+  localparam int unsigned SRC_RETQ = 2;
+  localparam int unsigned SRC_PROBE = 3;
+  localparam int unsigned SRC_WALK = 4;
+  localparam int unsigned SRC_INIT = 5;
+  localparam int unsigned SRC_REPLAY = 6;
+  localparam int unsigned SRC_NEW = 7;
+  // Sources whose waiting passes keep their bank and the return path from lower sources
+  localparam logic [NUM_SOURCES-1:0] HOLDERS = 8'b0001_1110;
   localparam int unsigned INIT_DRAIN = 3;
 
   logic  [  NUM_BANKS-1:0][BUSY_W-1:0] bank_busy_r;
+  logic  [  NUM_BANKS-1:0]             bank_probe_r;
+  logic  [  NUM_BANKS-1:0][PROBE_W-1:0] bank_probe_idx_r;
   logic  [     BUSY_W-1:0]             return_busy_r;
+  logic                                return_probe_r;
+  logic  [    PROBE_W-1:0]             return_probe_idx_r;
   logic  [        SET_W:0]             init_count_r;
   logic  [            1:0]             init_drain_r;
   logic                                init_done_r;
@@ -65,16 +92,18 @@ module pt_slice_arb
   logic  [NUM_SOURCES-1:0]             cand_free;
   logic  [NUM_SOURCES-1:0]             cand_ok;
   logic  [NUM_SOURCES-1:0][BANK_W-1:0] cand_bank;
-  set_t  [NUM_SOURCES-1:0]             cand_set;
+  logic  [NUM_SOURCES-1:0]             cand_reads;
+  logic  [NUM_SOURCES-1:0]             cand_slots;
+  logic  [NUM_SOURCES-1:0]             cand_wack;
+  logic  [NUM_SOURCES-1:0]             cand_wbb;
   logic  [NUM_SOURCES-1:0]             set_in_flight;
-  logic                                mop_wait;
-  logic                                hold_bank;
-  logic                                hold_return;
+  logic  [NUM_SOURCES-1:0]             cand_wait;
   logic  [NUM_SOURCES-1:0][BUSY_W-1:0] cand_busy;
   logic  [NUM_SOURCES-1:0]             grant;
   logic  [     BUSY_W-1:0]             grant_busy;
   logic                                grant_bank;
   logic                                grant_return;
+  logic                                grant_probe;
 
   // Build a request pass
   function automatic pass_t req_pass(input line_req_t req, input logic from_replay,
@@ -82,6 +111,8 @@ module pt_slice_arb
     pass_t pass;
     pass             = '0;
     pass.kind        = PASS_REQ;
+    pass.set         = addr_set(req.addr);
+    pass.sct_set     = addr_set(req.addr);
     pass.addr        = req.addr;
     pass.req_kind    = req.kind;
     pass.part        = req.part;
@@ -94,77 +125,109 @@ module pt_slice_arb
     return pass;
   endfunction
 
-  // Bank cycles a pass may take from its command cycle
-  function automatic logic [BUSY_W-1:0] pass_busy(input pass_kind_e kind, input req_kind_e req_kind,
-                                                  input logic full_line);
+  // Bank cycles an access may take from its command cycle
+  function automatic logic [BUSY_W-1:0] access_busy(input req_kind_e req_kind,
+                                                    input logic full_line);
     logic [BUSY_W-1:0] busy;
     busy = '0;
-    unique case (kind)
-      PASS_REQ: begin
-        if (req_kind == REQ_READ) begin
-          busy = BUSY_W'(DATA_RD_BUSY);
-        end else if (is_write(req_kind)) begin
-          busy = full_line ? BUSY_W'(DATA_WR_BUSY) : BUSY_W'(DATA_RMW_BUSY);
-        end
-      end
-      PASS_SELECT:  busy = BUSY_W'(DATA_RD_BUSY);
-      PASS_INSTALL: busy = BUSY_W'(DATA_WR_BUSY);
-      default:      busy = '0;
-    endcase
+    if (req_kind == REQ_READ) begin
+      busy = BUSY_W'(DATA_RD_BUSY);
+    end else if (is_write(req_kind)) begin
+      busy = full_line ? BUSY_W'(DATA_WR_BUSY) : BUSY_W'(DATA_RMW_BUSY);
+    end
     return busy;
   endfunction
 
-  // Passes that may read the data array hold the return path
-  function automatic logic pass_reads(input pass_kind_e kind, input req_kind_e req_kind);
-    return (kind == PASS_SELECT) || (kind == PASS_REQ && req_kind == REQ_READ);
-  endfunction
+  // Resources of each candidate: bank time, the data-array read return (two cycles), return-
+  // queue slots, a write-ack slot, WBB room held from P0
+  always_comb begin
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      cand_busy[s]  = '0;
+      cand_reads[s] = 1'b0;
+      cand_slots[s] = 1'b0;
+      cand_wack[s]  = 1'b0;
+      cand_wbb[s]   = 1'b0;
+      unique case (cand[s].kind)
+        PASS_REQ, PASS_PROBE: begin
+          cand_busy[s]  = access_busy(cand[s].req_kind, &cand[s].wmask);
+          cand_reads[s] = cand[s].req_kind == REQ_READ;
+          cand_slots[s] = cand[s].req_kind == REQ_READ;
+          cand_wack[s]  = cand[s].kind == PASS_REQ && is_write(cand[s].req_kind);
+        end
+        PASS_SELECT: begin
+          cand_busy[s]  = BUSY_W'(DATA_RD_BUSY);
+          cand_reads[s] = 1'b1;
+        end
+        PASS_INSTALL: cand_busy[s] = BUSY_W'(DATA_WR_BUSY);
+        PASS_WALK: begin
+          unique case (cand[s].wop)
+            WOP_CLEAN: begin
+              cand_busy[s]  = BUSY_W'(DATA_RD_BUSY);
+              cand_reads[s] = 1'b1;
+            end
+            WOP_INVAL: begin
+              if (cand[s].writeback) begin
+                cand_busy[s]  = BUSY_W'(DATA_RD_BUSY);
+                cand_reads[s] = 1'b1;
+                cand_wbb[s]   = 1'b1;
+              end
+            end
+            WOP_PRESET: cand_busy[s] = BUSY_W'(DATA_WR_BUSY);
+            default: ;
+          endcase
+        end
+        default: ;
+      endcase
+    end
+  end
 
   // Find candidates whose set is in P1 or P2
   always_comb begin
     for (int s = 0; s < NUM_SOURCES; s++) begin
-      set_in_flight[s] = (i_p1_valid && i_p1_set == cand_set[s]) ||
-          (i_p2_valid && i_p2_set == cand_set[s]);
+      set_in_flight[s] = (i_p1_valid && i_p1_set == cand[s].set) ||
+          (i_p2_valid && i_p2_set == cand[s].set);
     end
   end
 
-  // Check a candidate's bank, return path, queue credits and set interlock
+  // Check a candidate's bank, return path, queue credits and set interlock. A probe may take
+  // a bank or the return path that a probe of its own request holds, because at most one
+  // probe of a request uses the data array.
   always_comb begin
     for (int s = 0; s < NUM_SOURCES; s++) begin
-      cand_busy[s] = pass_busy(cand[s].kind, cand[s].req_kind, &cand[s].wmask);
-      cand_bank[s] = addr_bank(cand[s].addr);
-      cand_set[s]  = addr_set(cand[s].addr);
+      logic own_bank;
+      logic own_return;
+      cand_bank[s] = cand[s].set[BANK_W-1:0];
+      own_bank = cand[s].kind == PASS_PROBE && bank_probe_r[cand_bank[s]] &&
+          bank_probe_idx_r[cand_bank[s]] == cand[s].probe_idx;
+      own_return = cand[s].kind == PASS_PROBE && return_probe_r &&
+          return_probe_idx_r == cand[s].probe_idx;
       cand_free[s] = cand_valid[s];
-      if (cand_busy[s] != '0 && bank_busy_r[cand_bank[s]] != '0) cand_free[s] = 1'b0;
-      if (pass_reads(cand[s].kind, cand[s].req_kind) && return_busy_r != '0) cand_free[s] = 1'b0;
-      if (cand[s].kind == PASS_REQ && cand[s].req_kind == REQ_READ &&
-          i_return_free < RETURN_CNT_W'(2)) begin
-        cand_free[s] = 1'b0;
-      end
-      if (cand[s].kind == PASS_REQ && is_write(cand[s].req_kind) && i_wack_free == '0) begin
-        cand_free[s] = 1'b0;
-      end
+      if (cand_busy[s] != '0 && bank_busy_r[cand_bank[s]] != '0 && !own_bank) cand_free[s] = 1'b0;
+      if (cand_reads[s] && return_busy_r != '0 && !own_return) cand_free[s] = 1'b0;
+      if (cand_slots[s] && i_return_free < RETURN_CNT_W'(2)) cand_free[s] = 1'b0;
+      if (cand_wack[s] && i_wack_free == '0) cand_free[s] = 1'b0;
+      if (cand_wbb[s] && !i_wbb_hold_credit) cand_free[s] = 1'b0;
       // Hold a select pass while a pass on its set is in P1 or P2, so that no state write
       // reaches its set between its state read and its victim choice
       if (cand[s].kind == PASS_SELECT && set_in_flight[s]) cand_free[s] = 1'b0;
     end
   end
 
-  // Keep the bank and the return path of a waiting MSHR pass from lower sources. A select
+  // Keep the bank and the return path of a waiting internal pass from lower sources. A select
   // needs both at once, and lower sources taking one at a time can starve it for good while
   // every MSHR waits for its select. The hold comes from registered inputs only.
-  assign mop_wait    = cand_valid[SRC_MOP] && !cand_free[SRC_MOP];
-  assign hold_bank   = mop_wait && cand_busy[SRC_MOP] != '0;
-  assign hold_return = mop_wait && pass_reads(cand[SRC_MOP].kind, cand[SRC_MOP].req_kind);
-
-  // Apply the hold to lower sources
   always_comb begin
     for (int s = 0; s < NUM_SOURCES; s++) begin
+      cand_wait[s] = HOLDERS[s] && cand_valid[s] && !cand_free[s];
+    end
+    for (int s = 0; s < NUM_SOURCES; s++) begin
       cand_ok[s] = cand_free[s];
-      if (s > SRC_MOP) begin
-        if (hold_bank && cand_busy[s] != '0 && cand_bank[s] == cand_bank[SRC_MOP]) begin
+      for (int h = 0; h < s; h++) begin
+        if (cand_wait[h] && cand_busy[h] != '0 && cand_busy[s] != '0 &&
+            cand_bank[s] == cand_bank[h]) begin
           cand_ok[s] = 1'b0;
         end
-        if (hold_return && pass_reads(cand[s].kind, cand[s].req_kind)) cand_ok[s] = 1'b0;
+        if (cand_wait[h] && cand_reads[h] && cand_reads[s]) cand_ok[s] = 1'b0;
       end
     end
   end
@@ -194,23 +257,65 @@ module pt_slice_arb
     cand_valid = '0;
 
     cand[SRC_INVAL].kind = PASS_INVAL;
+    cand[SRC_INVAL].set = i_inval_set;
     cand[SRC_INVAL].addr = LINE_ADDR_W'(i_inval_set);
     cand[SRC_INVAL].way = i_inval_way;
-    cand[SRC_INVAL].was_valid = i_inval_was_valid;
+    cand[SRC_INVAL].victim = i_inval_meta;
+    cand[SRC_INVAL].meta_ok = i_inval_meta_ok;
+    cand[SRC_INVAL].sct_set = i_inval_meta.src_set;
     cand_valid[SRC_INVAL] = i_inval_valid;
 
     cand[SRC_MOP].kind = (i_mop.kind == MOP_INSTALL) ? PASS_INSTALL : PASS_SELECT;
+    cand[SRC_MOP].set = addr_set(i_mop.addr);
     cand[SRC_MOP].addr = i_mop.addr;
     cand[SRC_MOP].part = i_mop.part;
     cand[SRC_MOP].mshr = i_mop.idx;
     cand[SRC_MOP].way = i_mop.way;
     cand[SRC_MOP].dirty = i_mop.dirty;
+    cand[SRC_MOP].victim = i_mop.victim;
+    cand[SRC_MOP].sct_set = (i_mop.kind == MOP_INSTALL) ? i_mop.victim.src_set :
+        addr_set(i_mop.addr);
     cand[SRC_MOP].poison = i_mop.poison;
     cand[SRC_MOP].wmask = '1;
     cand[SRC_MOP].data = i_mop.data;
     cand_valid[SRC_MOP] = i_mop_valid;
 
+    cand[SRC_RETQ].kind = (i_retq.kind == MOP_INSTALL) ? PASS_INSTALL : PASS_SELECT;
+    cand[SRC_RETQ].retq = 1'b1;
+    cand[SRC_RETQ].set = i_retq.dest;
+    cand[SRC_RETQ].addr = i_retq.addr;
+    cand[SRC_RETQ].part = i_retq.part;
+    cand[SRC_RETQ].mshr = MSHR_W'(i_retq.idx);
+    cand[SRC_RETQ].way = i_retq.way;
+    cand[SRC_RETQ].dirty = i_retq.dirty;
+    cand[SRC_RETQ].victim = i_retq.victim;
+    cand[SRC_RETQ].sct_set = (i_retq.kind == MOP_INSTALL) ? i_retq.victim.src_set :
+        i_retq.src_set;
+    cand[SRC_RETQ].poison = i_retq.poison;
+    cand[SRC_RETQ].wmask = '1;
+    cand[SRC_RETQ].data = i_retq.data;
+    cand_valid[SRC_RETQ] = i_retq_valid;
+
+    cand[SRC_PROBE] = i_probe;
+    cand_valid[SRC_PROBE] = i_probe_valid;
+
+    cand[SRC_WALK].kind = PASS_WALK;
+    cand[SRC_WALK].wop = i_wop.kind;
+    cand[SRC_WALK].hold = i_wop.hold;
+    cand[SRC_WALK].set = i_wop.set;
+    cand[SRC_WALK].way = i_wop.way;
+    cand[SRC_WALK].addr = i_wop.addr;
+    cand[SRC_WALK].part = i_wop.part;
+    cand[SRC_WALK].writeback = i_wop.writeback;
+    cand[SRC_WALK].victim = i_wop.entry;
+    cand[SRC_WALK].meta_ok = 1'b1;
+    cand[SRC_WALK].sct_set = (i_wop.kind == WOP_INVAL) ? i_wop.entry.src_set : i_wop.set;
+    cand[SRC_WALK].wmask = '1;
+    cand_valid[SRC_WALK] = i_wop_valid && init_done_r;
+
     cand[SRC_INIT].kind = PASS_INIT;
+    cand[SRC_INIT].set = init_count_r[SET_W-1:0];
+    cand[SRC_INIT].sct_set = init_count_r[SET_W-1:0];
     cand[SRC_INIT].addr = LINE_ADDR_W'(init_count_r[SET_W-1:0]);
     cand_valid[SRC_INIT] = init_active;
 
@@ -233,48 +338,65 @@ module pt_slice_arb
 
   always_comb begin
     o_pass = '0;
+    grant_busy = '0;
+    grant_return = 1'b0;
     for (int s = 0; s < NUM_SOURCES; s++) begin
-      if (grant[s]) o_pass = cand[s];
+      if (grant[s]) begin
+        o_pass       = cand[s];
+        grant_busy   = cand_busy[s];
+        grant_return = cand_reads[s];
+      end
     end
   end
 
   assign o_valid        = |grant;
   assign o_mop_ready    = grant[SRC_MOP];
+  assign o_retq_ready   = grant[SRC_RETQ];
+  assign o_probe_ready  = grant[SRC_PROBE];
+  assign o_wop_ready    = grant[SRC_WALK];
   assign o_replay_issue = grant[SRC_REPLAY];
   assign o_req_ready    = grant[SRC_NEW];
-
-  always_comb begin
-    grant_busy = '0;
-    for (int s = 0; s < NUM_SOURCES; s++) begin
-      if (grant[s]) grant_busy = cand_busy[s];
-    end
-  end
+  assign grant_probe    = grant[SRC_PROBE];
 
   assign grant_bank       = o_valid && (grant_busy != '0);
-  assign grant_return     = o_valid && pass_reads(o_pass.kind, o_pass.req_kind);
-  assign o_return_reserve = o_valid && o_pass.kind == PASS_REQ && o_pass.req_kind == REQ_READ;
+  assign o_return_reserve = o_valid && (o_pass.kind inside {PASS_REQ, PASS_PROBE}) &&
+      o_pass.req_kind == REQ_READ;
   assign o_wack_reserve   = o_valid && o_pass.kind == PASS_REQ && is_write(o_pass.req_kind);
+  assign o_wbb_hold       = grant[SRC_WALK] && cand_wbb[SRC_WALK];
 
   // Bank and return-path reservations, counted from P0 because every data command leaves
-  // exactly three cycles later at P3
+  // exactly four cycles later, one register after P3
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      bank_busy_r   <= '0;
-      return_busy_r <= '0;
+      bank_busy_r    <= '0;
+      bank_probe_r   <= '0;
+      return_busy_r  <= '0;
+      return_probe_r <= 1'b0;
     end else begin
       for (int b = 0; b < NUM_BANKS; b++) begin
-        if (grant_bank && addr_bank(o_pass.addr) == BANK_W'(b)) begin
-          bank_busy_r[b] <= grant_busy - 1'b1;
+        if (grant_bank && o_pass.set[BANK_W-1:0] == BANK_W'(b)) begin
+          bank_busy_r[b]  <= grant_busy - 1'b1;
+          bank_probe_r[b] <= grant_probe;
         end else if (bank_busy_r[b] != '0) begin
           bank_busy_r[b] <= bank_busy_r[b] - 1'b1;
         end
       end
-      if (grant_return) begin
-        return_busy_r <= BUSY_W'(DATA_RD_BUSY - 1);
+      if (o_valid && grant_return) begin
+        return_busy_r  <= BUSY_W'(DATA_RD_BUSY - 1);
+        return_probe_r <= grant_probe;
       end else if (return_busy_r != '0) begin
         return_busy_r <= return_busy_r - 1'b1;
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (grant_bank && o_pass.set[BANK_W-1:0] == BANK_W'(b)) begin
+        bank_probe_idx_r[b] <= o_pass.probe_idx;
+      end
+    end
+    if (o_valid && grant_return) return_probe_idx_r <= o_pass.probe_idx;
   end
 
 `ifndef SYNTHESIS
@@ -299,7 +421,7 @@ module pt_slice_arb
   // Nothing enters before the walk ends except the walk and MSHR passes
   a_init_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !init_done_r |-> !(grant[SRC_REPLAY] || grant[SRC_NEW]));
+      !init_done_r |-> !(grant[SRC_REPLAY] || grant[SRC_NEW] || grant[SRC_WALK]));
 
   // A waiting MSHR pass is granted within a few cycles, since lower sources keep off its
   // bank and return path

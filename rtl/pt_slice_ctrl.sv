@@ -3,46 +3,76 @@
 module pt_slice_ctrl
   import pt_pkg::*;
   import pt_slice_pkg::*;
+  import pt_sc_pkg::*;
 (
   input logic i_clk,
   input logic i_rst_n,
-  // Decisions use the enable and the policy only
+  // Decisions use the enable, the policy and the set-cooperation fields only
   /* verilator lint_off UNUSEDSIGNAL */
   input cfg_t i_cfg,
   /* verilator lint_on UNUSEDSIGNAL */
   input logic i_mem_ready,
 
-  // Pass in P3
-  input logic       i_valid,
-  input stage3_t    i_p3,
-  input logic       i_victim_valid,
-  input line_addr_t i_victim_addr,
+  // Pass in P3, and the entry of its victim way (selects) or own way (walker)
+  input logic         i_valid,
+  // The pressures of the pass go to the retention decision beside this module
+  /* verilator lint_off UNUSEDSIGNAL */
+  input stage3_t      i_p3,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input logic         i_victim_valid,
+  input line_addr_t   i_victim_addr,
+  input victim_info_t i_victim_info,
+  input tag_t         i_entry_tag,
 
   // MSHR view
-  input logic      [NUM_MSHR-1:0] i_mshr_valid,
-  input logic      [NUM_MSHR-1:0] i_rd_mergeable,
-  input logic      [NUM_MSHR-1:0] i_wr_mergeable,
-  input logic                     i_alloc_ready,
-  input mshr_idx_t                i_alloc_idx,
+  input logic       [NUM_MSHR-1:0] i_mshr_valid,
+  input line_addr_t [NUM_MSHR-1:0] i_mshr_addr,
+  input logic       [NUM_MSHR-1:0] i_rd_mergeable,
+  input logic       [NUM_MSHR-1:0] i_wr_mergeable,
+  input logic                      i_alloc_ready,
+  input mshr_idx_t                 i_alloc_idx,
 
   // WBB room for a dirty victim
   input logic i_wbb_credit,
 
-  // MSHR commands and pass outcomes
+  // Retention decision for the victim of the pass in P3, and the retention queue
+  input  sc_decision_t              i_decision,
+  input  logic                      i_retq_room,
+  input  logic         [RETQ_W-1:0] i_retq_push_idx,
+  output logic                      o_retq_push,
+  output retq_push_t                o_retq_push_data,
+
+  // Probe queue: room for a new request's probes, entries whose probes have hit
+  input  logic                       i_probe_room,
+  input  logic       [PROBE_DEPTH-1:0] i_probe_hit,
+  output logic                       o_probe_push,
+  output logic                       o_probe_done,
+  output logic                       o_probe_served,
+
+  // MSHR commands and pass outcomes, to the MSHR file or the retention queue
   output logic      o_cmd_valid,
   output mshr_cmd_t o_cmd,
   output logic      o_mres_valid,
+  output logic      o_rres_valid,
   output mres_t     o_mres,
 
   // Data array command
   output logic       o_dop_valid,
   output dop_t       o_dop,
   output logic       o_victim_read,
+  output logic       o_victim_read_held,
+  output logic       o_victim_hold_drop,
   output line_addr_t o_victim_addr,
 
-  // State write
-  output logic       o_state_write,
-  output set_state_t o_state_wdata,
+  // State and SCT writes, pressure update
+  output logic         o_state_write,
+  output slice_state_t o_state_wdata,
+  output logic         o_sct_write,
+  output set_t         o_sct_wset,
+  output sct_row_t     o_sct_wrow,
+  output logic         o_upd_valid,
+  output set_t         o_upd_set,
+  output logic         o_upd_up,
 
   // Write acks and queue credits
   output logic    o_wack_valid,
@@ -56,6 +86,13 @@ module pt_slice_ctrl
   output logic                     o_replay_requeue,
   output logic                     o_replay_done,
   output logic      [REPLAY_W-1:0] o_replay_idx,
+
+  // Set-walker results
+  output logic      o_wres_valid,
+  output walk_res_t o_wres,
+
+  // Counter events
+  output slice_evt_t o_evt,
 
   output logic o_empty
 );
@@ -77,16 +114,48 @@ module pt_slice_ctrl
   logic                           no_mshr;
   logic                           err_write;
   logic                           mem_err;
+  logic                           allocating;
+  logic                           ptr_any;
+  logic                           probe_need;
   logic                           alloc;
   logic                           replay;
   logic                           replayed_d1_r;
   logic                           replayed_d2_r;
 
+  logic                           probe;
+  logic                           probe_live;
+  logic                           probe_hit;
+  logic                           probe_miss_last;
+  logic                           probe_hit_d1_r;
+  mshr_idx_t                      probe_hit_idx_r;
+
   logic                           select;
   logic                           install;
+  logic                           vdirty;
+  logic                           vret;
+  logic         [ NUM_MSHR-1:0] fwd_vec;
+  logic                           fwd_any;
+  mshr_idx_t                      fwd_idx;
+  logic                           fwd;
+  logic                           retain;
   logic                           need_wb;
   logic                           retry;
   logic                           selected;
+
+  logic                           inval;
+  logic                           init;
+  logic                           walk;
+  logic                           walk_busy;
+  logic                           walk_inspect;
+  logic                           walk_clean;
+  logic                           walk_inval;
+  logic                           walk_preset;
+  logic                           clean_read;
+  logic                           clean_retry;
+  logic                           inval_read;
+  way_t                           pway;
+  logic                           way_valid;
+  part_t                          way_part;
 
   logic                           dop_valid;
   dop_t                           dop;
@@ -100,7 +169,10 @@ module pt_slice_ctrl
   logic        [LINE_COUNT_W-1:0] line_count_r;
 
   assign pass = i_p3.pass;
-  assign set = addr_set(pass.addr);
+  assign set  = pass.set;
+  assign pway = pass.way;
+  assign way_valid = i_p3.state.valid[pway];
+  assign way_part  = i_p3.state.part[pway];
 
   // Only a miss inside the live CAR window can reach the slice while memory is not ready
   // and must be answered with an error. Other requests were accepted while memory was
@@ -119,7 +191,7 @@ module pt_slice_ctrl
   assign older_replayed = (i_p3.older_p2 && replayed_d1_r) || (i_p3.older_p3 && replayed_d2_r);
 
   assign hazard = !access || i_p3.victim_hit || i_p3.wbb_hit || i_p3.replay_hit ||
-      older_replayed || (i_p3.mshr_hit && !mshr_ok);
+      i_p3.retq_hit || i_p3.hold_hit || older_replayed || (i_p3.mshr_hit && !mshr_ok);
 
   // A hit needs no MSHR for its line; a line being installed has one until it is freed
   assign serve_hit = req && !hazard && i_p3.hit && !i_p3.mshr_hit;
@@ -130,8 +202,18 @@ module pt_slice_ctrl
   assign merge_wr = miss && mshr_ok && write && i_wr_mergeable[i_p3.mshr_idx];
   assign no_mshr = miss && !i_p3.mshr_hit;
   assign err_write = no_mshr && write && mem_err;
-  assign alloc = no_mshr && !err_write && i_alloc_ready;
+
+  // A home miss with a valid pointer probes the retained copies, from an MSHR allocated in
+  // the probing state; without room in the probe queue it replays
+  always_comb begin
+    ptr_any = 1'b0;
+    for (int k = 0; k < SCT_K; k++) ptr_any |= i_p3.sct[k].valid;
+  end
+
+  assign probe_need = ptr_any;
+  assign alloc = no_mshr && !err_write && i_alloc_ready && (!probe_need || i_probe_room);
   assign replay = req && !(serve_hit || merge_rd || merge_wr || err_write || alloc);
+  assign allocating = i_cfg.enable && pass.req_kind != REQ_WRITE_NA && !i_p3.part_empty;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -143,38 +225,107 @@ module pt_slice_ctrl
     end
   end
 
-  // Select and install passes
-  assign select   = i_valid && pass.kind == PASS_SELECT;
-  assign install  = i_valid && pass.kind == PASS_INSTALL;
-  assign need_wb  = i_p3.victim_found && i_victim_valid && i_p3.state.dirty[i_p3.victim_way];
+  // Probes: a hit serves the request in place; probes after a hit of their request are
+  // dropped; the last probe's miss ends the probing state
+  assign probe           = i_valid && pass.kind == PASS_PROBE;
+  assign probe_live      = probe && !i_probe_hit[pass.probe_idx];
+  assign probe_hit       = probe_live && i_p3.hit;
+  assign probe_miss_last = probe_live && !i_p3.hit && pass.probe_last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      probe_hit_d1_r <= 1'b0;
+    end else begin
+      probe_hit_d1_r <= probe_hit;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    probe_hit_idx_r <= pass.mshr;
+  end
+
+  // Select passes: a retained victim whose line has a valid MSHR is forwarded into it, a
+  // victim of an MSHR select may be retained, and a dirty victim otherwise needs WBB room
+  assign select = i_valid && pass.kind == PASS_SELECT;
+  assign install = i_valid && pass.kind == PASS_INSTALL;
+  assign vdirty = i_p3.state.dirty[i_p3.victim_way];
+  assign vret = i_victim_info.retained;
+
+  // The entry that took a probe hit in the last cycle has left the CAM by now, but its valid
+  // bit is dropped here as well
+  always_comb begin
+    for (int m = 0; m < NUM_MSHR; m++) begin
+      fwd_vec[m] = i_mshr_valid[m] && (i_mshr_addr[m] == i_victim_addr) &&
+          !(probe_hit_d1_r && probe_hit_idx_r == MSHR_W'(m));
+    end
+    fwd_idx = '0;
+    for (int m = 0; m < NUM_MSHR; m++) begin
+      if (fwd_vec[m]) fwd_idx |= MSHR_W'(m);
+    end
+  end
+
+  assign fwd_any  = |fwd_vec;
+  assign fwd      = select && i_p3.victim_found && i_victim_valid && vret && fwd_any;
+  assign retain   = select && !pass.retq && i_p3.victim_found && i_victim_valid && !vret &&
+      i_decision.retain;
+  assign need_wb  = select && i_p3.victim_found && i_victim_valid && vdirty && !fwd && !retain;
   assign retry    = need_wb && !i_wbb_credit;
   assign selected = select && i_p3.victim_found && !retry;
 
+  // Other passes
+  assign inval        = i_valid && pass.kind == PASS_INVAL;
+  assign init         = i_valid && pass.kind == PASS_INIT;
+  assign walk         = i_valid && pass.kind == PASS_WALK;
+  assign walk_inspect = walk && pass.wop == WOP_INSPECT;
+  assign walk_busy    = walk_inspect ? i_p3.way_resv : !i_p3.inval_done;
+  assign walk_clean   = walk && pass.wop == WOP_CLEAN && !walk_busy;
+  assign walk_inval   = walk && pass.wop == WOP_INVAL && !walk_busy;
+  assign walk_preset  = walk && pass.wop == WOP_PRESET && !walk_busy;
+  assign clean_read   = walk_clean && way_valid && i_victim_valid && i_p3.state.dirty[pway];
+  assign clean_retry  = clean_read && !i_wbb_credit;
+  assign inval_read   = walk_inval && pass.writeback && way_valid && i_p3.state.dirty[pway];
+
   // MSHR command
   always_comb begin
-    o_cmd_valid   = alloc || merge_rd || merge_wr;
-    o_cmd         = '0;
-    o_cmd.cmd     = alloc ? MCMD_ALLOC : (merge_rd ? MCMD_MERGE_RD : MCMD_MERGE_WR);
-    o_cmd.idx     = alloc ? i_alloc_idx : i_p3.mshr_idx;
-    o_cmd.kind    = pass.req_kind;
-    o_cmd.addr    = pass.addr;
-    o_cmd.part    = pass.part;
+    o_cmd_valid  = 1'b0;
+    o_cmd        = '0;
+    o_cmd.kind   = pass.req_kind;
+    o_cmd.addr   = pass.addr;
+    o_cmd.part   = pass.part;
+    o_cmd.port   = pass.port;
+    o_cmd.tag    = pass.tag;
+    o_cmd.wmask  = pass.wmask;
+    o_cmd.wdata  = pass.data;
     o_cmd.noalloc = !i_cfg.enable || pass.req_kind == REQ_WRITE_NA || i_p3.part_empty;
     o_cmd.mem_err = mem_err;
-    o_cmd.port    = pass.port;
-    o_cmd.tag     = pass.tag;
-    o_cmd.wmask   = pass.wmask;
-    o_cmd.wdata   = pass.data;
+    o_cmd.probing = alloc && probe_need;
+    o_cmd.read_now = i_cfg.probe_parallel;
+    if (alloc || merge_rd || merge_wr) begin
+      o_cmd_valid = 1'b1;
+      o_cmd.cmd   = alloc ? MCMD_ALLOC : (merge_rd ? MCMD_MERGE_RD : MCMD_MERGE_WR);
+      o_cmd.idx   = alloc ? i_alloc_idx : i_p3.mshr_idx;
+    end else if (probe_hit || probe_miss_last) begin
+      o_cmd_valid = 1'b1;
+      o_cmd.cmd   = probe_hit ? MCMD_PROBE_HIT : MCMD_PROBE_MISS;
+      o_cmd.idx   = pass.mshr;
+    end else if (fwd && selected) begin
+      o_cmd_valid = 1'b1;
+      o_cmd.cmd   = MCMD_FWD;
+      o_cmd.idx   = fwd_idx;
+      o_cmd.addr  = i_victim_addr;
+    end
   end
 
-  // Pass outcome
+  // Pass outcome, to the MSHR file or the retention queue
   always_comb begin
-    o_mres_valid        = select || install;
-    o_mres              = '0;
-    o_mres.idx          = pass.mshr;
-    o_mres.way          = select ? i_p3.victim_way : pass.way;
+    o_mres_valid = (select || install) && !pass.retq;
+    o_rres_valid = (select || install) && pass.retq;
+    o_mres = '0;
+    o_mres.idx = pass.mshr;
+    o_mres.way = select ? i_p3.victim_way : pass.way;
     o_mres.victim_valid = selected && i_victim_valid;
-    o_mres.victim_addr  = i_victim_addr;
+    o_mres.victim_addr = i_victim_addr;
+    o_mres.victim = selected ? i_victim_info : '0;
     if (install) begin
       o_mres.kind = i_p3.install_ok ? MRES_INSTALLED : MRES_REJECTED;
     end else if (!i_p3.victim_found) begin
@@ -186,7 +337,22 @@ module pt_slice_ctrl
     end
   end
 
-  // Data command: read hit, write hit, victim read-out or install
+  // Retention queue push
+  assign o_retq_push              = retain;
+  assign o_retq_push_data.addr    = i_victim_addr;
+  assign o_retq_push_data.src_set = set;
+  assign o_retq_push_data.dest    = i_decision.dest;
+  assign o_retq_push_data.slot    = i_decision.slot;
+  assign o_retq_push_data.part    = i_victim_info.part;
+  assign o_retq_push_data.dirty   = vdirty;
+
+  // Probe queue
+  assign o_probe_push   = alloc && probe_need;
+  assign o_probe_done   = probe;
+  assign o_probe_served = probe_hit;
+
+  // Data command: read or write hit, probe hit, victim read-out, install, walker read-out
+  // or preset
   always_comb begin
     dop_valid = 1'b0;
     dop       = '0;
@@ -196,7 +362,7 @@ module pt_slice_ctrl
     dop.slot  = pass.tag;
     dop.wmask = pass.wmask;
     dop.wdata = pass.data;
-    if (serve_hit) begin
+    if (serve_hit || probe_hit) begin
       dop_valid = 1'b1;
       dop.way   = i_p3.hit_way;
       dop.dst   = DDST_RESP;
@@ -205,17 +371,42 @@ module pt_slice_ctrl
       end else begin
         dop.kind = full_line ? DOP_WRITE : DOP_WRITE_PARTIAL;
       end
-    end else if (selected && need_wb) begin
+    end else if (selected && (retain || fwd || need_wb)) begin
       dop_valid = 1'b1;
       dop.kind  = DOP_READ;
       dop.way   = i_p3.victim_way;
-      dop.dst   = DDST_VICTIM;
+      dop.addr  = i_victim_addr;
+      dop.dirty = vdirty;
+      if (retain) begin
+        dop.dst  = DDST_RETQ;
+        dop.slot = ROB_W'(i_retq_push_idx);
+      end else if (fwd) begin
+        dop.dst  = DDST_FWD;
+        dop.slot = ROB_W'(fwd_idx);
+      end else begin
+        dop.dst = DDST_VICTIM;
+      end
     end else if (install && i_p3.install_ok) begin
       dop_valid  = 1'b1;
       dop.kind   = DOP_WRITE;
-      dop.way    = pass.way;
+      dop.way    = pway;
       dop.dst    = DDST_RESP;
+      dop.wmask  = '1;
       dop.poison = pass.poison;
+    end else if ((clean_read && !clean_retry) || inval_read) begin
+      dop_valid = 1'b1;
+      dop.kind  = DOP_READ;
+      dop.way   = pway;
+      dop.dst   = DDST_VICTIM;
+      dop.addr  = clean_read ? i_victim_addr : pass.addr;
+      dop.dirty = 1'b1;
+    end else if (walk_preset) begin
+      dop_valid = 1'b1;
+      dop.kind  = DOP_WRITE;
+      dop.way   = pway;
+      dop.dst   = DDST_RESP;
+      dop.wmask = '1;
+      dop.wdata = '0;
     end
   end
 
@@ -233,12 +424,17 @@ module pt_slice_ctrl
     if (dop_valid) o_dop <= dop;
   end
 
-  assign o_victim_read = selected && need_wb;
-  assign o_victim_addr = i_victim_addr;
+  // Victim read-outs into the WBB: a select's or a clean's takes its room now, a walker
+  // invalidation's took it at P0 and gives it back when it reads nothing
+  assign o_victim_read      = (selected && need_wb) || (clean_read && !clean_retry);
+  assign o_victim_read_held = inval_read;
+  assign o_victim_hold_drop = walk && pass.wop == WOP_INVAL && pass.writeback && !inval_read;
+  assign o_victim_addr      = inval_read ? pass.addr : i_victim_addr;
 
-  // State write: replacement update, dirty bits, init and invalidation
-  assign repl_hit      = pass.kind == PASS_REQ;
-  assign repl_way      = install ? pass.way : i_p3.hit_way;
+  // State write: replacement update, valid bits with partitions, dirty bits, init and
+  // invalidations
+  assign repl_hit = pass.kind inside {PASS_REQ, PASS_PROBE};
+  assign repl_way = (pass.kind inside {PASS_INSTALL, PASS_WALK}) ? pway : i_p3.hit_way;
 
   pt_repl_update u_repl_update (
     .i_plru (i_cfg.policy_plru),
@@ -251,7 +447,7 @@ module pt_slice_ctrl
   always_comb begin
     o_state_write = 1'b0;
     o_state_wdata = i_p3.state;
-    if (serve_hit) begin
+    if (serve_hit || probe_hit) begin
       o_state_write      = 1'b1;
       o_state_wdata.repl = repl_updated;
       if (write) o_state_wdata.dirty[i_p3.hit_way] = 1'b1;
@@ -259,17 +455,58 @@ module pt_slice_ctrl
       o_state_write      = 1'b1;
       o_state_wdata.repl = i_p3.victim_repl;
     end else if (install) begin
-      o_state_write                 = 1'b1;
-      o_state_wdata.dirty[pass.way] = i_p3.install_ok && pass.dirty;
+      o_state_write              = 1'b1;
+      o_state_wdata.valid[pway]  = i_p3.install_ok;
+      o_state_wdata.part[pway]   = pass.part;
+      o_state_wdata.dirty[pway]  = i_p3.install_ok && pass.dirty;
       if (i_p3.install_ok) o_state_wdata.repl = repl_updated;
-    end else if (i_valid && pass.kind == PASS_INIT) begin
+    end else if (init) begin
       o_state_write = 1'b1;
       o_state_wdata = '0;
-    end else if (i_valid && pass.kind == PASS_INVAL && i_p3.inval_done) begin
-      o_state_write                 = 1'b1;
-      o_state_wdata.dirty[pass.way] = 1'b0;
+    end else if ((inval && i_p3.inval_done) || walk_inval) begin
+      o_state_write             = 1'b1;
+      o_state_wdata.valid[pway] = 1'b0;
+      o_state_wdata.dirty[pway] = 1'b0;
+    end else if (clean_read && !clean_retry) begin
+      o_state_write             = 1'b1;
+      o_state_wdata.dirty[pway] = 1'b0;
+    end else if (walk_preset) begin
+      o_state_write             = 1'b1;
+      o_state_wdata.valid[pway] = 1'b1;
+      o_state_wdata.part[pway]  = pass.part;
+      o_state_wdata.dirty[pway] = 1'b1;
+      o_state_wdata.repl        = repl_updated;
     end
   end
+
+  // SCT write: a retention creates or counts up the home row's pointer; a retention select
+  // without a way gives the count back; removing a retained line counts its source row down
+  always_comb begin
+    o_sct_write = 1'b0;
+    o_sct_wset  = pass.sct_set;
+    o_sct_wrow  = i_p3.sct;
+    if (retain) begin
+      o_sct_write = 1'b1;
+      o_sct_wrow  = sct_inc(i_p3.sct, i_decision.slot, i_decision.new_ptr, i_decision.dest);
+    end else if (select && pass.retq && !i_p3.victim_found) begin
+      o_sct_write = 1'b1;
+      o_sct_wrow  = sct_dec(i_p3.sct, set);
+    end else if (install && pass.victim.valid && pass.victim.retained) begin
+      o_sct_write = 1'b1;
+      o_sct_wrow  = sct_dec(i_p3.sct, set);
+    end else if ((inval && i_p3.inval_done && pass.meta_ok && way_valid) || walk_inval) begin
+      o_sct_write = pass.victim.valid && pass.victim.retained;
+      o_sct_wrow  = sct_dec(i_p3.sct, set);
+    end else if (init) begin
+      o_sct_write = 1'b1;
+      o_sct_wrow  = '0;
+    end
+  end
+
+  // Pressure: a home hit of an access counts down, a home miss of an allocating access up
+  assign o_upd_valid = serve_hit || ((merge_rd || merge_wr || alloc || err_write) && allocating);
+  assign o_upd_set   = set;
+  assign o_upd_up    = !serve_hit;
 
   // Write ack at commit; a miss while memory is not ready is answered with an error
   assign o_wack_valid     = req && write && (serve_hit || merge_wr || alloc || err_write);
@@ -279,7 +516,8 @@ module pt_slice_ctrl
   assign o_wack_release   = req && write;
 
   // Reads that do not read the data array give back their return-queue slots
-  assign o_return_release = req && pass.req_kind == REQ_READ && !serve_hit;
+  assign o_return_release = (req && pass.req_kind == REQ_READ && !serve_hit) ||
+      (probe && pass.req_kind == REQ_READ && !probe_hit);
 
   // Replay queue
   assign o_replay_push    = replay && !pass.from_replay;
@@ -298,17 +536,54 @@ module pt_slice_ctrl
     o_replay_req.wdata = pass.data;
   end
 
-  // Count valid lines: a victim leaves at its select, a line arrives at its install. The
-  // invalidation of a way with a tag error counts down even when an install already owns
-  // the way, because the select treated that way as invalid.
-  assign line_inc = install && i_p3.install_ok;
-  assign line_dec = (selected && i_victim_valid) ||
-      (i_valid && pass.kind == PASS_INVAL && pass.was_valid);
+  // Walker results, in pass order. The entry comes from the corrected meta code; with an
+  // uncorrectable code its valid bit and partition come from the state RAM.
+  always_comb begin
+    o_wres_valid = walk;
+    o_wres       = '0;
+    o_wres.hold  = pass.hold;
+    if (walk_busy) begin
+      o_wres.kind = WRES_BUSY;
+    end else if (walk_clean && clean_retry) begin
+      o_wres.kind = WRES_RETRY;
+    end else begin
+      o_wres.kind = WRES_DONE;
+    end
+    if (walk_inspect) begin
+      o_wres.entry.valid    = way_valid;
+      o_wres.entry.retained = way_valid && i_victim_info.retained;
+      o_wres.entry.src_set  = i_victim_info.src_set;
+      o_wres.entry.part     = way_part;
+      o_wres.tag            = i_entry_tag;
+      o_wres.dirty          = way_valid && i_p3.state.dirty[pway];
+      o_wres.sct            = i_p3.sct;
+    end
+  end
+
+  // Counter events. Occupancy follows the valid bits of the state RAM, which every tag write
+  // that adds or removes a line updates.
+  always_comb begin
+    o_evt             = '0;
+    o_evt.access_part = pass.part;
+    o_evt.hit         = serve_hit;
+    o_evt.miss        = (merge_rd || merge_wr || alloc || err_write) && allocating;
+    o_evt.ret_hit     = probe_hit;
+    o_evt.ret_insert  = install && pass.retq && i_p3.install_ok;
+    o_evt.occ_inc     = (install && i_p3.install_ok) || walk_preset;
+    o_evt.inc_part    = pass.part;
+    o_evt.occ_dec     = way_valid && (install || walk_preset || walk_inval ||
+                                      (inval && i_p3.inval_done));
+    o_evt.dec_part    = way_part;
+  end
+
+  // Count valid lines for o_empty
+  assign line_inc = o_evt.occ_inc;
+  assign line_dec = o_evt.occ_dec;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       line_count_r <= '0;
-    end else if (i_valid && pass.kind == PASS_INIT) begin
+    end else if (init) begin
       line_count_r <= '0;
     end else begin
       line_count_r <= line_count_r + LINE_COUNT_W'(line_inc) - LINE_COUNT_W'(line_dec);
@@ -334,6 +609,14 @@ module pt_slice_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) req |-> $onehot(
       {serve_hit, merge_rd, merge_wr, err_write, alloc, replay}
   ));
+
+  // At most one MSHR holds a line
+  a_fwd_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) select |-> $onehot0(fwd_vec));
+
+  // A retention needs room in the queue, and never moves a retained line again
+  a_retain_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) retain |-> i_retq_room && !vret);
 
   // The line count never wraps
   a_count_range :

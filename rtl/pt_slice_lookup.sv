@@ -24,15 +24,45 @@ module pt_slice_lookup
   input logic       [NUM_MSHR-1:0] i_victim_valid,
   input line_addr_t [NUM_MSHR-1:0] i_victim_addr,
 
+  // Retention-queue entries
+  input logic       [RETQ_DEPTH-1:0] i_retq_valid,
+  input line_addr_t [RETQ_DEPTH-1:0] i_retq_addr,
+  input logic       [RETQ_DEPTH-1:0] i_retq_resv_valid,
+  input set_t       [RETQ_DEPTH-1:0] i_retq_resv_set,
+  input way_t       [RETQ_DEPTH-1:0] i_retq_resv_way,
+  input logic       [RETQ_DEPTH-1:0] i_retq_victim_valid,
+  input line_addr_t [RETQ_DEPTH-1:0] i_retq_victim_addr,
+
+  // Set-walker holds
+  input logic       [WALK_HOLDS-1:0] i_hold_valid,
+  input set_t       [WALK_HOLDS-1:0] i_hold_set,
+  input way_t       [WALK_HOLDS-1:0] i_hold_way,
+  input logic       [WALK_HOLDS-1:0] i_hold_addr_valid,
+  input line_addr_t [WALK_HOLDS-1:0] i_hold_addr,
+
   // WBB and replay-queue entries
   input logic       [     NUM_WBB-1:0] i_wbb_valid,
   input line_addr_t [     NUM_WBB-1:0] i_wbb_addr,
   input logic       [REPLAY_DEPTH-1:0] i_replay_valid,
   input line_addr_t [REPLAY_DEPTH-1:0] i_replay_addr,
 
-  // State write from P3
-  input logic       i_state_write,
-  input set_state_t i_state_wdata,
+  // State and SCT writes from P3
+  input logic         i_state_write,
+  input slice_state_t i_state_wdata,
+  input logic         i_sct_write,
+  input set_t         i_sct_wset,
+  input sct_row_t     i_sct_wrow,
+
+  // Pressure reads at P2 (home set, then the row's destinations), and the update from P3
+  output set_t      [SCT_K:0] o_prs_set,
+  input  pressure_t [SCT_K:0] i_prs,
+  input  logic                i_upd_valid,
+  input  set_t                i_upd_set,
+  input  logic                i_upd_up,
+
+  // Tag error injection: flip bits of the next tag entry written
+  input  inj_t i_inj,
+  output logic o_inj_done,
 
   // Pipeline view for the arbiter
   output logic       o_p1_valid,
@@ -42,83 +72,115 @@ module pt_slice_lookup
   output logic [1:0] o_new_in_flight,
   output logic       o_busy,
 
-  // Tag invalidation request, taken by the arbiter in the next cycle
-  output logic o_inval_valid,
-  output set_t o_inval_set,
-  output way_t o_inval_way,
-  output logic o_inval_was_valid,
+  // Tag invalidation request, taken by the arbiter in the next cycle, and its error report
+  output logic         o_inval_valid,
+  output set_t         o_inval_set,
+  output way_t         o_inval_way,
+  output victim_info_t o_inval_meta,
+  output logic         o_inval_meta_ok,
+  output logic         o_err_valid,
+  output err_rep_t     o_err,
 
-  // Pass in P3
-  output logic       o_p3_valid,
-  output stage3_t    o_p3,
-  output logic       o_p3_victim_valid,
-  output line_addr_t o_p3_victim_addr
+  // Pass in P3, with the entry of its victim way (select passes) or of its own way (walker
+  // passes): the line is valid and readable, its address, and its meta fields as corrected
+  output logic         o_p3_valid,
+  output stage3_t      o_p3,
+  output logic         o_p3_victim_valid,
+  output line_addr_t   o_p3_victim_addr,
+  output victim_info_t o_p3_victim_info,
+  output tag_t         o_p3_entry_tag
 );
 
   // Stage registers
-  logic                       p1_valid_r;
-  pass_t                      p1_pass_r;
-  logic                       p2_valid_r;
-  pass_t                      p2_pass_r;
-  logic                       p2_install_ok_r;
-  logic                       p2_inval_done_r;
-  logic                       p3_valid_r;
-  stage3_t                    p3_r;
-  tag_t        [NUM_WAYS-1:0] p3_tags_r;
-  way_mask_t                  p3_way_ok_r;
+  logic                                          p1_valid_r;
+  pass_t                                         p1_pass_r;
+  logic                                          p2_valid_r;
+  pass_t                                         p2_pass_r;
+  logic                                          p2_install_ok_r;
+  logic                                          p2_write_done_r;
+  logic                                          p3_valid_r;
+  stage3_t                                       p3_r;
+  tag_t         [NUM_WAYS-1:0]                   p3_tags_r;
+  tag_meta_t    [NUM_WAYS-1:0]                   p3_meta_r;
+  way_mask_t                                     p3_line_ok_r;
+  way_mask_t                                     p3_meta_ok_r;
 
   // P1 signals
-  set_t                       p1_set;
-  logic                       p1_lookup;
-  way_mask_t                  p1_alloc_ways;
-  logic                       p1_install_ok;
-  logic                       p1_way_busy;
-  way_mask_t                  p1_write_ways;
-  slice_tag_t                 p1_wentry;
-  tag_meta_t                  p1_meta;
+  set_t                                          p1_set;
+  logic                                          p1_lookup;
+  way_mask_t                                     p1_alloc_ways;
+  logic                                          p1_install_ok;
+  logic                                          p1_way_busy;
+  logic                                          p1_way_held;
+  logic                                          p1_line_busy;
+  logic                                          p1_write_done;
+  way_mask_t                                     p1_write_ways;
+  slice_tag_t                                    p1_wentry;
+  slice_tag_t                                    p1_wentry_inj;
+  tag_meta_t                                     p1_meta;
 
   // P2 signals
-  set_t                       p2_set;
-  logic                       p2_lookup;
-  tag_t        [NUM_WAYS-1:0] p2_tag;
-  tag_meta_t   [NUM_WAYS-1:0] p2_meta;
-  way_mask_t                  p2_raw_valid;
-  way_mask_t                  p2_tag_err;
-  way_mask_t                  p2_meta_err;
-  way_mask_t                  p2_way_ok;
-  way_mask_t                  p2_hit_ways;
-  way_mask_t                  p2_err_ways;
-  way_t                       p2_hit_way;
-  way_t                       p2_err_way;
-  set_state_t                 p2_state;
-  set_state_t                 p2_ram_state;
-  way_mask_t                  p2_alloc_ways_r;
-  way_mask_t                  p2_cand;
-  logic                       p2_victim_found;
-  way_t                       p2_victim_way;
-  repl_state_t                p2_victim_repl;
-  logic                       p2_victim_hit;
-  logic                       p2_inval_blocked;
-  way_mask_t                  inval_raw_valid_r;
-  logic                       cam_mshr_hit;
-  mshr_idx_t                  cam_mshr_idx;
-  logic                       cam_victim_hit;
-  logic                       cam_wbb_hit;
-  logic                       cam_replay_hit;
-  logic                       cam_older_p2;
-  logic                       cam_older_p3;
-  way_mask_t                  cam_resv_ways;
+  set_t                                          p2_set;
+  logic                                          p2_lookup;
+  logic                                          p2_probe;
+  tag_t         [NUM_WAYS-1:0]                   p2_tag;
+  tag_meta_t    [NUM_WAYS-1:0]                   p2_meta;
+  way_mask_t                                     p2_tag_err;
+  way_mask_t                                     p2_meta_err;
+  logic         [NUM_WAYS-1:0][SYNDROME_W-1:0]   p2_syndrome;
+  way_mask_t                                     p2_line_ok;
+  way_mask_t                                     p2_home_ways;
+  way_mask_t                                     p2_probe_ways;
+  way_mask_t                                     p2_hit_ways;
+  way_mask_t                                     p2_err_ways;
+  way_t                                          p2_hit_way;
+  logic                                          p2_hit_any;
+  way_t                                          p2_err_way;
+  logic                                          p2_err_any;
+  slice_state_t                                  p2_state;
+  slice_state_t                                  p2_ram_state;
+  sct_row_t                                      p2_sct;
+  way_mask_t                                     p2_alloc_ways_r;
+  way_mask_t                                     p2_cand;
+  way_mask_t                                     p2_p3_excl;
+  logic                                          p2_victim_found;
+  way_t                                          p2_victim_way;
+  repl_state_t                                   p2_victim_repl;
+  logic                                          p2_victim_hit;
+  logic                                          p2_inval_blocked;
+  pressure_t    [   SCT_K:0]                     p2_prs;
+  logic                                          cam_mshr_hit;
+  mshr_idx_t                                     cam_mshr_idx;
+  logic                                          cam_victim_hit;
+  logic                                          cam_wbb_hit;
+  logic                                          cam_replay_hit;
+  logic                                          cam_retq_hit;
+  logic                                          cam_hold_hit;
+  logic                                          cam_older_p2;
+  logic                                          cam_older_p3;
+  logic                                          cam_way_resv;
+  way_mask_t                                     cam_resv_ways;
+  way_mask_t                                     cam_held_ways;
   // CAR window compare, split over P1 and P2
-  line_addr_t                 car_end_r;
-  logic                       p2_car_above_r;
-
+  line_addr_t                                    car_end_r;
+  logic                                          p2_car_above_r;
 
   // P3 signals
-  set_t                       p3_set;
-  logic                       p3_select;
-  logic                       p3_victim;
-  logic                       p3_victim_valid;
-  line_addr_t                 p3_victim_addr;
+  set_t                                          p3_set;
+  logic                                          p3_select;
+  logic                                          p3_victim;
+  way_t                                          p3_entry_way;
+  tag_t                                          p3_entry_tag;
+  tag_meta_t                                     p3_entry_meta;
+  line_addr_t                                    p3_victim_addr;
+
+  // Injection
+  logic                                          inj_armed;
+  logic                                          inj_applied_r;
+  logic                                          inj_now;
+
+  // Invalidation register: the meta of the erroneous way
+  logic         [NUM_WAYS-1:0][SYNDROME_W-1:0]   inval_syndrome_r;
 
   // Advance the stages; nothing stalls after P0
   always_ff @(posedge i_clk) begin
@@ -133,15 +195,24 @@ module pt_slice_lookup
     end
   end
 
-  // P1: tag access
-  assign p1_set = addr_set(p1_pass_r.addr);
-  assign p1_lookup = p1_valid_r && (p1_pass_r.kind inside {PASS_REQ, PASS_SELECT});
+  // P1: tag access. Requests, probes, selects and the walker's reads read every way; installs,
+  // invalidations, presets and the initialization walk write.
+  assign p1_set = p1_pass_r.set;
+  assign p1_lookup = p1_valid_r && ((p1_pass_r.kind inside {PASS_REQ, PASS_SELECT, PASS_PROBE}) ||
+      (p1_pass_r.kind == PASS_WALK && p1_pass_r.wop inside {WOP_INSPECT, WOP_CLEAN}));
   assign p1_alloc_ways = alloc_ways(
       i_cfg.part_mask[p1_pass_r.part], i_cfg.car_live, i_cfg.lock_mask
   );
   assign p1_install_ok = p1_alloc_ways[p1_pass_r.way];
 
-  // Write an installed line, or an invalid entry for init, rejection and tag errors
+  // A tag write that races a reservation, a walker hold or a line in flight is skipped
+  always_comb begin
+    p1_write_done = 1'b1;
+    if (p1_pass_r.kind == PASS_INVAL) p1_write_done = !p1_way_busy && !p1_way_held;
+    if (p1_pass_r.kind == PASS_WALK) p1_write_done = !p1_way_busy && !p1_line_busy;
+  end
+
+  // Write an installed line, or an invalid entry for init, rejection and invalidations
   always_comb begin
     p1_meta       = '0;
     p1_write_ways = '0;
@@ -151,17 +222,56 @@ module pt_slice_lookup
         PASS_INSTALL: begin
           p1_write_ways[p1_pass_r.way] = 1'b1;
           if (p1_install_ok) begin
+            p1_meta.valid    = 1'b1;
+            p1_meta.retained = p1_pass_r.retq;
+            p1_meta.src_set  = p1_pass_r.retq ? addr_set(p1_pass_r.addr) : '0;
+            p1_meta.part     = p1_pass_r.part;
+            p1_wentry        = tag_encode(addr_tag(p1_pass_r.addr), p1_meta);
+          end
+        end
+        PASS_INIT: p1_write_ways = '1;
+        PASS_INVAL: begin
+          if (p1_write_done) p1_write_ways[p1_pass_r.way] = 1'b1;
+        end
+        PASS_WALK: begin
+          if (p1_write_done && p1_pass_r.wop == WOP_INVAL) begin
+            p1_write_ways[p1_pass_r.way] = 1'b1;
+          end
+          if (p1_write_done && p1_pass_r.wop == WOP_PRESET) begin
+            p1_write_ways[p1_pass_r.way] = 1'b1;
             p1_meta.valid = 1'b1;
             p1_meta.part  = p1_pass_r.part;
             p1_wentry     = tag_encode(addr_tag(p1_pass_r.addr), p1_meta);
           end
         end
-        PASS_INIT: p1_write_ways = '1;
-        PASS_INVAL: begin
-          if (!p1_way_busy) p1_write_ways[p1_pass_r.way] = 1'b1;
-        end
-        default:   ;
+        default: ;
       endcase
+    end
+  end
+
+  // Flip the armed bits of the next entry written, once per arming
+  assign inj_armed = i_inj.arm && i_inj.tag && !inj_applied_r;
+  assign inj_now   = inj_armed && (p1_write_ways != '0);
+
+  always_comb begin
+    logic [SLICE_TAG_W-1:0] flip;
+    for (int b = 0; b < SLICE_TAG_W; b++) begin
+      flip[b] = inj_now && ((i_inj.bit_a == 9'(b)) || (i_inj.two_bits && i_inj.bit_b == 9'(b)));
+    end
+    p1_wentry_inj = slice_tag_t'(p1_wentry ^ flip);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inj_applied_r <= 1'b0;
+      o_inj_done    <= 1'b0;
+    end else begin
+      o_inj_done <= inj_now;
+      if (inj_now) begin
+        inj_applied_r <= 1'b1;
+      end else if (!i_inj.arm) begin
+        inj_applied_r <= 1'b0;
+      end
     end
   end
 
@@ -171,12 +281,12 @@ module pt_slice_lookup
     .i_read      (p1_lookup),
     .i_write_ways(p1_write_ways),
     .i_set       (p1_set),
-    .i_wentry    (p1_wentry),
+    .i_wentry    (p1_wentry_inj),
     .o_tag       (p2_tag),
     .o_meta      (p2_meta),
-    .o_raw_valid (p2_raw_valid),
     .o_tag_err   (p2_tag_err),
-    .o_meta_err  (p2_meta_err)
+    .o_meta_err  (p2_meta_err),
+    .o_syndrome  (p2_syndrome)
   );
 
   pt_state_array u_state_array (
@@ -191,53 +301,82 @@ module pt_slice_lookup
     .o_ram_state(p2_ram_state)
   );
 
+  pt_slice_sct u_sct (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_read (p1_valid_r),
+    .i_rset (p1_pass_r.sct_set),
+    .i_write(i_sct_write),
+    .i_wset (i_sct_wset),
+    .i_wrow (i_sct_wrow),
+    .o_row  (p2_sct)
+  );
+
   // P1: hazard CAM against entries and older passes
-  assign p3_set          = addr_set(p3_r.pass.addr);
-  assign p3_select       = p3_valid_r && p3_r.pass.kind == PASS_SELECT;
-  assign p3_victim_valid = p3_way_ok_r[p3_r.victim_way];
-  assign p3_victim_addr  = {p3_tags_r[p3_r.victim_way], p3_set};
-  assign p3_victim       = p3_select && p3_r.victim_found && p3_victim_valid;
+  assign p3_set    = p3_r.pass.set;
+  assign p3_select = p3_valid_r && p3_r.pass.kind == PASS_SELECT;
+  assign p3_victim = p3_select && p3_r.victim_found && o_p3_victim_valid;
 
   pt_hazard_cam u_hazard_cam (
-    .i_clk            (i_clk),
-    .i_rst_n          (i_rst_n),
-    .i_addr           (p1_pass_r.addr),
-    .i_way            (p1_pass_r.way),
-    .i_from_replay    (p1_pass_r.from_replay),
-    .i_mshr_valid     (i_mshr_valid),
-    .i_mshr_addr      (i_mshr_addr),
-    .i_resv_valid     (i_resv_valid),
-    .i_resv_set       (i_resv_set),
-    .i_resv_way       (i_resv_way),
-    .i_victim_valid   (i_victim_valid),
-    .i_victim_addr    (i_victim_addr),
-    .i_wbb_valid      (i_wbb_valid),
-    .i_wbb_addr       (i_wbb_addr),
-    .i_replay_valid   (i_replay_valid),
-    .i_replay_addr    (i_replay_addr),
-    .i_p2_req         (p2_valid_r && p2_pass_r.kind == PASS_REQ),
-    .i_p2_addr        (p2_pass_r.addr),
-    .i_p3_req         (p3_valid_r && p3_r.pass.kind == PASS_REQ),
-    .i_p3_addr        (p3_r.pass.addr),
-    .i_p3_select      (p3_select && p3_r.victim_found),
-    .i_p3_select_way  (p3_r.victim_way),
-    .i_p3_victim      (p3_victim),
-    .i_p3_victim_addr (p3_victim_addr),
-    .i_p2_install     (p2_valid_r && p2_pass_r.kind == PASS_INSTALL),
-    .i_p2_install_addr(p2_pass_r.addr),
-    .i_p2_install_way (p2_pass_r.way),
-    .i_p3_install     (p3_valid_r && p3_r.pass.kind == PASS_INSTALL),
-    .i_p3_install_addr(p3_r.pass.addr),
-    .i_p3_install_way (p3_r.pass.way),
-    .o_way_busy       (p1_way_busy),
-    .o_mshr_hit       (cam_mshr_hit),
-    .o_mshr_idx       (cam_mshr_idx),
-    .o_victim_hit     (cam_victim_hit),
-    .o_wbb_hit        (cam_wbb_hit),
-    .o_replay_hit     (cam_replay_hit),
-    .o_older_p2       (cam_older_p2),
-    .o_older_p3       (cam_older_p3),
-    .o_resv_ways      (cam_resv_ways)
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_addr             (p1_pass_r.addr),
+    .i_set              (p1_set),
+    .i_way              (p1_pass_r.way),
+    .i_from_replay      (p1_pass_r.from_replay),
+    .i_mshr_valid       (i_mshr_valid),
+    .i_mshr_addr        (i_mshr_addr),
+    .i_resv_valid       (i_resv_valid),
+    .i_resv_set         (i_resv_set),
+    .i_resv_way         (i_resv_way),
+    .i_victim_valid     (i_victim_valid),
+    .i_victim_addr      (i_victim_addr),
+    .i_retq_valid       (i_retq_valid),
+    .i_retq_addr        (i_retq_addr),
+    .i_retq_resv_valid  (i_retq_resv_valid),
+    .i_retq_resv_set    (i_retq_resv_set),
+    .i_retq_resv_way    (i_retq_resv_way),
+    .i_retq_victim_valid(i_retq_victim_valid),
+    .i_retq_victim_addr (i_retq_victim_addr),
+    .i_hold_valid       (i_hold_valid),
+    .i_hold_set         (i_hold_set),
+    .i_hold_way         (i_hold_way),
+    .i_hold_addr_valid  (i_hold_addr_valid),
+    .i_hold_addr        (i_hold_addr),
+    .i_wbb_valid        (i_wbb_valid),
+    .i_wbb_addr         (i_wbb_addr),
+    .i_replay_valid     (i_replay_valid),
+    .i_replay_addr      (i_replay_addr),
+    .i_p2_req           (p2_valid_r && p2_pass_r.kind inside {PASS_REQ, PASS_PROBE}),
+    .i_p2_addr          (p2_pass_r.addr),
+    .i_p3_req           (p3_valid_r && p3_r.pass.kind inside {PASS_REQ, PASS_PROBE}),
+    .i_p3_addr          (p3_r.pass.addr),
+    .i_p3_select        (p3_select && p3_r.victim_found),
+    .i_p3_select_set    (p3_set),
+    .i_p3_select_way    (p3_r.victim_way),
+    .i_p3_victim        (p3_victim),
+    .i_p3_victim_addr   (p3_victim_addr),
+    .i_p2_install       (p2_valid_r && p2_pass_r.kind == PASS_INSTALL),
+    .i_p2_install_set   (p2_pass_r.set),
+    .i_p2_install_way   (p2_pass_r.way),
+    .i_p3_install       (p3_valid_r && p3_r.pass.kind == PASS_INSTALL),
+    .i_p3_install_set   (p3_set),
+    .i_p3_install_way   (p3_r.pass.way),
+    .o_way_busy         (p1_way_busy),
+    .o_way_held         (p1_way_held),
+    .o_line_busy        (p1_line_busy),
+    .o_mshr_hit         (cam_mshr_hit),
+    .o_mshr_idx         (cam_mshr_idx),
+    .o_victim_hit       (cam_victim_hit),
+    .o_wbb_hit          (cam_wbb_hit),
+    .o_replay_hit       (cam_replay_hit),
+    .o_retq_hit         (cam_retq_hit),
+    .o_hold_hit         (cam_hold_hit),
+    .o_older_p2         (cam_older_p2),
+    .o_older_p3         (cam_older_p3),
+    .o_way_resv         (cam_way_resv),
+    .o_resv_ways        (cam_resv_ways),
+    .o_held_ways        (cam_held_ways)
   );
 
   always_ff @(posedge i_clk) begin
@@ -245,7 +384,7 @@ module pt_slice_lookup
     p2_pass_r       <= p1_pass_r;
     p2_install_ok_r <= p1_install_ok;
     p2_alloc_ways_r <= p1_alloc_ways;
-    p2_inval_done_r <= !p1_way_busy;
+    p2_write_done_r <= p1_write_done;
   end
 
   // Compare with the live CAR window: the base in P1, the end in P2. The end is registered
@@ -256,33 +395,58 @@ module pt_slice_lookup
   end
 
   // P2: hit, tag errors and victim choice
-  assign p2_set    = addr_set(p2_pass_r.addr);
-  assign p2_lookup = p2_valid_r && (p2_pass_r.kind inside {PASS_REQ, PASS_SELECT});
+  assign p2_set    = p2_pass_r.set;
+  assign p2_probe  = p2_valid_r && p2_pass_r.kind == PASS_PROBE;
+  assign p2_lookup = p2_valid_r && ((p2_pass_r.kind inside {PASS_REQ, PASS_SELECT, PASS_PROBE}) ||
+      (p2_pass_r.kind == PASS_WALK && p2_pass_r.wop inside {WOP_INSPECT, WOP_CLEAN}));
 
+  // A probe does not hit a way whose data has left for a pending install, including the way
+  // the select pass in P3 has just chosen
+  always_comb begin
+    p2_p3_excl = '0;
+    if (p3_select && p3_r.victim_found && p3_set == p2_set) p2_p3_excl[p3_r.victim_way] = 1'b1;
+  end
+
+  // Home compare on ways that are not retained; a probe compares the retained ways of the
+  // destination that hold the home set's lines
   always_comb begin
     for (int w = 0; w < NUM_WAYS; w++) begin
-      p2_way_ok[w] = p2_meta[w].valid && !p2_tag_err[w] && !p2_meta_err[w];
-      p2_hit_ways[w] = p2_way_ok[w] && !p2_meta[w].retained &&
+      p2_line_ok[w] = p2_meta[w].valid && !p2_tag_err[w] && !p2_meta_err[w];
+      p2_home_ways[w] = p2_line_ok[w] && !p2_meta[w].retained &&
           (p2_tag[w] == addr_tag(p2_pass_r.addr));
+      p2_probe_ways[w] = p2_line_ok[w] && p2_meta[w].retained &&
+          (p2_meta[w].src_set == addr_set(p2_pass_r.addr)) &&
+          (p2_tag[w] == addr_tag(p2_pass_r.addr)) && !cam_held_ways[w] && !p2_p3_excl[w];
       p2_err_ways[w] = (p2_tag_err[w] && p2_meta[w].valid) || p2_meta_err[w];
     end
-    p2_hit_way = '0;
-    p2_err_way = '0;
-    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
-      if (p2_hit_ways[w]) p2_hit_way = way_t'(w);
-      if (p2_err_ways[w]) p2_err_way = way_t'(w);
-    end
+    p2_hit_ways = p2_probe ? p2_probe_ways : p2_home_ways;
   end
+
+  pt_find_first #(
+    .N(NUM_WAYS)
+  ) u_hit_way (
+    .i_bits (p2_hit_ways),
+    .o_index(p2_hit_way),
+    .o_any  (p2_hit_any)
+  );
+
+  pt_find_first #(
+    .N(NUM_WAYS)
+  ) u_err_way (
+    .i_bits (p2_err_ways),
+    .o_index(p2_err_way),
+    .o_any  (p2_err_any)
+  );
 
   // Choose among the ways allowed at P1, as if a mask write came a cycle later, because the
   // install pass checks its way against the mask again. The select interlock keeps every other
   // pass on this set out of P2 and P3, so the victim comes from the RAM word alone and no older
-  // choice is pending.
+  // choice is pending. The valid bits come from the state RAM, which holds them exactly.
   assign p2_cand = p2_alloc_ways_r & ~cam_resv_ways;
 
   pt_repl_select u_repl_select (
     .i_plru (i_cfg.policy_plru),
-    .i_valid(p2_raw_valid),
+    .i_valid(p2_ram_state.valid),
     .i_cand (p2_cand),
     .i_state(p2_ram_state.repl),
     .o_found(p2_victim_found),
@@ -293,36 +457,72 @@ module pt_slice_lookup
   // Compare with the victim that the select pass in P3 has just chosen
   assign p2_victim_hit = p3_victim && (p3_victim_addr == p2_pass_r.addr);
 
-  // Register for P3, taking the state written by the pass now in P3
+  // Pressure of the home set and of the row's destinations, with the update from P3 of this
+  // cycle, which the counters take only at the clock edge
+  always_comb begin
+    o_prs_set[0] = p2_set;
+    for (int k = 0; k < SCT_K; k++) begin
+      o_prs_set[k+1] = p2_sct[k].dest;
+    end
+    for (int k = 0; k <= SCT_K; k++) begin
+      p2_prs[k] = i_prs[k];
+      if (i_upd_valid && i_upd_set == o_prs_set[k]) begin
+        if (i_upd_up && i_prs[k] != '1) p2_prs[k] = i_prs[k] + 1'b1;
+        if (!i_upd_up && i_prs[k] != '0) p2_prs[k] = i_prs[k] - 1'b1;
+      end
+    end
+  end
+
+  // Register for P3, taking the state and SCT row written by the pass now in P3
   always_ff @(posedge i_clk) begin
     p3_r.pass         <= p2_pass_r;
-    p3_r.hit          <= p2_lookup && (|p2_hit_ways);
+    p3_r.hit          <= (p2_lookup || p2_probe) && p2_hit_any;
     p3_r.hit_way      <= p2_hit_way;
     p3_r.victim_found <= p2_victim_found;
     p3_r.victim_way   <= p2_victim_way;
     p3_r.victim_repl  <= p2_victim_repl;
     p3_r.state        <= (i_state_write && p3_set == p2_set) ? i_state_wdata : p2_state;
+    p3_r.sct          <= (i_sct_write && i_sct_wset == p2_pass_r.sct_set) ? i_sct_wrow : p2_sct;
+    p3_r.src_p        <= p2_prs[0];
+    for (int k = 0; k < SCT_K; k++) p3_r.dest_p[k] <= p2_prs[k+1];
     p3_r.mshr_hit     <= cam_mshr_hit;
     p3_r.mshr_idx     <= cam_mshr_idx;
     p3_r.mshr_live    <= i_mshr_valid[cam_mshr_idx];
     p3_r.victim_hit   <= cam_victim_hit || p2_victim_hit;
     p3_r.wbb_hit      <= cam_wbb_hit;
     p3_r.replay_hit   <= cam_replay_hit;
+    p3_r.retq_hit     <= cam_retq_hit;
+    p3_r.hold_hit     <= cam_hold_hit;
     p3_r.older_p2     <= cam_older_p2;
     p3_r.older_p3     <= cam_older_p3;
     p3_r.install_ok   <= p2_install_ok_r;
-    p3_r.inval_done   <= p2_inval_done_r;
+    p3_r.inval_done   <= p2_write_done_r;
+    p3_r.way_resv     <= cam_way_resv;
     p3_r.part_empty   <= p2_alloc_ways_r == '0;
     p3_r.in_car       <= i_cfg.car_live && p2_car_above_r && (p2_pass_r.addr < car_end_r);
     p3_tags_r         <= p2_tag;
-    p3_way_ok_r       <= p2_way_ok;
+    p3_meta_r         <= p2_meta;
+    p3_line_ok_r      <= p2_line_ok;
+    p3_meta_ok_r      <= ~p2_meta_err;
   end
 
-  assign o_p3 = p3_r;
-  assign o_p3_victim_valid = p3_victim_valid;
-  assign o_p3_victim_addr = p3_victim_addr;
+  // The entry at P3: the victim way of a select pass, the pass's own way otherwise
+  assign p3_entry_way   = (p3_r.pass.kind == PASS_SELECT) ? p3_r.victim_way : p3_r.pass.way;
+  assign p3_entry_tag   = p3_tags_r[p3_entry_way];
+  assign p3_entry_meta  = p3_meta_r[p3_entry_way];
+  assign p3_victim_addr = {
+    p3_entry_tag, p3_entry_meta.retained ? p3_entry_meta.src_set : p3_set
+  };
 
-  assign o_p3_valid = p3_valid_r;
+  assign o_p3                       = p3_r;
+  assign o_p3_valid                 = p3_valid_r;
+  assign o_p3_victim_valid          = p3_line_ok_r[p3_entry_way];
+  assign o_p3_victim_addr           = p3_victim_addr;
+  assign o_p3_victim_info.valid     = p3_entry_meta.valid && p3_meta_ok_r[p3_entry_way];
+  assign o_p3_victim_info.retained  = p3_entry_meta.retained && p3_meta_ok_r[p3_entry_way];
+  assign o_p3_victim_info.src_set   = p3_entry_meta.src_set;
+  assign o_p3_victim_info.part      = p3_entry_meta.part;
+  assign o_p3_entry_tag             = p3_entry_tag;
 
   // Raise one invalidation for a way with a tag error, unless one for this set is already on
   // its way, because passes behind it still read the old entry
@@ -333,18 +533,34 @@ module pt_slice_lookup
     if (!i_rst_n) begin
       o_inval_valid <= 1'b0;
     end else begin
-      o_inval_valid <= p2_lookup && (|p2_err_ways) && !p2_inval_blocked;
+      o_inval_valid <= p2_lookup && p2_err_any && !p2_inval_blocked;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_inval_set       <= p2_set;
-    o_inval_way       <= p2_err_way;
-    inval_raw_valid_r <= p2_raw_valid;
+    o_inval_set      <= p2_set;
+    o_inval_way      <= p2_err_way;
+    inval_syndrome_r <= p2_syndrome;
   end
 
-  // Pick the way's valid bit after the register, since the error way is known late in P2
-  assign o_inval_was_valid = inval_raw_valid_r[o_inval_way];
+  // The erroneous way's meta, from the P3 copy of the entries, which the same pass registered.
+  // A retained line's source is known only when its meta code was corrected.
+  assign o_inval_meta.valid    = p3_meta_r[o_inval_way].valid;
+  assign o_inval_meta.retained = p3_meta_r[o_inval_way].retained;
+  assign o_inval_meta.src_set  = p3_meta_r[o_inval_way].src_set;
+  assign o_inval_meta.part     = p3_meta_r[o_inval_way].part;
+  assign o_inval_meta_ok       = p3_meta_ok_r[o_inval_way];
+
+  // Report the error with the stored tag and the set of the entry
+  assign o_err_valid           = o_inval_valid;
+  always_comb begin
+    o_err          = '0;
+    o_err.kind     = ERR_TAG;
+    o_err.set      = o_inval_set;
+    o_err.way      = o_inval_way;
+    o_err.addr     = {p3_tags_r[o_inval_way], o_inval_set};
+    o_err.syndrome = inval_syndrome_r[o_inval_way];
+  end
 
   // Pipeline view
   assign o_p1_valid = p1_valid_r;
@@ -359,7 +575,8 @@ module pt_slice_lookup
 `ifndef SYNTHESIS
   // At most one way hits in a set
   a_one_hit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p2_lookup |-> $onehot0(p2_hit_ways));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (p2_lookup || p2_probe) |-> $onehot0(p2_hit_ways));
 
   // An install writes only a way of the mask that is not locked
   a_install_in_mask :
@@ -378,6 +595,12 @@ module pt_slice_lookup
   a_victim_candidate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (p2_valid_r && p2_pass_r.kind == PASS_SELECT && p2_victim_found) |-> p2_cand[p2_victim_way]);
+
+  // The state RAM's valid bits agree with the tags of every lookup, except on tag errors
+  a_valid_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (p3_valid_r && p3_r.pass.kind inside {PASS_REQ, PASS_SELECT, PASS_PROBE}) |->
+      ((p3_line_ok_r & ~p3_r.state.valid) == '0));
 `endif
 
 endmodule

@@ -57,19 +57,43 @@ package pt_slice_pkg;
     return entry;
   endfunction
 
-  // Pipeline pass kinds
+  // Pipeline pass kinds. Select and install passes come from an MSHR or, with retq set, from
+  // the retention queue.
   typedef enum logic [2:0] {
     PASS_REQ     = 3'd0,
     PASS_SELECT  = 3'd1,
     PASS_INSTALL = 3'd2,
     PASS_INIT    = 3'd3,
-    PASS_INVAL   = 3'd4
+    PASS_INVAL   = 3'd4,
+    PASS_PROBE   = 3'd5,
+    PASS_WALK    = 3'd6
   } pass_kind_e;
 
-  // One operation in P0 to P3. addr is the request's or MSHR's line; init and invalidation
-  // passes use only its set bits.
+  // Probe queue
+  localparam int unsigned PROBE_DEPTH = 2;
+  localparam int unsigned PROBE_W = 1;
+
+  // State kept per set in the state RAM: the valid bit and stored partition of every way (so
+  // that a tag entry with an uncorrectable meta code is removed exactly), dirty bits and the
+  // replacement state
+  typedef struct packed {
+    way_mask_t                 valid;
+    part_t [NUM_WAYS-1:0]      part;
+    way_mask_t                 dirty;
+    repl_state_t               repl;
+  } slice_state_t;
+
+  localparam int unsigned SLICE_STATE_W = $bits(slice_state_t);
+
+  // One operation in P0 to P3. set is the set the pass reads or writes; addr is the line the
+  // pass works on (a probe's home line, a retained line's own address, the walker's line).
+  // sct_set is the SCT row the pass reads at P1. victim describes the line a pass removes: the
+  // displaced line of an install, the entry of a walker invalidation, the erroneous entry of a
+  // tag-error invalidation.
   typedef struct packed {
     pass_kind_e          kind;
+    logic                retq;
+    set_t                set;
     line_addr_t          addr;
     req_kind_e           req_kind;
     part_t               part;
@@ -78,9 +102,16 @@ package pt_slice_pkg;
     mshr_idx_t           mshr;
     way_t                way;
     logic                dirty;
-    logic                was_valid;
     logic                from_replay;
     logic [REPLAY_W-1:0] replay_idx;
+    set_t                sct_set;
+    victim_info_t        victim;
+    logic                meta_ok;
+    logic [PROBE_W-1:0]  probe_idx;
+    logic                probe_last;
+    wop_kind_e           wop;
+    logic [WALK_HOLD_W-1:0] hold;
+    logic                writeback;
     word_flags_t         poison;
     line_mask_t          wmask;
     line_data_t          data;
@@ -88,25 +119,31 @@ package pt_slice_pkg;
 
   // Pass in P3 with its lookup results
   typedef struct packed {
-    pass_t       pass;
-    logic        hit;
-    way_t        hit_way;
-    logic        victim_found;
-    way_t        victim_way;
-    repl_state_t victim_repl;
-    set_state_t  state;
-    logic        mshr_hit;
-    mshr_idx_t   mshr_idx;
-    logic        mshr_live;
-    logic        victim_hit;
-    logic        wbb_hit;
-    logic        replay_hit;
-    logic        older_p2;
-    logic        older_p3;
-    logic        install_ok;
-    logic        inval_done;
-    logic        part_empty;
-    logic        in_car;
+    pass_t                      pass;
+    logic                       hit;
+    way_t                       hit_way;
+    logic                       victim_found;
+    way_t                       victim_way;
+    repl_state_t                victim_repl;
+    slice_state_t               state;
+    logic                       mshr_hit;
+    mshr_idx_t                  mshr_idx;
+    logic                       mshr_live;
+    logic                       victim_hit;
+    logic                       wbb_hit;
+    logic                       replay_hit;
+    logic                       retq_hit;
+    logic                       hold_hit;
+    logic                       older_p2;
+    logic                       older_p3;
+    logic                       install_ok;
+    logic                       inval_done;
+    logic                       way_resv;
+    logic                       part_empty;
+    logic                       in_car;
+    sct_row_t                   sct;
+    pressure_t                  src_p;
+    pressure_t [SCT_K-1:0]      dest_p;
   } stage3_t;
 
   function automatic line_addr_t addr_line(input logic [ADDR_W-1:0] addr);

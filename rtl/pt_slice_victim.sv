@@ -7,10 +7,17 @@ module pt_slice_victim
   input logic i_clk,
   input logic i_rst_n,
 
-  // Read-out started at P3
+  // Read-out started at P3, taking WBB room now or with room held since P0
   input  logic       i_read,
+  input  logic       i_read_held,
   input  line_addr_t i_addr,
   output logic       o_credit,
+
+  // Room held at P0 by a pass that cannot retry (a walker invalidation), given back at P3
+  // when it reads nothing. The P0 credit leaves one entry for a read-out at P3.
+  input  logic i_hold,
+  input  logic i_hold_drop,
+  output logic o_hold_credit,
 
   // Victim halves from the data array
   // A victim half needs no port, slot or corrected-word flags
@@ -19,10 +26,13 @@ module pt_slice_victim
   input dres_t i_dres,
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Lines from the MSHR file, behind victims
+  // Lines from the MSHR file and the retention queue, behind victims
   input  logic      i_mshr_valid,
   output logic      o_mshr_ready,
   input  wb_entry_t i_mshr,
+  input  logic      i_retq_valid,
+  output logic      o_retq_ready,
+  input  wb_entry_t i_retq,
 
   // WBB input
   output logic                o_push_valid,
@@ -46,8 +56,12 @@ module pt_slice_victim
   logic                              victim_half;
   logic                              victim_push;
   logic                              mshr_push;
+  logic                              retq_push;
+  logic                              line_room;
+  logic                              read_any;
   wb_entry_t                         victim_entry;
 
+  assign read_any    = i_read || i_read_held;
   assign victim_half = i_dres_valid && i_dres.dst == DDST_VICTIM;
   assign victim_push = victim_half && i_dres.half;
 
@@ -67,15 +81,16 @@ module pt_slice_victim
       pending_r  <= '0;
       reserved_r <= '0;
     end else begin
-      tail_r     <= tail_r + PTR_W'(i_read);
+      tail_r     <= tail_r + PTR_W'(read_any);
       head_r     <= head_r + PTR_W'(victim_push);
-      pending_r  <= pending_r + (PTR_W + 1)'(i_read) - (PTR_W + 1)'(victim_push);
-      reserved_r <= reserved_r + (WBB_W + 1)'(i_read) - (WBB_W + 1)'(victim_push);
+      pending_r  <= pending_r + (PTR_W + 1)'(read_any) - (PTR_W + 1)'(victim_push);
+      reserved_r <= reserved_r + (WBB_W + 1)'(i_read) + (WBB_W + 1)'(i_hold) -
+          (WBB_W + 1)'(i_hold_drop) - (WBB_W + 1)'(victim_push);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_read) addr_r[tail_r] <= i_addr;
+    if (read_any) addr_r[tail_r] <= i_addr;
   end
 
   assign victim_entry.addr   = addr_r[head_r];
@@ -83,13 +98,19 @@ module pt_slice_victim
   assign victim_entry.poison = {i_dres.poison, low_poison_r};
   assign victim_entry.data   = {i_dres.data, low_data_r};
 
-  // A victim takes the WBB input first; MSHR lines use entries no victim has reserved
-  assign o_mshr_ready        = !victim_push && i_push_ready && (i_free_count > reserved_r);
+  // A victim takes the WBB input first; MSHR lines, then lines the retention queue could not
+  // place, use entries no victim has reserved
+  assign line_room           = !victim_push && i_push_ready && (i_free_count > reserved_r);
+  assign o_mshr_ready        = line_room;
   assign mshr_push           = i_mshr_valid && o_mshr_ready;
-  assign o_credit            = i_free_count > (reserved_r + (WBB_W + 1)'(mshr_push));
+  assign o_retq_ready        = line_room && !i_mshr_valid;
+  assign retq_push           = i_retq_valid && o_retq_ready;
+  assign o_credit            = i_free_count > (reserved_r + (WBB_W + 1)'(mshr_push || retq_push));
+  assign o_hold_credit       = i_free_count > (reserved_r + (WBB_W + 1)'(mshr_push || retq_push) +
+                                               (WBB_W + 1)'(1));
 
-  assign o_push_valid        = victim_push || mshr_push;
-  assign o_push              = victim_push ? victim_entry : i_mshr;
+  assign o_push_valid        = victim_push || mshr_push || retq_push;
+  assign o_push              = victim_push ? victim_entry : (mshr_push ? i_mshr : i_retq);
   assign o_idle              = pending_r == '0;
 
 `ifndef SYNTHESIS

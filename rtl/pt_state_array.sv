@@ -2,6 +2,7 @@
 
 module pt_state_array
   import pt_pkg::*;
+  import pt_slice_pkg::*;
 (
   input logic i_clk,
   input logic i_rst_n,
@@ -13,15 +14,15 @@ module pt_state_array
   // P3 write
   input logic       i_write,
   input set_t       i_wset,
-  input set_state_t i_wstate,
+  input slice_state_t i_wstate,
 
   // P2 result, including every write up to the P3 pass of the read cycle, and the RAM word
   // alone for readers that no such write can reach
-  output set_state_t o_state,
-  output set_state_t o_ram_state
+  output slice_state_t o_state,
+  output slice_state_t o_ram_state
 );
 
-  localparam int unsigned STATE_W = $bits(set_state_t);
+  localparam int unsigned STATE_W = SLICE_STATE_W;
   localparam int unsigned NUM_SEGMENTS = 4;
   localparam int unsigned SEGMENT_W = $clog2(NUM_SEGMENTS);
   localparam int unsigned SEGMENT_SETS = NUM_SETS / NUM_SEGMENTS;
@@ -34,7 +35,7 @@ module pt_state_array
   logic       [NUM_SEGMENTS-1:0][STATE_W-1:0] segment_rdata;
   logic       [     STATE_W-1:0]              ram_rdata;
   logic                                       fwd_valid_r;
-  set_state_t                                 fwd_state_r;
+  slice_state_t                                 fwd_state_r;
 
   // Split the sets into segments of one RAM each, so that the read select is a registered
   // one-hot word and the victim choice in P2 starts close to the RAM outputs
@@ -87,8 +88,8 @@ module pt_state_array
     if (i_write) fwd_state_r <= i_wstate;
   end
 
-  assign o_state     = fwd_valid_r ? fwd_state_r : set_state_t'(ram_rdata);
-  assign o_ram_state = set_state_t'(ram_rdata);
+  assign o_state     = fwd_valid_r ? fwd_state_r : slice_state_t'(ram_rdata);
+  assign o_ram_state = slice_state_t'(ram_rdata);
 
 `ifndef SYNTHESIS
   // One segment is read at a time

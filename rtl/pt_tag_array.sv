@@ -16,9 +16,9 @@ module pt_tag_array
   // P2 result, checked and corrected
   output tag_t      [NUM_WAYS-1:0] o_tag,
   output tag_meta_t [NUM_WAYS-1:0] o_meta,
-  output way_mask_t                o_raw_valid,
   output way_mask_t                o_tag_err,
-  output way_mask_t                o_meta_err
+  output way_mask_t                o_meta_err,
+  output logic [NUM_WAYS-1:0][SYNDROME_W-1:0] o_syndrome
 );
 
   slice_tag_t [NUM_WAYS-1:0] rdata;
@@ -42,10 +42,9 @@ module pt_tag_array
       .o_tag     (o_tag[w]),
       .o_meta    (o_meta[w]),
       .o_tag_err (o_tag_err[w]),
-      .o_meta_err(o_meta_err[w])
+      .o_meta_err(o_meta_err[w]),
+      .o_syndrome(o_syndrome[w])
     );
-
-    assign o_raw_valid[w] = rdata[w].meta.valid;
   end
 
 `ifndef SYNTHESIS

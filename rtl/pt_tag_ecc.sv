@@ -8,7 +8,10 @@ module pt_tag_ecc
   output tag_t       o_tag,
   output tag_meta_t  o_meta,
   output logic       o_tag_err,
-  output logic       o_meta_err
+  output logic       o_meta_err,
+  // Bit 0 the tag parity mismatch, bits 5:1 the Hamming syndrome of the meta code and bit 6
+  // its overall parity mismatch, as stored in meta_ecc[4:0] and meta_ecc[5]
+  output logic [SYNDROME_W-1:0] o_syndrome
 );
 
   logic [  TAG_META_W-1:0] stored_meta;
@@ -41,6 +44,7 @@ module pt_tag_ecc
   end
 
   assign check_bit_hit = ($countones(syndrome) == 1);
+  assign o_syndrome    = SYNDROME_W'({overall, syndrome, o_tag_err});
 
   // Classify: a single error has odd overall parity, a double error even parity with a
   // nonzero syndrome. A syndrome outside the code is a multi-bit error.

@@ -445,6 +445,119 @@ module pt_slice_tb;
     return mask;
   endfunction
 
+
+  // Backdoor audit of the slice after the final drain: one valid copy per line, the state
+  // RAM's valid bits and partitions agree with the tags, every retained line is counted by a
+  // live pointer of its source whose count equals its retained lines, and the occupancy
+  // count agrees with the valid bits
+  function automatic pt_slice_pkg::slice_tag_t audit_entry(input int way, input set_t set_idx);
+    unique case (way)
+      0: return dut.u_lookup.u_tag_array.g_way[0].u_ram.g_flops.mem_r[set_idx];
+      1: return dut.u_lookup.u_tag_array.g_way[1].u_ram.g_flops.mem_r[set_idx];
+      2: return dut.u_lookup.u_tag_array.g_way[2].u_ram.g_flops.mem_r[set_idx];
+      3: return dut.u_lookup.u_tag_array.g_way[3].u_ram.g_flops.mem_r[set_idx];
+      4: return dut.u_lookup.u_tag_array.g_way[4].u_ram.g_flops.mem_r[set_idx];
+      5: return dut.u_lookup.u_tag_array.g_way[5].u_ram.g_flops.mem_r[set_idx];
+      6: return dut.u_lookup.u_tag_array.g_way[6].u_ram.g_flops.mem_r[set_idx];
+      7: return dut.u_lookup.u_tag_array.g_way[7].u_ram.g_flops.mem_r[set_idx];
+      8: return dut.u_lookup.u_tag_array.g_way[8].u_ram.g_flops.mem_r[set_idx];
+      9: return dut.u_lookup.u_tag_array.g_way[9].u_ram.g_flops.mem_r[set_idx];
+      10: return dut.u_lookup.u_tag_array.g_way[10].u_ram.g_flops.mem_r[set_idx];
+      11: return dut.u_lookup.u_tag_array.g_way[11].u_ram.g_flops.mem_r[set_idx];
+      12: return dut.u_lookup.u_tag_array.g_way[12].u_ram.g_flops.mem_r[set_idx];
+      13: return dut.u_lookup.u_tag_array.g_way[13].u_ram.g_flops.mem_r[set_idx];
+      14: return dut.u_lookup.u_tag_array.g_way[14].u_ram.g_flops.mem_r[set_idx];
+      15: return dut.u_lookup.u_tag_array.g_way[15].u_ram.g_flops.mem_r[set_idx];
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic pt_slice_pkg::slice_state_t audit_state(input set_t set_idx);
+    unique case (set_idx[8:7])
+      0: return pt_slice_pkg::slice_state_t'(dut.u_lookup.u_state_array.g_segment[0].u_ram.g_flops.mem_r[set_idx[6:0]]);
+      1: return pt_slice_pkg::slice_state_t'(dut.u_lookup.u_state_array.g_segment[1].u_ram.g_flops.mem_r[set_idx[6:0]]);
+      2: return pt_slice_pkg::slice_state_t'(dut.u_lookup.u_state_array.g_segment[2].u_ram.g_flops.mem_r[set_idx[6:0]]);
+      3: return pt_slice_pkg::slice_state_t'(dut.u_lookup.u_state_array.g_segment[3].u_ram.g_flops.mem_r[set_idx[6:0]]);
+      default: return '0;
+    endcase
+  endfunction
+
+  int unsigned retained_lines = 0;
+  int unsigned pointers_seen = 0;
+
+  function automatic void audit_slice();
+    int unsigned copies[line_addr_t];
+    int unsigned ret_count[int unsigned];
+    int unsigned valid_lines;
+    valid_lines    = 0;
+    retained_lines = 0;
+    pointers_seen  = 0;
+    for (int s = 0; s < NUM_SETS; s++) begin
+      pt_slice_pkg::slice_state_t state;
+      state = audit_state(set_t'(s));
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        pt_slice_pkg::slice_tag_t entry;
+        line_addr_t line;
+        entry = audit_entry(w, set_t'(s));
+        if (entry.meta.valid != state.valid[w]) begin
+          fail($sformatf("set %0d way %0d: tag valid %0d, state valid %0d", s, w, entry.meta.valid,
+                         state.valid[w]));
+        end
+        if (!entry.meta.valid) continue;
+        valid_lines++;
+        if (entry.meta.part != state.part[w]) begin
+          fail($sformatf("set %0d way %0d: tag partition %0d, state partition %0d", s, w,
+                         entry.meta.part, state.part[w]));
+        end
+        line = {entry.tag, entry.meta.retained ? entry.meta.src_set : set_t'(s)};
+        if (!copies.exists(line)) copies[line] = 0;
+        copies[line]++;
+        if (copies[line] > 1) fail($sformatf("line %h has %0d valid copies", line, copies[line]));
+        if (entry.meta.retained) begin
+          int unsigned key;
+          retained_lines++;
+          if (entry.meta.src_set == set_t'(s)) fail($sformatf("line %h retained in its home set", line));
+          key = int'(entry.meta.src_set) * NUM_SETS + s;
+          if (!ret_count.exists(key)) ret_count[key] = 0;
+          ret_count[key]++;
+        end
+      end
+    end
+    for (int s = 0; s < NUM_SETS; s++) begin
+      sct_row_t row;
+      row = sct_row_t'(dut.u_lookup.u_sct.u_ram.g_flops.mem_r[s]);
+      for (int k = 0; k < SCT_K; k++) begin
+        int unsigned key;
+        int unsigned held;
+        if (!row[k].valid) continue;
+        pointers_seen++;
+        key  = s * NUM_SETS + int'(row[k].dest);
+        held = ret_count.exists(key) ? ret_count[key] : 0;
+        if (int'(row[k].count) != held) begin
+          fail($sformatf("SCT set %0d slot %0d to %0d counts %0d, %0d lines are retained there", s,
+                         k, row[k].dest, row[k].count, held));
+        end
+        if (ret_count.exists(key)) ret_count.delete(key);
+        for (int j = 0; j < k; j++) begin
+          if (row[j].valid && row[j].dest == row[k].dest)
+            fail($sformatf("SCT set %0d has two pointers to %0d", s, row[k].dest));
+        end
+      end
+    end
+    foreach (ret_count[key]) begin
+      fail($sformatf("%0d lines of set %0d retained in set %0d have no pointer", ret_count[key],
+                     key / NUM_SETS, key % NUM_SETS));
+    end
+    if ((valid_lines == 0) != empty) begin
+      fail($sformatf("o_empty %0d with %0d valid lines", empty, valid_lines));
+    end
+    if (dut.u_ctrl.line_count_r != valid_lines) begin
+      fail($sformatf("line count %0d, %0d valid lines", dut.u_ctrl.line_count_r, valid_lines));
+    end
+    $display("[%0d] audit: %0d valid lines, %0d retained, %0d pointers", cycle, valid_lines,
+             retained_lines, pointers_seen);
+  endfunction
+
   // Clock
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -672,6 +785,7 @@ module pt_slice_tb;
         if (!idle) begin
           if (cycle - last_progress > 200) fail("o_idle stays low with nothing in flight");
         end else begin
+          audit_slice();
           $display(
               "[%0d] reads %0d, writes %0d, memory reads %0d, write-backs %0d, mask writes %0d",
               cycle, done_reads, done_writes, mem_reads, mem_writes, mask_changes);

@@ -1,0 +1,200 @@
+// Probe queue: the probes of home misses that found valid pointers
+
+module pt_slice_probe
+  import pt_pkg::*;
+  import pt_slice_pkg::*;
+(
+  input logic i_clk,
+  input logic i_rst_n,
+
+  // A home miss allocated its MSHR in the probing state at P3
+  output logic      o_room,
+  input  logic      i_push,
+  // The request's pass; its SCT row gives the destinations
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  pass_t     i_push_pass,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  sct_row_t  i_push_row,
+  input  mshr_idx_t i_push_mshr,
+
+  // Next probe pass, destinations in slot order, oldest request first
+  output logic  o_valid,
+  input  logic  i_ready,
+  output pass_t o_pass,
+
+  // A probe pass reached P3; served when it hit
+  input logic               i_done,
+  input logic [PROBE_W-1:0] i_done_idx,
+  input logic               i_served,
+
+  // Entries whose request was served by a probe: their later probes are dropped
+  output logic [PROBE_DEPTH-1:0] o_hit,
+
+  output logic o_empty
+);
+
+  localparam int unsigned SLOT_W = SCT_SLOT_W;
+  localparam int unsigned CNT_BITS = SCT_SLOT_W + 1;
+
+  typedef struct packed {
+    line_addr_t       addr;
+    req_kind_e        req_kind;
+    part_t            part;
+    port_t            port;
+    logic [ROB_W-1:0] tag;
+    mshr_idx_t        mshr;
+    line_mask_t       wmask;
+    line_data_t       data;
+  } probe_req_t;
+
+  logic       [PROBE_DEPTH-1:0]             valid_r;
+  logic       [PROBE_DEPTH-1:0]             hit_r;
+  probe_req_t [PROBE_DEPTH-1:0]             req_r;
+  set_t       [PROBE_DEPTH-1:0][SCT_K-1:0]  dest_r;
+  logic       [PROBE_DEPTH-1:0][CNT_BITS-1:0]  count_r;
+  logic       [PROBE_DEPTH-1:0][CNT_BITS-1:0]  next_r;
+  logic       [PROBE_DEPTH-1:0][CNT_BITS-1:0]  flight_r;
+  // older_r[e] is set when entry e is older than the other entry
+  logic       [PROBE_DEPTH-1:0]             older_r;
+  logic       [PROBE_DEPTH-1:0]             pending;
+  logic       [PROBE_DEPTH-1:0]             finish;
+  logic       [    PROBE_W-1:0]             pick;
+  logic       [    PROBE_W-1:0]             free_idx;
+  logic                                     free_any;
+  set_t       [      SCT_K-1:0]             push_dest;
+  logic       [      CNT_BITS-1:0]             push_count;
+
+  // Destinations of the valid pointers, packed in slot order
+  always_comb begin
+    push_dest  = '0;
+    push_count = '0;
+    for (int k = 0; k < SCT_K; k++) begin
+      if (i_push_row[k].valid) begin
+        push_dest[push_count[SLOT_W-1:0]] = i_push_row[k].dest;
+        push_count = push_count + 1'b1;
+      end
+    end
+  end
+
+  // Free entry for a push
+  always_comb begin
+    free_idx = '0;
+    free_any = 1'b0;
+    for (int e = PROBE_DEPTH - 1; e >= 0; e--) begin
+      if (!valid_r[e]) begin
+        free_idx = PROBE_W'(e);
+        free_any = 1'b1;
+      end
+    end
+  end
+
+  assign o_room = free_any;
+
+  // Entries with probes left to issue; the older one goes first
+  always_comb begin
+    for (int e = 0; e < PROBE_DEPTH; e++) begin
+      pending[e] = valid_r[e] && !hit_r[e] && (next_r[e] != count_r[e]);
+    end
+    pick = '0;
+    for (int e = PROBE_DEPTH - 1; e >= 0; e--) begin
+      if (pending[e] && (older_r[e] || !(|(pending & ~(PROBE_DEPTH'(1) << e))))) begin
+        pick = PROBE_W'(e);
+      end
+    end
+  end
+
+  assign o_valid = |pending;
+
+  always_comb begin
+    o_pass            = '0;
+    o_pass.kind       = PASS_PROBE;
+    o_pass.set        = dest_r[pick][next_r[pick][SLOT_W-1:0]];
+    o_pass.sct_set    = o_pass.set;
+    o_pass.addr       = req_r[pick].addr;
+    o_pass.req_kind   = req_r[pick].req_kind;
+    o_pass.part       = req_r[pick].part;
+    o_pass.port       = req_r[pick].port;
+    o_pass.tag        = req_r[pick].tag;
+    o_pass.mshr       = req_r[pick].mshr;
+    o_pass.probe_idx  = pick;
+    o_pass.probe_last = next_r[pick] == count_r[pick] - 1'b1;
+    o_pass.wmask      = req_r[pick].wmask;
+    o_pass.data       = req_r[pick].data;
+  end
+
+  // An entry is done when its request was served or every probe was issued, and no probe of
+  // it is still in the pipeline
+  always_comb begin
+    for (int e = 0; e < PROBE_DEPTH; e++) begin
+      logic issue;
+      logic done;
+      issue     = i_ready && o_valid && pick == PROBE_W'(e);
+      done      = i_done && i_done_idx == PROBE_W'(e);
+      finish[e] = valid_r[e] && !issue && (hit_r[e] || (done && i_served) ||
+                                          next_r[e] == count_r[e]) &&
+          (flight_r[e] == CNT_BITS'(done));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r  <= '0;
+      hit_r    <= '0;
+      next_r   <= '0;
+      flight_r <= '0;
+      older_r  <= '0;
+    end else begin
+      for (int e = 0; e < PROBE_DEPTH; e++) begin
+        logic issue;
+        logic done;
+        issue = i_ready && o_valid && pick == PROBE_W'(e);
+        done  = i_done && i_done_idx == PROBE_W'(e);
+        if (issue) next_r[e] <= next_r[e] + 1'b1;
+        flight_r[e] <= flight_r[e] + CNT_BITS'(issue) - CNT_BITS'(done);
+        if (done && i_served) hit_r[e] <= 1'b1;
+        if (finish[e]) begin
+          valid_r[e] <= 1'b0;
+          older_r[e] <= 1'b0;
+        end
+      end
+      if (i_push) begin
+        valid_r[free_idx] <= 1'b1;
+        hit_r[free_idx]   <= 1'b0;
+        next_r[free_idx]  <= '0;
+        // The new entry is younger than every entry already valid
+        older_r           <= valid_r & ~finish;
+        older_r[free_idx] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_push) begin
+      req_r[free_idx].addr     <= i_push_pass.addr;
+      req_r[free_idx].req_kind <= i_push_pass.req_kind;
+      req_r[free_idx].part     <= i_push_pass.part;
+      req_r[free_idx].port     <= i_push_pass.port;
+      req_r[free_idx].tag      <= i_push_pass.tag;
+      req_r[free_idx].mshr     <= i_push_mshr;
+      req_r[free_idx].wmask    <= i_push_pass.wmask;
+      req_r[free_idx].data     <= i_push_pass.data;
+      dest_r[free_idx]         <= push_dest;
+      count_r[free_idx]        <= push_count;
+    end
+  end
+
+  assign o_hit   = hit_r;
+  assign o_empty = valid_r == '0;
+
+`ifndef SYNTHESIS
+  // A push finds room, and names at least one destination
+  a_push_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> free_any && push_count != 0);
+
+  // Every probe reaching P3 belongs to a valid entry with a probe in flight
+  a_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_done |-> valid_r[i_done_idx] && flight_r[i_done_idx] != '0);
+`endif
+
+endmodule
