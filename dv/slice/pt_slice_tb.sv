@@ -391,7 +391,9 @@ module pt_slice_tb;
     longint unsigned due;
     if (mrd_busy[request.idx])
       fail($sformatf("memory read ID %0d reused while in flight", request.idx));
-    if (reads_of_line.exists(request.addr) && reads_of_line[request.addr] != 0) begin
+    // With parallel probes an MSHR served by a probe still waits for its read and discards
+    // the fill, so a later miss of the line may read it again
+    if (retention != 2 && reads_of_line.exists(request.addr) && reads_of_line[request.addr] != 0) begin
       fail($sformatf("second memory read of line %h while one is in flight", request.addr));
     end
     if (!reads_of_line.exists(request.addr)) reads_of_line[request.addr] = 0;
@@ -692,6 +694,8 @@ module pt_slice_tb;
       if (mrd_valid && mrd_ready) accept_mem_read(mrd);
       if (wb_valid && wb_ready) accept_write_back(wb);
       if (fill_valid) begin
+        // A fill may come after every request was answered, when a probe served its MSHR
+        last_progress = cycle;
         mrd_beats_left[fill.idx]--;
         if (mrd_beats_left[fill.idx] == 0) begin
           mrd_busy[fill.idx] = 1'b0;

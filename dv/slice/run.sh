@@ -27,6 +27,10 @@ runs=(
   "15 +requests=20000 +toggle_pct=5 +mask_change_pct=10 +gap_max=2"
   "16 +requests=20000 +retention=1 +sets=2 +tags=30 +narrow=0"
   "17 +requests=20000 +retention=2 +sets=2 +tags=30 +narrow=0"
+  "18 +requests=20000 +retention=1 +sets=1 +tags=24 +same_line_pct=30 +mask_change_pct=20"
+  "19 +requests=20000 +retention=2 +sets=3 +tags=30 +narrow=2 +mask_change_pct=50 +full_pct=60"
+  "20 +requests=20000 +retention=1 +sets=2 +tags=40 +narrow=0 +toggle_pct=5 +reset_at=9000"
+  "21 +requests=20000 +retention=2 +sets=1 +tags=30 +narrow=0 +same_line_pct=50 +gap_max=2 +min_latency=60 +max_latency=400"
 )
 if [[ -n "${SLICE_SEEDS:-}" ]]; then
   selected=()

@@ -1,0 +1,64 @@
+// Backdoor reads of slice state through the bound module pt_audit (dv/tb/pt_audit.sv)
+
+#include "audit.h"
+
+#include "Vpt_llc__Dpi.h"
+#include "svdpi.h"
+
+namespace {
+
+constexpr int kAuditSlices = 4;
+
+svScope g_scope[kAuditSlices] = {};
+
+bool select_slice(int slice) {
+  if (slice < 0 || slice >= kAuditSlices || !g_scope[slice]) return false;
+  svSetScope(g_scope[slice]);
+  return true;
+}
+
+}  // namespace
+
+// Each bound instance registers its scope at time zero
+void audit_register(int slice) {
+  if (slice >= 0 && slice < kAuditSlices) g_scope[slice] = svGetScope();
+}
+
+bool audit_available() {
+  for (const svScope scope : g_scope) {
+    if (!scope) return false;
+  }
+  return true;
+}
+
+AuditTag audit_tag(int slice, int set, int way) {
+  AuditTag t;
+  if (!select_slice(slice)) return t;
+  const uint64_t bits = static_cast<uint64_t>(audit_sv_tag(set, way));
+  t.tag = static_cast<uint32_t>(bits & 0x1FFFFFF);
+  t.part = static_cast<uint32_t>((bits >> 25) & 0x7);
+  t.src_set = static_cast<uint32_t>((bits >> 28) & 0x1FF);
+  t.retained = (bits >> 37) & 1;
+  t.valid = (bits >> 38) & 1;
+  t.meta_error = (bits >> 39) & 1;
+  t.dirty = t.valid && ((bits >> 40) & 1);
+  return t;
+}
+
+AuditRow audit_sct(int slice, int set) {
+  AuditRow row{};
+  if (!select_slice(slice)) return row;
+  const uint64_t bits = static_cast<uint64_t>(audit_sv_sct(set));
+  for (int k = 0; k < 4; k++) {
+    const uint64_t slot = (bits >> (15 * k)) & 0x7FFF;
+    row[k].count = static_cast<uint32_t>(slot & 0x1F);
+    row[k].dest = static_cast<uint32_t>((slot >> 5) & 0x1FF);
+    row[k].valid = (slot >> 14) & 1;
+  }
+  return row;
+}
+
+int audit_pressure(int slice, int set) {
+  if (!select_slice(slice)) return 0;
+  return audit_sv_pressure(set);
+}
