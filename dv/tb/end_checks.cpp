@@ -58,7 +58,7 @@ void Audit::report(const char* format, ...) {
   va_start(args, format);
   vsnprintf(buf, sizeof(buf), format, args);
   va_end(args);
-  env_.fault(std::string("end audit: ") + buf);
+  env_.fault(std::string("audit: ") + buf);
 }
 
 void Audit::run(int slices_log2, bool check_masks, const std::array<uint32_t, 8>& masks,
@@ -151,7 +151,7 @@ void Audit::run(int slices_log2, bool check_masks, const std::array<uint32_t, 8>
       if (p < 0 || p > 15) report("slice %d set %d: pressure %d", slice, set, p);
     }
   }
-  env_.note("end audit: %d valid lines, %zu retained groups, %zu live pointers, %d faults", lines,
+  env_.note("audit: %d valid lines, %zu retained groups, %zu live pointers, %d faults", lines,
             retained.size(), pointed.size(), faults);
 }
 
@@ -186,8 +186,19 @@ void end_of_test_checks(Env& env) {
     return;
   }
 
+  audit_invariants(env, "at the end of the test");
+}
+
+void audit_invariants(Env& env, const char* when) {
+  if (!backdoor_present()) {
+    env.fault(std::string("audit not available in this build, needed ") + when);
+    return;
+  }
+
   // Audit the idle block
   if (!env.drain()) return;
+  env.note("auditing the slices %s", when);
+  const uint32_t ctrl = env.apb_read(reg::kCtrl);
   const int slices_log2 = static_cast<int>((ctrl >> reg::kCtrlSlicesShift) & 3);
   std::array<uint32_t, 8> masks{};
   for (int part = 0; part < 8; part++) masks[part] = env.apb_read(reg::kPartMask0 + 4 * part);
@@ -196,10 +207,11 @@ void end_of_test_checks(Env& env) {
   const uint64_t car_base = env.apb_read(kCarBaseLo) |
                             (static_cast<uint64_t>(env.apb_read(kCarBaseHi) & 0xFF) << 32);
   const uint64_t car_bytes = static_cast<uint64_t>(car_ways) * (1ULL << slices_log2) * 32768;
+  const EndCheckOptions& options = end_check_options();
   Audit audit(env);
   audit.run(slices_log2, options.masks_stable, masks, car_live, car_ways, car_base, car_bytes,
             options.tag_errors);
   if (audit.faults > kMaxReports) {
-    env.note("end audit: %d more faults not shown", audit.faults - kMaxReports);
+    env.note("audit: %d more faults not shown", audit.faults - kMaxReports);
   }
 }

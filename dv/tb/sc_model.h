@@ -144,3 +144,7 @@ struct EndCheckOptions {
 };
 
 EndCheckOptions& end_check_options();
+
+class Env;
+// Invariants of the idle block through the backdoor; a missing backdoor is a fault
+void audit_invariants(Env& env, const char* when);

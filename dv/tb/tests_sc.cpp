@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <array>
 #include <cstdio>
+#include <cstdlib>
 #include <fstream>
 #include <map>
 #include <set>
@@ -315,8 +316,6 @@ ScMode mode_from_seed(uint64_t seed) {
   return mode;
 }
 
-// Make `line` retained: it and a second line of its set through a one-way partition
-// on a set that is already a source
 void report_model(Env& env, const ScBench& bench) {
   env.note("%d accesses checked against the state model: %d secondary hits, %d retentions",
            bench.steps, bench.secondary, bench.retentions);
@@ -436,8 +435,844 @@ void test_sc_rand_stress(Env& env) {
   sc_random(env, mode, true);
 }
 
+
+// Directed cases
+
+// Line A of set `home` made dirty or clean, then pushed into a destination by line B, both
+// through partition 1 on way 0
+struct RetainedLine {
+  uint64_t a = 0;
+  uint64_t b = 0;
+  int home = 0;
+  int dest = -1;
+};
+
+bool retain_one(Env& env, ScBench& bench, int home, uint64_t first_tag, bool dirty,
+                RetainedLine* out) {
+  bench.set_mask(1, 0x0001);
+  const auto lines = lines_of(0, bench.slice(), home, 2, first_tag);
+  out->a = lines[0];
+  out->b = lines[1];
+  out->home = home;
+  bench.step(out->a, 1, dirty, "line A into its home set");
+  const ScPrediction pred = bench.step(out->b, 1, false, "line B pushes A out");
+  if (!bench.ok()) return false;
+  if (!pred.retained || pred.victim_line != out->a) {
+    env.fault("setup: the model did not retain line A: " + pred.describe());
+    return false;
+  }
+  out->dest = pred.dest;
+  return true;
+}
+
+// Memory writes of one line in the DDR model's log from position `from`
+int writes_of(const Env& env, uint64_t line, size_t from) {
+  int count = 0;
+  for (size_t i = from; i < env.ddr.write_log.size(); i++) {
+    count += env.ddr.write_log[i].first == line;
+  }
+  return count;
+}
+
+// DRAM must hold the model's value for each listed line
+void check_dram_of(Env& env, const std::vector<uint64_t>& lines, const char* what) {
+  int bad = 0;
+  for (uint64_t line : lines) {
+    const LineData data = env.ddr.read_line(line);
+    for (int i = 0; i < kLineBytes && bad < 4; i++) {
+      const uint64_t byte_addr = line * kLineBytes + i;
+      const auto legal = env.model.legal_now(byte_addr, env.cycle);
+      if (legal.count(data[i])) continue;
+      char buf[160];
+      snprintf(buf, sizeof(buf), "%s: DRAM byte %010llx is %02x, expected %02x", what,
+               static_cast<unsigned long long>(byte_addr), data[i], *legal.begin());
+      env.fault(buf);
+      bad++;
+    }
+  }
+}
+
+// Push every line out of the given sets of one slice with retention off, way by way through
+// a one-way spare partition, then restore the mode
+void flush_sets(Env& env, const ScMode& mode, int slice, const std::vector<int>& sets) {
+  ScMode off = mode;
+  off.retain = false;
+  write_reg(env, reg::kCtrl, ctrl_of(off), "CTRL");
+  for (int way = 0; way < kScWays && !env.hung; way++) {
+    write_reg(env, reg::kPartMask0 + 4 * 7, 1u << way, "PART_MASK7");
+    for (int set : sets) {
+      const uint64_t line = lines_of(mode.slices_log2, slice, set, way + 1, 0x7000)[way];
+      env.read(0, line * kLineBytes, 3, 4, kBurstIncr, -1, 7);
+    }
+    env.drain();
+  }
+  write_reg(env, reg::kPartMask0 + 4 * 7, 0xFFFF, "PART_MASK7");
+  write_reg(env, reg::kCtrl, ctrl_of(mode), "CTRL");
+}
+
+void expect_counter(Env& env, uint16_t addr, uint32_t want, const char* name) {
+  bool err = false;
+  const uint32_t got = env.apb_read(addr, &err);
+  if (got == want && !err) return;
+  char buf[128];
+  snprintf(buf, sizeof(buf), "%s reads %u%s, expected %u", name, got, err ? " (PSLVERR)" : "",
+           want);
+  env.fault(buf);
+}
+
+// DR2: two requests to a retained line one to three cycles apart, serial and parallel probes
+void test_sc_dr2(Env& env) {
+  int cases = 0;
+  for (int parallel = 0; parallel < 2 && !env.hung; parallel++) {
+    for (int gap = 1; gap <= 3 && !env.hung; gap++) {
+      for (int kind = 0; kind < 3 && !env.hung; kind++) {
+        ScMode mode;
+        mode.parallel = parallel != 0;
+        if (!sc_bring_up(env, mode)) return;
+        ScBench bench(env, mode);
+        env.run(100);
+        RetainedLine r;
+        if (!retain_one(env, bench, 120 + cases, 1, kind == 2, &r)) return;
+        bench.clear_counters();
+        const uint64_t before = env.ddr.line_reads[r.a];
+
+        // Reads from two ports, or a read and a partial write
+        const uint64_t addr = r.a * kLineBytes;
+        env.read(0, addr, 3, 4, kBurstIncr, 1, 1);
+        env.run(gap);
+        if (kind == 1) {
+          env.write(1, addr + 16, 0, 4, kBurstIncr, 2, 1, false);
+        } else {
+          env.read(1, addr, 3, 4, kBurstIncr, 2, 1);
+        }
+        if (!env.drain()) return;
+        const int reads = env.ddr.line_reads[r.a] - static_cast<int>(before);
+        const int allowed = parallel ? 1 : 0;
+        env.note("%s probes, gap %d, %s: %d memory reads of A", parallel ? "parallel" : "serial",
+                 gap, kind == 1 ? "read and write" : "two reads", reads);
+        if (reads > allowed) {
+          char buf[160];
+          snprintf(buf, sizeof(buf),
+                   "%s probes, requests %d cycles apart: %d memory reads of the retained line, at "
+                   "most %d expected (DR2)",
+                   parallel ? "parallel" : "serial", gap, reads, allowed);
+          env.fault(buf);
+        }
+        expect_counter(env, kCntRetHits, 2, "CNT_RET_HITS after two requests to a retained line");
+        expect_counter(env, cnt_misses(1), 2, "CNT_MISSES1 after two requests to a retained line");
+        if (backdoor_present()) audit_invariants(env, "after the two requests");
+        env.readback();
+        cases++;
+      }
+    }
+  }
+}
+
+// DR3 and fill_wait: a dirty retained copy evicted while a request for it probes
+void forward_sweep(Env& env, bool parallel, int lat_min, int lat_max, int from, int to) {
+  int forwarded = 0;
+  int cases = 0;
+  for (int offset = from; offset <= to && !env.hung; offset++) {
+    ScMode mode;
+    mode.parallel = parallel;
+    if (!sc_bring_up(env, mode)) return;
+    ScBench bench(env, mode);
+    env.run(100);
+    RetainedLine r;
+    if (!retain_one(env, bench, 140, 1 + offset - from, true, &r)) return;
+
+    // A miss in the destination evicts A while the read of A probes
+    env.ddr.knobs.lat_min = lat_min;
+    env.ddr.knobs.lat_max = lat_max;
+    const uint64_t c = lines_of(0, 0, r.dest, 1, 0x300 + offset - from)[0];
+    const size_t log_from = env.ddr.write_log.size();
+    env.read(2, c * kLineBytes, 3, 4, kBurstIncr, 3, 1);
+    env.run(lat_min + offset);
+    auto rd = env.read(0, r.a * kLineBytes, 3, 4, kBurstIncr, 1, 1);
+    if (!env.drain()) return;
+    const bool written = writes_of(env, r.a, log_from) > 0;
+    if (!written) forwarded++;
+    cases++;
+
+    // A reaches memory with its dirty data once it leaves the cache
+    flush_sets(env, mode, 0, {r.home, r.dest, 0, 1, 2, 3, 4, 5, 6, 7});
+    check_dram_of(env, {r.a, r.b, c}, "after the sets were flushed");
+    if (backdoor_present()) audit_invariants(env, "after the flush");
+  }
+  env.note("%d of %d offsets evicted A while its read was in flight (no write-back of A)",
+           forwarded, cases);
+  if (forwarded == 0 && !env.hung) {
+    env.fault("no offset evicted the retained line while its read probed: the test lost its aim");
+  }
+}
+
+void test_sc_dr3(Env& env) {
+  forward_sweep(env, false, 200, 200, -6, 10);
+  forward_sweep(env, true, 200, 200, -6, 10);
+}
+
+// The memory read of A answered long after the forwarded victim
+void test_sc_fill_wait(Env& env) { forward_sweep(env, true, 300, 400, -4, 12); }
+
+// DR11: a retention insert displaces a retained line of its own source
+void test_sc_dr11(Env& env) {
+  const ScMode mode = mode_from_seed(env.seed);
+  if (!sc_bring_up(env, mode)) return;
+  ScBench bench(env, mode);
+  env.run(100);
+  RetainedLine r;
+  if (!retain_one(env, bench, 150, 1, true, &r)) return;
+  const uint64_t c = lines_of(0, 0, r.home, 1, 0x40)[0];
+  const ScPrediction pred = bench.step(c, 1, false, "line C pushes B into A's way");
+  if (bench.ok() && (!pred.retained || !pred.displaced_valid || pred.displaced_line != r.a)) {
+    env.fault("the model did not displace A by B's retention: " + pred.describe());
+  }
+  const ScPrediction again = bench.step(r.a, 1, false, "line A misses and is fetched");
+  if (bench.ok() && again.outcome != ScOutcome::kMiss) {
+    env.fault("the model still finds A: " + again.describe());
+  }
+  for (int i = 0; i < 6; i++) bench.step(i % 2 ? r.b : c, 1, i % 3 == 0, "lines of the set again");
+  report_model(env, bench);
+  if (!bench.ok()) return;
+  env.readback();
+}
+
+// A retained line displaces a dirty retained line of a third set
+void test_sc_third_set(Env& env) {
+  const ScMode mode = mode_from_seed(env.seed);
+  if (!sc_bring_up(env, mode)) return;
+  ScBench bench(env, mode);
+  env.run(100);
+  RetainedLine r;
+  if (!retain_one(env, bench, 160, 1, true, &r)) return;
+
+  // Misses in a second hot set until one of its victims lands on A
+  const auto others = lines_of(0, 0, 170, 20, 1);
+  bool displaced = false;
+  for (size_t i = 0; i < others.size() && bench.ok() && !displaced; i++) {
+    const ScPrediction pred = bench.step(others[i], 1, false, "miss in the second hot set");
+    displaced = pred.retained && pred.displaced_valid && pred.displaced_line == r.a;
+    if (displaced) {
+      env.note("set %d retained a line in set %d over A, which was %s", 170, pred.dest,
+               pred.displaced_dirty ? "dirty" : "clean");
+    }
+  }
+  if (bench.ok() && !displaced) env.fault("the model never displaced A: the test lost its aim");
+  bench.step(r.a, 1, false, "line A misses and is fetched");
+  report_model(env, bench);
+  if (!bench.ok()) return;
+  env.readback();
+}
+
+// DR13: the limit lowered to zero stops new retentions while old pointers drain
+void test_sc_limit_drain(Env& env) {
+  const ScMode mode = mode_from_seed(env.seed);
+  if (!sc_bring_up(env, mode)) return;
+  ScBench bench(env, mode);
+  env.run(100);
+  const int hot = 180;
+  const auto hot_lines = lines_of(0, 0, hot, 30, 1);
+  for (int i = 0; i < 22; i++) bench.step(hot_lines[i], 0, i % 3 == 0, "fill the hot set");
+  const int retained = bench.retentions;
+
+  // No retention with the limit at zero, and old copies still hit
+  bench.set_sc_cfg(13, 0);
+  for (int i = 22; i < 30; i++) bench.step(hot_lines[i], 0, false, "miss with the limit at 0");
+  if (bench.retentions != retained) env.fault("the model retained with the limit at 0");
+  for (int i = 0; i < 4; i++) bench.step(hot_lines[i], 0, false, "old retained copy");
+
+  // Misses in the destination drain its pointer to zero
+  const int dest = bench.model.sct[hot][0].dest;
+  const auto dest_lines = lines_of(0, 0, dest, 40, 0x50);
+  for (const uint64_t line : dest_lines) bench.step(line, 2, false, "miss in the destination");
+  int live = 0;
+  for (int j = 0; j < kScSlots; j++) live += bench.model.sct[hot][j].valid ? 1 : 0;
+  env.note("%d pointers of set %d left after the destination's misses", live, hot);
+  bench.set_sc_cfg(13, 4);
+  for (int i = 0; i < 6; i++) bench.step(hot_lines[i], 0, false, "limit back at 4");
+  report_model(env, bench);
+  if (!bench.ok()) return;
+  env.readback();
+}
+
+// DR14: sixteen lines of one source in a destination and two more in the retention queue
+void test_sc_dest_full(Env& env) {
+  ScMode mode = mode_from_seed(env.seed);
+  if (!sc_bring_up(env, mode)) return;
+  ScBench bench(env, mode);
+  env.run(100);
+  const int hot = 190;
+  const auto hot_lines = lines_of(0, 0, hot, 36, 1);
+  for (int i = 0; i < 32; i++) bench.step(hot_lines[i], 0, i % 2 == 0, "fill the hot set");
+  const int dest = bench.model.sct[hot][0].dest;
+  env.note("slot 0 of set %d points to set %d with count %d", hot, dest,
+           bench.model.sct[hot][0].count);
+  if (bench.model.sct[hot][0].count != 16) {
+    env.fault("setup: the model does not hold 16 lines of the source in one destination");
+  }
+  if (!bench.ok()) return;
+
+  // Two misses together: both victims go through the retention queue to the full destination
+  env.read(0, hot_lines[32] * kLineBytes, 3, 4, kBurstIncr, 1, 0);
+  env.read(1, hot_lines[33] * kLineBytes, 3, 4, kBurstIncr, 1, 0);
+  if (!env.drain()) return;
+  expect_counter(env, kCntRetInserts, 18, "CNT_RET_INSERTS after the two queued retentions");
+  if (!backdoor_present()) {
+    env.fault("audit not available: the count of 18 is seen only through the backdoor");
+    return;
+  }
+  audit_invariants(env, "after the two queued retentions");
+  const AuditRow row = audit_sct(0, hot);
+  env.note("slot 0 now points to set %u with count %u", row[0].dest, row[0].count);
+  if (!row[0].valid || row[0].count != 16) env.fault("pointer count is not 16 after 18 retentions");
+  env.readback();
+}
+
+// A pointer's count reaches zero in the cycle a new retention picks its destination
+void test_sc_count_zero(Env& env) {
+  int cases = 0;
+  for (int offset = -6; offset <= 6 && !env.hung; offset++) {
+    ScMode mode;
+    if (!sc_bring_up(env, mode)) return;
+    ScBench bench(env, mode);
+    env.run(100);
+    RetainedLine r;
+    if (!retain_one(env, bench, 210, 1 + cases, false, &r)) return;
+
+    // Raise the home pressure, so that one miss in the destination leaves it a destination
+    const auto more = lines_of(0, 0, r.home, 4, 0x400 + cases);
+    for (const uint64_t line : more) bench.step(line, 1, false, "raise the home pressure");
+    if (!bench.ok()) return;
+    bench.clear_counters();
+
+    // A miss in the destination evicts the retained line while a miss at home retains one there
+    const uint64_t c = lines_of(0, 0, r.dest, 1, 0x500 + cases)[0];
+    const uint64_t e = lines_of(0, 0, r.home, 1, 0x600 + cases)[0];
+    const uint64_t first = offset < 0 ? e : c;
+    const uint64_t second = offset < 0 ? c : e;
+    env.read(2, first * kLineBytes, 3, 4, kBurstIncr, 3, 1);
+    env.run(static_cast<uint64_t>(std::abs(offset)));
+    env.read(0, second * kLineBytes, 3, 4, kBurstIncr, 1, 1);
+    if (!env.drain()) return;
+    expect_counter(env, kCntRetInserts, 1, "CNT_RET_INSERTS after the race");
+    if (backdoor_present()) {
+      audit_invariants(env, "after the race");
+      const AuditRow row = audit_sct(0, r.home);
+      int live = 0;
+      for (const AuditSlot& slot : row) live += slot.valid ? static_cast<int>(slot.count) : 0;
+      if (live != 1) {
+        char buf[128];
+        snprintf(buf, sizeof(buf), "offset %d: set %d counts %d retained lines, expected 1",
+                 offset, r.home, live);
+        env.fault(buf);
+      }
+    }
+    env.readback();
+    cases++;
+  }
+}
+
+// na_probe: a no-allocate write to part of a retained line updates the copy in place
+void test_sc_na_probe(Env& env) {
+  for (int parallel = 0; parallel < 2 && !env.hung; parallel++) {
+    ScMode mode;
+    mode.parallel = parallel != 0;
+    if (!sc_bring_up(env, mode)) return;
+    ScBench bench(env, mode);
+    env.run(100);
+    RetainedLine r;
+    if (!retain_one(env, bench, 220, 1, parallel != 0, &r)) return;
+
+    // Disabled, so the write takes the no-allocate path
+    write_reg(env, reg::kCtrl, ctrl_of(mode, false), "CTRL");
+    const size_t log_from = env.ddr.write_log.size();
+    auto wr = env.write(0, r.a * kLineBytes + 20, 1, 3, kBurstIncr, 1, 1, true);
+    if (!env.wait_done(wr) || !env.drain()) return;
+    env.note("no-allocate write to the retained line: %d memory writes of it",
+             writes_of(env, r.a, log_from));
+    env.read(1, r.a * kLineBytes, 3, 4, kBurstIncr, 2, 1);
+    if (!env.drain()) return;
+    write_reg(env, reg::kCtrl, ctrl_of(mode), "CTRL");
+    env.read(1, r.a * kLineBytes, 3, 4, kBurstIncr, 2, 1);
+    if (!env.drain()) return;
+    if (backdoor_present()) audit_invariants(env, "after the no-allocate write");
+    flush_sets(env, mode, 0, {r.home, r.dest});
+    check_dram_of(env, {r.a}, "after the sets were flushed");
+  }
+}
+
+// probe_held: a partial write to a retained line while a retention insert displaces it
+void test_sc_probe_held(Env& env) {
+  int cases = 0;
+  for (int parallel = 0; parallel < 2 && !env.hung; parallel++) {
+    for (int offset = -4; offset <= 10 && !env.hung; offset++) {
+      ScMode mode;
+      mode.parallel = parallel != 0;
+      if (!sc_bring_up(env, mode)) return;
+      ScBench bench(env, mode);
+      env.run(100);
+      RetainedLine r;
+      if (!retain_one(env, bench, 230, 1 + cases, true, &r)) return;
+
+      // C pushes B into A's way while a write to A probes
+      const uint64_t c = lines_of(0, 0, r.home, 1, 0x700 + cases)[0];
+      env.read(2, c * kLineBytes, 3, 4, kBurstIncr, 3, 1);
+      env.run(static_cast<uint64_t>(kModelLatency + offset));
+      env.write(0, r.a * kLineBytes + 36, 2, 2, kBurstIncr, 1, 1, true);
+      if (!env.drain()) return;
+      env.read(1, r.a * kLineBytes, 3, 4, kBurstIncr, 2, 1);
+      if (!env.drain()) return;
+      if (backdoor_present()) audit_invariants(env, "after the write");
+      flush_sets(env, mode, 0, {r.home, r.dest, 0, 1, 2, 3, 4, 5, 6, 7});
+      check_dram_of(env, {r.a, r.b, c}, "after the sets were flushed");
+      cases++;
+    }
+  }
+}
+
+// A mask shrinks to one way with 32 misses of its partition pending, retention on
+void test_sc_mask_shrink(Env& env) {
+  ScMode mode;
+  mode.parallel = env.seed % 2 == 0;
+  if (!sc_bring_up(env, mode)) return;
+  end_check_options().masks_stable = false;
+  env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = 400;
+  const int hot = 240;
+  const auto lines = lines_of(0, 0, hot, 64, 1);
+  const uint8_t part = 3;
+
+  // Make the set a source first
+  for (int i = 0; i < 20; i++) env.read(0, lines[i] * kLineBytes, 3, 4, kBurstIncr, 1, part);
+  if (!env.drain()) return;
+  env.run(200);
+  for (int i = 20; i < 52; i++) {
+    env.read(i % 2, lines[i] * kLineBytes, 3, 4, kBurstIncr, i % 8, part);
+  }
+  const uint64_t start = env.cycle;
+  const uint64_t before = env.ddr.reads;
+  while (env.ddr.reads - before < 32 && env.cycle - start < 3000 && !env.hung) env.step();
+  env.note("%llu misses pending", static_cast<unsigned long long>(env.ddr.reads - before));
+  write_reg(env, reg::kPartMask0 + 4 * part, 1u << 9, "PART_MASK3");
+  if (!env.drain()) return;
+  bool err = false;
+  env.note("%u lines retained", env.apb_read(kCntRetInserts, &err));
+  for (int i = 0; i < 52; i++) env.read(2, lines[i] * kLineBytes, 3, 4, kBurstIncr, 1, part);
+  if (!env.drain()) return;
+  env.readback();
+}
+
+// SCT_LIMIT and ALPHA rewritten under random traffic
+void test_sc_cfg_traffic(Env& env) {
+  ScMode mode;
+  mode.slices_log2 = static_cast<int>(env.seed % 3);
+  mode.parallel = env.seed % 2 == 0;
+  if (!sc_bring_up(env, mode)) return;
+  stress_knobs(env);
+  env.ddr.knobs.lat_max = 200;
+  TrafficShape shape;
+  shape.lines = 128;
+  shape.conflict_sets = 3;
+  shape.random_part = true;
+  shape.max_len = 7;
+  push_random(env, 200, shape);
+  int writes = 0;
+  while (!env.hung && !ports_idle(env)) {
+    env.run(50 + env.rng() % 200);
+    const uint32_t alpha = static_cast<uint32_t>(env.rng() % 64);
+    const uint32_t limit = static_cast<uint32_t>(env.rng() % 5);
+    write_reg(env, reg::kScCfg, alpha | (limit << 8), "SC_CFG");
+    writes++;
+  }
+  env.note("%d SC_CFG writes under traffic", writes);
+  if (!env.drain()) return;
+  env.readback();
+}
+
+// Error injection into the next data row written in slice 0
+void arm_double_error(Env& env) {
+  write_reg(env, kErrInjBits, 0u | (1u << 16), "ERR_INJ_BITS");
+  write_reg(env, kErrInj, 1u | (1u << 4), "ERR_INJ");
+}
+
+// Reads of each 16-byte beat of a line; beat 0 holds the poisoned word
+void read_beats(Env& env, uint64_t line, uint8_t part, const char* what) {
+  for (int beat = 0; beat < 4; beat++) {
+    auto rd = env.read(0, line * kLineBytes + 16 * beat, 0, 4, kBurstIncr, 1, part);
+    if (beat == 0) rd->expect_resp = kRespSlverr;
+    if (!env.wait_done(rd)) return;
+  }
+  env.note("%s: beats of line %09llx read", what, static_cast<unsigned long long>(line));
+}
+
+// Watch the manager port for the write-back of a line and report its AWUSER
+bool run_until_written(Env& env, uint64_t line, bool* poison, uint64_t cycles) {
+  for (uint64_t i = 0; i < cycles && !env.hung; i++) {
+    env.step();
+    const MgrPins& m = env.pins.m;
+    if (m.awvalid && m.awready && line_of(m.awaddr) == line) {
+      *poison = m.awuser;
+      return true;
+    }
+  }
+  return false;
+}
+
+// DR9 and the double-bit corner: a poisoned dirty line retained, and a dirty retained line
+// poisoned in place; both stay poisoned and leave with AWUSER[0]
+void test_sc_poison(Env& env) {
+  for (int variant = 0; variant < 2 && !env.hung; variant++) {
+    ScMode mode;
+    if (!sc_bring_up(env, mode)) return;
+    ScBench bench(env, mode);
+    env.run(100);
+    bench.set_mask(1, 0x0001);
+    const auto lines = lines_of(0, 0, 250, 2, 1 + variant);
+    const uint64_t a = lines[0];
+    const uint64_t b = lines[1];
+    bench.step(a, 1, true, "line A written");
+    if (variant == 0) {
+      // Poison A at home with a partial write hit, then retain it
+      arm_double_error(env);
+      bench.step(a, 1, true, "partial write hit poisons A");
+    }
+    const ScPrediction pred = bench.step(b, 1, false, "line B pushes A out");
+    if (!pred.retained) {
+      env.fault("setup: the model did not retain A: " + pred.describe());
+      return;
+    }
+    if (variant == 1) {
+      // Poison the retained copy with a partial write into it
+      arm_double_error(env);
+      bench.step(a, 1, true, "partial write into the retained copy poisons it");
+    }
+    if ((env.apb_read(kErrInj) & 1) != 0) env.fault("ERR_INJ.ARM still set after the row write");
+    read_beats(env, a, 1, "A retained");
+    const uint32_t status = env.apb_read(kErrStatus);
+    if ((status & 1) == 0 || ((status >> 2) & 7) != 0) {
+      char buf[96];
+      snprintf(buf, sizeof(buf), "ERR_STATUS reads %08x, expected VALID and KIND 0", status);
+      env.fault(buf);
+    }
+    if ((env.apb_read(kIrqStatus) & 1) == 0) env.fault("IRQ_STATUS.ERR clear after the error");
+
+    // A miss in the destination evicts the poisoned copy
+    const uint64_t c = lines_of(0, 0, pred.dest, 1, 0x900)[0];
+    env.read(2, c * kLineBytes, 3, 4, kBurstIncr, 3, 1);
+    bool poison = false;
+    if (!run_until_written(env, a, &poison, 5000)) {
+      env.fault("the poisoned retained line was never written back");
+    } else if (!poison) {
+      env.fault("the poisoned retained line was written back without AWUSER[0]");
+    }
+    if (!env.drain()) return;
+    // The DDR model takes any AWUSER as unexpected; this one was checked above
+    for (size_t i = 0; i < env.ddr.faults.size(); i++) {
+      if (env.ddr.faults[i].find("AWUSER poison set") != std::string::npos) {
+        env.ddr.faults.erase(env.ddr.faults.begin() + static_cast<long>(i));
+        break;
+      }
+    }
+    if (backdoor_present()) audit_invariants(env, "after the poisoned line left");
+    write_reg(env, kErrStatus, 3, "ERR_STATUS");
+    write_reg(env, kIrqStatus, 1, "IRQ_STATUS");
+  }
+}
+
+
+// Targets with four slices and retention on
+
+// Miss and secondary-hit latency through 0 to 4 serial probes, in slice 0
+void test_sc_perf_probe(Env& env) {
+  ScMode mode;
+  mode.slices_log2 = 2;
+  mode.retain = false;
+  if (!sc_bring_up(env, mode)) return;
+  end_check_options().audit_required = true;
+  ScBench bench(env, mode);
+  env.run(100);
+  bench.set_mask(1, 0x0001);
+  const int home = 260;
+  const auto home_lines = lines_of(2, 0, home, 40, 1);
+  size_t next = 0;
+
+  // Saturate the home pressure with retention off, then turn it on
+  for (int i = 0; i < 16; i++) bench.step(home_lines[next++], 1, false, "raise the home pressure");
+  mode.retain = true;
+  bench.model.ret_en = true;
+  write_reg(env, reg::kCtrl, ctrl_of(mode), "CTRL");
+
+  // Each miss adds a pointer; a destination is then pressed out of the low sets
+  std::array<uint64_t, 5> miss_latency{};
+  std::array<uint64_t, 5> hit_latency{};
+  std::array<uint64_t, 4> held{};
+  for (int k = 0; k <= 4 && bench.ok(); k++) {
+    const ScPrediction pred = bench.step(home_lines[next++], 1, false, "miss with k pointers");
+    if (pred.outcome != ScOutcome::kMiss || pred.probes != k) {
+      env.fault("setup: the model did not miss through the planned probes: " + pred.describe());
+      return;
+    }
+    miss_latency[k] = bench.latency;
+    if (k == 4) break;
+    if (!pred.retained || pred.slot != k) {
+      env.fault("setup: the model did not open the next pointer: " + pred.describe());
+      return;
+    }
+    held[k] = pred.victim_line;
+    const auto dest_lines = lines_of(2, 0, pred.dest, 8, 0x80);
+    for (size_t i = 0; i < dest_lines.size() && bench.model.is_destination(pred.dest); i++) {
+      bench.step(dest_lines[i], 2, false, "press the destination");
+      bench.model.sweep();
+    }
+  }
+
+  // Secondary hits through k probes
+  for (int k = 1; k <= 4 && bench.ok(); k++) {
+    const ScPrediction pred = bench.step(held[k - 1], 1, false, "secondary hit");
+    if (pred.outcome != ScOutcome::kSecondaryHit || pred.probes != k) {
+      env.fault("setup: the model did not hit after the planned probes: " + pred.describe());
+      return;
+    }
+    hit_latency[k] = bench.latency;
+  }
+  if (!bench.ok()) return;
+  for (int k = 0; k <= 4; k++) {
+    printf("MEASURE serial probes: miss through %d probes %llu cycles, %+lld over none "
+           "(target at most %+d)\n",
+           k, static_cast<unsigned long long>(miss_latency[k]),
+           static_cast<long long>(miss_latency[k]) - static_cast<long long>(miss_latency[0]), 3 * k);
+    if (miss_latency[k] > miss_latency[0] + 3 * static_cast<uint64_t>(k)) {
+      env.fault("a serial probe adds more than 3 cycles to a miss");
+    }
+  }
+  for (int k = 1; k <= 4; k++) {
+    printf("MEASURE secondary hit through %d probes: %llu cycles\n", k,
+           static_cast<unsigned long long>(hit_latency[k]));
+    if (k > 1 && hit_latency[k] > hit_latency[k - 1] + 3) {
+      env.fault("a serial probe adds more than 3 cycles to a secondary hit");
+    }
+  }
+  fflush(stdout);
+}
+
+void test_sc_perf_hit_latency(Env& env) {
+  ScMode mode;
+  mode.slices_log2 = 2;
+  if (!sc_bring_up(env, mode)) return;
+  std::vector<uint64_t> lines;
+  for (int i = 0; i < 16; i++) lines.push_back(0x7000 + i * 3);
+  warm(env, 0, lines);
+  uint64_t worst = 0;
+  uint64_t total = 0;
+  for (uint64_t line : lines) {
+    env.run(80);
+    auto rd = env.read(0, line * kLineBytes, 3, 4, kBurstIncr, 1);
+    if (!env.wait_done(rd)) return;
+    const uint64_t latency = rd->t_first - rd->t_accept;
+    worst = std::max(worst, latency);
+    total += latency;
+  }
+  printf("MEASURE retention on: read hit latency worst %llu cycles, mean %.1f (target at most 16)\n",
+         static_cast<unsigned long long>(worst), static_cast<double>(total) / lines.size());
+  fflush(stdout);
+  if (worst > 16) env.fault("read hit latency above 16 cycles with retention on");
+}
+
+void test_sc_perf_hit_bandwidth(Env& env) {
+  ScMode mode;
+  mode.slices_log2 = 2;
+  if (!sc_bring_up(env, mode)) return;
+  std::vector<uint64_t> lines;
+  for (int i = 0; i < 2048; i++) lines.push_back(0x60000 + i);
+  warm(env, 0, lines);
+  for (int i = 0; i < 1600; i++) {
+    for (int p = 0; p < kNumPorts; p++) {
+      env.read(p, lines[env.rng() % lines.size()] * kLineBytes, 3, 4, kBurstIncr);
+    }
+  }
+  env.run(500);
+  std::vector<uint64_t> start;
+  for (auto& bfm : env.port) start.push_back(bfm->r_beats());
+  const uint64_t window = 4000;
+  env.run(window);
+  double worst = 1.0;
+  for (int p = 0; p < kNumPorts; p++) {
+    worst = std::min(worst, static_cast<double>(env.port[p]->r_beats() - start[p]) / window);
+  }
+  printf("MEASURE retention on: five-port read hits, worst port %.1f%% of R beats (target at "
+         "least 90%%)\n",
+         100.0 * worst);
+  fflush(stdout);
+  if (worst < 0.90) env.fault("read hit bandwidth below 90% on a port with retention on");
+  env.drain();
+}
+
+void test_sc_perf_miss_stream(Env& env) {
+  ScMode mode;
+  mode.slices_log2 = 2;
+  mode.parallel = env.seed % 2 == 0;
+  if (!sc_bring_up(env, mode)) return;
+  env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = 150;
+  for (int i = 0; i < 160; i++) {
+    for (int p = 0; p < 2; p++) {
+      const uint64_t base = 0x4000000ULL * (p + 1);
+      env.read(p, base + static_cast<uint64_t>(i) * 1024, 63, 4, kBurstIncr, i % 4);
+    }
+  }
+  env.run(1500);
+  const uint64_t start = env.ddr.r_busy;
+  const uint64_t window = 6000;
+  env.run(window);
+  const double busy = static_cast<double>(env.ddr.r_busy - start) / window;
+  printf("MEASURE retention on, %s probes: streaming misses at 150-cycle latency keep memory R "
+         "busy %.1f%% (target at least 85%%)\n",
+         mode.parallel ? "parallel" : "serial", 100.0 * busy);
+  fflush(stdout);
+  if (busy < 0.85) env.fault("memory read channel below 85% busy with retention on");
+  env.drain();
+}
+
+// Generator parameters of the skewed ring-buffer trace
+struct RingTrace {
+  int slices_log2 = 2;
+  int hot_sets = 8;
+  int ring_lines = 20;
+  int cold_pct = 20;
+  int write_pct = 10;
+  int accesses = 3000;
+  int latency = 100;
+  uint64_t seed = 1;
+  uint64_t cold_base = 0x10000000;
+  int cold_lines = 65536;
+};
+
+bool load_trace(Env& env, const char* path, RingTrace* trace) {
+  std::ifstream file(path);
+  if (!file) {
+    env.fault(std::string("trace parameters not found at ") + path);
+    return false;
+  }
+  std::map<std::string, uint64_t> values;
+  std::string text;
+  while (std::getline(file, text)) {
+    if (text.empty() || text[0] == '#') continue;
+    std::istringstream words(text);
+    std::string key;
+    std::string number;
+    char* end = nullptr;
+    if (!(words >> key >> number)) {
+      env.fault("unreadable trace line: " + text);
+      return false;
+    }
+    values[key] = strtoull(number.c_str(), &end, 0);
+    if (*end != '\0') {
+      env.fault("unreadable trace value: " + text);
+      return false;
+    }
+  }
+  const char* const keys[] = {"slices_log2", "hot_sets",  "ring_lines", "cold_pct", "write_pct",
+                              "accesses",    "latency",   "seed",       "cold_base", "cold_lines"};
+  for (const char* key : keys) {
+    if (!values.count(key)) {
+      env.fault(std::string("trace parameter missing: ") + key);
+      return false;
+    }
+  }
+  trace->slices_log2 = static_cast<int>(values["slices_log2"]);
+  trace->hot_sets = static_cast<int>(values["hot_sets"]);
+  trace->ring_lines = static_cast<int>(values["ring_lines"]);
+  trace->cold_pct = static_cast<int>(values["cold_pct"]);
+  trace->write_pct = static_cast<int>(values["write_pct"]);
+  trace->accesses = static_cast<int>(values["accesses"]);
+  trace->latency = static_cast<int>(values["latency"]);
+  trace->seed = values["seed"];
+  trace->cold_base = values["cold_base"];
+  trace->cold_lines = static_cast<int>(values["cold_lines"]);
+  return true;
+}
+
+// Hot (slice, set) pairs each cycle through a ring of more lines than ways; the rest is cold
+std::vector<std::pair<uint64_t, bool>> make_trace(const RingTrace& trace) {
+  std::mt19937_64 rng(trace.seed);
+  const int slices = 1 << trace.slices_log2;
+  std::vector<std::vector<uint64_t>> rings;
+  for (int h = 0; h < trace.hot_sets; h++) {
+    const int set = 64 + 37 * h;
+    rings.push_back(lines_of(trace.slices_log2, h % slices, set, trace.ring_lines, 0x100));
+  }
+  std::vector<size_t> cursor(rings.size(), 0);
+  std::vector<std::pair<uint64_t, bool>> out;
+  for (int i = 0; i < trace.accesses; i++) {
+    const bool write = static_cast<int>(rng() % 100) < trace.write_pct;
+    if (static_cast<int>(rng() % 100) < trace.cold_pct) {
+      out.emplace_back(trace.cold_base / kLineBytes + rng() % trace.cold_lines, write);
+      continue;
+    }
+    const size_t h = rng() % rings.size();
+    out.emplace_back(rings[h][cursor[h]], write);
+    cursor[h] = (cursor[h] + 1) % rings[h].size();
+  }
+  return out;
+}
+
+// Miss count of the ring-buffer trace with retention off and on; a report, not a target
+void test_sc_ring_trace(Env& env) {
+  RingTrace trace;
+  if (!load_trace(env, "dv/tests/cases/sc_ring_trace.txt", &trace)) return;
+  const auto accesses = make_trace(trace);
+  std::array<uint64_t, 2> misses{};
+  for (int on = 0; on < 2 && !env.hung; on++) {
+    ScMode mode;
+    mode.slices_log2 = trace.slices_log2;
+    mode.retain = on != 0;
+    if (!sc_bring_up(env, mode)) return;
+    env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = trace.latency;
+    env.run(100);
+    const uint64_t before = env.ddr.reads;
+    for (size_t i = 0; i < accesses.size() && !env.hung; i++) {
+      const uint64_t addr = accesses[i].first * kLineBytes;
+      TxnPtr t = accesses[i].second ? env.write(0, addr, 3, 4, kBurstIncr, 1, 0, false)
+                                    : env.read(0, addr, 3, 4, kBurstIncr, 1, 0);
+      if (!env.wait_done(t)) return;
+      if (i % 1000 == 999) env.note("retention %s: %zu accesses done", on ? "on" : "off", i + 1);
+    }
+    if (!env.drain()) return;
+    misses[on] = env.ddr.reads - before;
+    bool err = false;
+    const uint32_t inserts = env.apb_read(kCntRetInserts, &err);
+    const uint32_t ret_hits = env.apb_read(kCntRetHits, &err);
+    printf("MEASURE ring-buffer trace, retention %s: %llu misses of %zu accesses (%u lines "
+           "retained, %u secondary hits)\n",
+           on ? "on" : "off", static_cast<unsigned long long>(misses[on]), accesses.size(),
+           inserts, ret_hits);
+    fflush(stdout);
+    if (on) {
+      printf("MEASURE ring-buffer trace: retention removes %.1f%% of the misses\n",
+             misses[0] ? 100.0 * (static_cast<double>(misses[0]) - misses[1]) / misses[0] : 0.0);
+      fflush(stdout);
+    }
+  }
+}
+
 }  // namespace
 
 static TestRegistrar reg_sc_one_slice("sc_one_slice", test_sc_one_slice);
 static TestRegistrar reg_sc_rand("sc_rand", test_sc_rand);
 static TestRegistrar reg_sc_rand_stress("sc_rand_stress", test_sc_rand_stress);
+static TestRegistrar reg_sc_dr2("sc_dr2", test_sc_dr2);
+static TestRegistrar reg_sc_dr3("sc_dr3", test_sc_dr3);
+static TestRegistrar reg_sc_fill_wait("sc_fill_wait", test_sc_fill_wait);
+static TestRegistrar reg_sc_dr11("sc_dr11", test_sc_dr11);
+static TestRegistrar reg_sc_third_set("sc_third_set", test_sc_third_set);
+static TestRegistrar reg_sc_limit_drain("sc_limit_drain", test_sc_limit_drain);
+static TestRegistrar reg_sc_dest_full("sc_dest_full", test_sc_dest_full);
+static TestRegistrar reg_sc_count_zero("sc_count_zero", test_sc_count_zero);
+static TestRegistrar reg_sc_na_probe("sc_na_probe", test_sc_na_probe);
+static TestRegistrar reg_sc_probe_held("sc_probe_held", test_sc_probe_held);
+static TestRegistrar reg_sc_mask_shrink("sc_mask_shrink", test_sc_mask_shrink);
+static TestRegistrar reg_sc_cfg_traffic("sc_cfg_traffic", test_sc_cfg_traffic);
+static TestRegistrar reg_sc_poison("sc_poison", test_sc_poison);
+static TestRegistrar reg_sc_perf_probe("sc_perf_probe", test_sc_perf_probe);
+static TestRegistrar reg_sc_perf_hit_latency("sc_perf_hit_latency", test_sc_perf_hit_latency);
+static TestRegistrar reg_sc_perf_hit_bandwidth("sc_perf_hit_bandwidth", test_sc_perf_hit_bandwidth);
+static TestRegistrar reg_sc_perf_miss_stream("sc_perf_miss_stream", test_sc_perf_miss_stream);
+static TestRegistrar reg_sc_ring_trace("sc_ring_trace", test_sc_ring_trace);
