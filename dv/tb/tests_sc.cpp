@@ -384,14 +384,16 @@ void test_sc_one_slice(Env& env) {
 void sc_random(Env& env, const ScMode& mode, bool stress) {
   if (!sc_bring_up(env, mode)) return;
   if (stress) stress_knobs(env);
+  // Enough lines per set that every enabled slice overflows its hot sets
+  const int slices = 1 << mode.slices_log2;
   TrafficShape shape;
-  shape.lines = 160;
+  shape.lines = 160 * slices;
   shape.conflict_sets = 4;
   shape.random_part = true;
   shape.max_len = 7;
   push_random(env, 150, shape);
   shape.base = 0x200000;
-  shape.lines = 96;
+  shape.lines = 96 * slices;
   shape.conflict_sets = 3;
   push_random(env, 100, shape);
   if (!env.drain()) return;
@@ -402,7 +404,7 @@ void sc_random(Env& env, const ScMode& mode, bool stress) {
   shape.conflict_sets = 0;
   push_random(env, 40, shape, 0x3);
   shape.base = 0;
-  shape.lines = 160;
+  shape.lines = 160 * slices;
   shape.conflict_sets = 4;
   push_random(env, 150, shape);
   if (!env.drain()) return;
@@ -870,7 +872,7 @@ void test_sc_cfg_traffic(Env& env) {
   stress_knobs(env);
   env.ddr.knobs.lat_max = 200;
   TrafficShape shape;
-  shape.lines = 128;
+  shape.lines = 128 << mode.slices_log2;
   shape.conflict_sets = 3;
   shape.random_part = true;
   shape.max_len = 7;
