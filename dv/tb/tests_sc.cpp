@@ -549,7 +549,8 @@ void test_sc_dr2(Env& env) {
         }
         if (!env.drain()) return;
         const int reads = env.ddr.line_reads[r.a] - static_cast<int>(before);
-        const int allowed = parallel ? 1 : 0;
+        // In parallel mode each home miss issues its own read, discarded on the probe hit
+        const int allowed = parallel ? 2 : 0;
         env.note("%s probes, gap %d, %s: %d memory reads of A", parallel ? "parallel" : "serial",
                  gap, kind == 1 ? "read and write" : "two reads", reads);
         if (reads > allowed) {
