@@ -136,6 +136,8 @@ module pt_slice
   logic                          probe_served;
   logic       [ PROBE_DEPTH-1:0] probe_hit;
   logic                          probe_empty;
+  logic                          probe_take;
+  logic       [     PROBE_W-1:0] probe_take_idx;
 
   // WBB view
   logic                          wbb_push_valid;
@@ -256,6 +258,8 @@ module pt_slice
     .i_probe_valid    (probe_valid),
     .o_probe_ready    (probe_ready),
     .i_probe          (probe_pass),
+    .i_probe_take     (probe_take),
+    .i_probe_take_idx (probe_take_idx),
     .i_wop_valid      (i_wop_valid),
     .o_wop_ready      (o_wop_ready),
     .i_wop            (i_wop),
@@ -456,6 +460,8 @@ module pt_slice
     .i_done_idx (p3.pass.probe_idx),
     .i_served   (probe_served),
     .o_hit      (probe_hit),
+    .o_push_take(probe_take),
+    .o_push_idx (probe_take_idx),
     .o_empty    (probe_empty)
   );
 

@@ -25,9 +25,11 @@ module pt_slice_arb
   input  retq_pass_t i_retq,
   /* verilator lint_on UNUSEDSIGNAL */
 
-  input  logic  i_probe_valid,
-  output logic  o_probe_ready,
-  input  pass_t i_probe,
+  input  logic               i_probe_valid,
+  output logic               o_probe_ready,
+  input  pass_t              i_probe,
+  input  logic               i_probe_take,
+  input  logic [PROBE_W-1:0] i_probe_take_idx,
 
   input  logic     i_wop_valid,
   output logic     o_wop_ready,
@@ -197,9 +199,9 @@ module pt_slice_arb
       logic own_bank;
       logic own_return;
       cand_bank[s] = cand[s].set[BANK_W-1:0];
-      own_bank = cand[s].kind == PASS_PROBE && bank_probe_r[cand_bank[s]] &&
-          bank_probe_idx_r[cand_bank[s]] == cand[s].probe_idx;
-      own_return = cand[s].kind == PASS_PROBE && return_probe_r &&
+      own_bank = cand[s].kind == PASS_PROBE && !cand[s].probe_first &&
+          bank_probe_r[cand_bank[s]] && bank_probe_idx_r[cand_bank[s]] == cand[s].probe_idx;
+      own_return = cand[s].kind == PASS_PROBE && !cand[s].probe_first && return_probe_r &&
           return_probe_idx_r == cand[s].probe_idx;
       cand_free[s] = cand_valid[s];
       if (cand_busy[s] != '0 && bank_busy_r[cand_bank[s]] != '0 && !own_bank) cand_free[s] = 1'b0;
@@ -373,7 +375,9 @@ module pt_slice_arb
       return_busy_r  <= '0;
       return_probe_r <= 1'b0;
     end else begin
+      // A probe-queue entry taken by a new request drops what its earlier occupant held
       for (int b = 0; b < NUM_BANKS; b++) begin
+        if (i_probe_take && bank_probe_idx_r[b] == i_probe_take_idx) bank_probe_r[b] <= 1'b0;
         if (grant_bank && o_pass.set[BANK_W-1:0] == BANK_W'(b)) begin
           bank_busy_r[b]  <= grant_busy - 1'b1;
           bank_probe_r[b] <= grant_probe;
@@ -381,6 +385,7 @@ module pt_slice_arb
           bank_busy_r[b] <= bank_busy_r[b] - 1'b1;
         end
       end
+      if (i_probe_take && return_probe_idx_r == i_probe_take_idx) return_probe_r <= 1'b0;
       if (o_valid && grant_return) begin
         return_busy_r  <= BUSY_W'(DATA_RD_BUSY - 1);
         return_probe_r <= grant_probe;

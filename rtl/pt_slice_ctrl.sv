@@ -97,7 +97,10 @@ module pt_slice_ctrl
   output logic o_empty
 );
 
+  // Arbitration fields of the pass are not needed at P3
+  /* verilator lint_off UNUSEDSIGNAL */
   pass_t                          pass;
+  /* verilator lint_on UNUSEDSIGNAL */
   set_t                           set;
   logic                           req;
   logic                           access;

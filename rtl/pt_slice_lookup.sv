@@ -200,9 +200,7 @@ module pt_slice_lookup
   assign p1_set = p1_pass_r.set;
   assign p1_lookup = p1_valid_r && ((p1_pass_r.kind inside {PASS_REQ, PASS_SELECT, PASS_PROBE}) ||
       (p1_pass_r.kind == PASS_WALK && p1_pass_r.wop inside {WOP_INSPECT, WOP_CLEAN}));
-  assign p1_alloc_ways = alloc_ways(
-      i_cfg.part_mask[p1_pass_r.part], i_cfg.car_live, i_cfg.lock_mask
-  );
+  assign p1_alloc_ways = alloc_ways(i_cfg.part_mask[p1_pass_r.part], i_cfg.lock_mask);
   assign p1_install_ok = p1_alloc_ways[p1_pass_r.way];
 
   // A tag write that races a reservation, a walker hold or a line in flight is skipped
@@ -583,7 +581,7 @@ module pt_slice_lookup
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (p1_valid_r && p1_pass_r.kind == PASS_INSTALL && p1_wentry.meta.valid) |->
       (i_cfg.part_mask[p1_pass_r.part][p1_pass_r.way] &&
-       !(i_cfg.car_live && i_cfg.lock_mask[p1_pass_r.way])));
+       !i_cfg.lock_mask[p1_pass_r.way]));
 
   // A select pass sees no state write that the RAM word lacks
   a_select_unforwarded :

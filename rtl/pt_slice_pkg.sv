@@ -108,6 +108,7 @@ package pt_slice_pkg;
     victim_info_t        victim;
     logic                meta_ok;
     logic [PROBE_W-1:0]  probe_idx;
+    logic                probe_first;
     logic                probe_last;
     wop_kind_e           wop;
     logic [WALK_HOLD_W-1:0] hold;
@@ -158,10 +159,10 @@ package pt_slice_pkg;
     return kind inside {REQ_WRITE, REQ_WRITE_NA, REQ_STASH};
   endfunction
 
-  // Candidate ways of a partition, without locked ways while CAR is live
-  function automatic way_mask_t alloc_ways(input way_mask_t part_mask, input logic car_live,
-                                           input way_mask_t lock_mask);
-    return part_mask & ~(car_live ? lock_mask : '0);
+  // Candidate ways of a partition, without locked ways. The lock mask is zero while no way is
+  // locked, and covers CAR entry, the live window and a flush or discard exit.
+  function automatic way_mask_t alloc_ways(input way_mask_t part_mask, input way_mask_t lock_mask);
+    return part_mask & ~lock_mask;
   endfunction
 
 endpackage

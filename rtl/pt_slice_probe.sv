@@ -30,6 +30,10 @@ module pt_slice_probe
   // Entries whose request was served by a probe: their later probes are dropped
   output logic [PROBE_DEPTH-1:0] o_hit,
 
+  // The entry a push takes, whose earlier occupant's reservations are no longer its own
+  output logic               o_push_take,
+  output logic [PROBE_W-1:0] o_push_idx,
+
   output logic o_empty
 );
 
@@ -57,6 +61,10 @@ module pt_slice_probe
   // older_r[e] is set when entry e is older than the other entry
   logic       [PROBE_DEPTH-1:0]             older_r;
   logic       [PROBE_DEPTH-1:0]             pending;
+  logic                                     direct;
+  logic                                     direct_issue;
+  pass_t                                    queue_pass;
+  pass_t                                    direct_pass;
   logic       [PROBE_DEPTH-1:0]             finish;
   logic       [    PROBE_W-1:0]             pick;
   logic       [    PROBE_W-1:0]             free_idx;
@@ -103,23 +111,47 @@ module pt_slice_probe
     end
   end
 
-  assign o_valid = |pending;
+  // Offer the first probe of a home miss in the cycle of its P3, straight from the push, when
+  // no older probe waits, so that it reaches its own P3 three cycles later
+  assign direct       = i_push && !(|pending);
+  assign direct_issue = direct && i_ready;
+  assign o_valid      = (|pending) || direct;
+  assign o_pass       = direct ? direct_pass : queue_pass;
 
   always_comb begin
-    o_pass            = '0;
-    o_pass.kind       = PASS_PROBE;
-    o_pass.set        = dest_r[pick][next_r[pick][SLOT_W-1:0]];
-    o_pass.sct_set    = o_pass.set;
-    o_pass.addr       = req_r[pick].addr;
-    o_pass.req_kind   = req_r[pick].req_kind;
-    o_pass.part       = req_r[pick].part;
-    o_pass.port       = req_r[pick].port;
-    o_pass.tag        = req_r[pick].tag;
-    o_pass.mshr       = req_r[pick].mshr;
-    o_pass.probe_idx  = pick;
-    o_pass.probe_last = next_r[pick] == count_r[pick] - 1'b1;
-    o_pass.wmask      = req_r[pick].wmask;
-    o_pass.data       = req_r[pick].data;
+    queue_pass            = '0;
+    queue_pass.kind       = PASS_PROBE;
+    queue_pass.set        = dest_r[pick][next_r[pick][SLOT_W-1:0]];
+    queue_pass.sct_set    = queue_pass.set;
+    queue_pass.addr       = req_r[pick].addr;
+    queue_pass.req_kind   = req_r[pick].req_kind;
+    queue_pass.part       = req_r[pick].part;
+    queue_pass.port       = req_r[pick].port;
+    queue_pass.tag        = req_r[pick].tag;
+    queue_pass.mshr       = req_r[pick].mshr;
+    queue_pass.probe_idx  = pick;
+    queue_pass.probe_first = next_r[pick] == '0;
+    queue_pass.probe_last = next_r[pick] == count_r[pick] - 1'b1;
+    queue_pass.wmask      = req_r[pick].wmask;
+    queue_pass.data       = req_r[pick].data;
+  end
+
+  always_comb begin
+    direct_pass            = '0;
+    direct_pass.kind       = PASS_PROBE;
+    direct_pass.set        = push_dest[0];
+    direct_pass.sct_set    = push_dest[0];
+    direct_pass.addr       = i_push_pass.addr;
+    direct_pass.req_kind   = i_push_pass.req_kind;
+    direct_pass.part       = i_push_pass.part;
+    direct_pass.port       = i_push_pass.port;
+    direct_pass.tag        = i_push_pass.tag;
+    direct_pass.mshr       = i_push_mshr;
+    direct_pass.probe_idx  = free_idx;
+    direct_pass.probe_first = 1'b1;
+    direct_pass.probe_last = push_count == CNT_BITS'(1);
+    direct_pass.wmask      = i_push_pass.wmask;
+    direct_pass.data       = i_push_pass.data;
   end
 
   // An entry is done when its request was served or every probe was issued, and no probe of
@@ -128,7 +160,7 @@ module pt_slice_probe
     for (int e = 0; e < PROBE_DEPTH; e++) begin
       logic issue;
       logic done;
-      issue     = i_ready && o_valid && pick == PROBE_W'(e);
+      issue     = i_ready && !direct && (|pending) && pick == PROBE_W'(e);
       done      = i_done && i_done_idx == PROBE_W'(e);
       finish[e] = valid_r[e] && !issue && (hit_r[e] || (done && i_served) ||
                                           next_r[e] == count_r[e]) &&
@@ -147,7 +179,7 @@ module pt_slice_probe
       for (int e = 0; e < PROBE_DEPTH; e++) begin
         logic issue;
         logic done;
-        issue = i_ready && o_valid && pick == PROBE_W'(e);
+        issue = i_ready && !direct && (|pending) && pick == PROBE_W'(e);
         done  = i_done && i_done_idx == PROBE_W'(e);
         if (issue) next_r[e] <= next_r[e] + 1'b1;
         flight_r[e] <= flight_r[e] + CNT_BITS'(issue) - CNT_BITS'(done);
@@ -158,9 +190,10 @@ module pt_slice_probe
         end
       end
       if (i_push) begin
-        valid_r[free_idx] <= 1'b1;
-        hit_r[free_idx]   <= 1'b0;
-        next_r[free_idx]  <= '0;
+        valid_r[free_idx]  <= 1'b1;
+        hit_r[free_idx]    <= 1'b0;
+        next_r[free_idx]   <= CNT_BITS'(direct_issue);
+        flight_r[free_idx] <= CNT_BITS'(direct_issue);
         // The new entry is younger than every entry already valid
         older_r           <= valid_r & ~finish;
         older_r[free_idx] <= 1'b0;
@@ -183,7 +216,9 @@ module pt_slice_probe
     end
   end
 
-  assign o_hit   = hit_r;
+  assign o_hit       = hit_r;
+  assign o_push_take = i_push;
+  assign o_push_idx  = free_idx;
   assign o_empty = valid_r == '0;
 
 `ifndef SYNTHESIS
