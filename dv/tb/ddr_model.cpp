@@ -135,7 +135,7 @@ void DdrModel::drive(MgrPins& pins, bool mem_ready, uint64_t cycle) {
   pins.bvalid = current_b_ >= 0;
   if (current_b_ >= 0) {
     pins.bid = writes_[current_b_].id;
-    pins.bresp = kRespOkay;
+    pins.bresp = write_errors_.count(writes_[current_b_].line) ? kRespSlverr : kRespOkay;
   }
 }
 
@@ -223,8 +223,13 @@ void DdrModel::sample(const MgrPins& pins, uint64_t cycle) {
                static_cast<unsigned long long>(line));
       fault(cycle, buf);
     }
-    if (pins.awuser) fault(cycle, "AWUSER poison set with no error injected");
+    if (pins.awuser && !poison_ok.count(line)) {
+      snprintf(buf, sizeof(buf), "AWUSER poison set on line %09llx with no error injected",
+               static_cast<unsigned long long>(line));
+      fault(cycle, buf);
+    }
     Write w;
+    w.poison = pins.awuser;
     w.line = line;
     w.id = pins.awid;
     w.t_accept = cycle;
@@ -313,8 +318,13 @@ void DdrModel::sample(const MgrPins& pins, uint64_t cycle) {
     for (size_t& index : w_order_) {
       if (index > static_cast<size_t>(current_b_)) index--;
     }
-    mem_[w.line] = w.data;
+    if (pins.bresp != kRespOkay) {
+      write_errors++;
+    } else {
+      mem_[w.line] = w.data;
+    }
     write_log.emplace_back(w.line, w.strobes);
+    if (w.poison) poison_log.emplace_back(w.line, w.data);
     current_b_ = -1;
   }
 }

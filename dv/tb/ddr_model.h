@@ -48,6 +48,21 @@ class DdrModel {
   // (bit 0 the low half)
   void set_error(uint64_t line, bool on, uint64_t cycle, int beats = 3);
   bool error_in(uint64_t line, uint64_t from, uint64_t to) const;
+  // Writes of the line get BRESP SLVERR while set, and leave DRAM unchanged
+  void set_write_error(uint64_t line, bool on) {
+    if (on) {
+      write_errors_.insert(line);
+    } else {
+      write_errors_.erase(line);
+    }
+  }
+
+  // Lines whose write-back may carry AWUSER[0] (poison); any other poisoned write is a fault
+  std::set<uint64_t> poison_ok;
+  // Line and data of every poisoned write, in the order they were applied
+  std::vector<std::pair<uint64_t, LineData>> poison_log;
+  // Writes answered with an error
+  uint64_t write_errors = 0;
 
   bool idle() const;
   uint64_t oldest_open(uint64_t now) const;
@@ -86,6 +101,7 @@ class DdrModel {
     LineData data;
     uint64_t strobes;
     uint64_t ready_at;
+    bool poison;
   };
 
   void fault(uint64_t cycle, const std::string& text);
@@ -95,6 +111,7 @@ class DdrModel {
   std::unordered_map<uint64_t, LineData> mem_;
   std::map<uint64_t, std::vector<std::pair<uint64_t, uint64_t>>> errors_;
   std::map<uint64_t, int> error_beats_;
+  std::set<uint64_t> write_errors_;
   // W beats taken ahead of their AW: data, strobes and beats per line
   struct EarlyW {
     LineData data{};

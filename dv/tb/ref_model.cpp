@@ -10,6 +10,8 @@
 
 namespace {
 constexpr uint64_t kPending = std::numeric_limits<uint64_t>::max();
+// Cycles around a CAR exit in which an access may still see the window live
+constexpr uint64_t kCarSkew = 16;
 }
 
 uint8_t RefModel::initial(uint64_t byte_addr) const {
@@ -129,9 +131,9 @@ std::vector<std::string> RefModel::write_end(const AxiTxn& txn) {
   // Check the response
   int expect = txn.expect_resp;
   if (expect < 0) {
-    const int ready = mem_ready_at ? mem_ready_at(txn.t_accept) : 1;
-    if (ready == 0) expect = kRespSlverr;
-    if (ready == 1) expect = kRespOkay;
+    const int refused = refusal(txn);
+    if (refused == 1) expect = kRespSlverr;
+    if (refused == 0) expect = kRespOkay;
   }
   if (expect >= 0 && txn.bresp != expect) {
     snprintf(buf, sizeof(buf),
@@ -193,7 +195,7 @@ std::vector<std::string> RefModel::read_end(const AxiTxn& txn) {
   if (open != open_reads_.end()) open_reads_.erase(open);
 
   const auto beats = burst_beats(txn.addr, txn.len, txn.size, txn.burst);
-  const int ready = mem_ready_at ? mem_ready_at(txn.t_accept) : 1;
+  const int refused = refusal(txn);
   std::map<uint64_t, int> line_resp;
   for (size_t n = 0; n < beats.size() && faults.size() < 8; n++) {
     const uint8_t resp = txn.rresp[n];
@@ -202,8 +204,9 @@ std::vector<std::string> RefModel::read_end(const AxiTxn& txn) {
 
     // Check the response code
     int expect = txn.expect_resp;
-    if (expect < 0 && ready == 0) expect = kRespSlverr;
-    bool error_allowed = expect == kRespSlverr || ready == 2;
+    if (n < txn.expect_beats.size()) expect = txn.expect_beats[n];
+    if (expect < 0 && refused == 1) expect = kRespSlverr;
+    bool error_allowed = expect == kRespSlverr || refused == 2;
     if (expect < 0 && line_error_in && line_error_in(line, txn.t_issue, txn.t_done)) {
       error_allowed = true;
     }
@@ -223,7 +226,8 @@ std::vector<std::string> RefModel::read_end(const AxiTxn& txn) {
       continue;
     }
     auto seen = line_resp.find(line);
-    if (seen != line_resp.end() && seen->second != resp && ready != 2) {
+    if (seen != line_resp.end() && seen->second != resp && refused != 2 &&
+        txn.expect_beats.empty()) {
       snprintf(buf, sizeof(buf), "read port %d addr %010llx beat %zu: line %09llx mixes responses",
                txn.port, static_cast<unsigned long long>(txn.addr), n,
                static_cast<unsigned long long>(line));
@@ -233,7 +237,7 @@ std::vector<std::string> RefModel::read_end(const AxiTxn& txn) {
 
     // Check that refused bursts return zero data
     if (resp != kRespOkay) {
-      if (ready == 0) {
+      if (refused == 1) {
         for (int lane = 0; lane < kSubBytes; lane++) {
           if (txn.rdata[n][lane] != 0) {
             snprintf(buf, sizeof(buf), "read port %d addr %010llx beat %zu: SLVERR data not zero",
@@ -256,6 +260,7 @@ std::vector<std::string> RefModel::read_end(const AxiTxn& txn) {
         learn(byte_addr, got, txn.t_issue, txn.t_done);
         continue;
       }
+      if (alternative(byte_addr, got, txn.t_issue, txn.t_done)) continue;
       std::string expect_text;
       for (uint8_t v : values) {
         snprintf(buf, sizeof(buf), "%s%02x", expect_text.empty() ? "" : "|", v);
@@ -279,5 +284,65 @@ void RefModel::resync(const std::unordered_map<uint64_t, LineData>& image) {
   bytes_.clear();
   write_bytes_.clear();
   open_reads_.clear();
+  alternatives_.clear();
+  car_.clear();
   image_ = image;
+}
+
+void RefModel::set_line(uint64_t line, const LineData& data) {
+  for (int i = 0; i < kLineBytes; i++) bytes_.erase(line * kLineBytes + i);
+  alternatives_.erase(line);
+  image_[line] = data;
+  touched_.insert(line);
+}
+
+void RefModel::allow_alternative(uint64_t line, uint64_t from, uint64_t to,
+                                 const LineData& data) {
+  alternatives_[line].push_back(Alternative{from, to, data});
+}
+
+bool RefModel::alternative(uint64_t byte_addr, uint8_t got, uint64_t rs, uint64_t re) const {
+  auto it = alternatives_.find(line_of(byte_addr));
+  if (it == alternatives_.end()) return false;
+  for (const Alternative& a : it->second) {
+    if (a.from <= re && a.to >= rs && a.data[byte_addr & 63] == got) return true;
+  }
+  return false;
+}
+
+void RefModel::car_live(uint64_t base, uint64_t size, uint64_t from) {
+  car_.push_back(CarWindow{base, size, from, kPending});
+}
+
+void RefModel::car_end(uint64_t to) {
+  if (!car_.empty() && car_.back().to == kPending) car_.back().to = to;
+}
+
+int RefModel::inside_car(const AxiTxn& txn, uint64_t c) const {
+  const auto beats = burst_beats(txn.addr, txn.len, txn.size, txn.burst);
+  uint64_t low = kPending;
+  uint64_t high = 0;
+  for (const BeatLanes& b : beats) {
+    low = std::min(low, line_of(b.addr));
+    high = std::max(high, line_of(b.addr));
+  }
+  for (const CarWindow& w : car_) {
+    if (c < w.from || (w.to != kPending && c > w.to + kCarSkew)) continue;
+    const uint64_t first = w.base / kLineBytes;
+    const uint64_t last = (w.base + w.size) / kLineBytes - 1;
+    if (high < first || low > last) continue;
+    if (low < first || high > last) return 2;
+    if (w.to != kPending && c + kCarSkew >= w.to) return 2;
+    return 1;
+  }
+  return 0;
+}
+
+int RefModel::refusal(const AxiTxn& txn) const {
+  const int ready = mem_ready_at ? mem_ready_at(txn.t_accept) : 1;
+  if (ready == 1) return 0;
+  const int inside = inside_car(txn, txn.t_accept);
+  if (inside == 1) return 0;
+  if (ready == 0 && inside == 0) return 1;
+  return 2;
 }

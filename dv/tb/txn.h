@@ -41,6 +41,8 @@ struct AxiTxn {
 
   // Response every beat must carry, or -1 for the model's prediction
   int expect_resp = -1;
+  // Response of each R beat, when given; overrides expect_resp
+  std::vector<int> expect_beats;
 
   int beats() const { return len + 1; }
 };
