@@ -145,15 +145,20 @@ uint64_t maint_start(Env& env, const MaintCmd& cmd) {
   write_reg(env, reg::kMaintSel, sel, "MAINT_SEL");
   const uint64_t start = env.cycle;
   env.model.pin(start);
-  write_reg(env, reg::kMaintCmd,
-            static_cast<uint32_t>(cmd.op) | (static_cast<uint32_t>(cmd.scope) << 4) |
-                reg::kMaintStart,
-            "MAINT_CMD start");
+  const uint32_t value = static_cast<uint32_t>(cmd.op) | (static_cast<uint32_t>(cmd.scope) << 4) |
+                         reg::kMaintStart;
+  // A refused start would only time out later: stop the test here
+  if (!env.apb_write(reg::kMaintCmd, value)) {
+    char buf[128];
+    snprintf(buf, sizeof(buf), "legal MAINT_CMD start %08x refused", value);
+    env.fault(buf);
+    env.hung = true;
+  }
   return start;
 }
 
 // Waits for IRQ_STATUS.MAINT_DONE and clears it; returns the cycle it was seen, 0 on time-out
-uint64_t wait_maint_done(Env& env, const char* what, uint64_t timeout = 400000) {
+uint64_t wait_maint_done(Env& env, const char* what, uint64_t timeout = 150000) {
   const uint64_t begin = env.cycle;
   while (!env.hung && env.cycle - begin < timeout) {
     const uint32_t irq = env.apb_read(reg::kIrqStatus);
@@ -260,14 +265,18 @@ TxnPtr line_access(Env& env, int p, uint64_t line, uint8_t user, int write_pct =
   return t;
 }
 
+// A write whose strobes cover every byte of its one line
 bool full_line_write(const AxiTxn& t) {
-  if (!t.write || t.burst != kBurstIncr || (t.addr & 63) != 0 || t.size != 4 || t.len != 3) {
-    return false;
+  if (!t.write) return false;
+  const auto beats = burst_beats(t.addr, t.len, t.size, t.burst);
+  uint64_t covered = 0;
+  for (size_t n = 0; n < beats.size(); n++) {
+    const uint64_t bus_base = beats[n].addr & ~static_cast<uint64_t>(kSubBytes - 1);
+    for (int lane = beats[n].lower; lane <= beats[n].upper; lane++) {
+      if ((t.wstrb[n] >> lane) & 1) covered |= 1ULL << ((bus_base + lane) & 63);
+    }
   }
-  for (uint16_t s : t.wstrb) {
-    if (s != 0xFFFF) return false;
-  }
-  return true;
+  return covered == ~0ULL;
 }
 
 // Random traffic over a pool, each line always with the same partition
@@ -330,7 +339,10 @@ bool car_enter(Env& env, const CarWindow& w, int exit_mode,
   env.note("CAR entry: %d ways, window %010llx of %llu KiB, partition %d", w.ways,
            static_cast<unsigned long long>(w.base),
            static_cast<unsigned long long>(w.size / 1024), w.part);
-  write_reg(env, reg::kCarCmd, reg::kCarEnter, "CAR_CMD.ENTER");
+  if (!env.apb_write(reg::kCarCmd, reg::kCarEnter)) {
+    env.fault("legal CAR_CMD.ENTER refused");
+    return false;
+  }
   const uint64_t done = wait_maint_done(env, "CAR entry");
   env.model.unpin(start);
   if (!done) return false;
@@ -653,7 +665,9 @@ void test_maint_scopes(Env& env) {
       for (uint64_t line : scope) env.model.set_line(line, env.ddr.read_line(line));
     }
     // Read the scope back: dropped lines return DRAM's data
-    for (uint64_t line : scope) env.read(0, line * kLineBytes, 3, 4, kBurstIncr);
+    for (uint64_t line : scope) {
+      env.read(0, line * kLineBytes, 3, 4, kBurstIncr, -1, static_cast<uint8_t>(part_of[line]));
+    }
     env.drain();
   }
   final_flush(env);
@@ -706,6 +720,7 @@ void test_maint_directed(Env& env) {
   cmd.way = 3;
   uint64_t start = maint_start(env, cmd);
   uint64_t done = wait_maint_done(env, "set/way clean");
+  if (!done) return;
   check_dram_between(env, {lines[3]}, start, done, "set/way clean");
   env.model.unpin(start);
   check_kept(3, true, "set/way clean");
@@ -890,9 +905,13 @@ void test_car_entry_cached(Env& env) {
   for (int i = 0; i < 64; i++) env.read(2, window[env.rng() % window.size()] * kLineBytes, 3, 4, kBurstIncr);
   env.drain();
   if (env.ddr.reads != reads) env.fault("a read of the live CAR window reached memory");
-  Counters want;
-  want.occupancy[w.part] = static_cast<int64_t>(window.size());
-  check_counters(env, want, "CAR partition after entry", false);
+  const uint32_t car_lines = env.apb_read(reg::kCntOccupancy0 + reg::kCntStride * w.part);
+  if (car_lines != window.size()) {
+    char buf[128];
+    snprintf(buf, sizeof(buf), "CNT_OCCUPANCY%d reads %u after CAR entry, expected %zu", w.part,
+             car_lines, window.size());
+    env.fault(buf);
+  }
 
   // Flush exit: DRAM then holds the window's data
   const uint64_t start = env.cycle;
@@ -1067,6 +1086,7 @@ void test_stash_classify(Env& env) {
       if (win[r].num_bufs == 1) line = win[r].base / kLineBytes;
       line += env.rng() % win[r].hdr_lines;
       if (cache.part_of.count(line)) continue;
+      const Counters before = read_counters(env);
       const int reads_before = env.ddr.line_reads.count(line) ? env.ddr.line_reads[line] : 0;
       env.read(0, line * kLineBytes, 3, 4, kBurstIncr, -1, 0);
       env.run(3 + env.rng() % 20);
@@ -1079,16 +1099,25 @@ void test_stash_classify(Env& env) {
                  r, env.ddr.line_reads[line] - reads_before);
         env.fault(buf);
       }
-      // Resynchronize the model with whichever partition the merged line took
-      cache.part_of[line] = -1;
+      // The read misses in partition 0; the write may count as a miss or a hit of the
+      // window's partition, and the line may be stored in either partition
+      const Counters after = read_counters(env);
+      const int pr = win[r].part;
+      const int64_t grown = after.occupancy[0] + after.occupancy[pr] - before.occupancy[0] -
+                            before.occupancy[pr];
+      const int64_t events = after.misses[pr] + after.hits[pr] - before.misses[pr] - before.hits[pr];
+      if (grown != 1 || after.misses[0] - before.misses[0] != 1 || events != 1 ||
+          after.hits[0] - before.hits[0] != 1) {
+        snprintf(buf, sizeof(buf),
+                 "radio %d partial header merged with a pending fill: occupancy of partitions 0 "
+                 "and %d grew by %lld, %lld events in partition %d (1 and 1 expected)",
+                 r, pr, static_cast<long long>(grown), static_cast<long long>(events), pr);
+        env.fault(buf);
+      }
+      cache.part_of[line] = after.occupancy[0] != before.occupancy[0] ? 0 : pr;
+      cache.want = after;
     }
     env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = 60;
-    const Counters now = read_counters(env);
-    for (auto& [line, p] : cache.part_of) {
-      if (p >= 0) continue;
-      p = 0;
-    }
-    cache.want = now;
   }
   for (int r = 0; r < 3; r++) write_reg(env, reg::kStashCfg + reg::kStashStride * r, 1u << 4 | 1u << 16, "STASHr_CFG off");
   env.readback();
@@ -1402,7 +1431,7 @@ void test_mem_errors(Env& env) {
   // Memory read error: SLVERR on every beat, logged with RRESP
   const int slice = static_cast<int>(env.seed % 4);
   const uint64_t r = line_in(slices_log2, slice, 77, 0x33);
-  env.ddr.set_error(r, true, env.cycle);
+  env.ddr.set_error(r, true, env.cycle, 1);
   TxnPtr rd = env.read(0, r * kLineBytes, 3, 4, kBurstIncr);
   rd->expect_resp = kRespSlverr;
   env.drain();
@@ -1476,7 +1505,10 @@ void test_irq_sticky(Env& env) {
   cmd.op = kOpClean;
   const uint64_t start = maint_start(env, cmd);
   const uint64_t begin = env.cycle;
-  while (!(env.apb_read(reg::kIrqStatus) & reg::kIrqMaintDone) && env.cycle - begin < 200000) env.run(16);
+  while (!env.hung && !(env.apb_read(reg::kIrqStatus) & reg::kIrqMaintDone) &&
+         env.cycle - begin < 150000) {
+    env.run(16);
+  }
   env.model.unpin(start);
   expect_reg(env, reg::kIrqStatus, 3, 3, "IRQ_STATUS with both bits set");
   if (!env.pins.irq_err || !env.pins.irq_maint) env.fault("interrupt outputs low with both bits set");
@@ -1536,9 +1568,11 @@ void test_regs_commands(Env& env) {
     write_reg(env, reg::kMaintSel, static_cast<uint32_t>(slices) << 20, "MAINT_SEL");
     refuse_reg(env, reg::kMaintCmd, 1u | (2u << 4) | reg::kMaintStart, "set/way on a slice not enabled");
   }
-  write_reg(env, reg::kMaintSel, static_cast<uint32_t>(slices - 1) << 20, "MAINT_SEL");
-  write_reg(env, reg::kMaintCmd, 1u | (2u << 4) | reg::kMaintStart, "set/way on the last slice");
-  wait_maint_done(env, "set/way on the last slice");
+  cmd.op = kOpClean;
+  cmd.slice = slices - 1;
+  const uint64_t first = maint_start(env, cmd);
+  if (!wait_maint_done(env, "set/way on the last slice")) return;
+  env.model.unpin(first);
 
   // A second START while a whole-cache command runs is refused
   TrafficShape shape;
