@@ -27,6 +27,8 @@ rtl/pt_ram_1p.sv
 rtl/pt_ram_1r1w.sv
 rtl/pt_regs.sv
 rtl/pt_regs_stash.sv
+rtl/pt_err_log.sv
+rtl/pt_counters.sv
 rtl/pt_repl_select.sv
 rtl/pt_repl_update.sv
 rtl/pt_replay_queue.sv
@@ -41,6 +43,8 @@ rtl/pt_slice_arb.sv
 rtl/pt_slice_ctrl.sv
 rtl/pt_slice_fifo.sv
 rtl/pt_slice_lookup.sv
+rtl/pt_slice_probe.sv
+rtl/pt_slice_sct.sv
 rtl/pt_slice_victim.sv
 rtl/pt_state_array.sv
 rtl/pt_sync.sv
