@@ -650,6 +650,9 @@ void test_maint_scopes(Env& env) {
       pool_traffic(env, pool, 100, 60, part_of);
     }
     env.run(20 + env.rng() % 200);
+    if (cmd.op == kOpInval) {
+      for (uint64_t line : scope) env.model.allow_alternative(line, env.cycle, kForever, before[line]);
+    }
     const uint64_t start = maint_start(env, cmd);
     const uint64_t done = wait_maint_done(env, "maintenance under traffic");
     if (!done) return;
@@ -657,9 +660,6 @@ void test_maint_scopes(Env& env) {
       check_dram_between(env, scope, start, done, "at MAINT_DONE of a clean");
     }
     env.model.unpin(start);
-    if (cmd.op == kOpInval) {
-      for (uint64_t line : scope) env.model.allow_alternative(line, start, kForever, before[line]);
-    }
     if (!env.drain()) return;
     if (cmd.op == kOpInval) {
       for (uint64_t line : scope) env.model.set_line(line, env.ddr.read_line(line));
@@ -680,6 +680,8 @@ void test_maint_directed(Env& env) {
   const int slices = 1 << slices_log2;
   const int slice = static_cast<int>(env.rng() % slices);
   const int set = 100 + static_cast<int>(env.rng() % (kSets - 100));
+
+  env.note("%d slices: set %d of slice %d filled way by way", slices, set, slice);
 
   // Fill one set serially: line i lands in way i, odd ways dirty
   std::vector<uint64_t> lines;
@@ -836,6 +838,9 @@ void test_car_boot(Env& env) {
     for (uint64_t line : w.lines()) dram[line] = env.ddr.read_line(line);
   }
   env.note("CAR exit in %s mode under traffic", kExitNames[exit_mode]);
+  if (exit_mode == kExitDiscard) {
+    for (uint64_t line : w.lines()) env.model.allow_alternative(line, env.cycle, kForever, dram[line]);
+  }
   const uint64_t start = env.cycle;
   env.model.pin(start);
   write_reg(env, reg::kCarCmd, reg::kCarExit, "CAR_CMD.EXIT");
@@ -845,9 +850,6 @@ void test_car_boot(Env& env) {
   if (!done) return;
   if (exit_mode == kExitFlush) check_dram_between(env, w.lines(), start, done, "CAR flush exit");
   env.model.unpin(start);
-  if (exit_mode == kExitDiscard) {
-    for (uint64_t line : w.lines()) env.model.allow_alternative(line, start, kForever, dram[line]);
-  }
   if (!env.drain()) return;
   expect_reg(env, reg::kStatus, reg::kStatusCarLive | reg::kStatusCarBusy, 0,
              "STATUS after CAR exit");
@@ -1270,6 +1272,8 @@ void test_ecc_data(Env& env) {
   int before = reads_of(b);
   read_line_beats(env, 2, b, -1);
   env.drain();
+  env.note("line %09llx: %d memory reads before the read after the error, %d after",
+           static_cast<unsigned long long>(b), before, reads_of(b));
   if (reads_of(b) != before + 1) env.fault("clean line with an uncorrectable word was not dropped");
   write_reg(env, reg::kIrqStatus, reg::kIrqErr, "IRQ_STATUS clear ERR");
   expect_irq_err(env, false, "after clearing IRQ_STATUS.ERR");
@@ -1342,6 +1346,10 @@ void test_ecc_data(Env& env) {
   env.read(1, fresh(50) * kLineBytes, 3, 4, kBurstIncr, -1, 7);
   env.drain();
   write_reg(env, reg::kPartMask0 + 4 * 7, 0xFFFF, "PART_MASK7");
+  int written = 0;
+  for (const auto& [line, strobes] : env.ddr.write_log) written += line == e;
+  env.note("line %09llx: %d writes reach DRAM, %zu poisoned writes so far", static_cast<unsigned long long>(e),
+           written, env.ddr.poison_log.size());
   if (env.ddr.poison_log.size() != before_victim + 1) env.fault("poisoned victim not written back with AWUSER[0]");
   // Check bits only were flipped, so the data in DRAM is whole
   check_dram_between(env, {e}, env.cycle, env.cycle, "victim with poisoned check bits");
@@ -1542,12 +1550,15 @@ void test_irq_sticky(Env& env) {
 
   // Write one to clear, one bit at a time; IRQ_ENABLE masks the outputs only
   write_reg(env, reg::kIrqEnable, reg::kIrqMaintDone, "IRQ_ENABLE");
+  env.run(2);
   if (env.pins.irq_err) env.fault("o_irq_err high with IRQ_ENABLE.ERR clear");
   expect_reg(env, reg::kIrqStatus, 3, 3, "IRQ_STATUS with ERR masked");
   write_reg(env, reg::kIrqStatus, reg::kIrqErr, "IRQ_STATUS clear ERR");
+  env.run(2);
   expect_reg(env, reg::kIrqStatus, 3, reg::kIrqMaintDone, "IRQ_STATUS after clearing ERR");
   if (!env.pins.irq_maint) env.fault("o_irq_maint fell when ERR was cleared");
   write_reg(env, reg::kIrqStatus, reg::kIrqMaintDone, "IRQ_STATUS clear MAINT_DONE");
+  env.run(2);
   expect_reg(env, reg::kIrqStatus, 3, 0, "IRQ_STATUS after clearing both");
   if (env.pins.irq_err || env.pins.irq_maint) env.fault("interrupt output high after clearing");
   clear_errors(env);
