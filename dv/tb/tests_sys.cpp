@@ -1226,7 +1226,11 @@ void test_ecc_data(Env& env) {
   write_reg(env, reg::kIrqEnable, reg::kIrqErr, "IRQ_ENABLE.ERR");
   const int slice = static_cast<int>(env.seed % 4);
   int tag = 0x40;
-  auto fresh = [&](int set) { return line_in(slices_log2, slice, set, static_cast<uint64_t>(tag++)); };
+  auto fresh = [&](int set) {
+    const uint64_t line = line_in(slices_log2, slice, set, static_cast<uint64_t>(tag));
+    tag = static_cast<int>(line >> 9) + 1;
+    return line;
+  };
   auto reads_of = [&](uint64_t line) {
     return env.ddr.line_reads.count(line) ? env.ddr.line_reads[line] : 0;
   };
@@ -1382,7 +1386,8 @@ void test_ecc_tag(Env& env) {
   for (const Case& k : cases) {
     env.note("tag injection: %s", k.name);
     clear_errors(env);
-    const uint64_t line = line_in(slices_log2, slice, set, static_cast<uint64_t>(tag++));
+    const uint64_t line = line_in(slices_log2, slice, set, static_cast<uint64_t>(tag));
+    tag = static_cast<int>(line >> 9) + 1;
     const Counters before = read_counters(env);
     const LineData old = env.ddr.read_line(line);
     inject(env, slice, true, k.double_bit, k.bit_a, k.bit_b, [&] {
