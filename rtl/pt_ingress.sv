@@ -8,10 +8,7 @@ module pt_ingress
 ) (
   input logic i_clk,
   input logic i_rst_n,
-  // Only the slice count is read here
-  // verilator lint_off UNUSEDSIGNAL
   input cfg_t i_cfg,
-  // verilator lint_on UNUSEDSIGNAL
   input logic i_mem_ready,
   input logic i_accept_en,
 
@@ -23,10 +20,7 @@ module pt_ingress
   input  logic [ AXI_LEN_W-1:0] i_awlen,
   input  logic [           2:0] i_awsize,
   input  logic [           1:0] i_awburst,
-  // The stash hint in AWUSER[3] is not classified yet
-  // verilator lint_off UNUSEDSIGNAL
   input  logic [S_AWUSER_W-1:0] i_awuser,
-  // verilator lint_on UNUSEDSIGNAL
   input  logic                  i_wvalid,
   output logic                  o_wready,
   input  logic [  S_DATA_W-1:0] i_wdata,
@@ -68,41 +62,60 @@ module pt_ingress
 
   localparam int unsigned REQ_W = $bits(line_req_t) + SLICE_W;
 
+  // Window bounds
+  car_bounds_t                car_bounds;
+  stash_bounds_t              stash_bounds;
+  stash_layout_t              stash_layout;
+
   // Read side
-  logic                      rd_req_valid;
-  logic                      rd_take;
-  line_req_t                 rd_req;
-  slice_t                    rd_req_slice;
-  logic                      rd_idle;
-  logic         [   ROB_W:0] free_slots;
-  rob_ptr_t                  alloc_ptr;
-  logic                      desc_full;
-  logic                      alloc_valid;
-  burst_lines_t              alloc_lines;
-  rob_burst_t                alloc_desc;
-  logic                      rob_idle;
+  logic                       rd_req_valid;
+  logic                       rd_take;
+  line_req_t                  rd_req;
+  slice_t                     rd_req_slice;
+  logic                       rd_idle;
+  logic          [   ROB_W:0] free_slots;
+  rob_ptr_t                   alloc_ptr;
+  burst_idx_t                 alloc_burst;
+  burst_idx_t                 own_burst;
+  logic                       desc_full;
+  logic                       alloc_valid;
+  burst_lines_t               alloc_lines;
+  rob_burst_t                 alloc_desc;
+  logic                       rob_idle;
 
   // Write side
-  logic                      wr_req_valid;
-  logic                      wr_take;
-  line_req_t                 wr_req;
-  slice_t                    wr_req_slice;
-  logic                      wr_idle;
-  logic                      trk_full;
-  wtrk_idx_t                 trk_idx;
-  logic                      trk_alloc;
-  logic         [S_ID_W-1:0] trk_id;
-  burst_lines_t              trk_lines;
-  logic                      trk_err;
-  logic                      trk_wdone;
-  wtrk_idx_t                 trk_wdone_idx;
-  logic                      trk_idle;
+  logic                       wr_req_valid;
+  logic                       wr_take;
+  line_req_t                  wr_req;
+  slice_t                     wr_req_slice;
+  logic                       wr_idle;
+  logic                       trk_full;
+  wtrk_idx_t                  trk_idx;
+  logic                       trk_alloc;
+  logic          [S_ID_W-1:0] trk_id;
+  logic                       trk_err;
+  logic                       trk_wdone;
+  wtrk_idx_t                  trk_wdone_idx;
+  burst_lines_t               trk_wdone_sent;
+  logic                       trk_idle;
 
   // Request output
-  logic                      out_ready;
-  logic                      write_first_r;
-  logic         [ REQ_W-1:0] out_in;
-  logic         [ REQ_W-1:0] out_data;
+  logic                       out_ready;
+  logic                       write_first_r;
+  logic          [ REQ_W-1:0] out_in;
+  logic          [ REQ_W-1:0] out_data;
+
+  // Register the CAR and stash windows
+  pt_ingress_window #(
+    .PORT_ID(PORT_ID)
+  ) u_window (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_cfg   (i_cfg),
+    .o_car   (car_bounds),
+    .o_stash (stash_bounds),
+    .o_layout(stash_layout)
+  );
 
   // Split reads into line requests
   pt_ingress_rd #(
@@ -113,6 +126,7 @@ module pt_ingress
     .i_slices_log2(i_cfg.slices_log2),
     .i_mem_ready  (i_mem_ready),
     .i_accept_en  (i_accept_en),
+    .i_car        (car_bounds),
     .i_arvalid    (i_arvalid),
     .o_arready    (o_arready),
     .i_arid       (i_arid),
@@ -123,10 +137,12 @@ module pt_ingress
     .i_aruser     (i_aruser),
     .i_free_slots (free_slots),
     .i_alloc_ptr  (alloc_ptr),
+    .i_alloc_burst(alloc_burst),
     .i_desc_full  (desc_full),
     .o_alloc_valid(alloc_valid),
     .o_alloc_lines(alloc_lines),
     .o_alloc_desc (alloc_desc),
+    .o_own_burst  (own_burst),
     .o_req_valid  (rd_req_valid),
     .i_req_take   (rd_take),
     .o_req        (rd_req),
@@ -140,10 +156,14 @@ module pt_ingress
     .i_rst_n      (i_rst_n),
     .o_free_slots (free_slots),
     .o_alloc_ptr  (alloc_ptr),
+    .o_alloc_burst(alloc_burst),
     .o_desc_full  (desc_full),
     .i_alloc_valid(alloc_valid),
     .i_alloc_lines(alloc_lines),
     .i_alloc_desc (alloc_desc),
+    .i_own_valid  (rd_take),
+    .i_own_slot   (rd_req.tag),
+    .i_own_burst  (own_burst),
     .i_rd_valid   (i_rd_valid),
     .i_rd         (i_rd),
     .o_rvalid     (o_rvalid),
@@ -159,37 +179,41 @@ module pt_ingress
   pt_ingress_wr #(
     .PORT_ID(PORT_ID)
   ) u_wr (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_slices_log2  (i_cfg.slices_log2),
-    .i_mem_ready    (i_mem_ready),
-    .i_accept_en    (i_accept_en),
-    .i_awvalid      (i_awvalid),
-    .o_awready      (o_awready),
-    .i_awid         (i_awid),
-    .i_awaddr       (i_awaddr),
-    .i_awlen        (i_awlen),
-    .i_awsize       (i_awsize),
-    .i_awburst      (i_awburst),
-    .i_awpart       (i_awuser[PART_W-1:0]),
-    .i_wvalid       (i_wvalid),
-    .o_wready       (o_wready),
-    .i_wdata        (i_wdata),
-    .i_wstrb        (i_wstrb),
-    .i_wlast        (i_wlast),
-    .i_trk_full     (trk_full),
-    .i_trk_idx      (trk_idx),
-    .o_trk_alloc    (trk_alloc),
-    .o_trk_id       (trk_id),
-    .o_trk_lines    (trk_lines),
-    .o_trk_err      (trk_err),
-    .o_trk_wdone    (trk_wdone),
-    .o_trk_wdone_idx(trk_wdone_idx),
-    .o_req_valid    (wr_req_valid),
-    .i_req_take     (wr_take),
-    .o_req          (wr_req),
-    .o_req_slice    (wr_req_slice),
-    .o_idle         (wr_idle)
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_slices_log2   (i_cfg.slices_log2),
+    .i_mem_ready     (i_mem_ready),
+    .i_accept_en     (i_accept_en),
+    .i_car           (car_bounds),
+    .i_stash         (stash_bounds),
+    .i_layout        (stash_layout),
+    .i_awvalid       (i_awvalid),
+    .o_awready       (o_awready),
+    .i_awid          (i_awid),
+    .i_awaddr        (i_awaddr),
+    .i_awlen         (i_awlen),
+    .i_awsize        (i_awsize),
+    .i_awburst       (i_awburst),
+    .i_awpart        (i_awuser[PART_W-1:0]),
+    .i_awhint        (i_awuser[S_AWUSER_W-1]),
+    .i_wvalid        (i_wvalid),
+    .o_wready        (o_wready),
+    .i_wdata         (i_wdata),
+    .i_wstrb         (i_wstrb),
+    .i_wlast         (i_wlast),
+    .i_trk_full      (trk_full),
+    .i_trk_idx       (trk_idx),
+    .o_trk_alloc     (trk_alloc),
+    .o_trk_id        (trk_id),
+    .o_trk_err       (trk_err),
+    .o_trk_wdone     (trk_wdone),
+    .o_trk_wdone_idx (trk_wdone_idx),
+    .o_trk_wdone_sent(trk_wdone_sent),
+    .o_req_valid     (wr_req_valid),
+    .i_req_take      (wr_take),
+    .o_req           (wr_req),
+    .o_req_slice     (wr_req_slice),
+    .o_idle          (wr_idle)
   );
 
   // Track write commits and drive B
@@ -198,12 +222,12 @@ module pt_ingress
     .i_rst_n      (i_rst_n),
     .i_alloc_valid(trk_alloc),
     .i_alloc_id   (trk_id),
-    .i_alloc_lines(trk_lines),
     .i_alloc_err  (trk_err),
     .o_alloc_idx  (trk_idx),
     .o_full       (trk_full),
     .i_wdone_valid(trk_wdone),
     .i_wdone_idx  (trk_wdone_idx),
+    .i_wdone_sent (trk_wdone_sent),
     .i_wack_valid (i_wack_valid),
     .i_wack       (i_wack),
     .o_bvalid     (o_bvalid),

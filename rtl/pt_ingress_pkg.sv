@@ -24,6 +24,38 @@ package pt_ingress_pkg;
   typedef logic [ROB_W:0] rob_ptr_t;
   typedef logic [WTRK_W-1:0] wtrk_idx_t;
 
+  // Read bursts held by the reorder buffer
+  localparam int unsigned BURST_IDX_W = $clog2(MAX_RD_OUT);
+  typedef logic [BURST_IDX_W-1:0] burst_idx_t;
+  typedef logic [BURST_IDX_W:0] burst_ptr_t;
+
+  // Window granules: CAR windows are multiples of 32 KiB, stash buffers of 2 KiB
+  localparam int unsigned CAR_GRAIN_W = 15;
+  localparam int unsigned CAR_G_W = ADDR_W - CAR_GRAIN_W;
+  localparam int unsigned STASH_GRAIN_W = 11;
+  localparam int unsigned STASH_G_W = ADDR_W - STASH_GRAIN_W;
+  localparam int unsigned BUF_LINE_W = 8;
+
+  // Live CAR window, in granules; limit is one past its end
+  typedef struct packed {
+    logic               live;
+    logic [CAR_G_W-1:0] base;
+    logic [CAR_G_W:0]   limit;
+  } car_bounds_t;
+
+  // Stash ring window of one radio port, in granules, and its buffer layout
+  typedef struct packed {
+    logic                 enable;
+    logic [STASH_G_W-1:0] base;
+    logic [STASH_G_W:0]   limit;
+  } stash_bounds_t;
+
+  typedef struct packed {
+    logic [1:0] buf_size;
+    logic [3:0] hdr_lines;
+    part_t      part;
+  } stash_layout_t;
+
   // Accepted AR or AW burst
   typedef struct packed {
     logic [S_ID_W-1:0]    id;
@@ -32,7 +64,8 @@ package pt_ingress_pkg;
     logic [SIZE_W-1:0]    size;
     logic [BURST_W-1:0]   burst;
     part_t                part;
-    logic                 err;
+    logic                 hint;
+    logic                 not_ready;
     burst_lines_t         lines;
   } burst_t;
 
@@ -163,6 +196,27 @@ package pt_ingress_pkg;
       lanes[b] = ((LANE_W'(b) & ~mask) == (addr & ~mask)) && (LANE_W'(b) >= addr);
     end
     return lanes;
+  endfunction
+
+  // The burst's page lies inside the live CAR window. A burst never crosses a window edge,
+  // because the window is a multiple of 32 KiB at a 32 KiB boundary.
+  function automatic logic car_inside(input car_bounds_t win, input logic [CAR_G_W-1:0] grain);
+    return win.live && grain >= win.base && {1'b0, grain} < win.limit;
+  endfunction
+
+  // A 2 KiB granule lies inside an enabled stash window
+  function automatic logic stash_inside(input stash_bounds_t win,
+                                        input logic [STASH_G_W-1:0] grain);
+    return win.enable && grain >= win.base && {1'b0, grain} < win.limit;
+  endfunction
+
+  // A line is a header line when its index in its buffer is below the header length. The base
+  // is aligned to the buffer size, so the index is read from the line address alone.
+  function automatic logic stash_header(input logic [1:0] buf_size, input logic [3:0] hdr_lines,
+                                        input logic [BUF_LINE_W-1:0] line);
+    logic [BUF_LINE_W-1:0] keep;
+    keep = BUF_LINE_W'((9'h1 << (5 + buf_size)) - 9'h1);
+    return (line & keep) < BUF_LINE_W'(hdr_lines);
   endfunction
 
   // Step to the next line of a split burst, inside the page (INCR) or the window (WRAP)

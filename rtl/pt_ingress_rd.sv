@@ -6,11 +6,12 @@ module pt_ingress_rd
 #(
   parameter int unsigned PORT_ID = 0
 ) (
-  input logic       i_clk,
-  input logic       i_rst_n,
-  input logic [1:0] i_slices_log2,
-  input logic       i_mem_ready,
-  input logic       i_accept_en,
+  input logic              i_clk,
+  input logic              i_rst_n,
+  input logic        [1:0] i_slices_log2,
+  input logic              i_mem_ready,
+  input logic              i_accept_en,
+  input car_bounds_t       i_car,
 
   // AR channel
   input  logic                  i_arvalid,
@@ -25,10 +26,14 @@ module pt_ingress_rd
   // Reorder buffer allocation
   input  logic         [ROB_W:0] i_free_slots,
   input  rob_ptr_t               i_alloc_ptr,
+  input  burst_idx_t             i_alloc_burst,
   input  logic                   i_desc_full,
   output logic                   o_alloc_valid,
   output burst_lines_t           o_alloc_lines,
   output rob_burst_t             o_alloc_desc,
+
+  // Burst of each line sent
+  output burst_idx_t o_own_burst,
 
   // Line requests
   output logic      o_req_valid,
@@ -42,40 +47,51 @@ module pt_ingress_rd
   localparam int unsigned AR_DEPTH = 2;
 
   burst_t                         ar_in;
+  // Reads carry no stash hint
+  // verilator lint_off UNUSEDSIGNAL
   burst_t                         head;
+  // verilator lint_on UNUSEDSIGNAL
   logic                           head_valid;
   logic                           ar_full;
   logic                           ar_push;
   logic                           ar_pop;
   logic                           head_start;
   logic                           head_fits;
+  logic                           head_checked;
+  logic                           head_err;
+  burst_lines_t                   head_lines;
+
+  // Window check of the head burst
+  logic                           check_valid_r;
+  logic                           check_inside_r;
 
   logic                           split_active_r;
   line_addr_t                     split_addr_r;
   burst_lines_t                   split_left_r;
   logic         [      ROB_W-1:0] split_slot_r;
+  burst_idx_t                     split_burst_r;
   part_t                          split_part_r;
-  logic         [            1:0] split_burst_r;
+  logic         [            1:0] split_burst_type_r;
   logic         [WRAP_LINE_W-1:0] split_wrap_r;
 
   line_addr_t                     req_addr;
   line_addr_t                     head_line;
   logic         [WRAP_LINE_W-1:0] head_wrap;
 
-  // Accept AR and decide memory-ready per burst
+  // Accept AR and sample memory-ready per burst
   assign o_arready = i_accept_en && !ar_full;
   assign ar_push   = i_arvalid && o_arready;
 
   always_comb begin
-    ar_in = '0;
-    ar_in.id = i_arid;
-    ar_in.addr = i_araddr;
-    ar_in.len = i_arlen;
-    ar_in.size = i_arsize;
-    ar_in.burst = i_arburst;
-    ar_in.part = part_t'(i_aruser);
-    ar_in.err = !i_mem_ready;
-    ar_in.lines = i_mem_ready ? rd_lines(i_araddr[OFFSET_W-1:0], i_arlen, i_arsize, i_arburst) : '0;
+    ar_in           = '0;
+    ar_in.id        = i_arid;
+    ar_in.addr      = i_araddr;
+    ar_in.len       = i_arlen;
+    ar_in.size      = i_arsize;
+    ar_in.burst     = i_arburst;
+    ar_in.part      = part_t'(i_aruser);
+    ar_in.not_ready = !i_mem_ready;
+    ar_in.lines     = rd_lines(i_araddr[OFFSET_W-1:0], i_arlen, i_arsize, i_arburst);
   end
 
   pt_fifo #(
@@ -92,28 +108,47 @@ module pt_ingress_rd
     .o_full (ar_full)
   );
 
-  // Start a burst when its slots are free
-  assign head_fits          = i_free_slots >= head.lines;
-  assign head_start         = !split_active_r && head_valid && head_fits && !i_desc_full;
-  assign ar_pop             = head_start && (head.err || i_req_take);
+  // Compare the head with the CAR window in a stage of its own. Only a burst accepted while
+  // memory was not ready waits for the result.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_valid_r <= 1'b0;
+    end else begin
+      check_valid_r <= head_valid && !ar_pop;
+    end
+  end
 
-  assign head_line          = head.addr[ADDR_W-1:OFFSET_W];
-  assign head_wrap          = wrap_lines_m1(head.len, head.size);
+  always_ff @(posedge i_clk) begin
+    check_inside_r <= car_inside(i_car, head.addr[ADDR_W-1:CAR_GRAIN_W]);
+  end
+
+  assign head_checked = !head.not_ready || check_valid_r;
+  assign head_err = head.not_ready && !check_inside_r;
+  assign head_lines = head_err ? '0 : head.lines;
+
+  // Start a burst when its slots are free
+  assign head_fits = i_free_slots >= head_lines;
+  assign head_start = !split_active_r && head_valid && head_checked && head_fits && !i_desc_full;
+  assign ar_pop = head_start && (head_err || i_req_take);
+
+  assign head_line = head.addr[ADDR_W-1:OFFSET_W];
+  assign head_wrap = wrap_lines_m1(head.len, head.size);
 
   // Allocate slots and queue the burst for R
-  assign o_alloc_valid      = ar_pop;
-  assign o_alloc_lines      = head.lines;
-  assign o_alloc_desc.id    = head.id;
-  assign o_alloc_desc.addr  = head.addr[PAGE_W-1:0];
-  assign o_alloc_desc.len   = head.len;
-  assign o_alloc_desc.size  = head.size;
+  assign o_alloc_valid = ar_pop;
+  assign o_alloc_lines = head_lines;
+  assign o_alloc_desc.id = head.id;
+  assign o_alloc_desc.addr = head.addr[PAGE_W-1:0];
+  assign o_alloc_desc.len = head.len;
+  assign o_alloc_desc.size = head.size;
   assign o_alloc_desc.burst = head.burst;
-  assign o_alloc_desc.err   = head.err;
-  assign o_alloc_desc.slot  = i_alloc_ptr;
+  assign o_alloc_desc.err = head_err;
+  assign o_alloc_desc.slot = i_alloc_ptr;
 
   // Present the current line
-  assign req_addr           = split_active_r ? split_addr_r : head_line;
-  assign o_req_valid        = split_active_r || (head_start && !head.err);
+  assign req_addr = split_active_r ? split_addr_r : head_line;
+  assign o_req_valid = split_active_r || (head_start && !head_err);
+  assign o_own_burst = split_active_r ? split_burst_r : i_alloc_burst;
 
   always_comb begin
     o_req       = '0;
@@ -144,16 +179,17 @@ module pt_ingress_rd
   always_ff @(posedge i_clk) begin
     if (i_req_take) begin
       if (split_active_r) begin
-        split_addr_r <= line_next(split_addr_r, split_burst_r, split_wrap_r);
+        split_addr_r <= line_next(split_addr_r, split_burst_type_r, split_wrap_r);
         split_left_r <= split_left_r - 1'b1;
         split_slot_r <= split_slot_r + 1'b1;
       end else begin
-        split_addr_r  <= line_next(head_line, head.burst, head_wrap);
-        split_left_r  <= head.lines - 1'b1;
-        split_slot_r  <= i_alloc_ptr[ROB_W-1:0] + 1'b1;
-        split_part_r  <= head.part;
-        split_burst_r <= head.burst;
-        split_wrap_r  <= head_wrap;
+        split_addr_r       <= line_next(head_line, head.burst, head_wrap);
+        split_left_r       <= head.lines - 1'b1;
+        split_slot_r       <= i_alloc_ptr[ROB_W-1:0] + 1'b1;
+        split_burst_r      <= i_alloc_burst;
+        split_part_r       <= head.part;
+        split_burst_type_r <= head.burst;
+        split_wrap_r       <= head_wrap;
       end
     end
   end
@@ -163,6 +199,9 @@ module pt_ingress_rd
 `ifndef SYNTHESIS
   a_take_needs_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_take |-> o_req_valid);
+
+  a_no_err_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_start && head_err |-> !i_req_take);
 
   a_burst_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

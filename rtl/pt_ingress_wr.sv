@@ -6,11 +6,14 @@ module pt_ingress_wr
 #(
   parameter int unsigned PORT_ID = 0
 ) (
-  input logic       i_clk,
-  input logic       i_rst_n,
-  input logic [1:0] i_slices_log2,
-  input logic       i_mem_ready,
-  input logic       i_accept_en,
+  input logic                i_clk,
+  input logic                i_rst_n,
+  input logic          [1:0] i_slices_log2,
+  input logic                i_mem_ready,
+  input logic                i_accept_en,
+  input car_bounds_t         i_car,
+  input stash_bounds_t       i_stash,
+  input stash_layout_t       i_layout,
 
   // AW and W channels
   input  logic                  i_awvalid,
@@ -21,6 +24,7 @@ module pt_ingress_wr
   input  logic  [          2:0] i_awsize,
   input  logic  [          1:0] i_awburst,
   input  part_t                 i_awpart,
+  input  logic                  i_awhint,
   input  logic                  i_wvalid,
   output logic                  o_wready,
   input  logic  [ S_DATA_W-1:0] i_wdata,
@@ -32,10 +36,10 @@ module pt_ingress_wr
   input  wtrk_idx_t                 i_trk_idx,
   output logic                      o_trk_alloc,
   output logic         [S_ID_W-1:0] o_trk_id,
-  output burst_lines_t              o_trk_lines,
   output logic                      o_trk_err,
   output logic                      o_trk_wdone,
   output wtrk_idx_t                 o_trk_wdone_idx,
+  output burst_lines_t              o_trk_wdone_sent,
 
   // Line requests
   output logic      o_req_valid,
@@ -48,62 +52,80 @@ module pt_ingress_wr
 
   localparam int unsigned AW_DEPTH = 2;
   localparam int unsigned QUARTERS = LINE_BYTES / S_STRB_W;
+  localparam bit STASH_PORT = PORT_ID >= 1 && PORT_ID <= STASH_PORTS;
 
-  burst_t                       aw_in;
-  burst_t                       head;
-  logic                         head_valid;
-  logic                         aw_full;
-  logic                         aw_push;
-  logic                         load_cur;
+  burst_t                         aw_in;
+  // A write burst's line count is not used, because the tracker counts the lines sent
+  // verilator lint_off UNUSEDSIGNAL
+  burst_t                         head;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                           head_valid;
+  logic                           aw_full;
+  logic                           aw_push;
+  logic                           load_cur;
+  logic                           head_checked;
+
+  // Window checks of the head burst
+  logic                           check_valid_r;
+  logic                           check_car_r;
+  logic                           check_low_r;
+  logic                           check_high_r;
 
   // Burst being gathered
-  logic                         cur_valid_r;
-  logic       [ADDR_W-1:PAGE_W] cur_page_r;
-  logic       [  AXI_LEN_W-1:0] cur_len_r;
-  logic       [     SIZE_W-1:0] cur_size_r;
-  logic       [    BURST_W-1:0] cur_burst_r;
-  part_t                        cur_part_r;
-  logic                         cur_err_r;
-  page_off_t                    beat_addr_r;
-  logic       [  AXI_LEN_W-1:0] beats_left_r;
-  wtrk_idx_t                    trk_idx_r;
-  logic       [WRAP_LINE_W-1:0] cur_wrap_lines;
-  wrap_mask_t                   cur_wrap;
-  logic                         beat_last;
-  logic                         line_end_r;
-  logic                         line_end;
-  page_off_t                    next_addr;
-  logic                         head_line_end;
-  logic                         next_line_end;
-  logic                         beat;
-  logic                         burst_done;
-  lanes_t                       beat_strb;
-  line_addr_t                   beat_line;
-  req_kind_e                    line_kind;
+  logic                           cur_valid_r;
+  logic         [ADDR_W-1:PAGE_W] cur_page_r;
+  logic         [  AXI_LEN_W-1:0] cur_len_r;
+  logic         [     SIZE_W-1:0] cur_size_r;
+  logic         [    BURST_W-1:0] cur_burst_r;
+  part_t                          cur_part_r;
+  logic                           cur_err_r;
+  logic                           cur_stash_low_r;
+  logic                           cur_stash_high_r;
+  burst_lines_t                   sent_cnt_r;
+  page_off_t                      beat_addr_r;
+  logic         [  AXI_LEN_W-1:0] beats_left_r;
+  wtrk_idx_t                      trk_idx_r;
+  logic         [WRAP_LINE_W-1:0] cur_wrap_lines;
+  wrap_mask_t                     cur_wrap;
+  logic                           beat_last;
+  logic                           line_end_r;
+  logic                           line_end;
+  page_off_t                      next_addr;
+  logic                           head_line_end;
+  logic                           next_line_end;
+  logic                           beat;
+  logic                           burst_done;
+  lanes_t                         beat_strb;
+  line_addr_t                     beat_line;
+  req_kind_e                      line_kind;
+  part_t                          line_part;
+  logic                           line_stash;
+  logic                           line_done;
+  logic                           line_send;
 
   // Line being gathered and line waiting to leave
-  line_data_t                   gather_data_r;
-  line_mask_t                   gather_mask_r;
-  line_data_t                   merged_data;
-  line_mask_t                   merged_mask;
-  logic                         send_valid_r;
-  line_req_t                    send_r;
-  slice_t                       send_slice_r;
+  line_data_t                     gather_data_r;
+  line_mask_t                     gather_mask_r;
+  line_data_t                     merged_data;
+  line_mask_t                     merged_mask;
+  logic                           send_valid_r;
+  line_req_t                      send_r;
+  slice_t                         send_slice_r;
 
   // Accept AW and decide memory-ready per burst
   assign o_awready = i_accept_en && !aw_full;
   assign aw_push   = i_awvalid && o_awready;
 
   always_comb begin
-    aw_in = '0;
-    aw_in.id = i_awid;
-    aw_in.addr = i_awaddr;
-    aw_in.len = i_awlen;
-    aw_in.size = i_awsize;
-    aw_in.burst = i_awburst;
-    aw_in.part = i_awpart;
-    aw_in.err = !i_mem_ready;
-    aw_in.lines = i_mem_ready ? wr_lines(i_awaddr[OFFSET_W-1:0], i_awlen, i_awsize, i_awburst) : '0;
+    aw_in           = '0;
+    aw_in.id        = i_awid;
+    aw_in.addr      = i_awaddr;
+    aw_in.len       = i_awlen;
+    aw_in.size      = i_awsize;
+    aw_in.burst     = i_awburst;
+    aw_in.part      = i_awpart;
+    aw_in.hint      = STASH_PORT && i_awhint;
+    aw_in.not_ready = !i_mem_ready;
   end
 
   pt_fifo #(
@@ -119,6 +141,25 @@ module pt_ingress_wr
     .o_valid(head_valid),
     .o_full (aw_full)
   );
+
+  // Compare the head with the CAR and stash windows in a stage of their own. The stash window
+  // is checked for both 2 KiB halves of the burst's page, because a 2 KiB buffer can end in it.
+  // Only a burst accepted while memory was not ready, or one with the stash hint, waits.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_valid_r <= 1'b0;
+    end else begin
+      check_valid_r <= head_valid && !load_cur;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    check_car_r  <= car_inside(i_car, head.addr[ADDR_W-1:CAR_GRAIN_W]);
+    check_low_r  <= stash_inside(i_stash, {head.addr[ADDR_W-1:PAGE_W], 1'b0});
+    check_high_r <= stash_inside(i_stash, {head.addr[ADDR_W-1:PAGE_W], 1'b1});
+  end
+
+  assign head_checked = !(head.not_ready || head.hint) || check_valid_r;
 
   // Locate the beat
   assign cur_wrap = wrap_mask(cur_len_r, cur_size_r);
@@ -147,14 +188,14 @@ module pt_ingress_wr
   // handshake is decoded without the line-crossing logic.
   assign burst_done = i_wvalid && i_accept_en && cur_valid_r && beat_last &&
       (cur_err_r || !send_valid_r);
-  assign load_cur = (!cur_valid_r || burst_done) && head_valid && !i_trk_full;
+  assign load_cur = (!cur_valid_r || burst_done) && head_valid && head_checked && !i_trk_full;
 
   assign o_trk_alloc = load_cur;
   assign o_trk_id = head.id;
-  assign o_trk_lines = head.lines;
-  assign o_trk_err = head.err;
+  assign o_trk_err = head.not_ready && !check_car_r;
   assign o_trk_wdone = burst_done;
   assign o_trk_wdone_idx = trk_idx_r;
+  assign o_trk_wdone_sent = sent_cnt_r + LINES_W'(line_send);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -168,16 +209,18 @@ module pt_ingress_wr
 
   always_ff @(posedge i_clk) begin
     if (load_cur) begin
-      cur_page_r   <= head.addr[ADDR_W-1:PAGE_W];
-      cur_len_r    <= head.len;
-      cur_size_r   <= head.size;
-      cur_burst_r  <= head.burst;
-      cur_part_r   <= head.part;
-      cur_err_r    <= head.err;
-      beat_addr_r  <= head.addr[PAGE_W-1:0];
-      beats_left_r <= head.len;
-      trk_idx_r    <= i_trk_idx;
-      line_end_r   <= head_line_end;
+      cur_page_r       <= head.addr[ADDR_W-1:PAGE_W];
+      cur_len_r        <= head.len;
+      cur_size_r       <= head.size;
+      cur_burst_r      <= head.burst;
+      cur_part_r       <= head.part;
+      cur_err_r        <= head.not_ready && !check_car_r;
+      cur_stash_low_r  <= head.hint && check_low_r;
+      cur_stash_high_r <= head.hint && check_high_r;
+      beat_addr_r      <= head.addr[PAGE_W-1:0];
+      beats_left_r     <= head.len;
+      trk_idx_r        <= i_trk_idx;
+      line_end_r       <= head_line_end;
     end else if (beat) begin
       beat_addr_r  <= next_addr;
       beats_left_r <= beats_left_r - 1'b1;
@@ -215,14 +258,39 @@ module pt_ingress_wr
     end
   end
 
-  // Classify the line
-  assign line_kind = REQ_WRITE;
+  // Classify the line: a hinted line inside the window is a header or payload line
+  assign line_stash = beat_line[PAGE_W-OFFSET_W-1] ? cur_stash_high_r : cur_stash_low_r;
+
+  always_comb begin
+    line_kind = REQ_WRITE;
+    line_part = cur_part_r;
+    if (line_stash) begin
+      if (stash_header(i_layout.buf_size, i_layout.hdr_lines, beat_line[BUF_LINE_W-1:0])) begin
+        line_kind = REQ_STASH;
+        line_part = i_layout.part;
+      end else begin
+        line_kind = REQ_WRITE_NA;
+      end
+    end
+  end
+
+  // Complete a line without strobes here; it is counted toward the burst's B but never sent
+  assign line_done = beat && !cur_err_r && line_end;
+  assign line_send = line_done && merged_mask != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (load_cur) begin
+      sent_cnt_r <= '0;
+    end else if (line_send) begin
+      sent_cnt_r <= sent_cnt_r + 1'b1;
+    end
+  end
 
   // Hand a finished line to the request arbiter
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       send_valid_r <= 1'b0;
-    end else if (beat && !cur_err_r && line_end) begin
+    end else if (line_send) begin
       send_valid_r <= 1'b1;
     end else if (i_req_take) begin
       send_valid_r <= 1'b0;
@@ -233,7 +301,7 @@ module pt_ingress_wr
     if (beat && !cur_err_r && line_end) begin
       send_r.kind  <= line_kind;
       send_r.addr  <= beat_line;
-      send_r.part  <= cur_part_r;
+      send_r.part  <= line_part;
       send_r.port  <= port_t'(PORT_ID);
       send_r.tag   <= (ROB_W)'(trk_idx_r);
       send_r.wmask <= merged_mask;
@@ -251,6 +319,23 @@ module pt_ingress_wr
 `ifndef SYNTHESIS
   a_take_needs_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_take |-> o_req_valid);
+
+  burst_lines_t cur_lines_r;
+
+  always_ff @(posedge i_clk) begin
+    if (load_cur) begin
+      cur_lines_r <= wr_lines(head.addr[OFFSET_W-1:0], head.len, head.size, head.burst);
+    end
+  end
+
+  a_sent_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      burst_done |-> o_trk_wdone_sent <= (cur_err_r ? '0 : cur_lines_r));
+
+  if (!STASH_PORT) begin : g_plain_check
+    a_plain_writes :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) line_send |-> line_kind == REQ_WRITE);
+  end
 
   a_no_send_overwrite :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -9,6 +9,8 @@ rtl/pt_data_array.sv
 rtl/pt_data_bank.sv
 rtl/pt_hazard_cam.sv
 rtl/pt_ingress.sv
+rtl/pt_ingress_pick.sv
+rtl/pt_ingress_window.sv
 rtl/pt_fifo.sv
 rtl/pt_ingress_rd.sv
 rtl/pt_ingress_skid.sv

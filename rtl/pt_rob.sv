@@ -7,13 +7,19 @@ module pt_rob
   input logic i_clk,
   input logic i_rst_n,
 
-  // Slot allocation
+  // Slot and burst allocation
   output logic         [ROB_W:0] o_free_slots,
   output rob_ptr_t               o_alloc_ptr,
+  output burst_idx_t             o_alloc_burst,
   output logic                   o_desc_full,
   input  logic                   i_alloc_valid,
   input  burst_lines_t           i_alloc_lines,
   input  rob_burst_t             i_alloc_desc,
+
+  // Line request sent: its slot and burst
+  input logic                   i_own_valid,
+  input logic       [ROB_W-1:0] i_own_slot,
+  input burst_idx_t             i_own_burst,
 
   // Read halves from the response crossbar
   input logic     i_rd_valid,
@@ -35,9 +41,11 @@ module pt_rob
 
   localparam int unsigned HALVES = 2;
   localparam int unsigned QUARTERS = 4;
+  localparam int unsigned BURSTS = MAX_RD_OUT;
   localparam int unsigned R_DEPTH = 4;
   localparam int unsigned R_COUNT_W = $clog2(R_DEPTH + 1);
   localparam int unsigned BEATS_PER_HALF = HALF_W / S_DATA_W;
+  localparam int unsigned HALF_COUNT_W = LINES_W + 1;
 
   typedef struct packed {
     logic [S_ID_W-1:0]   id;
@@ -46,70 +54,130 @@ module pt_rob
     logic [S_DATA_W-1:0] data;
   } r_beat_t;
 
-  // Slot accounting
-  rob_ptr_t                                    alloc_ptr_r;
-  rob_ptr_t                                    free_ptr_r;
-  logic       [        ROB_W:0]                free_cnt_r;
-  logic       [        ROB_W:0]                release_cnt;
-  logic       [        ROB_W:0]                free_cnt_plain;
-  logic       [        ROB_W:0]                free_cnt_alloc;
+  // Slot ring
+  rob_ptr_t                                          alloc_ptr_r;
+  rob_ptr_t                                          free_ptr_r;
+  logic         [         ROB_W:0]                   free_cnt_r;
+  logic         [       ROB_W-1:0]                   free_index;
+  logic                                              reclaim;
+  logic         [   ROB_LINES-1:0]                   released_r;
+  logic         [   ROB_LINES-1:0]                   release_mask;
+  logic                                              rel_valid_r;
+  logic         [       ROB_W-1:0]                   rel_slot_r;
+  logic         [ WRAP_LINE_W-1:0]                   rel_extra_r;
+  logic                                              rel_valid;
+  logic         [ WRAP_LINE_W-1:0]                   rel_extra;
 
-  // Per-slot fill toggles and beat errors
-  logic       [  ROB_LINES-1:0][   HALVES-1:0] filled_r;
-  logic       [  ROB_LINES-1:0][ QUARTERS-1:0] err_r;
+  // Per-slot fill toggles, beat errors and owning burst
+  logic         [   ROB_LINES-1:0][      HALVES-1:0] filled_r;
+  logic         [   ROB_LINES-1:0][    QUARTERS-1:0] err_r;
+  burst_idx_t   [   ROB_LINES-1:0]                   owner_r;
+  logic                                              own_valid_r;
+  logic         [       ROB_W-1:0]                   own_slot_r;
+  burst_idx_t                                        own_burst_r;
 
-  // Burst queue
-  rob_burst_t                                  desc_head;
-  logic                                        desc_valid;
-  logic                                        desc_pop;
+  // Burst ring and per-burst state
+  burst_ptr_t                                        balloc_ptr_r;
+  burst_ptr_t                                        bhead_ptr_r;
+  burst_idx_t                                        bhead_index;
+  logic                                              breclaim;
+  logic                                              new_valid_r;
+  burst_idx_t                                        new_index_r;
+  rob_burst_t                                        new_desc_r;
+  burst_lines_t                                      new_lines_r;
+  rob_burst_t   [      BURSTS-1:0]                   desc_r;
+  logic         [      BURSTS-1:0]                   live_r;
+  logic         [      BURSTS-1:0]                   started_r;
+  logic         [      BURSTS-1:0]                   finished_r;
+  logic         [      BURSTS-1:0]                   complete_r;
+  logic         [      BURSTS-1:0]                   blocked_r;
+  logic         [      BURSTS-1:0]                   tail_r;
+  burst_idx_t   [      BURSTS-1:0]                   pred_r;
+  logic         [      BURSTS-1:0][HALF_COUNT_W-1:0] halves_left_r;
+  logic         [      BURSTS-1:0]                   same_id;
+  logic         [      BURSTS-1:0]                   new_match;
+  burst_idx_t                                        new_pred;
+  logic                                              arr_valid_r;
+  burst_idx_t                                        arr_burst_r;
+  logic         [HALF_COUNT_W-1:0]                   arr_left;
+
+  // Candidates: the oldest burst not started, and the oldest complete one
+  logic         [      BURSTS-1:0]                   unstarted;
+  logic         [      BURSTS-1:0]                   ready;
+  burst_idx_t                                        oldest_index;
+  logic                                              oldest_any;
+  burst_idx_t                                        ready_index;
+  logic                                              ready_any;
+  logic                                              oldest_valid_r;
+  burst_idx_t                                        oldest_index_r;
+  logic                                              old_valid_r;
+  burst_idx_t                                        old_index_r;
+  rob_burst_t                                        old_desc_r;
+  logic                                              ready_valid_r;
+  burst_idx_t                                        ready_index_r;
+  logic                                              pick_valid_r;
+  burst_idx_t                                        pick_index_r;
+  rob_burst_t                                        pick_desc_r;
+  logic                                              old_half;
+  logic                                              old_stored;
+  logic                                              old_arriving;
+  logic                                              old_ok;
+  logic                                              pick_ok;
+  logic                                              ld_valid_r;
+  burst_idx_t                                        ld_index_r;
 
   // Beat engine
-  logic                                        cur_valid_r;
-  rob_burst_t                                  cur_r;
-  page_off_t                                   beat_addr_r;
-  rob_ptr_t                                    beat_slot_r;
-  logic       [  ROB_LINES-1:0]                beat_onehot_r;
-  logic       [  ROB_LINES-1:0]                beat_onehot_nxt;
-  logic       [     HALVES-1:0][ROB_LINES-1:0] filled_by_half;
-  logic       [  AXI_LEN_W-1:0]                beats_left_r;
-  wrap_mask_t                                  cur_wrap;
-  logic                                        beat_half;
-  logic                                        beat_quarter;
-  logic       [      ROB_W-1:0]                beat_index;
-  logic                                        beat_last;
-  logic       [     HALVES-1:0]                stored;
-  logic       [     HALVES-1:0]                arriving;
-  logic       [     HALVES-1:0]                present;
-  logic                                        releasing;
-  logic                                        data_ready;
-  logic                                        credit;
-  logic                                        issue;
-  logic                                        beat_err;
-  page_off_t                                   next_addr;
-  logic                                        next_cross;
-  rob_ptr_t                                    next_slot;
-  logic       [WRAP_LINE_W-1:0]                wrap_index;
-  logic                                        load_cur;
+  logic                                              cur_valid_r;
+  burst_idx_t                                        cur_index_r;
+  rob_burst_t                                        cur_r;
+  rob_burst_t                                        load_desc;
+  burst_idx_t                                        load_index;
+  logic                                              load_any;
+  logic                                              load_take;
+  page_off_t                                         beat_addr_r;
+  rob_ptr_t                                          beat_slot_r;
+  logic         [   ROB_LINES-1:0]                   beat_onehot_r;
+  logic         [   ROB_LINES-1:0]                   beat_onehot_nxt;
+  logic         [      HALVES-1:0][   ROB_LINES-1:0] filled_by_half;
+  logic         [   AXI_LEN_W-1:0]                   beats_left_r;
+  wrap_mask_t                                        cur_wrap;
+  logic                                              beat_half;
+  logic                                              beat_quarter;
+  logic         [       ROB_W-1:0]                   beat_index;
+  logic                                              beat_last;
+  logic         [      HALVES-1:0]                   stored;
+  logic         [      HALVES-1:0]                   arriving;
+  logic         [      HALVES-1:0]                   present;
+  logic                                              releasing;
+  logic                                              data_ready;
+  logic                                              credit;
+  logic                                              issue;
+  logic                                              beat_err;
+  page_off_t                                         next_addr;
+  logic                                              next_cross;
+  rob_ptr_t                                          next_slot;
+  logic         [ WRAP_LINE_W-1:0]                   wrap_index;
+  logic                                              load_cur;
 
   // Data stage
-  logic                                        d_valid_r;
-  logic       [     S_ID_W-1:0]                d_id_r;
-  logic       [            1:0]                d_resp_r;
-  logic                                        d_last_r;
-  logic                                        d_half_r;
-  logic                                        d_quarter_r;
-  logic                                        d_bypass_r;
-  logic                                        d_zero_r;
-  half_data_t                                  bypass_data_r;
-  logic       [     HALVES-1:0][   HALF_W-1:0] ram_rdata;
-  logic       [     HALVES-1:0]                ram_re;
-  logic       [     HALVES-1:0]                ram_we;
-  half_data_t                                  d_half_data;
-  r_beat_t                                     r_in;
-  r_beat_t                                     r_out;
-  logic       [  R_COUNT_W-1:0]                r_held_r;
-  logic                                        r_pop;
-  logic                                        r_full;
+  logic                                              d_valid_r;
+  logic         [      S_ID_W-1:0]                   d_id_r;
+  logic         [             1:0]                   d_resp_r;
+  logic                                              d_last_r;
+  logic                                              d_half_r;
+  logic                                              d_quarter_r;
+  logic                                              d_bypass_r;
+  logic                                              d_zero_r;
+  half_data_t                                        bypass_data_r;
+  logic         [      HALVES-1:0][      HALF_W-1:0] ram_rdata;
+  logic         [      HALVES-1:0]                   ram_re;
+  logic         [      HALVES-1:0]                   ram_we;
+  half_data_t                                        d_half_data;
+  r_beat_t                                           r_in;
+  r_beat_t                                           r_out;
+  logic         [   R_COUNT_W-1:0]                   r_held_r;
+  logic                                              r_pop;
+  logic                                              r_full;
 
   // Store the halves in two RAMs
   for (genvar h = 0; h < HALVES; h++) begin : g_half
@@ -144,20 +212,211 @@ module pt_rob
     end
   end
 
-  // Queue bursts in acceptance order
-  pt_fifo #(
-    .WIDTH($bits(rob_burst_t)),
-    .DEPTH(MAX_RD_OUT)
-  ) u_desc_fifo (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push (i_alloc_valid),
-    .i_data (i_alloc_desc),
-    .i_pop  (desc_pop),
-    .o_data (desc_head),
-    .o_valid(desc_valid),
-    .o_full (o_desc_full)
+  // Record the burst of every line sent
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      own_valid_r <= 1'b0;
+    end else begin
+      own_valid_r <= i_own_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    own_slot_r  <= i_own_slot;
+    own_burst_r <= i_own_burst;
+    if (own_valid_r) begin
+      owner_r[own_slot_r] <= own_burst_r;
+    end
+  end
+
+  // Count each burst's halves down; look the owner up a cycle after the half arrives
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arr_valid_r <= 1'b0;
+    end else begin
+      arr_valid_r <= i_rd_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    arr_burst_r <= owner_r[i_rd.slot];
+  end
+
+  assign arr_left      = halves_left_r[arr_burst_r];
+
+  // Take bursts in acceptance order and write them a cycle later
+  assign o_desc_full   = balloc_ptr_r == {!bhead_ptr_r[BURST_IDX_W], bhead_ptr_r[BURST_IDX_W-1:0]};
+  assign o_alloc_burst = balloc_ptr_r[BURST_IDX_W-1:0];
+  assign bhead_index   = bhead_ptr_r[BURST_IDX_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      new_valid_r <= 1'b0;
+    end else begin
+      new_valid_r <= i_alloc_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    new_index_r <= o_alloc_burst;
+    new_desc_r  <= i_alloc_desc;
+    new_lines_r <= i_alloc_lines;
+  end
+
+  // Find the newest burst of the same ID still held; the new burst waits for it to start
+  always_comb begin
+    new_pred = '0;
+    for (int unsigned b = 0; b < BURSTS; b++) begin
+      same_id[b]   = desc_r[b].id == new_desc_r.id;
+      new_match[b] = live_r[b] && tail_r[b] && same_id[b];
+      new_pred     = new_pred | (new_match[b] ? BURST_IDX_W'(b) : '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (new_valid_r) begin
+      desc_r[new_index_r] <= new_desc_r;
+      pred_r[new_index_r] <= new_pred;
+    end
+    for (int unsigned b = 0; b < BURSTS; b++) begin
+      if (new_valid_r && new_index_r == BURST_IDX_W'(b)) begin
+        halves_left_r[b] <= {new_lines_r, 1'b0};
+      end else if (arr_valid_r && arr_burst_r == BURST_IDX_W'(b)) begin
+        halves_left_r[b] <= arr_left - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r     <= '0;
+      started_r  <= '0;
+      finished_r <= '0;
+      complete_r <= '0;
+      blocked_r  <= '0;
+      tail_r     <= '0;
+    end else begin
+      for (int unsigned b = 0; b < BURSTS; b++) begin
+        if (new_valid_r && new_index_r == BURST_IDX_W'(b)) begin
+          live_r[b]     <= 1'b1;
+          started_r[b]  <= 1'b0;
+          finished_r[b] <= 1'b0;
+          complete_r[b] <= new_lines_r == '0;
+          blocked_r[b]  <= |(new_match & ~started_r);
+          tail_r[b]     <= 1'b1;
+        end else begin
+          if (breclaim && bhead_index == BURST_IDX_W'(b)) begin
+            live_r[b] <= 1'b0;
+          end
+          if (load_take && load_index == BURST_IDX_W'(b)) begin
+            started_r[b] <= 1'b1;
+          end
+          if (issue && beat_last && cur_index_r == BURST_IDX_W'(b)) begin
+            finished_r[b] <= 1'b1;
+          end
+          if (arr_valid_r && arr_burst_r == BURST_IDX_W'(b) && arr_left == HALF_COUNT_W'(1)) begin
+            complete_r[b] <= 1'b1;
+          end
+          if (ld_valid_r && pred_r[b] == ld_index_r) begin
+            blocked_r[b] <= 1'b0;
+          end
+          if (new_valid_r && new_match[b]) begin
+            tail_r[b] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Free finished bursts in order
+  assign breclaim = live_r[bhead_index] && finished_r[bhead_index];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      balloc_ptr_r <= '0;
+      bhead_ptr_r  <= '0;
+    end else begin
+      if (i_alloc_valid) begin
+        balloc_ptr_r <= balloc_ptr_r + 1'b1;
+      end
+      if (breclaim) begin
+        bhead_ptr_r <= bhead_ptr_r + 1'b1;
+      end
+    end
+  end
+
+  // Pick the candidates from registered state, oldest first from the ring head
+  assign unstarted = live_r & ~started_r;
+  assign ready     = unstarted & complete_r & ~blocked_r;
+
+  pt_ingress_pick #(
+    .N(BURSTS)
+  ) u_oldest (
+    .i_bits (unstarted),
+    .i_start(bhead_index),
+    .o_index(oldest_index),
+    .o_any  (oldest_any)
   );
+
+  pt_ingress_pick #(
+    .N(BURSTS)
+  ) u_ready (
+    .i_bits (ready),
+    .i_start(bhead_index),
+    .o_index(ready_index),
+    .o_any  (ready_any)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      oldest_valid_r <= 1'b0;
+      old_valid_r    <= 1'b0;
+      ready_valid_r  <= 1'b0;
+      pick_valid_r   <= 1'b0;
+    end else begin
+      oldest_valid_r <= oldest_any;
+      old_valid_r    <= oldest_valid_r;
+      ready_valid_r  <= ready_any;
+      pick_valid_r   <= ready_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    oldest_index_r <= oldest_index;
+    old_index_r    <= oldest_index_r;
+    old_desc_r     <= desc_r[oldest_index_r];
+    ready_index_r  <= ready_index;
+    pick_index_r   <= ready_index_r;
+    pick_desc_r    <= desc_r[ready_index_r];
+  end
+
+  // The oldest burst starts once its first beat's half is in; any other burst waits until it
+  // is complete, so that it never holds R while a miss of its own is outstanding
+  assign old_half = old_desc_r.addr[OFFSET_W-1];
+  assign old_stored = filled_r[old_desc_r.slot[ROB_W-1:0]][old_half] != old_desc_r.slot[ROB_W];
+  assign old_arriving = i_rd_valid && i_rd.slot == old_desc_r.slot[ROB_W-1:0] &&
+      i_rd.half == old_half;
+  assign old_ok = old_valid_r && !started_r[old_index_r] &&
+      (old_desc_r.err || old_stored || old_arriving);
+  assign pick_ok = pick_valid_r && !started_r[pick_index_r];
+
+  assign load_any = old_ok || pick_ok;
+  assign load_desc = old_ok ? old_desc_r : pick_desc_r;
+  assign load_index = old_ok ? old_index_r : pick_index_r;
+  assign load_take = load_cur && load_any;
+
+  // Unblock the next burst of the same ID a cycle after this one starts
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ld_valid_r <= 1'b0;
+    end else begin
+      ld_valid_r <= load_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ld_index_r <= load_index;
+  end
 
   // Check the beat's half. The slot is also kept one-hot, so the fill bits are looked up with an
   // AND-OR instead of a 64-way decode on the issue path, and the lap bit is applied last.
@@ -181,7 +440,7 @@ module pt_rob
   assign data_ready = present[beat_half] && (!releasing || present[!beat_half]);
   assign credit = r_held_r < R_COUNT_W'(R_DEPTH);
   assign issue = cur_valid_r && credit && (cur_r.err || data_ready);
-  assign beat_err     = arriving[beat_half] ? i_rd.err[beat_quarter] :
+  assign beat_err = arriving[beat_half] ? i_rd.err[beat_quarter] :
       err_r[beat_index][{beat_half, beat_quarter}];
 
   // Read the current beat's half every cycle, issued or not, to keep the enable off the
@@ -193,7 +452,7 @@ module pt_rob
   assign next_cross = beat_cross(
       beat_addr_r[OFFSET_W-1:0], cur_r.size, cur_r.burst, cur_wrap[WRAP_W-1:OFFSET_W]
   );
-  assign wrap_index   = (next_addr[WRAP_W-1:OFFSET_W] - cur_r.addr[WRAP_W-1:OFFSET_W]) &
+  assign wrap_index = (next_addr[WRAP_W-1:OFFSET_W] - cur_r.addr[WRAP_W-1:OFFSET_W]) &
       cur_wrap[WRAP_W-1:OFFSET_W];
 
   always_comb begin
@@ -204,20 +463,19 @@ module pt_rob
   end
 
   assign load_cur = !cur_valid_r || (issue && beat_last);
-  assign desc_pop = load_cur && desc_valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cur_valid_r <= 1'b0;
     end else if (load_cur) begin
-      cur_valid_r <= desc_valid;
+      cur_valid_r <= load_any;
     end
   end
 
   always_comb begin
     beat_onehot_nxt = beat_onehot_r;
     if (load_cur) begin
-      beat_onehot_nxt = ROB_LINES'(1) << desc_head.slot[ROB_W-1:0];
+      beat_onehot_nxt = ROB_LINES'(1) << load_desc.slot[ROB_W-1:0];
     end else if (issue) begin
       beat_onehot_nxt = ROB_LINES'(1) << next_slot[ROB_W-1:0];
     end
@@ -225,10 +483,11 @@ module pt_rob
 
   always_ff @(posedge i_clk) begin
     if (load_cur) begin
-      cur_r        <= desc_head;
-      beat_addr_r  <= desc_head.addr;
-      beat_slot_r  <= desc_head.slot;
-      beats_left_r <= desc_head.len;
+      cur_r        <= load_desc;
+      cur_index_r  <= load_index;
+      beat_addr_r  <= load_desc.addr;
+      beat_slot_r  <= load_desc.slot;
+      beats_left_r <= load_desc.len;
     end else if (issue) begin
       beat_addr_r  <= next_addr;
       beat_slot_r  <= next_slot;
@@ -246,25 +505,50 @@ module pt_rob
 
   // Release the lines the burst has left. A wrap can come back to its first line, so it
   // releases its whole window with its last beat.
+  assign rel_valid = issue && !cur_r.err && (beat_last ||
+      (cur_r.burst == AXI_BURST_INCR && next_cross));
+  assign rel_extra = (beat_last && cur_r.burst == AXI_BURST_WRAP) ?
+      cur_wrap[WRAP_W-1:OFFSET_W] : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_valid_r <= 1'b0;
+    end else begin
+      rel_valid_r <= rel_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rel_slot_r <= (beat_last && cur_r.burst == AXI_BURST_WRAP) ? cur_r.slot[ROB_W-1:0] : beat_index;
+    rel_extra_r <= rel_extra;
+  end
+
+  // Mark the released slots, then free them from the ring head one a cycle
   always_comb begin
-    release_cnt = '0;
-    if (issue && !cur_r.err) begin
-      if (beat_last) begin
-        if (cur_r.burst == AXI_BURST_WRAP) begin
-          release_cnt = (ROB_W + 1)'(cur_wrap[WRAP_W-1:OFFSET_W]) + 1'b1;
-        end else begin
-          release_cnt = (ROB_W + 1)'(1);
-        end
-      end else if (cur_r.burst == AXI_BURST_INCR) begin
-        release_cnt = (ROB_W + 1)'(next_cross);
+    release_mask = '0;
+    for (int unsigned line = 0; line < 4; line++) begin
+      if (rel_valid_r && WRAP_LINE_W'(line) <= rel_extra_r) begin
+        release_mask[rel_slot_r+ROB_W'(line)] = 1'b1;
       end
     end
   end
 
-  // Count free slots. Both sums are formed before the allocation strobe, which is decided late
-  // in the splitter, picks one.
-  assign free_cnt_plain = free_cnt_r + release_cnt;
-  assign free_cnt_alloc = free_cnt_r - (ROB_W + 1)'(i_alloc_lines) + release_cnt;
+  assign free_index = free_ptr_r[ROB_W-1:0];
+  assign reclaim    = released_r[free_index];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      released_r <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < ROB_LINES; slot++) begin
+        if (release_mask[slot]) begin
+          released_r[slot] <= 1'b1;
+        end else if (reclaim && free_index == ROB_W'(slot)) begin
+          released_r[slot] <= 1'b0;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -275,8 +559,9 @@ module pt_rob
       if (i_alloc_valid) begin
         alloc_ptr_r <= alloc_ptr_r + (ROB_W + 1)'(i_alloc_lines);
       end
-      free_ptr_r <= free_ptr_r + release_cnt;
-      free_cnt_r <= i_alloc_valid ? free_cnt_alloc : free_cnt_plain;
+      free_ptr_r <= free_ptr_r + (ROB_W + 1)'(reclaim);
+      free_cnt_r <= free_cnt_r + (ROB_W + 1)'(reclaim) -
+          (i_alloc_valid ? (ROB_W + 1)'(i_alloc_lines) : '0);
     end
   end
 
@@ -343,18 +628,76 @@ module pt_rob
     .o_full (r_full)
   );
 
-  assign o_rid   = r_out.id;
+  assign o_rid = r_out.id;
   assign o_rdata = r_out.data;
   assign o_rresp = r_out.resp;
   assign o_rlast = r_out.last;
 
-  assign o_idle  = !cur_valid_r && !desc_valid && !d_valid_r && !o_rvalid;
+  assign o_idle  = balloc_ptr_r == bhead_ptr_r && !new_valid_r && !cur_valid_r && !d_valid_r &&
+      !o_rvalid;
 
 `ifndef SYNTHESIS
-  logic [  ROB_W:0] used_slots;
-  logic [ROB_W-1:0] resp_offset;
+  logic       [   ROB_W:0] used_slots;
+  logic       [ ROB_W-1:0] resp_offset;
+  logic       [ ROB_W-1:0] rel_offset;
+  logic       [BURSTS-1:0] older_same_id;
+  burst_idx_t              load_age;
+  logic                    r_open_r;
+  logic       [S_ID_W-1:0] r_open_id_r;
+
   assign used_slots  = alloc_ptr_r - free_ptr_r;
   assign resp_offset = i_rd.slot - free_ptr_r[ROB_W-1:0];
+  assign rel_offset  = rel_slot_r - free_index;
+
+  // Bursts of the loaded burst's ID that are older and not started
+  assign load_age    = load_index - bhead_index;
+  always_comb begin
+    for (int unsigned b = 0; b < BURSTS; b++) begin
+      older_same_id[b] = live_r[b] && !started_r[b] && desc_r[b].id == load_desc.id &&
+          BURST_IDX_W'(BURST_IDX_W'(b) - bhead_index) < load_age;
+    end
+  end
+
+  // Follow the R channel burst by burst
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_open_r <= 1'b0;
+    end else if (r_pop) begin
+      r_open_r <= !o_rlast;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (r_pop) begin
+      r_open_id_r <= o_rid;
+    end
+  end
+
+  a_same_id_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_take |-> older_same_id == '0);
+
+  a_load_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_take |-> live_r[load_index] && !started_r[load_index]);
+
+  a_r_no_interleave :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rvalid && r_open_r |-> o_rid == r_open_id_r);
+
+  a_finish_started :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue && beat_last |-> started_r[cur_index_r] && !finished_r[cur_index_r]);
+
+  a_complete_on_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_take && !old_ok |-> complete_r[load_index]);
+
+  a_half_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      arr_valid_r |-> live_r[arr_burst_r] && arr_left != '0);
+
+  a_new_after_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) new_valid_r |-> $onehot0(new_match));
 
   a_slot_accounting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -364,8 +707,15 @@ module pt_rob
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_alloc_valid |-> (ROB_W + 1)'(i_alloc_lines) <= free_cnt_r);
 
+  a_alloc_burst_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> !o_desc_full);
+
+  a_release_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (release_mask & released_r) == '0);
+
   a_release_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) release_cnt <= used_slots);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rel_valid_r |-> (ROB_W + 1)'(rel_offset) < used_slots);
 
   a_resp_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

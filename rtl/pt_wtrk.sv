@@ -8,16 +8,16 @@ module pt_wtrk
   input logic i_rst_n,
 
   // Allocation at the start of a burst's W beats
-  input  logic                      i_alloc_valid,
-  input  logic         [S_ID_W-1:0] i_alloc_id,
-  input  burst_lines_t              i_alloc_lines,
-  input  logic                      i_alloc_err,
-  output wtrk_idx_t                 o_alloc_idx,
-  output logic                      o_full,
+  input  logic                   i_alloc_valid,
+  input  logic      [S_ID_W-1:0] i_alloc_id,
+  input  logic                   i_alloc_err,
+  output wtrk_idx_t              o_alloc_idx,
+  output logic                   o_full,
 
-  // Last W beat of a burst taken
-  input logic      i_wdone_valid,
-  input wtrk_idx_t i_wdone_idx,
+  // Last W beat of a burst taken, with the number of line requests it sent
+  input logic         i_wdone_valid,
+  input wtrk_idx_t    i_wdone_idx,
+  input burst_lines_t i_wdone_sent,
 
   // Line commits from the response crossbar
   input logic    i_wack_valid,
@@ -35,29 +35,63 @@ module pt_wtrk
   output logic o_idle
 );
 
+  localparam int unsigned B_DEPTH = 2;
+
   typedef logic [WTRK_W:0] wtrk_ptr_t;
 
-  wtrk_ptr_t                                  alloc_ptr_r;
-  wtrk_ptr_t                                  head_ptr_r;
-  logic         [WTRK_DEPTH-1:0][ S_ID_W-1:0] id_r;
-  logic         [WTRK_DEPTH-1:0]              err_r;
-  logic         [WTRK_DEPTH-1:0]              wdone_r;
-  logic         [WTRK_DEPTH-1:0][LINES_W-1:0] left_r;
-  logic                                       empty;
-  wtrk_idx_t                                  head_idx;
-  logic                                       head_done;
-  logic                                       b_load;
-  logic                                       bvalid_r;
-  logic         [    S_ID_W-1:0]              bid_r;
-  logic         [           1:0]              bresp_r;
-  burst_lines_t                               ack_left;
+  typedef struct packed {
+    logic [S_ID_W-1:0] id;
+    logic [1:0]        resp;
+  } b_resp_t;
 
-  assign empty       = alloc_ptr_r == head_ptr_r;
+  wtrk_ptr_t                                 alloc_ptr_r;
+  wtrk_ptr_t                                 head_ptr_r;
+  wtrk_idx_t                                 head_idx;
+  logic                                      reclaim;
+
+  // Per-burst state
+  logic         [WTRK_DEPTH-1:0][S_ID_W-1:0] id_r;
+  logic         [WTRK_DEPTH-1:0]             live_r;
+  logic         [WTRK_DEPTH-1:0]             err_r;
+  logic         [WTRK_DEPTH-1:0]             wdone_r;
+  logic         [WTRK_DEPTH-1:0]             done_r;
+  logic         [WTRK_DEPTH-1:0]             answered_r;
+  logic         [WTRK_DEPTH-1:0]             blocked_r;
+  logic         [WTRK_DEPTH-1:0]             tail_r;
+  wtrk_idx_t    [WTRK_DEPTH-1:0]             pred_r;
+  burst_lines_t [WTRK_DEPTH-1:0]             sent_r;
+  burst_lines_t [WTRK_DEPTH-1:0]             acked_r;
+  burst_lines_t [WTRK_DEPTH-1:0]             acked_nxt;
+  burst_lines_t [WTRK_DEPTH-1:0]             sent_nxt;
+  logic         [WTRK_DEPTH-1:0]             wdone_nxt;
+  logic         [WTRK_DEPTH-1:0]             alloc_hit;
+  logic         [WTRK_DEPTH-1:0]             ack_hit;
+  logic         [WTRK_DEPTH-1:0]             wdone_hit;
+  logic         [WTRK_DEPTH-1:0]             new_match;
+  wtrk_idx_t                                 new_pred;
+
+  // Answer selection
+  logic         [WTRK_DEPTH-1:0]             eligible;
+  logic         [WTRK_DEPTH-1:0]             taking;
+  wtrk_idx_t                                 pick_index;
+  logic                                      pick_any;
+  logic                                      pick_valid_r;
+  wtrk_idx_t                                 pick_index_r;
+  logic                                      b_load;
+  logic                                      ld_valid_r;
+  wtrk_idx_t                                 ld_index_r;
+  b_resp_t                                   b_in;
+  b_resp_t                                   b_out;
+  logic                                      b_full;
+  logic                                      b_pop;
+
   assign o_full      = alloc_ptr_r == {!head_ptr_r[WTRK_W], head_ptr_r[WTRK_W-1:0]};
   assign o_alloc_idx = alloc_ptr_r[WTRK_W-1:0];
   assign head_idx    = head_ptr_r[WTRK_W-1:0];
 
-  // Entries in AW order
+  // Entries in AW order, freed in order once answered
+  assign reclaim     = live_r[head_idx] && answered_r[head_idx];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       alloc_ptr_r <= '0;
@@ -66,81 +100,174 @@ module pt_wtrk
       if (i_alloc_valid) begin
         alloc_ptr_r <= alloc_ptr_r + 1'b1;
       end
-      if (b_load) begin
+      if (reclaim) begin
         head_ptr_r <= head_ptr_r + 1'b1;
       end
     end
   end
 
-  // Count down the lines of each burst
-  assign ack_left = left_r[i_wack.idx] - 1'b1;
+  // Find the newest burst of the same ID still held; the new burst is answered after it
+  always_comb begin
+    new_pred = '0;
+    for (int unsigned e = 0; e < WTRK_DEPTH; e++) begin
+      new_match[e] = live_r[e] && tail_r[e] && id_r[e] == i_alloc_id;
+      new_pred     = new_pred | (new_match[e] ? WTRK_W'(e) : '0);
+    end
+  end
+
+  // Count the line commits up; a burst is done when its W beats are in and every line it
+  // sent is committed. The compare is made on the next values, so done_r is exact.
+  always_comb begin
+    for (int unsigned e = 0; e < WTRK_DEPTH; e++) begin
+      alloc_hit[e] = i_alloc_valid && o_alloc_idx == WTRK_W'(e);
+      ack_hit[e]   = i_wack_valid && i_wack.idx == WTRK_W'(e);
+      wdone_hit[e] = i_wdone_valid && i_wdone_idx == WTRK_W'(e);
+      acked_nxt[e] = alloc_hit[e] ? '0 : acked_r[e] + LINES_W'(ack_hit[e]);
+      sent_nxt[e]  = wdone_hit[e] ? i_wdone_sent : sent_r[e];
+      wdone_nxt[e] = !alloc_hit[e] && (wdone_r[e] || wdone_hit[e]);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
+    acked_r <= acked_nxt;
+    sent_r  <= sent_nxt;
     if (i_alloc_valid) begin
       id_r[o_alloc_idx]   <= i_alloc_id;
-      left_r[o_alloc_idx] <= i_alloc_lines;
-    end
-    if (i_wack_valid) begin
-      left_r[i_wack.idx] <= ack_left;
+      pred_r[o_alloc_idx] <= new_pred;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      err_r   <= '0;
-      wdone_r <= '0;
+      live_r     <= '0;
+      err_r      <= '0;
+      wdone_r    <= '0;
+      done_r     <= '0;
+      answered_r <= '0;
+      blocked_r  <= '0;
+      tail_r     <= '0;
     end else begin
-      if (i_alloc_valid) begin
-        err_r[o_alloc_idx]   <= i_alloc_err;
-        wdone_r[o_alloc_idx] <= 1'b0;
-      end
-      if (i_wdone_valid) begin
-        wdone_r[i_wdone_idx] <= 1'b1;
-      end
-      if (i_wack_valid && i_wack.err) begin
-        err_r[i_wack.idx] <= 1'b1;
+      wdone_r <= wdone_nxt;
+      for (int unsigned e = 0; e < WTRK_DEPTH; e++) begin
+        done_r[e] <= wdone_nxt[e] && acked_nxt[e] == sent_nxt[e];
+        if (alloc_hit[e]) begin
+          live_r[e]     <= 1'b1;
+          err_r[e]      <= i_alloc_err;
+          answered_r[e] <= 1'b0;
+          blocked_r[e]  <= |(new_match & ~answered_r);
+          tail_r[e]     <= 1'b1;
+        end else begin
+          if (reclaim && head_idx == WTRK_W'(e)) begin
+            live_r[e] <= 1'b0;
+          end
+          if (ack_hit[e] && i_wack.err) begin
+            err_r[e] <= 1'b1;
+          end
+          if (b_load && pick_index_r == WTRK_W'(e)) begin
+            answered_r[e] <= 1'b1;
+          end
+          if (ld_valid_r && pred_r[e] == ld_index_r) begin
+            blocked_r[e] <= 1'b0;
+          end
+          if (i_alloc_valid && new_match[e]) begin
+            tail_r[e] <= 1'b0;
+          end
+        end
       end
     end
   end
 
-  // Answer the oldest burst once every line is committed
-  assign head_done = !empty && wdone_r[head_idx] && left_r[head_idx] == '0;
-  assign b_load    = head_done && (!bvalid_r || i_bready);
+  // Pick the oldest answerable burst. The one answered this cycle is masked, so the
+  // registered pick is never stale.
+  assign eligible = live_r & done_r & ~answered_r & ~blocked_r;
+  assign taking   = b_load ? WTRK_DEPTH'(1'b1) << pick_index_r : '0;
+
+  pt_ingress_pick #(
+    .N(WTRK_DEPTH)
+  ) u_pick (
+    .i_bits (eligible & ~taking),
+    .i_start(head_idx),
+    .o_index(pick_index),
+    .o_any  (pick_any)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      bvalid_r <= 1'b0;
-    end else if (!bvalid_r || i_bready) begin
-      bvalid_r <= head_done;
+      pick_valid_r <= 1'b0;
+      ld_valid_r   <= 1'b0;
+    end else begin
+      pick_valid_r <= pick_any;
+      ld_valid_r   <= b_load;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (b_load) begin
-      bid_r   <= id_r[head_idx];
-      bresp_r <= err_r[head_idx] ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-    end
+    pick_index_r <= pick_index;
+    ld_index_r   <= pick_index_r;
   end
 
-  assign o_bvalid = bvalid_r;
-  assign o_bid    = bid_r;
-  assign o_bresp  = bresp_r;
-  assign o_idle   = empty && !bvalid_r;
+  // Queue the answers for B
+  assign b_load    = pick_valid_r && !b_full;
+  assign b_in.id   = id_r[pick_index_r];
+  assign b_in.resp = err_r[pick_index_r] ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+  assign b_pop     = o_bvalid && i_bready;
+
+  pt_fifo #(
+    .WIDTH($bits(b_resp_t)),
+    .DEPTH(B_DEPTH)
+  ) u_b_fifo (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_push (b_load),
+    .i_data (b_in),
+    .i_pop  (b_pop),
+    .o_data (b_out),
+    .o_valid(o_bvalid),
+    .o_full (b_full)
+  );
+
+  assign o_bid   = b_out.id;
+  assign o_bresp = b_out.resp;
+  assign o_idle  = alloc_ptr_r == head_ptr_r && !o_bvalid;
 
 `ifndef SYNTHESIS
-  wtrk_idx_t ack_offset;
-  wtrk_idx_t wdone_offset;
-  wtrk_ptr_t used;
+  wtrk_idx_t                  ack_offset;
+  wtrk_idx_t                  wdone_offset;
+  wtrk_ptr_t                  used;
+  wtrk_idx_t                  load_age;
+  logic      [WTRK_DEPTH-1:0] older_same_id;
+
   assign ack_offset   = i_wack.idx - head_idx;
   assign wdone_offset = i_wdone_idx - head_idx;
   assign used         = alloc_ptr_r - head_ptr_r;
+  assign load_age     = pick_index_r - head_idx;
+
+  always_comb begin
+    for (int unsigned e = 0; e < WTRK_DEPTH; e++) begin
+      older_same_id[e] = live_r[e] && !answered_r[e] && id_r[e] == id_r[pick_index_r] &&
+          WTRK_W'(WTRK_W'(e) - head_idx) < load_age;
+    end
+  end
 
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> !o_full);
 
+  a_same_id_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_load |-> older_same_id == '0);
+
+  a_answer_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b_load |-> live_r[pick_index_r] && done_r[pick_index_r] && !answered_r[pick_index_r] &&
+      acked_r[pick_index_r] == sent_r[pick_index_r]);
+
   a_ack_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wack_valid |-> (WTRK_W + 1)'(ack_offset) < used && left_r[i_wack.idx] != '0);
+      i_wack_valid |-> (WTRK_W + 1)'(ack_offset) < used && live_r[i_wack.idx] &&
+      !done_r[i_wack.idx]);
+
+  a_ack_not_over :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wack_valid && wdone_r[i_wack.idx] |-> acked_r[i_wack.idx] < sent_r[i_wack.idx]);
 
   a_wdone_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

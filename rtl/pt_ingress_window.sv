@@ -1,0 +1,66 @@
+// Ingress window bounds
+
+module pt_ingress_window
+  import pt_pkg::*;
+  import pt_ingress_pkg::*;
+#(
+  parameter int unsigned PORT_ID = 0
+) (
+  input  logic          i_clk,
+  input  logic          i_rst_n,
+  // Only the CAR and stash fields are read here
+  // verilator lint_off UNUSEDSIGNAL
+  input  cfg_t          i_cfg,
+  // verilator lint_on UNUSEDSIGNAL
+  output car_bounds_t   o_car,
+  output stash_bounds_t o_stash,
+  output stash_layout_t o_layout
+);
+
+  localparam bit STASH_PORT = PORT_ID >= 1 && PORT_ID <= STASH_PORTS;
+  localparam int unsigned WINDOW = STASH_PORT ? PORT_ID - 1 : 0;
+
+  stash_win_t               window;
+  logic       [STASH_G_W:0] stash_span;
+
+  // Register the bounds, so the window compares start from flops. A window change reaches
+  // bursts accepted one cycle later.
+  assign window     = i_cfg.stash[WINDOW];
+  assign stash_span = (STASH_G_W + 1)'(window.num_bufs) << window.buf_size;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_car.live     <= 1'b0;
+      o_stash.enable <= 1'b0;
+    end else begin
+      o_car.live     <= i_cfg.car_live;
+      o_stash.enable <= STASH_PORT && window.enable;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_car.base <= i_cfg.car_base[ADDR_W-1:CAR_GRAIN_W];
+    o_car.limit       <= {1'b0, i_cfg.car_base[ADDR_W-1:CAR_GRAIN_W]} +
+        {1'b0, i_cfg.car_size[ADDR_W-1:CAR_GRAIN_W]};
+    o_stash.base <= window.base[ADDR_W-1:STASH_GRAIN_W];
+    o_stash.limit <= {1'b0, window.base[ADDR_W-1:STASH_GRAIN_W]} + stash_span;
+    o_layout.buf_size <= window.buf_size;
+    o_layout.hdr_lines <= window.hdr_lines;
+    o_layout.part <= window.part;
+  end
+
+`ifndef SYNTHESIS
+  a_car_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cfg.car_live |-> i_cfg.car_base[CAR_GRAIN_W-1:0] == '0 &&
+      i_cfg.car_size[CAR_GRAIN_W-1:0] == '0);
+
+  if (STASH_PORT) begin : g_stash_check
+    a_stash_aligned :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        window.enable |->
+        (window.base & ((ADDR_W'(1) << (STASH_GRAIN_W + 32'(window.buf_size))) - 1'b1)) == '0);
+  end
+`endif
+
+endmodule
