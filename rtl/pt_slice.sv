@@ -122,6 +122,8 @@ module pt_slice
   logic                          sweep_valid;
   pressure_t  [     SCT_K-1:0]   low_p;
   sc_decision_t                  decision;
+  logic                          decide_sel;
+  sct_row_t                      decide_row;
   logic                          upd_valid;
   set_t                          upd_set;
   logic                          upd_up;
@@ -364,16 +366,23 @@ module pt_slice
     .o_low_p      (low_p)
   );
 
-  // Retention decision for the victim of an MSHR select pass in P3
+  // Retention decision for the victim of an MSHR select pass in P3. Other passes show it no
+  // pointer, so its checks never see a row that was not yet written.
+  assign decide_sel = p3_valid && p3.pass.kind == PASS_SELECT && !p3.pass.retq;
+
+  always_comb begin
+    decide_row = p3.sct;
+    for (int k = 0; k < SCT_K; k++) decide_row[k].valid = p3.sct[k].valid && decide_sel;
+  end
+
   pt_sc_decide u_sc_decide (
     .i_enable         (i_cfg.ret_enable && !i_cfg.noretain),
     .i_limit          (i_cfg.sct_limit),
     .i_src_set        (p3.pass.set),
     .i_src_p          (p3.src_p),
-    .i_victim_valid   (p3_valid && p3.pass.kind == PASS_SELECT && !p3.pass.retq &&
-                       p3.victim_found && p3_victim_valid),
+    .i_victim_valid   (decide_sel && p3.victim_found && p3_victim_valid),
     .i_victim_retained(p3_victim_info.retained),
-    .i_row            (p3.sct),
+    .i_row            (decide_row),
     .i_dest_p         (p3.dest_p),
     .i_sweep          (sweep),
     .i_sweep_valid    (sweep_valid),

@@ -39,8 +39,9 @@ module pt_slice_tb;
   int unsigned retention;
 
   logic        clk;
-  logic        rst_n;
-  cfg_t        cfg;
+  logic        rst_n = 1'b0;
+  // Known from time zero, so checks of the decision logic see no unknown setting
+  cfg_t        cfg = '0;
 
   logic        req_valid;
   logic        req_ready;
