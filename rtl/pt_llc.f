@@ -10,6 +10,8 @@ rtl/pt_data_array.sv
 rtl/pt_data_bank.sv
 rtl/pt_hazard_cam.sv
 rtl/pt_ingress.sv
+rtl/pt_ingress_pick.sv
+rtl/pt_ingress_window.sv
 rtl/pt_fifo.sv
 rtl/pt_ingress_rd.sv
 rtl/pt_ingress_skid.sv
@@ -43,6 +45,8 @@ rtl/pt_slice_arb.sv
 rtl/pt_slice_ctrl.sv
 rtl/pt_slice_fifo.sv
 rtl/pt_slice_lookup.sv
+rtl/pt_slice_probe.sv
+rtl/pt_slice_sct.sv
 rtl/pt_slice_victim.sv
 rtl/pt_state_array.sv
 rtl/pt_sync.sv

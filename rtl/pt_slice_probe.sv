@@ -1,0 +1,235 @@
+// Probe queue: the probes of home misses that found valid pointers
+
+module pt_slice_probe
+  import pt_pkg::*;
+  import pt_slice_pkg::*;
+(
+  input logic i_clk,
+  input logic i_rst_n,
+
+  // A home miss allocated its MSHR in the probing state at P3
+  output logic      o_room,
+  input  logic      i_push,
+  // The request's pass; its SCT row gives the destinations
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  pass_t     i_push_pass,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  sct_row_t  i_push_row,
+  input  mshr_idx_t i_push_mshr,
+
+  // Next probe pass, destinations in slot order, oldest request first
+  output logic  o_valid,
+  input  logic  i_ready,
+  output pass_t o_pass,
+
+  // A probe pass reached P3; served when it hit
+  input logic               i_done,
+  input logic [PROBE_W-1:0] i_done_idx,
+  input logic               i_served,
+
+  // Entries whose request was served by a probe: their later probes are dropped
+  output logic [PROBE_DEPTH-1:0] o_hit,
+
+  // The entry a push takes, whose earlier occupant's reservations are no longer its own
+  output logic               o_push_take,
+  output logic [PROBE_W-1:0] o_push_idx,
+
+  output logic o_empty
+);
+
+  localparam int unsigned SLOT_W = SCT_SLOT_W;
+  localparam int unsigned CNT_BITS = SCT_SLOT_W + 1;
+
+  typedef struct packed {
+    line_addr_t       addr;
+    req_kind_e        req_kind;
+    part_t            part;
+    port_t            port;
+    logic [ROB_W-1:0] tag;
+    mshr_idx_t        mshr;
+    line_mask_t       wmask;
+    line_data_t       data;
+  } probe_req_t;
+
+  logic       [PROBE_DEPTH-1:0]             valid_r;
+  logic       [PROBE_DEPTH-1:0]             hit_r;
+  probe_req_t [PROBE_DEPTH-1:0]             req_r;
+  set_t       [PROBE_DEPTH-1:0][SCT_K-1:0]  dest_r;
+  logic       [PROBE_DEPTH-1:0][CNT_BITS-1:0]  count_r;
+  logic       [PROBE_DEPTH-1:0][CNT_BITS-1:0]  next_r;
+  logic       [PROBE_DEPTH-1:0][CNT_BITS-1:0]  flight_r;
+  // older_r[e] is set when entry e is older than the other entry
+  logic       [PROBE_DEPTH-1:0]             older_r;
+  logic       [PROBE_DEPTH-1:0]             pending;
+  logic                                     direct;
+  logic                                     direct_issue;
+  pass_t                                    queue_pass;
+  pass_t                                    direct_pass;
+  logic       [PROBE_DEPTH-1:0]             finish;
+  logic       [    PROBE_W-1:0]             pick;
+  logic       [    PROBE_W-1:0]             free_idx;
+  logic                                     free_any;
+  set_t       [      SCT_K-1:0]             push_dest;
+  logic       [      CNT_BITS-1:0]             push_count;
+
+  // Destinations of the valid pointers, packed in slot order
+  always_comb begin
+    push_dest  = '0;
+    push_count = '0;
+    for (int k = 0; k < SCT_K; k++) begin
+      if (i_push_row[k].valid) begin
+        push_dest[push_count[SLOT_W-1:0]] = i_push_row[k].dest;
+        push_count = push_count + 1'b1;
+      end
+    end
+  end
+
+  // Free entry for a push
+  always_comb begin
+    free_idx = '0;
+    free_any = 1'b0;
+    for (int e = PROBE_DEPTH - 1; e >= 0; e--) begin
+      if (!valid_r[e]) begin
+        free_idx = PROBE_W'(e);
+        free_any = 1'b1;
+      end
+    end
+  end
+
+  assign o_room = free_any;
+
+  // Entries with probes left to issue; the older one goes first
+  always_comb begin
+    for (int e = 0; e < PROBE_DEPTH; e++) begin
+      pending[e] = valid_r[e] && !hit_r[e] && (next_r[e] != count_r[e]);
+    end
+    pick = '0;
+    for (int e = PROBE_DEPTH - 1; e >= 0; e--) begin
+      if (pending[e] && (older_r[e] || !(|(pending & ~(PROBE_DEPTH'(1) << e))))) begin
+        pick = PROBE_W'(e);
+      end
+    end
+  end
+
+  // Offer the first probe of a home miss in the cycle of its P3, straight from the push, when
+  // no older probe waits, so that it reaches its own P3 three cycles later
+  assign direct       = i_push && !(|pending);
+  assign direct_issue = direct && i_ready;
+  assign o_valid      = (|pending) || direct;
+  assign o_pass       = direct ? direct_pass : queue_pass;
+
+  always_comb begin
+    queue_pass            = '0;
+    queue_pass.kind       = PASS_PROBE;
+    queue_pass.set        = dest_r[pick][next_r[pick][SLOT_W-1:0]];
+    queue_pass.sct_set    = queue_pass.set;
+    queue_pass.addr       = req_r[pick].addr;
+    queue_pass.req_kind   = req_r[pick].req_kind;
+    queue_pass.part       = req_r[pick].part;
+    queue_pass.port       = req_r[pick].port;
+    queue_pass.tag        = req_r[pick].tag;
+    queue_pass.mshr       = req_r[pick].mshr;
+    queue_pass.probe_idx  = pick;
+    queue_pass.probe_first = next_r[pick] == '0;
+    queue_pass.probe_last = next_r[pick] == count_r[pick] - 1'b1;
+    queue_pass.wmask      = req_r[pick].wmask;
+    queue_pass.data       = req_r[pick].data;
+  end
+
+  always_comb begin
+    direct_pass            = '0;
+    direct_pass.kind       = PASS_PROBE;
+    direct_pass.set        = push_dest[0];
+    direct_pass.sct_set    = push_dest[0];
+    direct_pass.addr       = i_push_pass.addr;
+    direct_pass.req_kind   = i_push_pass.req_kind;
+    direct_pass.part       = i_push_pass.part;
+    direct_pass.port       = i_push_pass.port;
+    direct_pass.tag        = i_push_pass.tag;
+    direct_pass.mshr       = i_push_mshr;
+    direct_pass.probe_idx  = free_idx;
+    direct_pass.probe_first = 1'b1;
+    direct_pass.probe_last = push_count == CNT_BITS'(1);
+    direct_pass.wmask      = i_push_pass.wmask;
+    direct_pass.data       = i_push_pass.data;
+  end
+
+  // An entry is done when its request was served or every probe was issued, and no probe of
+  // it is still in the pipeline
+  always_comb begin
+    for (int e = 0; e < PROBE_DEPTH; e++) begin
+      logic issue;
+      logic done;
+      issue     = i_ready && !direct && (|pending) && pick == PROBE_W'(e);
+      done      = i_done && i_done_idx == PROBE_W'(e);
+      finish[e] = valid_r[e] && !issue && (hit_r[e] || (done && i_served) ||
+                                          next_r[e] == count_r[e]) &&
+          (flight_r[e] == CNT_BITS'(done));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r  <= '0;
+      hit_r    <= '0;
+      next_r   <= '0;
+      flight_r <= '0;
+      older_r  <= '0;
+    end else begin
+      for (int e = 0; e < PROBE_DEPTH; e++) begin
+        logic issue;
+        logic done;
+        issue = i_ready && !direct && (|pending) && pick == PROBE_W'(e);
+        done  = i_done && i_done_idx == PROBE_W'(e);
+        if (issue) next_r[e] <= next_r[e] + 1'b1;
+        flight_r[e] <= flight_r[e] + CNT_BITS'(issue) - CNT_BITS'(done);
+        if (done && i_served) hit_r[e] <= 1'b1;
+        if (finish[e]) begin
+          valid_r[e] <= 1'b0;
+          older_r[e] <= 1'b0;
+        end
+      end
+      if (i_push) begin
+        valid_r[free_idx]  <= 1'b1;
+        hit_r[free_idx]    <= 1'b0;
+        next_r[free_idx]   <= CNT_BITS'(direct_issue);
+        flight_r[free_idx] <= CNT_BITS'(direct_issue);
+        // The new entry is younger than every entry already valid
+        older_r           <= valid_r & ~finish;
+        older_r[free_idx] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_push) begin
+      req_r[free_idx].addr     <= i_push_pass.addr;
+      req_r[free_idx].req_kind <= i_push_pass.req_kind;
+      req_r[free_idx].part     <= i_push_pass.part;
+      req_r[free_idx].port     <= i_push_pass.port;
+      req_r[free_idx].tag      <= i_push_pass.tag;
+      req_r[free_idx].mshr     <= i_push_mshr;
+      req_r[free_idx].wmask    <= i_push_pass.wmask;
+      req_r[free_idx].data     <= i_push_pass.data;
+      dest_r[free_idx]         <= push_dest;
+      count_r[free_idx]        <= push_count;
+    end
+  end
+
+  assign o_hit       = hit_r;
+  assign o_push_take = i_push;
+  assign o_push_idx  = free_idx;
+  assign o_empty = valid_r == '0;
+
+`ifndef SYNTHESIS
+  // A push finds room, and names at least one destination
+  a_push_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> free_any && push_count != 0);
+
+  // Every probe reaching P3 belongs to a valid entry with a probe in flight
+  a_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_done |-> valid_r[i_done_idx] && flight_r[i_done_idx] != '0);
+`endif
+
+endmodule
