@@ -211,8 +211,8 @@ data word      slice, set, way and line address of the line read; SYNDROME is th
 tag            slice, set and way of the entry; line address from the stored tag
                and the set; SYNDROME bit 0 is the tag parity mismatch and bits 6:1
                the meta code syndrome
-memory read    slice and set of the line, way 0, its line address; SYNDROME holds
-               RRESP
+memory read    slice and set of the line, way 0, its line address; SYNDROME is 2
+               for any error response (SLVERR or DECERR)
 memory write   slice and set of the line, way 0, its line address; SYNDROME holds
                BRESP
 =============  ==================================================================

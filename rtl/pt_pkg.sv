@@ -477,6 +477,7 @@ package pt_pkg;
     line_addr_t start;
     line_addr_t last;
     part_t part;
+    slice_t slice;
     set_t set;
     way_t way;
     logic [WAY_W:0] car_ways;

@@ -504,13 +504,11 @@ module pt_regs
     walk_cmd.part        = maint_sel_r.part;
     walk_cmd.set         = maint_sel_r.set;
     walk_cmd.way         = maint_sel_r.way;
+    walk_cmd.slice       = maint_sel_r.slice;
     walk_cmd.car_ways    = car_ctrl_r.ways;
     walk_cmd.car_base    = car_base_r[ADDR_W-1:OFFSET_W];
     walk_cmd.car_part    = car_ctrl_r.part;
     walk_cmd.slices_log2 = ctrl_r.slices_log2;
-    if (maint_cmd_r.scope == MSCOPE_SETWAY) begin
-      walk_cmd.start = line_addr_t'(maint_sel_r.slice);
-    end
   end
 
   always_comb begin

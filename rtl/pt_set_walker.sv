@@ -142,7 +142,7 @@ module pt_set_walker
             start_way_lo = {1'b0, cmd_r.way};
             start_way_hi = cmd_r.way;
             start_count = SET_COUNT_W'(1);
-            start_skip   = (cmd_r.start[SLICE_W-1:0] != OWN_SLICE) ||
+            start_skip   = (cmd_r.slice != OWN_SLICE) ||
                 ({1'b0, cmd_r.way} < cmd_r.car_ways);
           end
           default: ;

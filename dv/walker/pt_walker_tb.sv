@@ -982,7 +982,7 @@ module pt_walker_tb;
     r.cmd.part    = c.part;
     r.cmd.set     = c.set;
     r.cmd.way     = c.way;
-    if (c.scope == MSCOPE_SETWAY) r.cmd.start = line_addr_t'(c.slice);
+    r.cmd.slice   = c.slice;
     cmd_q.push_back(c);
     target          = dones + 1;
     maint_open      = 1'b1;
