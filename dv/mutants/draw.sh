@@ -59,7 +59,9 @@ classify() {
   fi
 }
 
-nonblocking='^[[:space:]]*[A-Za-z_][A-Za-z0-9_.]*(\[[^]]*\])*[[:space:]]*<='
+# A nonblocking assignment, also to a struct field or after a case label
+nonblocking="^[[:space:]]*([^:?]*:[[:space:]]+)?[A-Za-z_][A-Za-z0-9_]*(\\[[^]]*\\])*(\\.[A-Za-z_][A-Za-z0-9_]*(\\[[^]]*\\])*)*[[:space:]]*<="
+
 quota=$((count / 2))
 controls=0
 datas=0
