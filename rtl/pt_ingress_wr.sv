@@ -217,14 +217,23 @@ module pt_ingress_wr
       cur_err_r        <= head.not_ready && !check_car_r;
       cur_stash_low_r  <= head.hint && check_low_r;
       cur_stash_high_r <= head.hint && check_high_r;
-      beat_addr_r      <= head.addr[PAGE_W-1:0];
-      beats_left_r     <= head.len;
       trk_idx_r        <= i_trk_idx;
-      line_end_r       <= head_line_end;
-    end else if (beat) begin
-      beat_addr_r  <= next_addr;
-      beats_left_r <= beats_left_r - 1'b1;
-      line_end_r   <= next_line_end;
+    end
+  end
+
+  // Step through the beats. A burst's last beat is never stepped from, so WVALID reaches only
+  // the enables.
+  always_ff @(posedge i_clk) begin
+    if (cur_valid_r && !beat_last) begin
+      if (beat) begin
+        beat_addr_r  <= next_addr;
+        beats_left_r <= beats_left_r - 1'b1;
+        line_end_r   <= next_line_end;
+      end
+    end else if (load_cur) begin
+      beat_addr_r  <= head.addr[PAGE_W-1:0];
+      beats_left_r <= head.len;
+      line_end_r   <= head_line_end;
     end
   end
 

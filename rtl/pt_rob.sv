@@ -80,6 +80,9 @@ module pt_rob
   burst_ptr_t                                        balloc_ptr_r;
   burst_ptr_t                                        bhead_ptr_r;
   burst_idx_t                                        bhead_index;
+  burst_ptr_t                                        balloc_nxt;
+  burst_ptr_t                                        bhead_nxt;
+  logic                                              bfull_r;
   logic                                              breclaim;
   logic                                              new_valid_r;
   burst_idx_t                                        new_index_r;
@@ -122,6 +125,9 @@ module pt_rob
   logic                                              old_stored;
   logic                                              old_arriving;
   logic                                              old_ok;
+  logic                                              old_cand;
+  logic                                              use_old;
+  logic                                              cur_step;
   logic                                              pick_ok;
   logic                                              ld_valid_r;
   burst_idx_t                                        ld_index_r;
@@ -136,17 +142,12 @@ module pt_rob
   logic                                              load_take;
   page_off_t                                         beat_addr_r;
   rob_ptr_t                                          beat_slot_r;
-  logic         [   ROB_LINES-1:0]                   beat_onehot_r;
-  logic         [   ROB_LINES-1:0]                   beat_onehot_nxt;
-  logic         [      HALVES-1:0][   ROB_LINES-1:0] filled_by_half;
   logic         [   AXI_LEN_W-1:0]                   beats_left_r;
   wrap_mask_t                                        cur_wrap;
   logic                                              beat_half;
   logic                                              beat_quarter;
   logic         [       ROB_W-1:0]                   beat_index;
   logic                                              beat_last;
-  logic         [      HALVES-1:0]                   stored;
-  logic         [      HALVES-1:0]                   arriving;
   logic         [      HALVES-1:0]                   present;
   logic                                              releasing;
   logic                                              data_ready;
@@ -166,9 +167,7 @@ module pt_rob
   logic                                              d_last_r;
   logic                                              d_half_r;
   logic                                              d_quarter_r;
-  logic                                              d_bypass_r;
   logic                                              d_zero_r;
-  half_data_t                                        bypass_data_r;
   logic         [      HALVES-1:0][      HALF_W-1:0] ram_rdata;
   logic         [      HALVES-1:0]                   ram_re;
   logic         [      HALVES-1:0]                   ram_we;
@@ -245,7 +244,6 @@ module pt_rob
   assign arr_left      = halves_left_r[arr_burst_r];
 
   // Take bursts in acceptance order and write them a cycle later
-  assign o_desc_full   = balloc_ptr_r == {!bhead_ptr_r[BURST_IDX_W], bhead_ptr_r[BURST_IDX_W-1:0]};
   assign o_alloc_burst = balloc_ptr_r[BURST_IDX_W-1:0];
   assign bhead_index   = bhead_ptr_r[BURST_IDX_W-1:0];
 
@@ -328,26 +326,29 @@ module pt_rob
     end
   end
 
-  // Free finished bursts in order
-  assign breclaim = live_r[bhead_index] && finished_r[bhead_index];
+  // Free finished bursts in order. The full flag is registered from the next pointers, because
+  // the splitter's start decision reads it.
+  assign breclaim   = live_r[bhead_index] && finished_r[bhead_index];
+  assign balloc_nxt = balloc_ptr_r + BURST_IDX_W'(i_alloc_valid);
+  assign bhead_nxt  = bhead_ptr_r + BURST_IDX_W'(breclaim);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       balloc_ptr_r <= '0;
       bhead_ptr_r  <= '0;
+      bfull_r      <= 1'b0;
     end else begin
-      if (i_alloc_valid) begin
-        balloc_ptr_r <= balloc_ptr_r + 1'b1;
-      end
-      if (breclaim) begin
-        bhead_ptr_r <= bhead_ptr_r + 1'b1;
-      end
+      balloc_ptr_r <= balloc_nxt;
+      bhead_ptr_r  <= bhead_nxt;
+      bfull_r      <= balloc_nxt == {!bhead_nxt[BURST_IDX_W], bhead_nxt[BURST_IDX_W-1:0]};
     end
   end
 
+  assign o_desc_full = bfull_r;
+
   // Pick the candidates from registered state, oldest first from the ring head
-  assign unstarted = live_r & ~started_r;
-  assign ready     = unstarted & complete_r & ~blocked_r;
+  assign unstarted   = live_r & ~started_r;
+  assign ready       = unstarted & complete_r & ~blocked_r;
 
   pt_ingress_pick #(
     .N(BURSTS)
@@ -391,18 +392,21 @@ module pt_rob
   end
 
   // The oldest burst starts once its first beat's half is in; any other burst waits until it
-  // is complete, so that it never holds R while a miss of its own is outstanding
+  // is complete, so that it never holds R while a miss of its own is outstanding. The candidate
+  // is chosen from registered state, and a half arriving this cycle only decides whether the
+  // oldest one loads, to keep the response input off the wide load multiplexer.
   assign old_half = old_desc_r.addr[OFFSET_W-1];
   assign old_stored = filled_r[old_desc_r.slot[ROB_W-1:0]][old_half] != old_desc_r.slot[ROB_W];
   assign old_arriving = i_rd_valid && i_rd.slot == old_desc_r.slot[ROB_W-1:0] &&
       i_rd.half == old_half;
-  assign old_ok = old_valid_r && !started_r[old_index_r] &&
-      (old_desc_r.err || old_stored || old_arriving);
+  assign old_cand = old_valid_r && !started_r[old_index_r];
+  assign old_ok = old_cand && (old_desc_r.err || old_stored || old_arriving);
   assign pick_ok = pick_valid_r && !started_r[pick_index_r];
+  assign use_old = old_cand && (old_desc_r.err || old_stored || !pick_ok);
 
-  assign load_any = old_ok || pick_ok;
-  assign load_desc = old_ok ? old_desc_r : pick_desc_r;
-  assign load_index = old_ok ? old_index_r : pick_index_r;
+  assign load_any = use_old ? old_ok : pick_ok;
+  assign load_desc = use_old ? old_desc_r : pick_desc_r;
+  assign load_index = use_old ? old_index_r : pick_index_r;
   assign load_take = load_cur && load_any;
 
   // Unblock the next burst of the same ID a cycle after this one starts
@@ -418,20 +422,16 @@ module pt_rob
     ld_index_r <= load_index;
   end
 
-  // Check the beat's half. The slot is also kept one-hot, so the fill bits are looked up with an
-  // AND-OR instead of a 64-way decode on the issue path, and the lap bit is applied last.
+  // Check the beat's halves in the slot, applying the lap bit last. A half is used the cycle
+  // after it is written, so the response input stays off the issue path; only the oldest
+  // burst's start looks at the arriving half.
   assign cur_wrap     = wrap_mask(cur_r.len, cur_r.size);
   assign beat_half    = beat_addr_r[OFFSET_W-1];
   assign beat_quarter = beat_addr_r[OFFSET_W-2];
   assign beat_index   = beat_slot_r[ROB_W-1:0];
   assign beat_last    = beats_left_r == '0;
   for (genvar h = 0; h < HALVES; h++) begin : g_present
-    for (genvar slot = 0; slot < ROB_LINES; slot++) begin : g_slot
-      assign filled_by_half[h][slot] = filled_r[slot][h];
-    end
-    assign stored[h]   = (|(beat_onehot_r & filled_by_half[h])) != beat_slot_r[ROB_W];
-    assign arriving[h] = i_rd_valid && i_rd.slot == beat_index && i_rd.half == 1'(h);
-    assign present[h]  = stored[h] || arriving[h];
+    assign present[h] = filled_r[beat_index][h] != beat_slot_r[ROB_W];
   end
 
   // A beat that releases its line also waits for the half it does not read, because that
@@ -440,8 +440,7 @@ module pt_rob
   assign data_ready = present[beat_half] && (!releasing || present[!beat_half]);
   assign credit = r_held_r < R_COUNT_W'(R_DEPTH);
   assign issue = cur_valid_r && credit && (cur_r.err || data_ready);
-  assign beat_err = arriving[beat_half] ? i_rd.err[beat_quarter] :
-      err_r[beat_index][{beat_half, beat_quarter}];
+  assign beat_err = err_r[beat_index][{beat_half, beat_quarter}];
 
   // Read the current beat's half every cycle, issued or not, to keep the enable off the
   // issue decision. The word is used only after an issue.
@@ -462,7 +461,9 @@ module pt_rob
     endcase
   end
 
+  // Step or load on an issue; the issue decision reaches only the enables
   assign load_cur = !cur_valid_r || (issue && beat_last);
+  assign cur_step = cur_valid_r && !beat_last;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -472,34 +473,19 @@ module pt_rob
     end
   end
 
-  always_comb begin
-    beat_onehot_nxt = beat_onehot_r;
-    if (load_cur) begin
-      beat_onehot_nxt = ROB_LINES'(1) << load_desc.slot[ROB_W-1:0];
-    end else if (issue) begin
-      beat_onehot_nxt = ROB_LINES'(1) << next_slot[ROB_W-1:0];
-    end
-  end
-
   always_ff @(posedge i_clk) begin
-    if (load_cur) begin
-      cur_r        <= load_desc;
-      cur_index_r  <= load_index;
-      beat_addr_r  <= load_desc.addr;
-      beat_slot_r  <= load_desc.slot;
-      beats_left_r <= load_desc.len;
-    end else if (issue) begin
-      beat_addr_r  <= next_addr;
-      beat_slot_r  <= next_slot;
-      beats_left_r <= beats_left_r - 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      beat_onehot_r <= '0;
-    end else begin
-      beat_onehot_r <= beat_onehot_nxt;
+    if (!cur_valid_r || issue) begin
+      if (cur_step) begin
+        beat_addr_r  <= next_addr;
+        beat_slot_r  <= next_slot;
+        beats_left_r <= beats_left_r - 1'b1;
+      end else begin
+        cur_r        <= load_desc;
+        cur_index_r  <= load_index;
+        beat_addr_r  <= load_desc.addr;
+        beat_slot_r  <= load_desc.slot;
+        beats_left_r <= load_desc.len;
+      end
     end
   end
 
@@ -577,19 +563,14 @@ module pt_rob
     end
   end
 
-  // Load the beat stage every cycle, so that only d_valid_r waits for the issue decision. The
-  // bypass copy takes every arriving half and is used only when it was the issued beat's.
+  // Load the beat stage every cycle, so that only d_valid_r waits for the issue decision
   always_ff @(posedge i_clk) begin
     d_id_r      <= cur_r.id;
     d_resp_r    <= (cur_r.err || beat_err) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
     d_last_r    <= beat_last;
     d_half_r    <= beat_half;
     d_quarter_r <= beat_quarter;
-    d_bypass_r  <= arriving[beat_half];
     d_zero_r    <= cur_r.err;
-    if (i_rd_valid) begin
-      bypass_data_r <= i_rd.data;
-    end
   end
 
   // Count beats between issue and R
@@ -604,7 +585,7 @@ module pt_rob
   end
 
   // Pick the beat's 16 bytes
-  assign d_half_data = d_bypass_r ? bypass_data_r : ram_rdata[d_half_r];
+  assign d_half_data = ram_rdata[d_half_r];
 
   always_comb begin
     r_in      = '0;
@@ -690,7 +671,7 @@ module pt_rob
 
   a_complete_on_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load_take && !old_ok |-> complete_r[load_index]);
+      load_take && !use_old |-> complete_r[load_index]);
 
   a_half_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -725,10 +706,6 @@ module pt_rob
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rd_valid |-> filled_r[i_rd.slot][i_rd.half] ==
       (free_ptr_r[ROB_W] ^ (i_rd.slot < free_ptr_r[ROB_W-1:0])));
-
-  a_onehot_matches_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cur_valid_r |-> beat_onehot_r == ROB_LINES'(1) << beat_index);
 
   a_r_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) d_valid_r |-> !r_full);

@@ -46,6 +46,9 @@ module pt_wtrk
 
   wtrk_ptr_t                                 alloc_ptr_r;
   wtrk_ptr_t                                 head_ptr_r;
+  wtrk_ptr_t                                 alloc_nxt;
+  wtrk_ptr_t                                 head_nxt;
+  logic                                      full_r;
   wtrk_idx_t                                 head_idx;
   logic                                      reclaim;
 
@@ -65,10 +68,17 @@ module pt_wtrk
   burst_lines_t [WTRK_DEPTH-1:0]             sent_nxt;
   logic         [WTRK_DEPTH-1:0]             wdone_nxt;
   logic         [WTRK_DEPTH-1:0]             alloc_hit;
+  logic                                      new_valid_r;
+  wtrk_idx_t                                 new_idx_r;
+  logic         [    S_ID_W-1:0]             new_id_r;
+  logic                                      new_err_r;
   logic         [WTRK_DEPTH-1:0]             ack_hit;
   logic         [WTRK_DEPTH-1:0]             wdone_hit;
   logic         [WTRK_DEPTH-1:0]             new_match;
   wtrk_idx_t                                 new_pred;
+  logic                                      wdone_valid_r;
+  wtrk_idx_t                                 wdone_idx_r;
+  burst_lines_t                              wdone_sent_r;
 
   // Answer selection
   logic         [WTRK_DEPTH-1:0]             eligible;
@@ -85,55 +95,89 @@ module pt_wtrk
   logic                                      b_full;
   logic                                      b_pop;
 
-  assign o_full      = alloc_ptr_r == {!head_ptr_r[WTRK_W], head_ptr_r[WTRK_W-1:0]};
   assign o_alloc_idx = alloc_ptr_r[WTRK_W-1:0];
   assign head_idx    = head_ptr_r[WTRK_W-1:0];
 
-  // Entries in AW order, freed in order once answered
+  // Entries in AW order, freed in order once answered. The full flag is registered from the
+  // next pointers, because the gather's start decision reads it.
   assign reclaim     = live_r[head_idx] && answered_r[head_idx];
+  assign alloc_nxt   = alloc_ptr_r + WTRK_W'(i_alloc_valid);
+  assign head_nxt    = head_ptr_r + WTRK_W'(reclaim);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       alloc_ptr_r <= '0;
       head_ptr_r  <= '0;
+      full_r      <= 1'b0;
     end else begin
-      if (i_alloc_valid) begin
-        alloc_ptr_r <= alloc_ptr_r + 1'b1;
-      end
-      if (reclaim) begin
-        head_ptr_r <= head_ptr_r + 1'b1;
-      end
+      alloc_ptr_r <= alloc_nxt;
+      head_ptr_r  <= head_nxt;
+      full_r      <= alloc_nxt == {!head_nxt[WTRK_W], head_nxt[WTRK_W-1:0]};
     end
+  end
+
+  assign o_full = full_r;
+
+  // Write a new entry a cycle after its allocation, which is decided late from WVALID. Its
+  // first line commit comes several cycles later.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      new_valid_r <= 1'b0;
+    end else begin
+      new_valid_r <= i_alloc_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    new_idx_r <= o_alloc_idx;
+    new_id_r  <= i_alloc_id;
+    new_err_r <= i_alloc_err;
   end
 
   // Find the newest burst of the same ID still held; the new burst is answered after it
   always_comb begin
     new_pred = '0;
     for (int unsigned e = 0; e < WTRK_DEPTH; e++) begin
-      new_match[e] = live_r[e] && tail_r[e] && id_r[e] == i_alloc_id;
+      new_match[e] = live_r[e] && tail_r[e] && id_r[e] == new_id_r;
       new_pred     = new_pred | (new_match[e] ? WTRK_W'(e) : '0);
     end
+  end
+
+  // Register the end of the W beats, which is decided late in the cycle from WVALID
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wdone_valid_r <= 1'b0;
+    end else begin
+      wdone_valid_r <= i_wdone_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wdone_idx_r  <= i_wdone_idx;
+    wdone_sent_r <= i_wdone_sent;
   end
 
   // Count the line commits up; a burst is done when its W beats are in and every line it
   // sent is committed. The compare is made on the next values, so done_r is exact.
   always_comb begin
     for (int unsigned e = 0; e < WTRK_DEPTH; e++) begin
-      alloc_hit[e] = i_alloc_valid && o_alloc_idx == WTRK_W'(e);
+      alloc_hit[e] = new_valid_r && new_idx_r == WTRK_W'(e);
       ack_hit[e]   = i_wack_valid && i_wack.idx == WTRK_W'(e);
-      wdone_hit[e] = i_wdone_valid && i_wdone_idx == WTRK_W'(e);
-      acked_nxt[e] = alloc_hit[e] ? '0 : acked_r[e] + LINES_W'(ack_hit[e]);
-      sent_nxt[e]  = wdone_hit[e] ? i_wdone_sent : sent_r[e];
-      wdone_nxt[e] = !alloc_hit[e] && (wdone_r[e] || wdone_hit[e]);
+      wdone_hit[e] = wdone_valid_r && wdone_idx_r == WTRK_W'(e);
+      acked_nxt[e] = acked_r[e] + LINES_W'(ack_hit[e]);
+      sent_nxt[e]  = wdone_hit[e] ? wdone_sent_r : sent_r[e];
+      wdone_nxt[e] = wdone_r[e] || wdone_hit[e];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    acked_r <= acked_nxt;
-    sent_r  <= sent_nxt;
-    if (i_alloc_valid) begin
-      id_r[o_alloc_idx]   <= i_alloc_id;
-      pred_r[o_alloc_idx] <= new_pred;
+    sent_r <= sent_nxt;
+    for (int unsigned e = 0; e < WTRK_DEPTH; e++) begin
+      acked_r[e] <= alloc_hit[e] ? '0 : acked_nxt[e];
+    end
+    if (new_valid_r) begin
+      id_r[new_idx_r]   <= new_id_r;
+      pred_r[new_idx_r] <= new_pred;
     end
   end
 
@@ -147,12 +191,12 @@ module pt_wtrk
       blocked_r  <= '0;
       tail_r     <= '0;
     end else begin
-      wdone_r <= wdone_nxt;
+      wdone_r <= wdone_nxt & ~alloc_hit;
       for (int unsigned e = 0; e < WTRK_DEPTH; e++) begin
-        done_r[e] <= wdone_nxt[e] && acked_nxt[e] == sent_nxt[e];
+        done_r[e] <= !alloc_hit[e] && wdone_nxt[e] && acked_nxt[e] == sent_nxt[e];
         if (alloc_hit[e]) begin
           live_r[e]     <= 1'b1;
-          err_r[e]      <= i_alloc_err;
+          err_r[e]      <= new_err_r;
           answered_r[e] <= 1'b0;
           blocked_r[e]  <= |(new_match & ~answered_r);
           tail_r[e]     <= 1'b1;
@@ -169,7 +213,7 @@ module pt_wtrk
           if (ld_valid_r && pred_r[e] == ld_index_r) begin
             blocked_r[e] <= 1'b0;
           end
-          if (i_alloc_valid && new_match[e]) begin
+          if (new_valid_r && new_match[e]) begin
             tail_r[e] <= 1'b0;
           end
         end
@@ -238,7 +282,7 @@ module pt_wtrk
   logic      [WTRK_DEPTH-1:0] older_same_id;
 
   assign ack_offset   = i_wack.idx - head_idx;
-  assign wdone_offset = i_wdone_idx - head_idx;
+  assign wdone_offset = wdone_idx_r - head_idx;
   assign used         = alloc_ptr_r - head_ptr_r;
   assign load_age     = pick_index_r - head_idx;
 
@@ -271,11 +315,12 @@ module pt_wtrk
 
   a_wdone_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wdone_valid |-> (WTRK_W + 1)'(wdone_offset) < used && !wdone_r[i_wdone_idx]);
+      wdone_valid_r |-> (WTRK_W + 1)'(wdone_offset) < used && live_r[wdone_idx_r] &&
+      !wdone_r[wdone_idx_r]);
 
   a_no_alloc_ack_clash :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_alloc_valid && i_wack_valid |-> i_wack.idx != o_alloc_idx);
+      new_valid_r && i_wack_valid |-> i_wack.idx != new_idx_r);
 
   a_b_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
