@@ -20,33 +20,44 @@ module pt_ingress_window
   localparam bit STASH_PORT = PORT_ID >= 1 && PORT_ID <= STASH_PORTS;
   localparam int unsigned WINDOW = STASH_PORT ? PORT_ID - 1 : 0;
 
-  stash_win_t               window;
-  logic       [STASH_G_W:0] stash_span;
+  stash_win_t                 window;
+  logic                       car_live_r;
+  logic       [  CAR_G_W-1:0] car_base_r;
+  logic       [  CAR_G_W-1:0] car_size_r;
+  logic                       stash_enable_r;
+  logic       [STASH_G_W-1:0] stash_base_r;
+  logic       [  STASH_G_W:0] stash_span_r;
 
-  // Register the bounds, so the window compares start from flops. A window change reaches
-  // bursts accepted one cycle later.
-  assign window     = i_cfg.stash[WINDOW];
-  assign stash_span = (STASH_G_W + 1)'(window.num_bufs) << window.buf_size;
+  // Register the bounds in two stages, the operands and then their sum, so the window compares
+  // start from flops. A window change reaches bursts accepted two cycles later.
+  assign window = i_cfg.stash[WINDOW];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      car_live_r     <= 1'b0;
+      stash_enable_r <= 1'b0;
       o_car.live     <= 1'b0;
       o_stash.enable <= 1'b0;
     end else begin
-      o_car.live     <= i_cfg.car_live;
-      o_stash.enable <= STASH_PORT && window.enable;
+      car_live_r     <= i_cfg.car_live;
+      stash_enable_r <= STASH_PORT && window.enable;
+      o_car.live     <= car_live_r;
+      o_stash.enable <= stash_enable_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_car.base <= i_cfg.car_base[ADDR_W-1:CAR_GRAIN_W];
-    o_car.limit       <= {1'b0, i_cfg.car_base[ADDR_W-1:CAR_GRAIN_W]} +
-        {1'b0, i_cfg.car_size[ADDR_W-1:CAR_GRAIN_W]};
-    o_stash.base <= window.base[ADDR_W-1:STASH_GRAIN_W];
-    o_stash.limit <= {1'b0, window.base[ADDR_W-1:STASH_GRAIN_W]} + stash_span;
-    o_layout.buf_size <= window.buf_size;
+    car_base_r         <= i_cfg.car_base[ADDR_W-1:CAR_GRAIN_W];
+    car_size_r         <= i_cfg.car_size[ADDR_W-1:CAR_GRAIN_W];
+    stash_base_r       <= window.base[ADDR_W-1:STASH_GRAIN_W];
+    stash_span_r       <= (STASH_G_W + 1)'(window.num_bufs) << window.buf_size;
+    o_car.base         <= car_base_r;
+    o_car.limit        <= {1'b0, car_base_r} + {1'b0, car_size_r};
+    o_stash.base       <= stash_base_r;
+    o_stash.limit      <= {1'b0, stash_base_r} + stash_span_r;
+    o_layout.buf_size  <= window.buf_size;
     o_layout.hdr_lines <= window.hdr_lines;
-    o_layout.part <= window.part;
+    o_layout.part      <= window.part;
   end
 
 `ifndef SYNTHESIS

@@ -123,6 +123,10 @@ module pt_rob
   rob_burst_t                                        pick_desc_r;
   logic                                              old_half;
   logic                                              old_stored;
+  logic                                              old_stored_r;
+  logic                                              old_landed_r;
+  rob_burst_t                                        oldest_desc;
+  logic                                              oldest_half;
   logic                                              old_arriving;
   logic                                              old_ok;
   logic                                              old_cand;
@@ -156,6 +160,9 @@ module pt_rob
   logic                                              beat_err;
   page_off_t                                         next_addr;
   logic                                              next_cross;
+  logic                                              last_r;
+  logic                                              cross_r;
+  logic         [ WRAP_LINE_W-1:0]                   load_wrap_lines;
   rob_ptr_t                                          next_slot;
   logic         [ WRAP_LINE_W-1:0]                   wrap_index;
   logic                                              load_cur;
@@ -382,13 +389,21 @@ module pt_rob
     end
   end
 
+  // Register the oldest burst with the state of its first beat's half. The half that arrives
+  // in the same cycle is registered apart, because the fill bits show it only a cycle later.
+  assign oldest_desc = desc_r[oldest_index_r];
+  assign oldest_half = oldest_desc.addr[OFFSET_W-1];
+
   always_ff @(posedge i_clk) begin
     oldest_index_r <= oldest_index;
-    old_index_r    <= oldest_index_r;
-    old_desc_r     <= desc_r[oldest_index_r];
-    ready_index_r  <= ready_index;
-    pick_index_r   <= ready_index_r;
-    pick_desc_r    <= desc_r[ready_index_r];
+    old_index_r <= oldest_index_r;
+    old_desc_r <= oldest_desc;
+    old_stored_r <= filled_r[oldest_desc.slot[ROB_W-1:0]][oldest_half] != oldest_desc.slot[ROB_W];
+    old_landed_r   <= i_rd_valid && i_rd.slot == oldest_desc.slot[ROB_W-1:0] &&
+        i_rd.half == oldest_half;
+    ready_index_r <= ready_index;
+    pick_index_r <= ready_index_r;
+    pick_desc_r <= desc_r[ready_index_r];
   end
 
   // The oldest burst starts once its first beat's half is in; any other burst waits until it
@@ -396,10 +411,10 @@ module pt_rob
   // is chosen from registered state, and a half arriving this cycle only decides whether the
   // oldest one loads, to keep the response input off the wide load multiplexer.
   assign old_half = old_desc_r.addr[OFFSET_W-1];
-  assign old_stored = filled_r[old_desc_r.slot[ROB_W-1:0]][old_half] != old_desc_r.slot[ROB_W];
   assign old_arriving = i_rd_valid && i_rd.slot == old_desc_r.slot[ROB_W-1:0] &&
       i_rd.half == old_half;
   assign old_cand = old_valid_r && !started_r[old_index_r];
+  assign old_stored = old_stored_r || old_landed_r;
   assign old_ok = old_cand && (old_desc_r.err || old_stored || old_arriving);
   assign pick_ok = pick_valid_r && !started_r[pick_index_r];
   assign use_old = old_cand && (old_desc_r.err || old_stored || !pick_ok);
@@ -429,7 +444,7 @@ module pt_rob
   assign beat_half    = beat_addr_r[OFFSET_W-1];
   assign beat_quarter = beat_addr_r[OFFSET_W-2];
   assign beat_index   = beat_slot_r[ROB_W-1:0];
-  assign beat_last    = beats_left_r == '0;
+  assign beat_last    = last_r;
   for (genvar h = 0; h < HALVES; h++) begin : g_present
     assign present[h] = filled_r[beat_index][h] != beat_slot_r[ROB_W];
   end
@@ -448,9 +463,7 @@ module pt_rob
 
   // Step to the next beat
   assign next_addr = beat_next(beat_addr_r, cur_r.size, cur_r.burst, cur_wrap);
-  assign next_cross = beat_cross(
-      beat_addr_r[OFFSET_W-1:0], cur_r.size, cur_r.burst, cur_wrap[WRAP_W-1:OFFSET_W]
-  );
+  assign next_cross = cross_r;
   assign wrap_index = (next_addr[WRAP_W-1:OFFSET_W] - cur_r.addr[WRAP_W-1:OFFSET_W]) &
       cur_wrap[WRAP_W-1:OFFSET_W];
 
@@ -473,18 +486,30 @@ module pt_rob
     end
   end
 
+  // Decide one beat ahead whether a beat is the burst's last and whether the beat after it lies
+  // in another line, to keep both off the issue path
+  assign load_wrap_lines = wrap_lines_m1(load_desc.len, load_desc.size);
+
   always_ff @(posedge i_clk) begin
     if (!cur_valid_r || issue) begin
       if (cur_step) begin
-        beat_addr_r  <= next_addr;
-        beat_slot_r  <= next_slot;
+        beat_addr_r <= next_addr;
+        beat_slot_r <= next_slot;
         beats_left_r <= beats_left_r - 1'b1;
+        last_r <= beats_left_r == AXI_LEN_W'(1);
+        cross_r <= beat_cross(
+            next_addr[OFFSET_W-1:0], cur_r.size, cur_r.burst, cur_wrap[WRAP_W-1:OFFSET_W]
+        );
       end else begin
-        cur_r        <= load_desc;
-        cur_index_r  <= load_index;
-        beat_addr_r  <= load_desc.addr;
-        beat_slot_r  <= load_desc.slot;
+        cur_r <= load_desc;
+        cur_index_r <= load_index;
+        beat_addr_r <= load_desc.addr;
+        beat_slot_r <= load_desc.slot;
         beats_left_r <= load_desc.len;
+        last_r <= load_desc.len == '0;
+        cross_r <= beat_cross(
+            load_desc.addr[OFFSET_W-1:0], load_desc.size, load_desc.burst, load_wrap_lines
+        );
       end
     end
   end
@@ -706,6 +731,20 @@ module pt_rob
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rd_valid |-> filled_r[i_rd.slot][i_rd.half] ==
       (free_ptr_r[ROB_W] ^ (i_rd.slot < free_ptr_r[ROB_W-1:0])));
+
+  a_last_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cur_valid_r |-> last_r == (beats_left_r == '0));
+
+  a_cross_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cur_valid_r |-> cross_r == beat_cross(
+      beat_addr_r[OFFSET_W-1:0], cur_r.size, cur_r.burst, cur_wrap[WRAP_W-1:OFFSET_W]
+  ));
+
+  a_old_present :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      old_valid_r && old_stored |->
+      filled_r[old_desc_r.slot[ROB_W-1:0]][old_half] != old_desc_r.slot[ROB_W]);
 
   a_r_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) d_valid_r |-> !r_full);
