@@ -78,6 +78,8 @@ package pt_ingress_pkg;
     logic [BURST_W-1:0]   burst;
     logic                 err;
     rob_ptr_t             slot;
+    rob_ptr_t             second;
+    logic                 crosses;
   } rob_burst_t;
 
   // Bytes of one transfer, minus one
@@ -196,6 +198,29 @@ package pt_ingress_pkg;
       lanes[b] = ((LANE_W'(b) & ~mask) == (addr & ~mask)) && (LANE_W'(b) >= addr);
     end
     return lanes;
+  endfunction
+
+  // Slot of the beat after the one at addr, which sits in slot. A wrap counts its lines from
+  // the first slot, because it can come back to the line it started in.
+  function automatic rob_ptr_t slot_after(
+      input rob_ptr_t first, input rob_ptr_t slot, input logic [WRAP_LINE_W-1:0] start_line,
+      input page_off_t addr, input logic [SIZE_W-1:0] size, input logic [BURST_W-1:0] burst,
+      input wrap_mask_t window);
+    // Only the line bits of the next address are read
+    // verilator lint_off UNUSEDSIGNAL
+    page_off_t                   next;
+    // verilator lint_on UNUSEDSIGNAL
+    logic      [WRAP_LINE_W-1:0] index;
+    rob_ptr_t                    after;
+    next  = beat_next(addr, size, burst, window);
+    index = (next[WRAP_W-1:OFFSET_W] - start_line) & window[WRAP_W-1:OFFSET_W];
+    if (burst == AXI_BURST_WRAP) begin
+      after = first + (ROB_W + 1)'(index);
+    end else begin
+      after = slot +
+          (ROB_W + 1)'(beat_cross(addr[OFFSET_W-1:0], size, burst, window[WRAP_W-1:OFFSET_W]));
+    end
+    return after;
   endfunction
 
   // The burst's page lies inside the live CAR window. A burst never crosses a window edge,

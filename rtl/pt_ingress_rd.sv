@@ -144,6 +144,19 @@ module pt_ingress_rd
   assign o_alloc_desc.burst = head.burst;
   assign o_alloc_desc.err = head_err;
   assign o_alloc_desc.slot = i_alloc_ptr;
+  assign o_alloc_desc.second = slot_after(
+      i_alloc_ptr,
+      i_alloc_ptr,
+      head.addr[WRAP_W-1:OFFSET_W],
+      head.addr[PAGE_W-1:0],
+      head.size,
+      head.burst,
+      wrap_mask(
+          head.len, head.size)
+  );
+  assign o_alloc_desc.crosses = beat_cross(
+      head.addr[OFFSET_W-1:0], head.size, head.burst, head_wrap
+  );
 
   // Present the current line
   assign req_addr = split_active_r ? split_addr_r : head_line;

@@ -131,6 +131,15 @@ module pt_rob
   logic                                              old_ok;
   logic                                              old_cand;
   logic                                              use_old;
+  logic                                              old_go;
+  logic                                              use_arr;
+  logic         [      BURSTS-1:0]                   single_r;
+  logic         [      BURSTS-1:0]                   arr_match;
+  logic         [      BURSTS-1:0]                   arr_match_r;
+  logic         [      BURSTS-1:0]                   arr_ready;
+  logic                                              arr_hit;
+  rob_burst_t                                        arr_desc;
+  burst_idx_t                                        arr_index;
   logic                                              cur_step;
   logic                                              pick_ok;
   logic                                              ld_valid_r;
@@ -139,7 +148,10 @@ module pt_rob
   // Beat engine
   logic                                              cur_valid_r;
   burst_idx_t                                        cur_index_r;
+  // The second beat's slot and line crossing are taken from the loaded descriptor
+  // verilator lint_off UNUSEDSIGNAL
   rob_burst_t                                        cur_r;
+  // verilator lint_on UNUSEDSIGNAL
   rob_burst_t                                        load_desc;
   burst_idx_t                                        load_index;
   logic                                              load_any;
@@ -162,9 +174,9 @@ module pt_rob
   logic                                              next_cross;
   logic                                              last_r;
   logic                                              cross_r;
-  logic         [ WRAP_LINE_W-1:0]                   load_wrap_lines;
   rob_ptr_t                                          next_slot;
-  logic         [ WRAP_LINE_W-1:0]                   wrap_index;
+  rob_ptr_t                                          next_slot_r;
+  rob_ptr_t                                          cur_after;
   logic                                              load_cur;
 
   // Data stage
@@ -298,6 +310,7 @@ module pt_rob
       started_r  <= '0;
       finished_r <= '0;
       complete_r <= '0;
+      single_r   <= '0;
       blocked_r  <= '0;
       tail_r     <= '0;
     end else begin
@@ -307,6 +320,7 @@ module pt_rob
           started_r[b]  <= 1'b0;
           finished_r[b] <= 1'b0;
           complete_r[b] <= new_lines_r == '0;
+          single_r[b]   <= new_lines_r == LINES_W'(1);
           blocked_r[b]  <= |(new_match & ~started_r);
           tail_r[b]     <= 1'b1;
         end else begin
@@ -416,13 +430,49 @@ module pt_rob
   assign old_cand = old_valid_r && !started_r[old_index_r];
   assign old_stored = old_stored_r || old_landed_r;
   assign old_ok = old_cand && (old_desc_r.err || old_stored || old_arriving);
+  assign old_go = old_cand && (old_desc_r.err || old_stored);
   assign pick_ok = pick_valid_r && !started_r[pick_index_r];
-  assign use_old = old_cand && (old_desc_r.err || old_stored || !pick_ok);
+  assign use_old = old_go || !pick_ok;
 
-  assign load_any = use_old ? old_ok : pick_ok;
-  assign load_desc = use_old ? old_desc_r : pick_desc_r;
-  assign load_index = use_old ? old_index_r : pick_index_r;
-  assign load_take = load_cur && load_any;
+  // A single-line burst that may start also starts the cycle after a half of its line arrives,
+  // so a hit behind a miss of another ID is not held for the complete-burst pick. Slots are
+  // unique among bursts not started, so at most one matches. The match is registered to keep
+  // the response input off the load multiplexer.
+  always_comb begin
+    for (int unsigned b = 0; b < BURSTS; b++) begin
+      arr_match[b] = i_rd_valid && live_r[b] && !started_r[b] && !blocked_r[b] && single_r[b] &&
+          desc_r[b].slot[ROB_W-1:0] == i_rd.slot;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arr_match_r <= '0;
+    end else begin
+      arr_match_r <= arr_match;
+    end
+  end
+
+  assign arr_ready = arr_match_r & ~started_r;
+
+  always_comb begin
+    arr_desc  = '0;
+    arr_index = '0;
+    for (int unsigned b = 0; b < BURSTS; b++) begin
+      arr_desc  = arr_desc | (arr_ready[b] ? desc_r[b] : '0);
+      arr_index = arr_index | (arr_ready[b] ? BURST_IDX_W'(b) : '0);
+    end
+  end
+
+  assign arr_hit    = |arr_ready;
+  assign use_arr    = arr_hit && !old_go;
+
+  // Take the oldest burst when its first half is in, then a single-line burst whose half is
+  // arriving, then the oldest complete burst, and last the oldest burst on its arriving half
+  assign load_any   = old_go || arr_hit || pick_ok || old_ok;
+  assign load_desc  = use_arr ? arr_desc : (use_old ? old_desc_r : pick_desc_r);
+  assign load_index = use_arr ? arr_index : (use_old ? old_index_r : pick_index_r);
+  assign load_take  = load_cur && load_any;
 
   // Unblock the next burst of the same ID a cycle after this one starts
   always_ff @(posedge i_clk) begin
@@ -461,19 +511,20 @@ module pt_rob
   // issue decision. The word is used only after an issue.
   assign ram_re = (cur_valid_r && !cur_r.err) ? HALVES'(1) << beat_half : '0;
 
-  // Step to the next beat
+  // Step to the next beat; its slot is found one beat ahead, to keep the adders off the issue
+  // path
   assign next_addr = beat_next(beat_addr_r, cur_r.size, cur_r.burst, cur_wrap);
   assign next_cross = cross_r;
-  assign wrap_index = (next_addr[WRAP_W-1:OFFSET_W] - cur_r.addr[WRAP_W-1:OFFSET_W]) &
-      cur_wrap[WRAP_W-1:OFFSET_W];
-
-  always_comb begin
-    unique case (cur_r.burst)
-      AXI_BURST_WRAP: next_slot = cur_r.slot + (ROB_W + 1)'(wrap_index);
-      default:        next_slot = beat_slot_r + (ROB_W + 1)'(next_cross);
-    endcase
-  end
-
+  assign next_slot = next_slot_r;
+  assign cur_after = slot_after(
+      cur_r.slot,
+      next_slot_r,
+      cur_r.addr[WRAP_W-1:OFFSET_W],
+      next_addr,
+      cur_r.size,
+      cur_r.burst,
+      cur_wrap
+  );
   // Step or load on an issue; the issue decision reaches only the enables
   assign load_cur = !cur_valid_r || (issue && beat_last);
   assign cur_step = cur_valid_r && !beat_last;
@@ -488,28 +539,26 @@ module pt_rob
 
   // Decide one beat ahead whether a beat is the burst's last and whether the beat after it lies
   // in another line, to keep both off the issue path
-  assign load_wrap_lines = wrap_lines_m1(load_desc.len, load_desc.size);
-
   always_ff @(posedge i_clk) begin
     if (!cur_valid_r || issue) begin
       if (cur_step) begin
         beat_addr_r <= next_addr;
         beat_slot_r <= next_slot;
+        next_slot_r <= cur_after;
         beats_left_r <= beats_left_r - 1'b1;
         last_r <= beats_left_r == AXI_LEN_W'(1);
         cross_r <= beat_cross(
             next_addr[OFFSET_W-1:0], cur_r.size, cur_r.burst, cur_wrap[WRAP_W-1:OFFSET_W]
         );
       end else begin
-        cur_r <= load_desc;
-        cur_index_r <= load_index;
-        beat_addr_r <= load_desc.addr;
-        beat_slot_r <= load_desc.slot;
+        cur_r        <= load_desc;
+        cur_index_r  <= load_index;
+        beat_addr_r  <= load_desc.addr;
+        beat_slot_r  <= load_desc.slot;
+        next_slot_r  <= load_desc.second;
         beats_left_r <= load_desc.len;
-        last_r <= load_desc.len == '0;
-        cross_r <= beat_cross(
-            load_desc.addr[OFFSET_W-1:0], load_desc.size, load_desc.burst, load_wrap_lines
-        );
+        last_r       <= load_desc.len == '0;
+        cross_r      <= load_desc.crosses;
       end
     end
   end
@@ -696,7 +745,10 @@ module pt_rob
 
   a_complete_on_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load_take && !use_old |-> complete_r[load_index]);
+      load_take && !use_arr && !use_old |-> complete_r[load_index]);
+
+  a_one_arriving :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(arr_match));
 
   a_half_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -731,6 +783,15 @@ module pt_rob
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rd_valid |-> filled_r[i_rd.slot][i_rd.half] ==
       (free_ptr_r[ROB_W] ^ (i_rd.slot < free_ptr_r[ROB_W-1:0])));
+
+  logic [WRAP_LINE_W-1:0] wrap_index;
+  assign wrap_index = (next_addr[WRAP_W-1:OFFSET_W] - cur_r.addr[WRAP_W-1:OFFSET_W]) &
+      cur_wrap[WRAP_W-1:OFFSET_W];
+
+  a_slot_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cur_valid_r |-> next_slot_r == ((cur_r.burst == AXI_BURST_WRAP) ?
+      cur_r.slot + (ROB_W + 1)'(wrap_index) : beat_slot_r + (ROB_W + 1)'(cross_r)));
 
   a_last_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
