@@ -66,6 +66,7 @@ module pt_ingress
   car_bounds_t                car_bounds;
   stash_bounds_t              stash_bounds;
   stash_layout_t              stash_layout;
+  logic                       window_settled;
 
   // Read side
   logic                       rd_req_valid;
@@ -109,12 +110,13 @@ module pt_ingress
   pt_ingress_window #(
     .PORT_ID(PORT_ID)
   ) u_window (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_cfg   (i_cfg),
-    .o_car   (car_bounds),
-    .o_stash (stash_bounds),
-    .o_layout(stash_layout)
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_cfg    (i_cfg),
+    .o_car    (car_bounds),
+    .o_stash  (stash_bounds),
+    .o_layout (stash_layout),
+    .o_settled(window_settled)
   );
 
   // Split reads into line requests
@@ -127,6 +129,7 @@ module pt_ingress
     .i_mem_ready  (i_mem_ready),
     .i_accept_en  (i_accept_en),
     .i_car        (car_bounds),
+    .i_settled    (window_settled),
     .i_arvalid    (i_arvalid),
     .o_arready    (o_arready),
     .i_arid       (i_arid),
@@ -187,6 +190,7 @@ module pt_ingress
     .i_car           (car_bounds),
     .i_stash         (stash_bounds),
     .i_layout        (stash_layout),
+    .i_settled       (window_settled),
     .i_awvalid       (i_awvalid),
     .o_awready       (o_awready),
     .i_awid          (i_awid),

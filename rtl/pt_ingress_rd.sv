@@ -12,6 +12,7 @@ module pt_ingress_rd
   input logic              i_mem_ready,
   input logic              i_accept_en,
   input car_bounds_t       i_car,
+  input logic              i_settled,
 
   // AR channel
   input  logic                  i_arvalid,
@@ -114,7 +115,7 @@ module pt_ingress_rd
     if (!i_rst_n) begin
       check_valid_r <= 1'b0;
     end else begin
-      check_valid_r <= head_valid && !ar_pop;
+      check_valid_r <= head_valid && !ar_pop && i_settled;
     end
   end
 

@@ -14,13 +14,24 @@ module pt_ingress_window
   // verilator lint_on UNUSEDSIGNAL
   output car_bounds_t   o_car,
   output stash_bounds_t o_stash,
-  output stash_layout_t o_layout
+  output stash_layout_t o_layout,
+  output logic          o_settled
 );
 
   localparam bit STASH_PORT = PORT_ID >= 1 && PORT_ID <= STASH_PORTS;
   localparam int unsigned WINDOW = STASH_PORT ? PORT_ID - 1 : 0;
 
+  typedef struct packed {
+    logic               car_live;
+    logic [CAR_G_W-1:0] car_base;
+    logic [CAR_G_W-1:0] car_size;
+    stash_win_t         window;
+  } watch_t;
+
   stash_win_t                 window;
+  watch_t                     watch;
+  watch_t                     watch_r;
+  logic                       changed_r;
   logic                       car_live_r;
   logic       [  CAR_G_W-1:0] car_base_r;
   logic       [  CAR_G_W-1:0] car_size_r;
@@ -30,7 +41,28 @@ module pt_ingress_window
 
   // Register the bounds in two stages, the operands and then their sum, so the window compares
   // start from flops. A window change reaches bursts accepted two cycles later.
-  assign window = i_cfg.stash[WINDOW];
+  assign window         = i_cfg.stash[WINDOW];
+
+  // Hold the window checks for two cycles after any change of the window registers, so a burst
+  // accepted after the register write completes is never checked against the old bounds
+  assign watch.car_live = i_cfg.car_live;
+  assign watch.car_base = i_cfg.car_base[ADDR_W-1:CAR_GRAIN_W];
+  assign watch.car_size = i_cfg.car_size[ADDR_W-1:CAR_GRAIN_W];
+  assign watch.window   = window;
+
+  always_ff @(posedge i_clk) begin
+    watch_r <= watch;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      changed_r <= 1'b1;
+    end else begin
+      changed_r <= watch != watch_r;
+    end
+  end
+
+  assign o_settled = watch == watch_r && !changed_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

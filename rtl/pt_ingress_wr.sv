@@ -14,6 +14,7 @@ module pt_ingress_wr
   input car_bounds_t         i_car,
   input stash_bounds_t       i_stash,
   input stash_layout_t       i_layout,
+  input logic                i_settled,
 
   // AW and W channels
   input  logic                  i_awvalid,
@@ -149,7 +150,7 @@ module pt_ingress_wr
     if (!i_rst_n) begin
       check_valid_r <= 1'b0;
     end else begin
-      check_valid_r <= head_valid && !load_cur;
+      check_valid_r <= head_valid && !load_cur && i_settled;
     end
   end
 
