@@ -14,39 +14,82 @@ module pt_ingress_window
   // verilator lint_on UNUSEDSIGNAL
   output car_bounds_t   o_car,
   output stash_bounds_t o_stash,
-  output stash_layout_t o_layout
+  output stash_layout_t o_layout,
+  output logic          o_settled
 );
 
   localparam bit STASH_PORT = PORT_ID >= 1 && PORT_ID <= STASH_PORTS;
   localparam int unsigned WINDOW = STASH_PORT ? PORT_ID - 1 : 0;
 
-  stash_win_t               window;
-  logic       [STASH_G_W:0] stash_span;
+  typedef struct packed {
+    logic               car_live;
+    logic [CAR_G_W-1:0] car_base;
+    logic [CAR_G_W-1:0] car_size;
+    stash_win_t         window;
+  } watch_t;
 
-  // Register the bounds, so the window compares start from flops. A window change reaches
-  // bursts accepted one cycle later.
-  assign window     = i_cfg.stash[WINDOW];
-  assign stash_span = (STASH_G_W + 1)'(window.num_bufs) << window.buf_size;
+  stash_win_t                 window;
+  watch_t                     watch;
+  watch_t                     watch_r;
+  logic                       changed_r;
+  logic                       car_live_r;
+  logic       [  CAR_G_W-1:0] car_base_r;
+  logic       [  CAR_G_W-1:0] car_size_r;
+  logic                       stash_enable_r;
+  logic       [STASH_G_W-1:0] stash_base_r;
+  logic       [  STASH_G_W:0] stash_span_r;
+
+  // Register the bounds in two stages, the operands and then their sum, so the window compares
+  // start from flops. A window change reaches bursts accepted two cycles later.
+  assign window         = i_cfg.stash[WINDOW];
+
+  // Hold the window checks for two cycles after any change of the window registers, so a burst
+  // accepted after the register write completes is never checked against the old bounds
+  assign watch.car_live = i_cfg.car_live;
+  assign watch.car_base = i_cfg.car_base[ADDR_W-1:CAR_GRAIN_W];
+  assign watch.car_size = i_cfg.car_size[ADDR_W-1:CAR_GRAIN_W];
+  assign watch.window   = window;
+
+  always_ff @(posedge i_clk) begin
+    watch_r <= watch;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      changed_r <= 1'b1;
+    end else begin
+      changed_r <= watch != watch_r;
+    end
+  end
+
+  assign o_settled = watch == watch_r && !changed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      car_live_r     <= 1'b0;
+      stash_enable_r <= 1'b0;
       o_car.live     <= 1'b0;
       o_stash.enable <= 1'b0;
     end else begin
-      o_car.live     <= i_cfg.car_live;
-      o_stash.enable <= STASH_PORT && window.enable;
+      car_live_r     <= i_cfg.car_live;
+      stash_enable_r <= STASH_PORT && window.enable;
+      o_car.live     <= car_live_r;
+      o_stash.enable <= stash_enable_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    o_car.base <= i_cfg.car_base[ADDR_W-1:CAR_GRAIN_W];
-    o_car.limit       <= {1'b0, i_cfg.car_base[ADDR_W-1:CAR_GRAIN_W]} +
-        {1'b0, i_cfg.car_size[ADDR_W-1:CAR_GRAIN_W]};
-    o_stash.base <= window.base[ADDR_W-1:STASH_GRAIN_W];
-    o_stash.limit <= {1'b0, window.base[ADDR_W-1:STASH_GRAIN_W]} + stash_span;
-    o_layout.buf_size <= window.buf_size;
+    car_base_r         <= i_cfg.car_base[ADDR_W-1:CAR_GRAIN_W];
+    car_size_r         <= i_cfg.car_size[ADDR_W-1:CAR_GRAIN_W];
+    stash_base_r       <= window.base[ADDR_W-1:STASH_GRAIN_W];
+    stash_span_r       <= (STASH_G_W + 1)'(window.num_bufs) << window.buf_size;
+    o_car.base         <= car_base_r;
+    o_car.limit        <= {1'b0, car_base_r} + {1'b0, car_size_r};
+    o_stash.base       <= stash_base_r;
+    o_stash.limit      <= {1'b0, stash_base_r} + stash_span_r;
+    o_layout.buf_size  <= window.buf_size;
     o_layout.hdr_lines <= window.hdr_lines;
-    o_layout.part <= window.part;
+    o_layout.part      <= window.part;
   end
 
 `ifndef SYNTHESIS
