@@ -109,12 +109,14 @@ class ScBench {
   bool ok() const { return diverged_ == 0 && !env_.hung; }
   int slice() const { return slice_; }
 
+  // Take the counters as they are, so that each step is checked by its own increments
   void clear_counters() {
-    write_reg(env_, kCntClear, 1, "CNT_CLEAR");
-    hits_.fill(0);
-    misses_.fill(0);
-    inserts_ = 0;
-    ret_hits_ = 0;
+    for (int part = 0; part < 8; part++) {
+      hits_[part] = env_.apb_read(cnt_hits(part));
+      misses_[part] = env_.apb_read(cnt_misses(part));
+    }
+    inserts_ = env_.apb_read(kCntRetInserts);
+    ret_hits_ = env_.apb_read(kCntRetHits);
   }
 
   void set_mask(int part, uint32_t mask) {
@@ -127,6 +129,12 @@ class ScBench {
               "SC_CFG");
     model.alpha = alpha;
     model.limit = limit;
+  }
+
+  void set_retain(bool on) {
+    mode_.retain = on;
+    model.ret_en = on;
+    write_reg(env_, reg::kCtrl, ctrl_of(mode_), "CTRL");
   }
 
   void set_policy(bool plru) {
@@ -193,6 +201,12 @@ class ScBench {
     if (pred.dest >= 0) touched_.insert(pred.dest);
     if (audit_) compare_state(what, line, part, write, pred);
     return pred;
+  }
+
+  uint64_t counter_sum() const {
+    uint64_t sum = inserts_ + ret_hits_;
+    for (int part = 0; part < 8; part++) sum += hits_[part] + misses_[part];
+    return sum;
   }
 
   ScModel model;
@@ -377,6 +391,34 @@ void test_sc_one_slice(Env& env) {
     env.fault("the model predicted no retention or no secondary hit: the test lost its aim");
   }
   if (!bench.ok()) return;
+
+  // CNT_CLEAR zeroes the event counters once, and they count again from there
+  write_reg(env, kCntClear, 1, "CNT_CLEAR");
+  bench.clear_counters();
+  if (bench.counter_sum() != 0) env.fault("event counters not zero after CNT_CLEAR");
+  for (int i = 0; i < 6; i++) bench.step(pool[env.rng() % pool.size()], i % 3, false, "after CNT_CLEAR");
+  env.readback();
+}
+
+// CNT_CLEAR written right after initialization, then the fill of a hot set against the model
+void test_sc_clear_early(Env& env) {
+  const ScMode mode = mode_from_seed(env.seed);
+  if (!sc_bring_up(env, mode)) return;
+  write_reg(env, kCntClear, 1, "CNT_CLEAR");
+  const uint32_t sc_cfg = env.apb_read(reg::kScCfg);
+  if (sc_cfg != (13u | (4u << 8))) {
+    char buf[96];
+    snprintf(buf, sizeof(buf), "SC_CFG reads %08x after CNT_CLEAR, expected its reset value", sc_cfg);
+    env.fault(buf);
+  }
+  ScBench bench(env, mode);
+  if (bench.counter_sum() != 0) env.fault("event counters not zero after CNT_CLEAR");
+  env.run(200);
+  const auto lines = lines_of(0, 0, 100, 24, 1);
+  for (int i = 0; i < 22; i++) bench.step(lines[i], 0, i % 5 == 2, "fill the hot set");
+  for (int i = 0; i < 6; i++) bench.step(lines[i], 0, false, "re-read an early line");
+  report_model(env, bench);
+  if (!bench.ok()) return;
   env.readback();
 }
 
@@ -512,13 +554,15 @@ void flush_sets(Env& env, const ScMode& mode, int slice, const std::vector<int>&
   write_reg(env, reg::kCtrl, ctrl_of(mode), "CTRL");
 }
 
-void expect_counter(Env& env, uint16_t addr, uint32_t want, const char* name) {
+uint32_t read_counter(Env& env, uint16_t addr) { return env.apb_read(addr); }
+
+void expect_counter(Env& env, uint16_t addr, uint32_t base, uint32_t step, const char* name) {
   bool err = false;
   const uint32_t got = env.apb_read(addr, &err);
-  if (got == want && !err) return;
+  if (got - base == step && !err) return;
   char buf[128];
-  snprintf(buf, sizeof(buf), "%s reads %u%s, expected %u", name, got, err ? " (PSLVERR)" : "",
-           want);
+  snprintf(buf, sizeof(buf), "%s went up by %u%s, expected %u", name, got - base,
+           err ? " (PSLVERR)" : "", step);
   env.fault(buf);
 }
 
@@ -535,7 +579,8 @@ void test_sc_dr2(Env& env) {
         env.run(100);
         RetainedLine r;
         if (!retain_one(env, bench, 120 + cases, 1, kind == 2, &r)) return;
-        bench.clear_counters();
+        const uint32_t ret_hits = read_counter(env, kCntRetHits);
+        const uint32_t misses = read_counter(env, cnt_misses(1));
         const uint64_t before = env.ddr.line_reads[r.a];
 
         // Reads from two ports, or a read and a partial write
@@ -561,8 +606,8 @@ void test_sc_dr2(Env& env) {
                    parallel ? "parallel" : "serial", gap, reads, allowed);
           env.fault(buf);
         }
-        expect_counter(env, kCntRetHits, 2, "CNT_RET_HITS after two requests to a retained line");
-        expect_counter(env, cnt_misses(1), 2, "CNT_MISSES1 after two requests to a retained line");
+        expect_counter(env, kCntRetHits, ret_hits, 2, "CNT_RET_HITS after two requests to a retained line");
+        expect_counter(env, cnt_misses(1), misses, 2, "CNT_MISSES1 after two requests to a retained line");
         if (backdoor_present()) audit_invariants(env, "after the two requests");
         env.readback();
         cases++;
@@ -615,7 +660,7 @@ void test_sc_dr3(Env& env) {
 }
 
 // The memory read of A answered long after the forwarded victim
-void test_sc_fill_wait(Env& env) { forward_sweep(env, true, 300, 400, -4, 12); }
+void test_sc_fill_wait(Env& env) { forward_sweep(env, true, 400, 400, -6, 10); }
 
 // DR11: a retention insert displaces a retained line of its own source
 void test_sc_dr11(Env& env) {
@@ -716,10 +761,11 @@ void test_sc_dest_full(Env& env) {
   if (!bench.ok()) return;
 
   // Two misses together: both victims go through the retention queue to the full destination
+  const uint32_t inserts = read_counter(env, kCntRetInserts);
   env.read(0, hot_lines[32] * kLineBytes, 3, 4, kBurstIncr, 1, 0);
   env.read(1, hot_lines[33] * kLineBytes, 3, 4, kBurstIncr, 1, 0);
   if (!env.drain()) return;
-  expect_counter(env, kCntRetInserts, 18, "CNT_RET_INSERTS after the two queued retentions");
+  expect_counter(env, kCntRetInserts, inserts, 2, "CNT_RET_INSERTS after the two queued retentions");
   if (!backdoor_present()) {
     env.fault("audit not available: the count of 18 is seen only through the backdoor");
     return;
@@ -739,34 +785,42 @@ void test_sc_count_zero(Env& env) {
     if (!sc_bring_up(env, mode)) return;
     ScBench bench(env, mode);
     env.run(100);
-    RetainedLine r;
-    if (!retain_one(env, bench, 210, 1 + cases, false, &r)) return;
 
-    // Raise the home pressure, so that one miss in the destination leaves it a destination
-    const auto more = lines_of(0, 0, r.home, 4, 0x400 + cases);
-    for (const uint64_t line : more) bench.step(line, 1, false, "raise the home pressure");
+    // Raise the home pressure with retention off, so one miss leaves the destination low
+    const int home = 210;
+    const auto lines = lines_of(0, 0, home, 8, 1 + cases);
+    bench.set_mask(1, 0x0003);
+    bench.set_mask(2, 0x0001);
+    bench.set_retain(false);
+    for (int i = 0; i < 6; i++) bench.step(lines[i], 1, false, "raise the home pressure");
+    bench.set_retain(true);
+    const ScPrediction pred = bench.step(lines[6], 1, false, "retain one line");
     if (!bench.ok()) return;
-    bench.clear_counters();
+    if (!pred.retained || pred.dest_way != 0) {
+      env.fault("setup: the model did not retain into way 0: " + pred.describe());
+      return;
+    }
+    const uint32_t inserts = read_counter(env, kCntRetInserts);
 
-    // A miss in the destination evicts the retained line while a miss at home retains one there
-    const uint64_t c = lines_of(0, 0, r.dest, 1, 0x500 + cases)[0];
-    const uint64_t e = lines_of(0, 0, r.home, 1, 0x600 + cases)[0];
+    // The destination's own miss evicts the retained line while a home miss retains another
+    const uint64_t c = lines_of(0, 0, pred.dest, 1, 0x500 + cases)[0];
+    const uint64_t e = lines[7];
     const uint64_t first = offset < 0 ? e : c;
     const uint64_t second = offset < 0 ? c : e;
-    env.read(2, first * kLineBytes, 3, 4, kBurstIncr, 3, 1);
+    env.read(2, first * kLineBytes, 3, 4, kBurstIncr, 3, first == c ? 2 : 1);
     env.run(static_cast<uint64_t>(std::abs(offset)));
-    env.read(0, second * kLineBytes, 3, 4, kBurstIncr, 1, 1);
+    env.read(0, second * kLineBytes, 3, 4, kBurstIncr, 1, second == c ? 2 : 1);
     if (!env.drain()) return;
-    expect_counter(env, kCntRetInserts, 1, "CNT_RET_INSERTS after the race");
+    expect_counter(env, kCntRetInserts, inserts, 1, "CNT_RET_INSERTS after the race");
     if (backdoor_present()) {
       audit_invariants(env, "after the race");
-      const AuditRow row = audit_sct(0, r.home);
+      const AuditRow row = audit_sct(0, home);
       int live = 0;
       for (const AuditSlot& slot : row) live += slot.valid ? static_cast<int>(slot.count) : 0;
       if (live != 1) {
         char buf[128];
         snprintf(buf, sizeof(buf), "offset %d: set %d counts %d retained lines, expected 1",
-                 offset, r.home, live);
+                 offset, home, live);
         env.fault(buf);
       }
     }
@@ -1279,3 +1333,4 @@ static TestRegistrar reg_sc_perf_hit_latency("sc_perf_hit_latency", test_sc_perf
 static TestRegistrar reg_sc_perf_hit_bandwidth("sc_perf_hit_bandwidth", test_sc_perf_hit_bandwidth);
 static TestRegistrar reg_sc_perf_miss_stream("sc_perf_miss_stream", test_sc_perf_miss_stream);
 static TestRegistrar reg_sc_ring_trace("sc_ring_trace", test_sc_ring_trace);
+static TestRegistrar reg_sc_clear_early("sc_clear_early", test_sc_clear_early);
