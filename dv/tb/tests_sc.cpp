@@ -370,6 +370,7 @@ void test_sc_one_slice(Env& env) {
 
   // Random accesses over the hot sets and the destinations, with register changes between them
   env.note("random accesses");
+  end_check_options().masks_stable = false;
   std::vector<uint64_t> pool(hot_lines.begin(), hot_lines.end());
   for (uint64_t line : second_lines) pool.push_back(line);
   for (uint64_t line : lines_of(0, 0, 300, 20, 1)) pool.push_back(line);
