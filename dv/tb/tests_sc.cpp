@@ -572,7 +572,7 @@ void test_sc_dr2(Env& env) {
   int cases = 0;
   for (int parallel = 0; parallel < 2 && !env.hung; parallel++) {
     for (int gap = 1; gap <= 3 && !env.hung; gap++) {
-      for (int kind = 0; kind < 3 && !env.hung; kind++) {
+      for (int kind = 0; kind < 5 && !env.hung; kind++) {
         ScMode mode;
         mode.parallel = parallel != 0;
         if (!sc_bring_up(env, mode)) return;
@@ -584,12 +584,18 @@ void test_sc_dr2(Env& env) {
         const uint32_t misses = read_counter(env, cnt_misses(1));
         const uint64_t before = env.ddr.line_reads[r.a];
 
-        // Reads from two ports, or a read and a partial write
+        // Two reads, a read and a partial write, or a full-line write and a read
         const uint64_t addr = r.a * kLineBytes;
-        env.read(0, addr, 3, 4, kBurstIncr, 1, 1);
+        if (kind >= 3) {
+          env.write(0, addr, 3, 4, kBurstIncr, 1, 1, true);
+        } else {
+          env.read(0, addr, 3, 4, kBurstIncr, 1, 1);
+        }
         env.run(gap);
         if (kind == 1) {
           env.write(1, addr + 16, 0, 4, kBurstIncr, 2, 1, false);
+        } else if (kind == 4) {
+          env.write(1, addr, 3, 4, kBurstIncr, 2, 1, true);
         } else {
           env.read(1, addr, 3, 4, kBurstIncr, 2, 1);
         }
@@ -597,8 +603,11 @@ void test_sc_dr2(Env& env) {
         const int reads = env.ddr.line_reads[r.a] - static_cast<int>(before);
         // In parallel mode each home miss issues its own read, discarded on the probe hit
         const int allowed = parallel ? 2 : 0;
+        static const char* const kKinds[] = {"two reads", "read and partial write",
+                                             "two reads of a dirty line", "full write and read",
+                                             "two full writes"};
         env.note("%s probes, gap %d, %s: %d memory reads of A", parallel ? "parallel" : "serial",
-                 gap, kind == 1 ? "read and write" : "two reads", reads);
+                 gap, kKinds[kind], reads);
         if (reads > allowed) {
           char buf[160];
           snprintf(buf, sizeof(buf),
@@ -943,6 +952,41 @@ void test_sc_cfg_traffic(Env& env) {
   }
   env.note("%d SC_CFG writes under traffic", writes);
   if (!env.drain()) return;
+  env.readback();
+}
+
+// Reset in the middle of retention traffic: the slices come back empty, with no pointer and no
+// pressure, and retain again
+void test_sc_reset_traffic(Env& env) {
+  ScMode mode;
+  mode.slices_log2 = static_cast<int>(env.seed % 3);
+  mode.parallel = env.seed % 2 == 0;
+  if (!sc_bring_up(env, mode)) return;
+  stress_knobs(env);
+  TrafficShape shape;
+  shape.lines = 128 << mode.slices_log2;
+  shape.conflict_sets = 3;
+  shape.random_part = true;
+  shape.max_len = 7;
+  push_random(env, 150, shape);
+  env.run(4000 + env.rng() % 4000);
+  env.note("reset with retention traffic in flight");
+  env.reset(5);
+  for (auto& bfm : env.port) bfm->knobs = PortKnobs{};
+  if (!env.wait_init()) return;
+  if (backdoor_present()) {
+    int pressed = 0;
+    for (int slice = 0; slice < 4; slice++) {
+      for (int set = 0; set < kScSets; set++) pressed += audit_pressure(slice, set) != 0;
+    }
+    if (pressed) env.fault("pressure counters not zero after reset");
+    audit_invariants(env, "after the reset");
+  }
+  if (!sc_bring_up(env, mode)) return;
+  push_random(env, 100, shape);
+  if (!env.drain()) return;
+  bool err = false;
+  env.note("%u lines retained after the reset", env.apb_read(kCntRetInserts, &err));
   env.readback();
 }
 
@@ -1335,3 +1379,4 @@ static TestRegistrar reg_sc_perf_hit_bandwidth("sc_perf_hit_bandwidth", test_sc_
 static TestRegistrar reg_sc_perf_miss_stream("sc_perf_miss_stream", test_sc_perf_miss_stream);
 static TestRegistrar reg_sc_ring_trace("sc_ring_trace", test_sc_ring_trace);
 static TestRegistrar reg_sc_clear_early("sc_clear_early", test_sc_clear_early);
+static TestRegistrar reg_sc_reset_traffic("sc_reset_traffic", test_sc_reset_traffic);
