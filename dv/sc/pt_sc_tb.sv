@@ -1,9 +1,9 @@
 // Set-cooperation unit testbench
 
 module pt_sc_tb;
-  import pt_pkg::*;
-
   timeunit 1ns; timeprecision 100ps;
+
+  import pt_pkg::*;
 
   localparam int NUM_RD = 1 + SCT_K;
   localparam int SWEEP_CYCLES = NUM_SETS / SCAN_PER_CYCLE;
@@ -398,6 +398,8 @@ module pt_sc_tb;
         if (sweep_valid) fail("sweep valid in reset");
         rst_n = 1'b1;
         pressure_model_reset();
+        // Update a counter in the first cycle after reset
+        pressure_cycle(1'b1, pool[rnd(pool_size)], 1'b1);
       end
       pressure_alpha_step();
       // Drift the pressure: hot sets climb, others fall, with phases of mostly one direction
@@ -834,6 +836,171 @@ module pt_sc_tb;
   endtask
 
   // ------------------------------------------------------------------------------------------
+  // Pointer arithmetic: the package functions against a model of one row
+  // ------------------------------------------------------------------------------------------
+
+  int sct_checked;
+
+  // A consistent row: distinct destinations, counts 1 to 18 in valid slots, 0 in free ones
+  function automatic sct_row_t random_row();
+    sct_row_t row;
+    for (int k = 0; k < SCT_K; k++) begin
+      bit unique_set;
+      row[k].valid = pct(60);
+      do begin
+        row[k].dest = set_t'(rnd(12));
+        unique_set  = 1'b1;
+        for (int j = 0; j < k; j++) unique_set &= row[j].dest != row[k].dest;
+      end while (!unique_set);
+      unique case (rnd(
+          4
+      ))
+        0:       row[k].count = sct_count_t'(1);
+        1:       row[k].count = sct_count_t'(SCT_COUNT_MAX);
+        default: row[k].count = sct_count_t'(1 + rnd(SCT_COUNT_MAX));
+      endcase
+      if (!row[k].valid) row[k].count = '0;
+    end
+    return row;
+  endfunction
+
+  // Expected row after one read-modify-write: add one line to slot (a new pointer to dest
+  // when new_ptr is set) and remove one line held in dec_dest
+  function automatic sct_row_t model_rmw(input sct_row_t row, input bit inc, input int slot,
+                                         input bit new_ptr, input set_t dest, input bit dec,
+                                         input set_t dec_dest);
+    int       counts [SCT_K];
+    bit       valid  [SCT_K];
+    sct_row_t result;
+    result = row;
+    for (int k = 0; k < SCT_K; k++) begin
+      counts[k] = row[k].valid ? int'(row[k].count) : 0;
+      valid[k]  = row[k].valid;
+    end
+    if (inc && new_ptr) begin
+      result[slot].dest = dest;
+      counts[slot]      = 1;
+      valid[slot]       = 1'b1;
+    end else if (inc) begin
+      counts[slot]++;
+    end
+    if (dec) begin
+      for (int k = 0; k < SCT_K; k++) begin
+        if (valid[k] && (result[k].dest == dec_dest)) counts[k]--;
+      end
+    end
+    for (int k = 0; k < SCT_K; k++) begin
+      result[k].valid = valid[k] && (counts[k] > 0);
+      result[k].count = sct_count_t'(result[k].valid ? counts[k] : 0);
+    end
+    return result;
+  endfunction
+
+  task automatic sct_expect(input string name, input sct_row_t got, input sct_row_t expected);
+    sct_checked++;
+    for (int k = 0; k < SCT_K; k++) begin
+      if ((got[k].valid != expected[k].valid) ||
+          (expected[k].valid && ((got[k].dest != expected[k].dest) ||
+                                 (got[k].count != expected[k].count)))) begin
+        fail($sformatf(
+             "%s: slot %0d valid %0d dest %0d count %0d, expected %0d %0d %0d",
+             name,
+             k,
+             got[k].valid,
+             got[k].dest,
+             got[k].count,
+             expected[k].valid,
+             expected[k].dest,
+             expected[k].count
+             ));
+      end
+    end
+  endtask
+
+  task automatic sct_test();
+    int       trials;
+    sct_row_t row;
+    sct_row_t got;
+    trials = arg_or("vectors", 100000);
+    $display("sct: directed cases");
+
+    // A pointer at one, decremented and picked in the same write, stays valid at one
+    row    = '0;
+    row[2] = pointer(40, 1);
+    got    = pt_sc_pkg::sct_update(row, 1'b1, 2'd2, 1'b0, 9'd0, 1'b1, 9'd40);
+    sct_expect("decrement and increment of a pointer at 1", got, row);
+    got = pt_sc_pkg::sct_inc(pt_sc_pkg::sct_dec(row, 9'd40), 2'd2, 1'b0, 9'd0);
+    sct_expect("increment of a pointer just freed", got, row);
+
+    // The count runs from 18 down to 0 and the pointer is freed only at 0
+    row[2] = pointer(40, 18);
+    for (int count = 17; count >= 0; count--) begin
+      row = pt_sc_pkg::sct_dec(row, 9'd40);
+      if ((row[2].valid != (count != 0)) || (row[2].valid && (row[2].count != 5'(count)))) begin
+        fail($sformatf(
+             "countdown: valid %0d count %0d, expected count %0d", row[2].valid, row[2].count, count
+             ));
+      end
+    end
+
+    // A new pointer in a slot that holds a stale destination
+    row         = '0;
+    row[0]      = pointer(40, 3);
+    row[1].dest = 9'd40;
+    got         = pt_sc_pkg::sct_inc(row, 2'd1, 1'b1, 9'd41);
+    sct_expect("new pointer over a stale destination", got, model_rmw(
+               row, 1'b1, 1, 1'b1, 9'd41, 1'b0, 9'd0));
+
+    // A decrement of a destination that has no pointer changes nothing
+    got = pt_sc_pkg::sct_dec(row, 9'd99);
+    sct_expect("decrement of an absent destination", got, row);
+
+    $display("sct: %0d random read-modify-writes", trials);
+    for (int t = 0; t < trials; t++) begin
+      bit   inc;
+      bit   dec;
+      bit   new_ptr;
+      int   slot;
+      set_t dest;
+      set_t dec_dest;
+      int   valid_slots[$];
+      int   free_slots [$];
+      row = random_row();
+      for (int k = 0; k < SCT_K; k++) begin
+        if (row[k].valid) valid_slots.push_back(k);
+        else free_slots.push_back(k);
+      end
+      inc     = pct(70);
+      dec     = pct(60) && (valid_slots.size() != 0);
+      new_ptr = (free_slots.size() != 0) && ((valid_slots.size() == 0) || pct(40));
+      if (new_ptr) begin
+        slot = free_slots[rnd(free_slots.size())];
+        dest = set_t'(100 + rnd(4));
+      end else begin
+        slot = (valid_slots.size() != 0) ? valid_slots[rnd(valid_slots.size())] : 0;
+        dest = '0;
+        inc &= (valid_slots.size() != 0) && (row[slot].count < 5'(SCT_COUNT_MAX));
+      end
+      dec_dest = dec ? row[valid_slots[rnd(valid_slots.size())]].dest : set_t'(200);
+      if (dec && inc && !new_ptr && pct(50)) dec_dest = row[slot].dest;
+      got = pt_sc_pkg::sct_update(row, inc, 2'(slot), new_ptr, dest, dec, dec_dest);
+      sct_expect($sformatf("trial %0d", t), got, model_rmw(
+                 row, inc, slot, new_ptr, dest, dec, dec_dest));
+      if (inc && !dec) begin
+        got = pt_sc_pkg::sct_inc(row, 2'(slot), new_ptr, dest);
+        sct_expect($sformatf("trial %0d increment", t), got, model_rmw(
+                   row, 1'b1, slot, new_ptr, dest, 1'b0, dec_dest));
+      end
+      if (dec && !inc) begin
+        got = pt_sc_pkg::sct_dec(row, dec_dest);
+        sct_expect($sformatf("trial %0d decrement", t), got, model_rmw(
+                   row, 1'b0, slot, 1'b0, dest, 1'b1, dec_dest));
+      end
+    end
+    $display("sct: %0d rows checked", sct_checked);
+  endtask
+
+  // ------------------------------------------------------------------------------------------
   // Retention queue: scoreboard of pushes, passes, results and write-backs
   // ------------------------------------------------------------------------------------------
 
@@ -887,6 +1054,7 @@ module pt_sc_tb;
   int                 n_drops;
   int                 n_full;
 
+  logic               force_push;
   logic               prev_pass_valid;
   logic               prev_pass_ready;
   retq_pass_t         prev_pass;
@@ -1125,7 +1293,8 @@ module pt_sc_tb;
     pass_ready = pct(r_ready_pct);
     wb_ready   = pct(r_wb_ready_pct);
     push_valid = 1'b0;
-    if (allow_push && pct(r_push_pct)) begin
+    if (allow_push && (force_push || pct(r_push_pct))) begin
+      force_push = 1'b0;
       if (room) begin
         push_valid   = 1'b1;
         push.addr    = {25'(rnd(1 << 25)), 9'(rnd(NUM_SETS))};
@@ -1288,6 +1457,7 @@ module pt_sc_tb;
     $display("retq: %0d cycles, push %0d%%, ready %0d%%, data delay up to %0d, latency %0d",
              cycles, r_push_pct, r_ready_pct, r_data_delay, r_latency);
     retq_model_reset();
+    force_push = 1'b1;
     for (int c = 0; c < cycles; c++) begin
       if (c == reset_at) begin
         $display("retq: reset at cycle %0d with %0d entries in use", c, $countones(cam_valid));
@@ -1297,6 +1467,7 @@ module pt_sc_tb;
         if (!empty || pass_valid || wb_valid || !room) fail("queue not at rest in reset");
         rst_n = 1'b1;
         retq_model_reset();
+        force_push = 1'b1;
       end
       retq_cycle(1'b1);
       if ((c % 5000) == 4999) begin
@@ -1311,9 +1482,10 @@ module pt_sc_tb;
     for (int c = 0; c < HANG_CYCLES && !(empty && data_sched.size() == 0); c++) retq_cycle(1'b0);
     repeat (8) retq_cycle(1'b0);
     if (!empty) fail("queue did not drain");
-    $display(
-        "retq: %0d pushes, %0d installs, %0d rejects, %0d retries, %0d no way (%0d written back, %0d dropped), %0d pushes refused while full",
-        n_pushes, n_installs, n_rejects, n_retries, n_noway, n_wbs, n_drops, n_full);
+    $display("retq: %0d pushes, %0d installs, %0d rejects, %0d retries", n_pushes, n_installs,
+             n_rejects, n_retries);
+    $display("retq: %0d no way (%0d written back, %0d dropped), %0d pushes refused while full",
+             n_noway, n_wbs, n_drops, n_full);
     if ((n_pushes < 20) || (n_installs < 5)) fail("too little traffic through the queue");
   endtask
 
@@ -1340,6 +1512,7 @@ module pt_sc_tb;
       "decide":            decide_vectors();
       "decide_directed":   decide_directed();
       "retq":              retq_random();
+      "sct":               sct_test();
       default:             fail($sformatf("unknown test %s", test));
     endcase
 
