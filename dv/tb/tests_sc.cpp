@@ -839,28 +839,38 @@ void test_sc_count_zero(Env& env) {
   }
 }
 
-// na_probe: a no-allocate write to part of a retained line updates the copy in place
+// na_probe: a no-allocate write to part of a retained line updates the copy in place, with
+// the cache disabled or as a stash payload write
 void test_sc_na_probe(Env& env) {
-  for (int parallel = 0; parallel < 2 && !env.hung; parallel++) {
+  for (int variant = 0; variant < 3 && !env.hung; variant++) {
     ScMode mode;
-    mode.parallel = parallel != 0;
+    mode.parallel = variant == 1;
     if (!sc_bring_up(env, mode)) return;
     ScBench bench(env, mode);
     env.run(100);
     RetainedLine r;
-    if (!retain_one(env, bench, 220, 1, parallel != 0, &r)) return;
-
-    // Disabled, so the write takes the no-allocate path
-    write_reg(env, reg::kCtrl, ctrl_of(mode, false), "CTRL");
+    if (!retain_one(env, bench, 220, 1 + variant, variant == 1, &r)) return;
+    const uint64_t addr = r.a * kLineBytes;
     const size_t log_from = env.ddr.write_log.size();
-    auto wr = env.write(0, r.a * kLineBytes + 20, 1, 3, kBurstIncr, 1, 1, true);
-    if (!env.wait_done(wr) || !env.drain()) return;
-    env.note("no-allocate write to the retained line: %d memory writes of it",
-             writes_of(env, r.a, log_from));
-    env.read(1, r.a * kLineBytes, 3, 4, kBurstIncr, 2, 1);
-    if (!env.drain()) return;
-    write_reg(env, reg::kCtrl, ctrl_of(mode), "CTRL");
-    env.read(1, r.a * kLineBytes, 3, 4, kBurstIncr, 2, 1);
+    if (variant < 2) {
+      write_reg(env, reg::kCtrl, ctrl_of(mode, false), "CTRL");
+      auto wr = env.write(0, addr + 20, 1, 3, kBurstIncr, 1, 1, true);
+      if (!env.wait_done(wr) || !env.drain()) return;
+      env.read(1, addr, 3, 4, kBurstIncr, 2, 1);
+      if (!env.drain()) return;
+      write_reg(env, reg::kCtrl, ctrl_of(mode), "CTRL");
+    } else {
+      // Radio 0's window of one 2 KiB buffer with one header line: the line is payload
+      const uint64_t base = addr & ~0x7FFULL;
+      write_reg(env, 0x080, static_cast<uint32_t>(base), "STASH0_BASE_LO");
+      write_reg(env, 0x084, static_cast<uint32_t>(base >> 32), "STASH0_BASE_HI");
+      write_reg(env, 0x088, (1u << 4) | (1u << 16) | (2u << 28) | (1u << 31), "STASH0_CFG");
+      auto wr = env.write(1, addr + 20, 1, 3, kBurstIncr, 1, 1 | 8, true);
+      if (!env.wait_done(wr) || !env.drain()) return;
+    }
+    env.note("%s write to the retained line: %d memory writes of it",
+             variant < 2 ? "disabled-cache" : "stash payload", writes_of(env, r.a, log_from));
+    env.read(1, addr, 3, 4, kBurstIncr, 2, 1);
     if (!env.drain()) return;
     if (backdoor_present()) audit_invariants(env, "after the no-allocate write");
     flush_sets(env, mode, 0, {r.home, r.dest});
