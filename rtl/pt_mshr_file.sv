@@ -229,27 +229,21 @@ module pt_mshr_file
 
   // Decode the P3 command. A new write marked mem_err has been answered with an error and is
   // dropped, while merges are honoured whatever their mem_err says.
-  assign cmd_write      = i_cmd.kind inside {REQ_WRITE, REQ_WRITE_NA, REQ_STASH};
-  assign cmd_full       = &i_cmd.wmask;
-  assign cmd_alloc      = i_cmd_valid && (i_cmd.cmd == MCMD_ALLOC) && !(i_cmd.mem_err && cmd_write);
-  assign cmd_merge_rd   = i_cmd_valid && (i_cmd.cmd == MCMD_MERGE_RD);
-  assign cmd_merge_wr   = i_cmd_valid && (i_cmd.cmd == MCMD_MERGE_WR);
-  assign cmd_probe_hit  = i_cmd_valid && (i_cmd.cmd == MCMD_PROBE_HIT);
-  assign cmd_probe_miss = i_cmd_valid && (i_cmd.cmd == MCMD_PROBE_MISS);
-  assign cmd_fwd        = i_cmd_valid && (i_cmd.cmd == MCMD_FWD);
-  assign cmd_sel        = index_onehot(i_cmd.idx);
-  assign alloc_vec      = cmd_alloc ? cmd_sel : '0;
-  assign merge_rd_vec   = cmd_merge_rd ? cmd_sel : '0;
-  assign merge_wr_vec   = cmd_merge_wr ? cmd_sel : '0;
-  assign probe_hit_vec  = cmd_probe_hit ? cmd_sel : '0;
-  assign probe_miss_vec = cmd_probe_miss ? cmd_sel : '0;
-  assign fwd_cmd_vec    = cmd_fwd ? cmd_sel : '0;
-  assign cmd_target     = '{port: i_cmd.port, slot: i_cmd.tag};
+  assign cmd_write    = i_cmd.kind inside {REQ_WRITE, REQ_WRITE_NA, REQ_STASH};
+  assign cmd_full     = &i_cmd.wmask;
+  assign cmd_alloc    = i_cmd_valid && (i_cmd.cmd == MCMD_ALLOC) && !(i_cmd.mem_err && cmd_write);
+  assign cmd_merge_rd = i_cmd_valid && (i_cmd.cmd == MCMD_MERGE_RD);
+  assign cmd_merge_wr = i_cmd_valid && (i_cmd.cmd == MCMD_MERGE_WR);
+  assign cmd_sel      = index_onehot(i_cmd.idx);
+  assign alloc_vec    = cmd_alloc ? cmd_sel : '0;
+  assign merge_rd_vec = cmd_merge_rd ? cmd_sel : '0;
+  assign merge_wr_vec = cmd_merge_wr ? cmd_sel : '0;
+  assign cmd_target   = '{port: i_cmd.port, slot: i_cmd.tag};
 
   // Decode fills, forwarded halves and pass outcomes
-  assign fill_vec       = fill_valid_q ? fill_sel_q : '0;
-  assign fwd_half_vec   = fwd_valid_q ? fwd_sel_q : '0;
-  assign mres_vec       = i_mres_valid ? index_onehot(i_mres.idx) : '0;
+  assign fill_vec     = fill_valid_q ? fill_sel_q : '0;
+  assign fwd_half_vec = fwd_valid_q ? fwd_sel_q : '0;
+  assign mres_vec     = i_mres_valid ? index_onehot(i_mres.idx) : '0;
 
   // Register fill beats for the entries. The fill buffer stores a beat's data in the cycle the
   // entries see it, so no entry can use a line before its data is stored.
@@ -285,6 +279,14 @@ module pt_mshr_file
       fwd_dirty_q <= i_fwd.dirty;
     end
   end
+
+  // Decode probe results and forwards
+  assign cmd_probe_hit = i_cmd_valid && (i_cmd.cmd == MCMD_PROBE_HIT);
+  assign cmd_probe_miss = i_cmd_valid && (i_cmd.cmd == MCMD_PROBE_MISS);
+  assign cmd_fwd = i_cmd_valid && (i_cmd.cmd == MCMD_FWD);
+  assign probe_hit_vec = cmd_probe_hit ? cmd_sel : '0;
+  assign probe_miss_vec = cmd_probe_miss ? cmd_sel : '0;
+  assign fwd_cmd_vec = cmd_fwd ? cmd_sel : '0;
 
   // Count the forwarded halves still due. While any is due, and in the cycle after the last,
   // new allocations and write merges are refused, so P3 writes and forwarded halves never
@@ -646,7 +648,7 @@ module pt_mshr_file
   // line. The entry is told it is done once its last half is in the answer register, so it
   // may be freed with that half still waiting there.
   assign ret_load    = !ret_valid_r || i_ret_ready;
-  assign ret_step    = ret_busy_r && ret_have_line_r && ret_load;
+  assign ret_step    = ret_busy_r && (ret_have_line_r || line_valid[READER_ANSWER]) && ret_load;
   assign ret_last    = ret_half_r && (tcount_t'(ret_target_r) == ret_count_r - 1'b1);
   assign ret_pick    = !ret_busy_r || (ret_step && ret_last);
 
@@ -725,8 +727,10 @@ module pt_mshr_file
     end
   end
 
-  assign half_data   = ret_line_r[ret_half_r*HALF_W+:HALF_W];
-  assign half_poison = ret_poison_r[ret_half_r*HALF_WORDS+:HALF_WORDS];
+  // Send the first half straight from the fill buffer when the answer register is free
+  assign half_data = ret_have_line_r ? ret_line_r[ret_half_r*HALF_W+:HALF_W] : line_data[0+:HALF_W];
+  assign half_poison = ret_have_line_r ? ret_poison_r[ret_half_r*HALF_WORDS+:HALF_WORDS] :
+                                         line_poison[0+:HALF_WORDS];
 
   // Load the answer register. An erroneous entry answers with zero data on every beat.
   always_ff @(posedge i_clk) begin
