@@ -1058,7 +1058,7 @@ void test_stash_classify(Env& env) {
       const bool full = full_line_write(*t);
       const int count_part = header_line ? win[p - 1].part : part;
       cache.access(line, count_part, !payload);
-      snprintf(buf, sizeof(buf), "radio %d step %d: %s %s by port %d%s to line %09llx", run, step,
+      snprintf(buf, sizeof(buf), "run %d step %d: %s %s by port %d%s to line %09llx", run, step,
                is_read ? "read" : (full ? "full write" : "partial write"),
                header_line ? "header" : (payload ? "payload" : "ordinary"), p, hint ? " hinted" : "",
                static_cast<unsigned long long>(line));

@@ -8,13 +8,13 @@ No test in `dv/tests/testlist` fails at present. The tests of `dv/tests/testlist
 
 - Stimulus: four slices, 24 lines warmed into the cache, memory latency 250 to 350 cycles. On one port, a read miss on one ID, then eight single-line read hits on other IDs, 12 cycles apart, nothing else running. Repeated on every port, also with writes (a partial write miss, then partial write hits).
 - Expected: every hit's first R beat at most 16 cycles after its AR is accepted (the hit-latency target), the miss's own ID kept in order behind it.
-- Observed: every read hit takes exactly 20 cycles from AR accepted to its first R beat, on every port, also the first hit after an idle period. Order and data are right, and write hits get their B 11 to 12 cycles after their last W beat.
+- Observed: with a miss outstanding on another ID, every read hit takes exactly 20 cycles from AR accepted to its first R beat, on every port. Without one (`perf_hit_latency`), the same hit takes 15 cycles. Order and data are right, and write hits get their B 11 to 12 cycles after their last W beat.
 
-## `maint_directed` seeds 3, 18 and 21: set/way commands on slices 1 to 3 do nothing
+## `stash_classify`: a window change is not seen by the next write
 
-- Stimulus: four slices, one set of slice 3 (seed 3), 1 (seed 18) or 2 (seed 21) filled serially so that line i sits in way i, odd ways dirty. Then `MAINT_CMD` with SCOPE 2 and `MAINT_SEL` naming that slice, set and way: clean of way 3, invalidate of way 5, clean-and-invalidate of way 7, each waited for with `MAINT_DONE`.
-- Expected: after the clean, way 3's data is in DRAM and the line still hits. After the invalidate, a read of way 5's line misses and returns DRAM's older data. After the clean-and-invalidate, way 7's data is in DRAM and a read misses.
-- Observed: `MAINT_DONE` is raised each time, but nothing happens: DRAM is not written, and both lines still hit with the newer data. The same sequence on slice 0 (seeds 1, 2, 6, 12, 15, with one, two and four slices) passes.
+- Stimulus: one, two or four slices. Each radio's window is disabled, given a new base, and enabled again (`STASHr_CFG` with EN) with new buffer size, header length, buffer count and partition. In the cycle after the enabling APB write completes, a hinted write arrives on that radio's port to a payload line of the new window, which lies outside the old one. Seeds 1 and 2 fail on the first step of the third configuration (a partial and a full-line payload write on port 3).
+- Expected: the write is payload. It goes to DRAM, allocates nothing and counts nothing.
+- Observed: the write is treated as ordinary. The line is allocated in AWUSER's partition (`CNT_OCCUPANCYp` and `CNT_MISSESp` one higher). The same steps passed before the window bounds gained their second register stage. Note that the specification states when a mask, policy or retention change takes effect (for accesses after the register write completes), but says nothing of a window change. Either the design applies the new window from the access after the write, or the specification gives the window's delay, and the test then waits it out.
 
 ## `ecc_data`: a clean line with an uncorrectable word stays valid
 
@@ -23,6 +23,8 @@ No test in `dv/tests/testlist` fails at present. The tests of `dv/tests/testlist
 - Observed: the first hit and the log are right, but the second read hits the same line again (no memory read) and gets SLVERR on beat 1 again.
 
 Cases found earlier and fixed in the design, kept in the list as regressions:
+
+- `maint_directed` seeds 3, 18 and 21: with four slices, set/way commands on slices 1 to 3 raised `MAINT_DONE` but changed nothing, because `MAINT_SEL.SLICE` did not reach the walk.
 
 - `mem_ready_pending`: the manager port dropped ARVALID, AWVALID and WVALID of transfers it had offered when memory-ready fell. The specification now follows AXI4: an offered transfer stays offered and a started W burst completes, and nothing new is offered while memory-ready is low.
 - `conflict_stress`, `conflict_stress_s1`: one slice stopped after exactly 32 misses, with its replay queue full and its MSHRs waiting for select passes that the arbiter never granted. The arbiter now lets MSHR passes through.
