@@ -14,7 +14,7 @@ No test in `dv/tests/testlist` fails at present. The tests of `dv/tests/testlist
 
 - Stimulus: one, two or four slices. Each radio's window is disabled, given a new base, and enabled again (`STASHr_CFG` with EN) with new buffer size, header length, buffer count and partition. In the cycle after the enabling APB write completes, a hinted write arrives on that radio's port to a payload line of the new window, which lies outside the old one. Seeds 1 and 2 fail on the first step of the third configuration (a partial and a full-line payload write on port 3).
 - Expected: the write is payload. It goes to DRAM, allocates nothing and counts nothing.
-- Observed: the write is treated as ordinary. The line is allocated in AWUSER's partition (`CNT_OCCUPANCYp` and `CNT_MISSESp` one higher). The same steps passed before the window bounds gained their second register stage. Note that the specification states when a mask, policy or retention change takes effect (for accesses after the register write completes), but says nothing of a window change. Either the design applies the new window from the access after the write, or the specification gives the window's delay, and the test then waits it out.
+- Observed: the write is treated as ordinary. The line is allocated in AWUSER's partition (`CNT_OCCUPANCYp` and `CNT_MISSESp` one higher). With eight idle cycles between the configuration and the first access, both seeds pass, so the new window takes effect a few cycles after the APB write completes. Note that the specification states when a mask, policy or retention change takes effect (for accesses after the register write completes), but says nothing of a window change. Either the design applies the new window from the access after the write, or the specification gives the window's delay, and the test then waits it out.
 
 ## `ecc_data`: a clean line with an uncorrectable word stays valid
 
