@@ -12,6 +12,7 @@ module pt_ingress_rd
   input logic              i_mem_ready,
   input logic              i_accept_en,
   input car_bounds_t       i_car,
+  input logic              i_settled,
 
   // AR channel
   input  logic                  i_arvalid,
@@ -114,7 +115,7 @@ module pt_ingress_rd
     if (!i_rst_n) begin
       check_valid_r <= 1'b0;
     end else begin
-      check_valid_r <= head_valid && !ar_pop;
+      check_valid_r <= head_valid && !ar_pop && i_settled;
     end
   end
 
@@ -144,6 +145,19 @@ module pt_ingress_rd
   assign o_alloc_desc.burst = head.burst;
   assign o_alloc_desc.err = head_err;
   assign o_alloc_desc.slot = i_alloc_ptr;
+  assign o_alloc_desc.second = slot_after(
+      i_alloc_ptr,
+      i_alloc_ptr,
+      head.addr[WRAP_W-1:OFFSET_W],
+      head.addr[PAGE_W-1:0],
+      head.size,
+      head.burst,
+      wrap_mask(
+          head.len, head.size)
+  );
+  assign o_alloc_desc.crosses = beat_cross(
+      head.addr[OFFSET_W-1:0], head.size, head.burst, head_wrap
+  );
 
   // Present the current line
   assign req_addr = split_active_r ? split_addr_r : head_line;
