@@ -429,9 +429,24 @@ module pt_slice_arb
       !init_done_r |-> !(grant[SRC_REPLAY] || grant[SRC_NEW] || grant[SRC_WALK]));
 
   // A waiting MSHR pass is granted within a few cycles, since lower sources keep off its
-  // bank and return path
+  // bank and return path. The wait is counted, because the simulator of the top-level
+  // suite does not check a ##[0:N] delay.
+  localparam int unsigned MOP_WAIT_MAX = 15;
+
+  logic [4:0] mop_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mop_wait_r <= '0;
+    end else if (i_mop_valid && !o_mop_ready) begin
+      mop_wait_r <= mop_wait_r + 1'b1;
+    end else begin
+      mop_wait_r <= '0;
+    end
+  end
+
   a_mop_progress :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mop_valid |-> ##[0:15] o_mop_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mop_wait_r <= 5'(MOP_WAIT_MAX));
 
   // An invalidation is taken at once, which closes its race with installs
   a_inval_at_once :
