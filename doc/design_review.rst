@@ -1,9 +1,8 @@
 Design review
 =============
 
-The microarchitecture was reviewed before design work by reviewers who had no part in it. They worked concrete cases through the plan and reported only faults they could show. A second review of the plan added the cases R1 to R6. The Murphi models then found the cases M1 to M5, each a rule the plan did not state. Each row gives the failing case, its severity, the fix that was made to the plan (or the reason for none), and the test or run that covers it. Tests are named as in ``dv/tests/testlist``; models are in ``model/``.
+The microarchitecture was reviewed before design work by reviewers who had no part in it. They worked concrete cases through the plan and reported only faults they could show. A second review of the plan added the cases R1 to R6. The Murphi models then found the cases M1 to M5, each a rule the plan did not state. C1 to C5 are the corner cases of the requirements, which the reviewers worked without finding a fault. Each row gives the failing case, its severity, the fix that was made to the plan (or the reason for none), and the test or run that covers it. Tests are named as in ``dv/tests/testlist``; models are in ``model/``.
 
-Rows whose feature is not built yet say so. Their rule is in the interface specification and their case is in the test plan.
 
 .. list-table::
    :header-rows: 1
@@ -23,12 +22,12 @@ Rows whose feature is not built yet say so. Their rule is in the interface speci
      - A request still probing retained copies is not in the CAM, so a second request allocates another MSHR; a merged write is dropped with a fill after a probe hit.
      - high
      - The MSHR is allocated at the home miss in a probing state that takes no merges and answers, installs and evicts nothing.
-     - Line model check ``dr2`` (serial and parallel probes). RTL not built yet (set cooperation).
+     - ``sc_dr2`` (serial and parallel probes, reads and full-line writes); line model check ``dr2``
    * - DR3
      - A dirty retained copy is evicted while a miss for the same line has its memory read out; the fill installs older DRAM data.
      - high
      - A victim whose line has a live MSHR is forwarded into it, and the MSHR ignores its memory data.
-     - Line model checks ``dr3`` and ``fill_wait``. RTL not built yet (set cooperation).
+     - ``sc_dr3``, ``sc_fill_wait`` (timing offsets swept, forwarding seen in both probe modes); line model checks ``dr3`` and ``fill_wait``
    * - DR4
      - A partial write merged into a miss is acknowledged; the fill returns an error and is dropped with the write.
      - high
@@ -43,7 +42,7 @@ Rows whose feature is not built yet say so. Their rule is in the interface speci
      - A mask shrinks, or CAR locks ways, after a fill reserved its way; the install lands outside the mask or in a locked way.
      - medium
      - Victims are chosen at fill time, and the install pass re-checks its way against the current mask and locks, writing the way invalid and selecting again on rejection.
-     - ``mask_shrink_pending``, ``mask_churn``, ``review_mask_install``; the CAR half is not built yet
+     - ``mask_shrink_pending``, ``mask_churn``, ``review_mask_install``, ``sc_mask_shrink``; the CAR half by ``car_entry_cached`` (entry with fills pending)
    * - DR7
      - A slice-count change while a write sits in a write-back buffer sends a later read to another slice, which returns stale data.
      - medium
@@ -53,22 +52,22 @@ Rows whose feature is not built yet say so. Their rule is in the interface speci
      - A bit flip in a retained line's source index makes an invalidation decrement the wrong pointer.
      - medium
      - SECDED over the tag entry's valid, retained, source and partition fields beside the tag parity.
-     - The tag code is built; error injection and retention are not, so no test yet.
+     - ``ecc_tag`` injects single and double flips into tag entries (parity and meta code) and checks the invalidation, the log and the counts. A flip in the source index of a retained line is not tested on its own.
    * - DR9
      - A victim's uncorrectable error is known only after retention was decided; the insert would re-encode bad data as good.
      - medium
      - Victims carry per-word poison into the retention queue and the write-back buffer, and inserts write the uncorrectable pattern.
-     - Poison write path built in the data array; retention not built yet.
+     - ``sc_poison`` (a poisoned dirty line retained, then read and written back with AWUSER[0])
    * - DR10
      - Victim selection plus retention decision in P3 is too deep for 1.667 ns at the slow corner.
      - medium
      - Victim selection moves to P2 from registered inputs.
-     - Built; ``make synth`` times it. The path still misses 1.667 ns by 148.6 ps on the netlist (known issue).
+     - Built; ``make synth`` times it. The victim selection now uses balanced find-first trees and no longer appears among the failing paths; the block as a whole still misses 1.667 ns on the netlist (known issue).
    * - DR11
      - A retention insert as one pass needs a second tag access, and the displaced retained line's source SCT row is never read.
      - medium
      - Inserts are a select pass and an install pass; the install reads the displaced line's source row at P1 and writes at P3.
-     - Pipeline model check ``dr11``. RTL not built yet (set cooperation).
+     - ``sc_dr11``, ``sc_third_set``; pipeline model check ``dr11``
    * - DR12
      - Two read hits on different banks in adjacent cycles deliver four halves in three cycles to a return path that takes one a cycle.
      - low
@@ -78,12 +77,12 @@ Rows whose feature is not built yet say so. Their rule is in the interface speci
      - After the pointer limit is lowered, a hot set keeps retaining into its old pointers, so a limit of 0 does not stop retention.
      - low
      - Slots at or above the limit are probed and counted down but never chosen.
-     - Not built yet (set cooperation).
+     - ``sc_limit_drain``, ``sc_cfg_traffic``
    * - DR14
      - A destination holding 16 lines of one source with two more in the retention queue needs a count of 18.
      - low
      - The pointer count ranges from 0 to 18.
-     - Not built yet (set cooperation).
+     - ``sc_dest_full``
    * - R1
      - Read A of absent line X enters P0 in cycle 0 and partial write C to X in cycle 2. C searches the CAM at P1 while A is in P3, then at P2 no longer sees A, so C allocates a second MSHR.
      - high
@@ -93,12 +92,12 @@ Rows whose feature is not built yet say so. Their rule is in the interface speci
      - A clean by set walker reports done while an acknowledged write is still in an MSHR whose fill has not returned, or in the retention queue.
      - high
      - The specification requires every write acknowledged before the command to be in DRAM at done.
-     - Not built yet (maintenance); case in the test plan.
+     - ``maint_scopes`` (every scope and operation under traffic, with the done guarantee checked at ``MAINT_DONE``), ``maint_directed``
    * - R3
      - CAR entry presets a window line that is already cached in another way, leaving two copies.
      - high
      - Entry removes every window line from the cache, its retained copies and pending misses before the preset.
-     - Not built yet (CAR); case in the test plan.
+     - ``car_entry_cached`` (window lines cached clean, dirty, retained or pending at entry)
    * - R4
      - A mask change between victim selection and install leaves a victim that was already moved out still valid in its home set.
      - medium
@@ -108,12 +107,12 @@ Rows whose feature is not built yet say so. Their rule is in the interface speci
      - A miss inside the live CAR window before memory-ready waits for ever for a memory read that may not be issued.
      - high
      - While memory-ready is low a miss is answered with SLVERR and allocates nothing.
-     - Built in the slice; ``mem_not_ready`` covers the path outside CAR. CAR not built yet; case in the test plan.
+     - ``mem_not_ready`` (outside CAR), ``car_boot`` (accesses inside and outside the live window before memory-ready). A miss inside the live window before memory-ready (a line lost to an error) is not tested.
    * - R6
      - Poison is lost when a retained victim is forwarded into an MSHR whose fill buffer has no poison flags.
      - medium
      - Each MSHR keeps eight poison flags, used for answers, installs and write-backs.
-     - Flags built in the MSHR file; forwarding not built yet; case in the test plan.
+     - ``sc_dr3`` and ``sc_fill_wait`` forward victims; ``sc_poison`` retains a poisoned line. A poisoned victim that is forwarded is not tested on its own.
    * - M1
      - Two select passes of one set in adjacent cycles pick the same invalid way, because the older one's reservation is registered only after its P3.
      - high
@@ -128,14 +127,39 @@ Rows whose feature is not built yet say so. Their rule is in the interface speci
      - A line forwarded into an MSHR in parallel probe mode is complete while its memory read is out; the fill later reaches a freed entry.
      - medium
      - The entry waits for its fill and discards it before it selects, installs or is freed.
-     - Line model check ``fill_wait``. Not built yet (set cooperation).
+     - ``sc_fill_wait``; line model check ``fill_wait``
    * - M4
      - A no-allocate write that misses its home set goes to DRAM while a retained copy stays stale.
      - high
      - No-allocate writes probe retained copies and update a hit in place.
-     - Line model check ``na_probe``. Not built yet (set cooperation).
+     - ``sc_na_probe`` (disabled cache and stash payload); line model check ``na_probe``
    * - M5
      - A probe hits a retained line already chosen by a retention select, whose data has left.
      - high
      - A probe treats such a line as a miss.
-     - Line model check ``probe_held``. Not built yet (set cooperation).
+     - ``sc_probe_held``; line model check ``probe_held``
+   * - C1
+     - A pointer count reaches zero in the cycle a new retention picks that destination.
+     - corner case
+     - The SCT has one read-modify-write port with forwarding, so the decrement and the increment of one pointer in one cycle leave it valid.
+     - ``sc_count_zero``
+   * - C2
+     - A retained line displaces a dirty retained line of a third set.
+     - corner case
+     - The displaced line is written back, never retained again, and its own pointer is counted down by the install pass.
+     - ``sc_third_set``
+   * - C3
+     - CAR exits in keep mode while the radios stream.
+     - corner case
+     - A keep exit releases the locks at once; the window's lines become ordinary dirty lines.
+     - ``car_exit_keep_stream``
+   * - C4
+     - A mask shrinks to one way with 32 misses pending.
+     - corner case
+     - Victims are chosen at fill time under the current mask (DR6).
+     - ``mask_shrink_pending``, ``sc_mask_shrink`` (with retention on)
+   * - C5
+     - A double-bit error hits a dirty retained line.
+     - corner case
+     - The line keeps its poison through retention and is written back with AWUSER[0] set.
+     - ``sc_poison``

@@ -331,6 +331,7 @@ The block is linearizable per line: every line request to a line is performed at
 - The lines of one burst are performed independently: a burst that spans lines is not atomic.
 - A FIXED write burst's beats to one address land in beat order.
 - A mask, policy or retention change takes effect for installs and decisions after the register write completes; accesses in flight may follow either setting.
+- A change of a stash window or of the CAR registers applies to every burst whose address is accepted after the register write completes.
 - A slice-count change is refused unless the cache is disabled, empty and idle, so no line can be found in a slice the new hash does not select.
 
 Memory-ready

@@ -46,12 +46,46 @@ Every read request is answered with exactly two halves (``half`` 0 then 1, not n
 
 The request kinds are ``REQ_READ``, ``REQ_WRITE`` (allocating), ``REQ_WRITE_NA`` (no-allocate: stash payload), ``REQ_STASH`` (a stash header, allocating in ``part``), and the maintenance kinds by address.
 
-Each ingress port returns R bursts and B responses in acceptance order for all IDs, which meets the per-ID rule. Reorder slots are taken when a burst's first line leaves, and an AR that does not fit waits. A slot is released once both halves have arrived and the R engine has left it. A half that arrives in the cycle its beat is due goes straight to the R register. The write tracker keeps one entry per burst and counts its lines down; a WRAP write that starts inside a line sends that line twice, and a FIXED write sends one request per beat. A FIXED read sends one request that every beat reads from. A write line request may have an all-zero mask and is still acknowledged once.
+Response order
+^^^^^^^^^^^^^^
+
+Each port returns a read burst or a write response as soon as it is ready, ahead of older ones with other IDs. Bursts with the same ID leave in acceptance order, and the beats of one burst are never interleaved with another burst's.
+
+The reorder buffer has 64 line slots and 32 burst entries per port, both allocated and freed in acceptance order, one a cycle. A slot is freed once the R engine has left its line and both halves are in, and a burst entry once its last beat has issued. When a line request leaves, the buffer records the burst that owns its slot, and each arriving half counts down the halves its burst still waits for. The R engine sends one burst at a time. When it is free, it loads the first of these that is ready:
+
+#. the oldest burst not yet started, once the half of its first beat is in;
+#. a single-line burst, the cycle after a half of its line arrives;
+#. the oldest complete burst;
+#. the oldest burst not yet started, on the cycle its first half arrives.
+
+The second and third choices take a burst only when every older burst with its ID has started. The oldest burst therefore streams as its beats become due, while a younger burst of several lines waits until all of them are in, so it never holds R while one of its own lines is missing. A beat issues the cycle after its half is written. A slow burst stops AR acceptance once 31 bursts or 63 line slots are held behind it, because entries are freed in order.
+
+The write tracker keeps one entry per burst in AW order and counts the line requests a burst sends and the acks that come back. A burst is answered when its last W beat is in and the two counts are equal. Answers are picked oldest first among the bursts whose older bursts with the same AWID have been answered, and they leave through a two-entry queue. A WRAP write that starts inside a line sends that line twice, and a FIXED write sends one request per beat. A FIXED read sends one request that every beat reads from.
+
+Zero-strobe lines, CAR window, memory-ready and stash
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A line of a write burst whose strobes are all clear is neither sent nor counted, so it completes at the ingress and counts toward the burst's B.
+
+The synchronized memory-ready is sampled when a burst's address is accepted. A burst accepted while it is low is compared with the live CAR window in 32 KiB granules, in a register stage of its own. Outside the window, a read returns every beat with SLVERR and zero data, and a write takes its W beats and returns SLVERR. Neither reaches a slice.
+
+On radio ports 1 to 3, a write with AWUSER[3] set is compared with the port's stash window (``cfg.stash[port-1]``) in 2 KiB granules, both 2 KiB halves of its 4 KiB page at once, in a stage of its own. Each line is then classified as it is sent:
+
+=============================================  ================  =============
+Line                                           Kind              Partition
+=============================================  ================  =============
+inside the window, index in its buffer below   ``REQ_STASH``     the window's
+HDR_LINES
+any other line inside the window               ``REQ_WRITE_NA``  AWUSER[2:0]
+outside the window, or without the hint        ``REQ_WRITE``     AWUSER[2:0]
+=============================================  ================  =============
+
+The window bounds are registered from the configuration in two stages, and the checks are held for two cycles after any change of the CAR or stash registers, so a burst accepted after the register write completes is checked against the new window.
 
 Slice pipeline
 --------------
 
-One operation enters per cycle at P0. Sources, highest priority first: MSHR passes (``mop_t``), retention inserts, set-cooperation probes, set-walker operations (including the initialization walk), the replay queue, new requests.
+One operation enters per cycle at P0. Sources, highest priority first: tag-error invalidations, MSHR passes (``mop_t``), retention-queue passes, set-cooperation probes, set-walker operations, the initialization walk, the replay queue, new requests. A waiting MSHR, retention, probe or walker pass keeps its bank and the return path from every lower source.
 
 ========  =====================================================================
 Stage     Work
@@ -114,7 +148,7 @@ A read produces half 0 exactly ``DATA_RD_LAT`` (3) cycles after its command and 
 RAM wrappers
 ------------
 
-``pt_ram_1p`` and ``pt_ram_1r1w`` return read data the cycle after the read, and it must not be relied on later. A 1R1W read of the address written in the same cycle returns the old word, so the caller forwards. Under synthesis, arrays of 4,096 bits or fewer stay in flops and larger ones are tiled from the ASAP7 platform's single-port and 1R1W macros with the least placed area; every write stores a whole word. The data banks use eight 2048 x 39 macros each, the tag ways four 128 x 64, the state array four 1R1W 128 x 64 and each ROB half four 1R1W 64 x 64. The simulation models of those macros are in ``dv/models``.
+``pt_ram_1p`` and ``pt_ram_1r1w`` return read data the cycle after the read, and it must not be relied on later. A 1R1W read of the address written in the same cycle returns the old word, so the caller forwards. Under synthesis, arrays of 4,096 bits or fewer stay in flops and larger ones are tiled from the ASAP7 platform's single-port and 1R1W macros with the least placed area; every write stores a whole word. The data banks use eight 2048 x 39 macros each, the tag ways four 128 x 64, the state array (112 bits a set) eight 1R1W 128 x 64, the SCT (512 x 60) 1R1W macros, each MSHR fill-buffer RAM (32 x 256) 1R1W macros, and each ROB half four 1R1W 64 x 64. The simulation models of those macros are in ``dv/models``.
 
 The (72,64) code is a Hsiao code whose data columns are the 56 weight-3 bytes and the eight rotations of 0x1F, so every check bit covers 26 data bits. A poisoned word with all check bits inverted reads as uncorrectable, but one more bit flip in 16 of its 72 positions makes it decode as a corrected good word.
 
@@ -148,7 +182,27 @@ Implementation choices of ``pt_mshr_file``:
 - On a fill error or a ``mem_err`` entry every answer has both beats in error and zero data.
 - An allocation of a write with ``mem_err`` is dropped (the pipeline acknowledges it with an error). Merges are honoured whatever their ``mem_err`` bit.
 - ``MRES_RETRY`` is followed by an 8-cycle back-off.
-- The entry state is 4 bits with spare codes for the probing state; victim forwarding will add a third write source into the fill buffer.
+
+An entry is in one of the states below.
+
+================  ===============================================================
+State             Entry
+================  ===============================================================
+``ST_PROBE``      allocated with ``probing``; in the hazard CAM, takes no merges
+``ST_FILL``       waits for its line from memory or a forwarded victim; mergeable
+``ST_DISCARD``    left the CAM after a probe hit; waits for data still on its way
+``ST_SELECT`` to  select and install passes, the retry back-off and the write-back
+``ST_WB_WAIT``
+``ST_DONE``       waits for its answers to leave
+================  ===============================================================
+
+An ``MCMD_ALLOC`` with ``probing`` set enters ``ST_PROBE``. The entry is in the hazard CAM from the next cycle, but both mergeable bits stay low, so matching requests replay, and it requests no pass, answer or write-back. Its memory read is issued at once when ``read_now`` is set and is held otherwise. ``MCMD_PROBE_MISS`` moves the entry to ``ST_FILL``, issues a held read and makes the entry mergeable. ``MCMD_PROBE_HIT`` drops the targets and the written bytes, and ``o_valid`` falls in the next cycle. If a read or forwarded halves are still on their way, the entry waits in ``ST_DISCARD``, still counted in ``o_busy``, and drops them before it is freed.
+
+``MCMD_FWD`` is accepted in ``ST_PROBE`` and ``ST_FILL``, and its two halves must follow on ``i_fwd`` between 1 and 16 cycles later. Each half is merged under the bytes the entry already holds. Its poison flags are kept on words that the entry has not written whole, and a dirty victim makes the entry dirty. From ``MCMD_FWD`` on, the entry ignores memory data: a read not yet issued is never issued, and a read already issued is waited for and dropped. While halves are due, and for one cycle after the last, ``o_alloc_ready`` and every ``o_wr_mergeable`` bit are low, so that no request bytes reach the fill buffer during a forward.
+
+The 32 lines are kept in four 1R1W RAMs of 32 x 256 bits: a low and a high RAM for memory data, and a low and a high RAM for request bytes. Each entry's byte mask and eight poison flags are kept in flops. A fill beat is written whole into the memory RAM of its half, and a line read takes each byte from the request RAM where the mask is set and from the memory RAM elsewhere, so fills never merge. A write merge or a forwarded half reads the old row in the cycle after the command and writes the merged row one cycle later; a write merge is refused in the cycle after any write to the same entry. The install and write-back reader and the answer engine share the RAMs' read port and alternate when both wait, and a waiting reader makes write merges refuse for a cycle, which bounds its wait to 8 cycles. Fill beats and forwarded halves reach the entries one cycle after the ports.
+
+A memory read whose two beats have arrived, one of them with an error, is reported once on ``o_err`` (kind ``ERR_MEM_READ``, the entry's set and line address, way 0, syndrome 2). ``o_busy`` marks every entry that is not free, and ``o_free`` marks the first cycle an entry is free again. An install pass carries in ``mop.victim`` the victim information of its ``MRES_SELECTED``. Bounded-progress checks are written as counters of waited cycles with an assertion on each counter, because the simulator used for the top-level suite does not check ``##[0:N]``.
 
 Victims
 ^^^^^^^
@@ -160,7 +214,7 @@ The install pass re-checks its reserved way at P1 against the current mask and l
 Rules from the protocol models
 ------------------------------
 
-The Murphi models in ``model/`` check the slice's line protocol and pipeline at the smallest colliding sizes. Their findings are rules of this design; those marked for set cooperation apply when that unit is built.
+The Murphi models in ``model/`` check the slice's line protocol and pipeline at the smallest colliding sizes. Their findings are rules of this design.
 
 - The compare by chosen victim covers the way itself, also when the way is invalid. The pipeline meets this by holding a select pass at P0 while a pass on its set is in P1 or P2, so two selects of one set never overlap; the hazard CAM's compare of a P1 select with a P3 select is kept as a second guard.
 - A new request is accepted only while the replay-queue entries plus the requests in P0 to P3 are fewer than the queue's depth, because every request in flight may replay.
@@ -215,6 +269,57 @@ After a home miss with valid pointers in any slot, the MSHR is allocated with ``
 
 A select pass (MSHR, retention or walker) whose victim is a retained line, or a walker invalidation of one, compares the victim's line address ({tag, source set}) with the valid MSHRs. On a match the pass sends ``MCMD_FWD`` for that MSHR at P3 and reads the victim with ``DDST_FWD`` and the MSHR in ``slot``; the two halves reach the MSHR file through ``i_fwd``. The entry merges them under the bytes it already holds, becomes dirty if the victim was dirty, and from then on ignores its memory data, waiting for a fill already requested before it selects, installs or is freed.
 
+Every pass carries the set it works on beside its line address: a probe works on a destination set for its home line, a retention-queue pass on its destination for a line whose address holds its source set, and a walker pass on the walker's set and way. The SCT (``pt_slice_sct``) is one 512 x 60 RAM. A write to the row being read in the same cycle is captured beside the RAM, and the P2 register takes the write of the pass in P3, so each pass sees the rows of all older passes. The state RAM word holds the valid bit and stored partition of every way beside the dirty bits and the replacement state. Victim selection takes its valid bits from this word, and every tag write that adds or removes a line updates them at P3, so the occupancy events and the line count behind ``o_empty`` stay exact even when a tag's meta code is uncorrectable.
+
+P2 reads the pressure of the home set and of the four destinations of the row just read, and adds the update that the pass in P3 makes in the same cycle. A select whose victim is a retained line compares the victim's {tag, source set} with the valid MSHRs at P3, leaving out an entry that took a probe hit in the previous cycle. Only a dirty victim that is neither retained nor forwarded needs WBB room.
+
+A home miss with a valid pointer takes an entry of a two-entry probe queue (``pt_slice_probe``); when the queue is full, the miss replays. The first probe is offered to the arbiter from that same P3, so its own P3 comes three cycles later, and later probes follow one a cycle. A probe may use a bank or the return path reserved by an earlier probe of the same request, because at most one probe of a request reaches the data array. Later probes of a request that hit are dropped at P3.
+
+Pressure array
+^^^^^^^^^^^^^^
+
+``pt_sc_pressure`` keeps the 512 counters in flops. An update from P3 is registered first and reaches its counter a cycle later, and every reader adds the registered update on the way out, so the read ports, the sweep and ``o_low_p`` see the value before this cycle's update. The sweep starts at set 0 after reset and reads sets 8b to 8b+7 in cycle b of each sweep. It runs in six registered stages:
+
+=========  ==========================================================================
+Stage      Work
+=========  ==========================================================================
+read       eight counters, with the registered update added
+batch      rank the eight by pressure, lower set first on a tie, keep the four lowest
+           in order and the highest
+merge      rank those four against the four kept so far, keep the four lowest, update
+           the running maximum
+capture    after the last batch, take the minimum, maximum, spread and the four lowest
+multiply   multiply the spread by ``SC_CFG.ALPHA``, sampled here once a sweep
+publish    form ``hpt64`` and ``lpt64`` and update ``o_sweep`` whole
+=========  ==========================================================================
+
+A rank is the number of compares an entry loses, so no stage holds a chain of compares. In the merge a kept set wins a tie because it was swept earlier, which gives the order by pressure and then set without comparing set numbers. A sweep is published 5 cycles after its last read. Each set in the sweep carries its current pressure beside the one it is ranked by, and after publication ``o_low_p`` continues it, so the four lowest sets need no read ports of their own.
+
+Retention decision and pointers
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``pt_sc_decide`` evaluates the steps of the interface specification in parallel and combines them at the end. Pairwise compares of the destination pressures pick the usable pointer of lowest pressure, the lower slot winning a tie, and the ``lpt64`` compare stays off the pick. A pointer whose count is already 18 is left out, as if its slot were above the limit; this cannot happen while the queue has room, because queued lines are counted. A new pointer takes the lowest free slot below the limit and the first qualifying low set, with count 1. ``sct_inc`` adds a line or creates a pointer, ``sct_dec`` removes a line from the slot pointing to the given destination and frees it at zero, and ``sct_update`` applies both in one read-modify-write, so a pointer at count 1 that is decremented and picked in the same write stays valid.
+
+Retention queue
+^^^^^^^^^^^^^^^
+
+``pt_retq`` holds two entries. A push at P3 takes ``o_push_idx``, the lowest free entry, and ``o_room`` comes from flops. The entry asks for its select pass in the next cycle without waiting for its data, whose two halves arrive on ``i_data`` in any order.
+
+==============  =================================================================
+State           Leaves on
+==============  =================================================================
+select          pass taken
+select wait     ``MRES_SELECTED`` to install, ``MRES_RETRY`` to back-off,
+                ``MRES_NO_WAY`` to evict
+back-off        8 cycles, then select
+install         pass taken, asked only when both halves are in
+install wait    ``MRES_INSTALLED`` to free, ``MRES_REJECTED`` to select
+evict           both halves in, then a dirty line handed whole to the WBB or a clean
+                line dropped
+==============  =================================================================
+
+An entry is never freed while a half of its line is still due. Each entry has at most one pass outstanding, and of two entries asking the older is offered first. The next offer is chosen from the next state and registered, so the pass and write-back multiplexers are driven from flops.
+
 Set walker
 ----------
 
@@ -243,12 +348,65 @@ The slice reports what the walker needs to drain: ``o_mshr_busy`` (entries in us
 
 The controller drives ``cfg.noretain`` while a command runs, so no new retention can move a line behind the walker, ``cfg.lock_mask`` from the start of CAR entry to the end of its exit, and ``cfg.car_live`` from the end of the preset until the exit starts. With S slices and N ways, lock way k of set s in slice h holds the window line of chunk k (the window's k-th S x 32 KiB piece) whose set is s and whose slice hash is h.
 
+Set walker implementation
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``pt_set_walker`` keeps one way slot for each hold index. A generator gives the next (set, way) of the command to a free slot in every cycle, way by way within a set and then set by set, so up to four ways are in the pipeline at once, and no slot takes a (set, way) that another slot still owns. A slot raises its hold in the cycle after it is filled and offers ``WOP_INSPECT`` no earlier than the next cycle. When the line must be acted on, the slot raises ``o_hold_addr`` one cycle before it offers ``WOP_CLEAN`` or ``WOP_INVAL``; in a CAR entry the same slot then offers ``WOP_PRESET`` with the hold address changed to the window line. The hold drops when the last operation on the way is answered. ``WRES_BUSY`` drops the hold and starts the way again from its inspection after 8 cycles, because the line had a miss in flight; ``WRES_RETRY`` keeps the hold and offers the operation again after 8 cycles.
+
+==================  ===========  ================  ===============================================
+Command             Sets         Ways              Action on a valid line
+==================  ===========  ================  ===============================================
+clean               by scope     N to 15 if live   ``WOP_CLEAN`` if in scope and dirty
+invalidate          by scope     N to 15 if live   ``WOP_INVAL`` without write-back if in scope
+clean-invalidate    by scope     N to 15 if live   ``WOP_INVAL`` with write-back if in scope
+CAR entry           all          0 to 15           ``WOP_INVAL`` in ways 0 to N-1 and of window
+                                                   lines anywhere, then ``WOP_PRESET`` of ways
+                                                   0 to N-1
+CAR flush, discard  all          0 to N-1          ``WOP_INVAL`` with or without write-back
+==================  ===========  ================  ===============================================
+
+A CAR entry writes dirty lines back only when memory was ready at its start. A set/way command walks one way in the slice named by ``MAINT_SEL.SLICE``, and the other walkers report done after their start-up wait. An address range walks only the home sets it covers, one set per line up to all 512. The first inspection of each covered set returns the set's SCT row, which is kept in a four-entry queue when any pointer is valid, and every destination of such a row that is not itself a covered set is walked in full before the next home set. The window line of chunk k for slice h and set s places k above the slice bits over the base, puts s in the set index, and solves the slice hash for the bits just above the set index (``pt_walk_pkg::car_line``).
+
+At the start the walker registers the command and a snapshot of the busy MSHRs, and waits 8 cycles for ``noretain`` to reach P3. It walks once every MSHR of the snapshot has been freed and the retention queue is empty. After the last answer it waits 16 cycles for the last write-back to enter the WBB, takes ``i_wbb_count``, counts ``i_wbb_pop`` down to zero and pulses ``o_done``.
+
+``pt_maint_ctrl`` runs one walk at a time on every enabled slice. One maintenance command and one CAR command can be held while another walk runs, and a held CAR command starts first. When every started walker is done, the controller waits 2 cycles for the last hand-off to reach the write table, takes the busy write slots, and completes when every one of them has been freed.
+
+==============  =============================================================================
+Status          Behaviour
+==============  =============================================================================
+``maint_busy``  from a maintenance request until it completes
+``car_busy``    from a CAR entry, flush or discard request until it completes
+``noretain``    from the start of every walk until it completes
+``lock_mask``   ways 0 to N-1 from the start of the entry walk until a flush or discard exit
+                completes, or until a keep exit request
+``car_live``    from the completion of an entry until an exit request
+``done``        one cycle when a maintenance command, entry, flush or discard completes
+==============  =============================================================================
+
 Errors and counters
 -------------------
 
 Each slice reports three error sources a cycle (``o_err``): the data array (uncorrectable words of a half, with ``dop.addr``), the tag lookup (parity or uncorrectable meta code) and the MSHR file (fills with an error). ``o_corrected`` counts the corrected words of the half read this cycle. The memory port reports write responses with an error. The register file keeps the log and counts and fills the slice field from the source. ``ERR_INJ`` reaches the slice as ``inj_t``; the slice routes a data injection to the data array and a tag injection to the tag array, and ``o_inj_done`` pulses when the bits were flipped.
 
 Each slice reports its counter events at P3 in ``slice_evt_t``: a home hit or allocating home miss of an access when it is performed, a line installed (``occ_inc``) or removed (``occ_dec``, by displacement or any invalidation) with its stored partition, a retention install and a probe hit. A tag entry whose meta code is uncorrectable is removed without reading its valid bit or partition from the entry, so the slice keeps them in its state RAM as well, which keeps ``STATUS.EMPTY`` and the occupancy exact.
+
+Data array errors and injection
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The data array takes the flip mask of an armed ``inj_t`` one cycle after the register file. The first data row written afterwards by any write (either row of a whole-line write or install, or a write-back row of a partial write) is stored with BIT_A, and BIT_B when ``two_bits`` is set, inverted after encoding. When rows of several commands are written in one cycle, the oldest command's row takes the flips. ``o_inj_done`` pulses in the next cycle, and the array ignores the arming until it drops, so one arming corrupts exactly one row.
+
+Each decode lane reports the half it corrects, for reads of every destination and for the merge read of a partial write. A half with an uncorrectable word becomes one report of kind ``ERR_DATA_UE`` with the command's set, way and ``dop.addr`` and the syndrome of the lowest uncorrectable word. Its slice field holds the number of uncorrectable words in the half minus one, which the register file adds to the count before it replaces the field with the source slice. A partial write followed one cycle later by a read on another bank puts two halves in one cycle, so reports are registered and leave through a four-entry queue, one a cycle, the older command first. Corrected words go into an accumulator that ``o_corrected`` drains by up to seven a cycle.
+
+Tag errors are reported once, when their invalidation is raised: bit 0 of the syndrome is the tag parity mismatch, bits 5:1 the meta Hamming syndrome and bit 6 the overall meta parity mismatch. A walker inspection of an entry whose meta code is uncorrectable reports valid and partition from the state RAM, with retained cleared.
+
+Memory port, error log and counters
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A write response with BRESP other than OKAY is reported in the next cycle as ``ERR_MEM_WRITE``, with the slice from BID, the line address and set held in the write's table slot, way 0 and BRESP in the syndrome. ``o_wr_busy`` is the write table's valid vector, and ``o_wr_free`` pulses a slot's bit in the cycle its busy bit drops. The check of a WBB head against the write table is registered: the WBB never offers in the cycle after a pop, so it shows its head's address at least one cycle before it offers the head, and a slot released by a B blocks its line for one extra cycle.
+
+``pt_err_log`` registers the thirteen sources and picks the lowest valid one: slice s source k is numbered 3s + k (data, tag, fill), and the memory port is 12. The report is logged when ``ERR_STATUS.VALID`` is clear after any write-one-to-clear of the same cycle; every other report of that cycle, and any report while VALID stays set, sets OVERFLOW. The counts lag the reports by two cycles, saturate, and a write to ``ERR_COUNT`` drops the increments still on their way. ``pt_counters`` registers the four slices' events, sums each kind per partition in a second stage and adds the sums in a third. ``CNT_CLEAR`` zeroes the miss, hit and retention counters with the events of those kinds still in its pipeline.
+
+A legal write of ``MAINT_CMD.START``, ``CAR_CMD.ENTER`` or ``CAR_CMD.EXIT`` becomes a one-cycle pulse in ``maint_req_t`` in the cycle after the access, with the walk command built from the registers (a keep exit is sent as a flush kind with ``exit_mode`` keep). A command just issued counts as busy for two cycles, so a following write cannot start a second command before the controller shows the first. A maintenance start is also refused while a CAR walk runs.
 
 Reset and initialization
 ------------------------

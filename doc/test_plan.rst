@@ -265,72 +265,109 @@ memory-ready falling with a request offered on AR,     ``mem_ready_toggle``
 AW or W
 =====================================================  ===================================
 
-Planned tests
--------------
+Set cooperation
+---------------
 
-These features are not built yet. Their tests are planned as follows and join the test list with the feature.
+The one-slice state model (``dv/tb/sc_model.cpp``) holds, for one slice, every tag entry (valid, retained, source set, partition, dirty), the replacement bits of each set (SRRIP and tree-PLRU as specified), the 512 pressure counters, the values registered by the last sweep (minimum, maximum, both thresholds and the four lowest sets) and the SCT. It is stepped once for each accepted allocating access of a directed single-port test. For each access it predicts a home hit, a secondary hit (with its number of probes) or a miss, the victim, whether the victim is retained (slot, destination and way), which line the retention insert displaces, and so the memory reads and write-backs the access must cause.
+
+Each access is performed alone. The test waits for the response and for ``STATUS.IDLE`` and then leaves 140 idle cycles, so that a completed sweep has seen every pressure change. Memory latency is fixed at 200 cycles, longer than two sweeps, so a miss's select pass always decides with a sweep that includes the miss's own increment. The testbench checks each prediction through the memory reads and writes at the DDR model, the read data through the reference model, the increments of the hit, miss and retention counters, the latency (a secondary hit must take under half the memory latency, and a miss more than the memory latency) and, through the backdoor, the tag entries, SCT rows and pressure of every set the test has touched.
+
+Every top-level test on the real design ends with an audit of the idle block through the backdoor (``dv/tb/end_checks.cpp``, reading the slices through ``dv/tb/pt_audit.sv``). It checks that each slice holds at most one valid copy of a line and only lines that hash to it, that every retained copy has a live pointer from its source set to its set whose count equals the number of such lines, that no pointer is live with a count of zero and no row points twice to one set, that pressure is in range, that no valid line sits in a way outside its partition's current mask, and that while CAR is live the locked ways hold only window lines. A test that narrows a mask while the partition has lines cached opts out of the mask check. A build without the backdoor fails the audit in every test that turns retention on.
+
+System model extensions
+-----------------------
+
+The reference model also knows the CAR window. When a CAR entry completes, every line of the window is reset to zero in the model, and the window is live until the exit is written. A burst accepted while memory-ready is low must get SLVERR unless every line it touches lies in the live window; a burst that straddles the window's edge, or is accepted within 16 cycles of an exit, may get either response. After an invalidate or a discard exit the model accepts DRAM's older copy of a line for reads that overlap the command. A maintenance command pins the model's history at its start, and at ``MAINT_DONE`` DRAM must hold, for every line in scope, a value that a read issued at the start and finished at ``MAINT_DONE`` could return. The DDR model can answer writes of chosen lines with BRESP SLVERR, accepts AWUSER[0] only on lines where a test injected poison, and logs every poisoned write. The counter tests keep a small model of cached lines and their stored partitions with at most one line per slice and set, so it predicts every hit, miss and occupancy count exactly. These tests end with a clean-and-invalidate of the whole cache and check DRAM, the occupancy counters (zero) and ``STATUS.EMPTY``.
+
+New tests
+---------
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 56 22
+   :widths: 22 8 48 22
 
    * - Test
-     - Case and expected outcome
+     - Seeds
+     - What it checks
      - Covers
    * - ``sc_one_slice``
-     - Directed single-port accesses checked against the one-slice state model: pressure, thresholds, SCT pointers, retention, probe hits, victims, with each tie broken as specified and 64 idle cycles after each pressure change.
+     - 6
+     - Directed and random single-port accesses against the state model, with masks, ALPHA, SCT_LIMIT, policy and CNT_CLEAR changed between accesses.
      - Unit 5
-   * - ``sc_probe_modes``
-     - Serial and parallel probes under hot traffic; a second request to a line still probing merges nothing and replays; a probe hit drops the fill with no lost write.
-     - DR2
-   * - ``sc_forward_victim``
-     - A dirty retained copy evicted while a miss for it has its memory read out: the fill data is ignored and the read returns the retained data.
-     - DR3
-   * - ``sc_fill_wait``
-     - As ``sc_forward_victim`` in parallel probe mode, with the memory read answered only after the forwarded victim: the MSHR waits for its fill, discards it and installs the forwarded line; no fill reaches a freed MSHR (model check ``fill_wait``).
-     - M3
-   * - ``sc_na_probe``
-     - A no-allocate write (stash payload or disabled allocation) to part of a retained line, then a read: the read returns the written bytes (model check ``na_probe``).
-     - M4
-   * - ``sc_probe_held``
-     - A partial write to a dirty retained line while a retention insert displaces it: the write is kept and reaches DRAM when the line is evicted (model check ``probe_held``).
-     - M5
-   * - ``sc_count_zero_reuse``
-     - A pointer count reaches zero in the cycle a new retention picks that destination; the pointer stays valid and its count is one.
-     - Corner case
-   * - ``sc_third_set``
-     - A retained line displaces a dirty retained line of a third set: the displaced line is written back, never retained, and its source pointer is decremented.
-     - Corner case, DR11
-   * - ``sc_limit_drain``
-     - The pointer limit lowered to 0 under traffic: no new retention, old pointers drain to zero. A destination holding 16 lines of a source with two in the queue counts 18.
+   * - ``sc_rand``, ``sc_rand_stress``
+     - 12, 4
+     - Random retention traffic on overflowing sets with 1, 2 and 4 slices, both probe modes and both policies.
+     - Unit 5
+   * - ``sc_dr2``, ``sc_dr3``, ``sc_fill_wait``
+     - 1 each
+     - Races swept over the offset between the colliding requests, each offset from reset; data and, after the sets are flushed with retention off, DRAM. The DR3 sweep must see a forwarded victim.
+     - DR2, DR3, M3
+   * - ``sc_dr11``, ``sc_third_set``
+     - 2, 2
+     - Retention inserts that displace retained lines, including a dirty one of a third set.
+     - DR11, C2
+   * - ``sc_limit_drain``, ``sc_dest_full``
+     - 2, 1
+     - The pointer limit lowered to 0 under traffic; a destination holding 16 lines of one source.
      - DR13, DR14
-   * - ``sc_poison_forward``
-     - A poisoned retained victim forwarded into an MSHR: SLVERR on the beats of the poisoned words, and the installed or written-back line stays poisoned.
-     - R6, DR9
-   * - ``ecc_double_dirty_retained``
-     - A double-bit error on a dirty retained line: SLVERR on its beats, logged, written back with AWUSER[0], count returned.
-     - Corner case, DR9
-   * - ``ecc_inject``
-     - Single and double errors injected in data and tag entries of each slice: correction and counts, poison, tag errors invalidating (and decrementing a retained line's pointer by the corrected source), the error log and overflow, the error interrupt.
-     - Errors, DR8
-   * - ``maint_clean_done``
-     - A clean by set walk under traffic must not report done while a write acknowledged before the command is only in an MSHR waiting for its fill or in the retention queue: at MAINT_DONE every such write is in DRAM.
-     - R2
-   * - ``maint_scopes``
-     - Clean, invalidate and clean-and-invalidate by range, partition, set/way and all, under traffic, checked against DRAM and hits after the command.
-     - Unit 9
-   * - ``car_entry_cached``
-     - CAR entry with a window line already cached dirty in way 9, also with a retained copy and with a pending miss: exactly one copy afterwards, holding zeros, and the old data in DRAM when memory is ready.
-     - R3
-   * - ``car_miss_not_ready``
-     - A miss inside the live window before memory-ready (a line lost to an error) ends with SLVERR and no hang.
-     - R5
-   * - ``car_exit_keep_stream``
-     - CAR exit in keep mode while the three radios stream into their windows; then flush and discard exits under traffic.
-     - Corner case
-   * - ``stash_classify``
-     - Hinted writes on each radio inside and outside its window, at every header length and buffer size: header lines allocate in the window's partition (partial lines merge with the fill), payload misses go to DRAM, payload hits update in place, reads are unaffected.
-     - Unit 8
-   * - ``counters_irq``
-     - Occupancy, miss, hit and retention counters against the set model; CNT_CLEAR; both interrupt lines as levels, cleared by writing one.
+   * - ``sc_na_probe``, ``sc_probe_held``
+     - 1, 1
+     - No-allocate writes (disabled cache, stash payload) to a retained line; a write to a retained line while an insert displaces it.
+     - M4, M5
+   * - ``sc_poison``
+     - 1
+     - A poisoned dirty line retained, read and written back; a double-bit error on a dirty retained line.
+     - DR9, C5
+   * - ``sc_count_zero``, ``sc_mask_shrink``, ``sc_cfg_traffic``
+     - 1, 2, 3
+     - A count reaching zero as a retention picks its pointer; a mask shrinking to one way with 32 misses pending; SCT_LIMIT and ALPHA changed under traffic.
+     - C1, C4
+   * - ``sc_reset_traffic``, ``sc_clear_early``
+     - 3, 1
+     - Reset under retention traffic; CNT_CLEAR right after initialization.
+     - Reset, counters
+   * - ``sc_perf_probe``, ``sc_perf_hit_latency``, ``sc_perf_hit_bandwidth``, ``sc_perf_miss_stream``
+     - 1, 1, 1, 2
+     - The targets with four slices and retention on: at most 3 cycles per serial probe, hit latency, five-port bandwidth, streaming misses.
+     - Targets
+   * - ``sc_ring_trace``
+     - 1
+     - Miss count of a skewed ring-buffer trace with retention off and on (``dv/tests/cases/sc_ring_trace.txt``); a report, not a pass criterion.
+     - Report
+   * - ``counters``
+     - 3
+     - Waves of one access per line on random ports and partitions with random stash hints, masks rewritten during each wave; hits, misses and occupancy after every wave, CNT_CLEAR and partition invalidates.
      - Unit 10
+   * - ``zero_strobe``
+     - 1
+     - Zero-strobe lines on absent, clean and dirty lines, cache enabled and disabled: OKAY, no memory traffic, occupancy unchanged.
+     - Caching
+   * - ``resp_order``
+     - 1
+     - On each port, a miss on one ID followed by hits on other IDs: read hits within 16 cycles of AR, write-hit B within 16 cycles; same-ID order kept.
+     - Unit 1
+   * - ``maint_directed``, ``maint_scopes``
+     - 5, 4
+     - Set/way operations on known ways of every slice and a range smaller than the cache; every scope and operation under random traffic with the done guarantee checked at MAINT_DONE.
+     - Unit 9, R2
+   * - ``car_boot``, ``car_entry_cached``, ``car_exit_keep_stream``
+     - 6, 3, 2
+     - Boot from CAR with memory-ready low, then memory-ready and each exit mode under traffic with 1, 2 and 4 slices; entry with window lines cached or pending; keep exit while the radios stream.
+     - Unit 9, R3, R5, C3
+   * - ``stash_classify``
+     - 3
+     - Header, payload, ordinary and neighbour-window writes against counters and memory traffic; a partial header line merging with a pending fill; windows reconfigured.
+     - Unit 8
+   * - ``ecc_data``, ``ecc_tag``, ``mem_errors``
+     - 2, 2, 1
+     - Injected single and double errors in data and tags on fills, hits, partial write hits, victims and write-backs (AWUSER[0]); the log, overflow, counts and interrupt; memory read and write errors from four slices together.
+     - Unit 6, DR8
+   * - ``irq_sticky``, ``regs_commands``
+     - 1, 2
+     - IRQ_STATUS bits kept when other registers are written with ones in those bits; the PSLVERR rules of the new commands.
+     - Unit 10
+
+Unit testbenches
+----------------
+
+Four units have testbenches of their own, run by ``make test`` through ``dv/*/run.sh``: the slice pipeline (``dv/slice``, four-state in the simulator), the set-cooperation modules (``dv/sc``, against an independent model of the sweep, thresholds, the decision steps and a scoreboard of the queue's passes), the MSHR file (``dv/mshr``: probing, probe results, forwarding with and without a read outstanding, fill errors) and the set walker with its controller (``dv/walker``, against a behavioural stand-in of the slice that checks the scope, holds, preset addresses, drains and status). Each folder's README describes its stimulus and checks.
