@@ -107,7 +107,7 @@ The microarchitecture was reviewed before design work by reviewers who had no pa
      - A miss inside the live CAR window before memory-ready waits for ever for a memory read that may not be issued.
      - high
      - While memory-ready is low a miss is answered with SLVERR and allocates nothing.
-     - ``mem_not_ready`` (outside CAR), ``car_boot`` (accesses inside and outside the live window before memory-ready). A miss inside the live window before memory-ready (a line lost to an error) is not tested.
+     - ``mem_not_ready`` (outside CAR), ``car_boot`` (accesses inside and outside the live window before memory-ready), ``car_lost_line`` (a window line lost to an injected tag error misses before memory-ready: SLVERR, no memory traffic, nothing allocated)
    * - R6
      - Poison is lost when a retained victim is forwarded into an MSHR whose fill buffer has no poison flags.
      - medium

@@ -354,6 +354,10 @@ New tests
      - 6, 3, 2
      - Boot from CAR with memory-ready low, then memory-ready and each exit mode under traffic with 1, 2 and 4 slices; entry with window lines cached or pending; keep exit while the radios stream.
      - Unit 9, R3, R5, C3
+   * - ``car_lost_line``
+     - 3
+     - A tag error injected into a window line during the CAR preset, memory not ready: reads and writes of the lost line get SLVERR with no memory traffic and allocate nothing, the error is logged, the rest of the window works.
+     - R5
    * - ``stash_classify``
      - 3
      - Header, payload, ordinary and neighbour-window writes against counters and memory traffic; a partial header line merging with a pending fill; windows reconfigured.

@@ -9,6 +9,7 @@
 #include <set>
 
 #include "axi_util.h"
+#include "sc_model.h"
 #include "test_util.h"
 
 namespace {
@@ -1658,6 +1659,85 @@ void test_regs_commands(Env& env) {
   final_flush(env);
 }
 
+// A line of the live window lost to a tag error while memory is not ready: the miss inside
+// the window is answered with SLVERR, causes no memory traffic and allocates nothing
+void test_car_lost_line(Env& env) {
+  const int slices_log2 = static_cast<int>((env.seed + 2) % 3);
+  if (!bring_up(env, true, slices_log2, false)) return;
+  end_check_options().tag_errors = true;
+  if (!audit_available || !audit_available()) {
+    env.fault("the backdoor is needed to find the corrupted window line");
+    return;
+  }
+  const int slice = static_cast<int>(env.seed % (1u << slices_log2));
+  const CarWindow w = car_window(slices_log2, 1, 2, 0x20000000ULL + (env.seed << 21));
+
+  // Flip tag bit 0 of the first entry the entry walk writes in the slice
+  write_reg(env, reg::kErrInjBits, 21, "ERR_INJ_BITS");
+  write_reg(env, reg::kErrInj, 1u | 2u | (static_cast<uint32_t>(slice) << 2), "ERR_INJ");
+  if (!car_enter(env, w, kExitKeep)) return;
+  if (env.apb_read(reg::kErrInj) & 1) {
+    env.fault("ERR_INJ.ARM still set after the CAR preset");
+    return;
+  }
+
+  // Find the window line whose stored tag took the flip. A later lookup of its set may
+  // already have found the error and invalidated the way.
+  uint64_t lost = 0;
+  int lost_set = -1;
+  for (uint64_t line : w.lines()) {
+    if (static_cast<int>(slice_of(line, slices_log2)) != slice) continue;
+    const int set = static_cast<int>(line & (kSets - 1));
+    const AuditTag entry = audit_tag(slice, set, 0);
+    if (!entry.valid || entry.tag != static_cast<uint32_t>(line >> 9)) {
+      if (lost_set >= 0) env.fault("more than one window line corrupted by one injection");
+      lost = line;
+      lost_set = set;
+    }
+  }
+  if (lost_set < 0) {
+    env.fault("no window line took the tag injection");
+    return;
+  }
+  env.note("window line %010llx of set %d lost its tag", static_cast<unsigned long long>(lost * kLineBytes),
+           lost_set);
+
+  // The lost line misses inside the live window before memory-ready: SLVERR, twice
+  const Counters before = read_counters(env);
+  for (int i = 0; i < 2; i++) {
+    TxnPtr rd = env.read(i, lost * kLineBytes, 3, 4, kBurstIncr);
+    rd->expect_resp = kRespSlverr;
+    TxnPtr wr = env.write(i, lost * kLineBytes + 16, 0, 4, kBurstIncr);
+    wr->expect_resp = kRespSlverr;
+    if (!env.drain()) return;
+  }
+  if (env.ddr.reads || env.ddr.writes) env.fault("memory traffic before memory-ready");
+  expect_log(env, "tag error on a window line", 1, slice, lost_set, -1,
+             ((lost >> 9) ^ 1) << 9 | static_cast<uint64_t>(lost_set));
+  const Counters after = read_counters(env);
+  const int64_t was = std::accumulate(before.occupancy.begin(), before.occupancy.end(), int64_t{0});
+  const int64_t now = std::accumulate(after.occupancy.begin(), after.occupancy.end(), int64_t{0});
+  const int64_t window = static_cast<int64_t>(w.lines().size());
+  if (was != window - 1 || now != was) {
+    char buf[160];
+    snprintf(buf, sizeof(buf), "occupancy %lld, then %lld after the misses; %lld expected",
+             static_cast<long long>(was), static_cast<long long>(now),
+             static_cast<long long>(window - 1));
+    env.fault(buf);
+  }
+
+  // The rest of the window still works without memory
+  TrafficShape inside = window_shape(w.base, w.size);
+  inside.pool.clear();
+  for (uint64_t line : w.lines()) {
+    if (line != lost) inside.pool.push_back(line);
+  }
+  push_random(env, 20, inside);
+  if (!env.drain()) return;
+  if (env.ddr.reads || env.ddr.writes) env.fault("memory traffic before memory-ready");
+  env.model.set_line(lost, env.ddr.read_line(lost));
+}
+
 TestRegistrar reg_counters("counters", test_counters);
 TestRegistrar reg_zero_strobe("zero_strobe", test_zero_strobe);
 TestRegistrar reg_resp_order("resp_order", test_resp_order);
@@ -1672,5 +1752,6 @@ TestRegistrar reg_ecc_tag("ecc_tag", test_ecc_tag);
 TestRegistrar reg_mem_errors("mem_errors", test_mem_errors);
 TestRegistrar reg_irq_sticky("irq_sticky", test_irq_sticky);
 TestRegistrar reg_regs_commands("regs_commands", test_regs_commands);
+TestRegistrar reg_car_lost_line("car_lost_line", test_car_lost_line);
 
 }  // namespace
