@@ -81,7 +81,8 @@ fi
 
 # Find the test's line in the test list (name, seed and extra arguments)
 test_entry() {
-  awk -v name="$1" -v seed="$2" '$1 == name && $2 == seed { print; exit }' "$testlist"
+  cat "$root"/dv/tests/testlist* |
+    awk -v name="$1" -v seed="$2" '$1 == name && $2 == seed { print; exit }'
 }
 
 # Copy the RTL snapshot and write a file list for the copy
