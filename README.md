@@ -5,16 +5,18 @@ Poteau-LLC is a 2 MiB, four-slice, 16-way last-level cache with 64-byte lines, w
 ```
  cluster  radio0 radio1 radio2 packet           APB4      mem_ready
     |       |      |      |      |                |            |
- +--v-------v------v------v------v--+        +----v-----+   sync
- | ingress x5: burst split, hash,   |<-cfg---| registers|<----+
- | reorder buffer, write tracker    |        +----------+
- +--------+----------------^--------+
-   request crossbar 5->4   | response crossbar 4->5
- +--------v----------------+-------------------------------+
- | slice x4: arbiter, tag pipeline, hazard CAM, replay     |
- | queue, MSHR file, replacement, data banks with SECDED,  |
- | write-back buffer                                       |
- +--------+--------------------------^---------------------+
+ +--v-------v------v------v------v--+        +----v---------+ sync
+ | ingress x5: burst split, hash,   |<-cfg---| registers,   |<--+
+ | stash classify, CAR window,      |        | error log,   |
+ | reorder buffer, write tracker    |        | counters     |
+ +--------+----------------^--------+        +----+---------+
+   request crossbar 5->4   | response crossbar 4->5 | commands, status
+ +--------v----------------+----------------+ +---v----------------+
+ | slice x4: arbiter, tag pipeline, hazard  | | CAR and maintenance|
+ | CAM, replay queue, MSHR file, probes,    |<-+ controller,        |
+ | replacement, pressure, SCT, retention    | | set walker x4      |
+ | queue, data banks with SECDED, WBB       | +--------------------+
+ +--------+--------------------------^------+
           | reads, write-backs       | fills
  +--------v--------------------------+------+
  | memory port: arbitration, write ordering |---> AXI4 256-bit to DDR
@@ -25,28 +27,53 @@ Poteau-LLC is a 2 MiB, four-slice, 16-way last-level cache with 64-byte lines, w
 
 These work and are tested at the top level:
 
-- Five AXI4 subordinate ports (128-bit data, 40-bit address, 6-bit ID), each with 32 reads and 32 writes outstanding, INCR, WRAP and FIXED bursts, narrow and unaligned transfers, and same-ID response order across slices.
-- Partition on AxUSER[2:0] with eight way masks of 1 to 16 ways that may overlap and change under traffic.
+- Five AXI4 subordinate ports (128-bit data, 40-bit address, 6-bit ID), each with 32 reads and 32 writes outstanding, INCR, WRAP and FIXED bursts, narrow and unaligned transfers. Read bursts and write responses of different IDs return out of order; same-ID order is kept across slices, and bursts never interleave.
+- Partition on AxUSER[2:0] with eight way masks of 1 to 16 ways that may overlap and change under traffic, and per-partition occupancy, hit and miss counters.
 - One, two or four enabled slices with the slice hash of the specification, 512 sets of 16 ways each.
-- Per-slice pipeline with a two-cycle tag lookup, a hazard CAM over MSHRs, victims, write-back buffer and replay queue, and an 8-entry replay queue that keeps per-line order.
-- 32 MSHRs per slice with secondary reads, partial-write merge, full-line writes without a memory read, the no-allocate path, and fill errors answered with SLVERR while merged bytes still reach DRAM.
+- Per-slice pipeline with a two-cycle tag lookup, a hazard CAM over MSHRs, victims, write-back buffer, retention queue, walker holds and replay queue, and an 8-entry replay queue that keeps per-line order.
+- 32 MSHRs per slice with secondary reads, partial-write merge, full-line writes without a memory read, the no-allocate path, a probing state and victim forwarding, and fill errors answered with SLVERR while merged bytes still reach DRAM. Fill buffers are in RAMs.
 - SRRIP or tree-PLRU replacement, chosen at run time, with victims chosen at fill time under the current mask.
-- Eight data banks per slice with (72,64) SECDED, read-modify-write for partial writes, and poison kept through write-back. Tags carry parity and a SECDED code over their meta fields.
+- Set cooperation (retention): 512 pressure counters and a sweep of 8 counters a cycle per slice, thresholds from ALPHA in 1/64 steps, an SCT of four pointers per set with a run-time limit, the five-step retention decision, a two-entry retention queue, serial or parallel secondary probes, and forwarding of a retained victim into a waiting MSHR.
+- Stash classification on the three radio ports: header lines allocate in the window's partition, payload lines bypass on a miss.
+- Cache-as-RAM with 1 to 16 locked ways per slice, entry that removes and presets the window, SLVERR outside the window before memory-ready, and keep, flush and discard exits under traffic.
+- Maintenance: clean, invalidate and clean-and-invalidate by address range, partition, set/way or all, under traffic, with the done guarantee of the specification and the maintenance-done interrupt.
+- Eight data banks per slice with (72,64) SECDED, read-modify-write for partial writes and poison kept through retention and write-back. Tags carry parity and a SECDED code over their meta fields.
+- Error log (first error, overflow, saturating counts), error injection into data rows and tag entries, memory read and write errors, and the error interrupt.
 - 8-entry write-back buffer per slice and a 256-bit AXI4 manager with 128 reads outstanding and read-after-write and write-after-write ordering per line.
-- APB4 register file with the full address map, PSLVERR rules and two interrupt lines.
-- Memory-ready handling: SLVERR and no memory traffic before memory-ready.
-
-Not yet built: set cooperation (pressure, SCT, retention and probes), stash classification, the CAR and maintenance engine, the error log and error injection, and the performance counters. Their registers are defined; the ones that would start an engine answer PSLVERR.
+- APB4 register file with the full address map and PSLVERR rules, and a register header for software (`sw/pt_llc_regs.h`).
+- Memory-ready handling: SLVERR and no memory traffic before memory-ready outside the live CAR window.
 
 ## Measured results
 
-All figures are with four slices, from `make test`.
+All figures are with four slices, from `make test` (the test that measured each is named). The timing figures are from `make synth`.
 
 | Target | Required | Measured | Test |
 |---|---|---|---|
-| Unloaded read hit, AR accepted to first R beat | at most 16 cycles | 14 cycles | `perf_hit_latency` |
-| Five ports of random 64-byte read hits, share of R beats | at least 90% | 98.4% (worst port) | `perf_hit_bandwidth` |
-| Two ports streaming misses at 150-cycle memory latency, memory R busy | at least 85% | 95.8% | `perf_miss_stream` |
+| Unloaded read hit, AR accepted to first R beat | at most 16 cycles | 15 cycles (15 with retention on) | `perf_hit_latency`, `sc_perf_hit_latency` |
+| Read hit behind a miss of another ID on the same port | at most 16 cycles | 16 cycles | `resp_order` |
+| Each serial secondary probe | at most 3 cycles | +3 for the first probe, +1 for each further one | `sc_perf_probe` |
+| Five ports of random 64-byte read hits, share of R beats | at least 90% | 98.5% worst port (98.5% with retention on) | `perf_hit_bandwidth`, `sc_perf_hit_bandwidth` |
+| Two ports streaming misses at 150-cycle memory latency, memory R busy | at least 85% | 95.4% (retention on: 93.7% serial, 96.3% parallel probes) | `perf_miss_stream`, `sc_perf_miss_stream` |
+
+The miss count of a skewed ring-buffer trace (a few hot sets cycling through more lines than their ways, the rest cold; parameters in `dv/tests/cases/sc_ring_trace.txt`) is a report, not a pass criterion. Of 1,200 accesses, 1,199 miss with retention off and 375 with retention on (32 lines retained, 176 secondary hits), measured by `sc_ring_trace`.
+
+`make synth` synthesizes the whole block at the ASAP7 slow corner (991,683 cells, 696 macros). Its estimate of the layout (wires, clock tree, port buffers) meets the 1,667 ps clock with 29 ps to spare. Timed on the netlist with an ideal clock and wires estimated by fan-out, the worst setup slack is -230 ps, with 3,546 failing endpoints:
+
+| Unit | Worst slack (ps) | Failing endpoints |
+|---|---|---|
+| slice arbiter (`pt_slice_arb`) | -230.0 | 158 |
+| slice return queue | -219.6 | 14 |
+| slice lookup (`pt_slice_lookup`) | -204.6 | 673 |
+| MSHR file | -123.6 | 2,014 |
+| slice write-ack queue | -121.6 | 9 |
+| retention queue | -98.8 | 5 |
+| slice top (`pt_slice`) | -77.0 | 274 |
+| pressure array | -48.1 | 118 |
+| slice victim path | -44.8 | 104 |
+| reorder buffer (`pt_rob`) | -28.1 | 24 |
+| request crossbar | -3.1 | 153 |
+
+Every other unit meets the clock on the netlist. Hold is not timed.
 
 ## Running
 
@@ -56,14 +83,16 @@ The test command is:
 make lint elab test
 ```
 
-`lint` runs Verilator `-Wall` and slang on `rtl/pt_llc.f`, with every waiver and its reason in `lint/`. `elab` reads the whole design in synthesis and refuses latches, combinational loops, undriven and multiply driven nets. `test` runs the top-level suite (`dv/run_tests.sh`, a C++ testbench under Verilator) and the slice testbench (`dv/slice/run.sh`) in the simulator. `make model` model-checks the slice protocol with Rumur, `make synth` synthesizes and times the block, and `make mutants` runs the mutant table. The EDA tools behind these targets, and their versions, are described in `tools/README.rst`.
+`lint` runs Verilator `-Wall` and slang on `rtl/pt_llc.f`, with every waiver and its reason in `lint/`. `elab` reads the whole design in synthesis and refuses latches, combinational loops, undriven and multiply driven nets. `test` runs the unit testbenches (`dv/slice` in the simulator, four-state; `dv/sc`, `dv/mshr` and `dv/walker` in Verilator) and the top-level suite (`dv/run_tests.sh`, a C++ testbench under Verilator, which joins the lists `dv/tests/testlist*`). The top-level suite takes about 40 CPU minutes, about 7 minutes on eight cores.
+
+`make model` model-checks the slice protocol with Rumur, `make synth` synthesizes and times the block, and `make mutants` runs the mutant table (`dv/mutants/README.rst`). The EDA tools behind these targets, and their versions, are described in `tools/README.rst`.
 
 ## Layout
 
 | Folder | Contents |
 |---|---|
 | `rtl/` | the RTL and its file lists (`pt_llc.f`, and `pt_llc_macros.f` for the RAM macro models) |
-| `dv/` | testbenches, test list, test inputs (`dv/tests/cases`), macro models and mutants |
+| `dv/` | testbenches, test lists, test inputs (`dv/tests/cases`), macro models and mutants |
 | `doc/` | interface specification, microarchitecture, design review, test plan |
 | `model/` | Murphi models of the slice protocol and pipeline |
 | `syn/` | timing constraints |
@@ -72,25 +101,25 @@ make lint elab test
 
 ## Known issues
 
-Each line is a feature not yet built, a target or check not yet met, or a weakness found by a test, a probe or by reading the design.
+Each line is a target or check not yet met, a test that fails, or a weakness found by a test, a probe or by reading the design.
 
-- Not built: set cooperation, stash classification, the CAR and maintenance engine, the error log and error injection, and the counters. The review cases that need them (DR2, DR3, DR9, DR11, DR13, DR14, R2, R3, R6 and the CAR half of R5) are rules in the specification and cases in the test plan, not tests.
-- The miss count with retention on and off for a skewed ring-buffer trace is not reported, because set cooperation is not built.
-- Timing is not met at 600 MHz. `make synth` times the netlist at the ASAP7 slow corner with wires estimated by fan-out. Its last full run on the current design gave a worst setup slack of -116 ps, in the ingress reorder buffer, and the P2 victim selection missed by 44 to 115 ps in the four slices (the state RAM's output through the 16-step lowest-way chain of `pt_repl_select`). An earlier run gave -148.6 ps, and the write-back hand-off into the memory port's write table has missed by up to 51 ps. Run-to-run noise is about 50 to 100 ps. Hold is not timed.
+- `ecc_data` fails (listed in `dv/tests/known_failures.txt`): a clean line in which a read finds an uncorrectable word is logged and answered with SLVERR but not invalidated, so later reads hit it again instead of fetching the line from DRAM.
+- Timing is not met at 600 MHz on the netlist: `make synth` gives a worst setup slack of -230 ps (table above), with the layout estimate at +29 ps. The worst paths run from the replay queue's pick through the arbiter's resource checks into the bank and return-path reservations, from the SCT forwarding into the destination pressure reads, and from P3 into the MSHR entries. Hold is not timed.
 - `make pnr`, equivalence checking of a routed netlist and a gate-level test have not been run.
-- Line and branch coverage, formal proofs and the mutant run are not part of CI yet. A mutant needs a full rebuild of the top (about three minutes on two cores), so the table does not fit the ten-minute CI; `make mutants` runs it outside CI.
-- Two mutants survive their tests (`dv/mutants/README.rst`): M01 (victim flag of a select pass that takes an invalid way) and M13 (any register write clears the `IRQ_STATUS` bits set in its data; no test reads `IRQ_STATUS` while a bit is set), so `make mutants` fails. M29 was proved equivalent with eqy and is waived; that proof's configuration is not in the repository.
+- Line and branch coverage and formal proofs are not part of CI yet.
+- Mutants are outside CI, because a mutant needs a full rebuild of the top. Rows M31 to M44 for set cooperation, the set walker and the error log were drawn in this version; `dv/mutants/README.rst` gives the outcome of each row that was run and says which were not.
 - The top-level suite runs in Verilator, two-state; the simulator runs it several times slower, so only the slice testbench runs four-state in CI.
-- The models check the rule that a request replays behind any older pass to its line; the pipeline lets a hit go ahead, which no model checks.
+- The data array queues at most four uncorrectable-half reports and drains corrected-word counts by seven a cycle; long bursts of poisoned halves or corrected words back to back can drop reports or counts (assertions flag it).
+- A retained line whose tag meta code is uncorrectable is invalidated without counting down its source pointer, so that count stays one too high until the pointer's other lines leave.
+- A tag injection armed during the initialization walk flips the bits of all 16 entries written in that cycle.
+- The set walker assumes that `noretain` reaches P3 within 8 cycles of a walk's start and that a write-back it caused reaches the write-back buffer's count within 16 cycles of its answer; both hold in the current pipeline but no assertion checks them. BUSY answers are retried every 8 cycles without a bound, and a range walk can visit a destination set twice.
+- The set-walker operation contract and the probe queue, added in this version, have not had an independent design review.
+- A read hit behind a miss of another ID takes exactly the 16-cycle limit, with no margin. A multi-line burst that is not the oldest of its port waits until all its lines are in, and a slow burst stops AR acceptance once 31 bursts or 63 line slots are held behind it.
+- An MSHR answer of one target takes 3 cycles, misses take one cycle longer than before the fill buffers moved to RAMs, and allocations and write merges are refused while a forwarded victim is due.
+- A memory read error is logged with syndrome 2 whether the response was SLVERR or DECERR.
 - A poisoned word (check bits inverted) that takes one more bit flip decodes as a corrected good word for 16 of its 72 bit positions.
-- Each port returns R bursts and B responses in acceptance order for all IDs, so a slow burst holds back other IDs on that port.
 - Illegal bursts (INCR crossing 4 KiB, FIXED over 16 beats, burst type 3) are caught only by assertions; an INCR that needs more than 64 lines stalls its port.
-- A write with no strobes to an absent line allocates the line and marks it dirty, which costs a write-back.
 - FIXED write bursts run at one beat every two cycles.
-- The MSHR fill buffers are flops, about 16 Kbit a slice.
-- MSHR answers start about three cycles after the last fill beat, one entry at a time.
 - While victim selections keep retrying on a full write-back buffer, MSHR passes can hold off new requests to the same bank.
-- A double-bit error in a tag's meta code guesses the valid bit, so the valid-line count behind `STATUS.EMPTY` can drift by one.
-- Verilator does not check the bounded-progress assertions written with `##[0:N]`, so a starved MSHR pass is found only by the testbench's hang watchdog.
 - When memory-ready falls, a transfer already offered on the manager port stays offered, as AXI4 requires, so the controller can still take it.
-- Three units carry their own small FIFO and round-robin arbiter (`pt_ingress_fifo`, `pt_mem_fifo`, `pt_slice_fifo`; `pt_ingress_rr_arb`, `pt_mem_arb`, `pt_mshr_arb`), which should become one shared module each.
+- The models check the rule that a request replays behind any older pass to its line; the pipeline lets a hit go ahead, which no model checks.
