@@ -1367,6 +1367,62 @@ void test_sc_ring_trace(Env& env) {
 
 }  // namespace
 
+// Clean-and-invalidate by an address range that covers only retained lines: the walk must
+// reach the destination sets through the SCT and remove the dirty retained copies
+void test_sc_range_maint(Env& env) {
+  ScMode mode = mode_from_seed(env.seed);
+  if (!sc_bring_up(env, mode)) return;
+  ScBench bench(env, mode);
+  env.run(100);
+  RetainedLine retained;
+  if (!retain_one(env, bench, 150, 1, true, &retained)) return;
+  report_model(env, bench);
+  if (!bench.ok()) return;
+
+  // Range of two lines: A, retained elsewhere, and the next line, which is not cached
+  const size_t writes_before = env.ddr.write_log.size();
+  const uint64_t start = retained.a * kLineBytes;
+  const uint64_t last = start + 2 * kLineBytes - 1;
+  write_reg(env, reg::kMaintStartLo, static_cast<uint32_t>(start), "MAINT_START_LO");
+  write_reg(env, reg::kMaintStartHi, static_cast<uint32_t>(start >> 32), "MAINT_START_HI");
+  write_reg(env, reg::kMaintEndLo, static_cast<uint32_t>(last), "MAINT_END_LO");
+  write_reg(env, reg::kMaintEndHi, static_cast<uint32_t>(last >> 32), "MAINT_END_HI");
+  write_reg(env, reg::kMaintCmd, 3u | reg::kMaintStart, "MAINT_CMD clean-and-invalidate by range");
+  const uint64_t begin = env.cycle;
+  while (!env.hung && (env.apb_read(reg::kIrqStatus) & reg::kIrqMaintDone) == 0) {
+    env.run(20);
+    if (env.cycle - begin > 200000) {
+      env.fault("no MAINT_DONE after a range clean-and-invalidate");
+      return;
+    }
+  }
+  write_reg(env, reg::kIrqStatus, reg::kIrqMaintDone, "IRQ_STATUS clear MAINT_DONE");
+  env.note("range clean-and-invalidate done in %llu cycles",
+           static_cast<unsigned long long>(env.cycle - begin));
+
+  // The dirty retained line was written back once and left its destination
+  const int writes = writes_of(env, retained.a, writes_before);
+  if (writes != 1) {
+    char buf[128];
+    snprintf(buf, sizeof(buf), "retained line %09llx written back %d times by the range command",
+             static_cast<unsigned long long>(retained.a), writes);
+    env.fault(buf);
+  }
+  check_dram_of(env, {retained.a}, "range clean-and-invalidate");
+  if (!audit_available || !audit_available()) {
+    env.fault("the backdoor is needed to check the destination set");
+    return;
+  }
+  for (int way = 0; way < kScWays; way++) {
+    const AuditTag entry = audit_tag(0, retained.dest, way);
+    if (entry.valid && entry.retained && entry.src_set == static_cast<uint32_t>(retained.home) &&
+        entry.tag == static_cast<uint32_t>(retained.a >> 9)) {
+      env.fault("the retained line in the range is still valid after the command");
+    }
+  }
+  env.readback();
+}
+
 static TestRegistrar reg_sc_one_slice("sc_one_slice", test_sc_one_slice);
 static TestRegistrar reg_sc_rand("sc_rand", test_sc_rand);
 static TestRegistrar reg_sc_rand_stress("sc_rand_stress", test_sc_rand_stress);
@@ -1374,6 +1430,7 @@ static TestRegistrar reg_sc_dr2("sc_dr2", test_sc_dr2);
 static TestRegistrar reg_sc_dr3("sc_dr3", test_sc_dr3);
 static TestRegistrar reg_sc_fill_wait("sc_fill_wait", test_sc_fill_wait);
 static TestRegistrar reg_sc_dr11("sc_dr11", test_sc_dr11);
+static TestRegistrar reg_sc_range_maint("sc_range_maint", test_sc_range_maint);
 static TestRegistrar reg_sc_third_set("sc_third_set", test_sc_third_set);
 static TestRegistrar reg_sc_limit_drain("sc_limit_drain", test_sc_limit_drain);
 static TestRegistrar reg_sc_dest_full("sc_dest_full", test_sc_dest_full);
