@@ -46,7 +46,7 @@ Running the tests
 
     DV_FILTER='^hot_set$' ./dv/run_tests.sh
 
-A test that fails is listed with a one-line reason in ``dv/tests/known_failures.txt`` and described in ``dv/FAILURES.md``; it stays in the test list. The whole list takes about 250 CPU seconds after the build, about two and a half minutes on two cores.
+A test that fails is listed with a one-line reason in ``dv/tests/known_failures.txt`` and described in ``dv/FAILURES.md``; it stays in the test list. The runner joins every list ``dv/tests/testlist*``. The whole suite took 2,810 CPU seconds of tests after the build in its last full run (about 17 minutes on eight cores with other jobs running).
 
 Tests
 -----

@@ -83,7 +83,7 @@ The test command is:
 make lint elab test
 ```
 
-`lint` runs Verilator `-Wall` and slang on `rtl/pt_llc.f`, with every waiver and its reason in `lint/`. `elab` reads the whole design in synthesis and refuses latches, combinational loops, undriven and multiply driven nets. `test` runs the unit testbenches (`dv/slice` in the simulator, four-state; `dv/sc`, `dv/mshr` and `dv/walker` in Verilator) and the top-level suite (`dv/run_tests.sh`, a C++ testbench under Verilator, which joins the lists `dv/tests/testlist*`). The top-level suite takes about 40 CPU minutes, about 7 minutes on eight cores.
+`lint` runs Verilator `-Wall` and slang on `rtl/pt_llc.f`, with every waiver and its reason in `lint/`. `elab` reads the whole design in synthesis and refuses latches, combinational loops, undriven and multiply driven nets. `test` runs the unit testbenches (`dv/slice` in the simulator, four-state; `dv/sc`, `dv/mshr` and `dv/walker` in Verilator) and the top-level suite (`dv/run_tests.sh`, a C++ testbench under Verilator, which joins the lists `dv/tests/testlist*`). The top-level suite takes about 47 CPU minutes of tests after its build; `.ci/run` took 14 minutes on eight cores with other jobs running.
 
 `make model` model-checks the slice protocol with Rumur, `make synth` synthesizes and times the block, and `make mutants` runs the mutant table (`dv/mutants/README.rst`). The EDA tools behind these targets, and their versions, are described in `tools/README.rst`.
 
@@ -107,7 +107,7 @@ Each line is a target or check not yet met, a test that fails, or a weakness fou
 - Timing is not met at 600 MHz on the netlist: `make synth` gives a worst setup slack of -230 ps (table above), with the layout estimate at +29 ps. The worst paths run from the replay queue's pick through the arbiter's resource checks into the bank and return-path reservations, from the SCT forwarding into the destination pressure reads, and from P3 into the MSHR entries. Hold is not timed.
 - `make pnr`, equivalence checking of a routed netlist and a gate-level test have not been run.
 - Line and branch coverage and formal proofs are not part of CI yet.
-- Mutants are outside CI, because a mutant needs a full rebuild of the top. Rows M31 to M44 for set cooperation, the set walker and the error log were drawn and run in this version (`dv/mutants/README.rst`). M31, M34 and M39 survive: each changes the reset value of a register that no path reads before it is written again, and the equivalence script does not prove a changed reset value, so `make mutants` fails. The rows drawn before this version were not run again on the current design.
+- Mutants are outside CI, because a mutant needs a full rebuild of the top. Rows M31 to M44 for set cooperation, the set walker and the error log were drawn and run in this version (`dv/mutants/README.rst`). M31, M34 and M39 survive: each changes the reset value of a register that no path reads before it is written again, and the equivalence script does not prove a changed reset value, so `make mutants` fails. M32 (the retention queue's write-back pick) survives the top-level suite; the set-cooperation unit testbench catches it, but the mutant runner runs only top-level tests. The rows drawn before this version were not run again on the current design.
 - The top-level suite runs in Verilator, two-state; the simulator runs it several times slower, so only the slice testbench runs four-state in CI.
 - The data array queues at most four uncorrectable-half reports and drains corrected-word counts by seven a cycle; long bursts of poisoned halves or corrected words back to back can drop reports or counts (assertions flag it).
 - A retained line whose tag meta code is uncorrectable is invalidated without counting down its source pointer, so that count stays one too high until the pointer's other lines leave.
