@@ -12,11 +12,12 @@ module pt_replay_queue
   output line_addr_t [REPLAY_DEPTH-1:0] o_addr,
   output logic       [      REPLAY_W:0] o_count,
 
-  // Oldest ready entry to the arbiter
-  output logic                     o_issue_valid,
-  output logic      [REPLAY_W-1:0] o_issue_idx,
-  output line_req_t                o_issue_req,
-  input  logic                     i_issue,
+  // Oldest ready entry to the arbiter, with the resources its pass takes
+  output logic                      o_issue_valid,
+  output logic       [REPLAY_W-1:0] o_issue_idx,
+  output line_req_t                 o_issue_req,
+  output pass_need_t                o_issue_need,
+  input  logic                      i_issue,
 
   // P3 outcomes: a new request queued, an issued entry replaying again or done
   input logic                     i_push,
@@ -29,16 +30,36 @@ module pt_replay_queue
   input logic i_wake
 );
 
-  line_req_t [REPLAY_DEPTH-1:0]                   req_r;
-  logic      [REPLAY_DEPTH-1:0]                   valid_r;
-  logic      [REPLAY_DEPTH-1:0]                   issued_r;
-  logic      [REPLAY_DEPTH-1:0][   BACKOFF_W-1:0] backoff_r;
-  logic      [REPLAY_DEPTH-1:0][REPLAY_DEPTH-1:0] older_r;
-  logic      [REPLAY_DEPTH-1:0][REPLAY_DEPTH-1:0] depends_r;
-  logic      [REPLAY_DEPTH-1:0]                   eligible;
-  logic      [REPLAY_DEPTH-1:0]                   oldest;
-  logic      [    REPLAY_W-1:0]                   free_idx;
-  logic                                           free_found;
+  line_req_t  [REPLAY_DEPTH-1:0]                   req_r;
+  pass_need_t [REPLAY_DEPTH-1:0]                   need_r;
+  logic       [REPLAY_DEPTH-1:0]                   valid_r;
+  logic       [REPLAY_DEPTH-1:0]                   issued_r;
+  logic       [REPLAY_DEPTH-1:0][   BACKOFF_W-1:0] backoff_r;
+  logic       [REPLAY_DEPTH-1:0][REPLAY_DEPTH-1:0] older_r;
+  logic       [REPLAY_DEPTH-1:0][REPLAY_DEPTH-1:0] depends_r;
+  // Picks for no change, a completion, an issue, and both
+  logic       [           3:0][REPLAY_DEPTH-1:0]   eligible;
+  logic       [           3:0]                     pick_valid;
+  logic       [           3:0][    REPLAY_W-1:0]   pick_idx;
+  pass_need_t [           3:0]                     pick_need;
+  logic       [           1:0]                     pick_case;
+  logic                                            issue_valid_r;
+  logic       [    REPLAY_W-1:0]                   issue_idx_r;
+  pass_need_t                                      issue_need_r;
+  logic       [    REPLAY_W-1:0]                   free_idx;
+  logic                                            free_found;
+
+  // Oldest of a set of entries
+  function automatic logic [REPLAY_W-1:0] oldest_of(
+      input logic [REPLAY_DEPTH-1:0] set,
+      input logic [REPLAY_DEPTH-1:0][REPLAY_DEPTH-1:0] older);
+    logic [REPLAY_W-1:0] idx;
+    idx = '0;
+    for (int r = 0; r < REPLAY_DEPTH; r++) begin
+      if (set[r] && ((older[r] & set) == '0)) idx = REPLAY_W'(r);
+    end
+    return idx;
+  endfunction
 
   // Entry view
   always_comb begin
@@ -50,23 +71,52 @@ module pt_replay_queue
   assign o_valid = valid_r;
   assign o_count = (REPLAY_W + 1)'($countones(valid_r));
 
-  // Pick the oldest entry whose back-off ended and that no older entry of its line blocks
+  // Pick the entry to offer in the next cycle: the oldest whose back-off ends and that no
+  // older entry of its line blocks, from the next state. A pushed or requeued entry starts a
+  // back-off, and an issued one is never ready, so neither can be picked. The completion of
+  // an entry, which frees the entries of its line, and the issue of the entry offered now
+  // come late, so the pick is made for each of the four cases and they only choose, which
+  // keeps the arbiter's candidate in flops.
   always_comb begin
+    logic [REPLAY_DEPTH-1:0] ready;
+    logic [REPLAY_DEPTH-1:0] done_vec;
+    logic [REPLAY_DEPTH-1:0] offered;
+    done_vec = REPLAY_DEPTH'(1) << i_entry_idx;
+    offered  = issue_valid_r ? (REPLAY_DEPTH'(1) << issue_idx_r) : '0;
     for (int r = 0; r < REPLAY_DEPTH; r++) begin
-      eligible[r] = valid_r[r] && !issued_r[r] && (backoff_r[r] == '0) &&
-          ((depends_r[r] & valid_r) == '0);
+      ready[r] = valid_r[r] && !issued_r[r] && (i_wake || backoff_r[r] <= BACKOFF_W'(1));
+      eligible[0][r] = ready[r] && ((depends_r[r] & valid_r) == '0);
+      eligible[1][r] = ready[r] && ((depends_r[r] & valid_r & ~done_vec) == '0);
     end
-    for (int r = 0; r < REPLAY_DEPTH; r++) begin
-      oldest[r] = eligible[r] && ((older_r[r] & eligible) == '0);
-    end
-    o_issue_idx = '0;
-    for (int r = 0; r < REPLAY_DEPTH; r++) begin
-      if (oldest[r]) o_issue_idx = REPLAY_W'(r);
+    eligible[2] = eligible[0] & ~offered;
+    eligible[3] = eligible[1] & ~offered;
+    for (int c = 0; c < 4; c++) begin
+      pick_valid[c] = |eligible[c];
+      pick_idx[c]   = oldest_of(eligible[c], older_r);
+      pick_need[c]  = need_r[pick_idx[c]];
     end
   end
 
-  assign o_issue_valid = |eligible;
-  assign o_issue_req   = req_r[o_issue_idx];
+  assign pick_case = {i_issue, i_done};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_valid_r <= 1'b0;
+      issue_idx_r   <= '0;
+    end else begin
+      issue_valid_r <= pick_valid[pick_case];
+      issue_idx_r   <= pick_idx[pick_case];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    issue_need_r <= pick_need[pick_case];
+  end
+
+  assign o_issue_valid = issue_valid_r;
+  assign o_issue_idx   = issue_idx_r;
+  assign o_issue_req   = req_r[issue_idx_r];
+  assign o_issue_need  = issue_need_r;
 
   // Find a free entry for a push
   always_comb begin
@@ -97,7 +147,7 @@ module pt_replay_queue
         end
       end
 
-      if (i_issue) issued_r[o_issue_idx] <= 1'b1;
+      if (i_issue) issued_r[issue_idx_r] <= 1'b1;
 
       if (i_requeue) begin
         issued_r[i_entry_idx]  <= 1'b0;
@@ -127,7 +177,10 @@ module pt_replay_queue
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_push) req_r[free_idx] <= i_push_req;
+    if (i_push) begin
+      req_r[free_idx]  <= i_push_req;
+      need_r[free_idx] <= req_need(i_push_req);
+    end
   end
 
 `ifndef SYNTHESIS
@@ -147,6 +200,25 @@ module pt_replay_queue
   // One outcome per cycle
   a_one_outcome :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({i_push, i_requeue, i_done}));
+
+  // The offered entry is the oldest ready entry of the current state, with its own resources
+  logic [REPLAY_DEPTH-1:0] ready_now;
+
+  always_comb begin
+    for (int r = 0; r < REPLAY_DEPTH; r++) begin
+      ready_now[r] = valid_r[r] && !issued_r[r] && (backoff_r[r] == '0) &&
+          ((depends_r[r] & valid_r) == '0);
+    end
+  end
+
+  a_offer_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_valid_r == (|ready_now));
+  a_offer_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_valid_r |-> issue_idx_r == oldest_of(ready_now, older_r));
+  a_offer_need :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_valid_r |-> issue_need_r == req_need(req_r[issue_idx_r]));
 
   // At most one issued entry per line
   for (genvar r = 0; r < REPLAY_DEPTH; r++) begin : g_check

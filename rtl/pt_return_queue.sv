@@ -7,10 +7,11 @@ module pt_return_queue
   input logic i_clk,
   input logic i_rst_n,
 
-  // Slots reserved by reads at P0 and given back at P3 by reads that miss
-  input  logic                    i_reserve,
-  input  logic                    i_release,
-  output logic [RETURN_CNT_W-1:0] o_free,
+  // Slots reserved by reads at P0 and given back at P3 by reads that miss. o_room is set while
+  // a read can reserve its two slots.
+  input  logic i_reserve,
+  input  logic i_release,
+  output logic o_room,
 
   // Halves from the data array, which never waits
   // Corrected-word flags go to the error counters, not to the requester
@@ -40,6 +41,11 @@ module pt_return_queue
   logic     [       PTR_W-1:0] tail_r;
   logic     [RETURN_CNT_W-1:0] count_r;
   logic     [RETURN_CNT_W-1:0] reserved_r;
+  logic                        room_r;
+  logic     [RETURN_CNT_W-1:0] free;
+  logic     [RETURN_CNT_W-1:0] count_next;
+  logic     [RETURN_CNT_W-1:0] reserved_kept;
+  logic     [RETURN_CNT_W-1:0] free_kept;
   logic                        dres_push;
   logic                        ret_push;
   logic                        pop;
@@ -54,10 +60,18 @@ module pt_return_queue
   assign dres_entry.data = i_dres.data;
 
   // Keep room for a read reserved in the same cycle
-  assign o_free          = RETURN_CNT_W'(RETURN_DEPTH) - count_r - reserved_r;
-  assign o_ret_ready     = o_free > RETURN_CNT_W'(LINE_SLOTS);
+  assign free            = RETURN_CNT_W'(RETURN_DEPTH) - count_r - reserved_r;
+  assign o_ret_ready     = free > RETURN_CNT_W'(LINE_SLOTS);
   assign ret_push        = i_ret_valid && o_ret_ready;
   assign pop             = o_rd_valid && i_rd_ready;
+
+  // Count the next state without this cycle's reservation first, so the reservation, which
+  // comes late from the arbiter's grant, only selects between two precomputed values
+  assign count_next      = count_r + RETURN_CNT_W'(dres_push) + RETURN_CNT_W'(ret_push) -
+      RETURN_CNT_W'(pop);
+  assign reserved_kept   = reserved_r - (i_release ? RETURN_CNT_W'(LINE_SLOTS) : '0) -
+      RETURN_CNT_W'(dres_push);
+  assign free_kept       = RETURN_CNT_W'(RETURN_DEPTH) - count_next - reserved_kept;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -65,12 +79,18 @@ module pt_return_queue
       tail_r     <= '0;
       count_r    <= '0;
       reserved_r <= '0;
+      room_r     <= 1'b1;
     end else begin
-      head_r <= head_r + PTR_W'(pop);
-      tail_r <= tail_r + PTR_W'(dres_push) + PTR_W'(ret_push);
-      count_r <= count_r + RETURN_CNT_W'(dres_push) + RETURN_CNT_W'(ret_push) - RETURN_CNT_W'(pop);
-      reserved_r <= reserved_r + (i_reserve ? RETURN_CNT_W'(LINE_SLOTS) : '0) -
-          (i_release ? RETURN_CNT_W'(LINE_SLOTS) : '0) - RETURN_CNT_W'(dres_push);
+      head_r  <= head_r + PTR_W'(pop);
+      tail_r  <= tail_r + PTR_W'(dres_push) + PTR_W'(ret_push);
+      count_r <= count_next;
+      if (i_reserve) begin
+        reserved_r <= reserved_kept + RETURN_CNT_W'(LINE_SLOTS);
+        room_r     <= free_kept >= RETURN_CNT_W'(2 * LINE_SLOTS);
+      end else begin
+        reserved_r <= reserved_kept;
+        room_r     <= free_kept >= RETURN_CNT_W'(LINE_SLOTS);
+      end
     end
   end
 
@@ -82,6 +102,7 @@ module pt_return_queue
   assign o_rd_valid = count_r != '0;
   assign o_rd       = entry_r[head_r];
   assign o_empty    = (count_r == '0) && (reserved_r == '0);
+  assign o_room     = room_r;
 
 `ifndef SYNTHESIS
   // Output held until taken
@@ -104,6 +125,11 @@ module pt_return_queue
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       count_r + reserved_r <= RETURN_CNT_W'(RETURN_DEPTH));
+  a_room_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      room_r == (free >= RETURN_CNT_W'(LINE_SLOTS)));
+  a_reserve_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reserve |-> room_r);
   a_release_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_release |-> reserved_r >= RETURN_CNT_W'(LINE_SLOTS));

@@ -208,6 +208,7 @@ module pt_slice
   logic                          replay_issue_valid;
   logic       [    REPLAY_W-1:0] replay_issue_idx;
   line_req_t                     replay_issue_req;
+  pass_need_t                    replay_issue_need;
   logic                          replay_push;
   line_req_t                     replay_push_req;
   logic                          replay_requeue;
@@ -221,9 +222,9 @@ module pt_slice
   // Return path and acks
   logic                          dres_valid;
   dres_t                         dres;
-  logic       [RETURN_CNT_W-1:0] return_free;
+  logic                          return_room;
   logic                          return_empty;
-  logic       [  WACK_CNT_W-1:0] wack_free;
+  logic                          wack_room;
   logic                          wack_empty;
   logic       [      WACK_W-1:0] wack_out;
   logic                          victim_idle;
@@ -268,14 +269,15 @@ module pt_slice
     .i_replay_valid   (replay_issue_valid),
     .i_replay_idx     (replay_issue_idx),
     .i_replay_req     (replay_issue_req),
+    .i_replay_need    (replay_issue_need),
     .o_replay_issue   (replay_issue),
     .i_req_valid      (i_req_valid),
     .o_req_ready      (o_req_ready),
     .i_req            (i_req),
     .i_replay_count   (replay_count),
     .i_new_in_flight  (new_in_flight),
-    .i_return_free    (return_free),
-    .i_wack_free      (wack_free),
+    .i_return_room    (return_room),
+    .i_wack_room      (wack_room),
     .i_wbb_hold_credit(wbb_hold_credit),
     .i_p1_valid       (p1_valid),
     .i_p1_set         (p1_set),
@@ -533,6 +535,7 @@ module pt_slice
     .o_issue_valid(replay_issue_valid),
     .o_issue_idx  (replay_issue_idx),
     .o_issue_req  (replay_issue_req),
+    .o_issue_need (replay_issue_need),
     .i_issue      (replay_issue),
     .i_push       (replay_push),
     .i_push_req   (replay_push_req),
@@ -616,7 +619,7 @@ module pt_slice
     .i_rst_n     (i_rst_n),
     .i_reserve   (return_reserve),
     .i_release   (return_release),
-    .o_free      (return_free),
+    .o_room      (return_room),
     .i_dres_valid(dres_valid),
     .i_dres      (dres),
     .i_ret_valid (ret_valid),
@@ -636,7 +639,7 @@ module pt_slice
     .i_rst_n  (i_rst_n),
     .i_reserve(wack_reserve),
     .i_release(wack_release),
-    .o_free   (wack_free),
+    .o_room   (wack_room),
     .i_push   (wack_push),
     .i_data   (wack_push_data),
     .o_valid  (o_wack_valid),

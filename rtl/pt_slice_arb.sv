@@ -35,25 +35,26 @@ module pt_slice_arb
   output logic     o_wop_ready,
   input  walk_op_t i_wop,
 
-  input  logic                     i_replay_valid,
-  input  logic      [REPLAY_W-1:0] i_replay_idx,
-  input  line_req_t                i_replay_req,
-  output logic                     o_replay_issue,
+  input  logic                      i_replay_valid,
+  input  logic       [REPLAY_W-1:0] i_replay_idx,
+  input  line_req_t                 i_replay_req,
+  input  pass_need_t                i_replay_need,
+  output logic                      o_replay_issue,
 
   input  logic      i_req_valid,
   output logic      o_req_ready,
   input  line_req_t i_req,
 
   // Credits and interlocks
-  input logic [      REPLAY_W:0] i_replay_count,
-  input logic [             1:0] i_new_in_flight,
-  input logic [RETURN_CNT_W-1:0] i_return_free,
-  input logic [  WACK_CNT_W-1:0] i_wack_free,
-  input logic                    i_wbb_hold_credit,
-  input logic                    i_p1_valid,
-  input set_t                    i_p1_set,
-  input logic                    i_p2_valid,
-  input set_t                    i_p2_set,
+  input logic [REPLAY_W:0] i_replay_count,
+  input logic [       1:0] i_new_in_flight,
+  input logic              i_return_room,
+  input logic              i_wack_room,
+  input logic              i_wbb_hold_credit,
+  input logic              i_p1_valid,
+  input set_t              i_p1_set,
+  input logic              i_p2_valid,
+  input set_t              i_p2_set,
 
   // Granted pass into P1
   output logic  o_valid,
@@ -89,23 +90,21 @@ module pt_slice_arb
   logic                                init_done_r;
   logic                                init_active;
 
-  pass_t [NUM_SOURCES-1:0]             cand;
-  logic  [NUM_SOURCES-1:0]             cand_valid;
-  logic  [NUM_SOURCES-1:0]             cand_free;
-  logic  [NUM_SOURCES-1:0]             cand_ok;
-  logic  [NUM_SOURCES-1:0][BANK_W-1:0] cand_bank;
-  logic  [NUM_SOURCES-1:0]             cand_reads;
-  logic  [NUM_SOURCES-1:0]             cand_slots;
-  logic  [NUM_SOURCES-1:0]             cand_wack;
-  logic  [NUM_SOURCES-1:0]             cand_wbb;
-  logic  [NUM_SOURCES-1:0]             set_in_flight;
-  logic  [NUM_SOURCES-1:0]             cand_wait;
-  logic  [NUM_SOURCES-1:0][BUSY_W-1:0] cand_busy;
-  logic  [NUM_SOURCES-1:0]             grant;
-  logic  [     BUSY_W-1:0]             grant_busy;
-  logic                                grant_bank;
-  logic                                grant_return;
-  logic                                grant_probe;
+  pass_t      [NUM_SOURCES-1:0]                        cand;
+  logic       [NUM_SOURCES-1:0]                        cand_valid;
+  pass_need_t [NUM_SOURCES-1:0]                        need;
+  logic       [NUM_SOURCES-1:0]                        uses_bank;
+  logic       [NUM_SOURCES-1:0][             BUSY_W-1:0] busy_left;
+  logic       [NUM_SOURCES-1:0][          NUM_BANKS-1:0] bank_hit;
+  logic       [NUM_SOURCES-1:0]                        cand_free;
+  logic       [NUM_SOURCES-1:0]                        cand_ok;
+  logic       [NUM_SOURCES-1:0]                        set_in_flight;
+  logic       [NUM_SOURCES-1:0]                        cand_wait;
+  logic       [NUM_SOURCES-1:0]                        grant;
+  logic       [  NUM_BANKS-1:0]                        bank_take;
+  logic       [     BUSY_W-1:0]                        grant_busy_left;
+  logic                                                grant_return;
+  logic                                                grant_probe;
 
   // Build a request pass
   function automatic pass_t req_pass(input line_req_t req, input logic from_replay,
@@ -127,59 +126,15 @@ module pt_slice_arb
     return pass;
   endfunction
 
-  // Bank cycles an access may take from its command cycle
-  function automatic logic [BUSY_W-1:0] access_busy(input req_kind_e req_kind,
-                                                    input logic full_line);
-    logic [BUSY_W-1:0] busy;
-    busy = '0;
-    if (req_kind == REQ_READ) begin
-      busy = BUSY_W'(DATA_RD_BUSY);
-    end else if (is_write(req_kind)) begin
-      busy = full_line ? BUSY_W'(DATA_WR_BUSY) : BUSY_W'(DATA_RMW_BUSY);
-    end
-    return busy;
-  endfunction
-
-  // Resources of each candidate: bank time, the data-array read return (two cycles), return-
-  // queue slots, a write-ack slot, WBB room held from P0
+  // Resources of each candidate. The replay queue registers those of its candidate.
   always_comb begin
     for (int s = 0; s < NUM_SOURCES; s++) begin
-      cand_busy[s]  = '0;
-      cand_reads[s] = 1'b0;
-      cand_slots[s] = 1'b0;
-      cand_wack[s]  = 1'b0;
-      cand_wbb[s]   = 1'b0;
-      unique case (cand[s].kind)
-        PASS_REQ, PASS_PROBE: begin
-          cand_busy[s]  = access_busy(cand[s].req_kind, &cand[s].wmask);
-          cand_reads[s] = cand[s].req_kind == REQ_READ;
-          cand_slots[s] = cand[s].req_kind == REQ_READ;
-          cand_wack[s]  = cand[s].kind == PASS_REQ && is_write(cand[s].req_kind);
-        end
-        PASS_SELECT: begin
-          cand_busy[s]  = BUSY_W'(DATA_RD_BUSY);
-          cand_reads[s] = 1'b1;
-        end
-        PASS_INSTALL: cand_busy[s] = BUSY_W'(DATA_WR_BUSY);
-        PASS_WALK: begin
-          unique case (cand[s].wop)
-            WOP_CLEAN: begin
-              cand_busy[s]  = BUSY_W'(DATA_RD_BUSY);
-              cand_reads[s] = 1'b1;
-            end
-            WOP_INVAL: begin
-              if (cand[s].writeback) begin
-                cand_busy[s]  = BUSY_W'(DATA_RD_BUSY);
-                cand_reads[s] = 1'b1;
-                cand_wbb[s]   = 1'b1;
-              end
-            end
-            WOP_PRESET: cand_busy[s] = BUSY_W'(DATA_WR_BUSY);
-            default: ;
-          endcase
-        end
-        default: ;
-      endcase
+      need[s] = (s == SRC_REPLAY) ? i_replay_need : pass_need(cand[s]);
+      uses_bank[s] = need[s].busy != '0;
+      busy_left[s] = need[s].busy - 1'b1;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        bank_hit[s][b] = uses_bank[s] && need[s].bank == BANK_W'(b);
+      end
     end
   end
 
@@ -198,17 +153,16 @@ module pt_slice_arb
     for (int s = 0; s < NUM_SOURCES; s++) begin
       logic own_bank;
       logic own_return;
-      cand_bank[s] = cand[s].set[BANK_W-1:0];
       own_bank = cand[s].kind == PASS_PROBE && !cand[s].probe_first &&
-          bank_probe_r[cand_bank[s]] && bank_probe_idx_r[cand_bank[s]] == cand[s].probe_idx;
+          bank_probe_r[need[s].bank] && bank_probe_idx_r[need[s].bank] == cand[s].probe_idx;
       own_return = cand[s].kind == PASS_PROBE && !cand[s].probe_first && return_probe_r &&
           return_probe_idx_r == cand[s].probe_idx;
       cand_free[s] = cand_valid[s];
-      if (cand_busy[s] != '0 && bank_busy_r[cand_bank[s]] != '0 && !own_bank) cand_free[s] = 1'b0;
-      if (cand_reads[s] && return_busy_r != '0 && !own_return) cand_free[s] = 1'b0;
-      if (cand_slots[s] && i_return_free < RETURN_CNT_W'(2)) cand_free[s] = 1'b0;
-      if (cand_wack[s] && i_wack_free == '0) cand_free[s] = 1'b0;
-      if (cand_wbb[s] && !i_wbb_hold_credit) cand_free[s] = 1'b0;
+      if (uses_bank[s] && bank_busy_r[need[s].bank] != '0 && !own_bank) cand_free[s] = 1'b0;
+      if (need[s].reads && return_busy_r != '0 && !own_return) cand_free[s] = 1'b0;
+      if (need[s].slots && !i_return_room) cand_free[s] = 1'b0;
+      if (need[s].wack && !i_wack_room) cand_free[s] = 1'b0;
+      if (need[s].wbb && !i_wbb_hold_credit) cand_free[s] = 1'b0;
       // Hold a select pass while a pass on its set is in P1 or P2, so that no state write
       // reaches its set between its state read and its victim choice
       if (cand[s].kind == PASS_SELECT && set_in_flight[s]) cand_free[s] = 1'b0;
@@ -225,11 +179,10 @@ module pt_slice_arb
     for (int s = 0; s < NUM_SOURCES; s++) begin
       cand_ok[s] = cand_free[s];
       for (int h = 0; h < s; h++) begin
-        if (cand_wait[h] && cand_busy[h] != '0 && cand_busy[s] != '0 &&
-            cand_bank[s] == cand_bank[h]) begin
+        if (cand_wait[h] && uses_bank[h] && uses_bank[s] && need[s].bank == need[h].bank) begin
           cand_ok[s] = 1'b0;
         end
-        if (cand_wait[h] && cand_reads[h] && cand_reads[s]) cand_ok[s] = 1'b0;
+        if (cand_wait[h] && need[h].reads && need[s].reads) cand_ok[s] = 1'b0;
       end
     end
   end
@@ -338,16 +291,27 @@ module pt_slice_arb
     end
   end
 
+  // Take the granted pass and its resources. The grant is one-hot, so the pass is an AND-OR
+  // of the candidates, and every reservation comes straight from the grant and the
+  // candidates' own resources rather than through the pass.
   always_comb begin
     o_pass = '0;
-    grant_busy = '0;
-    grant_return = 1'b0;
+    grant_busy_left = '0;
     for (int s = 0; s < NUM_SOURCES; s++) begin
-      if (grant[s]) begin
-        o_pass       = cand[s];
-        grant_busy   = cand_busy[s];
-        grant_return = cand_reads[s];
-      end
+      o_pass          = o_pass | (grant[s] ? cand[s] : '0);
+      grant_busy_left = grant_busy_left | (grant[s] ? busy_left[s] : '0);
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_take[b] = 1'b0;
+      for (int s = 0; s < NUM_SOURCES; s++) bank_take[b] |= grant[s] && bank_hit[s][b];
+    end
+    grant_return     = 1'b0;
+    o_return_reserve = 1'b0;
+    o_wack_reserve   = 1'b0;
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      grant_return     |= grant[s] && need[s].reads;
+      o_return_reserve |= grant[s] && need[s].slots;
+      o_wack_reserve   |= grant[s] && need[s].wack;
     end
   end
 
@@ -359,12 +323,7 @@ module pt_slice_arb
   assign o_replay_issue = grant[SRC_REPLAY];
   assign o_req_ready    = grant[SRC_NEW];
   assign grant_probe    = grant[SRC_PROBE];
-
-  assign grant_bank       = o_valid && (grant_busy != '0);
-  assign o_return_reserve = o_valid && (o_pass.kind inside {PASS_REQ, PASS_PROBE}) &&
-      o_pass.req_kind == REQ_READ;
-  assign o_wack_reserve   = o_valid && o_pass.kind == PASS_REQ && is_write(o_pass.req_kind);
-  assign o_wbb_hold       = grant[SRC_WALK] && cand_wbb[SRC_WALK];
+  assign o_wbb_hold     = grant[SRC_WALK] && need[SRC_WALK].wbb;
 
   // Bank and return-path reservations, counted from P0 because every data command leaves
   // exactly four cycles later, one register after P3
@@ -378,15 +337,15 @@ module pt_slice_arb
       // A probe-queue entry taken by a new request drops what its earlier occupant held
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (i_probe_take && bank_probe_idx_r[b] == i_probe_take_idx) bank_probe_r[b] <= 1'b0;
-        if (grant_bank && o_pass.set[BANK_W-1:0] == BANK_W'(b)) begin
-          bank_busy_r[b]  <= grant_busy - 1'b1;
+        if (bank_take[b]) begin
+          bank_busy_r[b]  <= grant_busy_left;
           bank_probe_r[b] <= grant_probe;
         end else if (bank_busy_r[b] != '0) begin
           bank_busy_r[b] <= bank_busy_r[b] - 1'b1;
         end
       end
       if (i_probe_take && return_probe_idx_r == i_probe_take_idx) return_probe_r <= 1'b0;
-      if (o_valid && grant_return) begin
+      if (grant_return) begin
         return_busy_r  <= BUSY_W'(DATA_RD_BUSY - 1);
         return_probe_r <= grant_probe;
       end else if (return_busy_r != '0) begin
@@ -397,11 +356,9 @@ module pt_slice_arb
 
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (grant_bank && o_pass.set[BANK_W-1:0] == BANK_W'(b)) begin
-        bank_probe_idx_r[b] <= o_pass.probe_idx;
-      end
+      if (bank_take[b]) bank_probe_idx_r[b] <= i_probe.probe_idx;
     end
-    if (o_valid && grant_return) return_probe_idx_r <= o_pass.probe_idx;
+    if (grant_return) return_probe_idx_r <= i_probe.probe_idx;
   end
 
 `ifndef SYNTHESIS
@@ -447,6 +404,26 @@ module pt_slice_arb
 
   a_mop_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mop_wait_r <= 5'(MOP_WAIT_MAX));
+
+  // A reserved bank was free, or held by a probe of the same request
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_check
+    a_bank_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        bank_take[b] |-> (bank_busy_r[b] == '0) ||
+        (grant_probe && !i_probe.probe_first && bank_probe_r[b] &&
+         bank_probe_idx_r[b] == i_probe.probe_idx));
+  end
+
+  // Return-queue and write-ack slots are reserved only against their credits
+  a_return_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_return_reserve |-> i_return_room);
+  a_wack_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wack_reserve |-> i_wack_room);
+
+  // The replay candidate's registered resources are those of its pass
+  a_replay_need :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_replay_valid |-> i_replay_need == pass_need(cand[SRC_REPLAY]));
 
   // An invalidation is taken at once, which closes its race with installs
   a_inval_at_once :

@@ -8,10 +8,11 @@ module pt_slice_fifo #(
   input logic i_clk,
   input logic i_rst_n,
 
-  // A slot is reserved ahead of its push and given back with it or without it
-  input  logic             i_reserve,
-  input  logic             i_release,
-  output logic [CNT_W-1:0] o_free,
+  // A slot is reserved ahead of its push and given back with it or without it. o_room is set
+  // while a slot can be reserved.
+  input  logic i_reserve,
+  input  logic i_release,
+  output logic o_room,
 
   input logic             i_push,
   input logic [WIDTH-1:0] i_data,
@@ -30,10 +31,18 @@ module pt_slice_fifo #(
   logic [PTR_W-1:0]            tail_r;
   logic [CNT_W-1:0]            count_r;
   logic [CNT_W-1:0]            reserved_r;
+  logic                        room_r;
+  logic [CNT_W-1:0]            count_next;
+  logic [CNT_W-1:0]            reserved_kept;
+  logic [CNT_W-1:0]            free_kept;
   logic                        pop;
 
-  assign pop    = o_valid && i_ready;
-  assign o_free = CNT_W'(DEPTH) - count_r - reserved_r;
+  assign pop = o_valid && i_ready;
+
+  // Count the next state without this cycle's reservation, which then only selects
+  assign count_next    = count_r + CNT_W'(i_push) - CNT_W'(pop);
+  assign reserved_kept = reserved_r - CNT_W'(i_release);
+  assign free_kept     = CNT_W'(DEPTH) - count_next - reserved_kept;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -41,11 +50,18 @@ module pt_slice_fifo #(
       tail_r     <= '0;
       count_r    <= '0;
       reserved_r <= '0;
+      room_r     <= 1'b1;
     end else begin
-      head_r     <= head_r + PTR_W'(pop);
-      tail_r     <= tail_r + PTR_W'(i_push);
-      count_r    <= count_r + CNT_W'(i_push) - CNT_W'(pop);
-      reserved_r <= reserved_r + CNT_W'(i_reserve) - CNT_W'(i_release);
+      head_r  <= head_r + PTR_W'(pop);
+      tail_r  <= tail_r + PTR_W'(i_push);
+      count_r <= count_next;
+      if (i_reserve) begin
+        reserved_r <= reserved_kept + 1'b1;
+        room_r     <= free_kept >= CNT_W'(2);
+      end else begin
+        reserved_r <= reserved_kept;
+        room_r     <= free_kept != '0;
+      end
     end
   end
 
@@ -56,6 +72,7 @@ module pt_slice_fifo #(
   assign o_valid = count_r != '0;
   assign o_data  = entry_r[head_r];
   assign o_empty = (count_r == '0) && (reserved_r == '0);
+  assign o_room  = room_r;
 
 `ifndef SYNTHESIS
   // Output held until taken
@@ -70,6 +87,11 @@ module pt_slice_fifo #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> i_release);
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r + reserved_r <= CNT_W'(DEPTH));
+  a_room_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      room_r == (count_r + reserved_r < CNT_W'(DEPTH)));
+  a_reserve_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reserve |-> room_r);
   a_release_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release |-> reserved_r != '0);
 `endif

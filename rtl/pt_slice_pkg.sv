@@ -12,7 +12,6 @@ package pt_slice_pkg;
   localparam int unsigned RETURN_DEPTH = 16;
   localparam int unsigned RETURN_CNT_W = $clog2(RETURN_DEPTH + 1);
   localparam int unsigned WACK_DEPTH = 8;
-  localparam int unsigned WACK_CNT_W = $clog2(WACK_DEPTH + 1);
 
   // Bank busy counters hold the cycles left after the command cycle
   localparam int unsigned BUSY_W = 3;
@@ -164,5 +163,81 @@ package pt_slice_pkg;
   function automatic way_mask_t alloc_ways(input way_mask_t part_mask, input way_mask_t lock_mask);
     return part_mask & ~lock_mask;
   endfunction
+
+  // Data-array resources a pass takes at P0: bank cycles from the command cycle (zero for
+  // none), the read return for two cycles, two return-queue slots, a write-ack slot and WBB
+  // room held from P0
+  typedef struct packed {
+    logic [BANK_W-1:0] bank;
+    logic [BUSY_W-1:0] busy;
+    logic              reads;
+    logic              slots;
+    logic              wack;
+    logic              wbb;
+  } pass_need_t;
+
+  function automatic logic [BUSY_W-1:0] access_busy(input req_kind_e kind, input logic full_line);
+    logic [BUSY_W-1:0] busy;
+    busy = '0;
+    if (kind == REQ_READ) begin
+      busy = BUSY_W'(DATA_RD_BUSY);
+    end else if (is_write(kind)) begin
+      busy = full_line ? BUSY_W'(DATA_WR_BUSY) : BUSY_W'(DATA_RMW_BUSY);
+    end
+    return busy;
+  endfunction
+
+  // Only the fields that decide the resources are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic pass_need_t pass_need(input pass_t pass);
+    pass_need_t need;
+    need      = '0;
+    need.bank = pass.set[BANK_W-1:0];
+    unique case (pass.kind)
+      PASS_REQ, PASS_PROBE: begin
+        need.busy  = access_busy(pass.req_kind, &pass.wmask);
+        need.reads = pass.req_kind == REQ_READ;
+        need.slots = pass.req_kind == REQ_READ;
+        need.wack  = pass.kind == PASS_REQ && is_write(pass.req_kind);
+      end
+      PASS_SELECT: begin
+        need.busy  = BUSY_W'(DATA_RD_BUSY);
+        need.reads = 1'b1;
+      end
+      PASS_INSTALL: need.busy = BUSY_W'(DATA_WR_BUSY);
+      PASS_WALK: begin
+        unique case (pass.wop)
+          WOP_CLEAN: begin
+            need.busy  = BUSY_W'(DATA_RD_BUSY);
+            need.reads = 1'b1;
+          end
+          WOP_INVAL: begin
+            if (pass.writeback) begin
+              need.busy  = BUSY_W'(DATA_RD_BUSY);
+              need.reads = 1'b1;
+              need.wbb   = 1'b1;
+            end
+          end
+          WOP_PRESET: need.busy = BUSY_W'(DATA_WR_BUSY);
+          default: ;
+        endcase
+      end
+      default: ;
+    endcase
+    return need;
+  endfunction
+
+  // Resources of a line request, as pass_need gives them for its pass
+  function automatic pass_need_t req_need(input line_req_t req);
+    pass_need_t need;
+    need       = '0;
+    need.bank  = addr_bank(req.addr);
+    need.busy  = access_busy(req.kind, &req.wmask);
+    need.reads = req.kind == REQ_READ;
+    need.slots = req.kind == REQ_READ;
+    need.wack  = is_write(req.kind);
+    return need;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

@@ -71,6 +71,7 @@ module pt_slice_probe
   logic                                     free_any;
   set_t       [      SCT_K-1:0]             push_dest;
   logic       [      CNT_BITS-1:0]             push_count;
+  set_t                                     first_dest;
 
   // Destinations of the valid pointers, packed in slot order
   always_comb begin
@@ -81,6 +82,14 @@ module pt_slice_probe
         push_dest[push_count[SLOT_W-1:0]] = i_push_row[k].dest;
         push_count = push_count + 1'b1;
       end
+    end
+  end
+
+  // Destination of the first valid pointer, found without the packing count
+  always_comb begin
+    first_dest = '0;
+    for (int k = SCT_K - 1; k >= 0; k--) begin
+      if (i_push_row[k].valid) first_dest = i_push_row[k].dest;
     end
   end
 
@@ -113,10 +122,11 @@ module pt_slice_probe
 
   // Offer the first probe of a home miss in the cycle of its P3, straight from the push, when
   // no older probe waits, so that it reaches its own P3 three cycles later
+  // The pass is chosen by the queue alone, because the push is decided late in P3
   assign direct       = i_push && !(|pending);
   assign direct_issue = direct && i_ready;
   assign o_valid      = (|pending) || direct;
-  assign o_pass       = direct ? direct_pass : queue_pass;
+  assign o_pass       = (|pending) ? queue_pass : direct_pass;
 
   always_comb begin
     queue_pass            = '0;
@@ -139,8 +149,8 @@ module pt_slice_probe
   always_comb begin
     direct_pass            = '0;
     direct_pass.kind       = PASS_PROBE;
-    direct_pass.set        = push_dest[0];
-    direct_pass.sct_set    = push_dest[0];
+    direct_pass.set        = first_dest;
+    direct_pass.sct_set    = first_dest;
     direct_pass.addr       = i_push_pass.addr;
     direct_pass.req_kind   = i_push_pass.req_kind;
     direct_pass.part       = i_push_pass.part;
@@ -222,6 +232,10 @@ module pt_slice_probe
   assign o_empty = valid_r == '0;
 
 `ifndef SYNTHESIS
+  // The first probe of a push goes to the first packed destination
+  a_first_dest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> first_dest == push_dest[0]);
+
   // A push finds room, and names at least one destination
   a_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> free_any && push_count != 0);
