@@ -46,6 +46,9 @@ module pt_return_queue
   logic     [RETURN_CNT_W-1:0] count_next;
   logic     [RETURN_CNT_W-1:0] reserved_kept;
   logic     [RETURN_CNT_W-1:0] free_kept;
+  logic     [             7:0] room_next;
+  logic     [             7:0] ret_room_next;
+  logic                        ret_room_r;
   logic                        dres_push;
   logic                        ret_push;
   logic                        pop;
@@ -61,17 +64,36 @@ module pt_return_queue
 
   // Keep room for a read reserved in the same cycle
   assign free            = RETURN_CNT_W'(RETURN_DEPTH) - count_r - reserved_r;
-  assign o_ret_ready     = free > RETURN_CNT_W'(LINE_SLOTS);
+  assign o_ret_ready     = ret_room_r;
   assign ret_push        = i_ret_valid && o_ret_ready;
   assign pop             = o_rd_valid && i_rd_ready;
 
-  // Count the next state without this cycle's reservation first, so the reservation, which
-  // comes late from the arbiter's grant, only selects between two precomputed values
+  // Count the next state without this cycle's reservation, which comes late from the
+  // arbiter's grant and only selects
   assign count_next      = count_r + RETURN_CNT_W'(dres_push) + RETURN_CNT_W'(ret_push) -
       RETURN_CNT_W'(pop);
   assign reserved_kept   = reserved_r - (i_release ? RETURN_CNT_W'(LINE_SLOTS) : '0) -
       RETURN_CNT_W'(dres_push);
-  assign free_kept       = RETURN_CNT_W'(RETURN_DEPTH) - count_next - reserved_kept;
+
+  // Find the room of the next cycle for each combination of the late events (a reservation,
+  // a release at P3, a pop toward the crossbar). A data half moves a reserved slot into the
+  // queue and leaves the free count alone.
+  assign free_kept       = free - RETURN_CNT_W'(ret_push);
+
+  always_comb begin
+    for (int c = 0; c < 8; c++) begin
+      logic                    reserve;
+      logic                    release_slots;
+      logic                    popped;
+      logic [RETURN_CNT_W-1:0] avail;
+      logic [RETURN_CNT_W-1:0] wanted;
+      {reserve, release_slots, popped} = 3'(c);
+      avail = free_kept + RETURN_CNT_W'(popped) + (release_slots ? RETURN_CNT_W'(LINE_SLOTS) : '0);
+      wanted = RETURN_CNT_W'(LINE_SLOTS) + (reserve ? RETURN_CNT_W'(LINE_SLOTS) : '0);
+      room_next[c]     = avail >= wanted;
+      ret_room_next[c] = avail > wanted;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -80,16 +102,17 @@ module pt_return_queue
       count_r    <= '0;
       reserved_r <= '0;
       room_r     <= 1'b1;
+      ret_room_r <= 1'b1;
     end else begin
       head_r  <= head_r + PTR_W'(pop);
       tail_r  <= tail_r + PTR_W'(dres_push) + PTR_W'(ret_push);
       count_r <= count_next;
+      room_r     <= room_next[{i_reserve, i_release, pop}];
+      ret_room_r <= ret_room_next[{i_reserve, i_release, pop}];
       if (i_reserve) begin
         reserved_r <= reserved_kept + RETURN_CNT_W'(LINE_SLOTS);
-        room_r     <= free_kept >= RETURN_CNT_W'(2 * LINE_SLOTS);
       end else begin
         reserved_r <= reserved_kept;
-        room_r     <= free_kept >= RETURN_CNT_W'(LINE_SLOTS);
       end
     end
   end
@@ -128,6 +151,9 @@ module pt_return_queue
   a_room_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       room_r == (free >= RETURN_CNT_W'(LINE_SLOTS)));
+  a_ret_room_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ret_room_r == (free > RETURN_CNT_W'(LINE_SLOTS)));
   a_reserve_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reserve |-> room_r);
   a_release_reserved :

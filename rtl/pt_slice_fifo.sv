@@ -32,17 +32,29 @@ module pt_slice_fifo #(
   logic [CNT_W-1:0]            count_r;
   logic [CNT_W-1:0]            reserved_r;
   logic                        room_r;
-  logic [CNT_W-1:0]            count_next;
+  logic [CNT_W-1:0]            free;
   logic [CNT_W-1:0]            reserved_kept;
-  logic [CNT_W-1:0]            free_kept;
+  logic [             15:0]    room_next;
   logic                        pop;
 
-  assign pop = o_valid && i_ready;
+  assign pop  = o_valid && i_ready;
+  assign free = CNT_W'(DEPTH) - count_r - reserved_r;
 
-  // Count the next state without this cycle's reservation, which then only selects
-  assign count_next    = count_r + CNT_W'(i_push) - CNT_W'(pop);
+  // Find the room of the next cycle for each combination of the reservation, the push, the
+  // release and the pop, which all come late, so they only select
+  always_comb begin
+    for (int c = 0; c < 16; c++) begin
+      logic reserve;
+      logic pushed;
+      logic released;
+      logic popped;
+      {reserve, pushed, released, popped} = 4'(c);
+      room_next[c] = free + CNT_W'(popped) + CNT_W'(released) >=
+          CNT_W'(1) + CNT_W'(pushed) + CNT_W'(reserve);
+    end
+  end
+
   assign reserved_kept = reserved_r - CNT_W'(i_release);
-  assign free_kept     = CNT_W'(DEPTH) - count_next - reserved_kept;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -54,13 +66,12 @@ module pt_slice_fifo #(
     end else begin
       head_r  <= head_r + PTR_W'(pop);
       tail_r  <= tail_r + PTR_W'(i_push);
-      count_r <= count_next;
+      count_r <= count_r + CNT_W'(i_push) - CNT_W'(pop);
+      room_r  <= room_next[{i_reserve, i_push, i_release, pop}];
       if (i_reserve) begin
         reserved_r <= reserved_kept + 1'b1;
-        room_r     <= free_kept >= CNT_W'(2);
       end else begin
         reserved_r <= reserved_kept;
-        room_r     <= free_kept != '0;
       end
     end
   end
@@ -89,7 +100,7 @@ module pt_slice_fifo #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r + reserved_r <= CNT_W'(DEPTH));
   a_room_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      room_r == (count_r + reserved_r < CNT_W'(DEPTH)));
+      room_r == (free != '0));
   a_reserve_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reserve |-> room_r);
   a_release_reserved :

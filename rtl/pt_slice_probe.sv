@@ -60,13 +60,22 @@ module pt_slice_probe
   logic       [PROBE_DEPTH-1:0][CNT_BITS-1:0]  flight_r;
   // older_r[e] is set when entry e is older than the other entry
   logic       [PROBE_DEPTH-1:0]             older_r;
-  logic       [PROBE_DEPTH-1:0]             pending;
+  logic                                     offer_valid_r;
+  logic       [    PROBE_W-1:0]             offer_idx_r;
+  set_t                                     offer_set_r;
+  logic                                     offer_first_r;
+  logic                                     offer_last_r;
+  // Next offer when the current one is left (0) or taken (1)
+  logic       [            1:0]             cand_valid;
+  logic       [            1:0][PROBE_W-1:0] cand_idx;
+  set_t       [            1:0]             cand_set;
+  logic       [            1:0]             cand_first;
+  logic       [            1:0]             cand_last;
   logic                                     direct;
   logic                                     direct_issue;
   pass_t                                    queue_pass;
   pass_t                                    direct_pass;
   logic       [PROBE_DEPTH-1:0]             finish;
-  logic       [    PROBE_W-1:0]             pick;
   logic       [    PROBE_W-1:0]             free_idx;
   logic                                     free_any;
   set_t       [      SCT_K-1:0]             push_dest;
@@ -107,43 +116,93 @@ module pt_slice_probe
 
   assign o_room = free_any;
 
-  // Entries with probes left to issue; the older one goes first
-  always_comb begin
-    for (int e = 0; e < PROBE_DEPTH; e++) begin
-      pending[e] = valid_r[e] && !hit_r[e] && (next_r[e] != count_r[e]);
-    end
-    pick = '0;
+  // Pick the older of the entries with probes left to issue
+  function automatic logic [PROBE_W-1:0] older_of(input logic [PROBE_DEPTH-1:0] waiting,
+                                                 input logic [PROBE_DEPTH-1:0] older);
+    logic [PROBE_W-1:0] idx;
+    idx = '0;
     for (int e = PROBE_DEPTH - 1; e >= 0; e--) begin
-      if (pending[e] && (older_r[e] || !(|(pending & ~(PROBE_DEPTH'(1) << e))))) begin
-        pick = PROBE_W'(e);
+      if (waiting[e] && (older[e] || !(|(waiting & ~(PROBE_DEPTH'(1) << e))))) begin
+        idx = PROBE_W'(e);
+      end
+    end
+    return idx;
+  endfunction
+
+  // The queued probe is offered from flops. Its entry, destination and flags are chosen in the
+  // cycle before from the next state, once for an offer taken and once for one left, and the
+  // grant only selects. A pushed entry is younger than every other, so it is offered only when
+  // no other entry has probes left. An entry served by a probe at P3 offers no more.
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      logic [PROBE_DEPTH-1:0] left;
+      logic [   PROBE_W-1:0] idx;
+      logic [  CNT_BITS-1:0] next;
+      for (int e = 0; e < PROBE_DEPTH; e++) begin
+        logic taken;
+        taken = (c == 1) && offer_valid_r && offer_idx_r == PROBE_W'(e);
+        left[e] = valid_r[e] && !hit_r[e] && !(i_done && i_done_idx == PROBE_W'(e) && i_served) &&
+            (next_r[e] + CNT_BITS'(taken) != count_r[e]);
+      end
+      idx  = older_of(left, older_r);
+      next = next_r[idx] + CNT_BITS'((c == 1) && offer_valid_r && offer_idx_r == idx);
+      if (left != '0) begin
+        cand_valid[c] = 1'b1;
+        cand_idx[c]   = idx;
+        cand_set[c]   = dest_r[idx][next[SLOT_W-1:0]];
+        cand_first[c] = next == '0;
+        cand_last[c]  = next == count_r[idx] - 1'b1;
+      end else begin
+        // A push offered directly and taken continues from its second destination
+        next          = CNT_BITS'((c == 1) && !offer_valid_r);
+        cand_valid[c] = i_push && (next != push_count);
+        cand_idx[c]   = free_idx;
+        cand_set[c]   = push_dest[next[SLOT_W-1:0]];
+        cand_first[c] = next == '0;
+        cand_last[c]  = next == push_count - 1'b1;
       end
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offer_valid_r <= 1'b0;
+    end else begin
+      offer_valid_r <= cand_valid[i_ready];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    offer_idx_r   <= cand_idx[i_ready];
+    offer_set_r   <= cand_set[i_ready];
+    offer_first_r <= cand_first[i_ready];
+    offer_last_r  <= cand_last[i_ready];
+  end
+
   // Offer the first probe of a home miss in the cycle of its P3, straight from the push, when
-  // no older probe waits, so that it reaches its own P3 three cycles later
-  // The pass is chosen by the queue alone, because the push is decided late in P3
-  assign direct       = i_push && !(|pending);
+  // no older probe waits, so that it reaches its own P3 three cycles later. The pass is chosen
+  // by the queue alone, because the push is decided late in P3.
+  assign direct       = i_push && !offer_valid_r;
   assign direct_issue = direct && i_ready;
-  assign o_valid      = (|pending) || direct;
-  assign o_pass       = (|pending) ? queue_pass : direct_pass;
+  assign o_valid      = offer_valid_r || direct;
+  assign o_pass       = offer_valid_r ? queue_pass : direct_pass;
 
   always_comb begin
-    queue_pass            = '0;
-    queue_pass.kind       = PASS_PROBE;
-    queue_pass.set        = dest_r[pick][next_r[pick][SLOT_W-1:0]];
-    queue_pass.sct_set    = queue_pass.set;
-    queue_pass.addr       = req_r[pick].addr;
-    queue_pass.req_kind   = req_r[pick].req_kind;
-    queue_pass.part       = req_r[pick].part;
-    queue_pass.port       = req_r[pick].port;
-    queue_pass.tag        = req_r[pick].tag;
-    queue_pass.mshr       = req_r[pick].mshr;
-    queue_pass.probe_idx  = pick;
-    queue_pass.probe_first = next_r[pick] == '0;
-    queue_pass.probe_last = next_r[pick] == count_r[pick] - 1'b1;
-    queue_pass.wmask      = req_r[pick].wmask;
-    queue_pass.data       = req_r[pick].data;
+    queue_pass             = '0;
+    queue_pass.kind        = PASS_PROBE;
+    queue_pass.set         = offer_set_r;
+    queue_pass.sct_set     = offer_set_r;
+    queue_pass.addr        = req_r[offer_idx_r].addr;
+    queue_pass.req_kind    = req_r[offer_idx_r].req_kind;
+    queue_pass.part        = req_r[offer_idx_r].part;
+    queue_pass.port        = req_r[offer_idx_r].port;
+    queue_pass.tag         = req_r[offer_idx_r].tag;
+    queue_pass.mshr        = req_r[offer_idx_r].mshr;
+    queue_pass.probe_idx   = offer_idx_r;
+    queue_pass.probe_first = offer_first_r;
+    queue_pass.probe_last  = offer_last_r;
+    queue_pass.wmask       = req_r[offer_idx_r].wmask;
+    queue_pass.data        = req_r[offer_idx_r].data;
   end
 
   always_comb begin
@@ -170,7 +229,7 @@ module pt_slice_probe
     for (int e = 0; e < PROBE_DEPTH; e++) begin
       logic issue;
       logic done;
-      issue     = i_ready && !direct && (|pending) && pick == PROBE_W'(e);
+      issue     = i_ready && offer_valid_r && offer_idx_r == PROBE_W'(e);
       done      = i_done && i_done_idx == PROBE_W'(e);
       finish[e] = valid_r[e] && !issue && (hit_r[e] || (done && i_served) ||
                                           next_r[e] == count_r[e]) &&
@@ -189,7 +248,7 @@ module pt_slice_probe
       for (int e = 0; e < PROBE_DEPTH; e++) begin
         logic issue;
         logic done;
-        issue = i_ready && !direct && (|pending) && pick == PROBE_W'(e);
+        issue = i_ready && offer_valid_r && offer_idx_r == PROBE_W'(e);
         done  = i_done && i_done_idx == PROBE_W'(e);
         if (issue) next_r[e] <= next_r[e] + 1'b1;
         flight_r[e] <= flight_r[e] + CNT_BITS'(issue) - CNT_BITS'(done);
@@ -232,6 +291,26 @@ module pt_slice_probe
   assign o_empty = valid_r == '0;
 
 `ifndef SYNTHESIS
+  // The offer is the next probe of the oldest entry with probes left
+  logic [PROBE_DEPTH-1:0] pending;
+  logic [    PROBE_W-1:0] pick;
+
+  always_comb begin
+    for (int e = 0; e < PROBE_DEPTH; e++) begin
+      pending[e] = valid_r[e] && !hit_r[e] && (next_r[e] != count_r[e]);
+    end
+    pick = older_of(pending, older_r);
+  end
+
+  a_offer_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) offer_valid_r == (|pending));
+  a_offer_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      offer_valid_r |-> offer_idx_r == pick &&
+      offer_set_r == dest_r[pick][next_r[pick][SLOT_W-1:0]] &&
+      offer_first_r == (next_r[pick] == '0) &&
+      offer_last_r == (next_r[pick] == count_r[pick] - 1'b1));
+
   // The first probe of a push goes to the first packed destination
   a_first_dest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> first_dest == push_dest[0]);
