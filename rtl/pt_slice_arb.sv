@@ -277,7 +277,8 @@ module pt_slice_arb
     cand[SRC_REPLAY] = req_pass(i_replay_req, 1'b1, i_replay_idx);
     cand_valid[SRC_REPLAY] = i_replay_valid && init_done_r;
 
-    cand[SRC_NEW] = req_pass(i_req, 1'b0, '0);
+    // The last candidate is the pass when none may go, so it is kept known while idle
+    cand[SRC_NEW] = i_req_valid ? req_pass(i_req, 1'b0, '0) : '0;
     cand_valid[SRC_NEW]       = i_req_valid && init_done_r &&
         (i_replay_count + (REPLAY_W + 1)'(i_new_in_flight) <
          (REPLAY_W + 1)'(REPLAY_DEPTH));
@@ -291,14 +292,21 @@ module pt_slice_arb
     end
   end
 
-  // Take the granted pass and its resources. The grant is one-hot, so the pass is an AND-OR
-  // of the candidates, and every reservation comes straight from the grant and the
-  // candidates' own resources rather than through the pass.
+  // Take the pass of the first candidate that may go. The selects are the candidates' own
+  // checks, not the one-hot grant, so the wide multiplexer into P1 does not load the grant
+  // that the reservations and the sources' ready signals use.
   always_comb begin
-    o_pass = '0;
+    pass_t [3:0] pair;
+    pass_t [1:0] quad;
+    for (int i = 0; i < 4; i++) pair[i] = cand_ok[2*i] ? cand[2*i] : cand[2*i+1];
+    for (int i = 0; i < 2; i++) quad[i] = (|cand_ok[4*i+:2]) ? pair[2*i] : pair[2*i+1];
+    o_pass = (|cand_ok[3:0]) ? quad[0] : quad[1];
+  end
+
+  // Take the granted resources straight from the grant and the candidates
+  always_comb begin
     grant_busy_left = '0;
     for (int s = 0; s < NUM_SOURCES; s++) begin
-      o_pass          = o_pass | (grant[s] ? cand[s] : '0);
       grant_busy_left = grant_busy_left | (grant[s] ? busy_left[s] : '0);
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -362,9 +370,13 @@ module pt_slice_arb
   end
 
 `ifndef SYNTHESIS
-  // One grant a cycle
+  // One grant a cycle, whose pass goes to P1
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
+  for (genvar g = 0; g < NUM_SOURCES; g++) begin : g_grant_check
+    a_granted_pass :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) grant[g] |-> o_pass == cand[g]);
+  end
 
   // Request held until taken
   a_req_stable :
