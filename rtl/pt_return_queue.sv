@@ -43,8 +43,9 @@ module pt_return_queue
   logic     [RETURN_CNT_W-1:0] reserved_r;
   logic                        room_r;
   logic     [RETURN_CNT_W-1:0] free;
-  logic     [RETURN_CNT_W-1:0] count_next;
+  logic     [RETURN_CNT_W-1:0] count_kept;
   logic     [RETURN_CNT_W-1:0] reserved_kept;
+  logic     [RETURN_CNT_W-1:0] reserved_next;
   logic     [RETURN_CNT_W-1:0] free_kept;
   logic     [             7:0] room_next;
   logic     [             7:0] ret_room_next;
@@ -68,12 +69,18 @@ module pt_return_queue
   assign ret_push        = i_ret_valid && o_ret_ready;
   assign pop             = o_rd_valid && i_rd_ready;
 
-  // Count the next state without this cycle's reservation, which comes late from the
-  // arbiter's grant and only selects
-  assign count_next      = count_r + RETURN_CNT_W'(dres_push) + RETURN_CNT_W'(ret_push) -
-      RETURN_CNT_W'(pop);
-  assign reserved_kept   = reserved_r - (i_release ? RETURN_CNT_W'(LINE_SLOTS) : '0) -
-      RETURN_CNT_W'(dres_push);
+  // Count the next state from precomputed values, because the reservation from the arbiter's
+  // grant, the release at P3 and the pop toward the crossbar come late and only select
+  assign count_kept      = count_r + RETURN_CNT_W'(dres_push) + RETURN_CNT_W'(ret_push);
+  assign reserved_kept   = reserved_r - RETURN_CNT_W'(dres_push);
+
+  always_comb begin
+    unique case ({i_reserve, i_release})
+      2'b10:   reserved_next = reserved_kept + RETURN_CNT_W'(LINE_SLOTS);
+      2'b01:   reserved_next = reserved_kept - RETURN_CNT_W'(LINE_SLOTS);
+      default: reserved_next = reserved_kept;
+    endcase
+  end
 
   // Find the room of the next cycle for each combination of the late events (a reservation,
   // a release at P3, a pop toward the crossbar). A data half moves a reserved slot into the
@@ -106,14 +113,10 @@ module pt_return_queue
     end else begin
       head_r  <= head_r + PTR_W'(pop);
       tail_r  <= tail_r + PTR_W'(dres_push) + PTR_W'(ret_push);
-      count_r <= count_next;
+      count_r    <= pop ? count_kept - 1'b1 : count_kept;
+      reserved_r <= reserved_next;
       room_r     <= room_next[{i_reserve, i_release, pop}];
       ret_room_r <= ret_room_next[{i_reserve, i_release, pop}];
-      if (i_reserve) begin
-        reserved_r <= reserved_kept + RETURN_CNT_W'(LINE_SLOTS);
-      end else begin
-        reserved_r <= reserved_kept;
-      end
     end
   end
 

@@ -33,7 +33,8 @@ module pt_slice_fifo #(
   logic [CNT_W-1:0]            reserved_r;
   logic                        room_r;
   logic [CNT_W-1:0]            free;
-  logic [CNT_W-1:0]            reserved_kept;
+  logic [CNT_W-1:0]            count_kept;
+  logic [CNT_W-1:0]            reserved_next;
   logic [             15:0]    room_next;
   logic                        pop;
 
@@ -54,7 +55,16 @@ module pt_slice_fifo #(
     end
   end
 
-  assign reserved_kept = reserved_r - CNT_W'(i_release);
+  // Count the next state from precomputed values for the same reason
+  assign count_kept = count_r + CNT_W'(i_push);
+
+  always_comb begin
+    unique case ({i_reserve, i_release})
+      2'b10:   reserved_next = reserved_r + 1'b1;
+      2'b01:   reserved_next = reserved_r - 1'b1;
+      default: reserved_next = reserved_r;
+    endcase
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -66,13 +76,9 @@ module pt_slice_fifo #(
     end else begin
       head_r  <= head_r + PTR_W'(pop);
       tail_r  <= tail_r + PTR_W'(i_push);
-      count_r <= count_r + CNT_W'(i_push) - CNT_W'(pop);
-      room_r  <= room_next[{i_reserve, i_push, i_release, pop}];
-      if (i_reserve) begin
-        reserved_r <= reserved_kept + 1'b1;
-      end else begin
-        reserved_r <= reserved_kept;
-      end
+      count_r    <= pop ? count_kept - 1'b1 : count_kept;
+      reserved_r <= reserved_next;
+      room_r     <= room_next[{i_reserve, i_push, i_release, pop}];
     end
   end
 
