@@ -99,6 +99,34 @@ D1 to D3  data bank access, ECC, return queue
 
 The tag array is 16 single-port RAMs of 512 entries (one a way), so a tag write touches one way and needs no write mask. Only tag-write passes write it, at P1: install, invalidate, initialization. The state RAM (``set_state_t``, 1R1W) is read at P1 and written at P3. A pass in P1 or P2 whose set matches an older pass's P3 write takes the written value (forwarding), so every pass sees the state of all older passes.
 
+Arbiter
+^^^^^^^
+
+``pt_slice_arb`` grants one pass a cycle to the highest source whose resources are free and that no waiting higher pass holds off. Every candidate comes with the resources its pass takes (``pass_need_t``), and the arbiter reserves them in the cycle of the grant:
+
+===============  ====================================================  ==============================
+Resource         Taken by                                              Given back
+===============  ====================================================  ==============================
+data bank        requests and probes, selects, installs, walker        after ``DATA_RD_BUSY``,
+                 read-outs and presets                                 ``DATA_WR_BUSY`` or
+                                                                       ``DATA_RMW_BUSY`` cycles
+read return      reads, read probes, selects, walker read-outs         after 2 cycles
+return slots     reads and read probes, two slots                      as each half is queued, or
+                                                                       both at P3 without a data read
+write-ack slot   write requests                                        at P3, with its ack or without
+WBB room         walker invalidations with write-back                  at P3
+===============  ====================================================  ==============================
+
+A data command leaves exactly four cycles after its grant, so the bank and read-return counters run from P0. A read probe may take the bank or the read return held by an earlier probe of its own request.
+
+The grant is the only late signal of P0, and the arbiter keeps everything around it registered or selected by it:
+
+- The replay queue and the probe queue present their candidates from flops. Each queue chooses its next offer one cycle ahead from its next state, once for every combination of the events that arrive late in that cycle, and those events only select among the results. For the replay queue these events are the grant of the current offer and the completion of an entry at P3, which frees the entries of its line; for the probe queue they are the grant alone. The replay queue also registers the resources of its offer. An offer is therefore the entry that the queue's rule picks from its current state, with no added cycle, and assertions compare it with that pick every cycle.
+- The first probe of a home miss is still offered straight from its P3 cycle. Its pass is taken whenever the probe queue has no offer of its own, so only its valid bit depends on the P3 decision.
+- The room of the return queue (two free slots, for a read), its ready toward the MSHR answers (more than two free slots) and the room of the write-ack queue (one free slot) are flops. Their next values are computed for every combination of reservation, release, push and pop, and the actual events select one, so each credit is exact in every cycle. Both queues count their entries and reservations the same way.
+- Bank, read-return, return-slot, write-ack and WBB reservations are made from the one-hot grant and the granted candidate's own resources, never from the granted pass.
+- The pass into P1 is chosen by the candidates' own checks in a tree of two-way multiplexers, so the wide multiplexer does not load the grant. While no candidate may go, the pass is the new request, or zeros without one, and ``o_valid`` is low.
+
 Hazard CAM and older passes
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -110,6 +138,8 @@ Replay queue
 ^^^^^^^^^^^^
 
 Eight entries. A request that matches a replay-queue entry joins the queue behind it, so requests to one line are performed in the order the slice accepted them. An entry is re-issued when the resource it waited for changes (an MSHR or WBB entry freed, a victim released, a full queue drained) or after a short fixed back-off, oldest first per line. While the queue is full, ``o_req_ready`` is low; internal operations keep their priority, so MSHRs always drain.
+
+The queue offers one entry a cycle: the oldest entry whose back-off has ended, that is not in the pipeline, and that no older entry of its line blocks. The offer and its resources are registered, as described for the arbiter. An entry pushed or requeued at P3 starts its back-off and an issued entry waits for its outcome, so neither can be the next offer. An entry completed at P3 unblocks the younger entries of its line in the next cycle, as before.
 
 Implementation rules of the pipeline
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -273,7 +303,7 @@ Every pass carries the set it works on beside its line address: a probe works on
 
 P2 reads the pressure of the home set and of the four destinations of the row just read, and adds the update that the pass in P3 makes in the same cycle. A select whose victim is a retained line compares the victim's {tag, source set} with the valid MSHRs at P3, leaving out an entry that took a probe hit in the previous cycle. Only a dirty victim that is neither retained nor forwarded needs WBB room.
 
-A home miss with a valid pointer takes an entry of a two-entry probe queue (``pt_slice_probe``); when the queue is full, the miss replays. The first probe is offered to the arbiter from that same P3, so its own P3 comes three cycles later, and later probes follow one a cycle. A probe may use a bank or the return path reserved by an earlier probe of the same request, because at most one probe of a request reaches the data array. Later probes of a request that hit are dropped at P3.
+A home miss with a valid pointer takes an entry of a two-entry probe queue (``pt_slice_probe``); when the queue is full, the miss replays. The first probe is offered to the arbiter from that same P3, so its own P3 comes three cycles later, and later probes follow one a cycle from the queue's registered offer. A probe may use a bank or the return path reserved by an earlier probe of the same request, because at most one probe of a request reaches the data array. Later probes of a request that hit are dropped at P3.
 
 Pressure array
 ^^^^^^^^^^^^^^
