@@ -90,10 +90,15 @@ module pt_replay_queue
     end
     eligible[2] = eligible[0] & ~offered;
     eligible[3] = eligible[1] & ~offered;
+    // Take each pick's resources by its one-hot vector rather than its index, so that the
+    // late case select stays behind the four multiplexers
     for (int c = 0; c < 4; c++) begin
       pick_valid[c] = |eligible[c];
       pick_idx[c]   = oldest_of(eligible[c], older_r);
-      pick_need[c]  = need_r[pick_idx[c]];
+      pick_need[c]  = '0;
+      for (int r = 0; r < REPLAY_DEPTH; r++) begin
+        if (eligible[c][r] && ((older_r[r] & eligible[c]) == '0)) pick_need[c] |= need_r[r];
+      end
     end
   end
 
