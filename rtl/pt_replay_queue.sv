@@ -38,11 +38,11 @@ module pt_replay_queue
   logic       [REPLAY_DEPTH-1:0][REPLAY_DEPTH-1:0] older_r;
   logic       [REPLAY_DEPTH-1:0][REPLAY_DEPTH-1:0] depends_r;
   // Picks for no change, a completion, an issue, and both
-  logic       [           3:0][REPLAY_DEPTH-1:0]   eligible;
-  logic       [           3:0]                     pick_valid;
-  logic       [           3:0][    REPLAY_W-1:0]   pick_idx;
-  pass_need_t [           3:0]                     pick_need;
-  logic       [           1:0]                     pick_case;
+  logic       [             3:0][REPLAY_DEPTH-1:0] eligible;
+  logic       [             3:0]                   pick_valid;
+  logic       [             3:0][    REPLAY_W-1:0] pick_idx;
+  pass_need_t [             3:0]                   pick_need;
+  logic       [             1:0]                   pick_case;
   logic                                            issue_valid_r;
   logic       [    REPLAY_W-1:0]                   issue_idx_r;
   pass_need_t                                      issue_need_r;
@@ -51,8 +51,7 @@ module pt_replay_queue
 
   // Oldest of a set of entries
   function automatic logic [REPLAY_W-1:0] oldest_of(
-      input logic [REPLAY_DEPTH-1:0] set,
-      input logic [REPLAY_DEPTH-1:0][REPLAY_DEPTH-1:0] older);
+      input logic [REPLAY_DEPTH-1:0] set, input logic [REPLAY_DEPTH-1:0][REPLAY_DEPTH-1:0] older);
     logic [REPLAY_W-1:0] idx;
     idx = '0;
     for (int r = 0; r < REPLAY_DEPTH; r++) begin
@@ -84,7 +83,7 @@ module pt_replay_queue
     done_vec = REPLAY_DEPTH'(1) << i_entry_idx;
     offered  = issue_valid_r ? (REPLAY_DEPTH'(1) << issue_idx_r) : '0;
     for (int r = 0; r < REPLAY_DEPTH; r++) begin
-      ready[r] = valid_r[r] && !issued_r[r] && (i_wake || backoff_r[r] <= BACKOFF_W'(1));
+      ready[r]       = valid_r[r] && !issued_r[r] && (i_wake || backoff_r[r] <= BACKOFF_W'(1));
       eligible[0][r] = ready[r] && ((depends_r[r] & valid_r) == '0);
       eligible[1][r] = ready[r] && ((depends_r[r] & valid_r & ~done_vec) == '0);
     end
@@ -220,10 +219,14 @@ module pt_replay_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_valid_r == (|ready_now));
   a_offer_oldest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue_valid_r |-> issue_idx_r == oldest_of(ready_now, older_r));
+      issue_valid_r |-> issue_idx_r == oldest_of(
+      ready_now, older_r
+  ));
   a_offer_need :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue_valid_r |-> issue_need_r == req_need(req_r[issue_idx_r]));
+      issue_valid_r |-> issue_need_r == req_need(
+      req_r[issue_idx_r]
+  ));
 
   // At most one issued entry per line
   for (genvar r = 0; r < REPLAY_DEPTH; r++) begin : g_check

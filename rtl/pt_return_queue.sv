@@ -75,7 +75,9 @@ module pt_return_queue
   assign reserved_kept   = reserved_r - RETURN_CNT_W'(dres_push);
 
   always_comb begin
-    unique case ({i_reserve, i_release})
+    unique case ({
+      i_reserve, i_release
+    })
       2'b10:   reserved_next = reserved_kept + RETURN_CNT_W'(LINE_SLOTS);
       2'b01:   reserved_next = reserved_kept - RETURN_CNT_W'(LINE_SLOTS);
       default: reserved_next = reserved_kept;
@@ -85,7 +87,7 @@ module pt_return_queue
   // Find the room of the next cycle for each combination of the late events (a reservation,
   // a release at P3, a pop toward the crossbar). A data half moves a reserved slot into the
   // queue and leaves the free count alone.
-  assign free_kept       = free - RETURN_CNT_W'(ret_push);
+  assign free_kept = free - RETURN_CNT_W'(ret_push);
 
   always_comb begin
     for (int c = 0; c < 8; c++) begin
@@ -97,7 +99,7 @@ module pt_return_queue
       {reserve, release_slots, popped} = 3'(c);
       avail = free_kept + RETURN_CNT_W'(popped) + (release_slots ? RETURN_CNT_W'(LINE_SLOTS) : '0);
       wanted = RETURN_CNT_W'(LINE_SLOTS) + (reserve ? RETURN_CNT_W'(LINE_SLOTS) : '0);
-      room_next[c]     = avail >= wanted;
+      room_next[c] = avail >= wanted;
       ret_room_next[c] = avail > wanted;
     end
   end
@@ -111,8 +113,8 @@ module pt_return_queue
       room_r     <= 1'b1;
       ret_room_r <= 1'b1;
     end else begin
-      head_r  <= head_r + PTR_W'(pop);
-      tail_r  <= tail_r + PTR_W'(dres_push) + PTR_W'(ret_push);
+      head_r     <= head_r + PTR_W'(pop);
+      tail_r     <= tail_r + PTR_W'(dres_push) + PTR_W'(ret_push);
       count_r    <= pop ? count_kept - 1'b1 : count_kept;
       reserved_r <= reserved_next;
       room_r     <= room_next[{i_reserve, i_release, pop}];

@@ -25,11 +25,11 @@ module pt_slice_arb
   input  retq_pass_t i_retq,
   /* verilator lint_on UNUSEDSIGNAL */
 
-  input  logic               i_probe_valid,
-  output logic               o_probe_ready,
-  input  pass_t              i_probe,
-  input  logic               i_probe_take,
-  input  logic [PROBE_W-1:0] i_probe_take_idx,
+  input  logic                i_probe_valid,
+  output logic                o_probe_ready,
+  input  pass_t               i_probe,
+  input  logic                i_probe_take,
+  input  logic  [PROBE_W-1:0] i_probe_take_idx,
 
   input  logic     i_wop_valid,
   output logic     o_wop_ready,
@@ -79,32 +79,32 @@ module pt_slice_arb
   localparam logic [NUM_SOURCES-1:0] HOLDERS = 8'b0001_1110;
   localparam int unsigned INIT_DRAIN = 3;
 
-  logic  [  NUM_BANKS-1:0][BUSY_W-1:0] bank_busy_r;
-  logic  [  NUM_BANKS-1:0]             bank_probe_r;
-  logic  [  NUM_BANKS-1:0][PROBE_W-1:0] bank_probe_idx_r;
-  logic  [     BUSY_W-1:0]             return_busy_r;
-  logic                                return_probe_r;
-  logic  [    PROBE_W-1:0]             return_probe_idx_r;
-  logic  [        SET_W:0]             init_count_r;
-  logic  [            1:0]             init_drain_r;
-  logic                                init_done_r;
-  logic                                init_active;
+  logic       [  NUM_BANKS-1:0][   BUSY_W-1:0] bank_busy_r;
+  logic       [  NUM_BANKS-1:0]                bank_probe_r;
+  logic       [  NUM_BANKS-1:0][  PROBE_W-1:0] bank_probe_idx_r;
+  logic       [     BUSY_W-1:0]                return_busy_r;
+  logic                                        return_probe_r;
+  logic       [    PROBE_W-1:0]                return_probe_idx_r;
+  logic       [        SET_W:0]                init_count_r;
+  logic       [            1:0]                init_drain_r;
+  logic                                        init_done_r;
+  logic                                        init_active;
 
-  pass_t      [NUM_SOURCES-1:0]                        cand;
-  logic       [NUM_SOURCES-1:0]                        cand_valid;
-  pass_need_t [NUM_SOURCES-1:0]                        need;
-  logic       [NUM_SOURCES-1:0]                        uses_bank;
-  logic       [NUM_SOURCES-1:0][             BUSY_W-1:0] busy_left;
-  logic       [NUM_SOURCES-1:0][          NUM_BANKS-1:0] bank_hit;
-  logic       [NUM_SOURCES-1:0]                        cand_free;
-  logic       [NUM_SOURCES-1:0]                        cand_ok;
-  logic       [NUM_SOURCES-1:0]                        set_in_flight;
-  logic       [NUM_SOURCES-1:0]                        cand_wait;
-  logic       [NUM_SOURCES-1:0]                        grant;
-  logic       [  NUM_BANKS-1:0]                        bank_take;
-  logic       [     BUSY_W-1:0]                        grant_busy_left;
-  logic                                                grant_return;
-  logic                                                grant_probe;
+  pass_t      [NUM_SOURCES-1:0]                cand;
+  logic       [NUM_SOURCES-1:0]                cand_valid;
+  pass_need_t [NUM_SOURCES-1:0]                need;
+  logic       [NUM_SOURCES-1:0]                uses_bank;
+  logic       [NUM_SOURCES-1:0][   BUSY_W-1:0] busy_left;
+  logic       [NUM_SOURCES-1:0][NUM_BANKS-1:0] bank_hit;
+  logic       [NUM_SOURCES-1:0]                cand_free;
+  logic       [NUM_SOURCES-1:0]                cand_ok;
+  logic       [NUM_SOURCES-1:0]                set_in_flight;
+  logic       [NUM_SOURCES-1:0]                cand_wait;
+  logic       [NUM_SOURCES-1:0]                grant;
+  logic       [  NUM_BANKS-1:0]                bank_take;
+  logic       [     BUSY_W-1:0]                grant_busy_left;
+  logic                                        grant_return;
+  logic                                        grant_probe;
 
   // Build a request pass
   function automatic pass_t req_pass(input line_req_t req, input logic from_replay,
@@ -129,7 +129,7 @@ module pt_slice_arb
   // Resources of each candidate. The replay queue registers those of its candidate.
   always_comb begin
     for (int s = 0; s < NUM_SOURCES; s++) begin
-      need[s] = (s == SRC_REPLAY) ? i_replay_need : pass_need(cand[s]);
+      need[s]      = (s == SRC_REPLAY) ? i_replay_need : pass_need(cand[s]);
       uses_bank[s] = need[s].busy != '0;
       busy_left[s] = need[s].busy - 1'b1;
       for (int b = 0; b < NUM_BANKS; b++) begin
@@ -244,8 +244,7 @@ module pt_slice_arb
     cand[SRC_RETQ].way = i_retq.way;
     cand[SRC_RETQ].dirty = i_retq.dirty;
     cand[SRC_RETQ].victim = i_retq.victim;
-    cand[SRC_RETQ].sct_set = (i_retq.kind == MOP_INSTALL) ? i_retq.victim.src_set :
-        i_retq.src_set;
+    cand[SRC_RETQ].sct_set = (i_retq.kind == MOP_INSTALL) ? i_retq.victim.src_set : i_retq.src_set;
     cand[SRC_RETQ].poison = i_retq.poison;
     cand[SRC_RETQ].wmask = '1;
     cand[SRC_RETQ].data = i_retq.data;
@@ -317,9 +316,9 @@ module pt_slice_arb
     o_return_reserve = 1'b0;
     o_wack_reserve   = 1'b0;
     for (int s = 0; s < NUM_SOURCES; s++) begin
-      grant_return     |= grant[s] && need[s].reads;
+      grant_return |= grant[s] && need[s].reads;
       o_return_reserve |= grant[s] && need[s].slots;
-      o_wack_reserve   |= grant[s] && need[s].wack;
+      o_wack_reserve |= grant[s] && need[s].wack;
     end
   end
 
@@ -435,7 +434,9 @@ module pt_slice_arb
   // The replay candidate's registered resources are those of its pass
   a_replay_need :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_replay_valid |-> i_replay_need == pass_need(cand[SRC_REPLAY]));
+      i_replay_valid |-> i_replay_need == pass_need(
+      cand[SRC_REPLAY]
+  ));
 
   // An invalidation is taken at once, which closes its race with installs
   a_inval_at_once :

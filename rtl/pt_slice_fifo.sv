@@ -35,7 +35,7 @@ module pt_slice_fifo #(
   logic [CNT_W-1:0]            free;
   logic [CNT_W-1:0]            count_kept;
   logic [CNT_W-1:0]            reserved_next;
-  logic [             15:0]    room_next;
+  logic [     15:0]            room_next;
   logic                        pop;
 
   assign pop  = o_valid && i_ready;
@@ -59,7 +59,9 @@ module pt_slice_fifo #(
   assign count_kept = count_r + CNT_W'(i_push);
 
   always_comb begin
-    unique case ({i_reserve, i_release})
+    unique case ({
+      i_reserve, i_release
+    })
       2'b10:   reserved_next = reserved_r + 1'b1;
       2'b01:   reserved_next = reserved_r - 1'b1;
       default: reserved_next = reserved_r;
@@ -74,8 +76,8 @@ module pt_slice_fifo #(
       reserved_r <= '0;
       room_r     <= 1'b1;
     end else begin
-      head_r  <= head_r + PTR_W'(pop);
-      tail_r  <= tail_r + PTR_W'(i_push);
+      head_r     <= head_r + PTR_W'(pop);
+      tail_r     <= tail_r + PTR_W'(i_push);
       count_r    <= pop ? count_kept - 1'b1 : count_kept;
       reserved_r <= reserved_next;
       room_r     <= room_next[{i_reserve, i_push, i_release, pop}];
@@ -105,8 +107,7 @@ module pt_slice_fifo #(
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r + reserved_r <= CNT_W'(DEPTH));
   a_room_exact :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      room_r == (free != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) room_r == (free != '0));
   a_reserve_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reserve |-> room_r);
   a_release_reserved :

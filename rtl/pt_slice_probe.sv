@@ -51,36 +51,36 @@ module pt_slice_probe
     line_data_t       data;
   } probe_req_t;
 
-  logic       [PROBE_DEPTH-1:0]             valid_r;
-  logic       [PROBE_DEPTH-1:0]             hit_r;
-  probe_req_t [PROBE_DEPTH-1:0]             req_r;
-  set_t       [PROBE_DEPTH-1:0][SCT_K-1:0]  dest_r;
-  logic       [PROBE_DEPTH-1:0][CNT_BITS-1:0]  count_r;
-  logic       [PROBE_DEPTH-1:0][CNT_BITS-1:0]  next_r;
-  logic       [PROBE_DEPTH-1:0][CNT_BITS-1:0]  flight_r;
+  logic       [PROBE_DEPTH-1:0]               valid_r;
+  logic       [PROBE_DEPTH-1:0]               hit_r;
+  probe_req_t [PROBE_DEPTH-1:0]               req_r;
+  set_t       [PROBE_DEPTH-1:0][   SCT_K-1:0] dest_r;
+  logic       [PROBE_DEPTH-1:0][CNT_BITS-1:0] count_r;
+  logic       [PROBE_DEPTH-1:0][CNT_BITS-1:0] next_r;
+  logic       [PROBE_DEPTH-1:0][CNT_BITS-1:0] flight_r;
   // older_r[e] is set when entry e is older than the other entry
-  logic       [PROBE_DEPTH-1:0]             older_r;
-  logic                                     offer_valid_r;
-  logic       [    PROBE_W-1:0]             offer_idx_r;
-  set_t                                     offer_set_r;
-  logic                                     offer_first_r;
-  logic                                     offer_last_r;
+  logic       [PROBE_DEPTH-1:0]               older_r;
+  logic                                       offer_valid_r;
+  logic       [    PROBE_W-1:0]               offer_idx_r;
+  set_t                                       offer_set_r;
+  logic                                       offer_first_r;
+  logic                                       offer_last_r;
   // Next offer when the current one is left (0) or taken (1)
-  logic       [            1:0]             cand_valid;
-  logic       [            1:0][PROBE_W-1:0] cand_idx;
-  set_t       [            1:0]             cand_set;
-  logic       [            1:0]             cand_first;
-  logic       [            1:0]             cand_last;
-  logic                                     direct;
-  logic                                     direct_issue;
-  pass_t                                    queue_pass;
-  pass_t                                    direct_pass;
-  logic       [PROBE_DEPTH-1:0]             finish;
-  logic       [    PROBE_W-1:0]             free_idx;
-  logic                                     free_any;
-  set_t       [      SCT_K-1:0]             push_dest;
-  logic       [      CNT_BITS-1:0]             push_count;
-  set_t                                     first_dest;
+  logic       [            1:0]               cand_valid;
+  logic       [            1:0][ PROBE_W-1:0] cand_idx;
+  set_t       [            1:0]               cand_set;
+  logic       [            1:0]               cand_first;
+  logic       [            1:0]               cand_last;
+  logic                                       direct;
+  logic                                       direct_issue;
+  pass_t                                      queue_pass;
+  pass_t                                      direct_pass;
+  logic       [PROBE_DEPTH-1:0]               finish;
+  logic       [    PROBE_W-1:0]               free_idx;
+  logic                                       free_any;
+  set_t       [      SCT_K-1:0]               push_dest;
+  logic       [   CNT_BITS-1:0]               push_count;
+  set_t                                       first_dest;
 
   // Destinations of the valid pointers, packed in slot order
   always_comb begin
@@ -89,7 +89,7 @@ module pt_slice_probe
     for (int k = 0; k < SCT_K; k++) begin
       if (i_push_row[k].valid) begin
         push_dest[push_count[SLOT_W-1:0]] = i_push_row[k].dest;
-        push_count = push_count + 1'b1;
+        push_count                        = push_count + 1'b1;
       end
     end
   end
@@ -118,7 +118,7 @@ module pt_slice_probe
 
   // Pick the older of the entries with probes left to issue
   function automatic logic [PROBE_W-1:0] older_of(input logic [PROBE_DEPTH-1:0] waiting,
-                                                 input logic [PROBE_DEPTH-1:0] older);
+                                                  input logic [PROBE_DEPTH-1:0] older);
     logic [PROBE_W-1:0] idx;
     idx = '0;
     for (int e = PROBE_DEPTH - 1; e >= 0; e--) begin
@@ -136,8 +136,8 @@ module pt_slice_probe
   always_comb begin
     for (int c = 0; c < 2; c++) begin
       logic [PROBE_DEPTH-1:0] left;
-      logic [   PROBE_W-1:0] idx;
-      logic [  CNT_BITS-1:0] next;
+      logic [    PROBE_W-1:0] idx;
+      logic [   CNT_BITS-1:0] next;
       for (int e = 0; e < PROBE_DEPTH; e++) begin
         logic taken;
         taken = (c == 1) && offer_valid_r && offer_idx_r == PROBE_W'(e);
@@ -206,21 +206,21 @@ module pt_slice_probe
   end
 
   always_comb begin
-    direct_pass            = '0;
-    direct_pass.kind       = PASS_PROBE;
-    direct_pass.set        = first_dest;
-    direct_pass.sct_set    = first_dest;
-    direct_pass.addr       = i_push_pass.addr;
-    direct_pass.req_kind   = i_push_pass.req_kind;
-    direct_pass.part       = i_push_pass.part;
-    direct_pass.port       = i_push_pass.port;
-    direct_pass.tag        = i_push_pass.tag;
-    direct_pass.mshr       = i_push_mshr;
-    direct_pass.probe_idx  = free_idx;
+    direct_pass             = '0;
+    direct_pass.kind        = PASS_PROBE;
+    direct_pass.set         = first_dest;
+    direct_pass.sct_set     = first_dest;
+    direct_pass.addr        = i_push_pass.addr;
+    direct_pass.req_kind    = i_push_pass.req_kind;
+    direct_pass.part        = i_push_pass.part;
+    direct_pass.port        = i_push_pass.port;
+    direct_pass.tag         = i_push_pass.tag;
+    direct_pass.mshr        = i_push_mshr;
+    direct_pass.probe_idx   = free_idx;
     direct_pass.probe_first = 1'b1;
-    direct_pass.probe_last = push_count == CNT_BITS'(1);
-    direct_pass.wmask      = i_push_pass.wmask;
-    direct_pass.data       = i_push_pass.data;
+    direct_pass.probe_last  = push_count == CNT_BITS'(1);
+    direct_pass.wmask       = i_push_pass.wmask;
+    direct_pass.data        = i_push_pass.data;
   end
 
   // An entry is done when its request was served or every probe was issued, and no probe of
@@ -229,8 +229,8 @@ module pt_slice_probe
     for (int e = 0; e < PROBE_DEPTH; e++) begin
       logic issue;
       logic done;
-      issue     = i_ready && offer_valid_r && offer_idx_r == PROBE_W'(e);
-      done      = i_done && i_done_idx == PROBE_W'(e);
+      issue = i_ready && offer_valid_r && offer_idx_r == PROBE_W'(e);
+      done = i_done && i_done_idx == PROBE_W'(e);
       finish[e] = valid_r[e] && !issue && (hit_r[e] || (done && i_served) ||
                                           next_r[e] == count_r[e]) &&
           (flight_r[e] == CNT_BITS'(done));
@@ -264,8 +264,8 @@ module pt_slice_probe
         next_r[free_idx]   <= CNT_BITS'(direct_issue);
         flight_r[free_idx] <= CNT_BITS'(direct_issue);
         // The new entry is younger than every entry already valid
-        older_r           <= valid_r & ~finish;
-        older_r[free_idx] <= 1'b0;
+        older_r            <= valid_r & ~finish;
+        older_r[free_idx]  <= 1'b0;
       end
     end
   end
@@ -288,7 +288,7 @@ module pt_slice_probe
   assign o_hit       = hit_r;
   assign o_push_take = i_push;
   assign o_push_idx  = free_idx;
-  assign o_empty = valid_r == '0;
+  assign o_empty     = valid_r == '0;
 
 `ifndef SYNTHESIS
   // The offer is the next probe of the oldest entry with probes left
