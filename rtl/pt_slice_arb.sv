@@ -369,12 +369,13 @@ module pt_slice_arb
   end
 
 `ifndef SYNTHESIS
-  // One grant a cycle, whose pass goes to P1
+  // One grant a cycle, whose pass goes to P1. The pass is compared with its unknown bits,
+  // because a select pass carries no data.
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
   for (genvar g = 0; g < NUM_SOURCES; g++) begin : g_grant_check
     a_granted_pass :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) grant[g] |-> o_pass == cand[g]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) grant[g] |-> o_pass === cand[g]);
   end
 
   // Request held until taken
