@@ -119,7 +119,7 @@ WBB room         walker invalidations with write-back                  at P3
 
 A data command leaves exactly four cycles after its grant, so the bank and read-return counters run from P0. A read probe may take the bank or the read return held by an earlier probe of its own request.
 
-The grant is the only late signal of P0, and the arbiter keeps everything around it registered or selected by it:
+The grant is settled late in P0, so the units around the arbiter take it, and the outcome of P3, only as selects:
 
 - The replay queue and the probe queue present their candidates from flops. Each queue chooses its next offer one cycle ahead from its next state, once for every combination of the events that arrive late in that cycle, and those events only select among the results. For the replay queue these events are the grant of the current offer and the completion of an entry at P3, which frees the entries of its line; for the probe queue they are the grant alone. The replay queue also registers the resources of its offer. An offer is therefore the entry that the queue's rule picks from its current state, with no added cycle, and assertions compare it with that pick every cycle.
 - The first probe of a home miss is still offered straight from its P3 cycle. Its pass is taken whenever the probe queue has no offer of its own, so only its valid bit depends on the P3 decision.
