@@ -164,6 +164,24 @@ Commands from P3 (``mshr_cmd_t``):
 
 An entry is read-mergeable while it waits for its fill and has a free target slot, and write-mergeable while it waits for its fill. After the last fill beat it takes no merges; matching requests replay until the entry is freed, after which they find the installed line.
 
+The file registers every command and every pass outcome, and the entries apply them one cycle after P3, so the P3 decision only loads a few registers. The outputs show each registered command as if it had been applied at P3, so P1 and P3 see the same view as with no register:
+
+======================================  ====================================================
+Registered command or outcome           Shown in the cycle after P3
+======================================  ====================================================
+``MCMD_ALLOC``                          the entry's bit set in ``o_valid`` and ``o_busy``,
+                                        and its line in ``o_addr``
+``MCMD_PROBE_HIT``                      the entry's bit cleared in ``o_valid``
+``MCMD_MERGE_RD``, ``MCMD_MERGE_WR``    the entry's bit of the same kind cleared in
+                                        ``o_rd_mergeable`` or ``o_wr_mergeable``
+``MRES_SELECTED``                       the entry's bit set in ``o_resv_valid``, and in
+                                        ``o_victim_valid`` with a victim
+======================================  ====================================================
+
+The addresses behind these bits are written at P3 and need no decision: the entry offered for allocation takes the line of every P3 command, and an entry waiting for its select takes the way and victim of every pass outcome that names it. Because a merge reaches its entry a cycle late, an entry clears its mergeable bits one cycle before its line can complete, in the cycle before it sees the fill beat that completes the memory data or a forwarded half. A merge decided in the last mergeable cycle arrives together with that beat or half and is applied with it. Merges into one entry are at least three cycles apart, because the compare with older passes replays a request behind a pass to its line in P2 or P3.
+
+Memory reads are issued in two registered stages, a round-robin pick among the entries that wait and then the read register. A picked read still belongs to its entry, so a forward or a probe hit can cancel it. The read of an allocation, or of a probe miss that releases a held read, goes from the command register straight into the read register when no picked read waits, so ``o_mrd_valid`` rises two cycles after the P3 of a miss. An entry learns that its pass or write-back was taken one cycle after the pick, and is left out of the pick in that cycle.
+
 Flow of an allocating entry:
 
 #. Issue ``mem_rd_t`` unless the write covers the whole line.

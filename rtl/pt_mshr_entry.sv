@@ -14,7 +14,6 @@ module pt_mshr_entry
   input logic         i_probe_hit,
   input logic         i_probe_miss,
   input logic         i_fwd_cmd,
-  input line_addr_t   i_cmd_addr,
   input part_t        i_cmd_part,
   input mshr_target_t i_cmd_target,
   input logic         i_cmd_write,
@@ -24,11 +23,15 @@ module pt_mshr_entry
   input logic         i_cmd_probing,
   input logic         i_cmd_read_now,
 
-  // Write merges held off in the next cycle for the whole file
-  input logic i_wr_block,
+  // Offered for allocation: take the line of the command in P3
+  input logic       i_offer,
+  input line_addr_t i_offer_addr,
 
-  // Memory read and fill beats
+  // Memory read and fill beats, and the beat or forwarded half due in the next cycle
   input logic i_mrd_taken,
+  input logic i_fill_next,
+  input logic i_fill_next_beat,
+  input logic i_fwd_next,
   input logic i_fill,
   input logic i_fill_beat,
   input logic i_fill_err,
@@ -38,12 +41,14 @@ module pt_mshr_entry
   input logic i_fwd_half_sel,
   input logic i_fwd_dirty,
 
-  // Passes, their outcomes and the write-back
+  // Passes, their outcomes and the write-back. An outcome arrives a cycle after P3, and the
+  // way and victim of a select at P3.
   input logic         i_pass_taken,
   input logic         i_mres,
   input mres_kind_e   i_mres_kind,
-  input way_t         i_mres_way,
   input logic         i_mres_victim_valid,
+  input logic         i_mres_now,
+  input way_t         i_mres_way,
   input line_addr_t   i_mres_victim_addr,
   input victim_info_t i_mres_victim,
   input logic         i_wb_done,
@@ -55,6 +60,7 @@ module pt_mshr_entry
   // Registered view
   output logic         o_valid,
   output logic         o_busy,
+  output logic         o_read_held,
   output logic         o_rd_mergeable,
   output logic         o_wr_mergeable,
   output line_addr_t   o_addr,
@@ -160,6 +166,8 @@ module pt_mshr_entry
   logic                            wr_mergeable_nxt;
   logic                            alloc_fill;
   logic                            merge_room;
+  logic                            closing;
+  logic                            read_first;
   logic                            pass_req_r;
   logic                            wb_req_r;
   logic                            ans_req_r;
@@ -170,7 +178,7 @@ module pt_mshr_entry
   assign read_done = i_fill && beats_r[~i_fill_beat];
   assign read_out_nxt = (read_out_r && !read_done) || i_mrd_taken;
   assign mrd_pending_nxt = (mrd_pending_r && !i_mrd_taken && !i_fwd_cmd && !i_probe_hit) ||
-      (i_probe_miss && read_held_r && !fwd_r && !i_fwd_cmd);
+      (i_probe_miss && read_held_r && !fwd_r && !i_fwd_cmd && !i_mrd_taken);
   assign read_held_nxt = read_held_r && !i_probe_miss && !i_probe_hit && !i_fwd_cmd;
 
   always_comb begin
@@ -243,6 +251,7 @@ module pt_mshr_entry
   end
 
   assign alloc_fill = !i_cmd_mem_err && !(i_cmd_write && (i_cmd_noalloc || i_cmd_full));
+  assign read_first = alloc_fill && (!i_cmd_probing || i_cmd_read_now);
 
   // Step an entry that waits for its line, leaving out the P3 command
   always_comb begin
@@ -367,19 +376,22 @@ module pt_mshr_entry
   assign wb_req_nxt = i_alloc ? (alloc_state == ST_WB) :
       (((quiet_step == ST_WB) && !i_fwd_cmd) || (fill_done_now && line_error && i_merge_wr));
 
-  // Find the mergeable bits with the P3 command last, because it arrives late in the cycle.
-  // An entry is mergeable while it waits for its line. A write merge is refused in the cycle
-  // after a write to the same entry, whose row the fill buffer is still writing.
+  // Find the mergeable bits. An entry is mergeable while it waits for its line. A merge
+  // decided at P3 reaches the entry a cycle later, so the bits drop a cycle before the line
+  // can complete: when the beat that completes the memory data, or a forwarded half, arrives
+  // in the next cycle. A write merge is refused in the cycle after a write to the same entry,
+  // whose row the fill buffer is still writing.
   assign merge_room = i_merge_rd ? (tcount_r < tcount_t'(MSHR_TARGETS - 1)) :
                                    (tcount_r < tcount_t'(MSHR_TARGETS));
+  assign closing = (i_fill_next && beats_nxt[~i_fill_next_beat]) || i_fwd_next;
 
   always_comb begin
     if (i_alloc) begin
       rd_mergeable_nxt = alloc_fill && !i_cmd_probing;
-      wr_mergeable_nxt = alloc_fill && !i_cmd_probing && !i_cmd_write && !i_wr_block;
+      wr_mergeable_nxt = alloc_fill && !i_cmd_probing && !i_cmd_write;
     end else begin
-      rd_mergeable_nxt = fill_nxt && need_data_r && merge_room;
-      wr_mergeable_nxt = fill_nxt && need_data_r && !i_merge_wr && !i_fwd_half && !i_wr_block;
+      rd_mergeable_nxt = fill_nxt && need_data_r && merge_room && !closing;
+      wr_mergeable_nxt = fill_nxt && need_data_r && !i_merge_wr && !i_fwd_half && !closing;
     end
   end
 
@@ -444,9 +456,9 @@ module pt_mshr_entry
         need_data_r   <= alloc_fill;
         fill_err_r    <= 1'b0;
         beat_err_r    <= 1'b0;
-        mrd_pending_r <= alloc_fill && (!i_cmd_probing || i_cmd_read_now);
+        mrd_pending_r <= read_first && !i_mrd_taken;
         read_held_r   <= alloc_fill && i_cmd_probing && !i_cmd_read_now;
-        read_out_r    <= 1'b0;
+        read_out_r    <= i_mrd_taken;
         beats_r       <= '0;
         fwd_r         <= 1'b0;
         fwd_halves_r  <= '0;
@@ -472,8 +484,10 @@ module pt_mshr_entry
 
   // Hold the line, targets and reservation
   always_ff @(posedge i_clk) begin
+    if (i_offer) begin
+      addr_r <= i_offer_addr;
+    end
     if (i_alloc) begin
-      addr_r <= i_cmd_addr;
       part_r <= i_cmd_part;
     end
     if (i_alloc && !i_cmd_write) begin
@@ -481,7 +495,7 @@ module pt_mshr_entry
     end else if (i_merge_rd) begin
       targets_r[tcount_r[TARGET_W-1:0]] <= i_cmd_target;
     end
-    if (i_mres && (state_r == ST_SELECT_WAIT)) begin
+    if (i_mres_now && (state_r == ST_SELECT_WAIT)) begin
       resv_way_r    <= i_mres_way;
       victim_addr_r <= i_mres_victim_addr;
       victim_r      <= i_mres_victim;
@@ -490,6 +504,7 @@ module pt_mshr_entry
 
   assign o_valid        = valid_r;
   assign o_busy         = busy_r;
+  assign o_read_held    = read_held_r && !fwd_r;
   assign o_rd_mergeable = rd_mergeable_r;
   assign o_wr_mergeable = wr_mergeable_r;
   assign o_addr         = addr_r;
@@ -518,9 +533,13 @@ module pt_mshr_entry
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> state_r == ST_FREE);
   a_merge_rd_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_merge_rd |-> rd_mergeable_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_merge_rd |-> $past(rd_mergeable_r) && (state_r == ST_FILL) && need_data_r);
   a_merge_wr_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_merge_wr |-> wr_mergeable_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_merge_wr |-> $past(wr_mergeable_r) && (state_r == ST_FILL) && need_data_r);
+  a_offer_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_offer |-> !busy_r);
   a_targets_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tcount_r <= tcount_t'(MSHR_TARGETS));
   a_fill_waited :
@@ -546,10 +565,14 @@ module pt_mshr_entry
   a_mres_waited :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_mres |-> state_r inside {ST_SELECT_WAIT, ST_INSTALL_WAIT});
+  a_mres_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mres_now |=> i_mres);
   a_pass_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pass_taken |-> o_pass_req || o_wb_req);
   a_mrd_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mrd_taken |-> mrd_pending_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_mrd_taken |-> mrd_pending_r || (i_alloc && read_first) ||
+                      (i_probe_miss && read_held_r && !fwd_r));
   a_wb_waited :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_done |-> state_r == ST_WB_WAIT);
   a_ans_requested :

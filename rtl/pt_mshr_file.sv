@@ -87,21 +87,45 @@ module pt_mshr_file
   logic         [    NUM_MSHR-1:0]                   probe_miss_vec;
   logic         [    NUM_MSHR-1:0]                   fwd_cmd_vec;
   mshr_target_t                                      cmd_target;
+  logic                                              cmd_alloc_read;
+
+  // Command register
+  logic                                              alloc_q;
+  logic                                              merge_rd_q;
+  logic                                              merge_wr_q;
+  logic                                              probe_hit_q;
+  logic                                              probe_miss_q;
+  logic                                              fwd_cmd_q;
+  logic         [    NUM_MSHR-1:0]                   cmd_sel_q;
+  mshr_idx_t                                         cmd_idx_q;
+  line_addr_t                                        cmd_addr_q;
+  part_t                                             cmd_part_q;
+  mshr_target_t                                      cmd_target_q;
+  logic                                              cmd_write_q;
+  logic                                              cmd_full_q;
+  logic                                              cmd_noalloc_q;
+  logic                                              cmd_mem_err_q;
+  logic                                              cmd_probing_q;
+  logic                                              cmd_read_now_q;
+  logic                                              cmd_alloc_read_q;
 
   // Forward window
   logic         [ FWD_COUNT_W-1:0]                   fwd_expect_r;
   logic         [ FWD_COUNT_W-1:0]                   fwd_expect_nxt;
   logic                                              fwd_block_nxt;
   logic                                              wr_block_nxt;
+  logic                                              wr_block_r;
   logic         [    NUM_MSHR-1:0]                   fwd_half_vec;
-  logic                                              fwd_valid_q;
-  logic         [    NUM_MSHR-1:0]                   fwd_sel_q;
-  logic                                              fwd_half_q;
-  logic                                              fwd_dirty_q;
+  logic         [    NUM_MSHR-1:0]                   fwd_high_q;
+  logic         [    NUM_MSHR-1:0]                   fwd_dirty_q;
 
   // Entry outputs
   logic         [    NUM_MSHR-1:0]                   valid;
   logic         [    NUM_MSHR-1:0]                   busy;
+  logic         [    NUM_MSHR-1:0]                   busy_view;
+  logic         [    NUM_MSHR-1:0]                   read_held;
+  logic         [    NUM_MSHR-1:0]                   rd_mergeable;
+  logic         [    NUM_MSHR-1:0]                   wr_mergeable;
   part_t        [    NUM_MSHR-1:0]                   part;
   victim_info_t [    NUM_MSHR-1:0]                   victim;
   logic         [    NUM_MSHR-1:0]                   mrd_req;
@@ -119,11 +143,20 @@ module pt_mshr_file
 
   // Per-entry events
   logic                                              fill_valid_q;
-  logic         [    NUM_MSHR-1:0]                   fill_sel_q;
-  logic                                              fill_beat_q;
-  logic                                              fill_err_q;
+  logic         [    NUM_MSHR-1:0]                   fill_high_q;
+  logic         [    NUM_MSHR-1:0]                   fill_err_q;
   logic         [    NUM_MSHR-1:0]                   fill_vec;
+  logic         [    NUM_MSHR-1:0]                   fill_next_vec;
+  logic         [    NUM_MSHR-1:0]                   fwd_next_vec;
   logic         [    NUM_MSHR-1:0]                   mres_vec;
+  logic         [    NUM_MSHR-1:0]                   mres_now_vec;
+  logic                                              mres_valid_q;
+  mres_kind_e                                        mres_kind_q;
+  logic                                              mres_victim_valid_q;
+  logic         [    NUM_MSHR-1:0]                   mres_sel_q;
+  logic         [    NUM_MSHR-1:0]                   selected_vec;
+  logic         [    NUM_MSHR-1:0]                   resv_valid;
+  logic         [    NUM_MSHR-1:0]                   victim_valid;
   logic         [    NUM_MSHR-1:0]                   mrd_taken_vec;
   logic         [    NUM_MSHR-1:0]                   pass_taken_vec;
   logic         [    NUM_MSHR-1:0]                   wb_done_vec;
@@ -139,12 +172,21 @@ module pt_mshr_file
   logic                                              free_any_excl;
   logic                                              alloc_ready_r;
   mshr_idx_t                                         alloc_idx_r;
+  logic                                              offer_any_r;
+  logic         [    NUM_MSHR-1:0]                   offer;
 
   // Memory read issue
   logic         [    NUM_MSHR-1:0]                   mrd_grant;
   mshr_idx_t                                         mrd_grant_idx;
   logic                                              mrd_any;
   logic                                              mrd_load;
+  logic         [    NUM_MSHR-1:0]                   pick_sel_r;
+  logic                                              pick_live;
+  mshr_idx_t                                         pick_idx_r;
+  logic                                              pick_load;
+  logic                                              pick_to_mrd;
+  logic                                              bypass_want;
+  logic                                              bypass;
   line_addr_t                                        mrd_addr;
   logic                                              mrd_valid_r;
   mem_rd_t                                           mrd_r;
@@ -166,6 +208,7 @@ module pt_mshr_file
   logic                                              wb_open;
   logic         [    NUM_MSHR-1:0]                   reader_req;
   logic         [    NUM_MSHR-1:0]                   reader_grant;
+  logic         [    NUM_MSHR-1:0]                   taken_q;
   mshr_idx_t                                         reader_grant_idx;
   logic                                              reader_any;
   logic                                              reader_load;
@@ -234,74 +277,130 @@ module pt_mshr_file
   assign cmd_alloc    = i_cmd_valid && (i_cmd.cmd == MCMD_ALLOC) && !(i_cmd.mem_err && cmd_write);
   assign cmd_merge_rd = i_cmd_valid && (i_cmd.cmd == MCMD_MERGE_RD);
   assign cmd_merge_wr = i_cmd_valid && (i_cmd.cmd == MCMD_MERGE_WR);
+  assign cmd_probe_hit = i_cmd_valid && (i_cmd.cmd == MCMD_PROBE_HIT);
+  assign cmd_probe_miss = i_cmd_valid && (i_cmd.cmd == MCMD_PROBE_MISS);
+  assign cmd_fwd = i_cmd_valid && (i_cmd.cmd == MCMD_FWD);
   assign cmd_sel      = index_onehot(i_cmd.idx);
-  assign alloc_vec    = cmd_alloc ? cmd_sel : '0;
-  assign merge_rd_vec = cmd_merge_rd ? cmd_sel : '0;
-  assign merge_wr_vec = cmd_merge_wr ? cmd_sel : '0;
   assign cmd_target   = '{port: i_cmd.port, slot: i_cmd.tag};
+  assign cmd_alloc_read = !i_cmd.mem_err && !(cmd_write && (i_cmd.noalloc || cmd_full)) &&
+      (!i_cmd.probing || i_cmd.read_now);
 
-  // Decode fills, forwarded halves and pass outcomes
-  assign fill_vec     = fill_valid_q ? fill_sel_q : '0;
-  assign fwd_half_vec = fwd_valid_q ? fwd_sel_q : '0;
-  assign mres_vec     = i_mres_valid ? index_onehot(i_mres.idx) : '0;
-
-  // Register fill beats for the entries. The fill buffer stores a beat's data in the cycle the
-  // entries see it, so no entry can use a line before its data is stored.
+  // Register the command for the entries, which apply it a cycle after P3. Only the valid bits
+  // and the entry select depend on the P3 decision.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fill_valid_q <= 1'b0;
+      alloc_q      <= 1'b0;
+      merge_rd_q   <= 1'b0;
+      merge_wr_q   <= 1'b0;
+      probe_hit_q  <= 1'b0;
+      probe_miss_q <= 1'b0;
+      fwd_cmd_q    <= 1'b0;
     end else begin
-      fill_valid_q <= i_fill_valid;
+      alloc_q      <= cmd_alloc;
+      merge_rd_q   <= cmd_merge_rd;
+      merge_wr_q   <= cmd_merge_wr;
+      probe_hit_q  <= cmd_probe_hit;
+      probe_miss_q <= cmd_probe_miss;
+      fwd_cmd_q    <= cmd_fwd;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_fill_valid) begin
-      fill_sel_q  <= index_onehot(i_fill.idx);
-      fill_beat_q <= i_fill.beat;
-      fill_err_q  <= i_fill.err;
+    cmd_sel_q        <= cmd_sel;
+    cmd_idx_q        <= i_cmd.idx;
+    cmd_addr_q       <= i_cmd.addr;
+    cmd_part_q       <= i_cmd.part;
+    cmd_target_q     <= cmd_target;
+    cmd_write_q      <= cmd_write;
+    cmd_full_q       <= cmd_full;
+    cmd_noalloc_q    <= i_cmd.noalloc;
+    cmd_mem_err_q    <= i_cmd.mem_err;
+    cmd_probing_q    <= i_cmd.probing;
+    cmd_read_now_q   <= i_cmd.read_now;
+    cmd_alloc_read_q <= cmd_alloc_read;
+  end
+
+  assign alloc_vec      = alloc_q ? cmd_sel_q : '0;
+  assign merge_rd_vec   = merge_rd_q ? cmd_sel_q : '0;
+  assign merge_wr_vec   = merge_wr_q ? cmd_sel_q : '0;
+  assign probe_hit_vec  = probe_hit_q ? cmd_sel_q : '0;
+  assign probe_miss_vec = probe_miss_q ? cmd_sel_q : '0;
+  assign fwd_cmd_vec    = fwd_cmd_q ? cmd_sel_q : '0;
+
+  // Decode fills, forwarded halves and pass outcomes
+  assign mres_now_vec = i_mres_valid ? index_onehot(i_mres.idx) : '0;
+
+  // Register pass outcomes for the entries, as commands. The way and victim of a select are
+  // taken at P3 under the entry's own index, and only the outcome waits a cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mres_valid_q <= 1'b0;
+    end else begin
+      mres_valid_q <= i_mres_valid;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mres_kind_q         <= i_mres.kind;
+    mres_victim_valid_q <= i_mres.victim_valid;
+    mres_sel_q          <= mres_now_vec;
+  end
+
+  assign mres_vec     = mres_valid_q ? mres_sel_q : '0;
+  assign selected_vec = (mres_valid_q && (mres_kind_q == MRES_SELECTED)) ? mres_sel_q : '0;
+
+  // Register fill beats for the entries, decoded so that every entry has flops of its own.
+  // The fill buffer stores a beat's data in the cycle the entries see it, so no entry can use
+  // a line before its data is stored.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_valid_q <= 1'b0;
+      fill_vec     <= '0;
+    end else begin
+      fill_valid_q <= i_fill_valid;
+      fill_vec     <= fill_next_vec;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    fill_high_q <= i_fill.beat ? fill_next_vec : '0;
+    fill_err_q  <= i_fill.err ? fill_next_vec : '0;
   end
 
   // Register forwarded halves for the entries, as fill beats
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fwd_valid_q <= 1'b0;
+      fwd_half_vec <= '0;
     end else begin
-      fwd_valid_q <= i_fwd_valid;
+      fwd_half_vec <= fwd_next_vec;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_fwd_valid) begin
-      fwd_sel_q   <= index_onehot(i_fwd.idx);
-      fwd_half_q  <= i_fwd.half;
-      fwd_dirty_q <= i_fwd.dirty;
-    end
+    fwd_high_q  <= i_fwd.half ? fwd_next_vec : '0;
+    fwd_dirty_q <= i_fwd.dirty ? fwd_next_vec : '0;
   end
 
-  // Decode probe results and forwards
-  assign cmd_probe_hit = i_cmd_valid && (i_cmd.cmd == MCMD_PROBE_HIT);
-  assign cmd_probe_miss = i_cmd_valid && (i_cmd.cmd == MCMD_PROBE_MISS);
-  assign cmd_fwd = i_cmd_valid && (i_cmd.cmd == MCMD_FWD);
-  assign probe_hit_vec = cmd_probe_hit ? cmd_sel : '0;
-  assign probe_miss_vec = cmd_probe_miss ? cmd_sel : '0;
-  assign fwd_cmd_vec = cmd_fwd ? cmd_sel : '0;
+  // Find the fill beats and forwarded halves that reach the entries in the next cycle
+  assign fill_next_vec = i_fill_valid ? index_onehot(i_fill.idx) : '0;
+  assign fwd_next_vec  = i_fwd_valid ? index_onehot(i_fwd.idx) : '0;
 
   // Count the forwarded halves still due. While any is due, and in the cycle after the last,
   // new allocations and write merges are refused, so P3 writes and forwarded halves never
   // meet in the fill buffer. A write merge is also refused for a cycle when a line read
   // waited for the fill buffer's port, which the merge's read-modify-write takes.
-  assign fwd_expect_nxt = fwd_expect_r + (cmd_fwd ? FWD_COUNT_W'(2) : '0) -
-      (i_fwd_valid ? FWD_COUNT_W'(1) : '0);
+  assign fwd_expect_nxt = (fwd_expect_r - (i_fwd_valid ? FWD_COUNT_W'(1) : '0)) +
+      (cmd_fwd ? FWD_COUNT_W'(2) : '0);
   assign fwd_block_nxt = cmd_fwd || (fwd_expect_r != '0);
   assign wr_block_nxt = fwd_block_nxt || rd_starved;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fwd_expect_r <= '0;
+      wr_block_r   <= 1'b0;
     end else begin
       fwd_expect_r <= fwd_expect_nxt;
+      wr_block_r   <= wr_block_nxt;
     end
   end
 
@@ -316,28 +415,32 @@ module pt_mshr_file
       .i_probe_hit        (probe_hit_vec[e]),
       .i_probe_miss       (probe_miss_vec[e]),
       .i_fwd_cmd          (fwd_cmd_vec[e]),
-      .i_cmd_addr         (i_cmd.addr),
-      .i_cmd_part         (i_cmd.part),
-      .i_cmd_target       (cmd_target),
-      .i_cmd_write        (cmd_write),
-      .i_cmd_full         (cmd_full),
-      .i_cmd_noalloc      (i_cmd.noalloc),
-      .i_cmd_mem_err      (i_cmd.mem_err),
-      .i_cmd_probing      (i_cmd.probing),
-      .i_cmd_read_now     (i_cmd.read_now),
-      .i_wr_block         (wr_block_nxt),
+      .i_cmd_part         (cmd_part_q),
+      .i_cmd_target       (cmd_target_q),
+      .i_cmd_write        (cmd_write_q),
+      .i_cmd_full         (cmd_full_q),
+      .i_cmd_noalloc      (cmd_noalloc_q),
+      .i_cmd_mem_err      (cmd_mem_err_q),
+      .i_cmd_probing      (cmd_probing_q),
+      .i_cmd_read_now     (cmd_read_now_q),
+      .i_offer            (offer[e]),
+      .i_offer_addr       (i_cmd.addr),
       .i_mrd_taken        (mrd_taken_vec[e]),
+      .i_fill_next        (fill_next_vec[e]),
+      .i_fill_next_beat   (i_fill.beat),
+      .i_fwd_next         (fwd_next_vec[e]),
       .i_fill             (fill_vec[e]),
-      .i_fill_beat        (fill_beat_q),
-      .i_fill_err         (fill_err_q),
+      .i_fill_beat        (fill_high_q[e]),
+      .i_fill_err         (fill_err_q[e]),
       .i_fwd_half         (fwd_half_vec[e]),
-      .i_fwd_half_sel     (fwd_half_q),
-      .i_fwd_dirty        (fwd_dirty_q),
-      .i_pass_taken       (pass_taken_vec[e]),
+      .i_fwd_half_sel     (fwd_high_q[e]),
+      .i_fwd_dirty        (fwd_dirty_q[e]),
+      .i_pass_taken       (taken_q[e]),
       .i_mres             (mres_vec[e]),
-      .i_mres_kind        (i_mres.kind),
+      .i_mres_kind        (mres_kind_q),
+      .i_mres_victim_valid(mres_victim_valid_q),
+      .i_mres_now         (mres_now_vec[e]),
       .i_mres_way         (i_mres.way),
-      .i_mres_victim_valid(i_mres.victim_valid),
       .i_mres_victim_addr (i_mres.victim_addr),
       .i_mres_victim      (i_mres.victim),
       .i_wb_done          (wb_done_vec[e]),
@@ -345,13 +448,14 @@ module pt_mshr_file
       .i_ans_done         (ans_done_vec[e]),
       .o_valid            (valid[e]),
       .o_busy             (busy[e]),
-      .o_rd_mergeable     (o_rd_mergeable[e]),
-      .o_wr_mergeable     (o_wr_mergeable[e]),
+      .o_read_held        (read_held[e]),
+      .o_rd_mergeable     (rd_mergeable[e]),
+      .o_wr_mergeable     (wr_mergeable[e]),
       .o_addr             (o_addr[e]),
       .o_part             (part[e]),
-      .o_resv_valid       (o_resv_valid[e]),
+      .o_resv_valid       (resv_valid[e]),
       .o_resv_way         (o_resv_way[e]),
-      .o_victim_valid     (o_victim_valid[e]),
+      .o_victim_valid     (victim_valid[e]),
       .o_victim_addr      (o_victim_addr[e]),
       .o_victim           (victim[e]),
       .o_mrd_req          (mrd_req[e]),
@@ -371,8 +475,16 @@ module pt_mshr_file
     assign install_req[e] = pass_req[e] && (pass_kind[e] == MOP_INSTALL);
   end
 
-  assign o_valid = valid;
-  assign o_busy  = busy;
+  // Show an allocation, a probe hit and a selected way still in the registers as if applied,
+  // so P1 and P3 see the same view as with a command applied at P3. A merge in the register
+  // closes its entry to merges of the same kind for that cycle.
+  assign o_valid        = (valid & ~probe_hit_vec) | alloc_vec;
+  assign busy_view      = busy | alloc_vec;
+  assign o_busy         = busy_view;
+  assign o_rd_mergeable = rd_mergeable & ~merge_rd_vec;
+  assign o_resv_valid   = resv_valid | selected_vec;
+  assign o_victim_valid = victim_valid | (mres_victim_valid_q ? selected_vec : '0);
+  assign o_wr_mergeable = wr_block_r ? '0 : (wr_mergeable & ~merge_wr_vec);
 
   // Fill buffers
   pt_mshr_fill_buf u_fill_buf (
@@ -399,11 +511,11 @@ module pt_mshr_file
     .o_line_poison(line_poison)
   );
 
-  // Offer the lowest free entry, leaving out one taken this cycle. Both candidates come from
-  // registered state only, so the command from P3 just selects one. An entry waiting to
-  // discard a fill is not free.
-  assign free_vec      = ~busy;
-  assign free_vec_excl = ~busy & ~index_onehot(alloc_idx_r);
+  // Offer the lowest free entry, leaving out the one in the command register and one taken
+  // this cycle. Both candidates come from registered state only, so the command from P3 just
+  // selects one. An entry waiting to discard a fill is not free.
+  assign free_vec      = ~busy_view;
+  assign free_vec_excl = ~busy_view & ~offer;
 
   pt_find_first #(
     .N(NUM_MSHR)
@@ -421,43 +533,71 @@ module pt_mshr_file
     .o_any  (free_any_excl)
   );
 
+  // The offered entry takes the line address of every P3 command, so an allocation shows its
+  // line in o_addr from the next cycle while the entry applies it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       alloc_ready_r <= 1'b1;
       alloc_idx_r   <= '0;
+      offer_any_r   <= 1'b1;
     end else if (cmd_alloc) begin
       alloc_ready_r <= free_any_excl && !fwd_block_nxt;
       alloc_idx_r   <= free_idx_excl;
+      offer_any_r   <= free_any_excl;
     end else begin
       alloc_ready_r <= free_any && !fwd_block_nxt;
       alloc_idx_r   <= free_idx;
+      offer_any_r   <= free_any;
     end
   end
+
+  assign offer = offer_any_r ? index_onehot(alloc_idx_r) : '0;
 
   assign o_alloc_ready = alloc_ready_r;
   assign o_alloc_idx   = alloc_idx_r;
 
-  // Issue memory reads round-robin
-  assign mrd_load      = !mrd_valid_r || i_mrd_ready;
+  // Issue memory reads in two stages: a round-robin pick of the waiting entries, then the
+  // address. A picked read stays the entry's until it moves on, so a forward or a probe hit
+  // can still cancel it. A read of the command register (an allocation, or a probe miss that
+  // frees a held read) goes straight to the output when no picked read waits, so a miss is
+  // not delayed by the pick.
+  assign mrd_load    = !mrd_valid_r || i_mrd_ready;
+  assign pick_live   = |(pick_sel_r & mrd_req);
+  assign pick_to_mrd = mrd_load && pick_live;
+  assign pick_load   = !pick_live || pick_to_mrd;
+  assign bypass_want = (alloc_q && cmd_alloc_read_q) || (probe_miss_q && |(cmd_sel_q & read_held));
+  assign bypass      = mrd_load && !pick_live && bypass_want;
 
   pt_rr_arb #(
     .N(NUM_MSHR)
   ) u_mrd_arb (
     .i_clk    (i_clk),
     .i_rst_n  (i_rst_n),
-    .i_req    (mrd_req),
-    .i_advance(mrd_load),
+    .i_req    (mrd_req & ~pick_sel_r),
+    .i_advance(pick_load),
     .o_grant  (mrd_grant),
     .o_any    (mrd_any)
   );
 
-  assign mrd_taken_vec = mrd_load ? mrd_grant : '0;
+  assign mrd_taken_vec = (pick_to_mrd ? pick_sel_r : '0) | (bypass ? cmd_sel_q : '0);
   assign mrd_grant_idx = onehot_index(mrd_grant);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_sel_r <= '0;
+    end else if (pick_load) begin
+      pick_sel_r <= mrd_grant;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pick_load && mrd_any) pick_idx_r <= mrd_grant_idx;
+  end
 
   always_comb begin
     mrd_addr = '0;
     for (int e = 0; e < NUM_MSHR; e++) begin
-      if (mrd_grant[e]) mrd_addr |= o_addr[e];
+      if (pick_sel_r[e]) mrd_addr |= o_addr[e];
     end
   end
 
@@ -465,14 +605,17 @@ module pt_mshr_file
     if (!i_rst_n) begin
       mrd_valid_r <= 1'b0;
     end else if (mrd_load) begin
-      mrd_valid_r <= mrd_any;
+      mrd_valid_r <= pick_live || bypass_want;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (mrd_load && mrd_any) begin
-      mrd_r.idx  <= mrd_grant_idx;
+    if (pick_to_mrd) begin
+      mrd_r.idx  <= pick_idx_r;
       mrd_r.addr <= mrd_addr;
+    end else if (bypass) begin
+      mrd_r.idx  <= cmd_idx_q;
+      mrd_r.addr <= cmd_addr_q;
     end
   end
 
@@ -488,7 +631,7 @@ module pt_mshr_file
   // Pick the next pass or write-back. A write-back is picked only while its output is empty,
   // so it never waits in the reader for long and never holds up a pass behind it.
   assign wb_open = !wb_valid_r && !(reader_valid_r && reader_is_wb_r) && !line_to_wb;
-  assign reader_req = pass_req | (wb_open ? wb_req : '0);
+  assign reader_req = (pass_req | (wb_open ? wb_req : '0)) & ~taken_q;
   assign reader_needs_line = reader_is_wb_r || (reader_kind_r == MOP_INSTALL);
   assign reader_dest_free = reader_is_wb_r ? (!wb_valid_r && !line_to_wb) :
                                              (!mop_valid_r && !line_to_mop);
@@ -509,6 +652,16 @@ module pt_mshr_file
 
   assign pass_taken_vec   = reader_load ? reader_grant : '0;
   assign reader_grant_idx = onehot_index(reader_grant);
+
+  // Tell the entry a cycle later that its pass or write-back was taken, and keep it out of the
+  // pick meanwhile. Its result comes back several cycles later.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      taken_q <= '0;
+    end else begin
+      taken_q <= pass_taken_vec;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -773,8 +926,9 @@ module pt_mshr_file
     end
   end
 
+  // Load the report with every beat, because only its valid bit waits for the error
   always_ff @(posedge i_clk) begin
-    if (|fill_error) begin
+    if (fill_valid_q) begin
       err_r          <= '0;
       err_r.kind     <= ERR_MEM_READ;
       err_r.set      <= addr_set(err_addr);
@@ -791,12 +945,12 @@ module pt_mshr_file
     if (!i_rst_n) begin
       busy_q <= '0;
     end else begin
-      busy_q <= busy;
+      busy_q <= busy_view;
     end
   end
 
-  assign o_free = busy_q & ~busy;
-  assign o_idle = !(|busy) && !ret_valid_r && !wb_valid_r && !mop_valid_r;
+  assign o_free = busy_q & ~busy_view;
+  assign o_idle = !(|busy_view) && !ret_valid_r && !wb_valid_r && !mop_valid_r;
 
 `ifndef SYNTHESIS
   logic                dup_addr;
@@ -840,7 +994,7 @@ module pt_mshr_file
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_valid && (i_cmd.cmd == MCMD_ALLOC) |-> o_alloc_ready && (i_cmd.idx == o_alloc_idx));
   a_alloc_new_line :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_alloc |-> !(|(valid & addr_match)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_alloc |-> !(|(o_valid & addr_match)));
   a_cmd_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_valid |-> i_cmd.cmd inside {MCMD_ALLOC, MCMD_MERGE_RD, MCMD_MERGE_WR,
@@ -858,7 +1012,8 @@ module pt_mshr_file
       cmd_probe_hit || cmd_probe_miss || cmd_fwd |-> o_valid[i_cmd.idx]);
   a_fill_waited :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_fill_valid |-> o_busy[i_fill.idx] && !(mrd_valid_r && (mrd_r.idx == i_fill.idx)));
+      i_fill_valid |-> o_busy[i_fill.idx] && !(mrd_valid_r && (mrd_r.idx == i_fill.idx)) &&
+                       !pick_sel_r[i_fill.idx]);
   a_mres_valid_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mres_valid |-> o_valid[i_mres.idx]);
   a_fwd_announced :
@@ -899,6 +1054,27 @@ module pt_mshr_file
   ));
   a_alloc_idx_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_ready |-> !o_busy[o_alloc_idx]);
+
+  // The offered entry holds the line of its allocation
+  a_offer_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_alloc_ready |-> offer == index_onehot(o_alloc_idx));
+  a_alloc_line_shown :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      alloc_q |-> o_valid[cmd_idx_q] && (o_addr[cmd_idx_q] == cmd_addr_q));
+
+  // Memory reads: a bypassed read belongs to an entry with no read waiting, and the pick
+  // holds one entry at most
+  a_bypass_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bypass |-> !(|(cmd_sel_q & (mrd_req | pick_sel_r))));
+  a_pick_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0(pick_sel_r) && ((pick_sel_r == '0) || (pick_sel_r == index_onehot(pick_idx_r))));
+
+  // A pass or write-back is taken once
+  a_taken_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pass_taken_vec & taken_q) == '0);
 `endif
 
 endmodule

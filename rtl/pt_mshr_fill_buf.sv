@@ -91,7 +91,8 @@ module pt_mshr_fill_buf
   word_flags_t                   line_poison_r;
 
   // Register P3 writes and forwarded halves into S1. The MSHR file keeps P3 writes away
-  // while forwarded halves are due, so the two never meet.
+  // while forwarded halves are due, so the two never meet. The request fields are taken in
+  // every cycle without a forwarded half, so only the valid bits wait for the P3 decision.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
@@ -109,7 +110,7 @@ module pt_mshr_fill_buf
       s1_mask_r   <= '0;
       s1_data_r   <= {i_fwd.data, i_fwd.data};
       s1_poison_r <= i_fwd.poison;
-    end else if (i_wr_valid) begin
+    end else begin
       s1_alloc_r  <= i_wr_alloc;
       s1_fwd_r    <= 1'b0;
       s1_half_r   <= 1'b0;

@@ -288,7 +288,10 @@ module pt_slice_ctrl
   assign clean_retry  = clean_read && !i_wbb_credit;
   assign inval_read   = walk_inval && pass.writeback && way_valid && i_p3.state.dirty[pway];
 
-  // MSHR command
+  // MSHR command. The address is the pass's own line whatever the command, because the
+  // entry offered for allocation takes it before the decision is known. The entry index is
+  // chosen by the pass kind and the hazard CAM's MSHR match alone, which name the entry of
+  // every command the pass can give, so it is ready long before the decision.
   always_comb begin
     o_cmd_valid  = 1'b0;
     o_cmd        = '0;
@@ -301,25 +304,29 @@ module pt_slice_ctrl
     o_cmd.wdata  = pass.data;
     o_cmd.noalloc = !i_cfg.enable || pass.req_kind == REQ_WRITE_NA || i_p3.part_empty;
     o_cmd.mem_err = mem_err;
-    o_cmd.probing = alloc && probe_need;
+    o_cmd.probing = probe_need;
     o_cmd.read_now = i_cfg.probe_parallel;
+    if (pass.kind == PASS_REQ) begin
+      o_cmd.idx = i_p3.mshr_hit ? i_p3.mshr_idx : i_alloc_idx;
+    end else if (pass.kind == PASS_PROBE) begin
+      o_cmd.idx = pass.mshr;
+    end else begin
+      o_cmd.idx = fwd_idx;
+    end
     if (alloc || merge_rd || merge_wr) begin
       o_cmd_valid = 1'b1;
       o_cmd.cmd   = alloc ? MCMD_ALLOC : (merge_rd ? MCMD_MERGE_RD : MCMD_MERGE_WR);
-      o_cmd.idx   = alloc ? i_alloc_idx : i_p3.mshr_idx;
     end else if (probe_hit || probe_miss_last) begin
       o_cmd_valid = 1'b1;
       o_cmd.cmd   = probe_hit ? MCMD_PROBE_HIT : MCMD_PROBE_MISS;
-      o_cmd.idx   = pass.mshr;
     end else if (fwd && selected) begin
       o_cmd_valid = 1'b1;
       o_cmd.cmd   = MCMD_FWD;
-      o_cmd.idx   = fwd_idx;
-      o_cmd.addr  = i_victim_addr;
     end
   end
 
-  // Pass outcome, to the MSHR file or the retention queue
+  // Pass outcome, to the MSHR file or the retention queue. The way and victim fields are
+  // taken with every outcome and used only after MRES_SELECTED, so they skip the decision.
   always_comb begin
     o_mres_valid = (select || install) && !pass.retq;
     o_rres_valid = (select || install) && pass.retq;
@@ -328,7 +335,7 @@ module pt_slice_ctrl
     o_mres.way = select ? i_p3.victim_way : pass.way;
     o_mres.victim_valid = selected && i_victim_valid;
     o_mres.victim_addr = i_victim_addr;
-    o_mres.victim = selected ? i_victim_info : '0;
+    o_mres.victim = i_victim_info;
     if (install) begin
       o_mres.kind = i_p3.install_ok ? MRES_INSTALLED : MRES_REJECTED;
     end else if (!i_p3.victim_found) begin

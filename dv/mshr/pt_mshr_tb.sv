@@ -790,26 +790,28 @@ module pt_mshr_tb;
     end_test();
   endtask
 
-  // Send the last fill beat and a merge in the cycle the entry sees that beat, the last cycle
-  // in which it is mergeable
+  // Send the last fill beat and a merge in one cycle, the last in which the entry is
+  // mergeable. Commands and beats both reach the entries a cycle later, so the two meet there.
   task automatic last_beat_merge(input mshr_idx_t index, input logic error, input half_data_t data,
                                  input mshr_cmd_t command);
     @(negedge clk);
+    if (!(command.cmd == MCMD_MERGE_WR ? wr_mergeable[index] : rd_mergeable[index])) begin
+      fail("entry not mergeable in the cycle of its last beat");
+    end
     fill_valid = 1'b1;
     fill.idx   = index;
     fill.beat  = 1'b1;
     fill.err   = error;
     fill.data  = data;
+    cmd_valid  = 1'b1;
+    cmd        = command;
     @(negedge clk);
     fill_valid = 1'b0;
-    if (!(command.cmd == MCMD_MERGE_WR ? wr_mergeable[index] : rd_mergeable[index])) begin
-      fail("entry not mergeable in the cycle of its last beat");
+    cmd_valid  = 1'b0;
+    cmd        = '0;
+    if (wr_mergeable[index] || rd_mergeable[index]) begin
+      fail("entry still mergeable in the cycle its line completes");
     end
-    cmd_valid = 1'b1;
-    cmd       = command;
-    @(negedge clk);
-    cmd_valid = 1'b0;
-    cmd       = '0;
   endtask
 
   // Merges in the cycle the line completes
