@@ -439,7 +439,7 @@ module pt_slice_ctrl
   assign o_victim_read      = (selected && need_wb) || (clean_read && !clean_retry);
   assign o_victim_read_held = inval_read;
   assign o_victim_hold_drop = walk && pass.wop == WOP_INVAL && pass.writeback && !inval_read;
-  assign o_victim_addr      = inval_read ? pass.addr : i_victim_addr;
+  assign o_victim_addr      = (walk && pass.wop == WOP_INVAL) ? pass.addr : i_victim_addr;
 
   // State write: replacement update, valid bits with partitions, dirty bits, init and
   // invalidations

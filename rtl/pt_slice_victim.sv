@@ -59,6 +59,9 @@ module pt_slice_victim
   logic                              retq_push;
   logic                              line_room;
   logic                              read_any;
+  logic                              slot_open;
+  logic       [             WBB_W:0] reserved_base;
+  logic       [             PTR_W:0] pending_base;
   wb_entry_t                         victim_entry;
 
   assign read_any    = i_read || i_read_held;
@@ -73,7 +76,12 @@ module pt_slice_victim
     end
   end
 
-  // Victim addresses in read-out order
+  // Victim addresses in read-out order. The counts are formed without the read-outs of P3,
+  // which arrive late and only pick the result.
+  assign pending_base  = pending_r - (PTR_W + 1)'(victim_push);
+  assign reserved_base = reserved_r + (WBB_W + 1)'(i_hold) - (WBB_W + 1)'(i_hold_drop) -
+      (WBB_W + 1)'(victim_push);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_r     <= '0;
@@ -81,16 +89,19 @@ module pt_slice_victim
       pending_r  <= '0;
       reserved_r <= '0;
     end else begin
-      tail_r     <= tail_r + PTR_W'(read_any);
+      tail_r     <= read_any ? tail_r + 1'b1 : tail_r;
       head_r     <= head_r + PTR_W'(victim_push);
-      pending_r  <= pending_r + (PTR_W + 1)'(read_any) - (PTR_W + 1)'(victim_push);
-      reserved_r <= reserved_r + (WBB_W + 1)'(i_read) + (WBB_W + 1)'(i_hold) -
-          (WBB_W + 1)'(i_hold_drop) - (WBB_W + 1)'(victim_push);
+      pending_r  <= read_any ? pending_base + 1'b1 : pending_base;
+      reserved_r <= i_read ? reserved_base + 1'b1 : reserved_base;
     end
   end
 
+  // Write the offered address into the tail slot in every cycle it is free, and keep it by
+  // moving the tail when a read-out starts. The slot write then waits for no P3 decision.
+  assign slot_open = (pending_r != (PTR_W + 1)'(ADDR_DEPTH)) || victim_push;
+
   always_ff @(posedge i_clk) begin
-    if (read_any) addr_r[tail_r] <= i_addr;
+    if (slot_open) addr_r[tail_r] <= i_addr;
   end
 
   assign victim_entry.addr   = addr_r[head_r];
@@ -125,6 +136,8 @@ module pt_slice_victim
   // Address FIFO and reservations stay in range
   a_pending_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r <= (PTR_W + 1)'(ADDR_DEPTH));
+  a_read_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_any |-> slot_open);
   a_reserved_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) reserved_r <= i_free_count);
 `endif
