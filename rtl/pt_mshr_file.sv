@@ -142,7 +142,6 @@ module pt_mshr_file
   mshr_target_t [    NUM_MSHR-1:0][MSHR_TARGETS-1:0] targets;
 
   // Per-entry events
-  logic                                              fill_valid_q;
   logic         [    NUM_MSHR-1:0]                   fill_high_q;
   logic         [    NUM_MSHR-1:0]                   fill_err_q;
   logic         [    NUM_MSHR-1:0]                   fill_vec;
@@ -354,11 +353,9 @@ module pt_mshr_file
   // a line before its data is stored.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fill_valid_q <= 1'b0;
-      fill_vec     <= '0;
+      fill_vec <= '0;
     end else begin
-      fill_valid_q <= i_fill_valid;
-      fill_vec     <= fill_next_vec;
+      fill_vec <= fill_next_vec;
     end
   end
 
@@ -540,14 +537,10 @@ module pt_mshr_file
       alloc_ready_r <= 1'b1;
       alloc_idx_r   <= '0;
       offer_any_r   <= 1'b1;
-    end else if (cmd_alloc) begin
-      alloc_ready_r <= free_any_excl && !fwd_block_nxt;
-      alloc_idx_r   <= free_idx_excl;
-      offer_any_r   <= free_any_excl;
     end else begin
-      alloc_ready_r <= free_any && !fwd_block_nxt;
-      alloc_idx_r   <= free_idx;
-      offer_any_r   <= free_any;
+      alloc_ready_r <= (cmd_alloc ? free_any_excl : free_any) && (fwd_expect_r == '0) && !cmd_fwd;
+      alloc_idx_r   <= cmd_alloc ? free_idx_excl : free_idx;
+      offer_any_r   <= cmd_alloc ? free_any_excl : free_any;
     end
   end
 
@@ -926,15 +919,13 @@ module pt_mshr_file
     end
   end
 
-  // Load the report with every beat, because only its valid bit waits for the error
+  // Load the report in every cycle, because only its valid bit waits for the error
   always_ff @(posedge i_clk) begin
-    if (fill_valid_q) begin
-      err_r          <= '0;
-      err_r.kind     <= ERR_MEM_READ;
-      err_r.set      <= addr_set(err_addr);
-      err_r.addr     <= err_addr;
-      err_r.syndrome <= SYNDROME_W'(AXI_RESP_SLVERR);
-    end
+    err_r          <= '0;
+    err_r.kind     <= ERR_MEM_READ;
+    err_r.set      <= addr_set(err_addr);
+    err_r.addr     <= err_addr;
+    err_r.syndrome <= SYNDROME_W'(AXI_RESP_SLVERR);
   end
 
   assign o_err_valid = err_valid_r;

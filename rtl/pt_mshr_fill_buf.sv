@@ -87,6 +87,8 @@ module pt_mshr_fill_buf
   logic                          prefer_r;
   mshr_idx_t                     rd_idx;
   logic        [NUM_READERS-1:0] line_valid_r;
+  line_mask_t  [NUM_READERS-1:0] rd_mask;
+  word_flags_t [NUM_READERS-1:0] rd_poison;
   line_mask_t                    line_mask_r;
   word_flags_t                   line_poison_r;
 
@@ -240,7 +242,15 @@ module pt_mshr_fill_buf
     end
   end
 
-  // Take the mask and poison with the read, since the data follows a cycle later
+  // Take the mask and poison with the read, since the data follows a cycle later. Both
+  // clients' entries are looked up before the grant, which only picks one.
+  always_comb begin
+    for (int c = 0; c < NUM_READERS; c++) begin
+      rd_mask[c]   = mask_r[i_rd_idx[c]];
+      rd_poison[c] = poison_r[i_rd_idx[c]];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       line_valid_r <= '0;
@@ -250,9 +260,12 @@ module pt_mshr_fill_buf
   end
 
   always_ff @(posedge i_clk) begin
-    if (|o_rd_grant) begin
-      line_mask_r   <= mask_r[rd_idx];
-      line_poison_r <= poison_r[rd_idx];
+    if (o_rd_grant[READER_ANSWER]) begin
+      line_mask_r   <= rd_mask[READER_ANSWER];
+      line_poison_r <= rd_poison[READER_ANSWER];
+    end else if (o_rd_grant[READER_PASS]) begin
+      line_mask_r   <= rd_mask[READER_PASS];
+      line_poison_r <= rd_poison[READER_PASS];
     end
   end
 

@@ -193,8 +193,10 @@ module pt_slice_ctrl
   // Requests to one line keep their order: follow an older pass of the line that replayed
   assign older_replayed = (i_p3.older_p2 && replayed_d1_r) || (i_p3.older_p3 && replayed_d2_r);
 
+  // The MSHR term of the hazard is kept apart: it matters only with an MSHR match, so the
+  // hit and allocate decisions never wait for the lookup of the matched entry
   assign hazard = !access || i_p3.victim_hit || i_p3.wbb_hit || i_p3.replay_hit ||
-      i_p3.retq_hit || i_p3.hold_hit || older_replayed || (i_p3.mshr_hit && !mshr_ok);
+      i_p3.retq_hit || i_p3.hold_hit || older_replayed;
 
   // A hit needs no MSHR for its line; a line being installed has one until it is freed
   assign serve_hit = req && !hazard && i_p3.hit && !i_p3.mshr_hit;
@@ -319,7 +321,7 @@ module pt_slice_ctrl
     end else if (probe_hit || probe_miss_last) begin
       o_cmd_valid = 1'b1;
       o_cmd.cmd   = probe_hit ? MCMD_PROBE_HIT : MCMD_PROBE_MISS;
-    end else if (fwd && selected) begin
+    end else if (fwd) begin
       o_cmd_valid = 1'b1;
       o_cmd.cmd   = MCMD_FWD;
     end
@@ -436,7 +438,7 @@ module pt_slice_ctrl
 
   // Victim read-outs into the WBB: a select's or a clean's takes its room now, a walker
   // invalidation's took it at P0 and gives it back when it reads nothing
-  assign o_victim_read      = (selected && need_wb) || (clean_read && !clean_retry);
+  assign o_victim_read      = (need_wb && i_wbb_credit) || (clean_read && !clean_retry);
   assign o_victim_read_held = inval_read;
   assign o_victim_hold_drop = walk && pass.wop == WOP_INVAL && pass.writeback && !inval_read;
   assign o_victim_addr      = (walk && pass.wop == WOP_INVAL) ? pass.addr : i_victim_addr;
