@@ -254,7 +254,7 @@ Write-back buffer and memory port
 
 ``pt_wbb`` (8 entries a slice) takes one ``wb_entry_t`` a cycle and hands its oldest entry to ``pt_mem_port``, which takes it whole. Until then the entry is in the hazard CAM. The victim read-out has priority over MSHR lines at the WBB input.
 
-``pt_slice_victim`` keeps the addresses of up to four read-outs in read-out order until their data returns. The free tail slot takes the address offered by P3 in every cycle, and a read-out keeps it by moving the tail, so the slot write does not wait for the P3 decision. Only the tail pointer and the WBB reservation count do.
+``pt_slice_victim`` keeps the addresses of up to four read-outs in read-out order until their data returns. A read-out started at P3 is registered with its address and enters the address FIFO and the WBB reservation count one cycle later, well before its data. The WBB credit of the next P3 adds the read-out still in that register, so no room is promised twice.
 
 ``pt_mem_port`` arbitrates round-robin among the slices. Reads use ID {slice, MSHR} and a two-beat INCR burst of 32 bytes. A read that matches the write table waits in its slice's parking slot, so the slice's later reads and the other slices keep flowing. Writes use ID {slice, table slot}, with the slot of a 32-entry table of written lines. A line enters the table when the port takes it from the WBB, before its AW, and leaves at its B, so no gap opens between the hand-off and the AW. Any read or write of a line in the table waits for that B; only the matching slice's request waits. W beats may be issued before their AW, which AXI4 allows, so a subordinate that waits for write data before it takes the address cannot deadlock the port. AWUSER is set when any word is poisoned. Nothing new is offered on AR, AW or W while memory-ready is low; a transfer already offered stays valid until it is taken, and a W burst already started runs to its last beat, because AXI4 forbids withdrawing a valid. R is always accepted (the slice always takes fill beats), and the beat number comes from RLAST.
 

@@ -59,8 +59,12 @@ module pt_slice_victim
   logic                              retq_push;
   logic                              line_room;
   logic                              read_any;
-  logic                              slot_open;
+  logic                              read_q;
+  logic                              read_credit_q;
+  line_addr_t                        addr_q;
   logic       [             WBB_W:0] reserved_base;
+  logic       [             WBB_W:0] reserved_inc_r;
+  logic       [             WBB_W:0] reserved_all;
   logic       [             PTR_W:0] pending_base;
   wb_entry_t                         victim_entry;
 
@@ -76,33 +80,49 @@ module pt_slice_victim
     end
   end
 
-  // Victim addresses in read-out order. The counts are formed without the read-outs of P3,
-  // which arrive late and only pick the result.
-  assign pending_base  = pending_r - (PTR_W + 1)'(victim_push);
-  assign reserved_base = reserved_r + (WBB_W + 1)'(i_hold) - (WBB_W + 1)'(i_hold_drop) -
-      (WBB_W + 1)'(victim_push);
-
+  // Register the read-outs of P3 with their addresses, so the P3 decision loads two flops
+  // only. They reach the address FIFO and the counts a cycle later, well before their data.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_r     <= '0;
-      tail_r     <= '0;
-      pending_r  <= '0;
-      reserved_r <= '0;
+      read_q        <= 1'b0;
+      read_credit_q <= 1'b0;
     end else begin
-      tail_r     <= read_any ? tail_r + 1'b1 : tail_r;
-      head_r     <= head_r + PTR_W'(victim_push);
-      pending_r  <= read_any ? pending_base + 1'b1 : pending_base;
-      reserved_r <= i_read ? reserved_base + 1'b1 : reserved_base;
+      read_q        <= read_any;
+      read_credit_q <= i_read;
     end
   end
 
-  // Write the offered address into the tail slot in every cycle it is free, and keep it by
-  // moving the tail when a read-out starts. The slot write then waits for no P3 decision.
-  assign slot_open = (pending_r != (PTR_W + 1)'(ADDR_DEPTH)) || victim_push;
+  always_ff @(posedge i_clk) begin
+    addr_q <= i_addr;
+  end
+
+  // Victim addresses in read-out order
+  assign pending_base  = pending_r - (PTR_W + 1)'(victim_push);
+  assign reserved_base = reserved_r + (WBB_W + 1)'(read_credit_q) + (WBB_W + 1)'(i_hold) -
+      (WBB_W + 1)'(i_hold_drop) - (WBB_W + 1)'(victim_push);
 
   always_ff @(posedge i_clk) begin
-    if (slot_open) addr_r[tail_r] <= i_addr;
+    if (!i_rst_n) begin
+      head_r         <= '0;
+      tail_r         <= '0;
+      pending_r      <= '0;
+      reserved_r     <= '0;
+      reserved_inc_r <= (WBB_W + 1)'(1);
+    end else begin
+      tail_r         <= tail_r + PTR_W'(read_q);
+      head_r         <= head_r + PTR_W'(victim_push);
+      pending_r      <= pending_base + (PTR_W + 1)'(read_q);
+      reserved_r     <= reserved_base;
+      reserved_inc_r <= reserved_base + 1'b1;
+    end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (read_q) addr_r[tail_r] <= addr_q;
+  end
+
+  // Count the room taken, with the read-out still in its register
+  assign reserved_all = read_credit_q ? reserved_inc_r : reserved_r;
 
   assign victim_entry.addr   = addr_r[head_r];
   assign victim_entry.mask   = '1;
@@ -111,18 +131,18 @@ module pt_slice_victim
 
   // A victim takes the WBB input first; MSHR lines, then lines the retention queue could not
   // place, use entries no victim has reserved
-  assign line_room           = !victim_push && i_push_ready && (i_free_count > reserved_r);
+  assign line_room           = !victim_push && i_push_ready && (i_free_count > reserved_all);
   assign o_mshr_ready        = line_room;
   assign mshr_push           = i_mshr_valid && o_mshr_ready;
   assign o_retq_ready        = line_room && !i_mshr_valid;
   assign retq_push           = i_retq_valid && o_retq_ready;
-  assign o_credit            = i_free_count > (reserved_r + (WBB_W + 1)'(mshr_push || retq_push));
-  assign o_hold_credit       = i_free_count > (reserved_r + (WBB_W + 1)'(mshr_push || retq_push) +
+  assign o_credit            = i_free_count > (reserved_all + (WBB_W + 1)'(mshr_push || retq_push));
+  assign o_hold_credit       = i_free_count > (reserved_all + (WBB_W + 1)'(mshr_push || retq_push) +
                                                (WBB_W + 1)'(1));
 
   assign o_push_valid        = victim_push || mshr_push || retq_push;
   assign o_push              = victim_push ? victim_entry : (mshr_push ? i_mshr : i_retq);
-  assign o_idle              = pending_r == '0;
+  assign o_idle              = (pending_r == '0) && !read_q;
 
 `ifndef SYNTHESIS
   // A victim always finds its reserved entry
@@ -137,9 +157,10 @@ module pt_slice_victim
   a_pending_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r <= (PTR_W + 1)'(ADDR_DEPTH));
   a_read_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_any |-> slot_open);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_q |-> (pending_r != (PTR_W + 1)'(ADDR_DEPTH)) || victim_push);
   a_reserved_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) reserved_r <= i_free_count);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reserved_all <= i_free_count);
 `endif
 
 endmodule
