@@ -169,9 +169,13 @@ module pt_mshr_file
   logic         [    NUM_MSHR-1:0]                   free_vec_excl;
   mshr_idx_t                                         free_idx_excl;
   logic                                              free_any_excl;
-  logic                                              alloc_ready_r;
   mshr_idx_t                                         alloc_idx_r;
-  logic                                              offer_any_r;
+  logic                                              alloc_any_r;
+  mshr_idx_t                                         alloc_idx_excl_r;
+  logic                                              alloc_any_excl_r;
+  logic                                              alloc_block_r;
+  mshr_idx_t                                         offer_idx;
+  logic                                              offer_any;
   logic         [    NUM_MSHR-1:0]                   offer;
 
   // Memory read issue
@@ -382,13 +386,15 @@ module pt_mshr_file
   assign fill_next_vec = i_fill_valid ? index_onehot(i_fill.idx) : '0;
   assign fwd_next_vec  = i_fwd_valid ? index_onehot(i_fwd.idx) : '0;
 
-  // Count the forwarded halves still due. While any is due, and in the cycle after the last,
-  // new allocations and write merges are refused, so P3 writes and forwarded halves never
-  // meet in the fill buffer. A write merge is also refused for a cycle when a line read
-  // waited for the fill buffer's port, which the merge's read-modify-write takes.
+  // Count the forwarded halves still due, from the registered MCMD_FWD. From the second
+  // cycle after the command until the cycle after the last half, new allocations and write
+  // merges are refused, so P3 writes and forwarded halves never meet in the fill buffer. A
+  // write of the cycle after the command leaves the fill buffer before the first half can
+  // enter it. A write merge is also refused for a cycle when a line read waited for the fill
+  // buffer's port, which the merge's read-modify-write takes.
   assign fwd_expect_nxt = (fwd_expect_r - (i_fwd_valid ? FWD_COUNT_W'(1) : '0)) +
-      (cmd_fwd ? FWD_COUNT_W'(2) : '0);
-  assign fwd_block_nxt = cmd_fwd || (fwd_expect_r != '0);
+      (fwd_cmd_q ? FWD_COUNT_W'(2) : '0);
+  assign fwd_block_nxt = fwd_cmd_q || (fwd_expect_r != '0);
   assign wr_block_nxt = fwd_block_nxt || rd_starved;
 
   always_ff @(posedge i_clk) begin
@@ -530,24 +536,31 @@ module pt_mshr_file
     .o_any  (free_any_excl)
   );
 
-  // The offered entry takes the line address of every P3 command, so an allocation shows its
-  // line in o_addr from the next cycle while the entry applies it.
+  // Keep both candidates and let the registered allocation pick one, so the P3 decision
+  // reaches no flop here. The offered entry takes the line address of every P3 command, so
+  // an allocation shows its line in o_addr from the next cycle while the entry applies it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      alloc_ready_r <= 1'b1;
-      alloc_idx_r   <= '0;
-      offer_any_r   <= 1'b1;
+      alloc_idx_r      <= '0;
+      alloc_any_r      <= 1'b1;
+      alloc_idx_excl_r <= '0;
+      alloc_any_excl_r <= 1'b0;
+      alloc_block_r    <= 1'b0;
     end else begin
-      alloc_ready_r <= (cmd_alloc ? free_any_excl : free_any) && (fwd_expect_r == '0) && !cmd_fwd;
-      alloc_idx_r   <= cmd_alloc ? free_idx_excl : free_idx;
-      offer_any_r   <= cmd_alloc ? free_any_excl : free_any;
+      alloc_idx_r      <= free_idx;
+      alloc_any_r      <= free_any;
+      alloc_idx_excl_r <= free_idx_excl;
+      alloc_any_excl_r <= free_any_excl;
+      alloc_block_r    <= fwd_block_nxt;
     end
   end
 
-  assign offer = offer_any_r ? index_onehot(alloc_idx_r) : '0;
+  assign offer_idx = alloc_q ? alloc_idx_excl_r : alloc_idx_r;
+  assign offer_any = alloc_q ? alloc_any_excl_r : alloc_any_r;
+  assign offer     = offer_any ? index_onehot(offer_idx) : '0;
 
-  assign o_alloc_ready = alloc_ready_r;
-  assign o_alloc_idx   = alloc_idx_r;
+  assign o_alloc_ready = offer_any && !alloc_block_r;
+  assign o_alloc_idx   = offer_idx;
 
   // Issue memory reads in two stages: a round-robin pick of the waiting entries, then the
   // address. A picked read stays the entry's until it moves on, so a forward or a probe hit
@@ -947,6 +960,8 @@ module pt_mshr_file
   logic                dup_addr;
   logic [NUM_MSHR-1:0] addr_match;
   logic [  WAIT_W-1:0] fwd_wait_r;
+  logic                fwd_cmd_qq;
+  mshr_idx_t           cmd_idx_qq;
   logic [  WAIT_W-1:0] rd_wait_r  [NUM_READERS];
 
   // Compare the command with every entry
@@ -964,6 +979,16 @@ module pt_mshr_file
         if (valid[i] && valid[j] && (o_addr[i] == o_addr[j])) dup_addr = 1'b1;
       end
     end
+  end
+
+  // Remember the forward of two cycles ago, whose halves may not have arrived yet
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fwd_cmd_qq <= 1'b0;
+    end else begin
+      fwd_cmd_qq <= fwd_cmd_q;
+    end
+    cmd_idx_qq <= cmd_idx_q;
   end
 
   // Count the cycles a forwarded half and a line read have waited
@@ -1050,6 +1075,10 @@ module pt_mshr_file
   a_offer_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_alloc_ready |-> offer == index_onehot(o_alloc_idx));
+  a_fwd_halves_later :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fwd_valid |-> !(fwd_cmd_q && (i_fwd.idx == cmd_idx_q)) &&
+                      !(fwd_cmd_qq && (i_fwd.idx == cmd_idx_qq)));
   a_alloc_line_shown :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       alloc_q |-> o_valid[cmd_idx_q] && (o_addr[cmd_idx_q] == cmd_addr_q));

@@ -424,6 +424,8 @@ module pt_slice_ctrl
 
   // Register the command, because the data array drives its macros from it in the same
   // cycle. Every command leaves one cycle after P3, so bank times counted from P0 still hold.
+  // The fields are loaded in every cycle, because the data array reads them only with the
+  // valid bit and the decision would otherwise enable every flop.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_dop_valid <= 1'b0;
@@ -433,7 +435,7 @@ module pt_slice_ctrl
   end
 
   always_ff @(posedge i_clk) begin
-    if (dop_valid) o_dop <= dop;
+    o_dop <= dop;
   end
 
   // Victim read-outs into the WBB: a select's or a clean's takes its room now, a walker
