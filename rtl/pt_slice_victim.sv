@@ -64,7 +64,15 @@ module pt_slice_victim
   line_addr_t                        addr_q;
   logic       [             WBB_W:0] reserved_base;
   logic       [             WBB_W:0] reserved_inc_r;
-  logic       [             WBB_W:0] reserved_all;
+  logic                              hold_up;
+  logic                              hold_down;
+  logic       [             WBB_W:0] line_count;
+  logic                              room_now;
+  logic                              room_inc;
+  logic                              credit_now;
+  logic                              credit_inc;
+  logic                              hold_credit_now;
+  logic                              hold_credit_inc;
   logic       [             PTR_W:0] pending_base;
   wb_entry_t                         victim_entry;
 
@@ -96,10 +104,13 @@ module pt_slice_victim
     addr_q <= i_addr;
   end
 
-  // Victim addresses in read-out order
+  // Victim addresses in read-out order. The reservation count keeps a second copy one
+  // higher, so the read-out in its register only picks a copy. Holds from P0 and their
+  // returns at P3 arrive late and pick among sums formed ahead.
   assign pending_base  = pending_r - (PTR_W + 1)'(victim_push);
-  assign reserved_base = reserved_r + (WBB_W + 1)'(read_credit_q) + (WBB_W + 1)'(i_hold) -
-      (WBB_W + 1)'(i_hold_drop) - (WBB_W + 1)'(victim_push);
+  assign reserved_base = reserved_r + (WBB_W + 1)'(read_credit_q) - (WBB_W + 1)'(victim_push);
+  assign hold_up       = i_hold && !i_hold_drop;
+  assign hold_down     = i_hold_drop && !i_hold;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -109,11 +120,19 @@ module pt_slice_victim
       reserved_r     <= '0;
       reserved_inc_r <= (WBB_W + 1)'(1);
     end else begin
-      tail_r         <= tail_r + PTR_W'(read_q);
-      head_r         <= head_r + PTR_W'(victim_push);
-      pending_r      <= pending_base + (PTR_W + 1)'(read_q);
-      reserved_r     <= reserved_base;
-      reserved_inc_r <= reserved_base + 1'b1;
+      tail_r    <= tail_r + PTR_W'(read_q);
+      head_r    <= head_r + PTR_W'(victim_push);
+      pending_r <= pending_base + (PTR_W + 1)'(read_q);
+      if (hold_up) begin
+        reserved_r     <= reserved_base + (WBB_W + 1)'(1);
+        reserved_inc_r <= reserved_base + (WBB_W + 1)'(2);
+      end else if (hold_down) begin
+        reserved_r     <= reserved_base - (WBB_W + 1)'(1);
+        reserved_inc_r <= reserved_base;
+      end else begin
+        reserved_r     <= reserved_base;
+        reserved_inc_r <= reserved_base + (WBB_W + 1)'(1);
+      end
     end
   end
 
@@ -121,8 +140,6 @@ module pt_slice_victim
     if (read_q) addr_r[tail_r] <= addr_q;
   end
 
-  // Count the room taken, with the read-out still in its register
-  assign reserved_all = read_credit_q ? reserved_inc_r : reserved_r;
 
   assign victim_entry.addr   = addr_r[head_r];
   assign victim_entry.mask   = '1;
@@ -130,15 +147,22 @@ module pt_slice_victim
   assign victim_entry.data   = {i_dres.data, low_data_r};
 
   // A victim takes the WBB input first; MSHR lines, then lines the retention queue could not
-  // place, use entries no victim has reserved
-  assign line_room           = !victim_push && i_push_ready && (i_free_count > reserved_all);
+  // place, use entries no victim has reserved. Each test is formed for both copies of the
+  // count, and the read-out in its register picks one.
+  assign room_now            = i_free_count > reserved_r;
+  assign room_inc            = i_free_count > reserved_inc_r;
+  assign line_room           = !victim_push && i_push_ready && (read_credit_q ? room_inc : room_now);
   assign o_mshr_ready        = line_room;
   assign mshr_push           = i_mshr_valid && o_mshr_ready;
   assign o_retq_ready        = line_room && !i_mshr_valid;
   assign retq_push           = i_retq_valid && o_retq_ready;
-  assign o_credit            = i_free_count > (reserved_all + (WBB_W + 1)'(mshr_push || retq_push));
-  assign o_hold_credit       = i_free_count > (reserved_all + (WBB_W + 1)'(mshr_push || retq_push) +
-                                               (WBB_W + 1)'(1));
+  assign line_count          = (WBB_W + 1)'(mshr_push || retq_push);
+  assign credit_now          = i_free_count > (reserved_r + line_count);
+  assign credit_inc          = i_free_count > (reserved_inc_r + line_count);
+  assign hold_credit_now     = i_free_count > (reserved_r + line_count + (WBB_W + 1)'(1));
+  assign hold_credit_inc     = i_free_count > (reserved_inc_r + line_count + (WBB_W + 1)'(1));
+  assign o_credit            = read_credit_q ? credit_inc : credit_now;
+  assign o_hold_credit       = read_credit_q ? hold_credit_inc : hold_credit_now;
 
   assign o_push_valid        = victim_push || mshr_push || retq_push;
   assign o_push              = victim_push ? victim_entry : (mshr_push ? i_mshr : i_retq);
@@ -160,7 +184,10 @@ module pt_slice_victim
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       read_q |-> (pending_r != (PTR_W + 1)'(ADDR_DEPTH)) || victim_push);
   a_reserved_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) reserved_all <= i_free_count);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (read_credit_q ? reserved_inc_r : reserved_r) <= i_free_count);
+  a_reserved_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reserved_inc_r == reserved_r + 1'b1);
 `endif
 
 endmodule
