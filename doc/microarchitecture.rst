@@ -178,7 +178,7 @@ Registered command or outcome           Shown in the cycle after P3
                                         ``o_victim_valid`` with a victim
 ======================================  ====================================================
 
-The addresses behind these bits are written at P3 and need no decision: the entry offered for allocation takes the line of every P3 command, and an entry waiting for its select takes the way and victim of every pass outcome that names it. Because a merge reaches its entry a cycle late, an entry clears its mergeable bits one cycle before its line can complete, in the cycle before it sees the fill beat that completes the memory data or a forwarded half. A merge decided in the last mergeable cycle arrives together with that beat or half and is applied with it. Merges into one entry are at least three cycles apart, because the compare with older passes replays a request behind a pass to its line in P2 or P3.
+The addresses behind these bits are written at P3 and need no decision: the entry offered for allocation takes the line of every P3 command, and an entry waiting for its select takes the way and victim of every pass outcome that names it. The file keeps two allocation candidates, the lowest free entry with and without the one offered, and the registered ``MCMD_ALLOC`` picks between them, so ``o_alloc_idx`` and ``o_alloc_ready`` never wait for the P3 decision. Because a merge reaches its entry a cycle late, an entry clears its mergeable bits one cycle before its line can complete, in the cycle before it sees the fill beat that completes the memory data or a forwarded half. A merge decided in the last mergeable cycle arrives together with that beat or half and is applied with it. Merges into one entry are at least three cycles apart, because the compare with older passes replays a request behind a pass to its line in P2 or P3.
 
 Memory reads are issued in two registered stages, a round-robin pick among the entries that wait and then the read register. A picked read still belongs to its entry, so a forward or a probe hit can cancel it. The read of an allocation, or of a probe miss that releases a held read, goes from the command register straight into the read register when no picked read waits, so ``o_mrd_valid`` rises two cycles after the P3 of a miss. An entry learns that its pass or write-back was taken one cycle after the pick, and is left out of the pick in that cycle.
 
@@ -216,7 +216,7 @@ State             Entry
 
 An ``MCMD_ALLOC`` with ``probing`` set enters ``ST_PROBE``. The entry is in the hazard CAM from the next cycle, but both mergeable bits stay low, so matching requests replay, and it requests no pass, answer or write-back. Its memory read is issued at once when ``read_now`` is set and is held otherwise. ``MCMD_PROBE_MISS`` moves the entry to ``ST_FILL``, issues a held read and makes the entry mergeable. ``MCMD_PROBE_HIT`` drops the targets and the written bytes, and ``o_valid`` falls in the next cycle. If a read or forwarded halves are still on their way, the entry waits in ``ST_DISCARD``, still counted in ``o_busy``, and drops them before it is freed.
 
-``MCMD_FWD`` is accepted in ``ST_PROBE`` and ``ST_FILL``, and its two halves must follow on ``i_fwd`` between 1 and 16 cycles later. Each half is merged under the bytes the entry already holds. Its poison flags are kept on words that the entry has not written whole, and a dirty victim makes the entry dirty. From ``MCMD_FWD`` on, the entry ignores memory data: a read not yet issued is never issued, and a read already issued is waited for and dropped. While halves are due, and for one cycle after the last, ``o_alloc_ready`` and every ``o_wr_mergeable`` bit are low, so that no request bytes reach the fill buffer during a forward.
+``MCMD_FWD`` is accepted in ``ST_PROBE`` and ``ST_FILL``, and its two halves must follow on ``i_fwd`` between 3 and 16 cycles later (the victim read-out brings them 4 and 5 cycles later). Each half is merged under the bytes the entry already holds. Its poison flags are kept on words that the entry has not written whole, and a dirty victim makes the entry dirty. From ``MCMD_FWD`` on, the entry ignores memory data: a read not yet issued is never issued, and a read already issued is waited for and dropped. From the second cycle after ``MCMD_FWD`` until one cycle after the last half, ``o_alloc_ready`` and every ``o_wr_mergeable`` bit are low, so that no request bytes reach the fill buffer during a forward. A write accepted in the cycle after ``MCMD_FWD`` has left the fill buffer's read-modify-write before the first half enters it.
 
 The 32 lines are kept in four 1R1W RAMs of 32 x 256 bits: a low and a high RAM for memory data, and a low and a high RAM for request bytes. Each entry's byte mask and eight poison flags are kept in flops. A fill beat is written whole into the memory RAM of its half, and a line read takes each byte from the request RAM where the mask is set and from the memory RAM elsewhere, so fills never merge. A write merge or a forwarded half reads the old row in the cycle after the command and writes the merged row one cycle later; a write merge is refused in the cycle after any write to the same entry. The install and write-back reader and the answer engine share the RAMs' read port and alternate when both wait, and a waiting reader makes write merges refuse for a cycle, which bounds its wait to 8 cycles. Fill beats and forwarded halves reach the entries one cycle after the ports.
 
