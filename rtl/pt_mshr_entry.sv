@@ -533,11 +533,13 @@ module pt_mshr_entry
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> state_r == ST_FREE);
   a_merge_rd_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_merge_rd |-> $past(rd_mergeable_r) && (state_r == ST_FILL) && need_data_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_merge_rd |-> $past(
+      rd_mergeable_r
+  ) && (state_r == ST_FILL) && need_data_r);
   a_merge_wr_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_merge_wr |-> $past(wr_mergeable_r) && (state_r == ST_FILL) && need_data_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_merge_wr |-> $past(
+      wr_mergeable_r
+  ) && (state_r == ST_FILL) && need_data_r);
   a_offer_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_offer |-> !busy_r);
   a_targets_bounded :

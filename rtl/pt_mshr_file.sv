@@ -149,11 +149,13 @@ module pt_mshr_file
   logic         [    NUM_MSHR-1:0]                   fwd_next_vec;
   logic         [    NUM_MSHR-1:0]                   mres_vec;
   logic         [    NUM_MSHR-1:0]                   mres_now_vec;
-  logic                                              mres_valid_q;
+  logic                                              selected_q;
+  logic                                              selected_victim_q;
   mres_kind_e                                        mres_kind_q;
   logic                                              mres_victim_valid_q;
   logic         [    NUM_MSHR-1:0]                   mres_sel_q;
   logic         [    NUM_MSHR-1:0]                   selected_vec;
+  logic         [    NUM_MSHR-1:0]                   selected_victim_vec;
   logic         [    NUM_MSHR-1:0]                   resv_valid;
   logic         [    NUM_MSHR-1:0]                   victim_valid;
   logic         [    NUM_MSHR-1:0]                   mrd_taken_vec;
@@ -275,16 +277,16 @@ module pt_mshr_file
 
   // Decode the P3 command. A new write marked mem_err has been answered with an error and is
   // dropped, while merges are honoured whatever their mem_err says.
-  assign cmd_write    = i_cmd.kind inside {REQ_WRITE, REQ_WRITE_NA, REQ_STASH};
-  assign cmd_full     = &i_cmd.wmask;
-  assign cmd_alloc    = i_cmd_valid && (i_cmd.cmd == MCMD_ALLOC) && !(i_cmd.mem_err && cmd_write);
+  assign cmd_write = i_cmd.kind inside {REQ_WRITE, REQ_WRITE_NA, REQ_STASH};
+  assign cmd_full = &i_cmd.wmask;
+  assign cmd_alloc = i_cmd_valid && (i_cmd.cmd == MCMD_ALLOC) && !(i_cmd.mem_err && cmd_write);
   assign cmd_merge_rd = i_cmd_valid && (i_cmd.cmd == MCMD_MERGE_RD);
   assign cmd_merge_wr = i_cmd_valid && (i_cmd.cmd == MCMD_MERGE_WR);
   assign cmd_probe_hit = i_cmd_valid && (i_cmd.cmd == MCMD_PROBE_HIT);
   assign cmd_probe_miss = i_cmd_valid && (i_cmd.cmd == MCMD_PROBE_MISS);
   assign cmd_fwd = i_cmd_valid && (i_cmd.cmd == MCMD_FWD);
-  assign cmd_sel      = index_onehot(i_cmd.idx);
-  assign cmd_target   = '{port: i_cmd.port, slot: i_cmd.tag};
+  assign cmd_sel = index_onehot(i_cmd.idx);
+  assign cmd_target = '{port: i_cmd.port, slot: i_cmd.tag};
   assign cmd_alloc_read = !i_cmd.mem_err && !(cmd_write && (i_cmd.noalloc || cmd_full)) &&
       (!i_cmd.probing || i_cmd.read_now);
 
@@ -331,26 +333,30 @@ module pt_mshr_file
   assign fwd_cmd_vec    = fwd_cmd_q ? cmd_sel_q : '0;
 
   // Decode fills, forwarded halves and pass outcomes
-  assign mres_now_vec = i_mres_valid ? index_onehot(i_mres.idx) : '0;
+  assign mres_now_vec   = i_mres_valid ? index_onehot(i_mres.idx) : '0;
 
   // Register pass outcomes for the entries, as commands. The way and victim of a select are
-  // taken at P3 under the entry's own index, and only the outcome waits a cycle.
+  // taken at P3 under the entry's own index, and only the outcome waits a cycle. The entry
+  // select carries the valid bit, and a selected way has flags of its own, because P1 reads
+  // the view built from them.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mres_valid_q <= 1'b0;
+      mres_sel_q <= '0;
     end else begin
-      mres_valid_q <= i_mres_valid;
+      mres_sel_q <= mres_now_vec;
     end
   end
 
   always_ff @(posedge i_clk) begin
     mres_kind_q         <= i_mres.kind;
     mres_victim_valid_q <= i_mres.victim_valid;
-    mres_sel_q          <= mres_now_vec;
+    selected_q          <= i_mres.kind == MRES_SELECTED;
+    selected_victim_q   <= (i_mres.kind == MRES_SELECTED) && i_mres.victim_valid;
   end
 
-  assign mres_vec     = mres_valid_q ? mres_sel_q : '0;
-  assign selected_vec = (mres_valid_q && (mres_kind_q == MRES_SELECTED)) ? mres_sel_q : '0;
+  assign mres_vec            = mres_sel_q;
+  assign selected_vec        = selected_q ? mres_sel_q : '0;
+  assign selected_victim_vec = selected_victim_q ? mres_sel_q : '0;
 
   // Register fill beats for the entries, decoded so that every entry has flops of its own.
   // The fill buffer stores a beat's data in the cycle the entries see it, so no entry can use
@@ -384,7 +390,7 @@ module pt_mshr_file
 
   // Find the fill beats and forwarded halves that reach the entries in the next cycle
   assign fill_next_vec = i_fill_valid ? index_onehot(i_fill.idx) : '0;
-  assign fwd_next_vec  = i_fwd_valid ? index_onehot(i_fwd.idx) : '0;
+  assign fwd_next_vec = i_fwd_valid ? index_onehot(i_fwd.idx) : '0;
 
   // Count the forwarded halves still due, from the registered MCMD_FWD. From the second
   // cycle after the command until the cycle after the last half, new allocations and write
@@ -486,7 +492,7 @@ module pt_mshr_file
   assign o_busy         = busy_view;
   assign o_rd_mergeable = rd_mergeable & ~merge_rd_vec;
   assign o_resv_valid   = resv_valid | selected_vec;
-  assign o_victim_valid = victim_valid | (mres_victim_valid_q ? selected_vec : '0);
+  assign o_victim_valid = victim_valid | selected_victim_vec;
   assign o_wr_mergeable = wr_block_r ? '0 : (wr_mergeable & ~merge_wr_vec);
 
   // Fill buffers
@@ -557,22 +563,22 @@ module pt_mshr_file
 
   assign offer_idx = alloc_q ? alloc_idx_excl_r : alloc_idx_r;
   assign offer_any = alloc_q ? alloc_any_excl_r : alloc_any_r;
-  assign offer     = offer_any ? index_onehot(offer_idx) : '0;
+  assign offer = offer_any ? index_onehot(offer_idx) : '0;
 
   assign o_alloc_ready = offer_any && !alloc_block_r;
-  assign o_alloc_idx   = offer_idx;
+  assign o_alloc_idx = offer_idx;
 
   // Issue memory reads in two stages: a round-robin pick of the waiting entries, then the
   // address. A picked read stays the entry's until it moves on, so a forward or a probe hit
   // can still cancel it. A read of the command register (an allocation, or a probe miss that
   // frees a held read) goes straight to the output when no picked read waits, so a miss is
   // not delayed by the pick.
-  assign mrd_load    = !mrd_valid_r || i_mrd_ready;
-  assign pick_live   = |(pick_sel_r & mrd_req);
+  assign mrd_load = !mrd_valid_r || i_mrd_ready;
+  assign pick_live = |(pick_sel_r & mrd_req);
   assign pick_to_mrd = mrd_load && pick_live;
-  assign pick_load   = !pick_live || pick_to_mrd;
+  assign pick_load = !pick_live || pick_to_mrd;
   assign bypass_want = (alloc_q && cmd_alloc_read_q) || (probe_miss_q && |(cmd_sel_q & read_held));
-  assign bypass      = mrd_load && !pick_live && bypass_want;
+  assign bypass = mrd_load && !pick_live && bypass_want;
 
   pt_rr_arb #(
     .N(NUM_MSHR)
@@ -957,12 +963,12 @@ module pt_mshr_file
   assign o_idle = !(|busy_view) && !ret_valid_r && !wb_valid_r && !mop_valid_r;
 
 `ifndef SYNTHESIS
-  logic                dup_addr;
-  logic [NUM_MSHR-1:0] addr_match;
-  logic [  WAIT_W-1:0] fwd_wait_r;
-  logic                fwd_cmd_qq;
-  mshr_idx_t           cmd_idx_qq;
-  logic [  WAIT_W-1:0] rd_wait_r  [NUM_READERS];
+  logic                     dup_addr;
+  logic      [NUM_MSHR-1:0] addr_match;
+  logic      [  WAIT_W-1:0] fwd_wait_r;
+  logic                     fwd_cmd_qq;
+  mshr_idx_t                cmd_idx_qq;
+  logic      [  WAIT_W-1:0] rd_wait_r  [NUM_READERS];
 
   // Compare the command with every entry
   always_comb begin
@@ -1073,8 +1079,9 @@ module pt_mshr_file
 
   // The offered entry holds the line of its allocation
   a_offer_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_alloc_ready |-> offer == index_onehot(o_alloc_idx));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_ready |-> offer == index_onehot(
+      o_alloc_idx
+  ));
   a_fwd_halves_later :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_fwd_valid |-> !(fwd_cmd_q && (i_fwd.idx == cmd_idx_q)) &&
@@ -1089,8 +1096,11 @@ module pt_mshr_file
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       bypass |-> !(|(cmd_sel_q & (mrd_req | pick_sel_r))));
   a_pick_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $onehot0(pick_sel_r) && ((pick_sel_r == '0) || (pick_sel_r == index_onehot(pick_idx_r))));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      pick_sel_r
+  ) && ((pick_sel_r == '0) || (pick_sel_r == index_onehot(
+      pick_idx_r
+  ))));
 
   // A pass or write-back is taken once
   a_taken_once :

@@ -43,11 +43,11 @@ module pt_slice_ctrl
   output retq_push_t                o_retq_push_data,
 
   // Probe queue: room for a new request's probes, entries whose probes have hit
-  input  logic                       i_probe_room,
-  input  logic       [PROBE_DEPTH-1:0] i_probe_hit,
-  output logic                       o_probe_push,
-  output logic                       o_probe_done,
-  output logic                       o_probe_served,
+  input  logic                   i_probe_room,
+  input  logic [PROBE_DEPTH-1:0] i_probe_hit,
+  output logic                   o_probe_push,
+  output logic                   o_probe_done,
+  output logic                   o_probe_served,
 
   // MSHR commands and pass outcomes, to the MSHR file or the retention queue
   output logic      o_cmd_valid,
@@ -136,7 +136,7 @@ module pt_slice_ctrl
   logic                           install;
   logic                           vdirty;
   logic                           vret;
-  logic         [ NUM_MSHR-1:0] fwd_vec;
+  logic        [    NUM_MSHR-1:0] fwd_vec;
   logic                           fwd_any;
   mshr_idx_t                      fwd_idx;
   logic                           fwd;
@@ -172,10 +172,10 @@ module pt_slice_ctrl
   logic        [LINE_COUNT_W-1:0] line_count_r;
 
   assign pass = i_p3.pass;
-  assign set  = pass.set;
+  assign set = pass.set;
   assign pway = pass.way;
   assign way_valid = i_p3.state.valid[pway];
-  assign way_part  = i_p3.state.part[pway];
+  assign way_part = i_p3.state.part[pway];
 
   // Only a miss inside the live CAR window can reach the slice while memory is not ready
   // and must be answered with an error. Other requests were accepted while memory was
@@ -216,8 +216,8 @@ module pt_slice_ctrl
   end
 
   assign probe_need = ptr_any;
-  assign alloc = no_mshr && !err_write && i_alloc_ready && (!probe_need || i_probe_room);
-  assign replay = req && !(serve_hit || merge_rd || merge_wr || err_write || alloc);
+  assign alloc      = no_mshr && !err_write && i_alloc_ready && (!probe_need || i_probe_room);
+  assign replay     = req && !(serve_hit || merge_rd || merge_wr || err_write || alloc);
   assign allocating = i_cfg.enable && pass.req_kind != REQ_WRITE_NA && !i_p3.part_empty;
 
   always_ff @(posedge i_clk) begin
@@ -251,10 +251,10 @@ module pt_slice_ctrl
 
   // Select passes: a retained victim whose line has a valid MSHR is forwarded into it, a
   // victim of an MSHR select may be retained, and a dirty victim otherwise needs WBB room
-  assign select = i_valid && pass.kind == PASS_SELECT;
+  assign select  = i_valid && pass.kind == PASS_SELECT;
   assign install = i_valid && pass.kind == PASS_INSTALL;
-  assign vdirty = i_p3.state.dirty[i_p3.victim_way];
-  assign vret = i_victim_info.retained;
+  assign vdirty  = i_p3.state.dirty[i_p3.victim_way];
+  assign vret    = i_victim_info.retained;
 
   // The entry that took a probe hit in the last cycle has left the CAM by now, but its valid
   // bit is dropped here as well
@@ -269,44 +269,44 @@ module pt_slice_ctrl
     end
   end
 
-  assign fwd_any  = |fwd_vec;
-  assign fwd      = select && i_p3.victim_found && i_victim_valid && vret && fwd_any;
+  assign fwd_any = |fwd_vec;
+  assign fwd = select && i_p3.victim_found && i_victim_valid && vret && fwd_any;
   assign retain   = select && !pass.retq && i_p3.victim_found && i_victim_valid && !vret &&
       i_decision.retain;
-  assign need_wb  = select && i_p3.victim_found && i_victim_valid && vdirty && !fwd && !retain;
-  assign retry    = need_wb && !i_wbb_credit;
+  assign need_wb = select && i_p3.victim_found && i_victim_valid && vdirty && !fwd && !retain;
+  assign retry = need_wb && !i_wbb_credit;
   assign selected = select && i_p3.victim_found && !retry;
 
   // Other passes
-  assign inval        = i_valid && pass.kind == PASS_INVAL;
-  assign init         = i_valid && pass.kind == PASS_INIT;
-  assign walk         = i_valid && pass.kind == PASS_WALK;
+  assign inval = i_valid && pass.kind == PASS_INVAL;
+  assign init = i_valid && pass.kind == PASS_INIT;
+  assign walk = i_valid && pass.kind == PASS_WALK;
   assign walk_inspect = walk && pass.wop == WOP_INSPECT;
-  assign walk_busy    = walk_inspect ? i_p3.way_resv : !i_p3.inval_done;
-  assign walk_clean   = walk && pass.wop == WOP_CLEAN && !walk_busy;
-  assign walk_inval   = walk && pass.wop == WOP_INVAL && !walk_busy;
-  assign walk_preset  = walk && pass.wop == WOP_PRESET && !walk_busy;
-  assign clean_read   = walk_clean && way_valid && i_victim_valid && i_p3.state.dirty[pway];
-  assign clean_retry  = clean_read && !i_wbb_credit;
-  assign inval_read   = walk_inval && pass.writeback && way_valid && i_p3.state.dirty[pway];
+  assign walk_busy = walk_inspect ? i_p3.way_resv : !i_p3.inval_done;
+  assign walk_clean = walk && pass.wop == WOP_CLEAN && !walk_busy;
+  assign walk_inval = walk && pass.wop == WOP_INVAL && !walk_busy;
+  assign walk_preset = walk && pass.wop == WOP_PRESET && !walk_busy;
+  assign clean_read = walk_clean && way_valid && i_victim_valid && i_p3.state.dirty[pway];
+  assign clean_retry = clean_read && !i_wbb_credit;
+  assign inval_read = walk_inval && pass.writeback && way_valid && i_p3.state.dirty[pway];
 
   // MSHR command. The address is the pass's own line whatever the command, because the
   // entry offered for allocation takes it before the decision is known. The entry index is
   // chosen by the pass kind and the hazard CAM's MSHR match alone, which name the entry of
   // every command the pass can give, so it is ready long before the decision.
   always_comb begin
-    o_cmd_valid  = 1'b0;
-    o_cmd        = '0;
-    o_cmd.kind   = pass.req_kind;
-    o_cmd.addr   = pass.addr;
-    o_cmd.part   = pass.part;
-    o_cmd.port   = pass.port;
-    o_cmd.tag    = pass.tag;
-    o_cmd.wmask  = pass.wmask;
-    o_cmd.wdata  = pass.data;
-    o_cmd.noalloc = !i_cfg.enable || pass.req_kind == REQ_WRITE_NA || i_p3.part_empty;
-    o_cmd.mem_err = mem_err;
-    o_cmd.probing = probe_need;
+    o_cmd_valid    = 1'b0;
+    o_cmd          = '0;
+    o_cmd.kind     = pass.req_kind;
+    o_cmd.addr     = pass.addr;
+    o_cmd.part     = pass.part;
+    o_cmd.port     = pass.port;
+    o_cmd.tag      = pass.tag;
+    o_cmd.wmask    = pass.wmask;
+    o_cmd.wdata    = pass.data;
+    o_cmd.noalloc  = !i_cfg.enable || pass.req_kind == REQ_WRITE_NA || i_p3.part_empty;
+    o_cmd.mem_err  = mem_err;
+    o_cmd.probing  = probe_need;
     o_cmd.read_now = i_cfg.probe_parallel;
     if (pass.kind == PASS_REQ) begin
       o_cmd.idx = i_p3.mshr_hit ? i_p3.mshr_idx : i_alloc_idx;
@@ -330,14 +330,14 @@ module pt_slice_ctrl
   // Pass outcome, to the MSHR file or the retention queue. The way and victim fields are
   // taken with every outcome and used only after MRES_SELECTED, so they skip the decision.
   always_comb begin
-    o_mres_valid = (select || install) && !pass.retq;
-    o_rres_valid = (select || install) && pass.retq;
-    o_mres = '0;
-    o_mres.idx = pass.mshr;
-    o_mres.way = select ? i_p3.victim_way : pass.way;
+    o_mres_valid        = (select || install) && !pass.retq;
+    o_rres_valid        = (select || install) && pass.retq;
+    o_mres              = '0;
+    o_mres.idx          = pass.mshr;
+    o_mres.way          = select ? i_p3.victim_way : pass.way;
     o_mres.victim_valid = selected && i_victim_valid;
-    o_mres.victim_addr = i_victim_addr;
-    o_mres.victim = i_victim_info;
+    o_mres.victim_addr  = i_victim_addr;
+    o_mres.victim       = i_victim_info;
     if (install) begin
       o_mres.kind = i_p3.install_ok ? MRES_INSTALLED : MRES_REJECTED;
     end else if (!i_p3.victim_found) begin
@@ -350,76 +350,84 @@ module pt_slice_ctrl
   end
 
   // Retention queue push
-  assign o_retq_push              = retain;
-  assign o_retq_push_data.addr    = i_victim_addr;
+  assign o_retq_push = retain;
+  assign o_retq_push_data.addr = i_victim_addr;
   assign o_retq_push_data.src_set = set;
-  assign o_retq_push_data.dest    = i_decision.dest;
-  assign o_retq_push_data.slot    = i_decision.slot;
-  assign o_retq_push_data.part    = i_victim_info.part;
-  assign o_retq_push_data.dirty   = vdirty;
+  assign o_retq_push_data.dest = i_decision.dest;
+  assign o_retq_push_data.slot = i_decision.slot;
+  assign o_retq_push_data.part = i_victim_info.part;
+  assign o_retq_push_data.dirty = vdirty;
 
   // Probe queue
-  assign o_probe_push   = alloc && probe_need;
-  assign o_probe_done   = probe;
+  assign o_probe_push = alloc && probe_need;
+  assign o_probe_done = probe;
   assign o_probe_served = probe_hit;
 
   // Data command: read or write hit, probe hit, victim read-out, install, walker read-out
-  // or preset
+  // or preset. Only the valid bit waits for the decision; every field follows the pass kind,
+  // which names the one command the pass can give.
+  assign dop_valid = serve_hit || probe_hit || (selected && (retain || fwd || need_wb)) ||
+      (install && i_p3.install_ok) || (clean_read && !clean_retry) || inval_read || walk_preset;
+
   always_comb begin
-    dop_valid = 1'b0;
-    dop       = '0;
-    dop.set   = set;
-    dop.addr  = pass.addr;
-    dop.port  = pass.port;
-    dop.slot  = pass.tag;
-    dop.wmask = pass.wmask;
-    dop.wdata = pass.data;
-    if (serve_hit || probe_hit) begin
-      dop_valid = 1'b1;
-      dop.way   = i_p3.hit_way;
-      dop.dst   = DDST_RESP;
-      if (!write) begin
-        dop.kind = DOP_READ;
-      end else begin
-        dop.kind = full_line ? DOP_WRITE : DOP_WRITE_PARTIAL;
+    dop      = '0;
+    dop.set  = set;
+    dop.addr = pass.addr;
+    dop.port = pass.port;
+    dop.slot = pass.tag;
+    dop.way  = pway;
+    case (pass.kind)
+      PASS_REQ, PASS_PROBE: begin
+        dop.way   = i_p3.hit_way;
+        dop.dst   = DDST_RESP;
+        dop.wmask = pass.wmask;
+        dop.wdata = pass.data;
+        if (!write) begin
+          dop.kind = DOP_READ;
+        end else begin
+          dop.kind = full_line ? DOP_WRITE : DOP_WRITE_PARTIAL;
+        end
       end
-    end else if (selected && (retain || fwd || need_wb)) begin
-      dop_valid = 1'b1;
-      dop.kind  = DOP_READ;
-      dop.way   = i_p3.victim_way;
-      dop.addr  = i_victim_addr;
-      dop.dirty = vdirty;
-      if (retain) begin
-        dop.dst  = DDST_RETQ;
-        dop.slot = ROB_W'(i_retq_push_idx);
-      end else if (fwd) begin
-        dop.dst  = DDST_FWD;
-        dop.slot = ROB_W'(fwd_idx);
-      end else begin
-        dop.dst = DDST_VICTIM;
+
+      PASS_SELECT: begin
+        dop.kind  = DOP_READ;
+        dop.way   = i_p3.victim_way;
+        dop.addr  = i_victim_addr;
+        dop.dirty = vdirty;
+        if (retain) begin
+          dop.dst  = DDST_RETQ;
+          dop.slot = ROB_W'(i_retq_push_idx);
+        end else if (fwd) begin
+          dop.dst  = DDST_FWD;
+          dop.slot = ROB_W'(fwd_idx);
+        end else begin
+          dop.dst = DDST_VICTIM;
+        end
       end
-    end else if (install && i_p3.install_ok) begin
-      dop_valid  = 1'b1;
-      dop.kind   = DOP_WRITE;
-      dop.way    = pway;
-      dop.dst    = DDST_RESP;
-      dop.wmask  = '1;
-      dop.poison = pass.poison;
-    end else if ((clean_read && !clean_retry) || inval_read) begin
-      dop_valid = 1'b1;
-      dop.kind  = DOP_READ;
-      dop.way   = pway;
-      dop.dst   = DDST_VICTIM;
-      dop.addr  = clean_read ? i_victim_addr : pass.addr;
-      dop.dirty = 1'b1;
-    end else if (walk_preset) begin
-      dop_valid = 1'b1;
-      dop.kind  = DOP_WRITE;
-      dop.way   = pway;
-      dop.dst   = DDST_RESP;
-      dop.wmask = '1;
-      dop.wdata = '0;
-    end
+
+      PASS_INSTALL: begin
+        dop.kind   = DOP_WRITE;
+        dop.dst    = DDST_RESP;
+        dop.wmask  = '1;
+        dop.poison = pass.poison;
+        dop.wdata  = pass.data;
+      end
+
+      PASS_WALK: begin
+        if (pass.wop == WOP_PRESET) begin
+          dop.kind  = DOP_WRITE;
+          dop.dst   = DDST_RESP;
+          dop.wmask = '1;
+        end else begin
+          dop.kind  = DOP_READ;
+          dop.dst   = DDST_VICTIM;
+          dop.dirty = 1'b1;
+          if (pass.wop == WOP_CLEAN) dop.addr = i_victim_addr;
+        end
+      end
+
+      default: ;
+    endcase
   end
 
   // Register the command, because the data array drives its macros from it in the same
@@ -447,8 +455,8 @@ module pt_slice_ctrl
 
   // State write: replacement update, valid bits with partitions, dirty bits, init and
   // invalidations
-  assign repl_hit = pass.kind inside {PASS_REQ, PASS_PROBE};
-  assign repl_way = (pass.kind inside {PASS_INSTALL, PASS_WALK}) ? pway : i_p3.hit_way;
+  assign repl_hit           = pass.kind inside {PASS_REQ, PASS_PROBE};
+  assign repl_way           = (pass.kind inside {PASS_INSTALL, PASS_WALK}) ? pway : i_p3.hit_way;
 
   pt_repl_update u_repl_update (
     .i_plru (i_cfg.policy_plru),
@@ -469,10 +477,10 @@ module pt_slice_ctrl
       o_state_write      = 1'b1;
       o_state_wdata.repl = i_p3.victim_repl;
     end else if (install) begin
-      o_state_write              = 1'b1;
-      o_state_wdata.valid[pway]  = i_p3.install_ok;
-      o_state_wdata.part[pway]   = pass.part;
-      o_state_wdata.dirty[pway]  = i_p3.install_ok && pass.dirty;
+      o_state_write             = 1'b1;
+      o_state_wdata.valid[pway] = i_p3.install_ok;
+      o_state_wdata.part[pway]  = pass.part;
+      o_state_wdata.dirty[pway] = i_p3.install_ok && pass.dirty;
       if (i_p3.install_ok) o_state_wdata.repl = repl_updated;
     end else if (init) begin
       o_state_write = 1'b1;
@@ -519,25 +527,25 @@ module pt_slice_ctrl
 
   // Pressure: a home hit of an access counts down, a home miss of an allocating access up
   assign o_upd_valid = serve_hit || ((merge_rd || merge_wr || alloc || err_write) && allocating);
-  assign o_upd_set   = set;
-  assign o_upd_up    = !serve_hit;
+  assign o_upd_set = set;
+  assign o_upd_up = !serve_hit;
 
   // Write ack at commit; a miss while memory is not ready is answered with an error
-  assign o_wack_valid     = req && write && (serve_hit || merge_wr || alloc || err_write);
-  assign o_wack.port      = pass.port;
-  assign o_wack.idx       = pass.tag[WTRK_W-1:0];
-  assign o_wack.err       = err_write;
-  assign o_wack_release   = req && write;
+  assign o_wack_valid = req && write && (serve_hit || merge_wr || alloc || err_write);
+  assign o_wack.port = pass.port;
+  assign o_wack.idx = pass.tag[WTRK_W-1:0];
+  assign o_wack.err = err_write;
+  assign o_wack_release = req && write;
 
   // Reads that do not read the data array give back their return-queue slots
   assign o_return_release = (req && pass.req_kind == REQ_READ && !serve_hit) ||
       (probe && pass.req_kind == REQ_READ && !probe_hit);
 
   // Replay queue
-  assign o_replay_push    = replay && !pass.from_replay;
+  assign o_replay_push = replay && !pass.from_replay;
   assign o_replay_requeue = replay && pass.from_replay;
-  assign o_replay_done    = req && !replay && pass.from_replay;
-  assign o_replay_idx     = pass.replay_idx;
+  assign o_replay_done = req && !replay && pass.from_replay;
+  assign o_replay_idx = pass.replay_idx;
 
   always_comb begin
     o_replay_req       = '0;
@@ -577,20 +585,20 @@ module pt_slice_ctrl
   // Counter events. Occupancy follows the valid bits of the state RAM, which every tag write
   // that adds or removes a line updates.
   always_comb begin
-    o_evt             = '0;
+    o_evt = '0;
     o_evt.access_part = pass.part;
-    o_evt.hit         = serve_hit;
-    o_evt.miss        = (merge_rd || merge_wr || alloc || err_write) && allocating;
-    o_evt.ret_hit     = probe_hit;
-    o_evt.ret_insert  = install && pass.retq && i_p3.install_ok;
-    o_evt.occ_inc     = (install && i_p3.install_ok) || walk_preset;
-    o_evt.inc_part    = pass.part;
+    o_evt.hit = serve_hit;
+    o_evt.miss = (merge_rd || merge_wr || alloc || err_write) && allocating;
+    o_evt.ret_hit = probe_hit;
+    o_evt.ret_insert = install && pass.retq && i_p3.install_ok;
+    o_evt.occ_inc = (install && i_p3.install_ok) || walk_preset;
+    o_evt.inc_part = pass.part;
     o_evt.occ_dec     = way_valid && (install || walk_preset || walk_inval ||
                                       (inval && i_p3.inval_done));
-    o_evt.dec_part    = way_part;
+    o_evt.dec_part = way_part;
   end
 
-  // Count valid lines for o_empty
+  // Count valid lines for o_empty, with the decision picking a sum formed ahead
   assign line_inc = o_evt.occ_inc;
   assign line_dec = o_evt.occ_dec;
 
@@ -599,8 +607,10 @@ module pt_slice_ctrl
       line_count_r <= '0;
     end else if (init) begin
       line_count_r <= '0;
-    end else begin
-      line_count_r <= line_count_r + LINE_COUNT_W'(line_inc) - LINE_COUNT_W'(line_dec);
+    end else if (line_inc && !line_dec) begin
+      line_count_r <= line_count_r + 1'b1;
+    end else if (line_dec && !line_inc) begin
+      line_count_r <= line_count_r - 1'b1;
     end
   end
 

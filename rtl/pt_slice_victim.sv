@@ -63,16 +63,11 @@ module pt_slice_victim
   logic                              read_credit_q;
   line_addr_t                        addr_q;
   logic       [             WBB_W:0] reserved_base;
-  logic       [             WBB_W:0] reserved_inc_r;
   logic                              hold_up;
   logic                              hold_down;
-  logic       [             WBB_W:0] line_count;
-  logic                              room_now;
-  logic                              room_inc;
-  logic                              credit_now;
-  logic                              credit_inc;
-  logic                              hold_credit_now;
-  logic                              hold_credit_inc;
+  logic                              line_push;
+  logic       [                 3:0] room_above;
+  logic       [                 2:0] room;
   logic       [             PTR_W:0] pending_base;
   wb_entry_t                         victim_entry;
 
@@ -104,9 +99,8 @@ module pt_slice_victim
     addr_q <= i_addr;
   end
 
-  // Victim addresses in read-out order. The reservation count keeps a second copy one
-  // higher, so the read-out in its register only picks a copy. Holds from P0 and their
-  // returns at P3 arrive late and pick among sums formed ahead.
+  // Victim addresses in read-out order. Holds from P0 and their returns at P3 arrive late
+  // and pick among sums formed ahead.
   assign pending_base  = pending_r - (PTR_W + 1)'(victim_push);
   assign reserved_base = reserved_r + (WBB_W + 1)'(read_credit_q) - (WBB_W + 1)'(victim_push);
   assign hold_up       = i_hold && !i_hold_drop;
@@ -114,24 +108,20 @@ module pt_slice_victim
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_r         <= '0;
-      tail_r         <= '0;
-      pending_r      <= '0;
-      reserved_r     <= '0;
-      reserved_inc_r <= (WBB_W + 1)'(1);
+      head_r     <= '0;
+      tail_r     <= '0;
+      pending_r  <= '0;
+      reserved_r <= '0;
     end else begin
       tail_r    <= tail_r + PTR_W'(read_q);
       head_r    <= head_r + PTR_W'(victim_push);
       pending_r <= pending_base + (PTR_W + 1)'(read_q);
       if (hold_up) begin
-        reserved_r     <= reserved_base + (WBB_W + 1)'(1);
-        reserved_inc_r <= reserved_base + (WBB_W + 1)'(2);
+        reserved_r <= reserved_base + (WBB_W + 1)'(1);
       end else if (hold_down) begin
-        reserved_r     <= reserved_base - (WBB_W + 1)'(1);
-        reserved_inc_r <= reserved_base;
+        reserved_r <= reserved_base - (WBB_W + 1)'(1);
       end else begin
-        reserved_r     <= reserved_base;
-        reserved_inc_r <= reserved_base + (WBB_W + 1)'(1);
+        reserved_r <= reserved_base;
       end
     end
   end
@@ -147,26 +137,30 @@ module pt_slice_victim
   assign victim_entry.data   = {i_dres.data, low_data_r};
 
   // A victim takes the WBB input first; MSHR lines, then lines the retention queue could not
-  // place, use entries no victim has reserved. Each test is formed for both copies of the
-  // count, and the read-out in its register picks one.
-  assign room_now            = i_free_count > reserved_r;
-  assign room_inc            = i_free_count > reserved_inc_r;
-  assign line_room           = !victim_push && i_push_ready && (read_credit_q ? room_inc : room_now);
-  assign o_mshr_ready        = line_room;
-  assign mshr_push           = i_mshr_valid && o_mshr_ready;
-  assign o_retq_ready        = line_room && !i_mshr_valid;
-  assign retq_push           = i_retq_valid && o_retq_ready;
-  assign line_count          = (WBB_W + 1)'(mshr_push || retq_push);
-  assign credit_now          = i_free_count > (reserved_r + line_count);
-  assign credit_inc          = i_free_count > (reserved_inc_r + line_count);
-  assign hold_credit_now     = i_free_count > (reserved_r + line_count + (WBB_W + 1)'(1));
-  assign hold_credit_inc     = i_free_count > (reserved_inc_r + line_count + (WBB_W + 1)'(1));
-  assign o_credit            = read_credit_q ? credit_inc : credit_now;
-  assign o_hold_credit       = read_credit_q ? hold_credit_inc : hold_credit_now;
+  // place, use entries no victim has reserved. Every room test compares the free count with
+  // the reservation count plus a constant, and the read-out in its register and a line pushed
+  // now pick the result.
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      room_above[k] = i_free_count > (reserved_r + (WBB_W + 1)'(k));
+    end
+    for (int k = 0; k < 3; k++) begin
+      room[k] = read_credit_q ? room_above[k+1] : room_above[k];
+    end
+  end
 
-  assign o_push_valid        = victim_push || mshr_push || retq_push;
-  assign o_push              = victim_push ? victim_entry : (mshr_push ? i_mshr : i_retq);
-  assign o_idle              = (pending_r == '0) && !read_q;
+  assign line_room     = !victim_push && i_push_ready && room[0];
+  assign o_mshr_ready  = line_room;
+  assign mshr_push     = i_mshr_valid && o_mshr_ready;
+  assign o_retq_ready  = line_room && !i_mshr_valid;
+  assign retq_push     = i_retq_valid && o_retq_ready;
+  assign line_push     = mshr_push || retq_push;
+  assign o_credit      = line_push ? room[1] : room[0];
+  assign o_hold_credit = line_push ? room[2] : room[1];
+
+  assign o_push_valid  = victim_push || mshr_push || retq_push;
+  assign o_push        = victim_push ? victim_entry : (mshr_push ? i_mshr : i_retq);
+  assign o_idle        = (pending_r == '0) && !read_q;
 
 `ifndef SYNTHESIS
   // A victim always finds its reserved entry
@@ -185,9 +179,7 @@ module pt_slice_victim
       read_q |-> (pending_r != (PTR_W + 1)'(ADDR_DEPTH)) || victim_push);
   a_reserved_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (read_credit_q ? reserved_inc_r : reserved_r) <= i_free_count);
-  a_reserved_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) reserved_inc_r == reserved_r + 1'b1);
+      reserved_r + (WBB_W + 1)'(read_credit_q) <= i_free_count);
 `endif
 
 endmodule
