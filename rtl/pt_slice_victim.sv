@@ -59,6 +59,16 @@ module pt_slice_victim
   logic                              retq_push;
   logic                              line_room;
   logic                              read_any;
+  logic                              read_q;
+  logic                              read_credit_q;
+  line_addr_t                        addr_q;
+  logic       [             WBB_W:0] reserved_base;
+  logic                              hold_up;
+  logic                              hold_down;
+  logic                              line_push;
+  logic       [                 3:0] room_above;
+  logic       [                 2:0] room;
+  logic       [             PTR_W:0] pending_base;
   wb_entry_t                         victim_entry;
 
   assign read_any    = i_read || i_read_held;
@@ -73,7 +83,29 @@ module pt_slice_victim
     end
   end
 
-  // Victim addresses in read-out order
+  // Register the read-outs of P3 with their addresses, so the P3 decision loads two flops
+  // only. They reach the address FIFO and the counts a cycle later, well before their data.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_q        <= 1'b0;
+      read_credit_q <= 1'b0;
+    end else begin
+      read_q        <= read_any;
+      read_credit_q <= i_read;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    addr_q <= i_addr;
+  end
+
+  // Victim addresses in read-out order. Holds from P0 and their returns at P3 arrive late
+  // and pick among sums formed ahead.
+  assign pending_base  = pending_r - (PTR_W + 1)'(victim_push);
+  assign reserved_base = reserved_r + (WBB_W + 1)'(read_credit_q) - (WBB_W + 1)'(victim_push);
+  assign hold_up       = i_hold && !i_hold_drop;
+  assign hold_down     = i_hold_drop && !i_hold;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_r     <= '0;
@@ -81,17 +113,23 @@ module pt_slice_victim
       pending_r  <= '0;
       reserved_r <= '0;
     end else begin
-      tail_r     <= tail_r + PTR_W'(read_any);
-      head_r     <= head_r + PTR_W'(victim_push);
-      pending_r  <= pending_r + (PTR_W + 1)'(read_any) - (PTR_W + 1)'(victim_push);
-      reserved_r <= reserved_r + (WBB_W + 1)'(i_read) + (WBB_W + 1)'(i_hold) -
-          (WBB_W + 1)'(i_hold_drop) - (WBB_W + 1)'(victim_push);
+      tail_r    <= tail_r + PTR_W'(read_q);
+      head_r    <= head_r + PTR_W'(victim_push);
+      pending_r <= pending_base + (PTR_W + 1)'(read_q);
+      if (hold_up) begin
+        reserved_r <= reserved_base + (WBB_W + 1)'(1);
+      end else if (hold_down) begin
+        reserved_r <= reserved_base - (WBB_W + 1)'(1);
+      end else begin
+        reserved_r <= reserved_base;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (read_any) addr_r[tail_r] <= i_addr;
+    if (read_q) addr_r[tail_r] <= addr_q;
   end
+
 
   assign victim_entry.addr   = addr_r[head_r];
   assign victim_entry.mask   = '1;
@@ -99,19 +137,30 @@ module pt_slice_victim
   assign victim_entry.data   = {i_dres.data, low_data_r};
 
   // A victim takes the WBB input first; MSHR lines, then lines the retention queue could not
-  // place, use entries no victim has reserved
-  assign line_room           = !victim_push && i_push_ready && (i_free_count > reserved_r);
-  assign o_mshr_ready        = line_room;
-  assign mshr_push           = i_mshr_valid && o_mshr_ready;
-  assign o_retq_ready        = line_room && !i_mshr_valid;
-  assign retq_push           = i_retq_valid && o_retq_ready;
-  assign o_credit            = i_free_count > (reserved_r + (WBB_W + 1)'(mshr_push || retq_push));
-  assign o_hold_credit       = i_free_count > (reserved_r + (WBB_W + 1)'(mshr_push || retq_push) +
-                                               (WBB_W + 1)'(1));
+  // place, use entries no victim has reserved. Every room test compares the free count with
+  // the reservation count plus a constant, and the read-out in its register and a line pushed
+  // now pick the result.
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      room_above[k] = i_free_count > (reserved_r + (WBB_W + 1)'(k));
+    end
+    for (int k = 0; k < 3; k++) begin
+      room[k] = read_credit_q ? room_above[k+1] : room_above[k];
+    end
+  end
 
-  assign o_push_valid        = victim_push || mshr_push || retq_push;
-  assign o_push              = victim_push ? victim_entry : (mshr_push ? i_mshr : i_retq);
-  assign o_idle              = pending_r == '0;
+  assign line_room     = !victim_push && i_push_ready && room[0];
+  assign o_mshr_ready  = line_room;
+  assign mshr_push     = i_mshr_valid && o_mshr_ready;
+  assign o_retq_ready  = line_room && !i_mshr_valid;
+  assign retq_push     = i_retq_valid && o_retq_ready;
+  assign line_push     = mshr_push || retq_push;
+  assign o_credit      = line_push ? room[1] : room[0];
+  assign o_hold_credit = line_push ? room[2] : room[1];
+
+  assign o_push_valid  = victim_push || mshr_push || retq_push;
+  assign o_push        = victim_push ? victim_entry : (mshr_push ? i_mshr : i_retq);
+  assign o_idle        = (pending_r == '0) && !read_q;
 
 `ifndef SYNTHESIS
   // A victim always finds its reserved entry
@@ -125,8 +174,12 @@ module pt_slice_victim
   // Address FIFO and reservations stay in range
   a_pending_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r <= (PTR_W + 1)'(ADDR_DEPTH));
+  a_read_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_q |-> (pending_r != (PTR_W + 1)'(ADDR_DEPTH)) || victim_push);
   a_reserved_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) reserved_r <= i_free_count);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      reserved_r + (WBB_W + 1)'(read_credit_q) <= i_free_count);
 `endif
 
 endmodule
