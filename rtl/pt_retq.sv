@@ -66,6 +66,7 @@ module pt_retq
   logic         [ENTRIES-1:0][               1:0] halves_nxt;
   logic         [ENTRIES-1:0]                     dirty_nxt;
   logic         [ENTRIES-1:0][       ENTRIES-1:0] older_nxt;
+  logic         [ENTRIES-1:0][       ENTRIES-1:0] older_pick;
   entry_vec_t                                     busy;
   entry_vec_t                                     data_done;
   entry_vec_t                                     push_hit;
@@ -204,6 +205,16 @@ module pt_retq
     end
   end
 
+  // Order the entries for the next offers from flops alone. An entry in use is older than
+  // one pushed now, so the push, which comes late from P3, steers no age compare.
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      for (int f = 0; f < ENTRIES; f++) begin
+        older_pick[e][f] = busy[e] && (!busy[f] || older_r[e][f]);
+      end
+    end
+  end
+
   // Choose next cycle's offers from the next state, oldest requester first, so that the
   // payload multiplexers are steered from flops. An offer that was not taken is held, so
   // the payload stays stable until the pipeline takes it.
@@ -218,8 +229,8 @@ module pt_retq
       wb_grant[e]   = wb_req_nxt[e];
       for (int f = 0; f < ENTRIES; f++) begin
         if (f != e) begin
-          pass_grant[e] &= !(pass_req_nxt[f] && older_nxt[f][e]);
-          wb_grant[e] &= !(wb_req_nxt[f] && older_nxt[f][e]);
+          pass_grant[e] &= !(pass_req_nxt[f] && older_pick[f][e]);
+          wb_grant[e] &= !(wb_req_nxt[f] && older_pick[f][e]);
         end
       end
     end
@@ -283,10 +294,11 @@ module pt_retq
   assign o_wb.poison = poison_r[wb_idx_r];
   assign o_wb.data   = data_r[wb_idx_r];
 
-  // Hold the line, its data and the way it was given
+  // Hold the line, its data and the way it was given. A free entry loads every offered line,
+  // so that the push, which comes late from P3, steers no data flop.
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < ENTRIES; e++) begin
-      if (push_hit[e]) line_r[e] <= i_push;
+      if (!busy[e]) line_r[e] <= i_push;
 
       if (data_hit[e]) begin
         data_r[e][i_data.half*HALF_W+:HALF_W]           <= i_data.data;
