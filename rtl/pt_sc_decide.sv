@@ -14,7 +14,7 @@ module pt_sc_decide
   input  pressure_t    [SCT_K-1:0] i_dest_p,
   input  sc_sweep_t                i_sweep,
   input  logic                     i_sweep_valid,
-  input  pressure_t    [SCT_K-1:0] i_low_p,
+  input  logic         [SCT_K-1:0] i_low_dest,
   input  logic                     i_retq_room,
   output sc_decision_t             o_decision
 );
@@ -26,11 +26,13 @@ module pt_sc_decide
   logic [     SCT_K-1:0] ptr_best;
   logic                  use_ptr;
   logic [SCT_SLOT_W-1:0] best_slot;
+  set_t                  best_dest;
+  logic [     SCT_K-1:0] low_first;
+  set_t                  low_dest;
   logic [     SCT_K-1:0] free_slot;
   logic [SCT_SLOT_W-1:0] new_slot;
   logic                  any_free;
   logic [     SCT_K-1:0] low_ok;
-  logic [SCT_SLOT_W-1:0] low_pick;
   logic                  any_low;
   logic                  new_ok;
 
@@ -68,11 +70,15 @@ module pt_sc_decide
 
   assign use_ptr = |ptr_dest;
 
-  // Encode the pick
+  // Encode the pick, and take its destination from the one-hot pick
   always_comb begin
     best_slot = '0;
+    best_dest = '0;
     for (int k = 0; k < SCT_K; k++) begin
-      if (ptr_best[k]) best_slot |= SCT_SLOT_W'(k);
+      if (ptr_best[k]) begin
+        best_slot |= SCT_SLOT_W'(k);
+        best_dest |= i_row[k].dest;
+      end
     end
   end
 
@@ -96,18 +102,20 @@ module pt_sc_decide
   always_comb begin
     for (int m = 0; m < SCT_K; m++) begin
       low_ok[m] = (i_sweep.low_set[m] != i_src_set) && !sct_has_dest(i_row, i_sweep.low_set[m]) &&
-          p64_below(i_low_p[m], i_sweep.lpt64);
+          i_low_dest[m];
     end
   end
 
-  pt_find_first #(
-    .N    (SCT_K),
-    .IDX_W(SCT_SLOT_W)
-  ) u_low_pick (
-    .i_bits (low_ok),
-    .o_index(low_pick),
-    .o_any  (any_low)
-  );
+  assign any_low = |low_ok;
+
+  always_comb begin
+    low_dest = '0;
+    for (int m = 0; m < SCT_K; m++) begin
+      low_first[m] = low_ok[m];
+      for (int j = 0; j < m; j++) low_first[m] &= !low_ok[j];
+      if (low_first[m]) low_dest |= i_sweep.low_set[m];
+    end
+  end
 
   assign new_ok             = any_free && any_low;
 
@@ -115,7 +123,7 @@ module pt_sc_decide
   assign o_decision.retain  = eligible && (use_ptr || new_ok) && i_retq_room;
   assign o_decision.new_ptr = !use_ptr;
   assign o_decision.slot    = use_ptr ? best_slot : new_slot;
-  assign o_decision.dest    = use_ptr ? i_row[best_slot].dest : i_sweep.low_set[low_pick];
+  assign o_decision.dest    = use_ptr ? best_dest : low_dest;
 
 `ifndef SYNTHESIS
   a_best_onehot :

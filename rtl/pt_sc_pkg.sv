@@ -43,11 +43,11 @@ package pt_sc_pkg;
     return result;
   endfunction
 
-  // Apply this cycle's pressure update to a tracked copy of set's counter
-  function automatic pressure_t pressure_track(input pressure_t p, input set_t set,
-                                               input logic upd_valid, input set_t upd_set,
-                                               input logic upd_up);
-    return (upd_valid && (upd_set == set)) ? pressure_step(p, upd_up) : p;
+  // Take the counter value of a pending update for a tracked copy of set's counter
+  function automatic pressure_t pressure_follow(input pressure_t p, input set_t set,
+                                                input logic pend_valid, input set_t pend_set,
+                                                input pressure_t pend_p);
+    return (pend_valid && (pend_set == set)) ? pend_p : p;
   endfunction
 
   // Compare a pressure with a threshold held in 1/64 steps

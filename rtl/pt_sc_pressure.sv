@@ -10,19 +10,24 @@ module pt_sc_pressure
   input logic               i_rst_n,
   input logic [ALPHA_W-1:0] i_alpha,
 
-  // One saturating update a cycle, from P3
-  input logic i_upd_valid,
-  input set_t i_upd_set,
-  input logic i_upd_up,
+  // One saturating update a cycle, from P3, with the counter's value before it, which the
+  // pass in P3 carries. The set and value come from flops early in the cycle; the valid and
+  // the direction come late and drive only flops here.
+  input logic      i_upd_valid,
+  input set_t      i_upd_set,
+  input pressure_t i_upd_base,
+  input logic      i_upd_up,
 
-  // Combinational reads of the counters
+  // Combinational reads of the counters as written, without the pending update
   input  set_t      [NUM_RD-1:0] i_rd_set,
   output pressure_t [NUM_RD-1:0] o_rd_p,
 
-  // Results of the last completed sweep, and the current pressure of its lowest sets
+  // Results of the last completed sweep, the current pressure of its lowest sets, and which
+  // of them are destinations under its thresholds
   output sc_sweep_t             o_sweep,
   output logic                  o_sweep_valid,
-  output pressure_t [SCT_K-1:0] o_low_p
+  output pressure_t [SCT_K-1:0] o_low_p,
+  output logic      [SCT_K-1:0] o_low_dest
 );
 
   localparam int unsigned LANES = SCAN_PER_CYCLE;
@@ -32,15 +37,19 @@ module pt_sc_pressure
   typedef logic [RANK_W-1:0] rank_t;
   typedef logic [MERGE_RANK_W-1:0] merge_rank_t;
 
-  logic                          upd_valid_r;
-  set_t                          upd_set_r;
-  logic                          upd_up_r;
+  pressure_t                     upd_inc;
+  pressure_t                     upd_dec;
+  logic                          pend_valid_r;
+  set_t                          pend_set_r;
+  pressure_t                     pend_p_r;
   pressure_t    [  NUM_SETS-1:0] count_r;
   logic         [SCAN_IDX_W-1:0] scan_idx_r;
 
   // Read stage
   sweep_entry_t [     LANES-1:0] lane_nxt;
   sweep_entry_t [     LANES-1:0] lane_r;
+  logic         [     LANES-1:0] lane_hit_r;
+  logic         [SCAN_IDX_W-1:0] scan_idx_nxt;
   logic                          lane_valid_r;
   logic                          lane_first_r;
   logic                          lane_last_r;
@@ -81,55 +90,81 @@ module pt_sc_pressure
   sc_sweep_t                     sweep_nxt;
   sc_sweep_t                     sweep_r;
   logic                          sweep_valid_r;
+  pressure_t    [      KEEP-1:0] low_p_nxt;
   pressure_t    [      KEEP-1:0] low_p_r;
 
+  // Destination flags of the low sets, for the next cycle
+  logic         [  THRESH_W-1:0] lpt64_nxt;
+  set_t         [      KEEP-1:0] low_set_nxt;
+  logic         [      KEEP-1:0] low_hit;
+  logic         [      KEEP-1:0] low_keep_dest;
+  logic         [      KEEP-1:0] low_inc_dest;
+  logic         [      KEEP-1:0] low_dec_dest;
+  logic         [      KEEP-1:0] low_dest_r;
+
   // Apply the pending update to a swept entry
-  function automatic sweep_entry_t track(input sweep_entry_t entry, input logic upd_valid,
-                                         input set_t upd_set, input logic upd_up);
+  function automatic sweep_entry_t track(input sweep_entry_t entry, input logic pend_valid,
+                                         input set_t pend_set, input pressure_t pend_p);
     sweep_entry_t result;
     result       = entry;
-    result.cur_p = pressure_track(entry.cur_p, entry.set, upd_valid, upd_set, upd_up);
+    result.cur_p = pressure_follow(entry.cur_p, entry.set, pend_valid, pend_set, pend_p);
     return result;
   endfunction
 
-  // Register the update. It reaches the counters a cycle later, and every reader adds it
-  // on the way out, so the update input drives only these flops.
+  // Step the updated counter both ways from its current value, and let the late direction
+  // pick one at the flop. The update is pending for a cycle: it reaches the counters at the
+  // next edge, and every reader takes its value on the way out.
+  assign upd_inc = pressure_step(i_upd_base, 1'b1);
+  assign upd_dec = pressure_step(i_upd_base, 1'b0);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      upd_valid_r <= 1'b0;
-      upd_set_r   <= '0;
-      upd_up_r    <= 1'b0;
+      pend_valid_r <= 1'b0;
+      pend_set_r   <= '0;
+      pend_p_r     <= '0;
     end else begin
-      upd_valid_r <= i_upd_valid;
-      upd_set_r   <= i_upd_set;
-      upd_up_r    <= i_upd_up;
+      pend_valid_r <= i_upd_valid;
+      pend_set_r   <= i_upd_set;
+      pend_p_r     <= i_upd_up ? upd_inc : upd_dec;
     end
   end
 
-  // Apply the registered update
+  // Write the pending update
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
-    end else if (upd_valid_r) begin
-      count_r[upd_set_r] <= pressure_step(count_r[upd_set_r], upd_up_r);
+    end else if (pend_valid_r) begin
+      count_r[pend_set_r] <= pend_p_r;
     end
   end
 
-  // Read the counters, adding the pending update
+  // Read the counters. A reader takes the pending update itself, so that a read ends at a
+  // flop without a compare behind the multiplexer.
   always_comb begin
     for (int r = 0; r < NUM_RD; r++) begin
-      o_rd_p[r] =
-          pressure_track(count_r[i_rd_set[r]], i_rd_set[r], upd_valid_r, upd_set_r, upd_up_r);
+      o_rd_p[r] = count_r[i_rd_set[r]];
     end
   end
 
-  // Read eight counters a cycle, set 0 first after reset
+  // Read eight counters a cycle, set 0 first after reset. Whether the pending update hits a
+  // lane is found a cycle ahead, because the sweep's next sets are known.
+  assign scan_idx_nxt = scan_idx_r + 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_hit_r <= '0;
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        lane_hit_r[l] <= i_upd_valid && (i_upd_set == {scan_idx_nxt, LANE_W'(l)});
+      end
+    end
+  end
+
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      lane_nxt[l].set = {scan_idx_r, LANE_W'(l)};
-      lane_nxt[l].scan_p = pressure_track(count_r[lane_nxt[l].set], lane_nxt[l].set, upd_valid_r,
-                                          upd_set_r, upd_up_r);
-      lane_nxt[l].cur_p = lane_nxt[l].scan_p;
+      lane_nxt[l].set    = {scan_idx_r, LANE_W'(l)};
+      lane_nxt[l].scan_p = lane_hit_r[l] ? pend_p_r : count_r[lane_nxt[l].set];
+      lane_nxt[l].cur_p  = lane_nxt[l].scan_p;
     end
   end
 
@@ -141,7 +176,7 @@ module pt_sc_pressure
       lane_first_r <= 1'b0;
       lane_last_r  <= 1'b0;
     end else begin
-      scan_idx_r   <= scan_idx_r + 1'b1;
+      scan_idx_r   <= scan_idx_nxt;
       lane_valid_r <= 1'b1;
       lane_first_r <= scan_idx_r == '0;
       lane_last_r  <= scan_idx_r == '1;
@@ -156,7 +191,7 @@ module pt_sc_pressure
   // Rank the batch by pressure, lower lane first on a tie
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
-      lane_now[i]  = track(lane_r[i], upd_valid_r, upd_set_r, upd_up_r);
+      lane_now[i]  = track(lane_r[i], pend_valid_r, pend_set_r, pend_p_r);
       lane_rank[i] = '0;
       for (int j = 0; j < LANES; j++) begin
         if (j < i) begin
@@ -204,8 +239,8 @@ module pt_sc_pressure
   // kept set wins a tie.
   always_comb begin
     for (int i = 0; i < KEEP; i++) begin
-      kept_now[i]   = track(kept_r[i], upd_valid_r, upd_set_r, upd_up_r);
-      batch_now[i]  = track(batch_r[i], upd_valid_r, upd_set_r, upd_up_r);
+      kept_now[i]   = track(kept_r[i], pend_valid_r, pend_set_r, pend_p_r);
+      batch_now[i]  = track(batch_r[i], pend_valid_r, pend_set_r, pend_p_r);
       kept_rank[i]  = merge_rank_t'(i);
       batch_rank[i] = merge_rank_t'(i);
       for (int j = 0; j < KEEP; j++) begin
@@ -264,7 +299,7 @@ module pt_sc_pressure
       cap_diff_r <= run_max_r - kept_r[0].scan_p;
     end else begin
       for (int k = 0; k < KEEP; k++) begin
-        cap_low_r[k] <= track(cap_low_r[k], upd_valid_r, upd_set_r, upd_up_r);
+        cap_low_r[k] <= track(cap_low_r[k], pend_valid_r, pend_set_r, pend_p_r);
       end
     end
   end
@@ -280,7 +315,7 @@ module pt_sc_pressure
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < KEEP; k++) begin
-      mul_low_r[k] <= track(cap_low_r[k], upd_valid_r, upd_set_r, upd_up_r);
+      mul_low_r[k] <= track(cap_low_r[k], pend_valid_r, pend_set_r, pend_p_r);
     end
     if (cap_valid_r) begin
       mul_min_r     <= cap_min_r;
@@ -301,35 +336,72 @@ module pt_sc_pressure
   end
 
   // Publish the sweep, and follow the lowest sets' pressure afterwards
+  always_comb begin
+    for (int k = 0; k < KEEP; k++) begin
+      if (mul_valid_r) begin
+        low_p_nxt[k] = pressure_follow(mul_low_r[k].cur_p, mul_low_r[k].set, pend_valid_r,
+                                       pend_set_r, pend_p_r);
+      end else begin
+        low_p_nxt[k] =
+            pressure_follow(low_p_r[k], sweep_r.low_set[k], pend_valid_r, pend_set_r, pend_p_r);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sweep_r       <= '0;
       sweep_valid_r <= 1'b0;
       low_p_r       <= '0;
-    end else if (mul_valid_r) begin
-      sweep_r       <= sweep_nxt;
-      sweep_valid_r <= 1'b1;
-      for (int k = 0; k < KEEP; k++) begin
-        low_p_r[k] <=
-            pressure_track(mul_low_r[k].cur_p, mul_low_r[k].set, upd_valid_r, upd_set_r, upd_up_r);
-      end
     end else begin
-      for (int k = 0; k < KEEP; k++) begin
-        low_p_r[k] <=
-            pressure_track(low_p_r[k], sweep_r.low_set[k], upd_valid_r, upd_set_r, upd_up_r);
+      if (mul_valid_r) begin
+        sweep_r       <= sweep_nxt;
+        sweep_valid_r <= 1'b1;
       end
+      low_p_r <= low_p_nxt;
     end
   end
 
   assign o_sweep       = sweep_r;
   assign o_sweep_valid = sweep_valid_r;
 
-  // Add the pending update to the low-set pressures
+  // Take the pending update into the low-set pressures
   always_comb begin
     for (int k = 0; k < KEEP; k++) begin
-      o_low_p[k] = pressure_track(low_p_r[k], sweep_r.low_set[k], upd_valid_r, upd_set_r, upd_up_r);
+      o_low_p[k] =
+          pressure_follow(low_p_r[k], sweep_r.low_set[k], pend_valid_r, pend_set_r, pend_p_r);
     end
   end
+
+  // Flag the low sets that are destinations in the next cycle, under the thresholds shown
+  // then. A low set hit by this cycle's update compares both of its stepped values, and the
+  // late direction picks one at the flop, so the decision at P3 starts from flops.
+  always_comb begin
+    lpt64_nxt = mul_valid_r ? sweep_nxt.lpt64 : sweep_r.lpt64;
+    for (int k = 0; k < KEEP; k++) begin
+      low_set_nxt[k]   = mul_valid_r ? mul_low_r[k].set : sweep_r.low_set[k];
+      low_hit[k]       = i_upd_set == low_set_nxt[k];
+      low_keep_dest[k] = p64_below(low_p_nxt[k], lpt64_nxt);
+      low_inc_dest[k]  = p64_below(pressure_step(low_p_nxt[k], 1'b1), lpt64_nxt);
+      low_dec_dest[k]  = p64_below(pressure_step(low_p_nxt[k], 1'b0), lpt64_nxt);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      low_dest_r <= '0;
+    end else begin
+      for (int k = 0; k < KEEP; k++) begin
+        if (i_upd_valid && low_hit[k]) begin
+          low_dest_r[k] <= i_upd_up ? low_inc_dest[k] : low_dec_dest[k];
+        end else begin
+          low_dest_r[k] <= low_keep_dest[k];
+        end
+      end
+    end
+  end
+
+  assign o_low_dest = low_dest_r;
 
 `ifndef SYNTHESIS
   // Check that a tracked entry holds its set's current counter. The checks take every value
@@ -408,6 +480,39 @@ module pt_sc_pressure
   a_low_p_tracked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_valid_r |-> low_p_current(
       low_p_r, sweep_r.low_set, count_r
+  ));
+
+  // The update's base is its counter's value before it
+  a_upd_base :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_upd_valid |-> i_upd_base ==
+      pressure_follow(
+      count_r[i_upd_set], i_upd_set, pend_valid_r, pend_set_r, pend_p_r
+  ));
+
+  // The pending update holds the new value of its counter
+  a_pend_value :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_valid_r |=> $past(
+      pend_p_r
+  ) == count_r[$past(
+      pend_set_r
+  )]);
+
+  // The destination flags agree with the low-set pressures
+  function automatic logic low_dest_current(input logic [KEEP-1:0] low_dest,
+                                            input pressure_t [KEEP-1:0] low_p,
+                                            input logic [THRESH_W-1:0] lpt64);
+    logic ok;
+    ok = 1'b1;
+    for (int k = 0; k < KEEP; k++) begin
+      ok &= low_dest[k] == p64_below(low_p[k], lpt64);
+    end
+    return ok;
+  endfunction
+
+  a_low_dest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_valid_r |-> low_dest_current(
+      o_low_dest, o_low_p, sweep_r.lpt64
   ));
 
   a_min_max :

@@ -120,7 +120,13 @@ module pt_slice
   pressure_t  [       SCT_K:0]   prs;
   sc_sweep_t                     sweep;
   logic                          sweep_valid;
+  // The low sets' pressures are checked by the pressure array's own assertions and testbench;
+  // the decision takes their registered destination flags
+  /* verilator lint_off UNUSEDSIGNAL */
   pressure_t  [     SCT_K-1:0]   low_p;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [     SCT_K-1:0]   low_dest;
+  pressure_t                     upd_base;
   sc_decision_t                  decision;
   logic                          decide_sel;
   sct_row_t                      decide_row;
@@ -328,6 +334,7 @@ module pt_slice
     .i_upd_valid        (upd_valid),
     .i_upd_set          (upd_set),
     .i_upd_up           (upd_up),
+    .o_upd_base         (upd_base),
     .i_inj              (i_inj),
     .o_inj_done         (tag_inj_done),
     .o_p1_valid         (p1_valid),
@@ -351,23 +358,27 @@ module pt_slice
     .o_p3_entry_tag     (p3_entry_tag)
   );
 
-  // Pressure counters, read at P2 and updated at P3
+  // Pressure counters, read at P1 and P2 and updated at P3
   pt_sc_pressure u_sc_pressure (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
     .i_alpha      (i_cfg.alpha),
     .i_upd_valid  (upd_valid),
     .i_upd_set    (upd_set),
+    .i_upd_base   (upd_base),
     .i_upd_up     (upd_up),
     .i_rd_set     (prs_set),
     .o_rd_p       (prs),
     .o_sweep      (sweep),
     .o_sweep_valid(sweep_valid),
-    .o_low_p      (low_p)
+    .o_low_p      (low_p),
+    .o_low_dest   (low_dest)
   );
 
   // Retention decision for the victim of an MSHR select pass in P3. Other passes show it no
-  // pointer, so its checks never see a row that was not yet written.
+  // pointer, so its checks never see a row that was not yet written. The decision path
+  // leaves out the victim's valid and retained bits, which come through a way multiplexer,
+  // because the decision stage checks them itself when it retains.
   assign decide_sel = p3_valid && p3.pass.kind == PASS_SELECT && !p3.pass.retq;
 
   always_comb begin
@@ -380,13 +391,13 @@ module pt_slice
     .i_limit          (i_cfg.sct_limit),
     .i_src_set        (p3.pass.set),
     .i_src_p          (p3.src_p),
-    .i_victim_valid   (decide_sel && p3.victim_found && p3_victim_valid),
-    .i_victim_retained(p3_victim_info.retained),
+    .i_victim_valid   (decide_sel && p3.victim_found),
+    .i_victim_retained(1'b0),
     .i_row            (decide_row),
     .i_dest_p         (p3.dest_p),
     .i_sweep          (sweep),
     .i_sweep_valid    (sweep_valid),
-    .i_low_p          (low_p),
+    .i_low_dest       (low_dest),
     .i_retq_room      (retq_room),
     .o_decision       (decision)
   );
@@ -738,6 +749,39 @@ module pt_slice
   // Data commands leave one cycle after a pass in P3
   a_dop_from_p3 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dop_valid |-> $past(p3_valid));
+
+  // The retention decision sees the current pressure of its home set and of every pointer's
+  // destination: the counter as written, or the value of the update still pending
+  function automatic logic pressures_current(input set_t src_set, input pressure_t src_p,
+                                             input sct_row_t row,
+                                             input pressure_t [SCT_K-1:0] dest_p,
+                                             input pressure_t [NUM_SETS-1:0] counts,
+                                             input logic pend_valid, input set_t pend_set,
+                                             input pressure_t pend_p);
+    logic ok;
+    ok = src_p ==
+        pt_sc_pkg::pressure_follow(counts[src_set], src_set, pend_valid, pend_set, pend_p);
+    for (int k = 0; k < SCT_K; k++) begin
+      if (row[k].valid) begin
+        ok &= dest_p[k] == pt_sc_pkg::pressure_follow(counts[row[k].dest], row[k].dest, pend_valid,
+                                                      pend_set, pend_p);
+      end
+    end
+    return ok;
+  endfunction
+
+  a_decide_pressures :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      decide_sel |-> pressures_current(
+      p3.pass.set,
+      p3.src_p,
+      p3.sct,
+      p3.dest_p,
+      u_sc_pressure.count_r,
+      u_sc_pressure.pend_valid_r,
+      u_sc_pressure.pend_set_r,
+      u_sc_pressure.pend_p_r
+  ));
 `endif
 
 endmodule

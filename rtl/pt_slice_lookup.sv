@@ -53,12 +53,14 @@ module pt_slice_lookup
   input set_t         i_sct_wset,
   input sct_row_t     i_sct_wrow,
 
-  // Pressure reads at P2 (home set, then the row's destinations), and the update from P3
+  // Pressure reads (the home set at P1, the row's destinations at P2) of the counters as
+  // written, and the update made at P3 of the pass in P3 with the counter's value before it
   output set_t      [SCT_K:0] o_prs_set,
   input  pressure_t [SCT_K:0] i_prs,
   input  logic                i_upd_valid,
   input  set_t                i_upd_set,
   input  logic                i_upd_up,
+  output pressure_t           o_upd_base,
 
   // Tag error injection: flip bits of the next tag entry written
   input  inj_t i_inj,
@@ -148,7 +150,26 @@ module pt_slice_lookup
   repl_state_t                                   p2_victim_repl;
   logic                                          p2_victim_hit;
   logic                                          p2_inval_blocked;
-  pressure_t    [   SCT_K:0]                     p2_prs;
+  logic                                          p2_state_fwd;
+  logic                                          p2_sct_fwd;
+  logic                                          p1_prs_hit;
+  pressure_t                                     p2_src_p_r;
+  logic                                          p2_src_hit_r;
+  pressure_t                                     p2_src_p;
+  logic         [   SCT_K:0]                     p2_prs_hit;
+  logic         [   SCT_K:0]                     p3_prs_hit_r;
+  logic         [ SCT_K-1:0]                     p2_prev_hit;
+  logic         [ SCT_K-1:0]                     p3_prev_hit_r;
+  logic                                          pend_valid_r;
+  set_t                                          pend_set_r;
+  pressure_t                                     pend_p_r;
+  logic                                          prev_valid_r;
+  pressure_t                                     prev_p_r;
+  way_mask_t                                     p2_entry_sel;
+  way_mask_t                                     p3_entry_sel_r;
+  logic                                          p3_entry_line_ok;
+  logic                                          p3_entry_meta_ok;
+  sct_row_t                                      p2_sct_ram;
   logic                                          cam_mshr_hit;
   mshr_idx_t                                     cam_mshr_idx;
   logic                                          cam_victim_hit;
@@ -169,7 +190,6 @@ module pt_slice_lookup
   set_t                                          p3_set;
   logic                                          p3_select;
   logic                                          p3_victim;
-  way_t                                          p3_entry_way;
   tag_t                                          p3_entry_tag;
   tag_meta_t                                     p3_entry_meta;
   line_addr_t                                    p3_victim_addr;
@@ -300,14 +320,15 @@ module pt_slice_lookup
   );
 
   pt_slice_sct u_sct (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_read (p1_valid_r),
-    .i_rset (p1_pass_r.sct_set),
-    .i_write(i_sct_write),
-    .i_wset (i_sct_wset),
-    .i_wrow (i_sct_wrow),
-    .o_row  (p2_sct)
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_read   (p1_valid_r),
+    .i_rset   (p1_pass_r.sct_set),
+    .i_write  (i_sct_write),
+    .i_wset   (i_sct_wset),
+    .i_wrow   (i_sct_wrow),
+    .o_row    (p2_sct),
+    .o_ram_row(p2_sct_ram)
   );
 
   // P1: hazard CAM against entries and older passes
@@ -420,13 +441,14 @@ module pt_slice_lookup
     p2_hit_ways = p2_probe ? p2_probe_ways : p2_home_ways;
   end
 
-  pt_find_first #(
-    .N(NUM_WAYS)
-  ) u_hit_way (
-    .i_bits (p2_hit_ways),
-    .o_index(p2_hit_way),
-    .o_any  (p2_hit_any)
-  );
+  // Encode the hit way without priority, because at most one way hits
+  always_comb begin
+    p2_hit_way = '0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (p2_hit_ways[w]) p2_hit_way |= way_t'(w);
+    end
+    p2_hit_any = |p2_hit_ways;
+  end
 
   pt_find_first #(
     .N(NUM_WAYS)
@@ -455,23 +477,40 @@ module pt_slice_lookup
   // Compare with the victim that the select pass in P3 has just chosen
   assign p2_victim_hit = p3_victim && (p3_victim_addr == p2_pass_r.addr);
 
-  // Pressure of the home set and of the row's destinations, with the update from P3 of this
-  // cycle, which the counters take only at the clock edge
+  // Read the home set's pressure at P1 and the destinations' at P2, as the counters hold
+  // them. Each update from P3 is compared by set a stage ahead, and a later stage takes its
+  // value, so the late update valid and direction reach no read path and the destination
+  // reads end at a flop. The destinations come from the RAM word alone: a row written in
+  // the read cycle is written by a pass two ahead, which the select interlock keeps off the
+  // set of a select, and every other write to such a row only counts down.
   always_comb begin
-    o_prs_set[0] = p2_set;
+    o_prs_set[0] = p1_set;
     for (int k = 0; k < SCT_K; k++) begin
-      o_prs_set[k+1] = p2_sct[k].dest;
+      o_prs_set[k+1] = p2_sct_ram[k].dest;
     end
-    for (int k = 0; k <= SCT_K; k++) begin
-      p2_prs[k] = i_prs[k];
-      if (i_upd_valid && i_upd_set == o_prs_set[k]) begin
-        if (i_upd_up && i_prs[k] != '1) p2_prs[k] = i_prs[k] + 1'b1;
-        if (!i_upd_up && i_prs[k] != '0) p2_prs[k] = i_prs[k] - 1'b1;
-      end
+    p1_prs_hit    = i_upd_set == p1_set;
+    p2_prs_hit[0] = i_upd_set == p2_set;
+    for (int k = 0; k < SCT_K; k++) begin
+      p2_prs_hit[k+1] = i_upd_set == o_prs_set[k+1];
+      p2_prev_hit[k]  = pend_set_r == o_prs_set[k+1];
     end
   end
 
-  // Register for P3, taking the state and SCT row written by the pass now in P3
+  always_ff @(posedge i_clk) begin
+    p2_src_p_r <=
+        pt_sc_pkg::pressure_follow(i_prs[0], p1_set, pend_valid_r, pend_set_r, pend_p_r);
+    p2_src_hit_r <= p1_prs_hit;
+  end
+
+  assign p2_src_p = (p2_src_hit_r && pend_valid_r) ? pend_p_r : p2_src_p_r;
+
+  // Take the state and SCT row of the pass now in P3 when it works on the same set or row.
+  // Its write data is its own view when it writes nothing, and that view is also what the
+  // RAM gave this pass, so the select needs no late write enable.
+  assign p2_state_fwd = p3_valid_r && (p3_set == p2_set);
+  assign p2_sct_fwd   = p3_valid_r && (p3_r.pass.sct_set == p2_pass_r.sct_set);
+
+  // Register for P3
   always_ff @(posedge i_clk) begin
     p3_r.pass         <= p2_pass_r;
     p3_r.hit          <= (p2_lookup || p2_probe) && p2_hit_any;
@@ -479,10 +518,12 @@ module pt_slice_lookup
     p3_r.victim_found <= p2_victim_found;
     p3_r.victim_way   <= p2_victim_way;
     p3_r.victim_repl  <= p2_victim_repl;
-    p3_r.state        <= (i_state_write && p3_set == p2_set) ? i_state_wdata : p2_state;
-    p3_r.sct          <= (i_sct_write && i_sct_wset == p2_pass_r.sct_set) ? i_sct_wrow : p2_sct;
-    p3_r.src_p        <= p2_prs[0];
-    for (int k = 0; k < SCT_K; k++) p3_r.dest_p[k] <= p2_prs[k+1];
+    p3_r.state        <= p2_state_fwd ? i_state_wdata : p2_state;
+    p3_r.sct          <= p2_sct_fwd ? i_sct_wrow : p2_sct;
+    p3_r.src_p        <= p2_src_p;
+    for (int k = 0; k < SCT_K; k++) p3_r.dest_p[k] <= i_prs[k+1];
+    p3_prs_hit_r      <= p2_prs_hit;
+    p3_prev_hit_r     <= p2_prev_hit;
     p3_r.mshr_hit     <= cam_mshr_hit;
     p3_r.mshr_idx     <= cam_mshr_idx;
     p3_r.mshr_live    <= i_mshr_valid[cam_mshr_idx];
@@ -502,22 +543,79 @@ module pt_slice_lookup
     p3_meta_r         <= p2_meta;
     p3_line_ok_r      <= p2_line_ok;
     p3_meta_ok_r      <= ~p2_meta_err;
+    p3_entry_sel_r    <= p2_entry_sel;
   end
 
-  // The entry at P3: the victim way of a select pass, the pass's own way otherwise
-  assign p3_entry_way   = (p3_r.pass.kind == PASS_SELECT) ? p3_r.victim_way : p3_r.pass.way;
-  assign p3_entry_tag   = p3_tags_r[p3_entry_way];
-  assign p3_entry_meta  = p3_meta_r[p3_entry_way];
+  // Select the entry for P3 one-hot at P2: the victim way of a select pass, the pass's own
+  // way otherwise. The decision stage then reads the entry through one AND-OR level.
+  always_comb begin
+    p2_entry_sel = '0;
+    if (p2_pass_r.kind == PASS_SELECT) begin
+      p2_entry_sel[p2_victim_way] = 1'b1;
+    end else begin
+      p2_entry_sel[p2_pass_r.way] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    p3_entry_tag     = '0;
+    p3_entry_meta    = '0;
+    p3_entry_line_ok = 1'b0;
+    p3_entry_meta_ok = 1'b0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (p3_entry_sel_r[w]) begin
+        p3_entry_tag     |= p3_tags_r[w];
+        p3_entry_meta    |= p3_meta_r[w];
+        p3_entry_line_ok |= p3_line_ok_r[w];
+        p3_entry_meta_ok |= p3_meta_ok_r[w];
+      end
+    end
+  end
+
   assign p3_victim_addr = {
     p3_entry_tag, p3_entry_meta.retained ? p3_entry_meta.src_set : p3_set
   };
 
-  assign o_p3                       = p3_r;
+  // Show P3 with its pressures after the updates made at P3 since they were read: the one
+  // pending now, and for the destinations the one before it
+  always_comb begin
+    o_p3 = p3_r;
+    if (p3_prs_hit_r[0] && pend_valid_r) o_p3.src_p = pend_p_r;
+    for (int k = 0; k < SCT_K; k++) begin
+      if (p3_prs_hit_r[k+1] && pend_valid_r) begin
+        o_p3.dest_p[k] = pend_p_r;
+      end else if (p3_prev_hit_r[k] && prev_valid_r) begin
+        o_p3.dest_p[k] = prev_p_r;
+      end
+    end
+  end
+
+  assign o_upd_base = o_p3.src_p;
+
+  // Keep a copy of the pending update for these stages. The pass in P3 holds its own set's
+  // current pressure, so the copy needs no counter read, and its flops drive only this
+  // tracking, not every reader of the pressure array.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_valid_r <= 1'b0;
+      pend_set_r   <= '0;
+      pend_p_r     <= '0;
+      prev_valid_r <= 1'b0;
+      prev_p_r     <= '0;
+    end else begin
+      pend_valid_r <= i_upd_valid;
+      pend_set_r   <= i_upd_set;
+      pend_p_r     <= pt_sc_pkg::pressure_step(o_p3.src_p, i_upd_up);
+      prev_valid_r <= pend_valid_r;
+      prev_p_r     <= pend_p_r;
+    end
+  end
+
   assign o_p3_valid                 = p3_valid_r;
-  assign o_p3_victim_valid          = p3_line_ok_r[p3_entry_way];
+  assign o_p3_victim_valid          = p3_entry_line_ok;
   assign o_p3_victim_addr           = p3_victim_addr;
-  assign o_p3_victim_info.valid     = p3_entry_meta.valid && p3_meta_ok_r[p3_entry_way];
-  assign o_p3_victim_info.retained  = p3_entry_meta.retained && p3_meta_ok_r[p3_entry_way];
+  assign o_p3_victim_info.valid     = p3_entry_meta.valid && p3_entry_meta_ok;
+  assign o_p3_victim_info.retained  = p3_entry_meta.retained && p3_entry_meta_ok;
   assign o_p3_victim_info.src_set   = p3_entry_meta.src_set;
   assign o_p3_victim_info.part      = p3_entry_meta.part;
   assign o_p3_entry_tag             = p3_entry_tag;
@@ -593,6 +691,39 @@ module pt_slice_lookup
   a_victim_candidate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (p2_valid_r && p2_pass_r.kind == PASS_SELECT && p2_victim_found) |-> p2_cand[p2_victim_way]);
+
+  // A pass in P3 writes its own SCT row, gives its own view as write data when it writes
+  // nothing, and a younger pass of the same set or row read the same view
+  a_sct_wset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p3_valid_r |-> i_sct_wset == p3_r.pass.sct_set);
+
+  a_state_unwritten :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p3_valid_r && !i_state_write |-> i_state_wdata == p3_r.state);
+
+  a_sct_unwritten :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p3_valid_r && !i_sct_write |-> i_sct_wrow == p3_r.sct);
+
+  a_state_view :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p2_valid_r && p2_state_fwd && !i_state_write |-> p2_state == p3_r.state);
+
+  a_sct_view :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p2_valid_r && p2_sct_fwd && !i_sct_write |-> p2_sct == p3_r.sct);
+
+  // The entry is the victim of a select pass, the pass's own way otherwise
+  a_entry_sel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p3_valid_r |-> $onehot(p3_entry_sel_r) &&
+      p3_entry_sel_r[(p3_r.pass.kind == PASS_SELECT) ? p3_r.victim_way : p3_r.pass.way]);
+
+  // The pending update is taken from the pass in P3, whose set it updates
+  a_pend_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_upd_valid |-> p3_valid_r && (i_upd_set == p3_set));
 
   // The state RAM's valid bits agree with the tags of every lookup, except on tag errors
   a_valid_copy :

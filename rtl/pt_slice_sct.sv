@@ -15,8 +15,9 @@ module pt_slice_sct
   input set_t     i_wset,
   input sct_row_t i_wrow,
 
-  // P2 result, including a write to the same row in the read cycle
-  output sct_row_t o_row
+  // P2 result, including a write to the same row in the read cycle, and the RAM word alone
+  output sct_row_t o_row,
+  output sct_row_t o_ram_row
 );
 
   localparam int unsigned ROW_W = $bits(sct_row_t);
@@ -51,6 +52,7 @@ module pt_slice_sct
     if (i_write) fwd_row_r <= i_wrow;
   end
 
-  assign o_row = fwd_valid_r ? fwd_row_r : sct_row_t'(ram_rdata);
+  assign o_row     = fwd_valid_r ? fwd_row_r : sct_row_t'(ram_rdata);
+  assign o_ram_row = sct_row_t'(ram_rdata);
 
 endmodule

@@ -56,11 +56,13 @@ module pt_sc_tb;
   logic                    upd_valid;
   set_t                    upd_set;
   logic                    upd_up;
+  pressure_t               upd_base;
   set_t      [ NUM_RD-1:0] rd_set;
   pressure_t [ NUM_RD-1:0] rd_p;
   sc_sweep_t               sweep;
   logic                    sweep_valid;
   pressure_t [  SCT_K-1:0] low_p;
+  logic      [  SCT_K-1:0] low_dest;
 
   pt_sc_pressure #(
     .NUM_RD(NUM_RD)
@@ -70,12 +72,14 @@ module pt_sc_tb;
     .i_alpha      (alpha),
     .i_upd_valid  (upd_valid),
     .i_upd_set    (upd_set),
+    .i_upd_base   (upd_base),
     .i_upd_up     (upd_up),
     .i_rd_set     (rd_set),
     .o_rd_p       (rd_p),
     .o_sweep      (sweep),
     .o_sweep_valid(sweep_valid),
-    .o_low_p      (low_p)
+    .o_low_p      (low_p),
+    .o_low_dest   (low_dest)
   );
 
   logic                     d_enable;
@@ -89,6 +93,7 @@ module pt_sc_tb;
   sc_sweep_t                d_sweep;
   logic                     d_sweep_valid;
   pressure_t    [SCT_K-1:0] d_low_p;
+  logic         [SCT_K-1:0] d_low_dest;
   logic                     d_room;
   sc_decision_t             d_out;
 
@@ -103,10 +108,18 @@ module pt_sc_tb;
     .i_dest_p         (d_dest_p),
     .i_sweep          (d_sweep),
     .i_sweep_valid    (d_sweep_valid),
-    .i_low_p          (d_low_p),
+    .i_low_dest       (d_low_dest),
     .i_retq_room      (d_room),
     .o_decision       (d_out)
   );
+
+  // Flag the driven low sets that are destinations under the driven thresholds, as the
+  // pressure array does
+  always_comb begin
+    for (int m = 0; m < SCT_K; m++) begin
+      d_low_dest[m] = 64 * int'(d_low_p[m]) < int'(d_sweep.lpt64);
+    end
+  end
 
   logic                        push_valid;
   retq_push_t                  push;
@@ -163,6 +176,7 @@ module pt_sc_tb;
     alpha             = ALPHA_RESET;
     upd_valid         = 1'b0;
     upd_set           = '0;
+    upd_base          = '0;
     upd_up            = 1'b0;
     rd_set            = '0;
     d_enable          = 1'b0;
@@ -220,9 +234,13 @@ module pt_sc_tb;
   int         p_upd_pct;
   int         p_up_pct;
   int         sweeps_checked;
+  bit         m_pend_valid;
+  set_t       m_pend_set;
+  pressure_t  m_pend_old;
 
   function automatic void pressure_model_reset();
     foreach (m_count[s]) m_count[s] = '0;
+    m_pend_valid = 1'b0;
     m_sweeps.delete();
     m_edge = 0;
   endfunction
@@ -318,19 +336,24 @@ module pt_sc_tb;
     int batch;
     upd_valid = do_upd;
     upd_set   = set;
+    // The pipeline gives the updated counter's current value with the update
+    upd_base  = m_count[set];
     upd_up    = up;
     for (int r = 0; r < NUM_RD; r++) rd_set[r] = set_t'(rnd(NUM_SETS));
     if (pct(20)) rd_set[0] = set;
     #1;
 
+    // The read ports show the counters as written: the last cycle's update is still pending
     for (int r = 0; r < NUM_RD; r++) begin
-      if (rd_p[r] != m_count[rd_set[r]]) begin
+      pressure_t written;
+      written = (m_pend_valid && (rd_set[r] == m_pend_set)) ? m_pend_old : m_count[rd_set[r]];
+      if (rd_p[r] != written) begin
         fail($sformatf(
              "read port %0d set %0d: got %0d, expected %0d",
              r,
              rd_set[r],
              rd_p[r],
-             m_count[rd_set[r]]
+             written
              ));
       end
     end
@@ -346,6 +369,16 @@ module pt_sc_tb;
                m_count[sweep.low_set[k]]
                ));
         end
+        if (low_dest[k] != (64 * int'(m_count[sweep.low_set[k]]) < int'(sweep.lpt64))) begin
+          fail($sformatf(
+               "low set %0d (set %0d): destination flag %0d at pressure %0d, lpt64 %0d",
+               k,
+               sweep.low_set[k],
+               low_dest[k],
+               m_count[sweep.low_set[k]],
+               sweep.lpt64
+               ));
+        end
       end
     end
 
@@ -353,10 +386,14 @@ module pt_sc_tb;
     for (int l = 0; l < SCAN_PER_CYCLE; l++) begin
       m_snap[batch*SCAN_PER_CYCLE+l] = m_count[batch*SCAN_PER_CYCLE+l];
     end
+    m_pend_valid = do_upd;
+    m_pend_set   = set;
+    m_pend_old   = m_count[set];
     if (do_upd) begin
       if (up && (m_count[set] != 15)) m_count[set] = m_count[set] + 1;
       if (!up && (m_count[set] != 0)) m_count[set] = m_count[set] - 1;
     end
+
     if (batch == SWEEP_CYCLES - 1) m_sweeps.push_back(model_sweep(int'(alpha)));
     m_edge++;
     @(negedge clk);
