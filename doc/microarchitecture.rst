@@ -97,7 +97,7 @@ P3        decision: hit, merge, allocate, replay; state RAM write; MSHR command
 D1 to D3  data bank access, ECC, return queue
 ========  =====================================================================
 
-The tag array is 16 single-port RAMs of 512 entries (one a way), so a tag write touches one way and needs no write mask. Only tag-write passes write it, at P1: install, invalidate, initialization. The state RAM (``set_state_t``, 1R1W) is read at P1 and written at P3. A pass in P1 or P2 whose set matches an older pass's P3 write takes the written value (forwarding), so every pass sees the state of all older passes.
+The tag array is 16 single-port RAMs of 512 entries (one a way), so a tag write touches one way and needs no write mask. Only tag-write passes write it, at P1: install, invalidate, initialization. The state RAM (``set_state_t``, 1R1W) is read at P1 and written at P3. A pass in P1 or P2 whose set matches an older pass's P3 write takes the written value (forwarding), so every pass sees the state of all older passes. The P2 register takes the write data of the pass in P3 whenever that pass works on the same set, written or not, because a pass that writes nothing gives its own view as write data, which is also what the RAM gave the younger pass. The forwarding select therefore needs no write enable, which is decided late in P3.
 
 Hazard CAM and older passes
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -261,7 +261,7 @@ walker invalidate        the invalidated line's source set, if it is retained
 
 A home lookup matches a way that is valid, not retained and has the line's tag. A probe of destination d for home set s matches a way of d that is valid, retained, has source set s and the line's tag, and is not reserved by a pending select (its data has already left).
 
-Pressure is updated at P3, one update a cycle: an access pass that hits its home set subtracts one, and an allocating access that misses its home set adds one. Reads of the counters are combinational; the pipeline reads p(s) and the four destination pressures of the row at P2 from registered set numbers. The sweep reads eight counters a cycle and, after its 64th cycle, registers the minimum, the maximum, the four lowest sets by (pressure, set) and the thresholds ``hpt64`` = 64 max - a (max - min) and ``lpt64`` = 64 min + a (max - min). ``o_low_p`` follows every update of those four sets. Set s is a source when 64 p(s) > ``hpt64`` and set d a destination when 64 p(d) < ``lpt64``. Nothing is retained before the first sweep completes.
+Pressure is updated at P3, one update a cycle: an access pass that hits its home set subtracts one, and an allocating access that misses its home set adds one. The pipeline reads p(s) at P1 and the four destination pressures of the row at P2, and later stages take the updates made since, so the decision at P3 sees the update of every older pass. The sweep reads eight counters a cycle and, after its 64th cycle, registers the minimum, the maximum, the four lowest sets by (pressure, set) and the thresholds ``hpt64`` = 64 max - a (max - min) and ``lpt64`` = 64 min + a (max - min). ``o_low_p`` follows every update of those four sets. Set s is a source when 64 p(s) > ``hpt64`` and set d a destination when 64 p(d) < ``lpt64``. Nothing is retained before the first sweep completes.
 
 Retention is decided at P3 of an MSHR select pass whose victim is valid and not retained, with ``CTRL.RET_EN`` set and ``noretain`` clear. If the decision retains, the victim is read out to the retention queue (``DDST_RETQ``, whether clean or dirty), the queue takes the entry at P3, the home row's pointer is created or incremented in the same P3 write, and the MSHR gets ``MRES_SELECTED`` as usual. The queue entry then issues a select pass on its destination, with candidates from the line's own partition mask minus locked, reserved and held ways. That pass never retains its victim. A dirty victim goes to the WBB (``MRES_RETRY`` without a credit). A retained victim whose line has a valid MSHR is forwarded into that MSHR instead. With no candidate the pass answers ``MRES_NO_WAY``, returns the count in the source row (``sct_dec``) and the queue hands a dirty line to the WBB and drops a clean one. Otherwise an install pass writes the tag as retained with the source set and partition, the state with the line's dirty bit and the data with its poison flags, and decrements the row of a retained line it displaces.
 
@@ -271,14 +271,14 @@ A select pass (MSHR, retention or walker) whose victim is a retained line, or a 
 
 Every pass carries the set it works on beside its line address: a probe works on a destination set for its home line, a retention-queue pass on its destination for a line whose address holds its source set, and a walker pass on the walker's set and way. The SCT (``pt_slice_sct``) is one 512 x 60 RAM. A write to the row being read in the same cycle is captured beside the RAM, and the P2 register takes the write of the pass in P3, so each pass sees the rows of all older passes. The state RAM word holds the valid bit and stored partition of every way beside the dirty bits and the replacement state. Victim selection takes its valid bits from this word, and every tag write that adds or removes a line updates them at P3, so the occupancy events and the line count behind ``o_empty`` stay exact even when a tag's meta code is uncorrectable.
 
-P2 reads the pressure of the home set and of the four destinations of the row just read, and adds the update that the pass in P3 makes in the same cycle. A select whose victim is a retained line compares the victim's {tag, source set} with the valid MSHRs at P3, leaving out an entry that took a probe hit in the previous cycle. Only a dirty victim that is neither retained nor forwarded needs WBB room.
+The counter reads end at a flop. The set of each update is compared with a pass's sets one stage before the update is pending, and the next stage takes the new value from a copy of the pending update that the lookup keeps, so the late valid and direction of an update drive only flops. The lookup forms that copy from the pressure of the pass in P3, which is its own set's current value. The destinations are read from the RAM word of the row, without a write captured in the read cycle, because such a write comes from a pass two ahead, which the select interlock keeps off the set of a select, and every other write to that row only counts down. The entry of the victim (or of the pass's own way) is selected one-hot at P2, so the retention decision and the forwarding compare at P3 start from flops. The decision leaves out the victim's valid and retained bits, which the decision stage checks itself. A select whose victim is a retained line compares the victim's {tag, source set} with the valid MSHRs at P3, leaving out an entry that took a probe hit in the previous cycle. Only a dirty victim that is neither retained nor forwarded needs WBB room.
 
 A home miss with a valid pointer takes an entry of a two-entry probe queue (``pt_slice_probe``); when the queue is full, the miss replays. The first probe is offered to the arbiter from that same P3, so its own P3 comes three cycles later, and later probes follow one a cycle. A probe may use a bank or the return path reserved by an earlier probe of the same request, because at most one probe of a request reaches the data array. Later probes of a request that hit are dropped at P3.
 
 Pressure array
 ^^^^^^^^^^^^^^
 
-``pt_sc_pressure`` keeps the 512 counters in flops. An update from P3 is registered first and reaches its counter a cycle later, and every reader adds the registered update on the way out, so the read ports, the sweep and ``o_low_p`` see the value before this cycle's update. The sweep starts at set 0 after reset and reads sets 8b to 8b+7 in cycle b of each sweep. It runs in six registered stages:
+``pt_sc_pressure`` keeps the 512 counters in flops. An update from P3 comes with its counter's current value. Both steps of that value are formed early, the late direction picks one at the flop, and the update stays pending for a cycle before it reaches its counter. The read ports show the counters as written, and the sweep and ``o_low_p`` take the pending value on the way out, so they see the value before this cycle's update. Whether the pending update hits one of the sweep's next eight sets is registered a cycle ahead. ``o_low_dest`` flags the four lowest sets that are destinations, registered from the next cycle's thresholds and pressures with both steps of an update compared, so the decision reads the flags from flops. The sweep starts at set 0 after reset and reads sets 8b to 8b+7 in cycle b of each sweep. It runs in six registered stages:
 
 =========  ==========================================================================
 Stage      Work
@@ -318,7 +318,7 @@ evict           both halves in, then a dirty line handed whole to the WBB or a c
                 line dropped
 ==============  =================================================================
 
-An entry is never freed while a half of its line is still due. Each entry has at most one pass outstanding, and of two entries asking the older is offered first. The next offer is chosen from the next state and registered, so the pass and write-back multiplexers are driven from flops.
+An entry is never freed while a half of its line is still due. Each entry has at most one pass outstanding, and of two entries asking the older is offered first. The next offer is chosen from the next state and registered, so the pass and write-back multiplexers are driven from flops. The ages used for that choice come from flops, an entry in use being older than one pushed in the same cycle, and a free entry loads every line offered, so the push from P3 steers neither the ages nor the data flops.
 
 Set walker
 ----------
