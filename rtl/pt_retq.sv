@@ -86,6 +86,10 @@ module pt_retq
   entry_idx_t                                     pass_idx_r;
   entry_idx_t                                     wb_idx_nxt;
   entry_idx_t                                     wb_idx_r;
+  logic                                           offer_install_nxt;
+  set_t                                           offer_dest_nxt;
+  logic                                           offer_install_r;
+  set_t                                           offer_dest_r;
   logic                                           data_for_us;
 
   // Find the entry a push takes
@@ -244,6 +248,23 @@ module pt_retq
     if (o_wb_valid && !i_wb_ready) wb_idx_nxt = wb_idx_r;
   end
 
+  // Register the kind and destination of the next offer as well, so that the arbiter's bank
+  // and set checks start from flops. A free entry loads the offered line in this cycle.
+  assign offer_install_nxt = state_nxt[pass_idx_nxt] == RQ_INSTALL;
+  assign offer_dest_nxt    = busy[pass_idx_nxt] ? line_r[pass_idx_nxt].dest : i_push.dest;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offer_install_r <= 1'b0;
+    end else begin
+      offer_install_r <= offer_install_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    offer_dest_r <= offer_dest_nxt;
+  end
+
   // Hold control state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -275,11 +296,11 @@ module pt_retq
 
   // Build the pass and the write-back of the granted entry
   always_comb begin
-    o_pass.kind    = (state_r[pass_idx_r] == RQ_INSTALL) ? MOP_INSTALL : MOP_SELECT;
+    o_pass.kind    = offer_install_r ? MOP_INSTALL : MOP_SELECT;
     o_pass.idx     = pass_idx_r;
     o_pass.addr    = line_r[pass_idx_r].addr;
     o_pass.src_set = line_r[pass_idx_r].src_set;
-    o_pass.dest    = line_r[pass_idx_r].dest;
+    o_pass.dest    = offer_dest_r;
     o_pass.slot    = line_r[pass_idx_r].slot;
     o_pass.part    = line_r[pass_idx_r].part;
     o_pass.way     = way_r[pass_idx_r];
@@ -379,6 +400,12 @@ module pt_retq
       o_wb_valid && !i_wb_ready |=> o_wb_valid && $stable(
       o_wb
   ));
+
+  // The registered kind and destination are those of the offered entry
+  a_offer_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pass_valid |-> (offer_install_r == (state_r[pass_idx_r] == RQ_INSTALL)) &&
+      (offer_dest_r == line_r[pass_idx_r].dest));
 
   a_pass_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pass_valid |-> pass_req[pass_idx_r]);
