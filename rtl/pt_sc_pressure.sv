@@ -39,9 +39,9 @@ module pt_sc_pressure
 
   pressure_t                     upd_inc;
   pressure_t                     upd_dec;
-  logic                          pend_valid_r;
-  set_t                          pend_set_r;
-  pressure_t                     pend_p_r;
+  logic                          upd_valid_r;
+  set_t                          upd_set_r;
+  pressure_t                     upd_p_r;
   pressure_t    [  NUM_SETS-1:0] count_r;
   logic         [SCAN_IDX_W-1:0] scan_idx_r;
 
@@ -119,13 +119,13 @@ module pt_sc_pressure
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pend_valid_r <= 1'b0;
-      pend_set_r   <= '0;
-      pend_p_r     <= '0;
+      upd_valid_r <= 1'b0;
+      upd_set_r   <= '0;
+      upd_p_r     <= '0;
     end else begin
-      pend_valid_r <= i_upd_valid;
-      pend_set_r   <= i_upd_set;
-      pend_p_r     <= i_upd_up ? upd_inc : upd_dec;
+      upd_valid_r <= i_upd_valid;
+      upd_set_r   <= i_upd_set;
+      upd_p_r     <= i_upd_up ? upd_inc : upd_dec;
     end
   end
 
@@ -133,8 +133,8 @@ module pt_sc_pressure
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
-    end else if (pend_valid_r) begin
-      count_r[pend_set_r] <= pend_p_r;
+    end else if (upd_valid_r) begin
+      count_r[upd_set_r] <= upd_p_r;
     end
   end
 
@@ -163,7 +163,7 @@ module pt_sc_pressure
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       lane_nxt[l].set    = {scan_idx_r, LANE_W'(l)};
-      lane_nxt[l].scan_p = lane_hit_r[l] ? pend_p_r : count_r[lane_nxt[l].set];
+      lane_nxt[l].scan_p = lane_hit_r[l] ? upd_p_r : count_r[lane_nxt[l].set];
       lane_nxt[l].cur_p  = lane_nxt[l].scan_p;
     end
   end
@@ -191,7 +191,7 @@ module pt_sc_pressure
   // Rank the batch by pressure, lower lane first on a tie
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
-      lane_now[i]  = track(lane_r[i], pend_valid_r, pend_set_r, pend_p_r);
+      lane_now[i]  = track(lane_r[i], upd_valid_r, upd_set_r, upd_p_r);
       lane_rank[i] = '0;
       for (int j = 0; j < LANES; j++) begin
         if (j < i) begin
@@ -239,8 +239,8 @@ module pt_sc_pressure
   // kept set wins a tie.
   always_comb begin
     for (int i = 0; i < KEEP; i++) begin
-      kept_now[i]   = track(kept_r[i], pend_valid_r, pend_set_r, pend_p_r);
-      batch_now[i]  = track(batch_r[i], pend_valid_r, pend_set_r, pend_p_r);
+      kept_now[i]   = track(kept_r[i], upd_valid_r, upd_set_r, upd_p_r);
+      batch_now[i]  = track(batch_r[i], upd_valid_r, upd_set_r, upd_p_r);
       kept_rank[i]  = merge_rank_t'(i);
       batch_rank[i] = merge_rank_t'(i);
       for (int j = 0; j < KEEP; j++) begin
@@ -299,7 +299,7 @@ module pt_sc_pressure
       cap_diff_r <= run_max_r - kept_r[0].scan_p;
     end else begin
       for (int k = 0; k < KEEP; k++) begin
-        cap_low_r[k] <= track(cap_low_r[k], pend_valid_r, pend_set_r, pend_p_r);
+        cap_low_r[k] <= track(cap_low_r[k], upd_valid_r, upd_set_r, upd_p_r);
       end
     end
   end
@@ -315,7 +315,7 @@ module pt_sc_pressure
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < KEEP; k++) begin
-      mul_low_r[k] <= track(cap_low_r[k], pend_valid_r, pend_set_r, pend_p_r);
+      mul_low_r[k] <= track(cap_low_r[k], upd_valid_r, upd_set_r, upd_p_r);
     end
     if (cap_valid_r) begin
       mul_min_r     <= cap_min_r;
@@ -339,11 +339,11 @@ module pt_sc_pressure
   always_comb begin
     for (int k = 0; k < KEEP; k++) begin
       if (mul_valid_r) begin
-        low_p_nxt[k] = pressure_follow(mul_low_r[k].cur_p, mul_low_r[k].set, pend_valid_r,
-                                       pend_set_r, pend_p_r);
+        low_p_nxt[k] =
+            pressure_follow(mul_low_r[k].cur_p, mul_low_r[k].set, upd_valid_r, upd_set_r, upd_p_r);
       end else begin
         low_p_nxt[k] =
-            pressure_follow(low_p_r[k], sweep_r.low_set[k], pend_valid_r, pend_set_r, pend_p_r);
+            pressure_follow(low_p_r[k], sweep_r.low_set[k], upd_valid_r, upd_set_r, upd_p_r);
       end
     end
   end
@@ -368,8 +368,7 @@ module pt_sc_pressure
   // Take the pending update into the low-set pressures
   always_comb begin
     for (int k = 0; k < KEEP; k++) begin
-      o_low_p[k] =
-          pressure_follow(low_p_r[k], sweep_r.low_set[k], pend_valid_r, pend_set_r, pend_p_r);
+      o_low_p[k] = pressure_follow(low_p_r[k], sweep_r.low_set[k], upd_valid_r, upd_set_r, upd_p_r);
     end
   end
 
@@ -487,15 +486,15 @@ module pt_sc_pressure
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_upd_valid |-> i_upd_base ==
       pressure_follow(
-      count_r[i_upd_set], i_upd_set, pend_valid_r, pend_set_r, pend_p_r
+      count_r[i_upd_set], i_upd_set, upd_valid_r, upd_set_r, upd_p_r
   ));
 
   // The pending update holds the new value of its counter
   a_pend_value :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_valid_r |=> $past(
-      pend_p_r
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) upd_valid_r |=> $past(
+      upd_p_r
   ) == count_r[$past(
-      pend_set_r
+      upd_set_r
   )]);
 
   // The destination flags agree with the low-set pressures

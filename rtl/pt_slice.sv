@@ -778,9 +778,9 @@ module pt_slice
       p3.sct,
       p3.dest_p,
       u_sc_pressure.count_r,
-      u_sc_pressure.pend_valid_r,
-      u_sc_pressure.pend_set_r,
-      u_sc_pressure.pend_p_r
+      u_sc_pressure.upd_valid_r,
+      u_sc_pressure.upd_set_r,
+      u_sc_pressure.upd_p_r
   ));
 `endif
 
