@@ -91,8 +91,10 @@ One operation enters per cycle at P0. Sources, highest priority first: tag-error
 Stage     Work
 ========  =====================================================================
 P0        arbitrate; bank, set and return-path reservations; tag RAM address
-P1        tag RAM read or write (the 16 way RAMs), state RAM read, hazard CAM
-P2        16-way compare, tag parity and meta SECDED, hit way, victim selection
+P1        tag RAM read or write (the 16 way RAMs), state and SCT RAM reads, hazard CAM,
+          home-set pressure
+P2        16-way compare, tag parity and meta SECDED, hit way, victim selection,
+          destination pressures
 P3        decision: hit, merge, allocate, replay; state RAM write; MSHR command
 D1 to D3  data bank access, ECC, return queue
 ========  =====================================================================
