@@ -57,21 +57,15 @@ All figures are with four slices, from `make test` (the test that measured each 
 
 The miss count of a skewed ring-buffer trace (a few hot sets cycling through more lines than their ways, the rest cold; parameters in `dv/tests/cases/sc_ring_trace.txt`) is a report, not a pass criterion. Of 1,200 accesses, 1,199 miss with retention off and 375 with retention on (32 lines retained, 176 secondary hits), measured by `sc_ring_trace`.
 
-`make synth` synthesizes the whole block at the ASAP7 slow corner (991,683 cells, 696 macros). Its estimate of the layout (wires, clock tree, port buffers) meets the 1,667 ps clock with 29 ps to spare. Timed on the netlist with an ideal clock and wires estimated by fan-out, the worst setup slack is -230 ps, with 3,546 failing endpoints:
+`make synth` synthesizes the whole block at the ASAP7 slow corner (986,201 cells, 696 macros). Its estimate of the layout (wires, clock tree, port buffers) meets the 1,667 ps clock with 25 ps to spare. Timed on the netlist with an ideal clock and wires estimated by fan-out, the worst setup slack is -104.8 ps, with 123 failing endpoints:
 
 | Unit | Worst slack (ps) | Failing endpoints |
 |---|---|---|
-| slice arbiter (`pt_slice_arb`) | -230.0 | 158 |
-| slice return queue | -219.6 | 14 |
-| slice lookup (`pt_slice_lookup`) | -204.6 | 673 |
-| MSHR file | -123.6 | 2,014 |
-| slice write-ack queue | -121.6 | 9 |
-| retention queue | -98.8 | 5 |
-| slice top (`pt_slice`) | -77.0 | 274 |
-| pressure array | -48.1 | 118 |
-| slice victim path | -44.8 | 104 |
-| reorder buffer (`pt_rob`) | -28.1 | 24 |
-| request crossbar | -3.1 | 153 |
+| slice lookup (`pt_slice_lookup`) | -104.8 | 19 |
+| slice top and set walker | -95.1 | 47 |
+| MSHR file | -94.5 | 54 |
+| slice decision stage (`pt_slice_ctrl`) | -25.9 | 1 |
+| slice arbiter (`pt_slice_arb`) | -20.6 | 2 |
 
 Every other unit meets the clock on the netlist. Hold is not timed.
 
@@ -104,7 +98,7 @@ make lint elab test
 Each line is a target or check not yet met, a test that fails, or a weakness found by a test, a probe or by reading the design.
 
 - `ecc_data` fails (listed in `dv/tests/known_failures.txt`): a clean line in which a read finds an uncorrectable word is logged and answered with SLVERR but not invalidated, so later reads hit it again instead of fetching the line from DRAM.
-- Timing is not met at 600 MHz on the netlist: `make synth` gives a worst setup slack of -230 ps (table above), with the layout estimate at +29 ps. The worst paths run from the replay queue's pick through the arbiter's resource checks into the bank and return-path reservations, from the SCT forwarding into the destination pressure reads, and from P3 into the MSHR entries. Hold is not timed.
+- Timing is not met at 600 MHz on the netlist: `make synth` gives a worst setup slack of -104.8 ps (table above), with the layout estimate at +25 ps. The worst paths run from the tag RAMs through the tag parity and meta code checks into the hit and tag-error invalidation registers at P2, from the set walker's command into its range registers, and from the MSHR file's memory-read arbiter into its read register. Hold is not timed.
 - `make pnr`, equivalence checking of a routed netlist and a gate-level test have not been run.
 - Line and branch coverage and formal proofs are not part of CI yet.
 - Mutants are outside CI, because a mutant needs a full rebuild of the top. Rows M31 to M44 for set cooperation, the set walker and the error log were drawn and run in this version (`dv/mutants/README.rst`). M31, M34 and M39 survive: each changes the reset value of a register that no path reads before it is written again, and the equivalence script does not prove a changed reset value, so `make mutants` fails. M32 (the retention queue's write-back pick) survives the top-level suite; the set-cooperation unit testbench catches it, but the mutant runner runs only top-level tests. The rows drawn before this version were not run again on the current design.
