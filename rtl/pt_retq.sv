@@ -66,6 +66,7 @@ module pt_retq
   logic         [ENTRIES-1:0][               1:0] halves_nxt;
   logic         [ENTRIES-1:0]                     dirty_nxt;
   logic         [ENTRIES-1:0][       ENTRIES-1:0] older_nxt;
+  logic         [ENTRIES-1:0][       ENTRIES-1:0] older_pick;
   entry_vec_t                                     busy;
   entry_vec_t                                     data_done;
   entry_vec_t                                     push_hit;
@@ -85,6 +86,10 @@ module pt_retq
   entry_idx_t                                     pass_idx_r;
   entry_idx_t                                     wb_idx_nxt;
   entry_idx_t                                     wb_idx_r;
+  logic                                           offer_install_nxt;
+  set_t                                           offer_dest_nxt;
+  logic                                           offer_install_r;
+  set_t                                           offer_dest_r;
   logic                                           data_for_us;
 
   // Find the entry a push takes
@@ -204,6 +209,16 @@ module pt_retq
     end
   end
 
+  // Order the entries for the next offers from flops alone. An entry in use is older than
+  // one pushed now, so the push, which comes late from P3, steers no age compare.
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      for (int f = 0; f < ENTRIES; f++) begin
+        older_pick[e][f] = busy[e] && (!busy[f] || older_r[e][f]);
+      end
+    end
+  end
+
   // Choose next cycle's offers from the next state, oldest requester first, so that the
   // payload multiplexers are steered from flops. An offer that was not taken is held, so
   // the payload stays stable until the pipeline takes it.
@@ -218,8 +233,8 @@ module pt_retq
       wb_grant[e]   = wb_req_nxt[e];
       for (int f = 0; f < ENTRIES; f++) begin
         if (f != e) begin
-          pass_grant[e] &= !(pass_req_nxt[f] && older_nxt[f][e]);
-          wb_grant[e] &= !(wb_req_nxt[f] && older_nxt[f][e]);
+          pass_grant[e] &= !(pass_req_nxt[f] && older_pick[f][e]);
+          wb_grant[e] &= !(wb_req_nxt[f] && older_pick[f][e]);
         end
       end
     end
@@ -231,6 +246,23 @@ module pt_retq
     end
     if (o_pass_valid && !i_pass_ready) pass_idx_nxt = pass_idx_r;
     if (o_wb_valid && !i_wb_ready) wb_idx_nxt = wb_idx_r;
+  end
+
+  // Register the kind and destination of the next offer as well, so that the arbiter's bank
+  // and set checks start from flops. A free entry loads the offered line in this cycle.
+  assign offer_install_nxt = state_nxt[pass_idx_nxt] == RQ_INSTALL;
+  assign offer_dest_nxt    = busy[pass_idx_nxt] ? line_r[pass_idx_nxt].dest : i_push.dest;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offer_install_r <= 1'b0;
+    end else begin
+      offer_install_r <= offer_install_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    offer_dest_r <= offer_dest_nxt;
   end
 
   // Hold control state
@@ -264,11 +296,11 @@ module pt_retq
 
   // Build the pass and the write-back of the granted entry
   always_comb begin
-    o_pass.kind    = (state_r[pass_idx_r] == RQ_INSTALL) ? MOP_INSTALL : MOP_SELECT;
+    o_pass.kind    = offer_install_r ? MOP_INSTALL : MOP_SELECT;
     o_pass.idx     = pass_idx_r;
     o_pass.addr    = line_r[pass_idx_r].addr;
     o_pass.src_set = line_r[pass_idx_r].src_set;
-    o_pass.dest    = line_r[pass_idx_r].dest;
+    o_pass.dest    = offer_dest_r;
     o_pass.slot    = line_r[pass_idx_r].slot;
     o_pass.part    = line_r[pass_idx_r].part;
     o_pass.way     = way_r[pass_idx_r];
@@ -283,10 +315,11 @@ module pt_retq
   assign o_wb.poison = poison_r[wb_idx_r];
   assign o_wb.data   = data_r[wb_idx_r];
 
-  // Hold the line, its data and the way it was given
+  // Hold the line, its data and the way it was given. A free entry loads every offered line,
+  // so that the push, which comes late from P3, steers no data flop.
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < ENTRIES; e++) begin
-      if (push_hit[e]) line_r[e] <= i_push;
+      if (!busy[e]) line_r[e] <= i_push;
 
       if (data_hit[e]) begin
         data_r[e][i_data.half*HALF_W+:HALF_W]           <= i_data.data;
@@ -367,6 +400,12 @@ module pt_retq
       o_wb_valid && !i_wb_ready |=> o_wb_valid && $stable(
       o_wb
   ));
+
+  // The registered kind and destination are those of the offered entry
+  a_offer_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pass_valid |-> (offer_install_r == (state_r[pass_idx_r] == RQ_INSTALL)) &&
+      (offer_dest_r == line_r[pass_idx_r].dest));
 
   a_pass_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pass_valid |-> pass_req[pass_idx_r]);
