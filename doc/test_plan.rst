@@ -366,6 +366,30 @@ New tests
      - 2, 2, 1
      - Injected single and double errors in data and tags on fills, hits, partial write hits, victims and write-backs (AWUSER[0]); the log, overflow, counts and interrupt; memory read and write errors from four slices together.
      - Unit 6, DR8
+   * - ``err_burst_counts``
+     - 3
+     - Single, double-word and four-word corrected errors and poisoned words in clean and dirty lines of every slice, read back to back from five ports (full line, WRAP, half, beat and word reads); then partial-write merges beside the error words and dirty victims. ERR_COUNT is checked exactly after each phase, with every read counted from its responses, and so are the first error in the log, OVERFLOW, IRQ_STATUS.ERR, ``o_irq_err`` and the write-backs with AWUSER[0].
+     - Unit 6, Unit 10
+   * - ``err_clean_reread``
+     - 3
+     - A poisoned word in a clean line: SLVERR on its beat, then reads from the other ports (one with the same ID) from the cycle after that beat, and serial reads, all OKAY with DRAM's data; one refetch, hits plus misses equal to the reads, occupancy one lower while the line is out and exact after.
+     - Unit 6, Unit 10
+   * - ``err_dirty_keep``
+     - 3
+     - A poisoned word in a dirty line: SLVERR from every port without refetch, writes into part of the word and into the other half keep it poisoned, a whole-word write clears it; a clean writes it back with AWUSER[0] and leaves a clean poisoned line that the next read drops; a poisoned victim; the log and counts.
+     - Unit 6, Unit 7
+   * - ``err_retained``
+     - 2
+     - With retention on and one slice: a dirty retained line poisoned in place stays, answers SLVERR and leaves poisoned by a clean or by eviction; once clean, the next read drops it and its pointer count falls; a double error armed while a clean line is retained lands on one of the two lines, which is dropped. Backdoor audits after each step.
+     - Corner case: double-bit error on a dirty retained line
+   * - ``err_race``
+     - 3
+     - A read of a poisoned clean line and a partial write of it from another port, 6 cycles before to 10 after, inside, beside or over the poisoned word or in the other half: the read, two later reads, the write-back's AWUSER[0], the counts and DRAM must fit one order of the two requests.
+     - Unit 6, Concurrent accesses
+   * - ``err_same_cycle``
+     - 2
+     - Corrected and poisoned reads of four slices in one cycle, with the log empty and full; two slices swept 3 cycles either side of each other; a memory read error beside poisoned reads. Counts exact, OVERFLOW, and the lowest slice logged when the reads run in step.
+     - Unit 6, Unit 10
    * - ``irq_sticky``, ``regs_commands``
      - 1, 2
      - IRQ_STATUS bits kept when other registers are written with ones in those bits; the PSLVERR rules of the new commands.
