@@ -384,12 +384,16 @@ New tests
      - Corner case: double-bit error on a dirty retained line
    * - ``err_race``
      - 3
-     - A read of a poisoned clean line and a partial write of it from another port, 6 cycles before to 10 after, inside, beside or over the poisoned word or in the other half: the read, two later reads, the write-back's AWUSER[0], the counts and DRAM must fit one order of the two requests.
+     - A read of a poisoned clean line and a partial write of it from another port, 6 cycles before to 22 after, inside, beside or over the poisoned word or in the other half: the read, two later reads, the write-back's AWUSER[0], the counts and DRAM must fit one order of the two requests, and a write issued after the read has ended must find the line dropped.
      - Unit 6, Concurrent accesses
    * - ``err_same_cycle``
      - 2
      - Corrected and poisoned reads of four slices in one cycle, with the log empty and full; two slices swept 3 cycles either side of each other; a memory read error beside poisoned reads. Counts exact, OVERFLOW, and the lowest slice logged when the reads run in step.
      - Unit 6, Unit 10
+   * - ``err_saturate``
+     - 2
+     - Low-half reads from five ports over four slices, each finding two corrected words, then each finding a poisoned word, until both counts pass 0xFFFF: the count is exact after every 2,000 reads and then stays at 0xFFFF; a write clears it.
+     - Unit 10
    * - ``irq_sticky``, ``regs_commands``
      - 1, 2
      - IRQ_STATUS bits kept when other registers are written with ones in those bits; the PSLVERR rules of the new commands.

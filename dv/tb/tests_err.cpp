@@ -1415,6 +1415,73 @@ void test_err_same_cycle(Env& env) {
   flush_all(env, poisoned);
 }
 
+// Counts run exactly up to 0xFFFF and stay there
+
+void test_err_saturate(Env& env) {
+  if (!bring_up(env, true, 2)) return;
+  std::map<uint64_t, std::set<int>> poisoned;
+  std::array<ErrLine, 4> soft;
+  std::array<ErrLine, 4> bad;
+  for (int h = 0; h < 4; h++) {
+    soft[h].slice = bad[h].slice = h;
+    soft[h].set = 200 + h;
+    bad[h].set = 300 + h;
+    soft[h].line = line_at(2, h, soft[h].set, 0x800 + env.rng() % 0x1000);
+    bad[h].line = line_at(2, h, bad[h].set, 0x800 + env.rng() % 0x1000);
+    soft[h].dirty = bad[h].dirty = true;
+    soft[h].se = {1, 2};
+    bad[h].ue = static_cast<int>(env.rng() % kWordsPerRow);
+    env.ddr.poison_ok.insert(bad[h].line);
+    poisoned[bad[h].line].insert(bad[h].ue);
+    if (!plant(env, soft[h]) || !plant(env, bad[h])) return;
+  }
+  clear_log(env);
+
+  // Low-half reads in chunks from five ports, the count checked after each chunk
+  auto run_up = [&](const std::array<ErrLine, 4>& lines, bool corrected) {
+    const uint32_t per_read = corrected ? 2 : 1;
+    uint64_t total = 0;
+    int chunk = 0;
+    while (total < 0xFFFF + 64 && !env.hung) {
+      for (int k = 0; k < 400; k++) {
+        for (int p = 0; p < kNumPorts; p++) {
+          const ErrLine& e = lines[(k + p) % 4];
+          expect_for(env.read(p, e.line * kLineBytes, 1, 4, kBurstIncr), e);
+          total += per_read;
+        }
+      }
+      if (!env.drain()) return;
+      const uint32_t count = env.apb_read(reg::kErrCount);
+      const uint32_t want = static_cast<uint32_t>(std::min<uint64_t>(total, 0xFFFF));
+      const uint32_t got = corrected ? count & 0xFFFF : count >> 16;
+      const uint32_t other = corrected ? count >> 16 : count & 0xFFFF;
+      if (chunk++ % 8 == 0 || got != want) {
+        env.note("%s count %u after %llu words", corrected ? "corrected" : "uncorrectable", got,
+                 static_cast<unsigned long long>(total));
+      }
+      if (got != want || other != 0) {
+        char buf[200];
+        snprintf(buf, sizeof(buf), "ERR_COUNT %08x after %llu %s words, expected %u in that field and 0 in the other",
+                 count, static_cast<unsigned long long>(total), corrected ? "corrected" : "uncorrectable", want);
+        env.fault(buf);
+        return;
+      }
+    }
+  };
+  env.note("corrected words up to saturation");
+  run_up(soft, true);
+  if (get_log(env).valid()) env.fault("corrected words were logged");
+  put(env, reg::kErrCount, 0, "ERR_COUNT clear");
+  env.note("uncorrectable words up to saturation");
+  run_up(bad, false);
+  const ErrLog log = get_log(env);
+  if (!log.valid() || !log.overflow() || log.kind() != kKindData) env.fault("log after the uncorrectable words: " + describe(log));
+  put(env, reg::kErrCount, 0, "ERR_COUNT clear");
+  want_counts(env, "after clearing saturated counts", 0, 0);
+  flush_all(env, poisoned);
+}
+
+TestRegistrar reg_err_saturate("err_saturate", test_err_saturate);
 TestRegistrar reg_err_burst_counts("err_burst_counts", test_err_burst_counts);
 TestRegistrar reg_err_clean_reread("err_clean_reread", test_err_clean_reread);
 TestRegistrar reg_err_dirty_keep("err_dirty_keep", test_err_dirty_keep);
