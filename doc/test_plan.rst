@@ -368,7 +368,7 @@ New tests
      - Unit 6, DR8
    * - ``err_burst_counts``
      - 3
-     - Single, double-word and four-word corrected errors and poisoned words in clean and dirty lines of every slice, read back to back from five ports (full line, WRAP, half, beat and word reads); then partial-write merges beside the error words and dirty victims. ERR_COUNT is checked exactly after each phase, with every read counted from its responses, and so are the first error in the log, OVERFLOW, IRQ_STATUS.ERR, ``o_irq_err`` and the write-backs with AWUSER[0].
+     - Single, double-word and four-word corrected errors and poisoned words in clean and dirty lines of every slice, read back to back from five ports (full line, WRAP, half, beat and word reads); then 240 short reads spread over the slices with the log empty, partial-write merges beside the error words, and dirty victims. ERR_COUNT is checked exactly after each phase, with every read counted from its responses, and so are the first error in the log (or, after the short reads, one that they found), OVERFLOW, IRQ_STATUS.ERR, ``o_irq_err`` with IRQ_ENABLE.ERR set and clear, and the write-backs with AWUSER[0].
      - Unit 6, Unit 10
    * - ``err_clean_reread``
      - 3
@@ -392,7 +392,7 @@ New tests
      - Unit 6, Unit 10
    * - ``err_saturate``
      - 2
-     - Low-half reads from five ports over four slices, each finding two corrected words, then each finding a poisoned word, until both counts pass 0xFFFF: the count is exact after every 2,000 reads and then stays at 0xFFFF; a write clears it.
+     - Single-beat reads from five ports over four slices, each finding two corrected words, then each finding a poisoned word, until both counts pass 0xFFFF: the count is exact after every 2,000 reads and then stays at 0xFFFF; a write clears it.
      - Unit 10
    * - ``irq_sticky``, ``regs_commands``
      - 1, 2

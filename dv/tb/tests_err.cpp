@@ -458,7 +458,7 @@ void test_err_burst_counts(Env& env) {
       {"corrected clean", false, -1, {1}},
       {"corrected dirty", true, -1, {2}},
       {"two corrected clean", false, -1, {0, 3}},
-      {"two corrected dirty", true, -1, {0, 2}},
+      {"two corrected dirty", true, -1, {0, 1}},
       {"poisoned dirty", true, 1, {}},
       {"poisoned clean", false, 2, {}},
       {"corrected dirty, word 3", true, -1, {3}},
@@ -611,7 +611,9 @@ void test_err_burst_counts(Env& env) {
   put(env, reg::kErrCount, 0, "ERR_COUNT clear");
   if (occupancy_of(env, 0) != lines.size()) env.fault("CNT_OCCUPANCY0 wrong after the dropped lines came back");
 
-  // Low-half reads spread over the slices, each finding two corrected words or a poisoned one
+  // Short reads spread over the slices, each finding two corrected words or a poisoned one, with
+  // the log empty
+  clear_log(env);
   std::array<std::vector<size_t>, 4> dense;
   for (size_t i = 0; i < lines.size(); i++) {
     const ErrLine& e = lines[i];
@@ -622,16 +624,47 @@ void test_err_burst_counts(Env& env) {
     for (int p = 0; p < kNumPorts; p++) {
       const int slice = (k * kNumPorts + p) % 4;
       const size_t i = dense[slice][(k + p) % dense[slice].size()];
-      TxnPtr rd = env.read(p, lines[i].line * kLineBytes, 1, 4, kBurstIncr);
+      // Read the beat that holds every error word, or else the low half
+      int high = 0;
+      for (int w : lines[i].words()) high = std::max(high, w);
+      TxnPtr rd = env.read(p, lines[i].line * kLineBytes, high < 2 ? 0 : 1, 4, kBurstIncr);
       expect_for(rd, lines[i]);
       dense_reads.emplace_back(rd, i);
     }
   }
-  env.note("%zu low-half reads back to back", dense_reads.size());
+  env.note("%zu short reads back to back", dense_reads.size());
   env.drain();
   Tally dense_tally;
-  for (const auto& [rd, i] : dense_reads) tally_read(dense_tally, *rd, lines[i]);
-  want_counts(env, "low-half reads back to back", dense_tally.corrected, dense_tally.uncorrectable);
+  std::set<size_t> logged_ok;
+  for (const auto& [rd, i] : dense_reads) {
+    tally_read(dense_tally, *rd, lines[i]);
+    if (has_error_beat(*rd)) logged_ok.insert(i);
+  }
+  want_counts(env, "short reads back to back", dense_tally.corrected, dense_tally.uncorrectable);
+  const ErrLog dense_log = get_log(env);
+  {
+    // Take whichever error the log holds, as long as it is one of those found
+    const ErrLog& log = dense_log;
+    bool known = false;
+    for (size_t i : logged_ok) {
+      const ErrLine& e = lines[i];
+      known = known || (log.addr == e.line * kLineBytes && log.slice() == e.slice && log.set() == e.set && log.way() == 0);
+    }
+    env.note("log after the short reads: %s", describe(log).c_str());
+    if (!known || !log.valid() || !log.overflow() || log.kind() != kKindData || log.syndrome() == 0) {
+      env.fault("log after the short reads holds no error they found: " + describe(log));
+    }
+  }
+  want_irq(env, true, "short reads back to back");
+
+  // Interrupt output follows IRQ_ENABLE.ERR
+  put(env, reg::kIrqEnable, 0, "IRQ_ENABLE clear");
+  env.run(2);
+  if (env.pins.irq_err) env.fault("o_irq_err high with IRQ_ENABLE.ERR clear");
+  if (!(env.apb_read(reg::kIrqStatus) & reg::kIrqErr)) env.fault("IRQ_STATUS.ERR cleared by an IRQ_ENABLE write");
+  put(env, reg::kIrqEnable, reg::kIrqErr, "IRQ_ENABLE.ERR");
+  env.run(2);
+  if (!env.pins.irq_err) env.fault("o_irq_err low with IRQ_STATUS.ERR and IRQ_ENABLE.ERR set");
   put(env, reg::kErrCount, 0, "ERR_COUNT clear");
 
   // Partial-write merges into the half that holds the errors, beside the error words
@@ -692,7 +725,10 @@ void test_err_burst_counts(Env& env) {
     check_dram_line(env, e.line, skip, env.cycle, env.cycle, "evicted line with errors");
     if (e.ue >= 0) accept_dram_copy(env, e.line);
   }
-  want_log(env, "log at the end", kKindData, first_ue->slice, first_ue->set, 0, first_ue->line, true);
+  const ErrLog end_log = get_log(env);
+  if (end_log.status != dense_log.status || end_log.loc != dense_log.loc || end_log.addr != dense_log.addr) {
+    env.fault("the log changed while VALID was set: " + describe(end_log));
+  }
   flush_all(env, poisoned);
 }
 
@@ -1429,15 +1465,15 @@ void test_err_saturate(Env& env) {
     soft[h].line = line_at(2, h, soft[h].set, 0x800 + env.rng() % 0x1000);
     bad[h].line = line_at(2, h, bad[h].set, 0x800 + env.rng() % 0x1000);
     soft[h].dirty = bad[h].dirty = true;
-    soft[h].se = {1, 2};
-    bad[h].ue = static_cast<int>(env.rng() % kWordsPerRow);
+    soft[h].se = {0, 1};
+    bad[h].ue = static_cast<int>(env.rng() % 2);
     env.ddr.poison_ok.insert(bad[h].line);
     poisoned[bad[h].line].insert(bad[h].ue);
     if (!plant(env, soft[h]) || !plant(env, bad[h])) return;
   }
   clear_log(env);
 
-  // Low-half reads in chunks from five ports, the count checked after each chunk
+  // Reads of beat 0 in chunks from five ports, the count checked after each chunk
   auto run_up = [&](const std::array<ErrLine, 4>& lines, bool corrected) {
     const uint32_t per_read = corrected ? 2 : 1;
     uint64_t total = 0;
@@ -1446,7 +1482,7 @@ void test_err_saturate(Env& env) {
       for (int k = 0; k < 400; k++) {
         for (int p = 0; p < kNumPorts; p++) {
           const ErrLine& e = lines[(k + p) % 4];
-          expect_for(env.read(p, e.line * kLineBytes, 1, 4, kBurstIncr), e);
+          expect_for(env.read(p, e.line * kLineBytes, 0, 4, kBurstIncr), e);
           total += per_read;
         }
       }
