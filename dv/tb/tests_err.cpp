@@ -580,12 +580,6 @@ void test_err_burst_counts(Env& env) {
         env.fault(buf);
       }
     }
-    if (reads_of(env, e.line) < 2) {
-      char buf[120];
-      snprintf(buf, sizeof(buf), "poisoned clean line %09llx not fetched again after the error",
-               static_cast<unsigned long long>(e.line));
-      env.fault(buf);
-    }
   }
   env.note("%d reads of dropped clean lines issued after their SLVERR", after_drop);
   for (size_t i = 0; i < lines.size(); i++) {
@@ -602,12 +596,22 @@ void test_err_burst_counts(Env& env) {
 
   // Dropped clean lines come back from DRAM without error
   either->clear();
-  for (ErrLine& e : lines) {
+  std::vector<size_t> dropped;
+  for (size_t i = 0; i < lines.size(); i++) {
+    ErrLine& e = lines[i];
     if (!e.clean_ue()) continue;
     env.read(3, e.line * kLineBytes, 3, 4, kBurstIncr)->expect_resp = kRespOkay;
     e.ue = -1;
+    dropped.push_back(i);
   }
   env.drain();
+  for (size_t i : dropped) {
+    if (reads_of(env, lines[i].line) > fetched_before[i]) continue;
+    char buf[120];
+    snprintf(buf, sizeof(buf), "poisoned clean line %09llx not fetched again after the error",
+             static_cast<unsigned long long>(lines[i].line));
+    env.fault(buf);
+  }
   put(env, reg::kErrCount, 0, "ERR_COUNT clear");
   if (occupancy_of(env, 0) != lines.size()) env.fault("CNT_OCCUPANCY0 wrong after the dropped lines came back");
 
