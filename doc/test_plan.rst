@@ -388,7 +388,7 @@ New tests
      - Unit 6, Concurrent accesses
    * - ``err_same_cycle``
      - 2
-     - Corrected and poisoned reads of four slices in one cycle, with the log empty and full; two slices swept 3 cycles either side of each other; a memory read error beside poisoned reads. Counts exact, OVERFLOW, and the lowest slice logged when the reads run in step.
+     - Corrected and poisoned reads of four slices in one cycle, with the log empty and full; two slices swept 3 cycles either side of each other; a memory read error, and a tag parity error, beside poisoned reads of other slices. Counts exact, OVERFLOW, and the lowest slice logged when the reads run in step.
      - Unit 6, Unit 10
    * - ``err_saturate``
      - 2

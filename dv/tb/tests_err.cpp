@@ -1452,6 +1452,37 @@ void test_err_same_cycle(Env& env) {
     if (log.valid() && log.kind() == kKindMemRead && log.addr != missing * kLineBytes) env.fault("memory read error logged with a wrong address");
   }
   want_irq(env, true, "memory read error beside poisoned reads");
+
+  // A tag parity error in slice 2 read together with poisoned words of slices 0, 1 and 3
+  const uint64_t tagged = line_at(2, 2, set + 3, 0x780);
+  const uint32_t tag_parity_bit = 20;
+  put(env, reg::kErrInjBits, tag_parity_bit, "ERR_INJ_BITS");
+  put(env, reg::kErrInj, kInjArm | (2u << 2) | 2u, "ERR_INJ tag");
+  env.read(0, tagged * kLineBytes + 32, 1, 4, kBurstIncr);
+  env.drain();
+  if (env.apb_read(reg::kErrInj) & kInjArm) env.fault("tag ERR_INJ.ARM still set after the fill");
+  clear_log(env);
+  const uint64_t fetched = reads_of(env, tagged);
+  for (int h = 0; h < 4; h++) {
+    if (h == 2) {
+      env.read(h, tagged * kLineBytes, 3, 4, kBurstIncr, 14, 0)->expect_resp = kRespOkay;
+      continue;
+    }
+    expect_for(env.read(h, bad[h].line * kLineBytes, 3, 4, kBurstIncr, 14, 0), bad[h]);
+  }
+  env.drain();
+  {
+    const ErrLog log = get_log(env);
+    env.note("tag error beside three poisoned reads: %s", describe(log).c_str());
+    const bool tag_ok = log.kind() == 1 && log.slice() == 2 && log.set() == set + 3 && log.addr == tagged * kLineBytes &&
+                        (log.syndrome() & 1);
+    const bool data_ok = log.kind() == kKindData && log.slice() != 2 && log.set() == set && log.addr == bad[log.slice()].line * kLineBytes;
+    if (!log.valid() || !log.overflow() || log.uncorrectable() != 4 || !(tag_ok || data_ok)) {
+      env.fault("tag error beside three poisoned reads: " + describe(log) + ", count " + std::to_string(log.uncorrectable()));
+    }
+  }
+  if (reads_of(env, tagged) != fetched + 1) env.fault("the line with a tag error was not fetched again");
+  want_irq(env, true, "tag error beside poisoned reads");
   flush_all(env, poisoned);
 }
 
