@@ -392,7 +392,7 @@ New tests
      - Unit 6, Unit 10
    * - ``err_saturate``
      - 2
-     - Single-beat reads from five ports over four slices, each finding two corrected words, then each finding a poisoned word, until both counts pass 0xFFFF: the count is exact after every 2,000 reads and then stays at 0xFFFF; a write clears it.
+     - Single-beat reads from five ports over four slices, each finding two corrected words, then each finding two poisoned words, until both counts pass 0xFFFF: the count is exact after every 2,000 reads and then stays at 0xFFFF; a write clears it.
      - Unit 10
    * - ``irq_sticky``, ``regs_commands``
      - 1, 2

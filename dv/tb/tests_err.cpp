@@ -1501,16 +1501,25 @@ void test_err_saturate(Env& env) {
     bad[h].line = line_at(2, h, bad[h].set, 0x800 + env.rng() % 0x1000);
     soft[h].dirty = bad[h].dirty = true;
     soft[h].se = {0, 1};
-    bad[h].ue = static_cast<int>(env.rng() % 2);
+    bad[h].ue = 0;
     env.ddr.poison_ok.insert(bad[h].line);
-    poisoned[bad[h].line].insert(bad[h].ue);
+    poisoned[bad[h].line] = {0, 1};
     if (!plant(env, soft[h]) || !plant(env, bad[h])) return;
+
+    // Poison word 1 as well, by a write into word 2 or 3 that rewrites the low row
+    Flip second;
+    second.bit_a = row_bit(1, static_cast<int>(env.rng() % 36));
+    second.bit_b = row_bit(1, 36 + static_cast<int>(env.rng() % 36));
+    second.twice = true;
+    const uint64_t byte = bad[h].line * kLineBytes + 16 + env.rng() % 16;
+    if (!inject(env, h, second, [&] { env.write(0, byte, 0, 0, kBurstIncr); })) return;
   }
   clear_log(env);
 
-  // Reads of beat 0 in chunks from five ports, the count checked after each chunk
+  // Reads of beat 0, each finding two error words, in chunks from five ports, the count checked
+  // after each chunk
   auto run_up = [&](const std::array<ErrLine, 4>& lines, bool corrected) {
-    const uint32_t per_read = corrected ? 2 : 1;
+    const uint32_t per_read = 2;
     uint64_t total = 0;
     int chunk = 0;
     while (total < 0xFFFF + 64 && !env.hung) {
