@@ -371,6 +371,40 @@ New tests
      - IRQ_STATUS bits kept when other registers are written with ones in those bits; the PSLVERR rules of the new commands.
      - Unit 10
 
+Slice stress tests
+------------------
+
+These tests keep every source of one slice busy at once: five ports with random IDs and R and B back-pressure, fills, victims, retention inserts, probes and the set walker. They are listed in ``dv/tests/testlist_stress`` and are checked by the reference model on every response, by the design's assertions and by the audit of the idle block, which the retention tests also run between rounds. Each one ends with a clean-and-invalidate of the whole cache, after which DRAM must hold every byte written, ``STATUS.EMPTY`` must be set and every occupancy counter must read zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 48 22
+
+   * - Test
+     - Seeds
+     - What it checks
+     - Covers
+   * - ``stress_same_set``
+     - 3
+     - Five ports on 64 lines of three sets of one slice (two of them in one bank): hits, misses, partial, narrow and full-line writes, WRAP and FIXED reads. Eight phases, each pairing of 60 or 300 cycles of memory latency with serial or parallel probes twice, with retention on and the masks of the four partitions in use rewritten every 40 to 200 cycles. One, two or four slices by seed.
+     - Units 2 to 5, Partition way masks
+   * - ``stress_retention_churn``
+     - 3
+     - Five hot sets of 40 lines in every enabled slice (one or four slices), half the accesses writes so that retained lines are dirty, and later also misses in the lowest sets. ``SC_CFG`` is rewritten every 80 to 300 cycles (SCT_LIMIT 4, 2, 0, 1, 4, 3, 0, 2, 4, ALPHA from 0 to 63). The audit runs after each of eight rounds, and at least one way must be seen to go from a dirty retained line of one source to a retained line of another.
+     - Unit 5, C2, Invariant 1
+   * - ``stress_maint_mix``
+     - 3
+     - Range clean, clean-and-invalidate and invalidate, set/way clean and clean-and-invalidate, each while the ports keep three requests open on the sets it touches; then CAR entry with the ports quiet, a range clean while the window is live, and a keep exit while the radios stream into the window. At each ``MAINT_DONE`` DRAM is checked against the done guarantee, and after an invalidate no copy of a line of its scope, home or retained, may stay.
+     - Unit 9, R2, C3
+   * - ``stress_replay_storm``
+     - 3
+     - Bursts of 40 requests with four IDs on absent lines of one set at 300 cycles of latency, 120 lines of six sets of one bank with partial writes, and three lines sharing a one-way partition, each phase drained and repeated five times. Every response must be OKAY, same-ID order is checked by the port models, and a transaction open for 10,000 cycles is a hang.
+     - Unit 2, Unit 3, Invariant 2
+   * - ``stress_mask_shrink``
+     - 3
+     - 32 misses (reads and partial writes) of one partition pending in one source set, behind hits of another partition, with retention on; the mask shrinks to one way at four moments, from the 12th memory read to after the first fills, each twice. Lines left outside the new mask must stay and hit, and the partition's later lines, home or retained, may only use the one way.
+     - Corner case: mask shrinks, DR6
+
 Unit testbenches
 ----------------
 
