@@ -386,7 +386,7 @@ These tests keep every source of one slice busy at once: five ports with random 
      - Covers
    * - ``stress_same_set``
      - 3
-     - Five ports on 64 lines of three sets of one slice (two of them in one bank): hits, misses, partial, narrow and full-line writes, WRAP and FIXED reads. Eight phases, each pairing of 60 or 300 cycles of memory latency with serial or parallel probes twice, with retention on and the masks of the four partitions in use rewritten every 40 to 200 cycles. One, two or four slices by seed.
+     - Five ports on 64 lines of three sets of one slice (two of them in one bank): hits, misses, partial, narrow and full-line writes, WRAP and FIXED reads. Eight phases, each pairing of 60 or 300 cycles of memory latency with serial or parallel probes twice, with retention on, R and B stalled in 40% of cycles in the first four phases and 80% in the rest, the masks of the four partitions in use rewritten every 40 to 200 cycles and the policy switched now and then. One, two or four slices by seed.
      - Units 2 to 5, Partition way masks
    * - ``stress_retention_churn``
      - 3
@@ -398,7 +398,7 @@ These tests keep every source of one slice busy at once: five ports with random 
      - Unit 9, R2, C3
    * - ``stress_replay_storm``
      - 3
-     - Bursts of 40 requests with four IDs on absent lines of one set at 300 cycles of latency, 120 lines of six sets of one bank with partial writes, and three lines sharing a one-way partition, each phase drained and repeated five times. Every response must be OKAY, same-ID order is checked by the port models, and a transaction open for 10,000 cycles is a hang.
+     - Bursts of 40 requests with four IDs on absent lines of one set at 300 cycles of latency, 120 lines of six sets of one bank with partial writes, three lines sharing a one-way partition, and hits on the bank while every port stalls R and B in 85% of cycles, each phase drained and repeated five times. Every response must be OKAY, same-ID order is checked by the port models, and a transaction open for 10,000 cycles is a hang.
      - Unit 2, Unit 3, Invariant 2
    * - ``stress_mask_shrink``
      - 3

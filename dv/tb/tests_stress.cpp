@@ -373,17 +373,23 @@ void test_stress_same_set(Env& env) {
   for (int k = 0; k < 8 && !env.hung; k++) {
     const Phase& phase = kPhases[(k + env.seed) % 4];
     set_latency(env, phase.latency, phase.latency + phase.latency / 5);
+    const int stall = k < 4 ? 40 : 80;
+    port_pressure(env, 10, stall, 20);
     must_write(env, reg::kCtrl, ctrl_word(slices_log2, plru, true, phase.parallel), "CTRL");
-    env.note("phase %d: memory latency %d, %s probes", k, phase.latency,
-             phase.parallel ? "parallel" : "serial");
+    env.note("phase %d: memory latency %d, %s probes, R and B stalled %d%% of cycles", k,
+             phase.latency, phase.parallel ? "parallel" : "serial", stall);
     for (int i = 0; i < 150; i++) {
       for (int p = 0; p < kNumPorts; p++) {
         line_txn(env, p, pool[env.rng() % pool.size()], static_cast<uint8_t>(env.rng() % 4), mix);
       }
     }
+    bool policy = plru;
     run_poking(env, 40, 200, [&] {
       set_mask(env, static_cast<int>(env.rng() % 4), random_mask(env));
       mask_writes++;
+      if (env.rng() % 8 != 0) return;
+      policy = !policy;
+      must_write(env, reg::kCtrl, ctrl_word(slices_log2, policy, true, phase.parallel), "CTRL");
     });
   }
   if (!env.drain()) return;
@@ -826,6 +832,19 @@ void test_stress_replay_storm(Env& env) {
       }
     }
     if (!env.drain()) return;
+
+    // Hits on one bank while every port holds back R and B, so the return and write-ack
+    // queues stay full
+    env.note("round %d: hits on bank %d with R and B stalled", round, bank);
+    port_pressure(env, 0, 85, 20);
+    for (int i = 0; i < 40; i++) {
+      for (int p = 0; p < kNumPorts; p++) {
+        expect_okay(line_txn(env, p, lines[env.rng() % 16], 0, heavy,
+                             static_cast<int>(env.rng() % 16)));
+      }
+    }
+    if (!env.drain()) return;
+    port_pressure(env, 0, 20, 20);
   }
 
   // Worst time from request to response
