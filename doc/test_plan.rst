@@ -394,7 +394,7 @@ These tests keep every source of one slice busy at once: five ports with random 
      - Unit 5, C2, Invariant 1
    * - ``stress_maint_mix``
      - 3
-     - Range clean, clean-and-invalidate and invalidate, set/way clean and clean-and-invalidate, each while the ports keep three requests open on the sets it touches; then CAR entry with the ports quiet, a range clean while the window is live, and a keep exit while the radios stream into the window. At each ``MAINT_DONE`` DRAM is checked against the done guarantee, and after an invalidate no copy of a line of its scope, home or retained, may stay.
+     - Range clean, clean-and-invalidate and invalidate, set/way clean and clean-and-invalidate, and a clean-and-invalidate of a fully written area the size of the window, each while the ports keep three requests open on the lines it touches; then CAR entry with the ports quiet, a range clean while the window is live, and a keep exit while the radios stream into the window. At each ``MAINT_DONE`` DRAM is checked against the done guarantee, and after an invalidate no copy of a line of its scope, home or retained, may stay.
      - Unit 9, R2, C3
    * - ``stress_replay_storm``
      - 3

@@ -250,7 +250,6 @@ constexpr int kOpInval = 2;
 constexpr int kOpCleanInval = 3;
 constexpr int kScopeRange = 0;
 constexpr int kScopeSetWay = 2;
-constexpr uint64_t kForever = ~0ULL;
 
 uint32_t random_mask(Env& env) {
   switch (env.rng() % 5) {
@@ -326,7 +325,7 @@ void expect_retention(Env& env, const char* what) {
   env.fault(buf);
 }
 
-// Bring up with retention on; the audit then needs the backdoor
+// Reset and enable; with retention on the end audit needs the backdoor
 bool stress_bring_up(Env& env, int slices_log2, bool plru, bool retain, bool parallel) {
   end_check_options().audit_required = retain;
   if (!bring_up(env, true, slices_log2)) return false;
@@ -705,6 +704,21 @@ void test_stress_maint_mix(Env& env) {
   set_way_under_traffic(env, slices_log2, pool, slice, sets[0], kOpClean);
   set_way_under_traffic(env, slices_log2, pool, slice, sets[1], kOpCleanInval);
   if (!env.drain() || env.hung) return;
+
+  // An area the size of the window written whole, then cleaned and invalidated under traffic
+  const uint64_t dense_base = car_base + 0x1000000;
+  std::vector<uint64_t> dense;
+  for (uint64_t a = dense_base; a < dense_base + car_bytes; a += kLineBytes) {
+    dense.push_back(a / kLineBytes);
+  }
+  for (size_t i = 0; i < dense.size(); i++) {
+    env.write(static_cast<int>(i % kNumPorts), dense[i] * kLineBytes, 3, 4, kBurstIncr, -1, 0);
+  }
+  if (!env.drain()) return;
+  std::vector<uint64_t> with_dense = pool;
+  with_dense.insert(with_dense.end(), dense.begin(), dense.end());
+  range_under_traffic(env, with_dense, dense.front(), dense.back(), kOpCleanInval, {},
+                      "range clean-and-invalidate of a written area");
 
   // CAR entry with the ports quiet; dirty window lines reach DRAM first
   const uint64_t enter = env.cycle;
