@@ -374,7 +374,7 @@ New tests
 Slice stress tests
 ------------------
 
-These tests keep every source of one slice busy at once: five ports with random IDs and R and B back-pressure, fills, victims, retention inserts, probes and the set walker. They are listed in ``dv/tests/testlist_stress`` and are checked by the reference model on every response, by the design's assertions and by the audit of the idle block, which the retention tests also run between rounds. Each one ends with a clean-and-invalidate of the whole cache, after which DRAM must hold every byte written, ``STATUS.EMPTY`` must be set and every occupancy counter must read zero.
+These tests keep every source of one slice busy at once: five ports with random IDs and R and B back-pressure, fills, victims, retention inserts, probes and the set walker. They are listed in ``dv/tests/testlist_stress`` and are checked by the reference model on every response, by the design's assertions and by the audit of the idle block, which the retention tests also run between rounds. Wherever the block is audited idle, each ``CNT_OCCUPANCYp`` must equal the number of valid lines of partition p that the backdoor finds. Each one ends with a clean-and-invalidate of the whole cache, after which DRAM must hold every byte written, ``STATUS.EMPTY`` must be set and every occupancy counter must read zero.
 
 .. list-table::
    :header-rows: 1

@@ -325,6 +325,23 @@ void expect_retention(Env& env, const char* what) {
   env.fault(buf);
 }
 
+// Occupancy counters against the valid lines the backdoor finds in the idle block
+void check_occupancy(Env& env, int slices_log2, const char* when) {
+  if (!backdoor_present() || !env.drain()) return;
+  std::array<uint32_t, 8> held{};
+  for (const HeldLine& h : held_lines(slices_log2)) {
+    if (h.part >= 0 && h.part < 8) held[h.part]++;
+  }
+  for (int part = 0; part < 8; part++) {
+    const uint32_t count = env.apb_read(reg::kCntOccupancy0 + reg::kCntStride * part);
+    if (count == held[part]) continue;
+    char buf[160];
+    snprintf(buf, sizeof(buf), "%s: CNT_OCCUPANCY%d reads %u, the slices hold %u lines of it", when,
+             part, count, held[part]);
+    env.fault(buf);
+  }
+}
+
 // Reset and enable; with retention on the end audit needs the backdoor
 bool stress_bring_up(Env& env, int slices_log2, bool plru, bool retain, bool parallel) {
   end_check_options().audit_required = retain;
@@ -397,6 +414,7 @@ void test_stress_same_set(Env& env) {
   expect_retention(env, "same-set traffic");
   env.readback();
   audit_invariants(env, "after the traffic");
+  check_occupancy(env, slices_log2, "after the traffic");
   restore_masks(env);
   clean_invalidate_all(env);
 }
@@ -467,6 +485,7 @@ void test_stress_retention_churn(Env& env) {
     });
     if (!env.drain()) return;
     audit_invariants(env, "after a round");
+    check_occupancy(env, slices_log2, "after a round");
 
     // Ways whose dirty retained line of one source now hold a line of another source
     const RetainedWays now = retained_ways(slices_log2);
@@ -748,6 +767,7 @@ void test_stress_maint_mix(Env& env) {
   range_under_traffic(env, pool, pool[0], pool[n - 1], kOpClean, in_window,
                       "range clean with CAR live", &radios);
   audit_invariants(env, "with CAR live");
+  check_occupancy(env, slices_log2, "with CAR live");
 
   // Keep exit while the radios stream into the window
   TrafficShape window;
@@ -870,6 +890,7 @@ void test_stress_replay_storm(Env& env) {
            static_cast<unsigned long long>(worst));
   report_traffic(env);
   env.readback();
+  check_occupancy(env, slices_log2, "after the storm");
   clean_invalidate_all(env);
 }
 
@@ -993,6 +1014,7 @@ void test_stress_mask_shrink(Env& env) {
       env.read(i % kNumPorts, lines[i] * kLineBytes, 3, 4, kBurstIncr, -1, part);
     }
     if (!env.drain()) return;
+    check_occupancy(env, slices_log2, "after the shrink");
   }
   set_mask(env, part, 0xFFFF);
   report_traffic(env);
