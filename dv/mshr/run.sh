@@ -14,6 +14,15 @@ runs=(
   "2 +ready_pct=70"
   "3 +ready_pct=30"
 )
+if [[ -n "${MSHR_SEEDS:-}" ]]; then
+  selected=()
+  for run in "${runs[@]}"; do
+    for seed in $MSHR_SEEDS; do
+      [[ "${run%% *}" == "$seed" ]] && selected+=("$run")
+    done
+  done
+  runs=("${selected[@]}")
+fi
 
 mkdir -p "$build/logs"
 cd "$root" || exit 2
