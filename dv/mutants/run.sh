@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # Mutant runner
 # Usage: dv/mutants/run.sh [ID ...]   (no ID runs every row of dv/mutants/mutants.tsv)
+# A row's test is a top-level test and seed ("rand_s4 1"), a unit testbench and seed
+# ("dv/sc 9") or an equivalence proof ("prove sby", see prove.sh).
 # Settings: MUTANT_JOBS mutants at a time (2), MUTANT_BUILD_JOBS compile jobs each (2),
 # MUTANT_TIMEOUT seconds per test run (600), MUTANT_BASELINE=0 skips the unmutated run,
 # MUTANT_KEEP=1 keeps each copy's compiled model, MUTANT_SEARCH=1 runs every test of
@@ -90,27 +92,8 @@ make_copy() {
   local dir=$1
   rm -rf "$dir"
   mkdir -p "$dir"
-  cp -r "$out/snapshot" "$dir/rtl"
+  cp -r "$out/snapshot/rtl" "$out/snapshot/dv" "$dir"
   sed -E "s#(^|[+=])rtl/#\1$dir/rtl/#" "$dir/rtl/pt_llc.f" >"$dir/files.f"
-}
-
-# Find the row's line: the given one, else the nearest line with exactly the old text
-locate() {
-  local file=$1 line=$2
-  OLD=$3 awk -v want="$line" '
-    {
-      text = $0
-      sub(/^[ \t]+/, "", text)
-      sub(/[ \t]+$/, "", text)
-      if (text != ENVIRON["OLD"]) next
-      distance = NR > want ? NR - want : want - NR
-      if (best == "" || distance < best_distance) {
-        best = NR
-        best_distance = distance
-      }
-    }
-    END { print best }
-  ' "$file"
 }
 
 # Replace that line with the new text, keeping its indent
@@ -186,6 +169,38 @@ write_testlist() {
   [[ -s "$dir/testlist" ]]
 }
 
+# Run a unit testbench with some of its seeds, in a copy, and note when it was built
+run_unit() {
+  local dir=$1 unit=$2 seeds=$3 log=$4
+  local name=${unit#dv/}
+  local status
+  env "${name^^}_SEEDS=$seeds" "${name^^}_JOBS=$build_jobs" \
+    timeout "$run_limit" "$dir/$unit/run.sh" >"$log" 2>&1
+  status=$?
+  stat -c %Y "$dir/build/dv_$name/obj/pt_${name}_tb" >"$dir/built_at" 2>/dev/null ||
+    date +%s >"$dir/built_at"
+  [[ $keep == 1 ]] || rm -rf "$dir/build/dv_$name/obj"
+  return $status
+}
+
+# Read the verdict of one unit testbench seed. A failed seed is a kill only when its log
+# holds a failed check; without one it stopped on a time-out or a crash.
+judge_unit() {
+  local dir=$1 unit=$2 seed=$3 log=$4 status=$5
+  local name=${unit#dv/}
+  if ((status == 124)); then
+    echo time-out
+  elif grep -q "^$name: build failed" "$log"; then
+    echo "no build"
+  elif ((status == 0)) && grep -q "^[1-9][0-9]* passed, 0 failed" "$log"; then
+    echo survived
+  elif grep -qE "ERROR|FAIL|%Error|Assertion" "$dir/build/dv_$name/logs/seed$seed.log" 2>/dev/null; then
+    echo killed
+  else
+    echo error
+  fi
+}
+
 # Run one mutant and write its result line: id, outcome, line used, build and test seconds
 run_mutant() {
   local id=$1
@@ -195,35 +210,61 @@ run_mutant() {
   start=$(date +%s)
   make_copy "$dir"
 
-  # Apply the fault
-  found=$(locate "$dir/$file" "${row_line[$id]}" "${row_old[$id]}")
-  if [[ -z $found ]]; then
-    printf '%s\tline gone\t-\t0\t0\n' "$id" >"$dir/result"
+  # Find the line
+  found=$("$root/dv/mutants/locate.sh" "$dir/$file" "${row_line[$id]}" "${row_old[$id]}" \
+    2>"$dir/located")
+  status=$?
+  [[ -s "$dir/located" ]] && echo "$id: $(cat "$dir/located")"
+  if ((status != 0)); then
+    outcome="line gone"
+    ((status == 3)) && outcome="ambiguous"
+    printf '%s\t%s\t-\t0\t0\n' "$id" "$outcome" >"$dir/result"
     return
   fi
+
+  # Prove a row marked as proved, on the unmodified copy
+  if [[ $search == 0 && $name == prove ]]; then
+    outcome="not proved"
+    "$dir/dv/mutants/prove.sh" "$id" >"$dir/run.log" 2>&1 && outcome=proved
+    printf '%s\t%s\t%s\t0\t%s\n' "$id" "$outcome" "$found" "$(($(date +%s) - start))" \
+      >"$dir/result"
+    return
+  fi
+
+  # Apply the fault
   apply "$dir/$file" "$found" "${row_new[$id]}"
-  diff "$out/snapshot/${file#rtl/}" "$dir/$file" >"$dir/mutant.diff"
+  diff "$out/snapshot/$file" "$dir/$file" >"$dir/mutant.diff"
   if [[ $(grep -c '^[<>]' "$dir/mutant.diff") -ne 2 ]]; then
     printf '%s\terror\t%s\t0\t0\n' "$id" "$found" >"$dir/result"
     return
   fi
 
   # Run the row's test
-  if ! write_testlist "$dir" "$name" "$seed"; then
-    printf '%s\tno such test\t%s\t0\t0\n' "$id" "$found" >"$dir/result"
-    return
+  if [[ $search == 0 && $name == dv/* ]]; then
+    if [[ ! -x "$dir/$name/run.sh" ]]; then
+      printf '%s\tno such test\t%s\t0\t0\n' "$id" "$found" >"$dir/result"
+      return
+    fi
+    run_unit "$dir" "$name" "$seed" "$dir/run.log"
+    outcome=$(judge_unit "$dir" "$name" "$seed" "$dir/run.log" $?)
+  else
+    if ! write_testlist "$dir" "$name" "$seed"; then
+      printf '%s\tno such test\t%s\t0\t0\n' "$id" "$found" >"$dir/result"
+      return
+    fi
+    run_tests "$dir"
+    status=$?
+    read -r outcome _ < <(judge "$dir")
+    [[ $outcome == no ]] && outcome="no build"
+    [[ $status -eq 124 ]] && outcome=time-out
   fi
-  run_tests "$dir"
-  status=$?
-  read -r outcome _ < <(judge "$dir")
-  [[ $outcome == no ]] && outcome="no build"
-  [[ $status -eq 124 ]] && outcome=time-out
   built_at=$(cat "$dir/built_at")
   printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$outcome" "$found" \
     "$((built_at - start))" "$(($(date +%s) - built_at))" >"$dir/result"
 }
 
-# Run the row's tests on an unmodified copy, so that a kill means the fault
+# Run the rows' tests on an unmodified copy, so that a kill means the fault. A unit
+# testbench runs once for each of its rows, and its outcome must be survived.
 run_baseline() {
   local dir="$out/baseline"
   local start id
@@ -233,10 +274,16 @@ run_baseline() {
     write_testlist "$dir" - -
   else
     for id in "${selected[@]}"; do
+      [[ ${row_test[$id]} == dv/* || ${row_test[$id]} == prove ]] && continue
       test_entry "${row_test[$id]}" "${row_seed[$id]}"
     done | sort -u >"$dir/testlist"
+    for id in "${selected[@]}"; do
+      [[ ${row_test[$id]} == dv/* ]] || continue
+      run_unit "$dir" "${row_test[$id]}" "${row_seed[$id]}" "$dir/$id.log"
+      judge_unit "$dir" "${row_test[$id]}" "${row_seed[$id]}" "$dir/$id.log" $? >"$dir/$id.outcome"
+    done
   fi
-  run_tests "$dir"
+  [[ -s "$dir/testlist" ]] && run_tests "$dir"
   echo "$(($(date +%s) - start))" >"$dir/result"
 }
 
@@ -244,22 +291,24 @@ run_baseline() {
 report() {
   local id=$1 outcome line build_time test_time
   if [[ $id == baseline ]]; then
-    echo "baseline: $(grep -cE '^PASS ' "$out/baseline/run.log") passed," \
-      "$(grep -cE '^FAIL ' "$out/baseline/run.log") failed in $(cat "$out/baseline/result") s"
+    echo "baseline: $(cat "$out"/baseline/{run.log,*.outcome} 2>/dev/null |
+      grep -cE '^(PASS |survived)') passed, $(cat "$out"/baseline/{run.log,*.outcome} \
+      2>/dev/null | grep -cE '^(FAIL |killed|error|time-out|no build)') failed" \
+      "in $(cat "$out/baseline/result") s"
     return
   fi
   IFS=$'\t' read -r _ outcome line build_time test_time <"$out/$id/result"
-  printf '%-4s %-9s %s:%s  %s %s  build %s s, test %s s\n' "$id" "$outcome" \
+  printf '%-4s %-10s %s:%s  %s %s  build %s s, test %s s\n' "$id" "$outcome" \
     "${row_file[$id]}" "$line" "${row_test[$id]}" "${row_seed[$id]}" "$build_time" "$test_time"
   if [[ $search == 1 && -s "$out/$id/killers" ]]; then
     echo "     killed by: $(tr '\n' ',' <"$out/$id/killers" | sed 's/,$//; s/,/, /g')"
   fi
 }
 
-# Take one snapshot of the RTL, so that every copy starts from the same design
-mkdir -p "$out"
-rm -rf "$out/snapshot"
-cp -r rtl "$out/snapshot"
+# Take one snapshot of the RTL and testbenches, so that every copy starts from the same design
+mkdir -p "$out/snapshot"
+rm -rf "$out/snapshot"/*
+cp -r rtl dv "$out/snapshot"
 overall_start=$(date +%s)
 queue=()
 [[ $baseline == 1 ]] && queue+=(baseline)
@@ -300,18 +349,24 @@ declare -A base_fail=()
 if [[ $baseline == 1 ]]; then
   while read -r verdict name _ seed _; do
     [[ $verdict == PASS ]] || base_fail["$name $seed"]=1
-  done < <(grep -E '^(PASS|FAIL) ' "$out/baseline/run.log")
+  done < <(grep -sE '^(PASS|FAIL) ' "$out/baseline/run.log")
   while read -r name seed _; do
-    if ! grep -qE "^PASS $name seed $seed " "$out/baseline/run.log"; then
+    if ! grep -qsE "^PASS $name seed $seed " "$out/baseline/run.log"; then
       base_fail["$name $seed"]=1
     fi
   done <"$out/baseline/testlist"
+  for id in "${selected[@]}"; do
+    [[ $search == 0 && ${row_test[$id]} == dv/* ]] || continue
+    if [[ $(cat "$out/baseline/$id.outcome" 2>/dev/null) != survived ]]; then
+      base_fail["${row_test[$id]} ${row_seed[$id]}"]=1
+    fi
+  done
 fi
 
 # Summarize
 declare -A count=()
 failures=()
-printf '%-4s %-9s %-8s %-18s %8s %8s\n' id outcome line test build_s test_s >"$out/summary.txt"
+printf '%-4s %-10s %-8s %-18s %8s %8s\n' id outcome line test build_s test_s >"$out/summary.txt"
 for id in "${selected[@]}"; do
   IFS=$'\t' read -r _ outcome line build_time test_time <"$out/$id/result"
   test="${row_test[$id]} ${row_seed[$id]}"
@@ -327,14 +382,16 @@ for id in "${selected[@]}"; do
     outcome=waived
   fi
   count[$outcome]=$((${count[$outcome]:-0} + 1))
-  printf '%-4s %-9s %-8s %-18s %8s %8s\n' "$id" "$outcome" "$line" "$test" \
+  printf '%-4s %-10s %-8s %-18s %8s %8s\n' "$id" "$outcome" "$line" "$test" \
     "$build_time" "$test_time" >>"$out/summary.txt"
   case $outcome in
-    killed | waived) ;;
+    killed | waived | proved) ;;
     survived) failures+=("$id survived: needs a new test or an equivalence proof") ;;
     time-out) failures+=("$id timed out") ;;
     "no build" | "line gone") failures+=("$id $outcome: remove the row from the table") ;;
     invalid) failures+=("$id: its test $test fails without the fault") ;;
+    ambiguous) failures+=("$id: the old text is on several lines but not on the row's line") ;;
+    "not proved") failures+=("$id not proved equivalent (log build/mutants/$id/run.log)") ;;
     *) failures+=("$id: $outcome") ;;
   esac
 done
@@ -343,7 +400,8 @@ for failure in "${failures[@]}"; do
   echo "failure: $failure"
 done
 summary=""
-for outcome in killed survived waived time-out "no build" "line gone" invalid error "no such test"; do
+for outcome in killed proved survived waived "not proved" time-out "no build" "line gone" \
+  ambiguous invalid error "no such test"; do
   [[ -n "${count[$outcome]:-}" ]] && summary+="${count[$outcome]} $outcome, "
 done
 echo "mutants: ${#selected[@]} run in $total s: ${summary%, }"
