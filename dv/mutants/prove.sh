@@ -1,17 +1,16 @@
 #!/usr/bin/env bash
 # Equivalence proof of one mutant against the original module
-# Usage: dv/mutants/prove.sh ID   (for example M29)
-# The mutant is applied to a copy of its file in build/mutants/prove/ID, never to rtl/.
-# Both designs are read with the packages of rtl/pt_llc.f, the module of the row's file is
-# the top, and the open equivalence checker compares them partition by partition with the
-# registers matched by name. Exit 0 only when every partition is proved equal.
+# Usage: dv/mutants/prove.sh ID   (for example M31, a row whose test is "prove sby")
+# The fault is applied to a copy in build/mutants/prove/ID, never to rtl/. The original and the
+# mutated module are proved equivalent from reset with SymbiYosys. Exit 0 only when the proof
+# passes.
 set -uo pipefail
 
 id=${1:?usage: prove.sh ID}
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table="$root/dv/mutants/mutants.tsv"
 work="$root/build/mutants/prove/$id"
-jobs=${PROVE_JOBS:-4}
+limit=${PROVE_TIMEOUT:-3600}
 
 # Find the row
 row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
@@ -19,21 +18,18 @@ if [[ -z "$row" ]]; then
   echo "error: no mutant $id in dv/mutants/mutants.tsv"
   exit 2
 fi
-IFS=$'\t' read -r _ _ _ file line old new _ <<<"$row"
+IFS=$'\t' read -r _ _ _ file line old new test <<<"$row"
 top=$(basename "$file" .sv)
-
-# Apply the fault to a copy of the file, on its line or the nearest line holding the old text
-rm -rf "$work"
-mkdir -p "$work/gate"
-cp "$root/$file" "$work/gate/$top.sv"
-target=$(awk -v want="$old" -v near="$line" '
-  { text = $0; sub(/^[ \t]+/, "", text) }
-  text == want { d = NR - near; if (d < 0) d = -d; if (best == "" || d < bestd) { best = NR; bestd = d } }
-  END { print best }' "$work/gate/$top.sv")
-if [[ -z "$target" ]]; then
-  echo "$id: line gone"
+if [[ $test != "prove sby" ]]; then
+  echo "error: $id is not marked as proved (its test is $test)"
   exit 2
 fi
+
+# Apply the fault to a copy of the file
+rm -rf "$work"
+mkdir -p "$work/gate"
+target=$("$root/dv/mutants/locate.sh" "$root/$file" "$line" "$old") || exit 2
+cp "$root/$file" "$work/gate/$top.sv"
 OLD="$old" NEW="$new" perl -i -pe 'if ($. == '"$target"') { s/\Q$ENV{OLD}\E/$ENV{NEW}/ }' \
   "$work/gate/$top.sv"
 if cmp -s "$root/$file" "$work/gate/$top.sv"; then
@@ -42,41 +38,79 @@ if cmp -s "$root/$file" "$work/gate/$top.sv"; then
 fi
 diff "$root/$file" "$work/gate/$top.sv" >"$work/fault.diff"
 echo "$id: fault on line $target of $file"
-
-# Read the packages the module needs, in file-list order
-packages=()
-while read -r entry; do
-  [[ $entry == *_pkg.sv ]] && packages+=("$root/$entry")
-done <"$root/rtl/pt_llc.f"
-
-# Write the proof setup
-cat >"$work/$id.eqy" <<SETUP
-[options]
-splitnets on
-
-[gold]
-read_slang --top $top ${packages[*]} $root/$file
-prep -top $top
-memory_map
-
-[gate]
-read_slang --top $top ${packages[*]} $work/gate/$top.sv
-prep -top $top
-memory_map
-
-[strategy sat]
-use sat
-depth 5
-SETUP
-
-# Run the proof
-echo "$id: proving $top with the fault equal to the original"
 cd "$work" || exit 2
-if eqy -f -j "$jobs" "$id.eqy" >"$work/eqy.log" 2>&1; then
-  grep -E "Successfully proved|partitions" "$work/eqy.log" | tail -n 3
-  echo "$id: equivalent"
+
+# Read the shipped file list from the work folder
+sed -E "s#(^|[+=])rtl/#\1$root/rtl/#" "$root/rtl/pt_llc.f" >files.f
+
+# Rename the mutated module, so that both read into one design
+sed -i -E "s/^module $top\b/module ${top}_mutant/" "gate/$top.sv"
+
+# Build the miter of the two modules, inputs shared and every output compared. Simulate the
+# first cycle with reset asserted and keep its state as the initial state.
+yosys -q -l reset.log -p "read_slang -D SYNTHESIS --top $top --top ${top}_mutant \
+  -f files.f gate/$top.sv; proc; miter -equiv -flatten -make_assert $top ${top}_mutant miter;
+  hierarchy -top miter; sim -clock in_i_clk -resetn in_i_rst_n -rstlen 1 -n 1 -w miter;
+  write_rtlil reset.il" >/dev/null 2>&1 || { echo "$id: the miter does not build (reset.log)"; exit 2; }
+
+# List the flops that reset leaves undefined, with their widths
+awk '/attribute \\init/ { init = $3; next }
+  /^  attribute/ { next }
+  /^  wire/ && init ~ /x/ && $NF ~ /^\\gold\./ { print substr($NF, 7), ($2 == "width" ? $3 : 1) }
+  { init = "" }' reset.il >free.txt
+echo "$id: $(wc -l <free.txt) flops without a reset value start equal and free in both copies"
+
+# List the miter's inputs but the clock
+awk '/^  wire .*input/ && $NF != "\\in_i_clk" { print substr($NF, 2), ($2 == "width" ? $3 : 1) }' \
+  reset.il >inputs.txt
+
+# Cut the undefined flops and feed both copies the same free value in the first cycle
+{
+  echo "module mutant_miter ("
+  awk '{ printf "  input logic [%d:0] init_%d,\n", $2 - 1, NR }' free.txt
+  awk '{ printf "  input logic [%d:0] %s,\n", $2 - 1, $1 }' inputs.txt
+  echo "  input logic clock"
+  echo ");"
+  echo "  logic started = 1'b0;"
+  echo "  always_ff @(posedge clock) started <= 1'b1;"
+  awk '{ printf "  logic [%d:0] gold_%d, gate_%d;\n", $2 - 1, NR, NR }' free.txt
+  echo "  miter u_miter ("
+  awk '{ for (c = 0; c < 2; c++) {
+           copy = c ? "gate" : "gold"
+           printf "    .\\%s.%s (%s_%d),\n", copy, $1, copy, NR
+           printf "    .\\%s.%s.i (started ? %s_%d : init_%d),\n", copy, $1, copy, NR, NR } }' free.txt
+  awk '{ printf "    .%s(%s),\n", $1, $1 }' inputs.txt
+  echo "    .in_i_clk(clock)"
+  echo "  );"
+  echo "endmodule"
+} >miter_top.sv
+cuts=$(awk '{ printf "w:gold.%s w:gate.%s ", $1, $1 }' free.txt)
+
+# Merge the flops that stay equal, then prove the miter's assertion in every cycle
+cat >"$id.sby" <<SETUP
+[options]
+mode prove
+timeout $limit
+
+[engines]
+abc scorr -F 2; pdr
+
+[script]
+read_rtlil reset.il
+${cuts:+expose -cut $cuts}
+read_slang miter_top.sv
+prep -top mutant_miter
+
+[files]
+$work/reset.il
+$work/miter_top.sv
+SETUP
+sby -f "$id.sby" >sby.log 2>&1
+status=$?
+grep -E "summary|DONE" sby.log | sed "s/^/$id: /"
+if ((status == 0)) && grep -q "DONE (PASS" sby.log; then
+  echo "$id: equivalent from reset"
   exit 0
 fi
-tail -n 20 "$work/eqy.log"
-echo "$id: not proved equivalent"
+echo "$id: not proved equivalent (log build/mutants/prove/$id/sby.log)"
 exit 1
