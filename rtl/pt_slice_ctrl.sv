@@ -516,8 +516,9 @@ module pt_slice_ctrl
     end else if (install && pass.victim.valid && pass.victim.retained) begin
       o_sct_write = 1'b1;
       o_sct_wrow  = sct_dec(i_p3.sct, set);
-    end else if ((inval && i_p3.inval_done && pass.meta_ok && way_valid) || walk_inval) begin
-      o_sct_write = pass.victim.valid && pass.victim.retained;
+    end else if (((inval && i_p3.inval_done && pass.meta_ok && way_valid) || walk_inval) &&
+                 pass.victim.valid && pass.victim.retained) begin
+      o_sct_write = 1'b1;
       o_sct_wrow  = sct_dec(i_p3.sct, set);
     end else if (init) begin
       o_sct_write = 1'b1;
