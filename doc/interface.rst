@@ -194,13 +194,15 @@ Errors
 
 Data is protected by a (72,64) SECDED code per 8-byte word. A single-bit error is corrected on every read and counted. An uncorrectable word makes the 16-byte beats that contain it return SLVERR, is logged, and poisons the line: a clean line is invalidated, a dirty line keeps the uncorrectable pattern, stays poisoned when written partly, and is written back with AWUSER[0] set. A write that covers a whole poisoned word clears its poison.
 
+A clean line is invalidated after the read that found the uncorrectable word, if the way still holds that line and the line is still clean. A read of the line accepted after an SLVERR beat of that read has been returned misses and fetches the line from DRAM. Reads accepted before that beat may hit the line and get SLVERR again. A write to the line that is performed before the invalidation makes the line dirty, so the line stays in the cache, poisoned. A write accepted after the SLVERR beat is performed after the invalidation. Only a read for a requester invalidates a line: a partial write reads the line too, but makes it dirty. If set cooperation retains the line between the read and its invalidation, the retained copy stays valid with its poison, and the first read that finds the word there invalidates it.
+
 Tags carry parity, and their valid, retained, source and partition fields a SECDED code. A tag error makes the way miss, invalidates it and is logged as uncorrectable.
 
 A memory read with RRESP not OKAY answers every read waiting for that line with SLVERR and installs nothing; written bytes merged into the miss go to DRAM as a strobed write. A write-back with BRESP not OKAY is logged.
 
-The error log keeps the first uncorrectable or memory error (kind, slice, set, way, line address, syndrome), an overflow flag for later ones and saturating counts. ``ERR_STATUS.KIND`` is 0 for an uncorrectable data word, 1 for a tag error, 2 for a memory read error and 3 for a memory write error.
+The error log keeps the first uncorrectable or memory error (kind, slice, set, way, line address, syndrome), an overflow flag for later ones and saturating counts. No error is lost, however many arrive together: each one is counted, and each one that is not logged sets OVERFLOW. ``ERR_STATUS.KIND`` is 0 for an uncorrectable data word, 1 for a tag error, 2 for a memory read error and 3 for a memory write error.
 
-An error is logged when ``ERR_STATUS.VALID`` is clear. An error that arrives while VALID is set sets OVERFLOW and leaves the log unchanged. When several errors arrive in one cycle, the one from the lowest slice is logged (data before tag before memory read within a slice, and the memory port's write errors last) and the others set OVERFLOW. Every uncorrectable or memory error sets ``IRQ_STATUS.ERR``, whether it is logged or not. Corrected errors are only counted.
+An error is logged when ``ERR_STATUS.VALID`` is clear. An error that arrives while VALID is set sets OVERFLOW and leaves the log unchanged. When several errors arrive in one cycle, the one from the lowest slice is logged (data before tag before memory read within a slice, the older of two data reads first, and the memory port's write errors last) and the others set OVERFLOW. Every uncorrectable or memory error sets ``IRQ_STATUS.ERR``, whether it is logged or not. Corrected errors are only counted.
 
 =============  ==================================================================
 Kind           Logged fields

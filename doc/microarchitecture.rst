@@ -323,7 +323,7 @@ An entry is never freed while a half of its line is still due. Each entry has at
 Set walker
 ----------
 
-Each slice has a set walker (``pt_set_walker``) beside it, started by the shared controller (``pt_maint_ctrl``). The walker works on one (set, way) at a time per hold, with up to ``WALK_HOLDS`` holds in flight. A hold (``o_hold_valid`` with set and way) makes the way unavailable to victim selection, like a reserved way, and to tag-error invalidation; it is raised at least one cycle before the walker offers an operation on that way. Once the walker knows the line in the way, it also raises ``o_hold_addr`` with the line's address, which the hazard CAM compares like a victim in transit, so requests to that line replay until the hold drops.
+Each slice has a set walker (``pt_set_walker``) beside it, started by the shared controller (``pt_maint_ctrl``). The walker works on one (set, way) at a time per hold, with up to ``WALK_SLOTS`` (4) holds of its walk in flight and ``POISON_SLOTS`` (6) more for poisoned lines (below); the hold index of an operation is 0 to 3 for the walk and 4 to 9 for poisoned lines. A hold (``o_hold_valid`` with set and way) makes the way unavailable to victim selection, like a reserved way, and to tag-error invalidation; it is raised at least one cycle before the walker offers an operation on that way. Once the walker knows the line in the way, it also raises ``o_hold_addr`` with the line's address, which the hazard CAM compares like a victim in transit, so requests to that line replay until the hold drops.
 
 ========================  ===============================================================
 Operation                 Effect in the pipeline
@@ -369,6 +369,32 @@ A CAR entry writes dirty lines back only when memory was ready at its start. A s
 
 At the start the walker registers the command and a snapshot of the busy MSHRs, and waits 8 cycles for ``noretain`` to reach P3. It walks once every MSHR of the snapshot has been freed and the retention queue is empty. After the last answer it waits 16 cycles for the last write-back to enter the WBB, takes ``i_wbb_count``, counts ``i_wbb_pop`` down to zero and pulses ``o_done``.
 
+Poisoned lines
+^^^^^^^^^^^^^^
+
+``pt_walk_poison`` holds the six poisoned-line slots of a walker. They run beside any walk, and they invalidate a clean line in which a read for a requester found an uncorrectable word. A report from the data array (set, way, line) takes the lowest idle slot, unless a slot already has the same set, way and line. The slot raises ``o_hold_addr`` with the line from the next cycle, so every request to the line that reaches P1 from then on replays, and it keeps the address up until the slot is idle again.
+
+==============  ==================================================================================
+State           Leaves on
+==============  ==================================================================================
+wait            no walk slot and no other poisoned-line slot owns the way (a lower slot first)
+hold            next cycle; the way is held from here on
+inspect         ``WOP_INSPECT`` issued
+inspect wait    ``WRES_DONE`` to decide, ``WRES_BUSY`` to idle (the way is reserved for an install,
+                which removes the line)
+decide          next cycle: invalidate if the entry is valid, holds the reported line and is clean,
+                else idle
+invalidate      ``WOP_INVAL`` with write-back and the inspected entry issued
+inval wait      ``WRES_DONE`` to idle, any other answer to back-off
+back-off        8 cycles, then inspect again
+==============  ==================================================================================
+
+The invalidation asks for write-back even though the line was clean when inspected. A probe of a request that was allocated before the hold can still write into a retained copy between the inspection and the invalidation, and its MSHR may be freed before the invalidation reaches P1, so the write-back keeps such a write in DRAM instead of losing it. Every other write to the line replays on the hold address. The invalidation counts down occupancy, the line count and, for a retained copy, its pointer, like a walker invalidation.
+
+A report must always find an idle slot, so every read for a requester takes a place at its grant. The slots keep ``room``, the idle slots less the reads between their grant and their end (``i_read_grant`` up, ``i_read_release`` at P3 or ``i_read_done`` down, a report taking a slot). While ``room`` is zero, ``o_read_hold`` makes the slice show the arbiter no return-queue room, which holds reads and read probes and nothing else. Reads are at least two cycles apart and count for nine cycles, so at most four are in flight at a grant and the hold never acts in error-free traffic; it acts only while several poisoned lines wait. A slot can only wait for long on a line with a probing MSHR, and the probe queue holds two, so four slots always make progress and the hold cannot deadlock. ``o_poison_idle`` is part of ``STATUS.IDLE``.
+
+If set cooperation chooses the line as a victim and retains it in the cycles between the read and the hold, the inspection finds the way reserved and the retained copy keeps its poison until a read finds it there.
+
 ``pt_maint_ctrl`` runs one walk at a time on every enabled slice. One maintenance command and one CAR command can be held while another walk runs, and a held CAR command starts first. When every started walker is done, the controller waits 2 cycles for the last hand-off to reach the write table, takes the busy write slots, and completes when every one of them has been freed.
 
 ==============  =============================================================================
@@ -386,7 +412,7 @@ Status          Behaviour
 Errors and counters
 -------------------
 
-Each slice reports three error sources a cycle (``o_err``): the data array (uncorrectable words of a half, with ``dop.addr``), the tag lookup (parity or uncorrectable meta code) and the MSHR file (fills with an error). ``o_corrected`` counts the corrected words of the half read this cycle. The memory port reports write responses with an error. The register file keeps the log and counts and fills the slice field from the source. ``ERR_INJ`` reaches the slice as ``inj_t``; the slice routes a data injection to the data array and a tag injection to the tag array, and ``o_inj_done`` pulses when the bits were flipped.
+Each slice reports four error sources a cycle (``o_err``): the data array twice (uncorrectable words of the older and of the younger half decoded in the cycle, with ``dop.addr``), the tag lookup (parity or uncorrectable meta code) and the MSHR file (fills with an error). ``o_corrected`` counts the corrected words of both halves decoded in the cycle, 0 to 8. The memory port reports write responses with an error. The register file keeps the log and counts and fills the slice field from the source. ``ERR_INJ`` reaches the slice as ``inj_t``; the slice routes a data injection to the data array and a tag injection to the tag array, and ``o_inj_done`` pulses when the bits were flipped.
 
 Each slice reports its counter events at P3 in ``slice_evt_t``: a home hit or allocating home miss of an access when it is performed, a line installed (``occ_inc``) or removed (``occ_dec``, by displacement or any invalidation) with its stored partition, a retention install and a probe hit. A tag entry whose meta code is uncorrectable is removed without reading its valid bit or partition from the entry, so the slice keeps them in its state RAM as well, which keeps ``STATUS.EMPTY`` and the occupancy exact.
 
@@ -395,7 +421,9 @@ Data array errors and injection
 
 The data array takes the flip mask of an armed ``inj_t`` one cycle after the register file. The first data row written afterwards by any write (either row of a whole-line write or install, or a write-back row of a partial write) is stored with BIT_A, and BIT_B when ``two_bits`` is set, inverted after encoding. When rows of several commands are written in one cycle, the oldest command's row takes the flips. ``o_inj_done`` pulses in the next cycle, and the array ignores the arming until it drops, so one arming corrupts exactly one row.
 
-Each decode lane reports the half it corrects, for reads of every destination and for the merge read of a partial write. A half with an uncorrectable word becomes one report of kind ``ERR_DATA_UE`` with the command's set, way and ``dop.addr`` and the syndrome of the lowest uncorrectable word. Its slice field holds the number of uncorrectable words in the half minus one, which the register file adds to the count before it replaces the field with the source slice. A partial write followed one cycle later by a read on another bank puts two halves in one cycle, so reports are registered and leave through a four-entry queue, one a cycle, the older command first. Corrected words go into an accumulator that ``o_corrected`` drains by up to seven a cycle.
+Each decode lane reports the half it corrects, for reads of every destination and for the merge read of a partial write. A half with an uncorrectable word becomes one report of kind ``ERR_DATA_UE`` with the command's set, way and ``dop.addr`` and the syndrome of the lowest uncorrectable word. Its slice field holds the number of uncorrectable words in the half minus one, which the register file adds to the count before it replaces the field with the source slice. A partial write followed one cycle later by a read on another bank puts two halves in one cycle, so each lane has its own source: the older command's half (lane 1) goes out on the first, the younger's on the second, both registered. No report waits and none is dropped, and the corrected words of both lanes are summed into ``o_corrected`` in the same register stage.
+
+A read for a requester (``DDST_RESP``) raises ``o_read_done`` in the cycle after its second half, and ``o_poison_valid`` with the set, way and line address when either half held an uncorrectable word. The line may be clean or dirty; the set walker finds out.
 
 Tag errors are reported once, when their invalidation is raised: bit 0 of the syndrome is the tag parity mismatch, bits 5:1 the meta Hamming syndrome and bit 6 the overall meta parity mismatch. A walker inspection of an entry whose meta code is uncorrectable reports valid and partition from the state RAM, with retained cleared.
 
@@ -404,7 +432,7 @@ Memory port, error log and counters
 
 A write response with BRESP other than OKAY is reported in the next cycle as ``ERR_MEM_WRITE``, with the slice from BID, the line address and set held in the write's table slot, way 0 and BRESP in the syndrome. ``o_wr_busy`` is the write table's valid vector, and ``o_wr_free`` pulses a slot's bit in the cycle its busy bit drops. The check of a WBB head against the write table is registered: the WBB never offers in the cycle after a pop, so it shows its head's address at least one cycle before it offers the head, and a slot released by a B blocks its line for one extra cycle.
 
-``pt_err_log`` registers the thirteen sources and picks the lowest valid one: slice s source k is numbered 3s + k (data, tag, fill), and the memory port is 12. The report is logged when ``ERR_STATUS.VALID`` is clear after any write-one-to-clear of the same cycle; every other report of that cycle, and any report while VALID stays set, sets OVERFLOW. The counts lag the reports by two cycles, saturate, and a write to ``ERR_COUNT`` drops the increments still on their way. ``pt_counters`` registers the four slices' events, sums each kind per partition in a second stage and adds the sums in a third. ``CNT_CLEAR`` zeroes the miss, hit and retention counters with the events of those kinds still in its pipeline.
+``pt_err_log`` registers the seventeen sources and picks the lowest valid one: slice s source k is numbered 4s + k (older data half, younger data half, tag, fill), and the memory port is 16. A cycle can bring 41 uncorrectable and 32 corrected words, and both counts take them in one addition. The report is logged when ``ERR_STATUS.VALID`` is clear after any write-one-to-clear of the same cycle; every other report of that cycle, and any report while VALID stays set, sets OVERFLOW. The counts lag the reports by two cycles, saturate, and a write to ``ERR_COUNT`` drops the increments still on their way. ``pt_counters`` registers the four slices' events, sums each kind per partition in a second stage and adds the sums in a third. ``CNT_CLEAR`` zeroes the miss, hit and retention counters with the events of those kinds still in its pipeline.
 
 A legal write of ``MAINT_CMD.START``, ``CAR_CMD.ENTER`` or ``CAR_CMD.EXIT`` becomes a one-cycle pulse in ``maint_req_t`` in the cycle after the access, with the walk command built from the registers (a keep exit is sent as a flush kind with ``exit_mode`` keep). A command just issued counts as busy for two cycles, so a following write cannot start a second command before the controller shows the first. A maintenance start is also refused while a CAR walk runs.
 

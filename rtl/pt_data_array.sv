@@ -19,78 +19,79 @@ module pt_data_array
 
   // Error injection on the next row written, and uncorrectable and corrected words
   /* verilator lint_off UNUSEDSIGNAL */
-  input  inj_t           i_inj,
+  input  inj_t                       i_inj,
   /* verilator lint_on UNUSEDSIGNAL */
-  output logic           o_inj_done,
-  output logic           o_err_valid,
-  output err_rep_t       o_err,
-  output logic     [2:0] o_corrected
+  output logic                       o_inj_done,
+  output logic     [      LANES-1:0] o_err_valid,
+  output err_rep_t [      LANES-1:0] o_err,
+  output logic     [CORRECTED_W-1:0] o_corrected,
+
+  // Reads for a requester that have finished, and which of them found a poisoned word
+  output logic        o_read_done,
+  output logic        o_poison_valid,
+  output poison_rep_t o_poison
 );
 
   // Pipeline stages after the command cycle: 1 reads row 1, 2 and 3 hold the raw rows, 3 and 4
   // hold the corrected rows and write back a partial write
   localparam int unsigned NUM_STAGES = 4;
-  localparam int unsigned LANES = 2;
   localparam int unsigned SRC_ROW0 = 0;
   localparam int unsigned SRC_ROW1 = 1;
   localparam int unsigned SRC_MERGE0 = 2;
   localparam int unsigned SRC_MERGE1 = 3;
 
-  data_cmd_t                                           cmd;
-  logic                                                cmd_valid;
-  logic         [         NUM_STAGES:1]                stage_valid_r;
-  data_cmd_t    [         NUM_STAGES:1]                stage_r;
-  logic         [         NUM_STAGES:1]                stage_read;
-  logic         [       NUM_STAGES-1:1]                stage_fetch;
-  logic         [         NUM_STAGES:1]                stage_partial;
-  line_write_t                                         line_in;
-  line_write_t  [       NUM_STAGES-1:1]                line_r;
-  row_write_t                                          row4_r;
+  data_cmd_t                                     cmd;
+  logic                                          cmd_valid;
+  logic         [   NUM_STAGES:1]                stage_valid_r;
+  data_cmd_t    [   NUM_STAGES:1]                stage_r;
+  logic         [   NUM_STAGES:1]                stage_read;
+  logic         [ NUM_STAGES-1:1]                stage_fetch;
+  logic         [   NUM_STAGES:1]                stage_partial;
+  line_write_t                                   line_in;
+  line_write_t  [ NUM_STAGES-1:1]                line_r;
+  row_write_t                                    row4_r;
 
-  bank_access_t [       NUM_ACCESS-1:0]                access;
-  ecc_data_t    [       NUM_ACCESS-1:0][ROW_WORDS-1:0] enc_data;
-  row_flags_t   [       NUM_ACCESS-1:0]                enc_poison;
-  ecc_check_t                                          enc_check       [NUM_ACCESS][ROW_WORDS];
-  row_t         [       NUM_ACCESS-1:0]                enc_row;
-  row_t         [        NUM_BANKS-1:0]                bank_rdata;
+  bank_access_t [ NUM_ACCESS-1:0]                access;
+  ecc_data_t    [ NUM_ACCESS-1:0][ROW_WORDS-1:0] enc_data;
+  row_flags_t   [ NUM_ACCESS-1:0]                enc_poison;
+  ecc_check_t                                    enc_check      [NUM_ACCESS][ROW_WORDS];
+  row_t         [ NUM_ACCESS-1:0]                enc_row;
+  row_t         [  NUM_BANKS-1:0]                bank_rdata;
 
   // Error injection
-  row_flip_t                                           inj_flip_r;
-  logic                                                inj_live_r;
-  logic                                                inj_taken_r;
-  logic                                                inj_done_r;
-  logic         [       NUM_ACCESS-1:0]                row_written;
-  logic         [       NUM_ACCESS-1:0]                inj_flip_sel;
-  logic         [       NUM_ACCESS-1:0]                inj_pick;
-  row_flip_t    [       NUM_ACCESS-1:0]                inj_row_flip;
-  logic                                                inject;
+  row_flip_t                                     inj_flip_r;
+  logic                                          inj_live_r;
+  logic                                          inj_taken_r;
+  logic                                          inj_done_r;
+  logic         [ NUM_ACCESS-1:0]                row_written;
+  logic         [ NUM_ACCESS-1:0]                inj_flip_sel;
+  logic         [ NUM_ACCESS-1:0]                inj_pick;
+  row_flip_t    [ NUM_ACCESS-1:0]                inj_row_flip;
+  logic                                          inject;
 
-  row_t         [            LANES-1:0]                raw_r;
-  row_decoded_t [            LANES-1:0]                dec;
-  row_decoded_t [            LANES-1:0]                dec_r;
-  row_write_t   [            LANES-1:0]                merge_write;
-  half_data_t   [            LANES-1:0]                merge_data;
-  row_flags_t   [            LANES-1:0]                merge_poison;
+  row_t         [      LANES-1:0]                raw_r;
+  row_decoded_t [      LANES-1:0]                dec;
+  row_decoded_t [      LANES-1:0]                dec_r;
+  row_write_t   [      LANES-1:0]                merge_write;
+  half_data_t   [      LANES-1:0]                merge_data;
+  row_flags_t   [      LANES-1:0]                merge_poison;
 
-  // Error reports
-  logic         [            LANES-1:0]                lane_valid;
-  logic         [            LANES-1:0]                lane_ue;
-  data_cmd_t    [            LANES-1:0]                lane_cmd;
-  row_count_t   [            LANES-1:0]                lane_ue_count;
-  row_count_t   [            LANES-1:0]                lane_corrected;
-  ecc_check_t   [            LANES-1:0]                lane_syndrome;
-  err_rep_t     [            LANES-1:0]                lane_report;
-  logic         [            LANES-1:0]                lane_ue_r;
-  err_rep_t     [            LANES-1:0]                lane_report_r;
-  err_rep_t     [  ERR_QUEUE_DEPTH-1:0]                queue_r;
-  err_rep_t     [  ERR_QUEUE_DEPTH-1:0]                queue_nxt;
-  logic         [ERR_QUEUE_COUNT_W-1:0]                queue_count_r;
-  logic         [ERR_QUEUE_COUNT_W-1:0]                queue_count_nxt;
-  logic                                                queue_drop;
-  logic         [  CORRECTED_ACC_W-1:0]                corrected_acc_r;
-  logic         [  CORRECTED_ACC_W-1:0]                corrected_in;
-  logic         [  CORRECTED_ACC_W-1:0]                corrected_in_r;
-  logic         [  CORRECTED_ACC_W-1:0]                corrected_out;
+  // Error reports, corrected words and poisoned reads
+  logic         [      LANES-1:0]                lane_valid;
+  logic         [      LANES-1:0]                lane_ue;
+  data_cmd_t    [      LANES-1:0]                lane_cmd;
+  row_count_t   [      LANES-1:0]                lane_ue_count;
+  row_count_t   [      LANES-1:0]                lane_corrected;
+  ecc_check_t   [      LANES-1:0]                lane_syndrome;
+  err_rep_t     [      LANES-1:0]                lane_report;
+  logic         [      LANES-1:0]                lane_ue_r;
+  err_rep_t     [      LANES-1:0]                lane_report_r;
+  logic         [CORRECTED_W-1:0]                corrected_r;
+  logic                                          half0_ue_r;
+  logic                                          read_done;
+  logic                                          read_done_r;
+  logic                                          poison_valid_r;
+  poison_rep_t                                   poison_r;
 
   // Decode the command
   assign cmd_valid = i_dop_valid && (i_dop.kind inside {DOP_READ, DOP_WRITE, DOP_WRITE_PARTIAL});
@@ -366,90 +367,64 @@ module pt_data_array
     end
   end
 
-  // Register the reports and the corrected words of the cycle
+  // Register the reports and the corrected words of the cycle. Both lanes report in the same
+  // cycle when a partial write and a read are issued back to back; lane 1 holds the older
+  // command and goes out on the first source.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lane_ue_r      <= '0;
-      corrected_in_r <= '0;
+      lane_ue_r   <= '0;
+      corrected_r <= '0;
     end else begin
-      lane_ue_r      <= lane_ue;
-      corrected_in_r <= corrected_in;
+      lane_ue_r <= {lane_ue[0], lane_ue[1]};
+      corrected_r <= CORRECTED_W'(lane_valid[0] ? lane_corrected[0] : '0) +
+          CORRECTED_W'(lane_valid[1] ? lane_corrected[1] : '0);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    lane_report_r <= lane_report;
+    lane_report_r <= {lane_report[0], lane_report[1]};
   end
 
-  // Queue the reports, one out a cycle. Both lanes can report in one cycle when a partial
-  // write and a read are issued back to back, and lane 1 holds the older command.
-  always_comb begin
-    int unsigned fill;
-    queue_nxt  = queue_r;
-    queue_drop = 1'b0;
-    fill       = 0;
-    if (queue_count_r != '0) begin
-      for (int unsigned i = 0; i + 1 < ERR_QUEUE_DEPTH; i++) begin
-        queue_nxt[i] = queue_r[i+1];
-      end
-      fill = int'(queue_count_r) - 1;
-    end else begin
-      fill = 0;
-    end
-    for (int lane = LANES - 1; lane >= 0; lane--) begin
-      if (lane_ue_r[lane]) begin
-        if (fill < ERR_QUEUE_DEPTH) begin
-          queue_nxt[fill] = lane_report_r[lane];
-          fill            = fill + 1;
-        end else begin
-          queue_drop = 1'b1;
-        end
-      end
-    end
-    queue_count_nxt = ERR_QUEUE_COUNT_W'(fill);
-  end
+  assign o_err_valid = lane_ue_r;
+  assign o_err       = lane_report_r;
+  assign o_corrected = corrected_r;
 
-  always_ff @(posedge i_clk) begin
-    queue_r <= queue_nxt;
-  end
-
-  // Pass the corrected words on at up to CORRECTED_MAX a cycle
-  assign corrected_in = CORRECTED_ACC_W'(lane_valid[0] ? lane_corrected[0] : '0) +
-      CORRECTED_ACC_W'(lane_valid[1] ? lane_corrected[1] : '0);
-  assign corrected_out = (corrected_acc_r > CORRECTED_ACC_W'(CORRECTED_MAX)) ?
-      CORRECTED_ACC_W'(CORRECTED_MAX) : corrected_acc_r;
+  // Report every finished read of a requester, and its line when either half was poisoned
+  assign read_done   = stage_read[4] && (stage_r[4].dst == DDST_RESP);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      queue_count_r   <= '0;
-      corrected_acc_r <= '0;
+      half0_ue_r     <= 1'b0;
+      read_done_r    <= 1'b0;
+      poison_valid_r <= 1'b0;
     end else begin
-      queue_count_r   <= queue_count_nxt;
-      corrected_acc_r <= corrected_acc_r - corrected_out + corrected_in_r;
+      half0_ue_r     <= lane_ue[0];
+      read_done_r    <= read_done;
+      poison_valid_r <= read_done && (half0_ue_r || lane_ue[1]);
     end
   end
 
-  assign o_err_valid = queue_count_r != '0;
-  assign o_err       = queue_r[0];
-  assign o_corrected = corrected_out[2:0];
+  always_ff @(posedge i_clk) begin
+    poison_r.set  <= lane_report[1].set;
+    poison_r.way  <= lane_report[1].way;
+    poison_r.addr <= lane_cmd[1].addr;
+  end
+
+  assign o_read_done    = read_done_r;
+  assign o_poison_valid = poison_valid_r;
+  assign o_poison       = poison_r;
 
 `ifndef SYNTHESIS
-  // Error reports and counts are never lost
-  a_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !queue_drop);
+  // Data reports carry at least one uncorrectable word
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_report
+    a_report_has_word :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_err_valid[lane] |-> o_err[lane].kind == ERR_DATA_UE);
+  end
 
-  a_corrected_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ({1'b0, corrected_acc_r} - {1'b0, corrected_out} + {1'b0, corrected_in_r}) <
-      (CORRECTED_ACC_W + 1)'(1 << CORRECTED_ACC_W));
-
-  a_queue_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      queue_count_r <= ERR_QUEUE_COUNT_W'(ERR_QUEUE_DEPTH));
-
-  a_report_has_word :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_err_valid |-> o_err.kind == ERR_DATA_UE);
+  // A poisoned read is one of the finished reads
+  a_poison_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_poison_valid |-> o_read_done);
 
   // One injection an arming, on exactly one row
   a_inject_one_row :

@@ -26,6 +26,9 @@ package pt_data_pkg;
   typedef logic [ROW_WORDS-1:0] row_flags_t;
   typedef logic [BANK_W-1:0] bank_t;
 
+  // Decode lanes: row 0 of a command, then its row 1 a cycle later
+  localparam int unsigned LANES = 2;
+
   // Bank accesses in one cycle: new command, its second row, two RMW write-backs
   localparam int unsigned NUM_ACCESS = 4;
 
@@ -75,14 +78,6 @@ package pt_data_pkg;
   // Words counted in one row, 0 to ROW_WORDS
   localparam int unsigned ROW_COUNT_W = $clog2(ROW_WORDS + 1);
   typedef logic [ROW_COUNT_W-1:0] row_count_t;
-
-  // Error reports waiting for the register file
-  localparam int unsigned ERR_QUEUE_DEPTH = 4;
-  localparam int unsigned ERR_QUEUE_COUNT_W = $clog2(ERR_QUEUE_DEPTH + 1);
-
-  // Corrected words waiting to be passed on, at most CORRECTED_MAX a cycle
-  localparam int unsigned CORRECTED_ACC_W = 5;
-  localparam int unsigned CORRECTED_MAX = 7;
 
   // Row bits that error injection can flip
   typedef logic [BANK_ROW_W-1:0] row_flip_t;

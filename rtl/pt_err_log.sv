@@ -57,7 +57,7 @@ module pt_err_log
   logic     [ERR_COUNT_W-1:0]                  corrected_count_r;
   logic     [ERR_COUNT_W-1:0]                  ue_count_r;
 
-  // Number the sources: slice s source k is 3s + k, the memory port last. A slice's
+  // Number the sources: slice s source k is 4s + k, the memory port last. A slice's
   // reports take their slice from the source. A data report carries its number of
   // uncorrectable words, minus one, in its slice field.
   always_comb begin
@@ -68,8 +68,9 @@ module pt_err_log
         src[SLICE_ERR_SRC*s+k].slice = slice_t'(s);
         src_words[SLICE_ERR_SRC*s+k] = ERR_WORDS_W'(1);
       end
-      src_words[SLICE_ERR_SRC*s+ERR_SRC_DATA] =
-          ERR_WORDS_W'(i_slice_err[s][ERR_SRC_DATA].slice) + ERR_WORDS_W'(1);
+      for (int unsigned k = ERR_SRC_DATA; k <= ERR_SRC_DATA_YOUNG; k++) begin
+        src_words[SLICE_ERR_SRC*s+k] = ERR_WORDS_W'(i_slice_err[s][k].slice) + ERR_WORDS_W'(1);
+      end
     end
     src_valid[ERR_SRC_MEM] = i_mem_err_valid;
     src[ERR_SRC_MEM]       = i_mem_err;
@@ -179,9 +180,10 @@ module pt_err_log
 
   // Data reports come only from the data array
   for (genvar s = 0; s < MAX_SLICES; s++) begin : g_check
-    a_data_kind :
-    assert property (i_slice_err_valid[s][ERR_SRC_DATA] |->
-        i_slice_err[s][ERR_SRC_DATA].kind == ERR_DATA_UE);
+    for (genvar k = ERR_SRC_DATA; k <= ERR_SRC_DATA_YOUNG; k++) begin : g_data
+      a_data_kind :
+      assert property (i_slice_err_valid[s][k] |-> i_slice_err[s][k].kind == ERR_DATA_UE);
+    end
   end
 
   // The log changes only when it takes the first error after a clear
@@ -212,7 +214,7 @@ module pt_err_log
       i_clear_counts
   ) && ($past(
       ue_count_r
-  ) <= COUNT_MAX - 32) |-> ue_count_r == $past(
+  ) <= COUNT_MAX - 64) |-> ue_count_r == $past(
       ue_count_r
   ) + ERR_COUNT_W'($past(
       ue_inc_r

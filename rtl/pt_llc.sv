@@ -173,6 +173,13 @@ module pt_llc
   logic       [MAX_SLICES-1:0]                 slc_retq_empty;
   logic       [MAX_SLICES-1:0][     WBB_W:0]   slc_wbb_count;
   logic       [MAX_SLICES-1:0]                 slc_wbb_pop;
+  logic       [MAX_SLICES-1:0]                 read_grant;
+  logic       [MAX_SLICES-1:0]                 read_release;
+  logic       [MAX_SLICES-1:0]                 read_done;
+  logic       [MAX_SLICES-1:0]                 read_hold;
+  logic       [MAX_SLICES-1:0]                 poison_valid;
+  poison_rep_t [MAX_SLICES-1:0]                poison;
+  logic       [MAX_SLICES-1:0]                 poison_idle;
 
   // Maintenance and CAR
   maint_req_t                                  maint_req;
@@ -181,7 +188,7 @@ module pt_llc
   // Errors, injection and counter events
   logic       [MAX_SLICES-1:0][SLICE_ERR_SRC-1:0] slc_err_valid;
   err_rep_t   [MAX_SLICES-1:0][SLICE_ERR_SRC-1:0] slc_err;
-  logic       [MAX_SLICES-1:0][              2:0] slc_corrected;
+  logic       [MAX_SLICES-1:0][  CORRECTED_W-1:0] slc_corrected;
   inj_t       [MAX_SLICES-1:0]                    slc_inj;
   logic       [MAX_SLICES-1:0]                    slc_inj_done;
   slice_evt_t [MAX_SLICES-1:0]                    slc_evt;
@@ -314,6 +321,12 @@ module pt_llc
       .i_inj            (slc_inj[s]),
       .o_inj_done       (slc_inj_done[s]),
       .o_evt            (slc_evt[s]),
+      .o_read_grant     (read_grant[s]),
+      .o_read_release   (read_release[s]),
+      .o_read_done      (read_done[s]),
+      .o_poison_valid   (poison_valid[s]),
+      .o_poison         (poison[s]),
+      .i_read_hold      (read_hold[s]),
       .o_init_done (slc_init_done[s]),
       .o_idle      (slc_idle[s]),
       .o_empty     (slc_empty[s])
@@ -343,7 +356,14 @@ module pt_llc
       .i_mshr_free      (slc_mshr_free[s]),
       .i_retq_empty     (slc_retq_empty[s]),
       .i_wbb_count      (slc_wbb_count[s]),
-      .i_wbb_pop        (slc_wbb_pop[s])
+      .i_wbb_pop        (slc_wbb_pop[s]),
+      .i_read_grant     (read_grant[s]),
+      .i_read_release   (read_release[s]),
+      .i_read_done      (read_done[s]),
+      .i_poison_valid   (poison_valid[s]),
+      .i_poison         (poison[s]),
+      .o_read_hold      (read_hold[s]),
+      .o_poison_idle    (poison_idle[s])
     );
   end
 
@@ -415,7 +435,7 @@ module pt_llc
 
   // Block status
   assign accept_en   = &slc_init_done;
-  assign block_idle  = (&ing_idle) & (&slc_idle) & mem_idle;
+  assign block_idle  = (&ing_idle) & (&slc_idle) & mem_idle & (&poison_idle);
   assign block_empty = &slc_empty;
 
   // Register file

@@ -66,12 +66,16 @@ package pt_pkg;
   localparam int unsigned THRESH_W = PRESSURE_W + ALPHA_W;
   localparam int unsigned SCAN_PER_CYCLE = 8;
 
-  // Set walker
-  localparam int unsigned WALK_HOLDS = 4;
-  localparam int unsigned WALK_HOLD_W = 2;
+  // Set walker: way slots of the walk, then slots that invalidate poisoned clean lines
+  localparam int unsigned WALK_SLOTS = 4;
+  localparam int unsigned POISON_SLOTS = 6;
+  localparam int unsigned WALK_HOLDS = WALK_SLOTS + POISON_SLOTS;
+  localparam int unsigned WALK_HOLD_W = 4;
 
-  // Errors and counters
-  localparam int unsigned SLICE_ERR_SRC = 3;
+  // Errors and counters: two data-array reports, tag and fill a slice, and up to eight
+  // corrected words a slice a cycle
+  localparam int unsigned SLICE_ERR_SRC = 4;
+  localparam int unsigned CORRECTED_W = 4;
   localparam int unsigned SYNDROME_W = 8;
   localparam int unsigned OCC_W = $clog2(MAX_SLICES * NUM_SETS * NUM_WAYS + 1);
   localparam int unsigned CNT_W = 32;
@@ -453,6 +457,13 @@ package pt_pkg;
     logic dirty;
     sct_row_t sct;
   } walk_res_t;
+
+  // Read of a line that found an uncorrectable word, for its invalidation if it is clean
+  typedef struct packed {
+    set_t set;
+    way_t way;
+    line_addr_t addr;
+  } poison_rep_t;
 
   // Controller to set walker
   typedef enum logic [2:0] {

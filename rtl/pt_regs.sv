@@ -29,7 +29,7 @@ module pt_regs
   // Error reports, corrected words and counter events
   input logic       [MAX_SLICES-1:0][SLICE_ERR_SRC-1:0] i_slice_err_valid,
   input err_rep_t   [MAX_SLICES-1:0][SLICE_ERR_SRC-1:0] i_slice_err,
-  input logic       [MAX_SLICES-1:0][              2:0] i_corrected,
+  input logic       [MAX_SLICES-1:0][  CORRECTED_W-1:0] i_corrected,
   input logic                                           i_mem_err_valid,
   input err_rep_t                                       i_mem_err,
   input slice_evt_t [MAX_SLICES-1:0]                    i_evt,

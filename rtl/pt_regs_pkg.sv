@@ -71,16 +71,17 @@ package pt_regs_pkg;
   localparam int unsigned ERR_UNCORRECTABLE_LSB = 16;
   localparam int unsigned LINE_LO_W = APB_DATA_W - OFFSET_W;
 
-  // Error sources: three a slice (data array, tag lookup, fill), then the memory port
+  // Error sources: four a slice (the data array's older and younger half, tag lookup, fill),
+  // then the memory port
   localparam int unsigned ERR_SRC_DATA = 0;
+  localparam int unsigned ERR_SRC_DATA_YOUNG = 1;
   localparam int unsigned NUM_ERR_SRC = MAX_SLICES * SLICE_ERR_SRC + 1;
   localparam int unsigned ERR_SRC_MEM = NUM_ERR_SRC - 1;
 
-  // Per-cycle increments of the error counts: up to four words per data report, and up to
-  // seven corrected words a slice
+  // Per-cycle increments of the error counts: up to four words per data report, so 41
+  // uncorrectable words, and 32 corrected words
   localparam int unsigned ERR_WORDS_W = 3;
-  localparam int unsigned ERR_INC_W = 5;
-  localparam int unsigned CORRECTED_W = 3;
+  localparam int unsigned ERR_INC_W = 6;
 
   // Event counters: at most one event of a kind per slice a cycle
   localparam int unsigned CNT_STRIDE = 16;

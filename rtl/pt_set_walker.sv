@@ -35,11 +35,22 @@ module pt_set_walker
   input logic [NUM_MSHR-1:0] i_mshr_free,
   input logic                i_retq_empty,
   input logic [     WBB_W:0] i_wbb_count,
-  input logic                i_wbb_pop
+  input logic                i_wbb_pop,
+
+  // Reads for requesters in the slice, the lines they found poisoned, and the hold on such
+  // reads while no slot is left for their lines
+  input  logic        i_read_grant,
+  input  logic        i_read_release,
+  input  logic        i_read_done,
+  input  logic        i_poison_valid,
+  input  poison_rep_t i_poison,
+  output logic        o_read_hold,
+  output logic        o_poison_idle
 );
 
   localparam int unsigned WBB_COUNT_W = WBB_W + 1;
   localparam slice_t OWN_SLICE = slice_t'(SLICE_ID);
+  localparam int unsigned SLOT_W = $clog2(WALK_SLOTS);
 
   // Command and walk bounds
   walk_phase_e                      phase_r;
@@ -89,35 +100,44 @@ module pt_set_walker
   way_t                             cand_way;
   logic                             cand_conflict;
   logic                             alloc;
-  logic         [   WALK_HOLDS-1:0] slot_free;
-  logic         [  WALK_HOLD_W-1:0] free_index;
+  logic         [   WALK_SLOTS-1:0] slot_free;
+  logic         [       SLOT_W-1:0] free_index;
   logic                             free_any;
   logic                             slots_idle;
 
   // Way slots
-  slot_state_e  [   WALK_HOLDS-1:0] slot_state_r;
-  set_t         [   WALK_HOLDS-1:0] slot_set_r;
-  way_t         [   WALK_HOLDS-1:0] slot_way_r;
-  victim_info_t [   WALK_HOLDS-1:0] slot_entry_r;
-  tag_t         [   WALK_HOLDS-1:0] slot_tag_r;
-  logic         [   WALK_HOLDS-1:0] slot_dirty_r;
-  wop_kind_e    [   WALK_HOLDS-1:0] slot_op_r;
-  logic         [   WALK_HOLDS-1:0] slot_writeback_r;
-  line_addr_t   [   WALK_HOLDS-1:0] slot_addr_r;
-  logic         [   WALK_HOLDS-1:0] slot_preset_r;
-  line_addr_t   [   WALK_HOLDS-1:0] slot_preset_addr_r;
-  logic         [   WALK_HOLDS-1:0] slot_want_row_r;
-  backoff_t     [   WALK_HOLDS-1:0] slot_count_r;
+  slot_state_e  [   WALK_SLOTS-1:0] slot_state_r;
+  set_t         [   WALK_SLOTS-1:0] slot_set_r;
+  way_t         [   WALK_SLOTS-1:0] slot_way_r;
+  victim_info_t [   WALK_SLOTS-1:0] slot_entry_r;
+  tag_t         [   WALK_SLOTS-1:0] slot_tag_r;
+  logic         [   WALK_SLOTS-1:0] slot_dirty_r;
+  wop_kind_e    [   WALK_SLOTS-1:0] slot_op_r;
+  logic         [   WALK_SLOTS-1:0] slot_writeback_r;
+  line_addr_t   [   WALK_SLOTS-1:0] slot_addr_r;
+  logic         [   WALK_SLOTS-1:0] slot_preset_r;
+  line_addr_t   [   WALK_SLOTS-1:0] slot_preset_addr_r;
+  logic         [   WALK_SLOTS-1:0] slot_want_row_r;
+  backoff_t     [   WALK_SLOTS-1:0] slot_count_r;
+
+  // Poisoned-line slots
+  logic         [ POISON_SLOTS-1:0] poison_owned;
+  logic         [ POISON_SLOTS-1:0] poison_ready;
+  walk_op_t     [ POISON_SLOTS-1:0] poison_op;
+  poison_idx_t                      poison_issue_slot;
+  logic         [   WALK_SLOTS-1:0] walk_owned;
+  logic                             walk_result;
 
   // Issue and results
   logic         [   WALK_HOLDS-1:0] slot_ready;
   logic         [  WALK_HOLD_W-1:0] grant_index;
   logic                             grant_any;
+  logic                             grant_poison;
   logic                             issue;
   logic                             wop_valid_r;
   walk_op_t                         wop_r;
   walk_op_t                         wop_nxt;
-  logic         [   WALK_HOLDS-1:0] result_hit;
+  logic         [   WALK_SLOTS-1:0] result_hit;
 
   // Decode the bounds of a new command
   assign range_all = !range_empty_r && (range_span_r >= LINE_ADDR_W'(NUM_SETS - 1));
@@ -141,9 +161,8 @@ module pt_set_walker
           MSCOPE_SETWAY: begin
             start_way_lo = {1'b0, cmd_r.way};
             start_way_hi = cmd_r.way;
-            start_count = SET_COUNT_W'(1);
-            start_skip   = (cmd_r.slice != OWN_SLICE) ||
-                ({1'b0, cmd_r.way} < cmd_r.car_ways);
+            start_count  = SET_COUNT_W'(1);
+            start_skip   = (cmd_r.slice != OWN_SLICE) || ({1'b0, cmd_r.way} < cmd_r.car_ways);
           end
           default: ;
         endcase
@@ -177,9 +196,15 @@ module pt_set_walker
 
   always_comb begin
     cand_conflict = 1'b0;
-    for (int i = 0; i < WALK_HOLDS; i++) begin
+    for (int i = 0; i < WALK_SLOTS; i++) begin
       slot_free[i] = slot_state_r[i] == SLOT_IDLE;
       if (!slot_free[i] && slot_set_r[i] == cand_set && slot_way_r[i] == cand_way) begin
+        cand_conflict = 1'b1;
+      end
+    end
+    for (int i = 0; i < POISON_SLOTS; i++) begin
+      if (poison_owned[i] && o_hold_set[WALK_SLOTS+i] == cand_set &&
+          o_hold_way[WALK_SLOTS+i] == cand_way) begin
         cand_conflict = 1'b1;
       end
     end
@@ -188,7 +213,7 @@ module pt_set_walker
   assign slots_idle = &slot_free;
 
   pt_find_first #(
-    .N(WALK_HOLDS)
+    .N(WALK_SLOTS)
   ) u_free (
     .i_bits (slot_free),
     .o_index(free_index),
@@ -240,18 +265,20 @@ module pt_set_walker
       end
 
       if (row_push) begin
-        last_row_set_r   <= slot_set_r[i_wres.hold];
+        last_row_set_r   <= slot_set_r[i_wres.hold[SLOT_W-1:0]];
         last_row_valid_r <= 1'b1;
       end
     end
   end
 
   // Keep the SCT row of each covered set of a range, once per set
+  assign walk_result = i_wres_valid && (i_wres.hold < WALK_HOLD_W'(WALK_SLOTS));
+
   always_comb begin
     row_push = 1'b0;
-    if (i_wres_valid && i_wres.kind == WRES_DONE && slot_want_row_r[i_wres.hold] &&
-        slot_state_r[i_wres.hold] == SLOT_INSPECT_WAIT) begin
-      row_push = !last_row_valid_r || (last_row_set_r != slot_set_r[i_wres.hold]);
+    if (walk_result && i_wres.kind == WRES_DONE && slot_want_row_r[i_wres.hold[SLOT_W-1:0]] &&
+        slot_state_r[i_wres.hold[SLOT_W-1:0]] == SLOT_INSPECT_WAIT) begin
+      row_push = !last_row_valid_r || (last_row_set_r != slot_set_r[i_wres.hold[SLOT_W-1:0]]);
       row_push = row_push && (i_wres.sct[0].valid || i_wres.sct[1].valid ||
           i_wres.sct[2].valid || i_wres.sct[3].valid);
     end
@@ -259,7 +286,7 @@ module pt_set_walker
 
   pt_fifo #(
     .WIDTH($bits(sct_row_t)),
-    .DEPTH(WALK_HOLDS)
+    .DEPTH(WALK_SLOTS)
   ) u_rows (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
@@ -365,7 +392,7 @@ module pt_set_walker
   assign o_done = phase_r == WALK_DONE;
 
   // Way slots
-  for (genvar i = 0; i < WALK_HOLDS; i++) begin : g_slot
+  for (genvar i = 0; i < WALK_SLOTS; i++) begin : g_slot
     line_addr_t line;
     logic       in_range;
     logic       locked;
@@ -418,7 +445,7 @@ module pt_set_walker
       endcase
     end
 
-    assign result_hit[i] = i_wres_valid && (i_wres.hold == WALK_HOLD_W'(i));
+    assign result_hit[i] = walk_result && (i_wres.hold == WALK_HOLD_W'(i));
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -438,7 +465,7 @@ module pt_set_walker
       end else begin
         unique case (slot_state_r[i])
           SLOT_IDLE: begin
-            if (alloc && free_index == WALK_HOLD_W'(i)) begin
+            if (alloc && free_index == SLOT_W'(i)) begin
               slot_state_r[i]    <= SLOT_HOLD;
               slot_set_r[i]      <= cand_set;
               slot_way_r[i]      <= cand_way;
@@ -538,6 +565,7 @@ module pt_set_walker
     end
 
     // Drive the hold
+    assign walk_owned[i] = !slot_free[i];
     assign slot_ready[i] = (slot_state_r[i] == SLOT_INSPECT) || (slot_state_r[i] == SLOT_ACT);
     assign o_hold_valid[i] = (slot_state_r[i] != SLOT_IDLE) && (slot_state_r[i] != SLOT_BACKOFF);
     assign o_hold_set[i] = slot_set_r[i];
@@ -548,6 +576,36 @@ module pt_set_walker
     assign o_hold_addr[i] = slot_addr_r[i];
   end
 
+  // Poisoned-line slots
+  pt_walk_poison u_poison (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_read_grant     (i_read_grant),
+    .i_read_release   (i_read_release),
+    .i_read_done      (i_read_done),
+    .i_poison_valid   (i_poison_valid),
+    .i_poison         (i_poison),
+    .o_read_hold      (o_read_hold),
+    .i_walk_owned     (walk_owned),
+    .i_walk_set       (slot_set_r),
+    .i_walk_way       (slot_way_r),
+    .o_owned          (poison_owned),
+    .o_hold_valid     (o_hold_valid[WALK_HOLDS-1:WALK_SLOTS]),
+    .o_hold_set       (o_hold_set[WALK_HOLDS-1:WALK_SLOTS]),
+    .o_hold_way       (o_hold_way[WALK_HOLDS-1:WALK_SLOTS]),
+    .o_hold_addr_valid(o_hold_addr_valid[WALK_HOLDS-1:WALK_SLOTS]),
+    .o_hold_addr      (o_hold_addr[WALK_HOLDS-1:WALK_SLOTS]),
+    .o_ready          (poison_ready),
+    .o_op             (poison_op),
+    .i_issue          (issue && grant_poison),
+    .i_issue_slot     (poison_issue_slot),
+    .i_wres_valid     (i_wres_valid && !walk_result),
+    .i_wres           (i_wres),
+    .o_idle           (o_poison_idle)
+  );
+
+  assign slot_ready[WALK_HOLDS-1:WALK_SLOTS] = poison_ready;
+
   // Pick the slot whose operation goes out next
   pt_find_first #(
     .N(WALK_HOLDS)
@@ -557,21 +615,28 @@ module pt_set_walker
     .o_any  (grant_any)
   );
 
-  assign issue = grant_any && (!wop_valid_r || i_wop_ready);
+  assign issue             = grant_any && (!wop_valid_r || i_wop_ready);
+
+  assign grant_poison      = grant_index >= WALK_HOLD_W'(WALK_SLOTS);
+  assign poison_issue_slot = POISON_IDX_W'(grant_index - WALK_HOLD_W'(WALK_SLOTS));
 
   always_comb begin
+    logic [SLOT_W-1:0] slot;
+    slot         = grant_index[SLOT_W-1:0];
     wop_nxt      = '0;
     wop_nxt.hold = grant_index;
-    wop_nxt.set  = slot_set_r[grant_index];
-    wop_nxt.way  = slot_way_r[grant_index];
+    wop_nxt.set  = slot_set_r[slot];
+    wop_nxt.way  = slot_way_r[slot];
     wop_nxt.part = cmd_r.car_part;
-    if (slot_state_r[grant_index] == SLOT_INSPECT) begin
+    if (grant_poison) begin
+      wop_nxt = poison_op[poison_issue_slot];
+    end else if (slot_state_r[slot] == SLOT_INSPECT) begin
       wop_nxt.kind = WOP_INSPECT;
     end else begin
-      wop_nxt.kind      = slot_op_r[grant_index];
-      wop_nxt.writeback = slot_writeback_r[grant_index];
-      wop_nxt.entry     = slot_entry_r[grant_index];
-      wop_nxt.addr      = slot_addr_r[grant_index];
+      wop_nxt.kind      = slot_op_r[slot];
+      wop_nxt.writeback = slot_writeback_r[slot];
+      wop_nxt.entry     = slot_entry_r[slot];
+      wop_nxt.addr      = slot_addr_r[slot];
     end
   end
 
@@ -613,15 +678,16 @@ module pt_set_walker
 
   a_result_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wres_valid |-> slot_state_r[i_wres.hold] == SLOT_INSPECT_WAIT ||
-      slot_state_r[i_wres.hold] == SLOT_ACT_WAIT);
+      walk_result |-> slot_state_r[i_wres.hold[SLOT_W-1:0]] == SLOT_INSPECT_WAIT ||
+      slot_state_r[i_wres.hold[SLOT_W-1:0]] == SLOT_ACT_WAIT);
 
   a_row_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) row_push |-> !row_full);
 
   a_walk_quiet_outside_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      phase_r != WALK_RUN |-> slots_idle && !o_wop_valid);
+      phase_r != WALK_RUN |-> slots_idle &&
+      !(o_wop_valid && o_wop.hold < WALK_HOLD_W'(WALK_SLOTS)));
 
   for (genvar i = 0; i < WALK_HOLDS; i++) begin : g_unique_hold
     for (genvar j = i + 1; j < WALK_HOLDS; j++) begin : g_other

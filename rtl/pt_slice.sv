@@ -56,10 +56,19 @@ module pt_slice
   // Errors, error injection and counter events
   output logic       [SLICE_ERR_SRC-1:0] o_err_valid,
   output err_rep_t   [SLICE_ERR_SRC-1:0] o_err,
-  output logic       [              2:0] o_corrected,
+  output logic       [  CORRECTED_W-1:0] o_corrected,
   input  inj_t                           i_inj,
   output logic                           o_inj_done,
   output slice_evt_t                     o_evt,
+
+  // Reads for requesters, from their grant to their data, and lines they found poisoned.
+  // While i_read_hold is set no such read is granted.
+  output logic        o_read_grant,
+  output logic        o_read_release,
+  output logic        o_read_done,
+  output logic        o_poison_valid,
+  output poison_rep_t o_poison,
+  input  logic        i_read_hold,
 
   // Status
   output logic o_init_done,
@@ -222,6 +231,7 @@ module pt_slice
   logic                          dres_valid;
   dres_t                         dres;
   logic       [RETURN_CNT_W-1:0] return_free;
+  logic       [RETURN_CNT_W-1:0] return_credit;
   logic                          return_empty;
   logic       [  WACK_CNT_W-1:0] wack_free;
   logic                          wack_empty;
@@ -231,8 +241,8 @@ module pt_slice
   logic                          idle_r;
 
   // Errors and injection
-  logic                          data_err_valid;
-  err_rep_t                      data_err;
+  logic       [             1:0] data_err_valid;
+  err_rep_t   [             1:0] data_err;
   logic                          data_inj_done;
   logic                          tag_inj_done;
   logic                          tag_err_valid;
@@ -274,7 +284,7 @@ module pt_slice
     .i_req            (i_req),
     .i_replay_count   (replay_count),
     .i_new_in_flight  (new_in_flight),
-    .i_return_free    (return_free),
+    .i_return_free    (return_credit),
     .i_wack_free      (wack_free),
     .i_wbb_hold_credit(wbb_hold_credit),
     .i_p1_valid       (p1_valid),
@@ -600,10 +610,19 @@ module pt_slice
     .o_dres      (dres),
     .i_inj       (data_inj),
     .o_inj_done  (data_inj_done),
-    .o_err_valid (data_err_valid),
-    .o_err       (data_err),
-    .o_corrected (o_corrected)
+    .o_err_valid   (data_err_valid),
+    .o_err         (data_err),
+    .o_corrected   (o_corrected),
+    .o_read_done   (o_read_done),
+    .o_poison_valid(o_poison_valid),
+    .o_poison      (o_poison)
   );
+
+  // Hold reads for requesters while the walker has no room for the invalidation that each
+  // of them may need, by showing the arbiter no return-queue room
+  assign return_credit  = i_read_hold ? '0 : return_free;
+  assign o_read_grant   = return_reserve;
+  assign o_read_release = return_release;
 
   // Route an armed injection to the data array or the tag array
   always_comb begin
@@ -705,13 +724,14 @@ module pt_slice
   assign o_wbb_count  = (WBB_W + 1)'(NUM_WBB) - wbb_free_count;
   assign o_wbb_pop    = o_wb_valid && i_wb_ready;
 
-  // Error reports: data words, tags, fills
+  // Error reports: data words of the older and the younger half, tags, fills
   always_comb begin
     o_err_valid    = {fill_err_valid, tag_err_valid, data_err_valid};
-    o_err[0]       = data_err;
-    o_err[1]       = tag_err;
-    o_err[1].slice = slice_t'(SLICE_ID);
-    o_err[2]       = fill_err;
+    o_err[0]       = data_err[0];
+    o_err[1]       = data_err[1];
+    o_err[2]       = tag_err;
+    o_err[2].slice = slice_t'(SLICE_ID);
+    o_err[3]       = fill_err;
   end
 
   assign o_inj_done = data_inj_done || tag_inj_done;

@@ -29,6 +29,25 @@ package pt_walk_pkg;
     SLOT_BACKOFF      = 4'd9
   } slot_state_e;
 
+  // Poisoned-line slot
+  localparam int unsigned POISON_IDX_W = $clog2(POISON_SLOTS);
+  localparam int unsigned POISON_COUNT_W = $clog2(POISON_SLOTS + 1);
+
+  typedef logic [POISON_IDX_W-1:0] poison_idx_t;
+  typedef logic [POISON_COUNT_W-1:0] poison_count_t;
+
+  typedef enum logic [3:0] {
+    POISON_IDLE         = 4'd0,
+    POISON_WAIT         = 4'd1,
+    POISON_HOLD         = 4'd2,
+    POISON_INSPECT      = 4'd3,
+    POISON_INSPECT_WAIT = 4'd4,
+    POISON_DECIDE       = 4'd5,
+    POISON_INVAL        = 4'd6,
+    POISON_INVAL_WAIT   = 4'd7,
+    POISON_BACKOFF      = 4'd8
+  } poison_state_e;
+
   // Walker phases
   typedef enum logic [2:0] {
     WALK_IDLE       = 3'd0,

@@ -109,6 +109,12 @@ module pt_slice_tb;
     .i_inj            ('0),
     .o_inj_done       (),
     .o_evt            (),
+    .o_read_grant     (),
+    .o_read_release   (),
+    .o_read_done      (),
+    .o_poison_valid   (),
+    .o_poison         (),
+    .i_read_hold      (1'b0),
     .o_init_done (init_done),
     .o_idle      (idle),
     .o_empty     (empty)

@@ -132,7 +132,14 @@ module pt_walker_tb;
       .i_mshr_free      (mshr_free[s]),
       .i_retq_empty     (retq_empty[s]),
       .i_wbb_count      (wbb_count[s]),
-      .i_wbb_pop        (wbb_pop[s])
+      .i_wbb_pop        (wbb_pop[s]),
+      .i_read_grant     (1'b0),
+      .i_read_release   (1'b0),
+      .i_read_done      (1'b0),
+      .i_poison_valid   (1'b0),
+      .i_poison         ('0),
+      .o_read_hold      (),
+      .o_poison_idle    ()
     );
   end
 

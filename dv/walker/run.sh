@@ -37,7 +37,8 @@ if ! "$verilator" --binary --timing --assert -j "$jobs" \
     -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
     --top-module pt_walker_tb --Mdir "$build/obj" -o pt_walker_tb \
     rtl/pt_pkg.sv rtl/pt_walk_pkg.sv rtl/pt_find_first.sv rtl/pt_fifo.sv \
-    rtl/pt_set_walker.sv rtl/pt_maint_ctrl.sv dv/walker/pt_walker_tb.sv \
+    rtl/pt_walk_poison.sv rtl/pt_set_walker.sv \
+    rtl/pt_maint_ctrl.sv dv/walker/pt_walker_tb.sv \
     > "$build/logs/build.log" 2>&1; then
   tail -n 40 "$build/logs/build.log"
   echo "walker: build failed"

@@ -103,13 +103,13 @@ make lint elab test
 
 Each line is a target or check not yet met, a test that fails, or a weakness found by a test, a probe or by reading the design.
 
-- `ecc_data` fails (listed in `dv/tests/known_failures.txt`): a clean line in which a read finds an uncorrectable word is logged and answered with SLVERR but not invalidated, so later reads hit it again instead of fetching the line from DRAM.
 - Timing is not met at 600 MHz on the netlist: `make synth` gives a worst setup slack of -230 ps (table above), with the layout estimate at +29 ps. The worst paths run from the replay queue's pick through the arbiter's resource checks into the bank and return-path reservations, from the SCT forwarding into the destination pressure reads, and from P3 into the MSHR entries. Hold is not timed.
 - `make pnr`, equivalence checking of a routed netlist and a gate-level test have not been run.
 - Line and branch coverage and formal proofs are not part of CI yet.
 - Mutants are outside CI, because a mutant needs a full rebuild of the top. Rows M31 to M44 for set cooperation, the set walker and the error log were drawn and run in this version (`dv/mutants/README.rst`). M31, M34 and M39 survive: each changes the reset value of a register that no path reads before it is written again, and the equivalence script does not prove a changed reset value, so `make mutants` fails. M32 (the retention queue's write-back pick) survives the top-level suite; the set-cooperation unit testbench catches it, but the mutant runner runs only top-level tests. The rows drawn before this version were not run again on the current design.
 - The top-level suite runs in Verilator, two-state; the simulator runs it several times slower, so only the slice testbench runs four-state in CI.
-- The data array queues at most four uncorrectable-half reports and drains corrected-word counts by seven a cycle; long bursts of poisoned halves or corrected words back to back can drop reports or counts (assertions flag it).
+- A clean poisoned line that set cooperation retains in the few cycles between the read that found the word and the hold of its invalidation keeps its poison in its destination, so one more read of it can get SLVERR before it is invalidated.
+- While several poisoned lines of a slice wait for their invalidation, the slice holds its reads until a slot is free.
 - A retained line whose tag meta code is uncorrectable is invalidated without counting down its source pointer, so that count stays one too high until the pointer's other lines leave.
 - A tag injection armed during the initialization walk flips the bits of all 16 entries written in that cycle.
 - The set walker assumes that `noretain` reaches P3 within 8 cycles of a walk's start and that a write-back it caused reaches the write-back buffer's count within 16 cycles of its answer; both hold in the current pipeline but no assertion checks them. BUSY answers are retried every 8 cycles without a bound, and a range walk can visit a destination set twice.

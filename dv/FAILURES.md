@@ -2,16 +2,11 @@
 
 Each test that fails on the current design is described here as a short case (stimulus, expected outcome, observed outcome) and listed with a one-line reason in `dv/tests/known_failures.txt`. Run one with `DV_FILTER='^NAME$' ./dv/run_tests.sh`; its log is in the build folder.
 
-No test in `dv/tests/testlist` fails at present. The test of `dv/tests/testlist_sys` below fails on the current design.
-
-## `ecc_data`: a clean line with an uncorrectable word stays valid
-
-- Stimulus: four slices. `ERR_INJ` armed for a double-bit error (bits 131 and 168, word 2 of the low half) in the slice of a fresh line, then a read miss of that line, whose install takes the injection. A full-line read hit of the line, then a second one.
-- Expected: the first hit returns SLVERR on beat 1 only, the error is logged, and the clean line is invalidated. The second read misses, fetches the line once from memory and returns OKAY with DRAM's data.
-- Observed: the first hit and the log are right, but the second read hits the same line again (no memory read) and gets SLVERR on beat 1 again.
+No test fails at present.
 
 Cases found earlier and fixed in the design, kept in the list as regressions:
 
+- `ecc_data`: a clean line in which a read found an uncorrectable word stayed valid, so the second read of the line hit it again and got SLVERR on beat 1 instead of fetching the line from DRAM. The set walker now invalidates such a line.
 - `resp_order`: with a miss outstanding on another ID of the same port, every read hit took 20 cycles from AR accepted to its first R beat, above the 16-cycle target (15 cycles without the miss). Hits now take at most 16 cycles.
 - `stash_classify` seeds 1 and 2: a hinted payload write accepted in the cycles right after `STASHr_CFG` enabled a new window was classified with the old window and allocated. The window checks now hold accesses until a changed window applies.
 - `maint_directed` seeds 3, 18 and 21: with four slices, set/way commands on slices 1 to 3 raised `MAINT_DONE` but changed nothing.
