@@ -133,15 +133,38 @@ module pt_walker_tb;
       .i_retq_empty     (retq_empty[s]),
       .i_wbb_count      (wbb_count[s]),
       .i_wbb_pop        (wbb_pop[s]),
-      .i_read_grant     (1'b0),
-      .i_read_release   (1'b0),
-      .i_read_done      (1'b0),
-      .i_poison_valid   (1'b0),
-      .i_poison         ('0),
-      .o_read_hold      (),
-      .o_poison_idle    ()
+      .i_read_grant     (rd_grant[s]),
+      .i_read_release   (rd_release[s]),
+      .i_read_done      (rd_done[s]),
+      .i_poison_valid   (psn_valid[s]),
+      .i_poison         (psn[s]),
+      .o_read_hold      (rd_hold[s]),
+      .o_poison_idle    (psn_idle[s])
     );
   end
+
+  // Reads of the stand-in slices and the poisoned lines they report
+  typedef struct {
+    bit     at_p3;
+    longint due;
+  } tb_read_t;
+
+  logic        [MAX_SLICES-1:0] rd_grant;
+  logic        [MAX_SLICES-1:0] rd_release;
+  logic        [MAX_SLICES-1:0] rd_done;
+  logic        [MAX_SLICES-1:0] rd_hold;
+  logic        [MAX_SLICES-1:0] psn_valid;
+  poison_rep_t [MAX_SLICES-1:0] psn;
+  logic        [MAX_SLICES-1:0] psn_idle;
+  bit                           psn_grants;
+  tb_read_t                     rd_q            [  MAX_SLICES] [$];
+  longint                       next_grant      [  MAX_SLICES];
+  bit                           psn_expect      [  MAX_SLICES] [   NUM_SETS] [NUM_WAYS];
+  line_t                        psn_prior       [  MAX_SLICES] [   NUM_SETS] [NUM_WAYS];
+  bit                           psn_reported    [  MAX_SLICES] [line_addr_t];
+  int                           psn_reports;
+  int                           psn_invals;
+  int                           rd_holds;
 
   // Slice images
   line_t                       img             [  MAX_SLICES] [   NUM_SETS] [NUM_WAYS];
@@ -578,6 +601,62 @@ module pt_walker_tb;
     if (!ok) error($sformatf("slice %0d: %s of %p outside the command", s, op.kind.name(), l));
   endfunction
 
+  // Debug views of the poisoned-line slots
+  function automatic int room_of(input int s);
+    unique case (s)
+      0: return int'(g_slice[0].u_walker.u_poison.room_r);
+      1: return int'(g_slice[1].u_walker.u_poison.room_r);
+      2: return int'(g_slice[2].u_walker.u_poison.room_r);
+      default: return int'(g_slice[3].u_walker.u_poison.room_r);
+    endcase
+  endfunction
+
+  function automatic string slots_of(input int s);
+    unique case (s)
+      0: return $sformatf("%p", g_slice[0].u_walker.u_poison.state_r);
+      1: return $sformatf("%p", g_slice[1].u_walker.u_poison.state_r);
+      2: return $sformatf("%p", g_slice[2].u_walker.u_poison.state_r);
+      default: return $sformatf("%p", g_slice[3].u_walker.u_poison.state_r);
+    endcase
+  endfunction
+
+  // Install an unrelated clean line over a way, as an MSHR would
+  function automatic void replace_line(input int s, input set_t set, input way_t way);
+    line_t l;
+    l = img[s][set][way];
+    if (l.valid && l.retained) begin
+      for (int k = 0; k < SCT_K; k++) begin
+        if (sct[s][l.src][k].valid && sct[s][l.src][k].dest == set) begin
+          sct[s][l.src][k].count--;
+          if (sct[s][l.src][k].count == 0) sct[s][l.src][k].valid = 1'b0;
+        end
+      end
+    end
+    img[s][set][way] = '{
+        valid: 1'b1,
+        retained: 1'b0,
+        src: '0,
+        part: part_t'($urandom),
+        tag: tag_t'(POOL_TAG + POOL_TAGS + way),
+        dirty: 1'b0
+    };
+    psn_prior[s][set][way]  = img[s][set][way];
+    psn_expect[s][set][way] = 1'b0;
+  endfunction
+
+  // A poisoned-line invalidation removes a reported line that is clean, with write-back
+  function automatic void check_poison(input int s, input walk_op_t op);
+    line_t l;
+    l = img[s][op.set][op.way];
+    if (op.kind != WOP_INVAL || !op.writeback || !l.valid || l.dirty ||
+        op.addr != line_of(l, op.set) || !psn_reported[s].exists(op.addr) ||
+        op.entry.retained != l.retained || (l.retained && op.entry.src_set != l.src)) begin
+      error($sformatf("slice %0d: poison %s of set %0d way %0d, which holds %p", s,
+                      op.kind.name(), op.set, op.way, l));
+    end
+    psn_invals++;
+  endfunction
+
   function automatic void push_writeback(input int s, input line_addr_t addr);
     act_wb.push_back(addr);
     entry_created.push_back(cycle);
@@ -599,6 +678,9 @@ module pt_walker_tb;
       inspects++;
       inspected[s][op.set] = 1'b1;
       if (roll < busy_pct) begin
+        // For a poisoned line, a busy way is one reserved for an install, which replaces the
+        // line: put an unrelated line there
+        if (op.hold >= WALK_HOLD_W'(WALK_SLOTS)) replace_line(s, op.set, op.way);
         r.kind = WRES_BUSY;
         return r;
       end
@@ -625,7 +707,8 @@ module pt_walker_tb;
     end
     r.kind = WRES_DONE;
     walk_ops++;
-    check_action(s, op);
+    if (op.hold >= WALK_HOLD_W'(WALK_SLOTS)) check_poison(s, op);
+    else check_action(s, op);
     unique case (op.kind)
       WOP_CLEAN: begin
         if (l.valid && l.dirty) begin
@@ -660,6 +743,29 @@ module pt_walker_tb;
       default: error("unknown operation");
     endcase
     return r;
+  endfunction
+
+  // Report a read that found a poisoned word: mostly a valid line, some dirty, some empty
+  // ways and some stale addresses
+  function automatic void report_poison(input int s);
+    set_t       set;
+    way_t       way;
+    line_t      l;
+    line_addr_t addr;
+    set = set_t'($urandom);
+    way = way_t'($urandom);
+    for (int i = 0; i < 20 && rand_range(0, 99) < 80; i++) begin
+      if (img[s][set][way].valid) break;
+      set = set_t'($urandom);
+      way = way_t'($urandom);
+    end
+    l    = img[s][set][way];
+    addr = (rand_range(0, 99) < 15) ? pool_line() : line_of(l, set);
+    if (l.valid && !l.dirty && addr == line_of(l, set)) psn_expect[s][set][way] = 1'b1;
+    psn_reported[s][addr] = 1'b1;
+    psn_valid[s] <= 1'b1;
+    psn[s]       <= '{set: set, way: way, addr: addr};
+    psn_reports++;
   endfunction
 
   // Stand-in slices, drains and the memory port
@@ -732,9 +838,9 @@ module pt_walker_tb;
           longint   due;
           op = wop[s];
           h  = op.hold;
-          if (!cur_active || s >= slices())
+          if (s >= slices() || (h < WALK_SLOTS && !cur_active))
             error($sformatf("slice %0d: operation outside a walk", s));
-          if (start_busy[s] != '0 || cycle <= retq_due[s]) begin
+          if (h < WALK_SLOTS && (start_busy[s] != '0 || cycle <= retq_due[s])) begin
             error($sformatf("slice %0d: operation before the start drain", s));
           end
           if (!prev_hold_valid[s][h] || prev_hold_set[s][h] != op.set ||
@@ -752,8 +858,8 @@ module pt_walker_tb;
             error($sformatf("slice %0d: %s without the line's address held", s, op.kind.name()));
           end
           if (outstanding[s][h]) error($sformatf("slice %0d: hold %0d has two operations", s, h));
-          if (!status.noretain) error("walk operation without noretain");
-          if (cur.kind != WCMD_MAINT || cur_live) begin
+          if (h < WALK_SLOTS && !status.noretain) error("walk operation without noretain");
+          if (h < WALK_SLOTS && (cur.kind != WCMD_MAINT || cur_live)) begin
             if (status.lock_mask != lock_of(tb_car_ways)) error("lock mask during the walk");
           end
           if (cur.kind != WCMD_MAINT && status.car_live) error("CAR live during a CAR walk");
@@ -775,6 +881,40 @@ module pt_walker_tb;
           wres[s]       <= answer(s, p.op);
         end
         wop_ready[s] <= rand_range(0, 99) < ready_pct;
+
+        // Reads: released at P3 or done with their data, a poisoned line reported with some
+        rd_grant[s]   <= 1'b0;
+        rd_release[s] <= 1'b0;
+        rd_done[s]    <= 1'b0;
+        psn_valid[s]  <= 1'b0;
+        for (int i = 0; i < rd_q[s].size(); i++) begin
+          if (rd_q[s][i].due == cycle && rd_q[s][i].at_p3) begin
+            rd_release[s] <= 1'b1;
+            rd_q[s].delete(i);
+            break;
+          end
+        end
+        for (int i = 0; i < rd_q[s].size(); i++) begin
+          if (rd_q[s][i].due == cycle && !rd_q[s][i].at_p3) begin
+            rd_done[s] <= 1'b1;
+            if (rand_range(0, 99) < 40) report_poison(s);
+            rd_q[s].delete(i);
+            break;
+          end
+        end
+        // A grant in this cycle follows no grant in the last, as the slice spaces its reads,
+        // so the hold seen now still applies
+        if (psn_grants && s < slices() && cycle >= next_grant[s]) begin
+          if (rd_hold[s]) begin
+            rd_holds++;
+          end else if (rand_range(0, 99) < 70) begin
+            bit rel;
+            rel = rand_range(0, 99) < 30;
+            rd_grant[s] <= 1'b1;
+            rd_q[s].push_back('{at_p3: rel, due: cycle + (rel ? 4 : 10)});
+            next_grant[s] = cycle + 2;
+          end
+        end
 
         // Save the holds for the next cycle's checks
         prev_hold_valid[s] = hold_valid[s];
@@ -1092,6 +1232,63 @@ module pt_walker_tb;
     wait_dones(target);
   endtask
 
+  // Reads with poisoned lines on a fresh image: every clean reported line is invalidated,
+  // and nothing else changes
+  task automatic run_poison();
+    longint limit;
+    int     quiet;
+    int     mismatches;
+    fresh_image(0);
+    psn_prior = img;
+    for (int s = 0; s < MAX_SLICES; s++) begin
+      psn_reported[s].delete();
+      next_grant[s] = 0;
+      for (int set = 0; set < NUM_SETS; set++) begin
+        for (int w = 0; w < NUM_WAYS; w++) psn_expect[s][set][w] = 1'b0;
+      end
+    end
+    psn_reports = 0;
+    psn_invals  = 0;
+    rd_holds    = 0;
+    $display("[%0d] poisoned-line reads", cycle);
+    psn_grants = 1'b1;
+    repeat (3000) @(posedge clk);
+    psn_grants = 1'b0;
+    // Wait until the reads, the reports on their way and the slots are all done
+    limit = cycle + CMD_LIMIT;
+    quiet = 0;
+    while (cycle < limit && quiet < 4) begin
+      bit busy;
+      busy = psn_idle != '1 || psn_valid != '0;
+      for (int s = 0; s < MAX_SLICES; s++) busy |= rd_q[s].size() != 0 || pend[s].size() != 0;
+      quiet = busy ? 0 : quiet + 1;
+      @(posedge clk);
+    end
+    repeat (4) @(posedge clk);
+    if (psn_idle != '1) begin
+      error("poisoned-line slots still busy");
+      for (int s = 0; s < MAX_SLICES; s++) begin
+        $display("slice %0d: room %0d, slots %p", s, room_of(s), slots_of(s));
+      end
+    end
+    mismatches = 0;
+    for (int s = 0; s < MAX_SLICES; s++) begin
+      for (int set = 0; set < NUM_SETS; set++) begin
+        for (int w = 0; w < NUM_WAYS; w++) begin
+          line_t e;
+          e = psn_expect[s][set][w] ? '0 : psn_prior[s][set][w];
+          if (e != img[s][set][w] && mismatches++ < 5) begin
+            error($sformatf("slice %0d set %0d way %0d: expected %p, holds %p", s, set, w, e,
+                            img[s][set][w]));
+          end
+        end
+      end
+    end
+    check_sct();
+    $display("[%0d] poisoned-line reads done: %0d reports, %0d invalidations, %0d held cycles",
+             cycle, psn_reports, psn_invals, rd_holds);
+  endtask
+
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
@@ -1140,6 +1337,12 @@ module pt_walker_tb;
     wbb_pop      = '0;
     wr_busy      = '0;
     wr_free      = '0;
+    rd_grant     = '0;
+    rd_release   = '0;
+    rd_done      = '0;
+    psn_valid    = '0;
+    psn          = '0;
+    psn_grants   = 1'b0;
     rst_n        = 1'b0;
 
     check_car_lines();
@@ -1163,6 +1366,8 @@ module pt_walker_tb;
     car_exit(car_exit_e'(exit_mode));
     fresh_image(0);
     run_maint(random_maint());
+
+    run_poison();
 
     repeat (20) @(posedge clk);
     if (errors == 0) $display("PASS seed %0d", seed);
