@@ -391,7 +391,7 @@ back-off        8 cycles, then inspect again
 
 The invalidation asks for write-back even though the line was clean when inspected. A probe of a request that was allocated before the hold can still write into a retained copy between the inspection and the invalidation, and its MSHR may be freed before the invalidation reaches P1, so the write-back keeps such a write in DRAM instead of losing it. Every other write to the line replays on the hold address. The invalidation counts down occupancy, the line count and, for a retained copy, its pointer, like a walker invalidation.
 
-A report must always find an idle slot, so every read for a requester takes a place at its grant. The slots keep ``room``, the idle slots less the reads between their grant and their end (``i_read_grant`` up, ``i_read_release`` at P3 or ``i_read_done`` down, a report taking a slot). While ``room`` is zero, ``o_read_hold`` makes the slice show the arbiter no return-queue room, which holds reads and read probes and nothing else. Reads are at least two cycles apart and count for nine cycles, so at most four are in flight at a grant and the hold never acts in error-free traffic; it acts only while several poisoned lines wait. A slot can only wait for long on a line with a probing MSHR, and the probe queue holds two, so four slots always make progress and the hold cannot deadlock. ``o_poison_idle`` is part of ``STATUS.IDLE``.
+A report must always find an idle slot, so every read for a requester takes a place at its grant. The slots keep ``room``, the idle slots less the reads between their grant and their end (``i_read_grant`` up, ``i_read_release`` at P3 or ``i_read_done`` down, a report taking a slot). The slice registers grants and releases before they leave it, and the walker takes a grant off the room as soon as it sees it. While the room left is zero, ``o_read_hold`` makes the slice show the arbiter no return-queue room, which holds reads and read probes and nothing else. Reads are at least two cycles apart and a read counts until the cycle after its data, so at most four are in flight at a grant and the hold never acts in error-free traffic; it acts only while several poisoned lines wait. A slot can only wait for long on a line with a probing MSHR, and the probe queue holds two, so four slots always make progress and the hold cannot deadlock. ``o_poison_idle`` is part of ``STATUS.IDLE``.
 
 If set cooperation chooses the line as a victim and retains it in the cycles between the read and the hold, the inspection finds the way reserved and the retained copy keeps its poison until a read finds it there.
 

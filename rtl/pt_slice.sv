@@ -62,7 +62,8 @@ module pt_slice
   output slice_evt_t                     o_evt,
 
   // Reads for requesters, from their grant to their data, and lines they found poisoned.
-  // While i_read_hold is set no such read is granted.
+  // Grants and releases are reported a cycle late. While i_read_hold is set no such read is
+  // granted.
   output logic        o_read_grant,
   output logic        o_read_release,
   output logic        o_read_done,
@@ -621,8 +622,17 @@ module pt_slice
   // Hold reads for requesters while the walker has no room for the invalidation that each
   // of them may need, by showing the arbiter no return-queue room
   assign return_credit  = i_read_hold ? '0 : return_free;
-  assign o_read_grant   = return_reserve;
-  assign o_read_release = return_release;
+
+  // Register the grants and releases, which come late in their cycles
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_read_grant   <= 1'b0;
+      o_read_release <= 1'b0;
+    end else begin
+      o_read_grant   <= return_reserve;
+      o_read_release <= return_release;
+    end
+  end
 
   // Route an armed injection to the data array or the tag array
   always_comb begin

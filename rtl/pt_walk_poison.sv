@@ -212,7 +212,8 @@ module pt_walk_poison
   end
 
   // Count the room for reports: idle slots less the reads that may still bring one. A read
-  // counts from its grant until it is released at P3 or its data is done.
+  // counts from its grant until it is released at P3 or its data is done. Grants and
+  // releases arrive a cycle late, so a grant seen now is taken off the room at once.
   always_comb begin
     room_up   = poison_count_t'(i_read_release) + poison_count_t'(i_read_done && !alloc);
     room_down = poison_count_t'(i_read_grant);
@@ -227,7 +228,7 @@ module pt_walk_poison
     end
   end
 
-  assign o_read_hold = room_r == '0;
+  assign o_read_hold = (room_r == '0) || (room_r == poison_count_t'(1) && i_read_grant);
   assign o_idle      = &slot_idle;
 
 `ifndef SYNTHESIS
@@ -246,7 +247,7 @@ module pt_walk_poison
   assert property (@(posedge i_clk) disable iff (!i_rst_n) {1'b0, room_r} <= idle_count);
 
   a_grant_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read_grant |-> !o_read_hold);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read_grant |-> room_r != '0);
 
   // Reads are held only while a poisoned line waits, never in error-free traffic
   a_hold_on_errors :

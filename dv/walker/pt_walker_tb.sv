@@ -902,8 +902,9 @@ module pt_walker_tb;
             break;
           end
         end
-        // A grant in this cycle follows no grant in the last, as the slice spaces its reads,
-        // so the hold seen now still applies
+        // The slice shows a grant a cycle late: one shown now was made in the last cycle under
+        // the hold of that cycle, and reads are at least two cycles apart. Its release follows
+        // 3 cycles later and its data 8.
         if (psn_grants && s < slices() && cycle >= next_grant[s]) begin
           if (rd_hold[s]) begin
             rd_holds++;
@@ -911,7 +912,7 @@ module pt_walker_tb;
             bit rel;
             rel = rand_range(0, 99) < 30;
             rd_grant[s] <= 1'b1;
-            rd_q[s].push_back('{at_p3: rel, due: cycle + (rel ? 4 : 10)});
+            rd_q[s].push_back('{at_p3: rel, due: cycle + (rel ? 3 : 8)});
             next_grant[s] = cycle + 2;
           end
         end
