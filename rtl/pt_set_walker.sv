@@ -51,6 +51,8 @@ module pt_set_walker
   localparam int unsigned WBB_COUNT_W = WBB_W + 1;
   localparam slice_t OWN_SLICE = slice_t'(SLICE_ID);
   localparam int unsigned SLOT_W = $clog2(WALK_SLOTS);
+  localparam int unsigned SPLIT_LO_W = LINE_ADDR_W / 2;
+  localparam int unsigned SPLIT_HI_W = LINE_ADDR_W - SPLIT_LO_W;
 
   // Command and walk bounds
   walk_phase_e                      phase_r;
@@ -61,6 +63,11 @@ module pt_set_walker
   line_addr_t                       range_span_r;
   logic                             range_empty_r;
   line_addr_t                       window_last_r;
+  logic         [     SPLIT_LO_W:0] span_lo_r;
+  line_addr_t                       window_size_r;
+  logic         [     SPLIT_LO_W:0] window_lo_r;
+  logic         [     SPLIT_HI_W:0] span_hi;
+  logic         [   SPLIT_HI_W-1:0] window_hi;
   line_addr_t                       range_lo_r;
   line_addr_t                       range_hi_r;
   set_t                             home_first_r;
@@ -307,6 +314,9 @@ module pt_set_walker
       range_span_r  <= '0;
       range_empty_r <= 1'b0;
       window_last_r <= '0;
+      span_lo_r     <= '0;
+      window_size_r <= '0;
+      window_lo_r   <= '0;
       way_lo_r      <= '0;
       way_hi_r      <= '0;
       range_lo_r    <= '0;
@@ -331,12 +341,17 @@ module pt_set_walker
           end
         end
 
-        // Decode the bounds over the settle cycles, so no adder follows the command input
+        // Decode the bounds over the settle cycles, so no adder follows the command input. The
+        // wide sums are split into halves a cycle apart, the carry registered between them.
         WALK_SETTLE_IN: begin
           settle_r <= settle_r - 1'b1;
-          range_span_r <= cmd_r.last - cmd_r.start;
-          range_empty_r <= cmd_r.last < cmd_r.start;
-          window_last_r <= cmd_r.car_base + car_lines(cmd_r.car_ways, cmd_r.slices_log2) - 1'b1;
+          span_lo_r <= {1'b0, cmd_r.last[SPLIT_LO_W-1:0]} - {1'b0, cmd_r.start[SPLIT_LO_W-1:0]};
+          range_span_r <= {span_hi[SPLIT_HI_W-1:0], span_lo_r[SPLIT_LO_W-1:0]};
+          range_empty_r <= span_hi[SPLIT_HI_W];
+          window_size_r <= car_lines(cmd_r.car_ways, cmd_r.slices_log2) - 1'b1;
+          window_lo_r <= {1'b0, cmd_r.car_base[SPLIT_LO_W-1:0]} +
+              {1'b0, window_size_r[SPLIT_LO_W-1:0]};
+          window_last_r <= {window_hi, window_lo_r[SPLIT_LO_W-1:0]};
           way_lo_r <= start_way_lo[WAY_W-1:0];
           way_hi_r <= start_way_hi;
           range_lo_r <= (cmd_r.kind == WCMD_CAR_ENTER) ? cmd_r.car_base : cmd_r.start;
@@ -387,6 +402,12 @@ module pt_set_walker
       endcase
     end
   end
+
+  // Upper halves of the split sums
+  assign span_hi = {1'b0, cmd_r.last[LINE_ADDR_W-1:SPLIT_LO_W]} -
+      {1'b0, cmd_r.start[LINE_ADDR_W-1:SPLIT_LO_W]} - (SPLIT_HI_W + 1)'(span_lo_r[SPLIT_LO_W]);
+  assign window_hi = cmd_r.car_base[LINE_ADDR_W-1:SPLIT_LO_W] +
+      window_size_r[LINE_ADDR_W-1:SPLIT_LO_W] + SPLIT_HI_W'(window_lo_r[SPLIT_LO_W]);
 
   assign o_busy = phase_r != WALK_IDLE;
   assign o_done = phase_r == WALK_DONE;
