@@ -165,6 +165,7 @@ module pt_rob
   logic         [       ROB_W-1:0]                   beat_index;
   logic                                              beat_last;
   logic         [      HALVES-1:0]                   present;
+  logic         [      HALVES-1:0]                   beat_filled_r;
   logic                                              releasing;
   logic                                              data_ready;
   logic                                              credit;
@@ -496,7 +497,7 @@ module pt_rob
   assign beat_index   = beat_slot_r[ROB_W-1:0];
   assign beat_last    = last_r;
   for (genvar h = 0; h < HALVES; h++) begin : g_present
-    assign present[h] = filled_r[beat_index][h] != beat_slot_r[ROB_W];
+    assign present[h] = beat_filled_r[h] != beat_slot_r[ROB_W];
   end
 
   // A beat that releases its line also waits for the half it does not read, because that
@@ -560,6 +561,26 @@ module pt_rob
         last_r       <= load_desc.len == '0;
         cross_r      <= load_desc.crosses;
       end
+    end
+  end
+
+  // Keep the fill bits of the beat's slot beside it, read from the slot it steps to, the slot
+  // it loads or its own, so the issue decision starts from a register and not from a read of
+  // every slot
+  function automatic logic [HALVES-1:0] fill_bits(input logic [ROB_W-1:0] slot);
+    logic [HALVES-1:0] bits;
+    for (int unsigned h = 0; h < HALVES; h++) begin
+      bits[h] = filled_r[slot][h] ^ (i_rd_valid && i_rd.slot == slot && i_rd.half == 1'(h));
+    end
+    return bits;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!cur_valid_r || issue) begin
+      beat_filled_r <= cur_step ? fill_bits(next_slot[ROB_W-1:0]) :
+          fill_bits(load_desc.slot[ROB_W-1:0]);
+    end else begin
+      beat_filled_r <= fill_bits(beat_index);
     end
   end
 
@@ -801,6 +822,10 @@ module pt_rob
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cur_valid_r |-> cross_r == beat_cross(
       beat_addr_r[OFFSET_W-1:0], cur_r.size, cur_r.burst, cur_wrap[WRAP_W-1:OFFSET_W]
   ));
+
+  a_beat_filled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cur_valid_r |-> beat_filled_r == filled_r[beat_index]);
 
   a_old_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
