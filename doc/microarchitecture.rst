@@ -351,7 +351,7 @@ The controller drives ``cfg.noretain`` while a command runs, so no new retention
 Set walker implementation
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
-``pt_set_walker`` keeps one way slot for each hold index. A generator gives the next (set, way) of the command to a free slot in every cycle, way by way within a set and then set by set, so up to four ways are in the pipeline at once, and no slot takes a (set, way) that another slot still owns. A slot raises its hold in the cycle after it is filled and offers ``WOP_INSPECT`` no earlier than the next cycle. When the line must be acted on, the slot raises ``o_hold_addr`` one cycle before it offers ``WOP_CLEAN`` or ``WOP_INVAL``; in a CAR entry the same slot then offers ``WOP_PRESET`` with the hold address changed to the window line. The hold drops when the last operation on the way is answered. ``WRES_BUSY`` drops the hold and starts the way again from its inspection after 8 cycles, because the line had a miss in flight; ``WRES_RETRY`` keeps the hold and offers the operation again after 8 cycles.
+``pt_set_walker`` keeps one way slot for each hold index. A generator gives the next (set, way) of the command to a free slot in every cycle, way by way within a set and then set by set, so up to four ways are in the pipeline at once, and no slot takes a (set, way) that another slot still owns. A slot raises its hold in the cycle after it is filled and offers ``WOP_INSPECT`` no earlier than the next cycle. When the line must be acted on, the slot raises ``o_hold_addr`` one cycle before it offers ``WOP_CLEAN`` or ``WOP_INVAL``; in a CAR entry the same slot then offers ``WOP_PRESET`` with the hold address changed to the window line. The hold drops when the last operation on the way is answered, except after an invalidation that read its line out (``readout`` in the answer): the line is then in neither the tag array nor any other compare of the hazard CAM until it enters the WBB, so the slot keeps the hold address until the slice shows the line's address on ``i_wb_push_valid`` and ``i_wb_push_addr``, and only then drops the hold or goes on to the preset. A request to the line can therefore never read DRAM before the line's write-back is ordered ahead of it. ``WRES_BUSY`` drops the hold and starts the way again from its inspection after 8 cycles, because the line had a miss in flight; ``WRES_RETRY`` keeps the hold and offers the operation again after 8 cycles.
 
 ==================  ===========  ================  ===============================================
 Command             Sets         Ways              Action on a valid line
@@ -367,7 +367,7 @@ CAR flush, discard  all          0 to N-1          ``WOP_INVAL`` with or without
 
 A CAR entry writes dirty lines back only when memory was ready at its start. A set/way command walks one way in the slice named by ``MAINT_SEL.SLICE``, and the other walkers report done after their start-up wait. An address range walks only the home sets it covers, one set per line up to all 512. The first inspection of each covered set returns the set's SCT row, which is kept in a four-entry queue when any pointer is valid, and every destination of such a row that is not itself a covered set is walked in full before the next home set. The window line of chunk k for slice h and set s places k above the slice bits over the base, puts s in the set index, and solves the slice hash for the bits just above the set index (``pt_walk_pkg::car_line``).
 
-At the start the walker registers the command and a snapshot of the busy MSHRs, and waits 8 cycles for ``noretain`` to reach P3. The range span, its emptiness and the last window line are computed over the first settle cycles, each 34-bit sum in two halves a cycle apart with the carry registered between them. It walks once every MSHR of the snapshot has been freed and the retention queue is empty. After the last answer it waits 16 cycles for the last write-back to enter the WBB, takes ``i_wbb_count``, counts ``i_wbb_pop`` down to zero and pulses ``o_done``.
+At the start the walker registers the command and a snapshot of the busy MSHRs, and waits 8 cycles for ``noretain`` to reach P3. The range span, its emptiness and the last window line are computed over the first settle cycles, each 34-bit sum in two halves a cycle apart with the carry registered between them. It walks once every MSHR of the snapshot has been freed and the retention queue is empty. After the last answer it waits 16 cycles, takes ``i_wbb_count``, counts ``i_wbb_pop`` down to zero and pulses ``o_done``.
 
 Poisoned lines
 ^^^^^^^^^^^^^^
@@ -385,8 +385,10 @@ inspect wait    ``WRES_DONE`` to decide, ``WRES_BUSY`` to idle (the way is reser
 decide          next cycle: invalidate if the entry is valid, holds the reported line and is clean,
                 else idle
 invalidate      ``WOP_INVAL`` with write-back and the inspected entry issued
-inval wait      ``WRES_DONE`` to idle, any other answer to back-off
+inval wait      ``WRES_DONE`` to idle (to wb wait if the line was read out), any other answer
+                to back-off
 back-off        8 cycles, then inspect again
+wb wait         the line's address entering the WBB
 ==============  ==================================================================================
 
 The invalidation asks for write-back even though the line was clean when inspected. A probe of a request that was allocated before the hold can still write into a retained copy between the inspection and the invalidation, and its MSHR may be freed before the invalidation reaches P1, so the write-back keeps such a write in DRAM instead of losing it. Every other write to the line replays on the hold address. The invalidation counts down occupancy, the line count and, for a retained copy, its pointer, like a walker invalidation.

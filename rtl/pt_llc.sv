@@ -180,6 +180,8 @@ module pt_llc
   logic       [MAX_SLICES-1:0]                 poison_valid;
   poison_rep_t [MAX_SLICES-1:0]                poison;
   logic       [MAX_SLICES-1:0]                 poison_idle;
+  logic       [MAX_SLICES-1:0]                 wb_push_valid;
+  line_addr_t [MAX_SLICES-1:0]                 wb_push_addr;
 
   // Maintenance and CAR
   maint_req_t                                  maint_req;
@@ -305,6 +307,8 @@ module pt_llc
       .i_wop            (wop[s]),
       .o_wres_valid     (wres_valid[s]),
       .o_wres           (wres[s]),
+      .o_wb_push_valid  (wb_push_valid[s]),
+      .o_wb_push_addr   (wb_push_addr[s]),
       .i_hold_valid     (hold_valid[s]),
       .i_hold_set       (hold_set[s]),
       .i_hold_way       (hold_way[s]),
@@ -357,6 +361,8 @@ module pt_llc
       .i_retq_empty     (slc_retq_empty[s]),
       .i_wbb_count      (slc_wbb_count[s]),
       .i_wbb_pop        (slc_wbb_pop[s]),
+      .i_wb_push_valid  (wb_push_valid[s]),
+      .i_wb_push_addr   (wb_push_addr[s]),
       .i_read_grant     (read_grant[s]),
       .i_read_release   (read_release[s]),
       .i_read_done      (read_done[s]),

@@ -449,9 +449,11 @@ package pt_pkg;
     WRES_RETRY = 2'd2
   } wres_kind_e;
 
+  // readout marks a clean or invalidation that read its line out to the write-back buffer
   typedef struct packed {
     wres_kind_e kind;
     logic [WALK_HOLD_W-1:0] hold;
+    logic readout;
     victim_info_t entry;
     tag_t tag;
     logic dirty;

@@ -37,6 +37,10 @@ module pt_set_walker
   input logic [     WBB_W:0] i_wbb_count,
   input logic                i_wbb_pop,
 
+  // Lines entering the write-back buffer
+  input logic       i_wb_push_valid,
+  input line_addr_t i_wb_push_addr,
+
   // Reads for requesters in the slice, the lines they found poisoned, and the hold on such
   // reads while no slot is left for their lines
   input  logic        i_read_grant,
@@ -543,9 +547,13 @@ module pt_set_walker
             end
           end
 
+          // An invalidated line that was read out stays held until the write-back buffer
+          // shows it, because until then no other compare of the hazard CAM sees it
           SLOT_ACT_WAIT: begin
             if (result_hit[i]) begin
-              if (i_wres.kind == WRES_DONE) begin
+              if (i_wres.kind == WRES_DONE && i_wres.readout && slot_op_r[i] == WOP_INVAL) begin
+                slot_state_r[i] <= SLOT_WB_WAIT;
+              end else if (i_wres.kind == WRES_DONE) begin
                 if (slot_preset_r[i]) begin
                   slot_state_r[i]  <= SLOT_ACT_HOLD;
                   slot_op_r[i]     <= WOP_PRESET;
@@ -562,6 +570,19 @@ module pt_set_walker
               end else begin
                 slot_state_r[i] <= SLOT_ACT_BACKOFF;
                 slot_count_r[i] <= WALK_BACKOFF_W'(WALK_BACKOFF - 1);
+              end
+            end
+          end
+
+          SLOT_WB_WAIT: begin
+            if (i_wb_push_valid && i_wb_push_addr == slot_addr_r[i]) begin
+              if (slot_preset_r[i]) begin
+                slot_state_r[i]  <= SLOT_ACT_HOLD;
+                slot_op_r[i]     <= WOP_PRESET;
+                slot_addr_r[i]   <= slot_preset_addr_r[i];
+                slot_preset_r[i] <= 1'b0;
+              end else begin
+                slot_state_r[i] <= SLOT_IDLE;
               end
             end
           end
@@ -593,7 +614,7 @@ module pt_set_walker
     assign o_hold_way[i] = slot_way_r[i];
     assign o_hold_addr_valid[i] = (slot_state_r[i] == SLOT_ACT_HOLD) ||
         (slot_state_r[i] == SLOT_ACT) || (slot_state_r[i] == SLOT_ACT_WAIT) ||
-        (slot_state_r[i] == SLOT_ACT_BACKOFF);
+        (slot_state_r[i] == SLOT_ACT_BACKOFF) || (slot_state_r[i] == SLOT_WB_WAIT);
     assign o_hold_addr[i] = slot_addr_r[i];
   end
 
@@ -607,6 +628,8 @@ module pt_set_walker
     .i_poison_valid   (i_poison_valid),
     .i_poison         (i_poison),
     .o_read_hold      (o_read_hold),
+    .i_wb_push_valid  (i_wb_push_valid),
+    .i_wb_push_addr   (i_wb_push_addr),
     .i_walk_owned     (walk_owned),
     .i_walk_set       (slot_set_r),
     .i_walk_way       (slot_way_r),
@@ -701,6 +724,23 @@ module pt_set_walker
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       walk_result |-> slot_state_r[i_wres.hold[SLOT_W-1:0]] == SLOT_INSPECT_WAIT ||
       slot_state_r[i_wres.hold[SLOT_W-1:0]] == SLOT_ACT_WAIT);
+
+  // A line read out by an invalidation reaches the write-back buffer soon, which holds a
+  // credit for it from P0. The wait is counted, because the simulator of the top-level suite
+  // does not check a ##[0:N] delay.
+  localparam int unsigned WB_WAIT_MAX = 64;
+
+  for (genvar i = 0; i < WALK_SLOTS; i++) begin : g_wb_wait
+    logic [6:0] wait_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || slot_state_r[i] != SLOT_WB_WAIT) wait_r <= '0;
+      else wait_r <= wait_r + 1'b1;
+    end
+
+    a_wb_wait_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r <= 7'(WB_WAIT_MAX));
+  end
 
   a_row_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) row_push |-> !row_full);

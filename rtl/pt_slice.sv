@@ -42,6 +42,8 @@ module pt_slice
   input  walk_op_t                    i_wop,
   output logic                        o_wres_valid,
   output walk_res_t                   o_wres,
+  output logic                        o_wb_push_valid,
+  output line_addr_t                  o_wb_push_addr,
   input  logic       [WALK_HOLDS-1:0] i_hold_valid,
   input  set_t       [WALK_HOLDS-1:0] i_hold_set,
   input  way_t       [WALK_HOLDS-1:0] i_hold_way,
@@ -253,6 +255,7 @@ module pt_slice
   inj_t                          data_inj;
   logic                          fwd_valid;
   mshr_fwd_t                     fwd;
+  walk_res_t                     ctrl_wres;
 
   pt_slice_arb u_arb (
     .i_clk            (i_clk),
@@ -459,7 +462,7 @@ module pt_slice
     .o_replay_done     (replay_done),
     .o_replay_idx      (replay_idx),
     .o_wres_valid      (o_wres_valid),
-    .o_wres            (o_wres),
+    .o_wres            (ctrl_wres),
     .o_evt             (o_evt),
     .o_empty           (o_empty)
   );
@@ -728,6 +731,16 @@ module pt_slice
 
   assign o_idle      = idle_r;
   assign o_init_done = init_done;
+
+  // Tell the walker which of its operations read a line out, and when each line enters the
+  // write-back buffer, where the hazard compare sees it from the next cycle
+  always_comb begin
+    o_wres         = ctrl_wres;
+    o_wres.readout = victim_read || victim_read_held;
+  end
+
+  assign o_wb_push_valid = wbb_push_valid && wbb_push_ready;
+  assign o_wb_push_addr  = wbb_push.addr;
 
   // Walker drain tracking
   assign o_retq_empty = retq_empty;

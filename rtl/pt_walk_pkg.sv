@@ -26,7 +26,8 @@ package pt_walk_pkg;
     SLOT_ACT          = 4'd6,
     SLOT_ACT_WAIT     = 4'd7,
     SLOT_ACT_BACKOFF  = 4'd8,
-    SLOT_BACKOFF      = 4'd9
+    SLOT_BACKOFF      = 4'd9,
+    SLOT_WB_WAIT      = 4'd10
   } slot_state_e;
 
   // Poisoned-line slot
@@ -45,7 +46,8 @@ package pt_walk_pkg;
     POISON_DECIDE       = 4'd5,
     POISON_INVAL        = 4'd6,
     POISON_INVAL_WAIT   = 4'd7,
-    POISON_BACKOFF      = 4'd8
+    POISON_BACKOFF      = 4'd8,
+    POISON_WB_WAIT      = 4'd9
   } poison_state_e;
 
   // Walker phases

@@ -15,6 +15,10 @@ module pt_walk_poison
   input  poison_rep_t i_poison,
   output logic        o_read_hold,
 
+  // Lines entering the write-back buffer
+  input logic       i_wb_push_valid,
+  input line_addr_t i_wb_push_addr,
+
   // Ways owned by the walk's own slots
   input logic [WALK_SLOTS-1:0] i_walk_owned,
   input set_t [WALK_SLOTS-1:0] i_walk_set,
@@ -57,6 +61,7 @@ module pt_walk_poison
   logic          [POISON_SLOTS-1:0] slot_clear;
   logic          [POISON_SLOTS-1:0] slot_done;
   logic          [POISON_SLOTS-1:0] result_hit;
+  logic          [POISON_SLOTS-1:0] wb_arrived;
   poison_idx_t                      free_index;
   logic                             free_any;
   logic                             duplicate;
@@ -162,11 +167,12 @@ module pt_walk_poison
             if (i_issue && i_issue_slot == POISON_IDX_W'(i)) state_r[i] <= POISON_INVAL_WAIT;
           end
 
-          // A busy line may have taken a write from a probe, so it is inspected again
+          // A busy line may have taken a write from a probe, so it is inspected again. A line
+          // read out stays held until the write-back buffer shows it.
           POISON_INVAL_WAIT: begin
             if (result_hit[i]) begin
               if (i_wres.kind == WRES_DONE) begin
-                state_r[i] <= POISON_IDLE;
+                state_r[i] <= i_wres.readout ? POISON_WB_WAIT : POISON_IDLE;
               end else begin
                 state_r[i] <= POISON_BACKOFF;
                 count_r[i] <= WALK_BACKOFF_W'(WALK_BACKOFF - 1);
@@ -179,25 +185,38 @@ module pt_walk_poison
             if (count_r[i] == '0) state_r[i] <= POISON_INSPECT;
           end
 
+          POISON_WB_WAIT: begin
+            if (wb_arrived[i]) state_r[i] <= POISON_IDLE;
+          end
+
           default: state_r[i] <= POISON_IDLE;
         endcase
       end
     end
 
-    assign slot_done[i] = !slot_idle[i] && (state_r[i] == POISON_DECIDE ? !act :
-        (result_hit[i] && (state_r[i] == POISON_INSPECT_WAIT ? i_wres.kind != WRES_DONE :
-        (state_r[i] == POISON_INVAL_WAIT && i_wres.kind == WRES_DONE))));
+    assign wb_arrived[i] = i_wb_push_valid && (i_wb_push_addr == addr_r[i]);
+
+    always_comb begin
+      unique case (state_r[i])
+        POISON_DECIDE: slot_done[i] = !act;
+        POISON_INSPECT_WAIT: slot_done[i] = result_hit[i] && (i_wres.kind != WRES_DONE);
+        POISON_INVAL_WAIT:
+        slot_done[i] = result_hit[i] && (i_wres.kind == WRES_DONE) && !i_wres.readout;
+        POISON_WB_WAIT: slot_done[i] = wb_arrived[i];
+        default: slot_done[i] = 1'b0;
+      endcase
+    end
 
     // Hold the line from the report on, and the way once no other slot owns it
-    assign o_owned[i] = !slot_idle[i];
-    assign o_hold_valid[i] = !slot_idle[i] && !slot_waiting[i];
-    assign o_hold_set[i] = set_r[i];
-    assign o_hold_way[i] = way_r[i];
+    assign o_owned[i]           = !slot_idle[i];
+    assign o_hold_valid[i]      = !slot_idle[i] && !slot_waiting[i];
+    assign o_hold_set[i]        = set_r[i];
+    assign o_hold_way[i]        = way_r[i];
     assign o_hold_addr_valid[i] = !slot_idle[i];
-    assign o_hold_addr[i] = addr_r[i];
+    assign o_hold_addr[i]       = addr_r[i];
 
     // Offer the inspection or the invalidation
-    assign o_ready[i] = (state_r[i] == POISON_INSPECT) || (state_r[i] == POISON_INVAL);
+    assign o_ready[i]           = (state_r[i] == POISON_INSPECT) || (state_r[i] == POISON_INVAL);
 
     always_comb begin
       o_op[i]           = '0;
@@ -256,6 +275,19 @@ module pt_walk_poison
   // A report comes with the end of its read
   a_report_with_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_poison_valid |-> i_read_done);
+
+  // A line read out reaches the write-back buffer soon, which holds a credit for it from P0
+  for (genvar i = 0; i < POISON_SLOTS; i++) begin : g_wb_wait
+    logic [6:0] wait_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || state_r[i] != POISON_WB_WAIT) wait_r <= '0;
+      else wait_r <= wait_r + 1'b1;
+    end
+
+    a_wb_wait_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r <= 7'd64);
+  end
 
   // Results only for a slot that waits for one
   for (genvar i = 0; i < POISON_SLOTS; i++) begin : g_check

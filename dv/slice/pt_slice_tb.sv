@@ -93,6 +93,8 @@ module pt_slice_tb;
     .i_wop            ('0),
     .o_wres_valid     (),
     .o_wres           (),
+    .o_wb_push_valid  (),
+    .o_wb_push_addr   (),
     .i_hold_valid     ('0),
     .i_hold_set       ('0),
     .i_hold_way       ('0),

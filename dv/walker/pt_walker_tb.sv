@@ -44,8 +44,9 @@ module pt_walker_tb;
   } pend_op_t;
 
   typedef struct {
-    int     id;
-    longint due;
+    int         id;
+    longint     due;
+    line_addr_t addr;
   } wbb_push_t;
 
   // Settings (plusargs)
@@ -133,6 +134,8 @@ module pt_walker_tb;
       .i_retq_empty     (retq_empty[s]),
       .i_wbb_count      (wbb_count[s]),
       .i_wbb_pop        (wbb_pop[s]),
+      .i_wb_push_valid  (wb_push_valid[s]),
+      .i_wb_push_addr   (wb_push_addr[s]),
       .i_read_grant     (rd_grant[s]),
       .i_read_release   (rd_release[s]),
       .i_read_done      (rd_done[s]),
@@ -149,6 +152,9 @@ module pt_walker_tb;
     longint due;
   } tb_read_t;
 
+  logic        [MAX_SLICES-1:0] wb_push_valid;
+  line_addr_t  [MAX_SLICES-1:0] wb_push_addr;
+  int                           wb_unseen       [  MAX_SLICES] [line_addr_t];
   logic        [MAX_SLICES-1:0] rd_grant;
   logic        [MAX_SLICES-1:0] rd_release;
   logic        [MAX_SLICES-1:0] rd_done;
@@ -657,12 +663,16 @@ module pt_walker_tb;
     psn_invals++;
   endfunction
 
-  function automatic void push_writeback(input int s, input line_addr_t addr);
+  function automatic void push_writeback(input int s, input line_addr_t addr, input bit removed);
     act_wb.push_back(addr);
     entry_created.push_back(cycle);
     entry_walker.push_back(1'b1);
     entry_b.push_back(1'b0);
-    wbb_pend[s].push_back('{id: entry_created.size() - 1, due: cycle + rand_range(1, 8)});
+    wbb_pend[s].push_back('{id: entry_created.size() - 1, due: cycle + rand_range(1, 8),
+                            addr: addr});
+    if (!removed) return;
+    if (wb_unseen[s].exists(addr)) wb_unseen[s][addr]++;
+    else wb_unseen[s][addr] = 1;
   endfunction
 
   // Answer one operation from the image
@@ -712,12 +722,16 @@ module pt_walker_tb;
     unique case (op.kind)
       WOP_CLEAN: begin
         if (l.valid && l.dirty) begin
-          push_writeback(s, line_of(l, op.set));
+          r.readout = 1'b1;
+          push_writeback(s, line_of(l, op.set), 1'b0);
           img[s][op.set][op.way].dirty = 1'b0;
         end
       end
       WOP_INVAL: begin
-        if (l.valid && op.writeback && l.dirty) push_writeback(s, line_of(l, op.set));
+        if (l.valid && op.writeback && l.dirty) begin
+          r.readout = 1'b1;
+          push_writeback(s, line_of(l, op.set), 1'b1);
+        end
         if (l.valid && l.retained) begin
           for (int k = 0; k < SCT_K; k++) begin
             if (sct[s][l.src][k].valid && sct[s][l.src][k].dest == op.set) begin
@@ -782,6 +796,7 @@ module pt_walker_tb;
         pend[s].delete();
         wbb_q[s].delete();
         wbb_pend[s].delete();
+        wb_unseen[s].delete();
         last_due[s]   = 0;
         retq_due[s]   = 0;
         start_busy[s] = '0;
@@ -917,6 +932,19 @@ module pt_walker_tb;
           end
         end
 
+        // A line read out by an invalidation stays held until it is in the write-back buffer
+        for (int h = 0; h < WALK_HOLDS; h++) begin
+          bit still;
+          still = 1'b0;
+          for (int g = 0; g < WALK_HOLDS; g++) begin
+            still |= hold_addr_valid[s][g] && hold_addr[s][g] == prev_addr[s][h];
+          end
+          if (prev_addr_valid[s][h] && !still && wb_unseen[s].exists(prev_addr[s][h])) begin
+            error($sformatf("slice %0d: hold of %h dropped before its write-back entered the buffer",
+                            s, prev_addr[s][h]));
+          end
+        end
+
         // Save the holds for the next cycle's checks
         prev_hold_valid[s] = hold_valid[s];
         prev_addr_valid[s] = hold_addr_valid[s];
@@ -926,9 +954,18 @@ module pt_walker_tb;
           prev_addr[s][h]     = hold_addr[s][h];
         end
 
-        // Write-back buffer
-        while (wbb_pend[s].size() != 0 && wbb_pend[s][0].due <= cycle) begin
-          wbb_q[s].push_back(wbb_pend[s].pop_front().id);
+        // Write-back buffer: one line enters a cycle, and the walker is told its address
+        wb_push_valid[s] <= 1'b0;
+        if (wbb_pend[s].size() != 0 && wbb_pend[s][0].due <= cycle) begin
+          wbb_push_t p;
+          p = wbb_pend[s].pop_front();
+          wbb_q[s].push_back(p.id);
+          wb_push_valid[s] <= 1'b1;
+          wb_push_addr[s]  <= p.addr;
+          if (wb_unseen[s].exists(p.addr)) begin
+            wb_unseen[s][p.addr]--;
+            if (wb_unseen[s][p.addr] == 0) wb_unseen[s].delete(p.addr);
+          end
         end
         wbb_count[s] <= (WBB_W + 1)'(wbb_q[s].size());
         wbb_pop[s]   <= 1'b0;
@@ -1073,7 +1110,7 @@ module pt_walker_tb;
         entry_created.push_back(cycle);
         entry_walker.push_back(1'b0);
         entry_b.push_back(1'b0);
-        wbb_pend[s].push_back('{id: entry_created.size() - 1, due: cycle});
+        wbb_pend[s].push_back('{id: entry_created.size() - 1, due: cycle, addr: '1});
       end
     end
     seed_request = 1'b1;
@@ -1339,6 +1376,8 @@ module pt_walker_tb;
     wr_busy      = '0;
     wr_free      = '0;
     rd_grant     = '0;
+    wb_push_valid = '0;
+    wb_push_addr  = '0;
     rd_release   = '0;
     rd_done      = '0;
     psn_valid    = '0;

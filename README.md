@@ -112,7 +112,7 @@ Each line is a target or check not yet met, a test that fails, or a weakness fou
 - While several poisoned lines of a slice wait for their invalidation, the slice holds its reads until a slot is free.
 - A retained line whose tag meta code is uncorrectable is invalidated without counting down its source pointer, so that count stays one too high until the pointer's other lines leave.
 - A tag injection armed during the initialization walk flips the bits of all 16 entries written in that cycle.
-- The set walker assumes that `noretain` reaches P3 within 8 cycles of a walk's start and that a write-back it caused reaches the write-back buffer's count within 16 cycles of its answer; both hold in the current pipeline but no assertion checks them. BUSY answers are retried every 8 cycles without a bound, and a range walk can visit a destination set twice.
+- The set walker assumes that `noretain` reaches P3 within 8 cycles of a walk's start; this holds in the current pipeline but no assertion checks it. BUSY answers are retried every 8 cycles without a bound, and a range walk can visit a destination set twice.
 - The set-walker operation contract and the probe queue, added in this version, have not had an independent design review.
 - A read hit behind a miss of another ID takes exactly the 16-cycle limit, with no margin. A multi-line burst that is not the oldest of its port waits until all its lines are in, and a slow burst stops AR acceptance once 31 bursts or 63 line slots are held behind it.
 - An MSHR answer of one target takes 3 cycles, misses take one cycle longer than before the fill buffers moved to RAMs, and allocations and write merges are refused while a forwarded victim is due.
