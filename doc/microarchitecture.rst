@@ -382,8 +382,9 @@ hold            next cycle; the way is held from here on
 inspect         ``WOP_INSPECT`` issued
 inspect wait    ``WRES_DONE`` to decide, ``WRES_BUSY`` to idle (the way is reserved for an install,
                 which removes the line)
-decide          next cycle: invalidate if the entry is valid, holds the reported line and is clean,
+decide          next cycle: guard if the entry is valid, holds the reported line and is clean,
                 else idle
+guard           two ``WOP_INSPECT`` issued, whose answers are dropped
 invalidate      ``WOP_INVAL`` with write-back and the inspected entry issued
 inval wait      ``WRES_DONE`` to idle (to wb wait if the line was read out), any other answer
                 to back-off
@@ -391,7 +392,9 @@ back-off        8 cycles, then inspect again
 wb wait         the line's address entering the WBB
 ==============  ==================================================================================
 
-The invalidation asks for write-back even though the line was clean when inspected. A probe of a request that was allocated before the hold can still write into a retained copy between the inspection and the invalidation, and its MSHR may be freed before the invalidation reaches P1, so the write-back keeps such a write in DRAM instead of losing it. Every other write to the line replays on the hold address. The invalidation counts down occupancy, the line count and, for a retained copy, its pointer, like a walker invalidation.
+The invalidation asks for write-back even though the line was clean when inspected. A probe of a request that was allocated before the hold can still write into a retained copy between the inspection and the invalidation, and its MSHR may be freed before the invalidation reaches P1, so the write-back keeps such a write in DRAM instead of losing it. Every other write to the line replays on the hold address.
+
+The two guard inspections are offered right before the invalidation, so the walker's port is offered in every cycle from the first guard to the invalidation's grant, and the passes in P2 and P3 when the invalidation reaches P1 are walker passes or internal passes, never requests. Without them, requests of the line that replay on the hold keep passing through P2 and P3, the invalidation finds an older request of its line there and answers busy, and with the replay queue's back-off the two can stay in step for good. The invalidation counts down occupancy, the line count and, for a retained copy, its pointer, like a walker invalidation.
 
 A report must always find an idle slot, so every read for a requester takes a place at its grant. The slots keep ``room``, the idle slots less the reads between their grant and their end (``i_read_grant`` up, ``i_read_release`` at P3 or ``i_read_done`` down, a report taking a slot). The slice registers grants and releases before they leave it, and the walker takes a grant off the room as soon as it sees it. While the room left is zero, ``o_read_hold`` makes the slice show the arbiter no return-queue room, which holds reads and read probes and nothing else. Reads are at least two cycles apart and a read counts until the cycle after its data, so at most four are in flight at a grant and the hold never acts in error-free traffic; it acts only while several poisoned lines wait. A slot can only wait for long on a line with a probing MSHR, and the probe queue holds two, so four slots always make progress and the hold cannot deadlock. ``o_poison_idle`` is part of ``STATUS.IDLE``.
 

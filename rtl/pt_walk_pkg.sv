@@ -47,7 +47,9 @@ package pt_walk_pkg;
     POISON_INVAL        = 4'd6,
     POISON_INVAL_WAIT   = 4'd7,
     POISON_BACKOFF      = 4'd8,
-    POISON_WB_WAIT      = 4'd9
+    POISON_WB_WAIT      = 4'd9,
+    POISON_GUARD1       = 4'd10,
+    POISON_GUARD2       = 4'd11
   } poison_state_e;
 
   // Walker phases

@@ -46,29 +46,32 @@ module pt_walk_poison
   output logic o_idle
 );
 
-  poison_state_e [POISON_SLOTS-1:0] state_r;
-  set_t          [POISON_SLOTS-1:0] set_r;
-  way_t          [POISON_SLOTS-1:0] way_r;
-  line_addr_t    [POISON_SLOTS-1:0] addr_r;
-  victim_info_t  [POISON_SLOTS-1:0] entry_r;
-  tag_t          [POISON_SLOTS-1:0] tag_r;
-  logic          [POISON_SLOTS-1:0] dirty_r;
-  backoff_t      [POISON_SLOTS-1:0] count_r;
+  poison_state_e [POISON_SLOTS-1:0]      state_r;
+  set_t          [POISON_SLOTS-1:0]      set_r;
+  way_t          [POISON_SLOTS-1:0]      way_r;
+  line_addr_t    [POISON_SLOTS-1:0]      addr_r;
+  victim_info_t  [POISON_SLOTS-1:0]      entry_r;
+  tag_t          [POISON_SLOTS-1:0]      tag_r;
+  logic          [POISON_SLOTS-1:0]      dirty_r;
+  backoff_t      [POISON_SLOTS-1:0]      count_r;
 
-  logic          [POISON_SLOTS-1:0] slot_idle;
-  logic          [POISON_SLOTS-1:0] slot_waiting;
-  logic          [POISON_SLOTS-1:0] slot_same;
-  logic          [POISON_SLOTS-1:0] slot_clear;
-  logic          [POISON_SLOTS-1:0] slot_done;
-  logic          [POISON_SLOTS-1:0] result_hit;
-  logic          [POISON_SLOTS-1:0] wb_arrived;
-  poison_idx_t                      free_index;
-  logic                             free_any;
-  logic                             duplicate;
-  logic                             alloc;
-  poison_count_t                    room_r;
-  poison_count_t                    room_up;
-  poison_count_t                    room_down;
+  logic          [POISON_SLOTS-1:0]      slot_idle;
+  logic          [POISON_SLOTS-1:0]      slot_waiting;
+  logic          [POISON_SLOTS-1:0]      slot_same;
+  logic          [POISON_SLOTS-1:0]      slot_clear;
+  logic          [POISON_SLOTS-1:0]      slot_done;
+  logic          [POISON_SLOTS-1:0]      result_hit;
+  logic          [POISON_SLOTS-1:0]      wb_arrived;
+  logic          [POISON_SLOTS-1:0]      answer;
+  logic          [POISON_SLOTS-1:0]      guard_issue;
+  logic          [POISON_SLOTS-1:0][1:0] skip_r;
+  poison_idx_t                           free_index;
+  logic                                  free_any;
+  logic                                  duplicate;
+  logic                                  alloc;
+  poison_count_t                         room_r;
+  poison_count_t                         room_up;
+  poison_count_t                         room_down;
 
   // Take a new report into the lowest idle slot, unless a slot already has its line
   always_comb begin
@@ -117,8 +120,20 @@ module pt_walk_poison
     logic       act;
 
     assign result_hit[i] = i_wres_valid && (i_wres.hold == WALK_HOLD_W'(WALK_SLOTS + i));
-    assign line          = entry_line(tag_r[i], set_r[i], entry_r[i].retained, entry_r[i].src_set);
-    assign act           = entry_r[i].valid && (line == addr_r[i]) && !dirty_r[i];
+    assign answer[i] = result_hit[i] && (skip_r[i] == '0);
+    assign guard_issue[i] = i_issue && i_issue_slot == POISON_IDX_W'(i) &&
+        (state_r[i] inside {POISON_GUARD1, POISON_GUARD2});
+
+    // Count the answers of guard inspections still due, which are dropped
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        skip_r[i] <= '0;
+      end else begin
+        skip_r[i] <= skip_r[i] + 2'(guard_issue[i]) - 2'(result_hit[i] && (skip_r[i] != '0));
+      end
+    end
+    assign line = entry_line(tag_r[i], set_r[i], entry_r[i].retained, entry_r[i].src_set);
+    assign act  = entry_r[i].valid && (line == addr_r[i]) && !dirty_r[i];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -153,7 +168,7 @@ module pt_walk_poison
 
           // A reserved way is about to be replaced, which removes the line as well
           POISON_INSPECT_WAIT: begin
-            if (result_hit[i]) begin
+            if (answer[i]) begin
               entry_r[i] <= i_wres.entry;
               tag_r[i]   <= i_wres.tag;
               dirty_r[i] <= i_wres.dirty;
@@ -161,7 +176,19 @@ module pt_walk_poison
             end
           end
 
-          POISON_DECIDE: state_r[i] <= act ? POISON_INVAL : POISON_IDLE;
+          POISON_DECIDE: state_r[i] <= act ? POISON_GUARD1 : POISON_IDLE;
+
+          // Send two inspections right before the invalidation, so that the passes ahead of
+          // it in P2 and P3 are no requests of the line. A request of the line replays on the
+          // hold, but the invalidation would still answer busy, again and again while the
+          // replays keep coming.
+          POISON_GUARD1: begin
+            if (i_issue && i_issue_slot == POISON_IDX_W'(i)) state_r[i] <= POISON_GUARD2;
+          end
+
+          POISON_GUARD2: begin
+            if (i_issue && i_issue_slot == POISON_IDX_W'(i)) state_r[i] <= POISON_INVAL;
+          end
 
           POISON_INVAL: begin
             if (i_issue && i_issue_slot == POISON_IDX_W'(i)) state_r[i] <= POISON_INVAL_WAIT;
@@ -170,7 +197,7 @@ module pt_walk_poison
           // A busy line may have taken a write from a probe, so it is inspected again. A line
           // read out stays held until the write-back buffer shows it.
           POISON_INVAL_WAIT: begin
-            if (result_hit[i]) begin
+            if (answer[i]) begin
               if (i_wres.kind == WRES_DONE) begin
                 state_r[i] <= i_wres.readout ? POISON_WB_WAIT : POISON_IDLE;
               end else begin
@@ -199,24 +226,25 @@ module pt_walk_poison
     always_comb begin
       unique case (state_r[i])
         POISON_DECIDE: slot_done[i] = !act;
-        POISON_INSPECT_WAIT: slot_done[i] = result_hit[i] && (i_wres.kind != WRES_DONE);
+        POISON_INSPECT_WAIT: slot_done[i] = answer[i] && (i_wres.kind != WRES_DONE);
         POISON_INVAL_WAIT:
-        slot_done[i] = result_hit[i] && (i_wres.kind == WRES_DONE) && !i_wres.readout;
+        slot_done[i] = answer[i] && (i_wres.kind == WRES_DONE) && !i_wres.readout;
         POISON_WB_WAIT: slot_done[i] = wb_arrived[i];
         default: slot_done[i] = 1'b0;
       endcase
     end
 
     // Hold the line from the report on, and the way once no other slot owns it
-    assign o_owned[i]           = !slot_idle[i];
-    assign o_hold_valid[i]      = !slot_idle[i] && !slot_waiting[i];
-    assign o_hold_set[i]        = set_r[i];
-    assign o_hold_way[i]        = way_r[i];
+    assign o_owned[i] = !slot_idle[i];
+    assign o_hold_valid[i] = !slot_idle[i] && !slot_waiting[i];
+    assign o_hold_set[i] = set_r[i];
+    assign o_hold_way[i] = way_r[i];
     assign o_hold_addr_valid[i] = !slot_idle[i];
-    assign o_hold_addr[i]       = addr_r[i];
+    assign o_hold_addr[i] = addr_r[i];
 
     // Offer the inspection or the invalidation
-    assign o_ready[i]           = (state_r[i] == POISON_INSPECT) || (state_r[i] == POISON_INVAL);
+    assign o_ready[i] = state_r[i] inside {POISON_INSPECT, POISON_GUARD1, POISON_GUARD2,
+                                           POISON_INVAL};
 
     always_comb begin
       o_op[i]           = '0;
@@ -293,7 +321,11 @@ module pt_walk_poison
   for (genvar i = 0; i < POISON_SLOTS; i++) begin : g_check
     a_result_expected :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        result_hit[i] |-> state_r[i] inside {POISON_INSPECT_WAIT, POISON_INVAL_WAIT});
+        answer[i] |-> state_r[i] inside {POISON_INSPECT_WAIT, POISON_INVAL_WAIT});
+
+    a_guard_answer :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        result_hit[i] && skip_r[i] != '0 |-> i_wres.kind == WRES_DONE);
   end
 `endif
 

@@ -182,7 +182,8 @@ module pt_walker_tb;
   // Stand-in pipelines
   pend_op_t                    pend            [  MAX_SLICES] [          $];
   longint                      last_due        [  MAX_SLICES];
-  bit                          outstanding     [  MAX_SLICES] [ WALK_HOLDS];
+  int                          outstanding     [  MAX_SLICES] [ WALK_HOLDS];
+  int                          guards_due      [  MAX_SLICES] [ WALK_HOLDS];
   logic       [WALK_HOLDS-1:0] prev_hold_valid [  MAX_SLICES];
   set_t                        prev_hold_set   [  MAX_SLICES] [ WALK_HOLDS];
   way_t                        prev_hold_way   [  MAX_SLICES] [ WALK_HOLDS];
@@ -687,6 +688,10 @@ module pt_walker_tb;
     if (op.kind == WOP_INSPECT) begin
       inspects++;
       inspected[s][op.set] = 1'b1;
+      if (guards_due[s][op.hold] != 0) begin
+        guards_due[s][op.hold]--;
+        roll = 100;
+      end
       if (roll < busy_pct) begin
         // For a poisoned line, a busy way is one reserved for an install, which replaces the
         // line: put an unrelated line there
@@ -695,6 +700,10 @@ module pt_walker_tb;
         return r;
       end
       r.kind  = WRES_DONE;
+      if (op.hold >= WALK_HOLD_W'(WALK_SLOTS) && roll < 100 && l.valid && !l.dirty &&
+          op.addr == line_of(l, op.set)) begin
+        guards_due[s][op.hold] = 2;
+      end
       r.entry = '{valid: l.valid, retained: l.retained, src_set: l.src, part: l.part};
       r.tag   = l.tag;
       r.dirty = l.dirty;
@@ -800,7 +809,10 @@ module pt_walker_tb;
         last_due[s]   = 0;
         retq_due[s]   = 0;
         start_busy[s] = '0;
-        for (int h = 0; h < WALK_HOLDS; h++) outstanding[s][h] = 1'b0;
+        for (int h = 0; h < WALK_HOLDS; h++) begin
+          outstanding[s][h] = 0;
+          guards_due[s][h]  = 0;
+        end
       end
       for (int id = 0; id < entry_b.size(); id++) entry_b[id] = 1'b1;
       for (int t = 0; t < MEM_WR_SLOTS; t++) table_used[t] = 1'b0;
@@ -872,14 +884,17 @@ module pt_walker_tb;
               !hold_addr_valid[s][h])) begin
             error($sformatf("slice %0d: %s without the line's address held", s, op.kind.name()));
           end
-          if (outstanding[s][h]) error($sformatf("slice %0d: hold %0d has two operations", s, h));
+          // A poisoned-line slot sends two guard inspections right before its invalidation
+          if (outstanding[s][h] != 0 && (h < WALK_SLOTS || outstanding[s][h] > 2)) begin
+            error($sformatf("slice %0d: hold %0d has too many operations", s, h));
+          end
           if (h < WALK_SLOTS && !status.noretain) error("walk operation without noretain");
           if (h < WALK_SLOTS && (cur.kind != WCMD_MAINT || cur_live)) begin
             if (status.lock_mask != lock_of(tb_car_ways)) error("lock mask during the walk");
           end
           if (cur.kind != WCMD_MAINT && status.car_live) error("CAR live during a CAR walk");
           if (cur.kind == WCMD_MAINT && status.car_live != cur_live) error("CAR live changed");
-          outstanding[s][h] = 1'b1;
+          outstanding[s][h]++;
           due               = cycle + rand_range(1, max_latency);
           if (due > last_due[s]) last_due[s] = due;
           pend[s].push_back('{op: op, due: last_due[s]});
@@ -891,7 +906,7 @@ module pt_walker_tb;
           pend_op_t p;
           p = pend[s].pop_front();
           if (!hold_valid[s][p.op.hold]) error($sformatf("slice %0d: hold dropped early", s));
-          outstanding[s][p.op.hold] = 1'b0;
+          outstanding[s][p.op.hold]--;
           wres_valid[s] <= 1'b1;
           wres[s]       <= answer(s, p.op);
         end

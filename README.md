@@ -37,8 +37,8 @@ These work and are tested at the top level:
 - Stash classification on the three radio ports: header lines allocate in the window's partition, payload lines bypass on a miss.
 - Cache-as-RAM with 1 to 16 locked ways per slice, entry that removes and presets the window, SLVERR outside the window before memory-ready, and keep, flush and discard exits under traffic.
 - Maintenance: clean, invalidate and clean-and-invalidate by address range, partition, set/way or all, under traffic, with the done guarantee of the specification and the maintenance-done interrupt.
-- Eight data banks per slice with (72,64) SECDED, read-modify-write for partial writes and poison kept through retention and write-back. Tags carry parity and a SECDED code over their meta fields.
-- Error log (first error, overflow, saturating counts), error injection into data rows and tag entries, memory read and write errors, and the error interrupt.
+- Eight data banks per slice with (72,64) SECDED, read-modify-write for partial writes and poison kept through retention and write-back. A clean line in which a read finds an uncorrectable word is invalidated, and a later read fetches it from DRAM. Tags carry parity and a SECDED code over their meta fields.
+- Error log (first error, overflow, saturating counts, no report lost however many arrive together), error injection into data rows and tag entries, memory read and write errors, and the error interrupt.
 - 8-entry write-back buffer per slice and a 256-bit AXI4 manager with 128 reads outstanding and read-after-write and write-after-write ordering per line.
 - APB4 register file with the full address map and PSLVERR rules, and a register header for software (`sw/pt_llc_regs.h`).
 - Memory-ready handling: SLVERR and no memory traffic before memory-ready outside the live CAR window.
