@@ -367,7 +367,7 @@ CAR flush, discard  all          0 to N-1          ``WOP_INVAL`` with or without
 
 A CAR entry writes dirty lines back only when memory was ready at its start. A set/way command walks one way in the slice named by ``MAINT_SEL.SLICE``, and the other walkers report done after their start-up wait. An address range walks only the home sets it covers, one set per line up to all 512. The first inspection of each covered set returns the set's SCT row, which is kept in a four-entry queue when any pointer is valid, and every destination of such a row that is not itself a covered set is walked in full before the next home set. The window line of chunk k for slice h and set s places k above the slice bits over the base, puts s in the set index, and solves the slice hash for the bits just above the set index (``pt_walk_pkg::car_line``).
 
-At the start the walker registers the command and a snapshot of the busy MSHRs, and waits 8 cycles for ``noretain`` to reach P3. The range span, its emptiness and the last window line are computed over the first settle cycles, each 34-bit sum in two halves a cycle apart with the carry registered between them. It walks once every MSHR of the snapshot has been freed and the retention queue is empty. After the last answer it waits 16 cycles, takes ``i_wbb_count``, counts ``i_wbb_pop`` down to zero and pulses ``o_done``.
+At the start the walker registers the command and a snapshot of the busy MSHRs, and waits 8 cycles for ``noretain`` to reach P3. The range span, its emptiness and the last window line are computed over the first settle cycles, each 34-bit sum in two halves a cycle apart with the carry registered between them. The walker registers the slice's results and the lines entering the WBB before it uses them, both by one cycle, so they stay in order. A slot computes its way's window line while it raises its hold, and the inspected line's address when the inspection is answered, so the decision after the inspection only compares and selects. It walks once every MSHR of the snapshot has been freed and the retention queue is empty. After the last answer it waits 16 cycles, takes ``i_wbb_count``, counts ``i_wbb_pop`` down to zero and pulses ``o_done``.
 
 Poisoned lines
 ^^^^^^^^^^^^^^

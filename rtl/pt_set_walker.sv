@@ -58,6 +58,12 @@ module pt_set_walker
   localparam int unsigned SPLIT_LO_W = LINE_ADDR_W / 2;
   localparam int unsigned SPLIT_HI_W = LINE_ADDR_W - SPLIT_LO_W;
 
+  // Results of the slice, registered
+  logic                             wres_valid_r;
+  walk_res_t                        wres_r;
+  logic                             wb_push_valid_r;
+  line_addr_t                       wb_push_addr_r;
+
   // Command and walk bounds
   walk_phase_e                      phase_r;
   walk_cmd_t                        cmd_r;
@@ -121,7 +127,7 @@ module pt_set_walker
   set_t         [   WALK_SLOTS-1:0] slot_set_r;
   way_t         [   WALK_SLOTS-1:0] slot_way_r;
   victim_info_t [   WALK_SLOTS-1:0] slot_entry_r;
-  tag_t         [   WALK_SLOTS-1:0] slot_tag_r;
+  line_addr_t   [   WALK_SLOTS-1:0] slot_line_r;
   logic         [   WALK_SLOTS-1:0] slot_dirty_r;
   wop_kind_e    [   WALK_SLOTS-1:0] slot_op_r;
   logic         [   WALK_SLOTS-1:0] slot_writeback_r;
@@ -149,6 +155,23 @@ module pt_set_walker
   walk_op_t                         wop_r;
   walk_op_t                         wop_nxt;
   logic         [   WALK_SLOTS-1:0] result_hit;
+
+  // Register the results, which the slice decides late in P3, and the lines entering the
+  // write-back buffer with them, which keeps the two in order
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wres_valid_r    <= 1'b0;
+      wb_push_valid_r <= 1'b0;
+    end else begin
+      wres_valid_r    <= i_wres_valid;
+      wb_push_valid_r <= i_wb_push_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wres_r         <= i_wres;
+    wb_push_addr_r <= i_wb_push_addr;
+  end
 
   // Decode the bounds of a new command
   assign range_all = !range_empty_r && (range_span_r >= LINE_ADDR_W'(NUM_SETS - 1));
@@ -276,22 +299,22 @@ module pt_set_walker
       end
 
       if (row_push) begin
-        last_row_set_r   <= slot_set_r[i_wres.hold[SLOT_W-1:0]];
+        last_row_set_r   <= slot_set_r[wres_r.hold[SLOT_W-1:0]];
         last_row_valid_r <= 1'b1;
       end
     end
   end
 
   // Keep the SCT row of each covered set of a range, once per set
-  assign walk_result = i_wres_valid && (i_wres.hold < WALK_HOLD_W'(WALK_SLOTS));
+  assign walk_result = wres_valid_r && (wres_r.hold < WALK_HOLD_W'(WALK_SLOTS));
 
   always_comb begin
     row_push = 1'b0;
-    if (walk_result && i_wres.kind == WRES_DONE && slot_want_row_r[i_wres.hold[SLOT_W-1:0]] &&
-        slot_state_r[i_wres.hold[SLOT_W-1:0]] == SLOT_INSPECT_WAIT) begin
-      row_push = !last_row_valid_r || (last_row_set_r != slot_set_r[i_wres.hold[SLOT_W-1:0]]);
-      row_push = row_push && (i_wres.sct[0].valid || i_wres.sct[1].valid ||
-          i_wres.sct[2].valid || i_wres.sct[3].valid);
+    if (walk_result && wres_r.kind == WRES_DONE && slot_want_row_r[wres_r.hold[SLOT_W-1:0]] &&
+        slot_state_r[wres_r.hold[SLOT_W-1:0]] == SLOT_INSPECT_WAIT) begin
+      row_push = !last_row_valid_r || (last_row_set_r != slot_set_r[wres_r.hold[SLOT_W-1:0]]);
+      row_push = row_push && (wres_r.sct[0].valid || wres_r.sct[1].valid ||
+          wres_r.sct[2].valid || wres_r.sct[3].valid);
     end
   end
 
@@ -302,7 +325,7 @@ module pt_set_walker
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_push (row_push),
-    .i_data (i_wres.sct),
+    .i_data (wres_r.sct),
     .i_pop  (row_pop),
     .o_data (row_head),
     .o_valid(row_valid),
@@ -429,9 +452,7 @@ module pt_set_walker
     line_addr_t preset_addr;
 
     // Decide from the inspected entry
-    assign line = entry_line(
-        slot_tag_r[i], slot_set_r[i], slot_entry_r[i].retained, slot_entry_r[i].src_set
-    );
+    assign line = slot_line_r[i];
     assign in_range = (line >= range_lo_r) && (line <= range_hi_r);
     assign locked = {1'b0, slot_way_r[i]} < cmd_r.car_ways;
     assign preset_addr = car_line(
@@ -470,7 +491,7 @@ module pt_set_walker
       endcase
     end
 
-    assign result_hit[i] = walk_result && (i_wres.hold == WALK_HOLD_W'(i));
+    assign result_hit[i] = walk_result && (wres_r.hold == WALK_HOLD_W'(i));
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -478,7 +499,7 @@ module pt_set_walker
         slot_set_r[i]         <= '0;
         slot_way_r[i]         <= '0;
         slot_entry_r[i]       <= '0;
-        slot_tag_r[i]         <= '0;
+        slot_line_r[i]        <= '0;
         slot_dirty_r[i]       <= 1'b0;
         slot_op_r[i]          <= WOP_INSPECT;
         slot_writeback_r[i]   <= 1'b0;
@@ -498,7 +519,11 @@ module pt_set_walker
             end
           end
 
-          SLOT_HOLD: slot_state_r[i] <= SLOT_INSPECT;
+          // Find the window line of the way early, to keep its hash off the decision
+          SLOT_HOLD: begin
+            slot_state_r[i]       <= SLOT_INSPECT;
+            slot_preset_addr_r[i] <= preset_addr;
+          end
 
           SLOT_INSPECT: begin
             if (issue && grant_index == WALK_HOLD_W'(i)) begin
@@ -508,11 +533,13 @@ module pt_set_walker
 
           SLOT_INSPECT_WAIT: begin
             if (result_hit[i]) begin
-              if (i_wres.kind == WRES_DONE) begin
-                slot_state_r[i]    <= SLOT_DECIDE;
-                slot_entry_r[i]    <= i_wres.entry;
-                slot_tag_r[i]      <= i_wres.tag;
-                slot_dirty_r[i]    <= i_wres.dirty;
+              if (wres_r.kind == WRES_DONE) begin
+                slot_state_r[i] <= SLOT_DECIDE;
+                slot_entry_r[i] <= wres_r.entry;
+                slot_line_r[i] <= entry_line(
+                    wres_r.tag, slot_set_r[i], wres_r.entry.retained, wres_r.entry.src_set
+                );
+                slot_dirty_r[i] <= wres_r.dirty;
                 slot_want_row_r[i] <= 1'b0;
               end else begin
                 slot_state_r[i] <= SLOT_BACKOFF;
@@ -522,8 +549,7 @@ module pt_set_walker
           end
 
           SLOT_DECIDE: begin
-            slot_writeback_r[i]   <= act_writeback;
-            slot_preset_addr_r[i] <= preset_addr;
+            slot_writeback_r[i] <= act_writeback;
             if (act) begin
               slot_state_r[i]  <= SLOT_ACT_HOLD;
               slot_op_r[i]     <= act_op;
@@ -532,7 +558,7 @@ module pt_set_walker
             end else if (preset) begin
               slot_state_r[i]  <= SLOT_ACT_HOLD;
               slot_op_r[i]     <= WOP_PRESET;
-              slot_addr_r[i]   <= preset_addr;
+              slot_addr_r[i]   <= slot_preset_addr_r[i];
               slot_preset_r[i] <= 1'b0;
             end else begin
               slot_state_r[i] <= SLOT_IDLE;
@@ -551,9 +577,9 @@ module pt_set_walker
           // shows it, because until then no other compare of the hazard CAM sees it
           SLOT_ACT_WAIT: begin
             if (result_hit[i]) begin
-              if (i_wres.kind == WRES_DONE && i_wres.readout && slot_op_r[i] == WOP_INVAL) begin
+              if (wres_r.kind == WRES_DONE && wres_r.readout && slot_op_r[i] == WOP_INVAL) begin
                 slot_state_r[i] <= SLOT_WB_WAIT;
-              end else if (i_wres.kind == WRES_DONE) begin
+              end else if (wres_r.kind == WRES_DONE) begin
                 if (slot_preset_r[i]) begin
                   slot_state_r[i]  <= SLOT_ACT_HOLD;
                   slot_op_r[i]     <= WOP_PRESET;
@@ -562,7 +588,7 @@ module pt_set_walker
                 end else begin
                   slot_state_r[i] <= SLOT_IDLE;
                 end
-              end else if (i_wres.kind == WRES_BUSY && slot_op_r[i] != WOP_PRESET) begin
+              end else if (wres_r.kind == WRES_BUSY && slot_op_r[i] != WOP_PRESET) begin
                 // The line has a miss in flight: let it finish, then look at the way again.
                 slot_state_r[i]  <= SLOT_BACKOFF;
                 slot_preset_r[i] <= 1'b0;
@@ -575,7 +601,7 @@ module pt_set_walker
           end
 
           SLOT_WB_WAIT: begin
-            if (i_wb_push_valid && i_wb_push_addr == slot_addr_r[i]) begin
+            if (wb_push_valid_r && wb_push_addr_r == slot_addr_r[i]) begin
               if (slot_preset_r[i]) begin
                 slot_state_r[i]  <= SLOT_ACT_HOLD;
                 slot_op_r[i]     <= WOP_PRESET;
@@ -628,8 +654,8 @@ module pt_set_walker
     .i_poison_valid   (i_poison_valid),
     .i_poison         (i_poison),
     .o_read_hold      (o_read_hold),
-    .i_wb_push_valid  (i_wb_push_valid),
-    .i_wb_push_addr   (i_wb_push_addr),
+    .i_wb_push_valid  (wb_push_valid_r),
+    .i_wb_push_addr   (wb_push_addr_r),
     .i_walk_owned     (walk_owned),
     .i_walk_set       (slot_set_r),
     .i_walk_way       (slot_way_r),
@@ -643,8 +669,8 @@ module pt_set_walker
     .o_op             (poison_op),
     .i_issue          (issue && grant_poison),
     .i_issue_slot     (poison_issue_slot),
-    .i_wres_valid     (i_wres_valid && !walk_result),
-    .i_wres           (i_wres),
+    .i_wres_valid     (wres_valid_r && !walk_result),
+    .i_wres           (wres_r),
     .o_idle           (o_poison_idle)
   );
 
@@ -722,8 +748,8 @@ module pt_set_walker
 
   a_result_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      walk_result |-> slot_state_r[i_wres.hold[SLOT_W-1:0]] == SLOT_INSPECT_WAIT ||
-      slot_state_r[i_wres.hold[SLOT_W-1:0]] == SLOT_ACT_WAIT);
+      walk_result |-> slot_state_r[wres_r.hold[SLOT_W-1:0]] == SLOT_INSPECT_WAIT ||
+      slot_state_r[wres_r.hold[SLOT_W-1:0]] == SLOT_ACT_WAIT);
 
   // A line read out by an invalidation reaches the write-back buffer soon, which holds a
   // credit for it from P0. The wait is counted, because the simulator of the top-level suite
