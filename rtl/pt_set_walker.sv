@@ -699,7 +699,9 @@ module pt_set_walker
     wop_nxt.way  = slot_way_r[slot];
     wop_nxt.part = cmd_r.car_part;
     if (grant_poison) begin
-      wop_nxt = poison_op[poison_issue_slot];
+      for (int k = 0; k < POISON_SLOTS; k++) begin
+        if (poison_issue_slot == POISON_IDX_W'(k)) wop_nxt = poison_op[k];
+      end
     end else if (slot_state_r[slot] == SLOT_INSPECT) begin
       wop_nxt.kind = WOP_INSPECT;
     end else begin
