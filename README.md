@@ -57,21 +57,21 @@ All figures are with four slices, from `make test` (the test that measured each 
 
 The miss count of a skewed ring-buffer trace (a few hot sets cycling through more lines than their ways, the rest cold; parameters in `dv/tests/cases/sc_ring_trace.txt`) is a report, not a pass criterion. Of 1,200 accesses, 1,199 miss with retention off and 375 with retention on (32 lines retained, 176 secondary hits), measured by `sc_ring_trace`.
 
-`make synth` synthesizes the whole block at the ASAP7 slow corner (991,683 cells, 696 macros). Its estimate of the layout (wires, clock tree, port buffers) meets the 1,667 ps clock with 29 ps to spare. Timed on the netlist with an ideal clock and wires estimated by fan-out, the worst setup slack is -230 ps, with 3,546 failing endpoints:
+`make synth` synthesizes the whole block at the ASAP7 slow corner (1,012,482 cells, 696 macros). Its estimate of the layout (wires, clock tree, port buffers) meets the 1,667 ps clock with 45 ps to spare. Timed on the netlist with an ideal clock and wires estimated by fan-out, the worst setup slack is -211 ps, with 3,175 failing endpoints:
 
 | Unit | Worst slack (ps) | Failing endpoints |
 |---|---|---|
-| slice arbiter (`pt_slice_arb`) | -230.0 | 158 |
-| slice return queue | -219.6 | 14 |
-| slice lookup (`pt_slice_lookup`) | -204.6 | 673 |
-| MSHR file | -123.6 | 2,014 |
-| slice write-ack queue | -121.6 | 9 |
-| retention queue | -98.8 | 5 |
-| slice top (`pt_slice`) | -77.0 | 274 |
-| pressure array | -48.1 | 118 |
-| slice victim path | -44.8 | 104 |
-| reorder buffer (`pt_rob`) | -28.1 | 24 |
-| request crossbar | -3.1 | 153 |
+| register file (`pt_regs`), from the APB select | -211.1 | 155 |
+| slice lookup (`pt_slice_lookup`) | -191.7 | 427 |
+| slice return queue | -161.8 | 12 |
+| slice arbiter (`pt_slice_arb`) | -141.1 | 123 |
+| slice write-ack queue | -130.2 | 7 |
+| MSHR file | -114.7 | 2,022 |
+| pressure array | -74.8 | 298 |
+| slice victim path | -61.9 | 34 |
+| memory port | -57.7 | 1 |
+| set walker (`pt_set_walker`) | -53.9 | 84 |
+| request crossbar | -6.7 | 12 |
 
 Every other unit meets the clock on the netlist. Hold is not timed.
 
@@ -103,7 +103,7 @@ make lint elab test
 
 Each line is a target or check not yet met, a test that fails, or a weakness found by a test, a probe or by reading the design.
 
-- Timing is not met at 600 MHz on the netlist: `make synth` gives a worst setup slack of -230 ps (table above), with the layout estimate at +29 ps. The worst paths run from the replay queue's pick through the arbiter's resource checks into the bank and return-path reservations, from the SCT forwarding into the destination pressure reads, and from P3 into the MSHR entries. Hold is not timed.
+- Timing is not met at 600 MHz on the netlist: `make synth` gives a worst setup slack of -211 ps (table above), with the layout estimate at +45 ps. The worst paths run from the replay queue's pick through the arbiter's resource checks into the bank and return-path reservations, from the SCT forwarding into the destination pressure reads, and from P3 into the MSHR entries. Hold is not timed.
 - `make pnr`, equivalence checking of a routed netlist and a gate-level test have not been run.
 - Line and branch coverage and formal proofs are not part of CI yet.
 - Mutants are outside CI, because a mutant needs a full rebuild of the top. Rows M31 to M44 for set cooperation, the set walker and the error log were drawn and run in this version (`dv/mutants/README.rst`). M31, M34 and M39 survive: each changes the reset value of a register that no path reads before it is written again, and the equivalence script does not prove a changed reset value, so `make mutants` fails. M32 (the retention queue's write-back pick) survives the top-level suite; the set-cooperation unit testbench catches it, but the mutant runner runs only top-level tests. The rows drawn before this version were not run again on the current design.
@@ -113,7 +113,7 @@ Each line is a target or check not yet met, a test that fails, or a weakness fou
 - A retained line whose tag meta code is uncorrectable is invalidated without counting down its source pointer, so that count stays one too high until the pointer's other lines leave.
 - A tag injection armed during the initialization walk flips the bits of all 16 entries written in that cycle.
 - The set walker assumes that `noretain` reaches P3 within 8 cycles of a walk's start; this holds in the current pipeline but no assertion checks it. BUSY answers are retried every 8 cycles without a bound, and a range walk can visit a destination set twice.
-- The set-walker operation contract and the probe queue, added in this version, have not had an independent design review.
+- The set-walker operation contract, the probe queue and the walker's poisoned-line slots with their hold on reads, added in this version, have not had an independent design review.
 - A read hit behind a miss of another ID takes exactly the 16-cycle limit, with no margin. A multi-line burst that is not the oldest of its port waits until all its lines are in, and a slow burst stops AR acceptance once 31 bursts or 63 line slots are held behind it.
 - An MSHR answer of one target takes 3 cycles, misses take one cycle longer than before the fill buffers moved to RAMs, and allocations and write merges are refused while a forwarded victim is due.
 - A memory read error is logged with syndrome 2 whether the response was SLVERR or DECERR.
