@@ -35,11 +35,34 @@ module pt_set_walker
   input logic [NUM_MSHR-1:0] i_mshr_free,
   input logic                i_retq_empty,
   input logic [     WBB_W:0] i_wbb_count,
-  input logic                i_wbb_pop
+  input logic                i_wbb_pop,
+
+  // Lines entering the write-back buffer
+  input logic       i_wb_push_valid,
+  input line_addr_t i_wb_push_addr,
+
+  // Reads for requesters in the slice, the lines they found poisoned, and the hold on such
+  // reads while no slot is left for their lines
+  input  logic        i_read_grant,
+  input  logic        i_read_release,
+  input  logic        i_read_done,
+  input  logic        i_poison_valid,
+  input  poison_rep_t i_poison,
+  output logic        o_read_hold,
+  output logic        o_poison_idle
 );
 
   localparam int unsigned WBB_COUNT_W = WBB_W + 1;
   localparam slice_t OWN_SLICE = slice_t'(SLICE_ID);
+  localparam int unsigned SLOT_W = $clog2(WALK_SLOTS);
+  localparam int unsigned SPLIT_LO_W = LINE_ADDR_W / 2;
+  localparam int unsigned SPLIT_HI_W = LINE_ADDR_W - SPLIT_LO_W;
+
+  // Results of the slice, registered
+  logic                             wres_valid_r;
+  walk_res_t                        wres_r;
+  logic                             wb_push_valid_r;
+  line_addr_t                       wb_push_addr_r;
 
   // Command and walk bounds
   walk_phase_e                      phase_r;
@@ -50,6 +73,11 @@ module pt_set_walker
   line_addr_t                       range_span_r;
   logic                             range_empty_r;
   line_addr_t                       window_last_r;
+  logic         [     SPLIT_LO_W:0] span_lo_r;
+  line_addr_t                       window_size_r;
+  logic         [     SPLIT_LO_W:0] window_lo_r;
+  logic         [     SPLIT_HI_W:0] span_hi;
+  logic         [   SPLIT_HI_W-1:0] window_hi;
   line_addr_t                       range_lo_r;
   line_addr_t                       range_hi_r;
   set_t                             home_first_r;
@@ -89,35 +117,61 @@ module pt_set_walker
   way_t                             cand_way;
   logic                             cand_conflict;
   logic                             alloc;
-  logic         [   WALK_HOLDS-1:0] slot_free;
-  logic         [  WALK_HOLD_W-1:0] free_index;
+  logic         [   WALK_SLOTS-1:0] slot_free;
+  logic         [       SLOT_W-1:0] free_index;
   logic                             free_any;
   logic                             slots_idle;
 
   // Way slots
-  slot_state_e  [   WALK_HOLDS-1:0] slot_state_r;
-  set_t         [   WALK_HOLDS-1:0] slot_set_r;
-  way_t         [   WALK_HOLDS-1:0] slot_way_r;
-  victim_info_t [   WALK_HOLDS-1:0] slot_entry_r;
-  tag_t         [   WALK_HOLDS-1:0] slot_tag_r;
-  logic         [   WALK_HOLDS-1:0] slot_dirty_r;
-  wop_kind_e    [   WALK_HOLDS-1:0] slot_op_r;
-  logic         [   WALK_HOLDS-1:0] slot_writeback_r;
-  line_addr_t   [   WALK_HOLDS-1:0] slot_addr_r;
-  logic         [   WALK_HOLDS-1:0] slot_preset_r;
-  line_addr_t   [   WALK_HOLDS-1:0] slot_preset_addr_r;
-  logic         [   WALK_HOLDS-1:0] slot_want_row_r;
-  backoff_t     [   WALK_HOLDS-1:0] slot_count_r;
+  slot_state_e  [   WALK_SLOTS-1:0] slot_state_r;
+  set_t         [   WALK_SLOTS-1:0] slot_set_r;
+  way_t         [   WALK_SLOTS-1:0] slot_way_r;
+  victim_info_t [   WALK_SLOTS-1:0] slot_entry_r;
+  line_addr_t   [   WALK_SLOTS-1:0] slot_line_r;
+  logic         [   WALK_SLOTS-1:0] slot_dirty_r;
+  wop_kind_e    [   WALK_SLOTS-1:0] slot_op_r;
+  logic         [   WALK_SLOTS-1:0] slot_writeback_r;
+  line_addr_t   [   WALK_SLOTS-1:0] slot_addr_r;
+  logic         [   WALK_SLOTS-1:0] slot_preset_r;
+  line_addr_t   [   WALK_SLOTS-1:0] slot_preset_addr_r;
+  logic         [   WALK_SLOTS-1:0] slot_want_row_r;
+  backoff_t     [   WALK_SLOTS-1:0] slot_count_r;
+
+  // Poisoned-line slots
+  logic         [ POISON_SLOTS-1:0] poison_owned;
+  logic         [ POISON_SLOTS-1:0] poison_ready;
+  walk_op_t     [ POISON_SLOTS-1:0] poison_op;
+  poison_idx_t                      poison_issue_slot;
+  logic         [   WALK_SLOTS-1:0] walk_owned;
+  logic                             walk_result;
 
   // Issue and results
   logic         [   WALK_HOLDS-1:0] slot_ready;
   logic         [  WALK_HOLD_W-1:0] grant_index;
   logic                             grant_any;
+  logic                             grant_poison;
   logic                             issue;
   logic                             wop_valid_r;
   walk_op_t                         wop_r;
   walk_op_t                         wop_nxt;
-  logic         [   WALK_HOLDS-1:0] result_hit;
+  logic         [   WALK_SLOTS-1:0] result_hit;
+
+  // Register the results, which the slice decides late in P3, and the lines entering the
+  // write-back buffer with them, which keeps the two in order
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wres_valid_r    <= 1'b0;
+      wb_push_valid_r <= 1'b0;
+    end else begin
+      wres_valid_r    <= i_wres_valid;
+      wb_push_valid_r <= i_wb_push_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wres_r         <= i_wres;
+    wb_push_addr_r <= i_wb_push_addr;
+  end
 
   // Decode the bounds of a new command
   assign range_all = !range_empty_r && (range_span_r >= LINE_ADDR_W'(NUM_SETS - 1));
@@ -141,9 +195,8 @@ module pt_set_walker
           MSCOPE_SETWAY: begin
             start_way_lo = {1'b0, cmd_r.way};
             start_way_hi = cmd_r.way;
-            start_count = SET_COUNT_W'(1);
-            start_skip   = (cmd_r.slice != OWN_SLICE) ||
-                ({1'b0, cmd_r.way} < cmd_r.car_ways);
+            start_count  = SET_COUNT_W'(1);
+            start_skip   = (cmd_r.slice != OWN_SLICE) || ({1'b0, cmd_r.way} < cmd_r.car_ways);
           end
           default: ;
         endcase
@@ -177,9 +230,15 @@ module pt_set_walker
 
   always_comb begin
     cand_conflict = 1'b0;
-    for (int i = 0; i < WALK_HOLDS; i++) begin
+    for (int i = 0; i < WALK_SLOTS; i++) begin
       slot_free[i] = slot_state_r[i] == SLOT_IDLE;
       if (!slot_free[i] && slot_set_r[i] == cand_set && slot_way_r[i] == cand_way) begin
+        cand_conflict = 1'b1;
+      end
+    end
+    for (int i = 0; i < POISON_SLOTS; i++) begin
+      if (poison_owned[i] && o_hold_set[WALK_SLOTS+i] == cand_set &&
+          o_hold_way[WALK_SLOTS+i] == cand_way) begin
         cand_conflict = 1'b1;
       end
     end
@@ -188,7 +247,7 @@ module pt_set_walker
   assign slots_idle = &slot_free;
 
   pt_find_first #(
-    .N(WALK_HOLDS)
+    .N(WALK_SLOTS)
   ) u_free (
     .i_bits (slot_free),
     .o_index(free_index),
@@ -240,31 +299,33 @@ module pt_set_walker
       end
 
       if (row_push) begin
-        last_row_set_r   <= slot_set_r[i_wres.hold];
+        last_row_set_r   <= slot_set_r[wres_r.hold[SLOT_W-1:0]];
         last_row_valid_r <= 1'b1;
       end
     end
   end
 
   // Keep the SCT row of each covered set of a range, once per set
+  assign walk_result = wres_valid_r && (wres_r.hold < WALK_HOLD_W'(WALK_SLOTS));
+
   always_comb begin
     row_push = 1'b0;
-    if (i_wres_valid && i_wres.kind == WRES_DONE && slot_want_row_r[i_wres.hold] &&
-        slot_state_r[i_wres.hold] == SLOT_INSPECT_WAIT) begin
-      row_push = !last_row_valid_r || (last_row_set_r != slot_set_r[i_wres.hold]);
-      row_push = row_push && (i_wres.sct[0].valid || i_wres.sct[1].valid ||
-          i_wres.sct[2].valid || i_wres.sct[3].valid);
+    if (walk_result && wres_r.kind == WRES_DONE && slot_want_row_r[wres_r.hold[SLOT_W-1:0]] &&
+        slot_state_r[wres_r.hold[SLOT_W-1:0]] == SLOT_INSPECT_WAIT) begin
+      row_push = !last_row_valid_r || (last_row_set_r != slot_set_r[wres_r.hold[SLOT_W-1:0]]);
+      row_push = row_push && (wres_r.sct[0].valid || wres_r.sct[1].valid ||
+          wres_r.sct[2].valid || wres_r.sct[3].valid);
     end
   end
 
   pt_fifo #(
     .WIDTH($bits(sct_row_t)),
-    .DEPTH(WALK_HOLDS)
+    .DEPTH(WALK_SLOTS)
   ) u_rows (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_push (row_push),
-    .i_data (i_wres.sct),
+    .i_data (wres_r.sct),
     .i_pop  (row_pop),
     .o_data (row_head),
     .o_valid(row_valid),
@@ -280,6 +341,9 @@ module pt_set_walker
       range_span_r  <= '0;
       range_empty_r <= 1'b0;
       window_last_r <= '0;
+      span_lo_r     <= '0;
+      window_size_r <= '0;
+      window_lo_r   <= '0;
       way_lo_r      <= '0;
       way_hi_r      <= '0;
       range_lo_r    <= '0;
@@ -304,12 +368,17 @@ module pt_set_walker
           end
         end
 
-        // Decode the bounds over the settle cycles, so no adder follows the command input
+        // Decode the bounds over the settle cycles, so no adder follows the command input. The
+        // wide sums are split into halves a cycle apart, the carry registered between them.
         WALK_SETTLE_IN: begin
           settle_r <= settle_r - 1'b1;
-          range_span_r <= cmd_r.last - cmd_r.start;
-          range_empty_r <= cmd_r.last < cmd_r.start;
-          window_last_r <= cmd_r.car_base + car_lines(cmd_r.car_ways, cmd_r.slices_log2) - 1'b1;
+          span_lo_r <= {1'b0, cmd_r.last[SPLIT_LO_W-1:0]} - {1'b0, cmd_r.start[SPLIT_LO_W-1:0]};
+          range_span_r <= {span_hi[SPLIT_HI_W-1:0], span_lo_r[SPLIT_LO_W-1:0]};
+          range_empty_r <= span_hi[SPLIT_HI_W];
+          window_size_r <= car_lines(cmd_r.car_ways, cmd_r.slices_log2) - 1'b1;
+          window_lo_r <= {1'b0, cmd_r.car_base[SPLIT_LO_W-1:0]} +
+              {1'b0, window_size_r[SPLIT_LO_W-1:0]};
+          window_last_r <= {window_hi, window_lo_r[SPLIT_LO_W-1:0]};
           way_lo_r <= start_way_lo[WAY_W-1:0];
           way_hi_r <= start_way_hi;
           range_lo_r <= (cmd_r.kind == WCMD_CAR_ENTER) ? cmd_r.car_base : cmd_r.start;
@@ -361,11 +430,17 @@ module pt_set_walker
     end
   end
 
+  // Upper halves of the split sums
+  assign span_hi = {1'b0, cmd_r.last[LINE_ADDR_W-1:SPLIT_LO_W]} -
+      {1'b0, cmd_r.start[LINE_ADDR_W-1:SPLIT_LO_W]} - (SPLIT_HI_W + 1)'(span_lo_r[SPLIT_LO_W]);
+  assign window_hi = cmd_r.car_base[LINE_ADDR_W-1:SPLIT_LO_W] +
+      window_size_r[LINE_ADDR_W-1:SPLIT_LO_W] + SPLIT_HI_W'(window_lo_r[SPLIT_LO_W]);
+
   assign o_busy = phase_r != WALK_IDLE;
   assign o_done = phase_r == WALK_DONE;
 
   // Way slots
-  for (genvar i = 0; i < WALK_HOLDS; i++) begin : g_slot
+  for (genvar i = 0; i < WALK_SLOTS; i++) begin : g_slot
     line_addr_t line;
     logic       in_range;
     logic       locked;
@@ -377,9 +452,7 @@ module pt_set_walker
     line_addr_t preset_addr;
 
     // Decide from the inspected entry
-    assign line = entry_line(
-        slot_tag_r[i], slot_set_r[i], slot_entry_r[i].retained, slot_entry_r[i].src_set
-    );
+    assign line = slot_line_r[i];
     assign in_range = (line >= range_lo_r) && (line <= range_hi_r);
     assign locked = {1'b0, slot_way_r[i]} < cmd_r.car_ways;
     assign preset_addr = car_line(
@@ -418,7 +491,7 @@ module pt_set_walker
       endcase
     end
 
-    assign result_hit[i] = i_wres_valid && (i_wres.hold == WALK_HOLD_W'(i));
+    assign result_hit[i] = walk_result && (wres_r.hold == WALK_HOLD_W'(i));
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -426,7 +499,7 @@ module pt_set_walker
         slot_set_r[i]         <= '0;
         slot_way_r[i]         <= '0;
         slot_entry_r[i]       <= '0;
-        slot_tag_r[i]         <= '0;
+        slot_line_r[i]        <= '0;
         slot_dirty_r[i]       <= 1'b0;
         slot_op_r[i]          <= WOP_INSPECT;
         slot_writeback_r[i]   <= 1'b0;
@@ -438,7 +511,7 @@ module pt_set_walker
       end else begin
         unique case (slot_state_r[i])
           SLOT_IDLE: begin
-            if (alloc && free_index == WALK_HOLD_W'(i)) begin
+            if (alloc && free_index == SLOT_W'(i)) begin
               slot_state_r[i]    <= SLOT_HOLD;
               slot_set_r[i]      <= cand_set;
               slot_way_r[i]      <= cand_way;
@@ -446,7 +519,11 @@ module pt_set_walker
             end
           end
 
-          SLOT_HOLD: slot_state_r[i] <= SLOT_INSPECT;
+          // Find the window line of the way early, to keep its hash off the decision
+          SLOT_HOLD: begin
+            slot_state_r[i]       <= SLOT_INSPECT;
+            slot_preset_addr_r[i] <= preset_addr;
+          end
 
           SLOT_INSPECT: begin
             if (issue && grant_index == WALK_HOLD_W'(i)) begin
@@ -456,11 +533,13 @@ module pt_set_walker
 
           SLOT_INSPECT_WAIT: begin
             if (result_hit[i]) begin
-              if (i_wres.kind == WRES_DONE) begin
-                slot_state_r[i]    <= SLOT_DECIDE;
-                slot_entry_r[i]    <= i_wres.entry;
-                slot_tag_r[i]      <= i_wres.tag;
-                slot_dirty_r[i]    <= i_wres.dirty;
+              if (wres_r.kind == WRES_DONE) begin
+                slot_state_r[i] <= SLOT_DECIDE;
+                slot_entry_r[i] <= wres_r.entry;
+                slot_line_r[i] <= entry_line(
+                    wres_r.tag, slot_set_r[i], wres_r.entry.retained, wres_r.entry.src_set
+                );
+                slot_dirty_r[i] <= wres_r.dirty;
                 slot_want_row_r[i] <= 1'b0;
               end else begin
                 slot_state_r[i] <= SLOT_BACKOFF;
@@ -470,8 +549,7 @@ module pt_set_walker
           end
 
           SLOT_DECIDE: begin
-            slot_writeback_r[i]   <= act_writeback;
-            slot_preset_addr_r[i] <= preset_addr;
+            slot_writeback_r[i] <= act_writeback;
             if (act) begin
               slot_state_r[i]  <= SLOT_ACT_HOLD;
               slot_op_r[i]     <= act_op;
@@ -480,7 +558,7 @@ module pt_set_walker
             end else if (preset) begin
               slot_state_r[i]  <= SLOT_ACT_HOLD;
               slot_op_r[i]     <= WOP_PRESET;
-              slot_addr_r[i]   <= preset_addr;
+              slot_addr_r[i]   <= slot_preset_addr_r[i];
               slot_preset_r[i] <= 1'b0;
             end else begin
               slot_state_r[i] <= SLOT_IDLE;
@@ -495,9 +573,13 @@ module pt_set_walker
             end
           end
 
+          // An invalidated line that was read out stays held until the write-back buffer
+          // shows it, because until then no other compare of the hazard CAM sees it
           SLOT_ACT_WAIT: begin
             if (result_hit[i]) begin
-              if (i_wres.kind == WRES_DONE) begin
+              if (wres_r.kind == WRES_DONE && wres_r.readout && slot_op_r[i] == WOP_INVAL) begin
+                slot_state_r[i] <= SLOT_WB_WAIT;
+              end else if (wres_r.kind == WRES_DONE) begin
                 if (slot_preset_r[i]) begin
                   slot_state_r[i]  <= SLOT_ACT_HOLD;
                   slot_op_r[i]     <= WOP_PRESET;
@@ -506,7 +588,7 @@ module pt_set_walker
                 end else begin
                   slot_state_r[i] <= SLOT_IDLE;
                 end
-              end else if (i_wres.kind == WRES_BUSY && slot_op_r[i] != WOP_PRESET) begin
+              end else if (wres_r.kind == WRES_BUSY && slot_op_r[i] != WOP_PRESET) begin
                 // The line has a miss in flight: let it finish, then look at the way again.
                 slot_state_r[i]  <= SLOT_BACKOFF;
                 slot_preset_r[i] <= 1'b0;
@@ -514,6 +596,19 @@ module pt_set_walker
               end else begin
                 slot_state_r[i] <= SLOT_ACT_BACKOFF;
                 slot_count_r[i] <= WALK_BACKOFF_W'(WALK_BACKOFF - 1);
+              end
+            end
+          end
+
+          SLOT_WB_WAIT: begin
+            if (wb_push_valid_r && wb_push_addr_r == slot_addr_r[i]) begin
+              if (slot_preset_r[i]) begin
+                slot_state_r[i]  <= SLOT_ACT_HOLD;
+                slot_op_r[i]     <= WOP_PRESET;
+                slot_addr_r[i]   <= slot_preset_addr_r[i];
+                slot_preset_r[i] <= 1'b0;
+              end else begin
+                slot_state_r[i] <= SLOT_IDLE;
               end
             end
           end
@@ -538,15 +633,48 @@ module pt_set_walker
     end
 
     // Drive the hold
+    assign walk_owned[i] = !slot_free[i];
     assign slot_ready[i] = (slot_state_r[i] == SLOT_INSPECT) || (slot_state_r[i] == SLOT_ACT);
     assign o_hold_valid[i] = (slot_state_r[i] != SLOT_IDLE) && (slot_state_r[i] != SLOT_BACKOFF);
     assign o_hold_set[i] = slot_set_r[i];
     assign o_hold_way[i] = slot_way_r[i];
     assign o_hold_addr_valid[i] = (slot_state_r[i] == SLOT_ACT_HOLD) ||
         (slot_state_r[i] == SLOT_ACT) || (slot_state_r[i] == SLOT_ACT_WAIT) ||
-        (slot_state_r[i] == SLOT_ACT_BACKOFF);
+        (slot_state_r[i] == SLOT_ACT_BACKOFF) || (slot_state_r[i] == SLOT_WB_WAIT);
     assign o_hold_addr[i] = slot_addr_r[i];
   end
+
+  // Poisoned-line slots
+  pt_walk_poison u_poison (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_read_grant     (i_read_grant),
+    .i_read_release   (i_read_release),
+    .i_read_done      (i_read_done),
+    .i_poison_valid   (i_poison_valid),
+    .i_poison         (i_poison),
+    .o_read_hold      (o_read_hold),
+    .i_wb_push_valid  (wb_push_valid_r),
+    .i_wb_push_addr   (wb_push_addr_r),
+    .i_walk_owned     (walk_owned),
+    .i_walk_set       (slot_set_r),
+    .i_walk_way       (slot_way_r),
+    .o_owned          (poison_owned),
+    .o_hold_valid     (o_hold_valid[WALK_HOLDS-1:WALK_SLOTS]),
+    .o_hold_set       (o_hold_set[WALK_HOLDS-1:WALK_SLOTS]),
+    .o_hold_way       (o_hold_way[WALK_HOLDS-1:WALK_SLOTS]),
+    .o_hold_addr_valid(o_hold_addr_valid[WALK_HOLDS-1:WALK_SLOTS]),
+    .o_hold_addr      (o_hold_addr[WALK_HOLDS-1:WALK_SLOTS]),
+    .o_ready          (poison_ready),
+    .o_op             (poison_op),
+    .i_issue          (issue && grant_poison),
+    .i_issue_slot     (poison_issue_slot),
+    .i_wres_valid     (wres_valid_r && !walk_result),
+    .i_wres           (wres_r),
+    .o_idle           (o_poison_idle)
+  );
+
+  assign slot_ready[WALK_HOLDS-1:WALK_SLOTS] = poison_ready;
 
   // Pick the slot whose operation goes out next
   pt_find_first #(
@@ -557,21 +685,30 @@ module pt_set_walker
     .o_any  (grant_any)
   );
 
-  assign issue = grant_any && (!wop_valid_r || i_wop_ready);
+  assign issue             = grant_any && (!wop_valid_r || i_wop_ready);
+
+  assign grant_poison      = grant_index >= WALK_HOLD_W'(WALK_SLOTS);
+  assign poison_issue_slot = POISON_IDX_W'(grant_index - WALK_HOLD_W'(WALK_SLOTS));
 
   always_comb begin
+    logic [SLOT_W-1:0] slot;
+    slot         = grant_index[SLOT_W-1:0];
     wop_nxt      = '0;
     wop_nxt.hold = grant_index;
-    wop_nxt.set  = slot_set_r[grant_index];
-    wop_nxt.way  = slot_way_r[grant_index];
+    wop_nxt.set  = slot_set_r[slot];
+    wop_nxt.way  = slot_way_r[slot];
     wop_nxt.part = cmd_r.car_part;
-    if (slot_state_r[grant_index] == SLOT_INSPECT) begin
+    if (grant_poison) begin
+      for (int k = 0; k < POISON_SLOTS; k++) begin
+        if (poison_issue_slot == POISON_IDX_W'(k)) wop_nxt = poison_op[k];
+      end
+    end else if (slot_state_r[slot] == SLOT_INSPECT) begin
       wop_nxt.kind = WOP_INSPECT;
     end else begin
-      wop_nxt.kind      = slot_op_r[grant_index];
-      wop_nxt.writeback = slot_writeback_r[grant_index];
-      wop_nxt.entry     = slot_entry_r[grant_index];
-      wop_nxt.addr      = slot_addr_r[grant_index];
+      wop_nxt.kind      = slot_op_r[slot];
+      wop_nxt.writeback = slot_writeback_r[slot];
+      wop_nxt.entry     = slot_entry_r[slot];
+      wop_nxt.addr      = slot_addr_r[slot];
     end
   end
 
@@ -613,15 +750,33 @@ module pt_set_walker
 
   a_result_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wres_valid |-> slot_state_r[i_wres.hold] == SLOT_INSPECT_WAIT ||
-      slot_state_r[i_wres.hold] == SLOT_ACT_WAIT);
+      walk_result |-> slot_state_r[wres_r.hold[SLOT_W-1:0]] == SLOT_INSPECT_WAIT ||
+      slot_state_r[wres_r.hold[SLOT_W-1:0]] == SLOT_ACT_WAIT);
+
+  // A line read out by an invalidation reaches the write-back buffer soon, which holds a
+  // credit for it from P0. The wait is counted, because the simulator of the top-level suite
+  // does not check a ##[0:N] delay.
+  localparam int unsigned WB_WAIT_MAX = 64;
+
+  for (genvar i = 0; i < WALK_SLOTS; i++) begin : g_wb_wait
+    logic [6:0] wait_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || slot_state_r[i] != SLOT_WB_WAIT) wait_r <= '0;
+      else wait_r <= wait_r + 1'b1;
+    end
+
+    a_wb_wait_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r <= 7'(WB_WAIT_MAX));
+  end
 
   a_row_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) row_push |-> !row_full);
 
   a_walk_quiet_outside_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      phase_r != WALK_RUN |-> slots_idle && !o_wop_valid);
+      phase_r != WALK_RUN |-> slots_idle &&
+      !(o_wop_valid && o_wop.hold < WALK_HOLD_W'(WALK_SLOTS)));
 
   for (genvar i = 0; i < WALK_HOLDS; i++) begin : g_unique_hold
     for (genvar j = i + 1; j < WALK_HOLDS; j++) begin : g_other

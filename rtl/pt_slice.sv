@@ -42,6 +42,8 @@ module pt_slice
   input  walk_op_t                    i_wop,
   output logic                        o_wres_valid,
   output walk_res_t                   o_wres,
+  output logic                        o_wb_push_valid,
+  output line_addr_t                  o_wb_push_addr,
   input  logic       [WALK_HOLDS-1:0] i_hold_valid,
   input  set_t       [WALK_HOLDS-1:0] i_hold_set,
   input  way_t       [WALK_HOLDS-1:0] i_hold_way,
@@ -56,10 +58,20 @@ module pt_slice
   // Errors, error injection and counter events
   output logic       [SLICE_ERR_SRC-1:0] o_err_valid,
   output err_rep_t   [SLICE_ERR_SRC-1:0] o_err,
-  output logic       [              2:0] o_corrected,
+  output logic       [  CORRECTED_W-1:0] o_corrected,
   input  inj_t                           i_inj,
   output logic                           o_inj_done,
   output slice_evt_t                     o_evt,
+
+  // Reads for requesters, from their grant to their data, and lines they found poisoned.
+  // Grants and releases are reported a cycle late. While i_read_hold is set no such read is
+  // granted.
+  output logic        o_read_grant,
+  output logic        o_read_release,
+  output logic        o_read_done,
+  output logic        o_poison_valid,
+  output poison_rep_t o_poison,
+  input  logic        i_read_hold,
 
   // Status
   output logic o_init_done,
@@ -229,6 +241,7 @@ module pt_slice
   logic                          dres_valid;
   dres_t                         dres;
   logic                          return_room;
+  logic                          return_credit;
   logic                          return_empty;
   logic                          wack_room;
   logic                          wack_empty;
@@ -238,8 +251,8 @@ module pt_slice
   logic                          idle_r;
 
   // Errors and injection
-  logic                          data_err_valid;
-  err_rep_t                      data_err;
+  logic       [             1:0] data_err_valid;
+  err_rep_t   [             1:0] data_err;
   logic                          data_inj_done;
   logic                          tag_inj_done;
   logic                          tag_err_valid;
@@ -249,6 +262,7 @@ module pt_slice
   inj_t                          data_inj;
   logic                          fwd_valid;
   mshr_fwd_t                     fwd;
+  walk_res_t                     ctrl_wres;
 
   pt_slice_arb u_arb (
     .i_clk            (i_clk),
@@ -282,7 +296,7 @@ module pt_slice
     .i_req            (i_req),
     .i_replay_count   (replay_count),
     .i_new_in_flight  (new_in_flight),
-    .i_return_room    (return_room),
+    .i_return_room    (return_credit),
     .i_wack_room      (wack_room),
     .i_wbb_hold_credit(wbb_hold_credit),
     .i_p1_valid       (p1_valid),
@@ -461,7 +475,7 @@ module pt_slice
     .o_replay_done     (replay_done),
     .o_replay_idx      (replay_idx),
     .o_wres_valid      (o_wres_valid),
-    .o_wres            (o_wres),
+    .o_wres            (ctrl_wres),
     .o_evt             (o_evt),
     .o_empty           (o_empty)
   );
@@ -614,10 +628,28 @@ module pt_slice
     .o_dres      (dres),
     .i_inj       (data_inj),
     .o_inj_done  (data_inj_done),
-    .o_err_valid (data_err_valid),
-    .o_err       (data_err),
-    .o_corrected (o_corrected)
+    .o_err_valid   (data_err_valid),
+    .o_err         (data_err),
+    .o_corrected   (o_corrected),
+    .o_read_done   (o_read_done),
+    .o_poison_valid(o_poison_valid),
+    .o_poison      (o_poison)
   );
+
+  // Hold reads for requesters while the walker has no room for the invalidation that each
+  // of them may need, by showing the arbiter no return-queue room
+  assign return_credit = return_room && !i_read_hold;
+
+  // Register the grants and releases, which come late in their cycles
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_read_grant   <= 1'b0;
+      o_read_release <= 1'b0;
+    end else begin
+      o_read_grant   <= return_reserve;
+      o_read_release <= return_release;
+    end
+  end
 
   // Route an armed injection to the data array or the tag array
   always_comb begin
@@ -714,18 +746,29 @@ module pt_slice
   assign o_idle      = idle_r;
   assign o_init_done = init_done;
 
+  // Tell the walker which of its operations read a line out, and when each line enters the
+  // write-back buffer, where the hazard compare sees it from the next cycle
+  always_comb begin
+    o_wres         = ctrl_wres;
+    o_wres.readout = victim_read || victim_read_held;
+  end
+
+  assign o_wb_push_valid = wbb_push_valid && wbb_push_ready;
+  assign o_wb_push_addr  = wbb_push.addr;
+
   // Walker drain tracking
   assign o_retq_empty = retq_empty;
   assign o_wbb_count  = (WBB_W + 1)'(NUM_WBB) - wbb_free_count;
   assign o_wbb_pop    = o_wb_valid && i_wb_ready;
 
-  // Error reports: data words, tags, fills
+  // Error reports: data words of the older and the younger half, tags, fills
   always_comb begin
     o_err_valid    = {fill_err_valid, tag_err_valid, data_err_valid};
-    o_err[0]       = data_err;
-    o_err[1]       = tag_err;
-    o_err[1].slice = slice_t'(SLICE_ID);
-    o_err[2]       = fill_err;
+    o_err[0]       = data_err[0];
+    o_err[1]       = data_err[1];
+    o_err[2]       = tag_err;
+    o_err[2].slice = slice_t'(SLICE_ID);
+    o_err[3]       = fill_err;
   end
 
   assign o_inj_done = data_inj_done || tag_inj_done;

@@ -44,8 +44,9 @@ module pt_walker_tb;
   } pend_op_t;
 
   typedef struct {
-    int     id;
-    longint due;
+    int         id;
+    longint     due;
+    line_addr_t addr;
   } wbb_push_t;
 
   // Settings (plusargs)
@@ -132,9 +133,44 @@ module pt_walker_tb;
       .i_mshr_free      (mshr_free[s]),
       .i_retq_empty     (retq_empty[s]),
       .i_wbb_count      (wbb_count[s]),
-      .i_wbb_pop        (wbb_pop[s])
+      .i_wbb_pop        (wbb_pop[s]),
+      .i_wb_push_valid  (wb_push_valid[s]),
+      .i_wb_push_addr   (wb_push_addr[s]),
+      .i_read_grant     (rd_grant[s]),
+      .i_read_release   (rd_release[s]),
+      .i_read_done      (rd_done[s]),
+      .i_poison_valid   (psn_valid[s]),
+      .i_poison         (psn[s]),
+      .o_read_hold      (rd_hold[s]),
+      .o_poison_idle    (psn_idle[s])
     );
   end
+
+  // Reads of the stand-in slices and the poisoned lines they report
+  typedef struct {
+    bit     at_p3;
+    longint due;
+  } tb_read_t;
+
+  logic        [MAX_SLICES-1:0] wb_push_valid;
+  line_addr_t  [MAX_SLICES-1:0] wb_push_addr;
+  int                           wb_unseen       [  MAX_SLICES] [line_addr_t];
+  logic        [MAX_SLICES-1:0] rd_grant;
+  logic        [MAX_SLICES-1:0] rd_release;
+  logic        [MAX_SLICES-1:0] rd_done;
+  logic        [MAX_SLICES-1:0] rd_hold;
+  logic        [MAX_SLICES-1:0] psn_valid;
+  poison_rep_t [MAX_SLICES-1:0] psn;
+  logic        [MAX_SLICES-1:0] psn_idle;
+  bit                           psn_grants;
+  tb_read_t                     rd_q            [  MAX_SLICES] [$];
+  longint                       next_grant      [  MAX_SLICES];
+  bit                           psn_expect      [  MAX_SLICES] [   NUM_SETS] [NUM_WAYS];
+  line_t                        psn_prior       [  MAX_SLICES] [   NUM_SETS] [NUM_WAYS];
+  bit                           psn_reported    [  MAX_SLICES] [line_addr_t];
+  int                           psn_reports;
+  int                           psn_invals;
+  int                           rd_holds;
 
   // Slice images
   line_t                       img             [  MAX_SLICES] [   NUM_SETS] [NUM_WAYS];
@@ -146,7 +182,8 @@ module pt_walker_tb;
   // Stand-in pipelines
   pend_op_t                    pend            [  MAX_SLICES] [          $];
   longint                      last_due        [  MAX_SLICES];
-  bit                          outstanding     [  MAX_SLICES] [ WALK_HOLDS];
+  int                          outstanding     [  MAX_SLICES] [ WALK_HOLDS];
+  int                          guards_due      [  MAX_SLICES] [ WALK_HOLDS];
   logic       [WALK_HOLDS-1:0] prev_hold_valid [  MAX_SLICES];
   set_t                        prev_hold_set   [  MAX_SLICES] [ WALK_HOLDS];
   way_t                        prev_hold_way   [  MAX_SLICES] [ WALK_HOLDS];
@@ -571,12 +608,72 @@ module pt_walker_tb;
     if (!ok) error($sformatf("slice %0d: %s of %p outside the command", s, op.kind.name(), l));
   endfunction
 
-  function automatic void push_writeback(input int s, input line_addr_t addr);
+  // Debug views of the poisoned-line slots
+  function automatic int room_of(input int s);
+    unique case (s)
+      0: return int'(g_slice[0].u_walker.u_poison.room_r);
+      1: return int'(g_slice[1].u_walker.u_poison.room_r);
+      2: return int'(g_slice[2].u_walker.u_poison.room_r);
+      default: return int'(g_slice[3].u_walker.u_poison.room_r);
+    endcase
+  endfunction
+
+  function automatic string slots_of(input int s);
+    unique case (s)
+      0: return $sformatf("%p", g_slice[0].u_walker.u_poison.state_r);
+      1: return $sformatf("%p", g_slice[1].u_walker.u_poison.state_r);
+      2: return $sformatf("%p", g_slice[2].u_walker.u_poison.state_r);
+      default: return $sformatf("%p", g_slice[3].u_walker.u_poison.state_r);
+    endcase
+  endfunction
+
+  // Install an unrelated clean line over a way, as an MSHR would
+  function automatic void replace_line(input int s, input set_t set, input way_t way);
+    line_t l;
+    l = img[s][set][way];
+    if (l.valid && l.retained) begin
+      for (int k = 0; k < SCT_K; k++) begin
+        if (sct[s][l.src][k].valid && sct[s][l.src][k].dest == set) begin
+          sct[s][l.src][k].count--;
+          if (sct[s][l.src][k].count == 0) sct[s][l.src][k].valid = 1'b0;
+        end
+      end
+    end
+    img[s][set][way] = '{
+        valid: 1'b1,
+        retained: 1'b0,
+        src: '0,
+        part: part_t'($urandom),
+        tag: tag_t'(POOL_TAG + POOL_TAGS + way),
+        dirty: 1'b0
+    };
+    psn_prior[s][set][way]  = img[s][set][way];
+    psn_expect[s][set][way] = 1'b0;
+  endfunction
+
+  // A poisoned-line invalidation removes a reported line that is clean, with write-back
+  function automatic void check_poison(input int s, input walk_op_t op);
+    line_t l;
+    l = img[s][op.set][op.way];
+    if (op.kind != WOP_INVAL || !op.writeback || !l.valid || l.dirty ||
+        op.addr != line_of(l, op.set) || !psn_reported[s].exists(op.addr) ||
+        op.entry.retained != l.retained || (l.retained && op.entry.src_set != l.src)) begin
+      error($sformatf("slice %0d: poison %s of set %0d way %0d, which holds %p", s,
+                      op.kind.name(), op.set, op.way, l));
+    end
+    psn_invals++;
+  endfunction
+
+  function automatic void push_writeback(input int s, input line_addr_t addr, input bit removed);
     act_wb.push_back(addr);
     entry_created.push_back(cycle);
     entry_walker.push_back(1'b1);
     entry_b.push_back(1'b0);
-    wbb_pend[s].push_back('{id: entry_created.size() - 1, due: cycle + rand_range(1, 8)});
+    wbb_pend[s].push_back('{id: entry_created.size() - 1, due: cycle + rand_range(1, 8),
+                            addr: addr});
+    if (!removed) return;
+    if (wb_unseen[s].exists(addr)) wb_unseen[s][addr]++;
+    else wb_unseen[s][addr] = 1;
   endfunction
 
   // Answer one operation from the image
@@ -591,11 +688,22 @@ module pt_walker_tb;
     if (op.kind == WOP_INSPECT) begin
       inspects++;
       inspected[s][op.set] = 1'b1;
+      if (guards_due[s][op.hold] != 0) begin
+        guards_due[s][op.hold]--;
+        roll = 100;
+      end
       if (roll < busy_pct) begin
+        // For a poisoned line, a busy way is one reserved for an install, which replaces the
+        // line: put an unrelated line there
+        if (op.hold >= WALK_HOLD_W'(WALK_SLOTS)) replace_line(s, op.set, op.way);
         r.kind = WRES_BUSY;
         return r;
       end
       r.kind  = WRES_DONE;
+      if (op.hold >= WALK_HOLD_W'(WALK_SLOTS) && roll < 100 && l.valid && !l.dirty &&
+          op.addr == line_of(l, op.set)) begin
+        guards_due[s][op.hold] = 2;
+      end
       r.entry = '{valid: l.valid, retained: l.retained, src_set: l.src, part: l.part};
       r.tag   = l.tag;
       r.dirty = l.dirty;
@@ -618,16 +726,21 @@ module pt_walker_tb;
     end
     r.kind = WRES_DONE;
     walk_ops++;
-    check_action(s, op);
+    if (op.hold >= WALK_HOLD_W'(WALK_SLOTS)) check_poison(s, op);
+    else check_action(s, op);
     unique case (op.kind)
       WOP_CLEAN: begin
         if (l.valid && l.dirty) begin
-          push_writeback(s, line_of(l, op.set));
+          r.readout = 1'b1;
+          push_writeback(s, line_of(l, op.set), 1'b0);
           img[s][op.set][op.way].dirty = 1'b0;
         end
       end
       WOP_INVAL: begin
-        if (l.valid && op.writeback && l.dirty) push_writeback(s, line_of(l, op.set));
+        if (l.valid && op.writeback && l.dirty) begin
+          r.readout = 1'b1;
+          push_writeback(s, line_of(l, op.set), 1'b1);
+        end
         if (l.valid && l.retained) begin
           for (int k = 0; k < SCT_K; k++) begin
             if (sct[s][l.src][k].valid && sct[s][l.src][k].dest == op.set) begin
@@ -655,6 +768,29 @@ module pt_walker_tb;
     return r;
   endfunction
 
+  // Report a read that found a poisoned word: mostly a valid line, some dirty, some empty
+  // ways and some stale addresses
+  function automatic void report_poison(input int s);
+    set_t       set;
+    way_t       way;
+    line_t      l;
+    line_addr_t addr;
+    set = set_t'($urandom);
+    way = way_t'($urandom);
+    for (int i = 0; i < 20 && rand_range(0, 99) < 80; i++) begin
+      if (img[s][set][way].valid) break;
+      set = set_t'($urandom);
+      way = way_t'($urandom);
+    end
+    l    = img[s][set][way];
+    addr = (rand_range(0, 99) < 15) ? pool_line() : line_of(l, set);
+    if (l.valid && !l.dirty && addr == line_of(l, set)) psn_expect[s][set][way] = 1'b1;
+    psn_reported[s][addr] = 1'b1;
+    psn_valid[s] <= 1'b1;
+    psn[s]       <= '{set: set, way: way, addr: addr};
+    psn_reports++;
+  endfunction
+
   // Stand-in slices, drains and the memory port
   always @(posedge clk) begin
     cycle++;
@@ -669,10 +805,14 @@ module pt_walker_tb;
         pend[s].delete();
         wbb_q[s].delete();
         wbb_pend[s].delete();
+        wb_unseen[s].delete();
         last_due[s]   = 0;
         retq_due[s]   = 0;
         start_busy[s] = '0;
-        for (int h = 0; h < WALK_HOLDS; h++) outstanding[s][h] = 1'b0;
+        for (int h = 0; h < WALK_HOLDS; h++) begin
+          outstanding[s][h] = 0;
+          guards_due[s][h]  = 0;
+        end
       end
       for (int id = 0; id < entry_b.size(); id++) entry_b[id] = 1'b1;
       for (int t = 0; t < MEM_WR_SLOTS; t++) table_used[t] = 1'b0;
@@ -725,9 +865,9 @@ module pt_walker_tb;
           longint   due;
           op = wop[s];
           h  = op.hold;
-          if (!cur_active || s >= slices())
+          if (s >= slices() || (h < WALK_SLOTS && !cur_active))
             error($sformatf("slice %0d: operation outside a walk", s));
-          if (start_busy[s] != '0 || cycle <= retq_due[s]) begin
+          if (h < WALK_SLOTS && (start_busy[s] != '0 || cycle <= retq_due[s])) begin
             error($sformatf("slice %0d: operation before the start drain", s));
           end
           if (!prev_hold_valid[s][h] || prev_hold_set[s][h] != op.set ||
@@ -744,14 +884,17 @@ module pt_walker_tb;
               !hold_addr_valid[s][h])) begin
             error($sformatf("slice %0d: %s without the line's address held", s, op.kind.name()));
           end
-          if (outstanding[s][h]) error($sformatf("slice %0d: hold %0d has two operations", s, h));
-          if (!status.noretain) error("walk operation without noretain");
-          if (cur.kind != WCMD_MAINT || cur_live) begin
+          // A poisoned-line slot sends two guard inspections right before its invalidation
+          if (outstanding[s][h] != 0 && (h < WALK_SLOTS || outstanding[s][h] > 2)) begin
+            error($sformatf("slice %0d: hold %0d has too many operations", s, h));
+          end
+          if (h < WALK_SLOTS && !status.noretain) error("walk operation without noretain");
+          if (h < WALK_SLOTS && (cur.kind != WCMD_MAINT || cur_live)) begin
             if (status.lock_mask != lock_of(tb_car_ways)) error("lock mask during the walk");
           end
           if (cur.kind != WCMD_MAINT && status.car_live) error("CAR live during a CAR walk");
           if (cur.kind == WCMD_MAINT && status.car_live != cur_live) error("CAR live changed");
-          outstanding[s][h] = 1'b1;
+          outstanding[s][h]++;
           due               = cycle + rand_range(1, max_latency);
           if (due > last_due[s]) last_due[s] = due;
           pend[s].push_back('{op: op, due: last_due[s]});
@@ -763,11 +906,59 @@ module pt_walker_tb;
           pend_op_t p;
           p = pend[s].pop_front();
           if (!hold_valid[s][p.op.hold]) error($sformatf("slice %0d: hold dropped early", s));
-          outstanding[s][p.op.hold] = 1'b0;
+          outstanding[s][p.op.hold]--;
           wres_valid[s] <= 1'b1;
           wres[s]       <= answer(s, p.op);
         end
         wop_ready[s] <= rand_range(0, 99) < ready_pct;
+
+        // Reads: released at P3 or done with their data, a poisoned line reported with some
+        rd_grant[s]   <= 1'b0;
+        rd_release[s] <= 1'b0;
+        rd_done[s]    <= 1'b0;
+        psn_valid[s]  <= 1'b0;
+        for (int i = 0; i < rd_q[s].size(); i++) begin
+          if (rd_q[s][i].due == cycle && rd_q[s][i].at_p3) begin
+            rd_release[s] <= 1'b1;
+            rd_q[s].delete(i);
+            break;
+          end
+        end
+        for (int i = 0; i < rd_q[s].size(); i++) begin
+          if (rd_q[s][i].due == cycle && !rd_q[s][i].at_p3) begin
+            rd_done[s] <= 1'b1;
+            if (rand_range(0, 99) < 40) report_poison(s);
+            rd_q[s].delete(i);
+            break;
+          end
+        end
+        // The slice shows a grant a cycle late: one shown now was made in the last cycle under
+        // the hold of that cycle, and reads are at least two cycles apart. Its release follows
+        // 3 cycles later and its data 8.
+        if (psn_grants && s < slices() && cycle >= next_grant[s]) begin
+          if (rd_hold[s]) begin
+            rd_holds++;
+          end else if (rand_range(0, 99) < 70) begin
+            bit rel;
+            rel = rand_range(0, 99) < 30;
+            rd_grant[s] <= 1'b1;
+            rd_q[s].push_back('{at_p3: rel, due: cycle + (rel ? 3 : 8)});
+            next_grant[s] = cycle + 2;
+          end
+        end
+
+        // A line read out by an invalidation stays held until it is in the write-back buffer
+        for (int h = 0; h < WALK_HOLDS; h++) begin
+          bit still;
+          still = 1'b0;
+          for (int g = 0; g < WALK_HOLDS; g++) begin
+            still |= hold_addr_valid[s][g] && hold_addr[s][g] == prev_addr[s][h];
+          end
+          if (prev_addr_valid[s][h] && !still && wb_unseen[s].exists(prev_addr[s][h])) begin
+            error($sformatf("slice %0d: hold of %h dropped before its write-back entered the buffer",
+                            s, prev_addr[s][h]));
+          end
+        end
 
         // Save the holds for the next cycle's checks
         prev_hold_valid[s] = hold_valid[s];
@@ -778,9 +969,18 @@ module pt_walker_tb;
           prev_addr[s][h]     = hold_addr[s][h];
         end
 
-        // Write-back buffer
-        while (wbb_pend[s].size() != 0 && wbb_pend[s][0].due <= cycle) begin
-          wbb_q[s].push_back(wbb_pend[s].pop_front().id);
+        // Write-back buffer: one line enters a cycle, and the walker is told its address
+        wb_push_valid[s] <= 1'b0;
+        if (wbb_pend[s].size() != 0 && wbb_pend[s][0].due <= cycle) begin
+          wbb_push_t p;
+          p = wbb_pend[s].pop_front();
+          wbb_q[s].push_back(p.id);
+          wb_push_valid[s] <= 1'b1;
+          wb_push_addr[s]  <= p.addr;
+          if (wb_unseen[s].exists(p.addr)) begin
+            wb_unseen[s][p.addr]--;
+            if (wb_unseen[s][p.addr] == 0) wb_unseen[s].delete(p.addr);
+          end
         end
         wbb_count[s] <= (WBB_W + 1)'(wbb_q[s].size());
         wbb_pop[s]   <= 1'b0;
@@ -925,7 +1125,7 @@ module pt_walker_tb;
         entry_created.push_back(cycle);
         entry_walker.push_back(1'b0);
         entry_b.push_back(1'b0);
-        wbb_pend[s].push_back('{id: entry_created.size() - 1, due: cycle});
+        wbb_pend[s].push_back('{id: entry_created.size() - 1, due: cycle, addr: '1});
       end
     end
     seed_request = 1'b1;
@@ -1085,6 +1285,63 @@ module pt_walker_tb;
     wait_dones(target);
   endtask
 
+  // Reads with poisoned lines on a fresh image: every clean reported line is invalidated,
+  // and nothing else changes
+  task automatic run_poison();
+    longint limit;
+    int     quiet;
+    int     mismatches;
+    fresh_image(0);
+    psn_prior = img;
+    for (int s = 0; s < MAX_SLICES; s++) begin
+      psn_reported[s].delete();
+      next_grant[s] = 0;
+      for (int set = 0; set < NUM_SETS; set++) begin
+        for (int w = 0; w < NUM_WAYS; w++) psn_expect[s][set][w] = 1'b0;
+      end
+    end
+    psn_reports = 0;
+    psn_invals  = 0;
+    rd_holds    = 0;
+    $display("[%0d] poisoned-line reads", cycle);
+    psn_grants = 1'b1;
+    repeat (3000) @(posedge clk);
+    psn_grants = 1'b0;
+    // Wait until the reads, the reports on their way and the slots are all done
+    limit = cycle + CMD_LIMIT;
+    quiet = 0;
+    while (cycle < limit && quiet < 4) begin
+      bit busy;
+      busy = psn_idle != '1 || psn_valid != '0;
+      for (int s = 0; s < MAX_SLICES; s++) busy |= rd_q[s].size() != 0 || pend[s].size() != 0;
+      quiet = busy ? 0 : quiet + 1;
+      @(posedge clk);
+    end
+    repeat (4) @(posedge clk);
+    if (psn_idle != '1) begin
+      error("poisoned-line slots still busy");
+      for (int s = 0; s < MAX_SLICES; s++) begin
+        $display("slice %0d: room %0d, slots %p", s, room_of(s), slots_of(s));
+      end
+    end
+    mismatches = 0;
+    for (int s = 0; s < MAX_SLICES; s++) begin
+      for (int set = 0; set < NUM_SETS; set++) begin
+        for (int w = 0; w < NUM_WAYS; w++) begin
+          line_t e;
+          e = psn_expect[s][set][w] ? '0 : psn_prior[s][set][w];
+          if (e != img[s][set][w] && mismatches++ < 5) begin
+            error($sformatf("slice %0d set %0d way %0d: expected %p, holds %p", s, set, w, e,
+                            img[s][set][w]));
+          end
+        end
+      end
+    end
+    check_sct();
+    $display("[%0d] poisoned-line reads done: %0d reports, %0d invalidations, %0d held cycles",
+             cycle, psn_reports, psn_invals, rd_holds);
+  endtask
+
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
@@ -1133,6 +1390,14 @@ module pt_walker_tb;
     wbb_pop      = '0;
     wr_busy      = '0;
     wr_free      = '0;
+    rd_grant     = '0;
+    wb_push_valid = '0;
+    wb_push_addr  = '0;
+    rd_release   = '0;
+    rd_done      = '0;
+    psn_valid    = '0;
+    psn          = '0;
+    psn_grants   = 1'b0;
     rst_n        = 1'b0;
 
     check_car_lines();
@@ -1156,6 +1421,8 @@ module pt_walker_tb;
     car_exit(car_exit_e'(exit_mode));
     fresh_image(0);
     run_maint(random_maint());
+
+    run_poison();
 
     repeat (20) @(posedge clk);
     if (errors == 0) $display("PASS seed %0d", seed);

@@ -37,8 +37,8 @@ These work and are tested at the top level:
 - Stash classification on the three radio ports: header lines allocate in the window's partition, payload lines bypass on a miss.
 - Cache-as-RAM with 1 to 16 locked ways per slice, entry that removes and presets the window, SLVERR outside the window before memory-ready, and keep, flush and discard exits under traffic.
 - Maintenance: clean, invalidate and clean-and-invalidate by address range, partition, set/way or all, under traffic, with the done guarantee of the specification and the maintenance-done interrupt.
-- Eight data banks per slice with (72,64) SECDED, read-modify-write for partial writes and poison kept through retention and write-back. Tags carry parity and a SECDED code over their meta fields.
-- Error log (first error, overflow, saturating counts), error injection into data rows and tag entries, memory read and write errors, and the error interrupt.
+- Eight data banks per slice with (72,64) SECDED, read-modify-write for partial writes and poison kept through retention and write-back. A clean line in which a read finds an uncorrectable word is invalidated, and a later read fetches it from DRAM. Tags carry parity and a SECDED code over their meta fields.
+- Error log (first error, overflow, saturating counts, no report lost however many arrive together), error injection into data rows and tag entries, memory read and write errors, and the error interrupt.
 - 8-entry write-back buffer per slice and a 256-bit AXI4 manager with 128 reads outstanding and read-after-write and write-after-write ordering per line.
 - APB4 register file with the full address map and PSLVERR rules, and a register header for software (`sw/pt_llc_regs.h`).
 - Memory-ready handling: SLVERR and no memory traffic before memory-ready outside the live CAR window.
@@ -97,17 +97,17 @@ make lint elab test
 
 Each line is a target or check not yet met, a test that fails, or a weakness found by a test, a probe or by reading the design.
 
-- `ecc_data` fails (listed in `dv/tests/known_failures.txt`): a clean line in which a read finds an uncorrectable word is logged and answered with SLVERR but not invalidated, so later reads hit it again instead of fetching the line from DRAM.
 - Timing is not met at 600 MHz on the netlist: `make synth` gives a worst setup slack of -104.8 ps (table above), with the layout estimate at +25 ps. The worst paths run from the tag RAMs through the tag parity and meta code checks into the hit and tag-error invalidation registers at P2, from the set walker's command into its range registers, and from the MSHR file's memory-read arbiter into its read register. Hold is not timed.
 - `make pnr`, equivalence checking of a routed netlist and a gate-level test have not been run.
 - Line and branch coverage and formal proofs are not part of CI yet.
 - Mutants are outside CI, because a mutant needs a full rebuild of the top. Rows M31 to M44 for set cooperation, the set walker and the error log were drawn and run in this version (`dv/mutants/README.rst`). M31, M34 and M39 survive: each changes the reset value of a register that no path reads before it is written again, and the equivalence script does not prove a changed reset value, so `make mutants` fails. M32 (the retention queue's write-back pick) survives the top-level suite; the set-cooperation unit testbench catches it, but the mutant runner runs only top-level tests. The rows drawn before this version were not run again on the current design.
 - The top-level suite runs in Verilator, two-state; the simulator runs it several times slower, so only the slice testbench runs four-state in CI.
-- The data array queues at most four uncorrectable-half reports and drains corrected-word counts by seven a cycle; long bursts of poisoned halves or corrected words back to back can drop reports or counts (assertions flag it).
+- A clean poisoned line that set cooperation retains in the few cycles between the read that found the word and the hold of its invalidation keeps its poison in its destination, so one more read of it can get SLVERR before it is invalidated.
+- While several poisoned lines of a slice wait for their invalidation, the slice holds its reads until a slot is free.
 - A retained line whose tag meta code is uncorrectable is invalidated without counting down its source pointer, so that count stays one too high until the pointer's other lines leave.
 - A tag injection armed during the initialization walk flips the bits of all 16 entries written in that cycle.
-- The set walker assumes that `noretain` reaches P3 within 8 cycles of a walk's start and that a write-back it caused reaches the write-back buffer's count within 16 cycles of its answer; both hold in the current pipeline but no assertion checks them. BUSY answers are retried every 8 cycles without a bound, and a range walk can visit a destination set twice.
-- The set-walker operation contract and the probe queue, added in this version, have not had an independent design review.
+- The set walker assumes that `noretain` reaches P3 within 8 cycles of a walk's start; this holds in the current pipeline but no assertion checks it. BUSY answers are retried every 8 cycles without a bound, and a range walk can visit a destination set twice.
+- The set-walker operation contract, the probe queue and the walker's poisoned-line slots with their hold on reads, added in this version, have not had an independent design review.
 - A read hit behind a miss of another ID takes exactly the 16-cycle limit, with no margin. A multi-line burst that is not the oldest of its port waits until all its lines are in, and a slow burst stops AR acceptance once 31 bursts or 63 line slots are held behind it.
 - An MSHR answer of one target takes 3 cycles, misses take one cycle longer than before the fill buffers moved to RAMs, and allocations and write merges are refused while a forwarded victim is due.
 - A memory read error is logged with syndrome 2 whether the response was SLVERR or DECERR.
