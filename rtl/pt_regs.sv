@@ -51,6 +51,7 @@ module pt_regs
   logic       [  APB_ADDR_W-1:0] paddr_r;
   logic       [  APB_DATA_W-1:0] pwdata_r;
   logic       [APB_DATA_W/8-1:0] pstrb_r;
+  logic                          pstrb_full_r;
 
   // APB access phase
   logic                          access;
@@ -116,6 +117,8 @@ module pt_regs
   logic                          value_legal;
   logic                          write_error;
   logic                          write_en;
+  logic                          maint_cmd_en;
+  logic                          car_cmd_en;
 
   // Registers
   ctrl_t                         ctrl_r;
@@ -189,6 +192,7 @@ module pt_regs
       paddr_r  <= i_paddr;
       pwdata_r <= i_pwdata;
       pstrb_r  <= i_pstrb;
+      pstrb_full_r <= i_pstrb == '1;
     end
   end
 
@@ -197,46 +201,48 @@ module pt_regs
   assign write_access = access && i_pwrite;
   assign read_access  = access && !i_pwrite;
 
-  // Decode the address
-  always_comb begin
-    sel_id              = (paddr_r == REG_ID);
-    sel_version         = (paddr_r == REG_VERSION);
-    sel_ctrl            = (paddr_r == REG_CTRL);
-    sel_status          = (paddr_r == REG_STATUS);
-    sel_sc_cfg          = (paddr_r == REG_SC_CFG);
-    sel_irq_status      = (paddr_r == REG_IRQ_STATUS);
-    sel_irq_enable      = (paddr_r == REG_IRQ_ENABLE);
-    sel_car_ctrl        = (paddr_r == REG_CAR_CTRL);
-    sel_car_base_lo     = (paddr_r == REG_CAR_BASE_LO);
-    sel_car_base_hi     = (paddr_r == REG_CAR_BASE_HI);
-    sel_car_cmd         = (paddr_r == REG_CAR_CMD);
-    sel_maint_cmd       = (paddr_r == REG_MAINT_CMD);
-    sel_maint_start_lo  = (paddr_r == REG_MAINT_START_LO);
-    sel_maint_start_hi  = (paddr_r == REG_MAINT_START_HI);
-    sel_maint_end_lo    = (paddr_r == REG_MAINT_END_LO);
-    sel_maint_end_hi    = (paddr_r == REG_MAINT_END_HI);
-    sel_maint_sel       = (paddr_r == REG_MAINT_SEL);
-    sel_err_status      = (paddr_r == REG_ERR_STATUS);
-    sel_err_loc         = (paddr_r == REG_ERR_LOC);
-    sel_err_addr_lo     = (paddr_r == REG_ERR_ADDR_LO);
-    sel_err_addr_hi     = (paddr_r == REG_ERR_ADDR_HI);
-    sel_err_count       = (paddr_r == REG_ERR_COUNT);
-    sel_err_inj         = (paddr_r == REG_ERR_INJ);
-    sel_err_inj_bits    = (paddr_r == REG_ERR_INJ_BITS);
-    sel_cnt_ret_inserts = (paddr_r == REG_CNT_RET_INSERTS);
-    sel_cnt_ret_hits    = (paddr_r == REG_CNT_RET_HITS);
-    sel_cnt_clear       = (paddr_r == REG_CNT_CLEAR);
-    for (int n = 0; n < NUM_PARTS; n++) begin
-      sel_part_mask[n] = (paddr_r == REG_PART_MASK0 + APB_ADDR_W'(PART_MASK_STRIDE * n));
-      sel_cnt_occupancy[n] = (paddr_r ==
-          REG_CNT_BASE + APB_ADDR_W'(CNT_STRIDE * n + CNT_OCCUPANCY_OFFSET));
-      sel_cnt_misses[n] = (paddr_r == REG_CNT_BASE + APB_ADDR_W'(CNT_STRIDE * n + CNT_MISSES_OFFSET));
-      sel_cnt_hits[n] = (paddr_r == REG_CNT_BASE + APB_ADDR_W'(CNT_STRIDE * n + CNT_HITS_OFFSET));
-    end
-    for (int r = 0; r < STASH_PORTS; r++) begin
-      sel_stash_base_lo[r] = (paddr_r == REG_STASH0_BASE_LO + APB_ADDR_W'(STASH_STRIDE * r));
-      sel_stash_base_hi[r] = (paddr_r == REG_STASH0_BASE_HI + APB_ADDR_W'(STASH_STRIDE * r));
-      sel_stash_cfg[r]     = (paddr_r == REG_STASH0_CFG + APB_ADDR_W'(STASH_STRIDE * r));
+  // Decode the address in the setup phase, so the access phase starts from one-hot flops
+  always_ff @(posedge i_clk) begin
+    if (setup) begin
+      sel_id              <= (i_paddr == REG_ID);
+      sel_version         <= (i_paddr == REG_VERSION);
+      sel_ctrl            <= (i_paddr == REG_CTRL);
+      sel_status          <= (i_paddr == REG_STATUS);
+      sel_sc_cfg          <= (i_paddr == REG_SC_CFG);
+      sel_irq_status      <= (i_paddr == REG_IRQ_STATUS);
+      sel_irq_enable      <= (i_paddr == REG_IRQ_ENABLE);
+      sel_car_ctrl        <= (i_paddr == REG_CAR_CTRL);
+      sel_car_base_lo     <= (i_paddr == REG_CAR_BASE_LO);
+      sel_car_base_hi     <= (i_paddr == REG_CAR_BASE_HI);
+      sel_car_cmd         <= (i_paddr == REG_CAR_CMD);
+      sel_maint_cmd       <= (i_paddr == REG_MAINT_CMD);
+      sel_maint_start_lo  <= (i_paddr == REG_MAINT_START_LO);
+      sel_maint_start_hi  <= (i_paddr == REG_MAINT_START_HI);
+      sel_maint_end_lo    <= (i_paddr == REG_MAINT_END_LO);
+      sel_maint_end_hi    <= (i_paddr == REG_MAINT_END_HI);
+      sel_maint_sel       <= (i_paddr == REG_MAINT_SEL);
+      sel_err_status      <= (i_paddr == REG_ERR_STATUS);
+      sel_err_loc         <= (i_paddr == REG_ERR_LOC);
+      sel_err_addr_lo     <= (i_paddr == REG_ERR_ADDR_LO);
+      sel_err_addr_hi     <= (i_paddr == REG_ERR_ADDR_HI);
+      sel_err_count       <= (i_paddr == REG_ERR_COUNT);
+      sel_err_inj         <= (i_paddr == REG_ERR_INJ);
+      sel_err_inj_bits    <= (i_paddr == REG_ERR_INJ_BITS);
+      sel_cnt_ret_inserts <= (i_paddr == REG_CNT_RET_INSERTS);
+      sel_cnt_ret_hits    <= (i_paddr == REG_CNT_RET_HITS);
+      sel_cnt_clear       <= (i_paddr == REG_CNT_CLEAR);
+      for (int n = 0; n < NUM_PARTS; n++) begin
+        sel_part_mask[n] <= (i_paddr == REG_PART_MASK0 + APB_ADDR_W'(PART_MASK_STRIDE * n));
+        sel_cnt_occupancy[n] <= (i_paddr ==
+            REG_CNT_BASE + APB_ADDR_W'(CNT_STRIDE * n + CNT_OCCUPANCY_OFFSET));
+        sel_cnt_misses[n] <= (i_paddr == REG_CNT_BASE + APB_ADDR_W'(CNT_STRIDE * n + CNT_MISSES_OFFSET));
+        sel_cnt_hits[n] <= (i_paddr == REG_CNT_BASE + APB_ADDR_W'(CNT_STRIDE * n + CNT_HITS_OFFSET));
+      end
+      for (int r = 0; r < STASH_PORTS; r++) begin
+        sel_stash_base_lo[r] <= (i_paddr == REG_STASH0_BASE_LO + APB_ADDR_W'(STASH_STRIDE * r));
+        sel_stash_base_hi[r] <= (i_paddr == REG_STASH0_BASE_HI + APB_ADDR_W'(STASH_STRIDE * r));
+        sel_stash_cfg[r]     <= (i_paddr == REG_STASH0_CFG + APB_ADDR_W'(STASH_STRIDE * r));
+      end
     end
   end
 
@@ -322,8 +328,12 @@ module pt_regs
     if (|(sel_stash_cfg & ~stash_cfg_legal)) value_legal = 1'b0;
   end
 
-  assign write_error = !mapped || (pstrb_r != '1) || !value_legal;
-  assign write_en    = write_access && !write_error;
+  // Enable each register from its own select and check only. The selects are one-hot, so
+  // this equals a write without error and keeps the wide OR of the decode off the enables.
+  assign write_error = !mapped || !pstrb_full_r || !value_legal;
+  assign write_en    = write_access && pstrb_full_r;
+  assign maint_cmd_en = write_en && sel_maint_cmd && maint_cmd_legal;
+  assign car_cmd_en   = write_en && sel_car_cmd && car_cmd_legal;
 
   // Control registers
   always_ff @(posedge i_clk) begin
@@ -339,15 +349,15 @@ module pt_regs
         part_mask_r[n] <= '1;
       end
     end else begin
-      if (write_en && sel_ctrl) begin
+      if (write_en && sel_ctrl && ctrl_legal) begin
         ctrl_r <= ctrl_wr;
       end
-      if (write_en && sel_sc_cfg) begin
+      if (write_en && sel_sc_cfg && sc_cfg_legal) begin
         sc_cfg_r.alpha     <= pwdata_r[ALPHA_W-1:0];
         sc_cfg_r.sct_limit <= pwdata_r[SCT_LIMIT_LSB+:SCT_LIMIT_W];
       end
       for (int n = 0; n < NUM_PARTS; n++) begin
-        if (write_en && sel_part_mask[n]) begin
+        if (write_en && sel_part_mask[n] && part_mask_legal) begin
           part_mask_r[n] <= pwdata_r[NUM_WAYS-1:0];
         end
       end
@@ -362,7 +372,7 @@ module pt_regs
       car_ctrl_r.ways      <= CAR_WAYS_W'(1);
       car_base_r           <= '0;
     end else begin
-      if (write_en && sel_car_ctrl) begin
+      if (write_en && sel_car_ctrl && car_ctrl_legal) begin
         car_ctrl_r <= car_ctrl_wr;
       end
       if (write_en && sel_car_base_lo) begin
@@ -384,7 +394,7 @@ module pt_regs
       err_inj_r     <= '0;
       inj_bits_r    <= '0;
     end else begin
-      if (write_en && sel_maint_cmd) begin
+      if (maint_cmd_en) begin
         maint_cmd_r.op    <= pwdata_r[MAINT_OP_LSB+:2];
         maint_cmd_r.scope <= pwdata_r[MAINT_SCOPE_LSB+:2];
       end
@@ -423,9 +433,9 @@ module pt_regs
     pt_regs_stash u_stash (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_wr_base_lo   (write_en && sel_stash_base_lo[r]),
+      .i_wr_base_lo   (write_en && sel_stash_base_lo[r] && stash_base_lo_legal[r]),
       .i_wr_base_hi   (write_en && sel_stash_base_hi[r]),
-      .i_wr_cfg       (write_en && sel_stash_cfg[r]),
+      .i_wr_cfg       (write_en && sel_stash_cfg[r] && stash_cfg_legal[r]),
       .i_wdata        (pwdata_r),
       .o_base_lo_legal(stash_base_lo_legal[r]),
       .o_cfg_legal    (stash_cfg_legal[r]),
@@ -471,14 +481,14 @@ module pt_regs
       maint_launch_r <= '0;
       car_launch_r   <= '0;
     end else begin
-      maint_go_r <= write_en && sel_maint_cmd && maint_start_wr;
-      car_enter_r <= write_en && sel_car_cmd && car_enter_wr;
-      car_exit_r <= write_en && sel_car_cmd && car_exit_wr;
+      maint_go_r <= maint_cmd_en && maint_start_wr;
+      car_enter_r <= car_cmd_en && car_enter_wr;
+      car_exit_r <= car_cmd_en && car_exit_wr;
       maint_launch_r <= {
-        maint_launch_r[LAUNCH_HOLD-2:0], write_en && sel_maint_cmd && maint_start_wr
+        maint_launch_r[LAUNCH_HOLD-2:0], maint_cmd_en && maint_start_wr
       };
       car_launch_r <= {
-        car_launch_r[LAUNCH_HOLD-2:0], write_en && sel_car_cmd && (car_enter_wr || car_exit_wr)
+        car_launch_r[LAUNCH_HOLD-2:0], car_cmd_en && (car_enter_wr || car_exit_wr)
       };
     end
   end
@@ -773,7 +783,7 @@ module pt_regs
 
   a_slices_change_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (write_en && sel_ctrl && (ctrl_wr.slices_log2 != ctrl_r.slices_log2))
+      (write_en && sel_ctrl && ctrl_legal && (ctrl_wr.slices_log2 != ctrl_r.slices_log2))
       |-> (!ctrl_r.enable && !ctrl_wr.enable && i_empty && i_idle));
 
   a_sct_limit_legal :
