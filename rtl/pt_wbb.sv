@@ -32,6 +32,8 @@ module pt_wbb
   word_flags_t [NUM_WBB-1:0] poison_r;
   wbb_idx_t                  head_r;
   wbb_idx_t                  tail_r;
+  wbb_idx_t                  head_next;
+  line_addr_t                head_addr_r;
   logic        [COUNT_W-1:0] count_r;
   logic                      data_ok_r;
   logic                      push;
@@ -91,9 +93,21 @@ module pt_wbb
     end
   end
 
+  // Keep the head's address in its own flop. The memory port compares it against every line
+  // awaiting B, so it must not start behind the head pointer's read mux.
+  assign head_next = pop ? head_r + 1'b1 : head_r;
+
+  always_ff @(posedge i_clk) begin
+    if (push && tail_r == head_next) begin
+      head_addr_r <= i_push.addr;
+    end else begin
+      head_addr_r <= addr_r[head_next];
+    end
+  end
+
   // Hand the oldest entry over whole
   assign o_mem_valid  = data_ok_r;
-  assign o_mem.addr   = addr_r[head_r];
+  assign o_mem.addr   = head_addr_r;
   assign o_mem.mask   = mask_r[head_r];
   assign o_mem.poison = poison_r[head_r];
   assign o_mem.data   = head_data;
@@ -130,6 +144,9 @@ module pt_wbb
 
   a_valid_matches_count :
   assert property (occupied == int'(count_r));
+
+  a_head_addr :
+  assert property (count_r != '0 |-> head_addr_r == addr_r[head_r]);
 
   a_head_valid :
   assert property (o_mem_valid |-> valid_r[head_r]);
