@@ -43,7 +43,15 @@ module pt_tag_ecc
     end
   end
 
-  assign check_bit_hit = ($countones(syndrome) == 1);
+  // Match a check bit's position with plain compares, because a population count is built
+  // from adders and sits on the hit path
+  always_comb begin
+    check_bit_hit = 1'b0;
+    for (int j = 0; j < META_CHECK_W; j++) begin
+      if (syndrome == META_CHECK_W'(1 << j)) check_bit_hit = 1'b1;
+    end
+  end
+
   assign o_syndrome    = SYNDROME_W'({overall, syndrome, o_tag_err});
 
   // Classify: a single error has odd overall parity, a double error even parity with a
