@@ -170,6 +170,8 @@ module pt_slice_ctrl
   logic                           line_inc;
   logic                           line_dec;
   logic        [LINE_COUNT_W-1:0] line_count_r;
+  logic                           line_up_r;
+  logic                           line_down_r;
 
   assign pass = i_p3.pass;
   assign set = pass.set;
@@ -466,39 +468,65 @@ module pt_slice_ctrl
     .o_state(repl_updated)
   );
 
+  // Choose the state write by pass kind, which comes from a flop, so each late decision
+  // selects only between its own update and the pass's view
   always_comb begin
     o_state_write = 1'b0;
     o_state_wdata = i_p3.state;
-    if (serve_hit || probe_hit) begin
-      o_state_write      = 1'b1;
-      o_state_wdata.repl = repl_updated;
-      if (write) o_state_wdata.dirty[i_p3.hit_way] = 1'b1;
-    end else if (selected) begin
-      o_state_write      = 1'b1;
-      o_state_wdata.repl = i_p3.victim_repl;
-    end else if (install) begin
-      o_state_write             = 1'b1;
-      o_state_wdata.valid[pway] = i_p3.install_ok;
-      o_state_wdata.part[pway]  = pass.part;
-      o_state_wdata.dirty[pway] = i_p3.install_ok && pass.dirty;
-      if (i_p3.install_ok) o_state_wdata.repl = repl_updated;
-    end else if (init) begin
-      o_state_write = 1'b1;
-      o_state_wdata = '0;
-    end else if ((inval && i_p3.inval_done) || walk_inval) begin
-      o_state_write             = 1'b1;
-      o_state_wdata.valid[pway] = 1'b0;
-      o_state_wdata.dirty[pway] = 1'b0;
-    end else if (clean_read && !clean_retry) begin
-      o_state_write             = 1'b1;
-      o_state_wdata.dirty[pway] = 1'b0;
-    end else if (walk_preset) begin
-      o_state_write             = 1'b1;
-      o_state_wdata.valid[pway] = 1'b1;
-      o_state_wdata.part[pway]  = pass.part;
-      o_state_wdata.dirty[pway] = 1'b1;
-      o_state_wdata.repl        = repl_updated;
-    end
+    case (pass.kind)
+      PASS_REQ, PASS_PROBE: begin
+        if (serve_hit || probe_hit) begin
+          o_state_write      = 1'b1;
+          o_state_wdata.repl = repl_updated;
+          if (write) o_state_wdata.dirty[i_p3.hit_way] = 1'b1;
+        end
+      end
+      PASS_SELECT: begin
+        if (selected) begin
+          o_state_write      = 1'b1;
+          o_state_wdata.repl = i_p3.victim_repl;
+        end
+      end
+      PASS_INSTALL: begin
+        if (install) begin
+          o_state_write             = 1'b1;
+          o_state_wdata.valid[pway] = i_p3.install_ok;
+          o_state_wdata.part[pway]  = pass.part;
+          o_state_wdata.dirty[pway] = i_p3.install_ok && pass.dirty;
+          if (i_p3.install_ok) o_state_wdata.repl = repl_updated;
+        end
+      end
+      PASS_INIT: begin
+        if (init) begin
+          o_state_write = 1'b1;
+          o_state_wdata = '0;
+        end
+      end
+      PASS_INVAL: begin
+        if (inval && i_p3.inval_done) begin
+          o_state_write             = 1'b1;
+          o_state_wdata.valid[pway] = 1'b0;
+          o_state_wdata.dirty[pway] = 1'b0;
+        end
+      end
+      PASS_WALK: begin
+        if (walk_inval) begin
+          o_state_write             = 1'b1;
+          o_state_wdata.valid[pway] = 1'b0;
+          o_state_wdata.dirty[pway] = 1'b0;
+        end else if (clean_read && !clean_retry) begin
+          o_state_write             = 1'b1;
+          o_state_wdata.dirty[pway] = 1'b0;
+        end else if (walk_preset) begin
+          o_state_write             = 1'b1;
+          o_state_wdata.valid[pway] = 1'b1;
+          o_state_wdata.part[pway]  = pass.part;
+          o_state_wdata.dirty[pway] = 1'b1;
+          o_state_wdata.repl        = repl_updated;
+        end
+      end
+      default: ;
+    endcase
   end
 
   // SCT write: a retention creates or counts up the home row's pointer; a retention select
@@ -507,22 +535,42 @@ module pt_slice_ctrl
     o_sct_write = 1'b0;
     o_sct_wset  = pass.sct_set;
     o_sct_wrow  = i_p3.sct;
-    if (retain) begin
-      o_sct_write = 1'b1;
-      o_sct_wrow  = sct_inc(i_p3.sct, i_decision.slot, i_decision.new_ptr, i_decision.dest);
-    end else if (select && pass.retq && !i_p3.victim_found) begin
-      o_sct_write = 1'b1;
-      o_sct_wrow  = sct_dec(i_p3.sct, set);
-    end else if (install && pass.victim.valid && pass.victim.retained) begin
-      o_sct_write = 1'b1;
-      o_sct_wrow  = sct_dec(i_p3.sct, set);
-    end else if ((inval && i_p3.inval_done && pass.meta_ok && way_valid) || walk_inval) begin
-      o_sct_write = pass.victim.valid && pass.victim.retained;
-      o_sct_wrow  = sct_dec(i_p3.sct, set);
-    end else if (init) begin
-      o_sct_write = 1'b1;
-      o_sct_wrow  = '0;
-    end
+    case (pass.kind)
+      PASS_SELECT: begin
+        if (retain) begin
+          o_sct_write = 1'b1;
+          o_sct_wrow  = sct_inc(i_p3.sct, i_decision.slot, i_decision.new_ptr, i_decision.dest);
+        end else if (select && pass.retq && !i_p3.victim_found) begin
+          o_sct_write = 1'b1;
+          o_sct_wrow  = sct_dec(i_p3.sct, set);
+        end
+      end
+      PASS_INSTALL: begin
+        if (install && pass.victim.valid && pass.victim.retained) begin
+          o_sct_write = 1'b1;
+          o_sct_wrow  = sct_dec(i_p3.sct, set);
+        end
+      end
+      PASS_INVAL: begin
+        if (inval && i_p3.inval_done && pass.meta_ok && way_valid) begin
+          o_sct_write = pass.victim.valid && pass.victim.retained;
+          o_sct_wrow  = sct_dec(i_p3.sct, set);
+        end
+      end
+      PASS_WALK: begin
+        if (walk_inval) begin
+          o_sct_write = pass.victim.valid && pass.victim.retained;
+          o_sct_wrow  = sct_dec(i_p3.sct, set);
+        end
+      end
+      PASS_INIT: begin
+        if (init) begin
+          o_sct_write = 1'b1;
+          o_sct_wrow  = '0;
+        end
+      end
+      default: ;
+    endcase
   end
 
   // Pressure: a home hit of an access counts down, a home miss of an allocating access up
@@ -598,23 +646,42 @@ module pt_slice_ctrl
     o_evt.dec_part = way_part;
   end
 
-  // Count valid lines for o_empty, with the decision picking a sum formed ahead
+  // Count valid lines for o_empty. The P3 events are registered and added a cycle later, so
+  // they drive two flops and no adder, and the empty flag is taken from the count together
+  // with the pending step.
   assign line_inc = o_evt.occ_inc;
   assign line_dec = o_evt.occ_dec;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       line_count_r <= '0;
+      line_up_r    <= 1'b0;
+      line_down_r  <= 1'b0;
     end else if (init) begin
       line_count_r <= '0;
-    end else if (line_inc && !line_dec) begin
-      line_count_r <= line_count_r + 1'b1;
-    end else if (line_dec && !line_inc) begin
-      line_count_r <= line_count_r - 1'b1;
+      line_up_r    <= 1'b0;
+      line_down_r  <= 1'b0;
+    end else begin
+      line_up_r   <= line_inc && !line_dec;
+      line_down_r <= line_dec && !line_inc;
+      if (line_up_r) begin
+        line_count_r <= line_count_r + 1'b1;
+      end else if (line_down_r) begin
+        line_count_r <= line_count_r - 1'b1;
+      end
     end
   end
 
-  assign o_empty = line_count_r == '0;
+  // A pending step up never leaves zero, because the count never wraps
+  always_comb begin
+    if (line_up_r) begin
+      o_empty = 1'b0;
+    end else if (line_down_r) begin
+      o_empty = line_count_r == LINE_COUNT_W'(1);
+    end else begin
+      o_empty = line_count_r == '0;
+    end
+  end
 
 `ifndef SYNTHESIS
   // Only line accesses reach the slice for now
@@ -645,7 +712,7 @@ module pt_slice_ctrl
   // The line count never wraps
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(line_dec && !line_inc && line_count_r == '0));
+      !(line_down_r && line_count_r == '0) && !(line_up_r && line_count_r == '1));
 `endif
 
 endmodule

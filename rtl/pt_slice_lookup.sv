@@ -307,12 +307,14 @@ module pt_slice_lookup
     .o_syndrome  (p2_syndrome)
   );
 
+  // Write both arrays on every pass in P3. A pass that changes nothing gives its own view as
+  // write data, and that view equals the RAM word, so the late decision drives only the data.
   pt_state_array u_state_array (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
     .i_read     (p1_valid_r),
     .i_rset     (p1_set),
-    .i_write    (i_state_write),
+    .i_write    (p3_valid_r),
     .i_wset     (p3_set),
     .i_wstate   (i_state_wdata),
     .o_state    (p2_state),
@@ -324,7 +326,7 @@ module pt_slice_lookup
     .i_rst_n  (i_rst_n),
     .i_read   (p1_valid_r),
     .i_rset   (p1_pass_r.sct_set),
-    .i_write  (i_sct_write),
+    .i_write  (p3_valid_r),
     .i_wset   (i_sct_wset),
     .i_wrow   (i_sct_wrow),
     .o_row    (p2_sct),
