@@ -99,7 +99,7 @@ P3        decision: hit, merge, allocate, replay; state RAM write; MSHR command
 D1 to D3  data bank access, ECC, return queue
 ========  =====================================================================
 
-The tag array is 16 single-port RAMs of 512 entries (one a way), so a tag write touches one way and needs no write mask. Only tag-write passes write it, at P1: install, invalidate, initialization. The state RAM (``set_state_t``, 1R1W) is read at P1 and written at P3. A pass in P1 or P2 whose set matches an older pass's P3 write takes the written value (forwarding), so every pass sees the state of all older passes. The P2 register takes the write data of the pass in P3 whenever that pass works on the same set, written or not, because a pass that writes nothing gives its own view as write data, which is also what the RAM gave the younger pass. The forwarding select therefore needs no write enable, which is decided late in P3.
+The tag array is 16 single-port RAMs of 512 entries (one a way), so a tag write touches one way and needs no write mask. Only tag-write passes write it, at P1: install, invalidate, initialization. The state RAM (``set_state_t``, 1R1W) is read at P1 and written at P3. A pass in P1 or P2 whose set matches an older pass's P3 write takes the written value (forwarding), so every pass sees the state of all older passes. The P2 register takes the write data of the pass in P3 whenever that pass works on the same set, written or not, because a pass that writes nothing gives its own view as write data, which is also what the RAM gave the younger pass. The forwarding select therefore needs no write enable, which is decided late in P3. For the same reason the state RAM and the SCT are written by every valid pass in P3, so the late decision drives only the write data and never a RAM write enable. The line count behind ``o_empty`` registers the P3 events and adds them one cycle later, and ``o_empty`` is formed from the count and the pending step, so it shows every event in the cycle after its P3 as before.
 
 Arbiter
 ^^^^^^^
@@ -284,7 +284,7 @@ Replacement
 Write-back buffer and memory port
 ---------------------------------
 
-``pt_wbb`` (8 entries a slice) takes one ``wb_entry_t`` a cycle and hands its oldest entry to ``pt_mem_port``, which takes it whole. Until then the entry is in the hazard CAM. The victim read-out has priority over MSHR lines at the WBB input.
+``pt_wbb`` (8 entries a slice) takes one ``wb_entry_t`` a cycle and hands its oldest entry to ``pt_mem_port``, which takes it whole. The head's address is kept in its own register, loaded with the next head's address (or the address being pushed into it), so the memory port's compare against the write table starts at a flop. Until then the entry is in the hazard CAM. The victim read-out has priority over MSHR lines at the WBB input.
 
 ``pt_slice_victim`` keeps the addresses of up to four read-outs in read-out order until their data returns. A read-out started at P3 is registered with its address and enters the address FIFO and the WBB reservation count one cycle later, well before its data. The WBB credit of the next P3 adds the read-out still in that register, so no room is promised twice.
 
@@ -370,7 +370,7 @@ evict           both halves in, then a dirty line handed whole to the WBB or a c
                 line dropped
 ==============  =================================================================
 
-An entry is never freed while a half of its line is still due. Each entry has at most one pass outstanding, and of two entries asking the older is offered first. The next offer is chosen from the next state and registered, so the pass and write-back multiplexers are driven from flops. The ages used for that choice come from flops, an entry in use being older than one pushed in the same cycle, and a free entry loads every line offered, so the push from P3 steers neither the ages nor the data flops. The kind and destination set of the next offer are registered beside its index, so the arbiter's bank and set checks on a retention pass start from flops.
+An entry is never freed while a half of its line is still due. Each entry has at most one pass outstanding, and of two entries asking the older is offered first. The next offer is chosen from the next state and registered, so the pass and write-back multiplexers are driven from flops. The ages used for that choice come from flops, an entry in use being older than one pushed in the same cycle, and a free entry loads every line offered, so the push from P3 steers neither the ages nor the data flops. The kind and destination set of the next offer are registered beside its index, so the arbiter's bank and set checks on a retention pass start from flops. The oldest requester among the entries in use is found without the push, and the push only chooses between that entry and its own at the end, because its entry is the youngest.
 
 Set walker
 ----------
@@ -457,6 +457,8 @@ Memory port, error log and counters
 A write response with BRESP other than OKAY is reported in the next cycle as ``ERR_MEM_WRITE``, with the slice from BID, the line address and set held in the write's table slot, way 0 and BRESP in the syndrome. ``o_wr_busy`` is the write table's valid vector, and ``o_wr_free`` pulses a slot's bit in the cycle its busy bit drops. The check of a WBB head against the write table is registered: the WBB never offers in the cycle after a pop, so it shows its head's address at least one cycle before it offers the head, and a slot released by a B blocks its line for one extra cycle.
 
 ``pt_err_log`` registers the thirteen sources and picks the lowest valid one: slice s source k is numbered 3s + k (data, tag, fill), and the memory port is 12. The report is logged when ``ERR_STATUS.VALID`` is clear after any write-one-to-clear of the same cycle; every other report of that cycle, and any report while VALID stays set, sets OVERFLOW. The counts lag the reports by two cycles, saturate, and a write to ``ERR_COUNT`` drops the increments still on their way. ``pt_counters`` registers the four slices' events, sums each kind per partition in a second stage and adds the sums in a third. ``CNT_CLEAR`` zeroes the miss, hit and retention counters with the events of those kinds still in its pipeline.
+
+The register file decodes PADDR in the APB setup phase into one-hot select flops, and takes PWDATA and PSTRB there as well. In the access phase each register is enabled by its own select, full strobes and its own value check, while PSLVERR is still formed from the whole decode, so the access-phase timing seen on APB is unchanged.
 
 A legal write of ``MAINT_CMD.START``, ``CAR_CMD.ENTER`` or ``CAR_CMD.EXIT`` becomes a one-cycle pulse in ``maint_req_t`` in the cycle after the access, with the walk command built from the registers (a keep exit is sent as a flush kind with ``exit_mode`` keep). A command just issued counts as busy for two cycles, so a following write cannot start a second command before the controller shows the first. A maintenance start is also refused while a CAR walk runs.
 
