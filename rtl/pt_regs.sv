@@ -203,7 +203,42 @@ module pt_regs
 
   // Decode the address in the setup phase, so the access phase starts from one-hot flops
   always_ff @(posedge i_clk) begin
-    if (setup) begin
+    if (!i_rst_n) begin
+      sel_id              <= '0;
+      sel_version         <= '0;
+      sel_ctrl            <= '0;
+      sel_status          <= '0;
+      sel_sc_cfg          <= '0;
+      sel_irq_status      <= '0;
+      sel_irq_enable      <= '0;
+      sel_car_ctrl        <= '0;
+      sel_car_base_lo     <= '0;
+      sel_car_base_hi     <= '0;
+      sel_car_cmd         <= '0;
+      sel_maint_cmd       <= '0;
+      sel_maint_start_lo  <= '0;
+      sel_maint_start_hi  <= '0;
+      sel_maint_end_lo    <= '0;
+      sel_maint_end_hi    <= '0;
+      sel_maint_sel       <= '0;
+      sel_err_status      <= '0;
+      sel_err_loc         <= '0;
+      sel_err_addr_lo     <= '0;
+      sel_err_addr_hi     <= '0;
+      sel_err_count       <= '0;
+      sel_err_inj         <= '0;
+      sel_err_inj_bits    <= '0;
+      sel_cnt_ret_inserts <= '0;
+      sel_cnt_ret_hits    <= '0;
+      sel_cnt_clear       <= '0;
+      sel_part_mask       <= '0;
+      sel_cnt_occupancy   <= '0;
+      sel_cnt_misses      <= '0;
+      sel_cnt_hits        <= '0;
+      sel_stash_base_lo   <= '0;
+      sel_stash_base_hi   <= '0;
+      sel_stash_cfg       <= '0;
+    end else if (setup) begin
       sel_id              <= (i_paddr == REG_ID);
       sel_version         <= (i_paddr == REG_VERSION);
       sel_ctrl            <= (i_paddr == REG_CTRL);
