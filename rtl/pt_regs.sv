@@ -189,9 +189,9 @@ module pt_regs
 
   always_ff @(posedge i_clk) begin
     if (setup) begin
-      paddr_r  <= i_paddr;
-      pwdata_r <= i_pwdata;
-      pstrb_r  <= i_pstrb;
+      paddr_r      <= i_paddr;
+      pwdata_r     <= i_pwdata;
+      pstrb_r      <= i_pstrb;
       pstrb_full_r <= i_pstrb == '1;
     end
   end
@@ -365,8 +365,8 @@ module pt_regs
 
   // Enable each register from its own select and check only. The selects are one-hot, so
   // this equals a write without error and keeps the wide OR of the decode off the enables.
-  assign write_error = !mapped || !pstrb_full_r || !value_legal;
-  assign write_en    = write_access && pstrb_full_r;
+  assign write_error  = !mapped || !pstrb_full_r || !value_legal;
+  assign write_en     = write_access && pstrb_full_r;
   assign maint_cmd_en = write_en && sel_maint_cmd && maint_cmd_legal;
   assign car_cmd_en   = write_en && sel_car_cmd && car_cmd_legal;
 
@@ -519,12 +519,8 @@ module pt_regs
       maint_go_r <= maint_cmd_en && maint_start_wr;
       car_enter_r <= car_cmd_en && car_enter_wr;
       car_exit_r <= car_cmd_en && car_exit_wr;
-      maint_launch_r <= {
-        maint_launch_r[LAUNCH_HOLD-2:0], maint_cmd_en && maint_start_wr
-      };
-      car_launch_r <= {
-        car_launch_r[LAUNCH_HOLD-2:0], car_cmd_en && (car_enter_wr || car_exit_wr)
-      };
+      maint_launch_r <= {maint_launch_r[LAUNCH_HOLD-2:0], maint_cmd_en && maint_start_wr};
+      car_launch_r <= {car_launch_r[LAUNCH_HOLD-2:0], car_cmd_en && (car_enter_wr || car_exit_wr)};
     end
   end
 
