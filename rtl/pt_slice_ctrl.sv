@@ -535,42 +535,23 @@ module pt_slice_ctrl
     o_sct_write = 1'b0;
     o_sct_wset  = pass.sct_set;
     o_sct_wrow  = i_p3.sct;
-    case (pass.kind)
-      PASS_SELECT: begin
-        if (retain) begin
-          o_sct_write = 1'b1;
-          o_sct_wrow  = sct_inc(i_p3.sct, i_decision.slot, i_decision.new_ptr, i_decision.dest);
-        end else if (select && pass.retq && !i_p3.victim_found) begin
-          o_sct_write = 1'b1;
-          o_sct_wrow  = sct_dec(i_p3.sct, set);
-        end
-      end
-      PASS_INSTALL: begin
-        if (install && pass.victim.valid && pass.victim.retained) begin
-          o_sct_write = 1'b1;
-          o_sct_wrow  = sct_dec(i_p3.sct, set);
-        end
-      end
-      PASS_INVAL: begin
-        if (inval && i_p3.inval_done && pass.meta_ok && way_valid) begin
-          o_sct_write = pass.victim.valid && pass.victim.retained;
-          o_sct_wrow  = sct_dec(i_p3.sct, set);
-        end
-      end
-      PASS_WALK: begin
-        if (walk_inval) begin
-          o_sct_write = pass.victim.valid && pass.victim.retained;
-          o_sct_wrow  = sct_dec(i_p3.sct, set);
-        end
-      end
-      PASS_INIT: begin
-        if (init) begin
-          o_sct_write = 1'b1;
-          o_sct_wrow  = '0;
-        end
-      end
-      default: ;
-    endcase
+    if (retain) begin
+      o_sct_write = 1'b1;
+      o_sct_wrow  = sct_inc(i_p3.sct, i_decision.slot, i_decision.new_ptr, i_decision.dest);
+    end else if (select && pass.retq && !i_p3.victim_found) begin
+      o_sct_write = 1'b1;
+      o_sct_wrow  = sct_dec(i_p3.sct, set);
+    end else if (install && pass.victim.valid && pass.victim.retained) begin
+      o_sct_write = 1'b1;
+      o_sct_wrow  = sct_dec(i_p3.sct, set);
+    end else if (((inval && i_p3.inval_done && pass.meta_ok && way_valid) || walk_inval) &&
+                 pass.victim.valid && pass.victim.retained) begin
+      o_sct_write = 1'b1;
+      o_sct_wrow  = sct_dec(i_p3.sct, set);
+    end else if (init) begin
+      o_sct_write = 1'b1;
+      o_sct_wrow  = '0;
+    end
   end
 
   // Pressure: a home hit of an access counts down, a home miss of an allocating access up
