@@ -73,13 +73,8 @@ module pt_retq
   entry_vec_t                                     data_hit;
   entry_vec_t                                     res_hit;
   entry_vec_t                                     pass_req;
-  retq_state_e  [ENTRIES-1:0]                     state_kept;
-  logic         [ENTRIES-1:0][               1:0] half_strobe;
-  entry_vec_t                                     kept_req;
-  entry_vec_t                                     kept_grant;
-  entry_idx_t                                     kept_idx;
-  logic                                           kept_any;
-  logic                                           pass_hold;
+  entry_vec_t                                     pass_req_nxt;
+  entry_vec_t                                     pass_grant;
   entry_vec_t                                     pass_taken;
   entry_vec_t                                     wb_req;
   entry_vec_t                                     wb_req_nxt;
@@ -150,57 +145,51 @@ module pt_retq
   // Step each entry
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      state_kept[e] = state_r[e];
+      state_nxt[e] = state_r[e];
       unique case (state_r[e])
-        RQ_FREE: ;
+        RQ_FREE: begin
+          if (push_hit[e]) state_nxt[e] = RQ_SELECT;
+        end
 
         RQ_SELECT: begin
-          if (pass_taken[e]) state_kept[e] = RQ_SELECT_WAIT;
+          if (pass_taken[e]) state_nxt[e] = RQ_SELECT_WAIT;
         end
 
         RQ_SELECT_WAIT: begin
           if (res_hit[e]) begin
             unique case (i_res.kind)
-              MRES_SELECTED: state_kept[e] = RQ_INSTALL;
-              MRES_RETRY:    state_kept[e] = RQ_BACKOFF;
-              default:       state_kept[e] = RQ_EVICT;
+              MRES_SELECTED: state_nxt[e] = RQ_INSTALL;
+              MRES_RETRY:    state_nxt[e] = RQ_BACKOFF;
+              default:       state_nxt[e] = RQ_EVICT;
             endcase
           end
         end
 
         RQ_BACKOFF: begin
-          if (backoff_r[e] == '0) state_kept[e] = RQ_SELECT;
+          if (backoff_r[e] == '0) state_nxt[e] = RQ_SELECT;
         end
 
         RQ_INSTALL: begin
-          if (pass_taken[e]) state_kept[e] = RQ_INSTALL_WAIT;
+          if (pass_taken[e]) state_nxt[e] = RQ_INSTALL_WAIT;
         end
 
         RQ_INSTALL_WAIT: begin
           if (res_hit[e]) begin
-            state_kept[e] = (i_res.kind == MRES_INSTALLED) ? RQ_FREE : RQ_SELECT;
+            state_nxt[e] = (i_res.kind == MRES_INSTALLED) ? RQ_FREE : RQ_SELECT;
           end
         end
 
         RQ_EVICT: begin
-          if (data_done[e] && (!dirty_r[e] || wb_taken[e])) state_kept[e] = RQ_FREE;
+          if (data_done[e] && (!dirty_r[e] || wb_taken[e])) state_nxt[e] = RQ_FREE;
         end
 
-        default: state_kept[e] = RQ_FREE;
+        default: state_nxt[e] = RQ_FREE;
       endcase
-      state_nxt[e] = push_hit[e] && !busy[e] ? RQ_SELECT : state_kept[e];
     end
   end
 
   // Track the halves, the dirty bit and the age of each entry. Every entry already in use is
   // older than a new one.
-  always_comb begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      half_strobe[e] = '0;
-      if (data_hit[e]) half_strobe[e][i_data.half] = 1'b1;
-    end
-  end
-
   always_comb begin
     halves_nxt = halves_r;
     dirty_nxt  = dirty_r;
@@ -235,79 +224,34 @@ module pt_retq
   // the payload stays stable until the pipeline takes it.
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
+      pass_req_nxt[e] = (state_nxt[e] == RQ_SELECT) ||
+          ((state_nxt[e] == RQ_INSTALL) && (&halves_nxt[e]));
       wb_req_nxt[e] = (state_nxt[e] == RQ_EVICT) && (&halves_nxt[e]) && dirty_nxt[e];
     end
     for (int e = 0; e < ENTRIES; e++) begin
-      wb_grant[e] = wb_req_nxt[e];
+      pass_grant[e] = pass_req_nxt[e];
+      wb_grant[e]   = wb_req_nxt[e];
       for (int f = 0; f < ENTRIES; f++) begin
-        if (f != e) wb_grant[e] &= !(wb_req_nxt[f] && older_pick[f][e]);
+        if (f != e) begin
+          pass_grant[e] &= !(pass_req_nxt[f] && older_pick[f][e]);
+          wb_grant[e] &= !(wb_req_nxt[f] && older_pick[f][e]);
+        end
       end
     end
-    wb_idx_nxt = '0;
+    pass_idx_nxt = '0;
+    wb_idx_nxt   = '0;
     for (int e = 0; e < ENTRIES; e++) begin
+      if (pass_grant[e]) pass_idx_nxt |= entry_idx_t'(e);
       if (wb_grant[e]) wb_idx_nxt |= entry_idx_t'(e);
     end
+    if (o_pass_valid && !i_pass_ready) pass_idx_nxt = pass_idx_r;
     if (o_wb_valid && !i_wb_ready) wb_idx_nxt = wb_idx_r;
-  end
-
-  // Grant the pass offer among the entries in use first. A push, which comes late from P3,
-  // fills a free entry that is younger than all of them, so it only selects between the
-  // oldest kept requester and its own entry at the end.
-  always_comb begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      kept_req[e] = busy[e] && ((state_kept[e] == RQ_SELECT) ||
-          ((state_kept[e] == RQ_INSTALL) && (&(halves_r[e] | half_strobe[e]))));
-    end
-    for (int e = 0; e < ENTRIES; e++) begin
-      kept_grant[e] = kept_req[e];
-      for (int f = 0; f < ENTRIES; f++) begin
-        if (f != e) kept_grant[e] &= !(kept_req[f] && older_r[f][e]);
-      end
-    end
-    kept_idx = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (kept_grant[e]) kept_idx |= entry_idx_t'(e);
-    end
-    kept_any = |kept_req;
-  end
-
-  assign pass_hold = o_pass_valid && !i_pass_ready;
-
-  always_comb begin
-    if (pass_hold) begin
-      pass_idx_nxt = pass_idx_r;
-    end else if (kept_any) begin
-      pass_idx_nxt = kept_idx;
-    end else if (i_push_valid) begin
-      pass_idx_nxt = free_idx;
-    end else begin
-      pass_idx_nxt = '0;
-    end
   end
 
   // Register the kind and destination of the next offer as well, so that the arbiter's bank
   // and set checks start from flops. A free entry loads the offered line in this cycle.
-  always_comb begin
-    if (pass_hold) begin
-      offer_install_nxt = state_kept[pass_idx_r] == RQ_INSTALL;
-    end else if (kept_any) begin
-      offer_install_nxt = state_kept[kept_idx] == RQ_INSTALL;
-    end else begin
-      offer_install_nxt = !i_push_valid && (state_kept[0] == RQ_INSTALL);
-    end
-  end
-
-  always_comb begin
-    if (pass_hold) begin
-      offer_dest_nxt = busy[pass_idx_r] ? line_r[pass_idx_r].dest : i_push.dest;
-    end else if (kept_any) begin
-      offer_dest_nxt = line_r[kept_idx].dest;
-    end else if (i_push_valid || !busy[0]) begin
-      offer_dest_nxt = i_push.dest;
-    end else begin
-      offer_dest_nxt = line_r[0].dest;
-    end
-  end
+  assign offer_install_nxt = state_nxt[pass_idx_nxt] == RQ_INSTALL;
+  assign offer_dest_nxt    = busy[pass_idx_nxt] ? line_r[pass_idx_nxt].dest : i_push.dest;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
