@@ -370,7 +370,7 @@ evict           both halves in, then a dirty line handed whole to the WBB or a c
                 line dropped
 ==============  =================================================================
 
-An entry is never freed while a half of its line is still due. Each entry has at most one pass outstanding, and of two entries asking the older is offered first. The next offer is chosen from the next state and registered, so the pass and write-back multiplexers are driven from flops. The ages used for that choice come from flops, an entry in use being older than one pushed in the same cycle, and a free entry loads every line offered, so the push from P3 steers neither the ages nor the data flops. The kind and destination set of the next offer are registered beside its index, so the arbiter's bank and set checks on a retention pass start from flops. The oldest requester among the entries in use is found without the push, and the push only chooses between that entry and its own at the end, because its entry is the youngest.
+An entry is never freed while a half of its line is still due. Each entry has at most one pass outstanding, and of two entries asking the older is offered first. The next offer is chosen from the next state and registered, so the pass and write-back multiplexers are driven from flops. The ages used for that choice come from flops, an entry in use being older than one pushed in the same cycle, and a free entry loads every line offered, so the push from P3 steers neither the ages nor the data flops. The kind and destination set of the next offer are registered beside its index, so the arbiter's bank and set checks on a retention pass start from flops.
 
 Set walker
 ----------

@@ -468,65 +468,39 @@ module pt_slice_ctrl
     .o_state(repl_updated)
   );
 
-  // Choose the state write by pass kind, which comes from a flop, so each late decision
-  // selects only between its own update and the pass's view
   always_comb begin
     o_state_write = 1'b0;
     o_state_wdata = i_p3.state;
-    case (pass.kind)
-      PASS_REQ, PASS_PROBE: begin
-        if (serve_hit || probe_hit) begin
-          o_state_write      = 1'b1;
-          o_state_wdata.repl = repl_updated;
-          if (write) o_state_wdata.dirty[i_p3.hit_way] = 1'b1;
-        end
-      end
-      PASS_SELECT: begin
-        if (selected) begin
-          o_state_write      = 1'b1;
-          o_state_wdata.repl = i_p3.victim_repl;
-        end
-      end
-      PASS_INSTALL: begin
-        if (install) begin
-          o_state_write             = 1'b1;
-          o_state_wdata.valid[pway] = i_p3.install_ok;
-          o_state_wdata.part[pway]  = pass.part;
-          o_state_wdata.dirty[pway] = i_p3.install_ok && pass.dirty;
-          if (i_p3.install_ok) o_state_wdata.repl = repl_updated;
-        end
-      end
-      PASS_INIT: begin
-        if (init) begin
-          o_state_write = 1'b1;
-          o_state_wdata = '0;
-        end
-      end
-      PASS_INVAL: begin
-        if (inval && i_p3.inval_done) begin
-          o_state_write             = 1'b1;
-          o_state_wdata.valid[pway] = 1'b0;
-          o_state_wdata.dirty[pway] = 1'b0;
-        end
-      end
-      PASS_WALK: begin
-        if (walk_inval) begin
-          o_state_write             = 1'b1;
-          o_state_wdata.valid[pway] = 1'b0;
-          o_state_wdata.dirty[pway] = 1'b0;
-        end else if (clean_read && !clean_retry) begin
-          o_state_write             = 1'b1;
-          o_state_wdata.dirty[pway] = 1'b0;
-        end else if (walk_preset) begin
-          o_state_write             = 1'b1;
-          o_state_wdata.valid[pway] = 1'b1;
-          o_state_wdata.part[pway]  = pass.part;
-          o_state_wdata.dirty[pway] = 1'b1;
-          o_state_wdata.repl        = repl_updated;
-        end
-      end
-      default: ;
-    endcase
+    if (serve_hit || probe_hit) begin
+      o_state_write      = 1'b1;
+      o_state_wdata.repl = repl_updated;
+      if (write) o_state_wdata.dirty[i_p3.hit_way] = 1'b1;
+    end else if (selected) begin
+      o_state_write      = 1'b1;
+      o_state_wdata.repl = i_p3.victim_repl;
+    end else if (install) begin
+      o_state_write             = 1'b1;
+      o_state_wdata.valid[pway] = i_p3.install_ok;
+      o_state_wdata.part[pway]  = pass.part;
+      o_state_wdata.dirty[pway] = i_p3.install_ok && pass.dirty;
+      if (i_p3.install_ok) o_state_wdata.repl = repl_updated;
+    end else if (init) begin
+      o_state_write = 1'b1;
+      o_state_wdata = '0;
+    end else if ((inval && i_p3.inval_done) || walk_inval) begin
+      o_state_write             = 1'b1;
+      o_state_wdata.valid[pway] = 1'b0;
+      o_state_wdata.dirty[pway] = 1'b0;
+    end else if (clean_read && !clean_retry) begin
+      o_state_write             = 1'b1;
+      o_state_wdata.dirty[pway] = 1'b0;
+    end else if (walk_preset) begin
+      o_state_write             = 1'b1;
+      o_state_wdata.valid[pway] = 1'b1;
+      o_state_wdata.part[pway]  = pass.part;
+      o_state_wdata.dirty[pway] = 1'b1;
+      o_state_wdata.repl        = repl_updated;
+    end
   end
 
   // SCT write: a retention creates or counts up the home row's pointer; a retention select
