@@ -32,7 +32,9 @@ module pt_wbb
   word_flags_t [NUM_WBB-1:0] poison_r;
   wbb_idx_t                  head_r;
   wbb_idx_t                  tail_r;
-  wbb_idx_t                  head_next;
+  wbb_idx_t                  head_step;
+  line_addr_t                head_stay_addr;
+  line_addr_t                head_step_addr;
   line_addr_t                head_addr_r;
   logic        [COUNT_W-1:0] count_r;
   logic                      data_ok_r;
@@ -95,14 +97,14 @@ module pt_wbb
 
   // Keep the head's address in its own flop. The memory port compares it against every line
   // awaiting B, so it must not start behind the head pointer's read mux.
-  assign head_next = pop ? head_r + 1'b1 : head_r;
+  // The pop comes late from the memory port's grant, so it only picks between the two
+  // candidates.
+  assign head_step      = head_r + 1'b1;
+  assign head_stay_addr = (push && tail_r == head_r) ? i_push.addr : addr_r[head_r];
+  assign head_step_addr = (push && tail_r == head_step) ? i_push.addr : addr_r[head_step];
 
   always_ff @(posedge i_clk) begin
-    if (push && tail_r == head_next) begin
-      head_addr_r <= i_push.addr;
-    end else begin
-      head_addr_r <= addr_r[head_next];
-    end
+    head_addr_r <= pop ? head_step_addr : head_stay_addr;
   end
 
   // Hand the oldest entry over whole
