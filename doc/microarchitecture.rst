@@ -284,7 +284,7 @@ Replacement
 Write-back buffer and memory port
 ---------------------------------
 
-``pt_wbb`` (8 entries a slice) takes one ``wb_entry_t`` a cycle and hands its oldest entry to ``pt_mem_port``, which takes it whole. The head's address is kept in its own register, loaded with the next head's address (or the address being pushed into it), so the memory port's compare against the write table starts at a flop. Until then the entry is in the hazard CAM. The victim read-out has priority over MSHR lines at the WBB input.
+``pt_wbb`` (8 entries a slice) takes one ``wb_entry_t`` a cycle and hands its oldest entry to ``pt_mem_port``, which takes it whole. Until then the entry is in the hazard CAM. The victim read-out has priority over MSHR lines at the WBB input. The head's address is kept in its own register, loaded from the current and the next entry's address (or the address being pushed), with the pop selecting between the two, so the memory port's compare against the write table starts at a flop.
 
 ``pt_slice_victim`` keeps the addresses of up to four read-outs in read-out order until their data returns. A read-out started at P3 is registered with its address and enters the address FIFO and the WBB reservation count one cycle later, well before its data. The WBB credit of the next P3 adds the read-out still in that register, so no room is promised twice.
 
