@@ -170,6 +170,8 @@ module pt_slice_ctrl
   logic                           line_inc;
   logic                           line_dec;
   logic        [LINE_COUNT_W-1:0] line_count_r;
+  logic                           line_up_r;
+  logic                           line_down_r;
 
   assign pass = i_p3.pass;
   assign set = pass.set;
@@ -599,23 +601,42 @@ module pt_slice_ctrl
     o_evt.dec_part = way_part;
   end
 
-  // Count valid lines for o_empty, with the decision picking a sum formed ahead
+  // Count valid lines for o_empty. The P3 events are registered and added a cycle later, so
+  // they drive two flops and no adder, and the empty flag is taken from the count together
+  // with the pending step.
   assign line_inc = o_evt.occ_inc;
   assign line_dec = o_evt.occ_dec;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       line_count_r <= '0;
+      line_up_r    <= 1'b0;
+      line_down_r  <= 1'b0;
     end else if (init) begin
       line_count_r <= '0;
-    end else if (line_inc && !line_dec) begin
-      line_count_r <= line_count_r + 1'b1;
-    end else if (line_dec && !line_inc) begin
-      line_count_r <= line_count_r - 1'b1;
+      line_up_r    <= 1'b0;
+      line_down_r  <= 1'b0;
+    end else begin
+      line_up_r   <= line_inc && !line_dec;
+      line_down_r <= line_dec && !line_inc;
+      if (line_up_r) begin
+        line_count_r <= line_count_r + 1'b1;
+      end else if (line_down_r) begin
+        line_count_r <= line_count_r - 1'b1;
+      end
     end
   end
 
-  assign o_empty = line_count_r == '0;
+  // A pending step up never leaves zero, because the count never wraps
+  always_comb begin
+    if (line_up_r) begin
+      o_empty = 1'b0;
+    end else if (line_down_r) begin
+      o_empty = line_count_r == LINE_COUNT_W'(1);
+    end else begin
+      o_empty = line_count_r == '0;
+    end
+  end
 
 `ifndef SYNTHESIS
   // Only line accesses reach the slice for now
@@ -646,7 +667,7 @@ module pt_slice_ctrl
   // The line count never wraps
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(line_dec && !line_inc && line_count_r == '0));
+      !(line_down_r && line_count_r == '0) && !(line_up_r && line_count_r == '1));
 `endif
 
 endmodule

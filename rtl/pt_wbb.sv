@@ -32,6 +32,10 @@ module pt_wbb
   word_flags_t [NUM_WBB-1:0] poison_r;
   wbb_idx_t                  head_r;
   wbb_idx_t                  tail_r;
+  wbb_idx_t                  head_step;
+  line_addr_t                head_stay_addr;
+  line_addr_t                head_step_addr;
+  line_addr_t                head_addr_r;
   logic        [COUNT_W-1:0] count_r;
   logic                      data_ok_r;
   logic                      push;
@@ -91,9 +95,21 @@ module pt_wbb
     end
   end
 
+  // Keep the head's address in its own flop. The memory port compares it against every line
+  // awaiting B, so it must not start behind the head pointer's read mux.
+  // The pop comes late from the memory port's grant, so it only picks between the two
+  // candidates.
+  assign head_step      = head_r + 1'b1;
+  assign head_stay_addr = (push && tail_r == head_r) ? i_push.addr : addr_r[head_r];
+  assign head_step_addr = (push && tail_r == head_step) ? i_push.addr : addr_r[head_step];
+
+  always_ff @(posedge i_clk) begin
+    head_addr_r <= pop ? head_step_addr : head_stay_addr;
+  end
+
   // Hand the oldest entry over whole
   assign o_mem_valid  = data_ok_r;
-  assign o_mem.addr   = addr_r[head_r];
+  assign o_mem.addr   = head_addr_r;
   assign o_mem.mask   = mask_r[head_r];
   assign o_mem.poison = poison_r[head_r];
   assign o_mem.data   = head_data;
@@ -130,6 +146,9 @@ module pt_wbb
 
   a_valid_matches_count :
   assert property (occupied == int'(count_r));
+
+  a_head_addr :
+  assert property (count_r != '0 |-> head_addr_r == addr_r[head_r]);
 
   a_head_valid :
   assert property (o_mem_valid |-> valid_r[head_r]);
