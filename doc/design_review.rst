@@ -57,7 +57,7 @@ The microarchitecture was reviewed before design work by reviewers who had no pa
      - A victim's uncorrectable error is known only after retention was decided; the insert would re-encode bad data as good.
      - medium
      - Victims carry per-word poison into the retention queue and the write-back buffer, and inserts write the uncorrectable pattern.
-     - ``sc_poison`` (a poisoned dirty line retained, then read and written back with AWUSER[0])
+     - ``sc_poison`` (a poisoned dirty line retained, then read and written back with AWUSER[0]), ``err_dirty_keep``, ``err_retained``
    * - DR10
      - Victim selection plus retention decision in P3 is too deep for 1.667 ns at the slow corner.
      - medium
@@ -147,7 +147,7 @@ The microarchitecture was reviewed before design work by reviewers who had no pa
      - A retained line displaces a dirty retained line of a third set.
      - corner case
      - The displaced line is written back, never retained again, and its own pointer is counted down by the install pass.
-     - ``sc_third_set``
+     - ``sc_third_set``, ``stress_retention_churn`` (with the retention limit and ALPHA changed under traffic)
    * - C3
      - CAR exits in keep mode while the radios stream.
      - corner case
@@ -157,9 +157,9 @@ The microarchitecture was reviewed before design work by reviewers who had no pa
      - A mask shrinks to one way with 32 misses pending.
      - corner case
      - Victims are chosen at fill time under the current mask (DR6).
-     - ``mask_shrink_pending``, ``sc_mask_shrink`` (with retention on)
+     - ``mask_shrink_pending``, ``sc_mask_shrink`` and ``stress_mask_shrink`` (with retention on)
    * - C5
      - A double-bit error hits a dirty retained line.
      - corner case
      - The line keeps its poison through retention and is written back with AWUSER[0] set.
-     - ``sc_poison``
+     - ``sc_poison``, ``err_retained`` (a clean and a dirty retained line with a double-bit error: the clean copy is invalidated and its pointer counted down, the dirty one written back poisoned)

@@ -6,6 +6,9 @@ No test fails at present.
 
 Cases found earlier and fixed in the design, kept in the list as regressions:
 
+- `stress_maint_mix` seeds 1 to 3: during a range clean-and-invalidate under five-port traffic, a read of a dirty line missed between the walker's invalidation of the way and the line's entry into the write-back buffer, so its memory read overtook the write-back and installed DRAM's stale data, which a later clean wrote over the good copy. The walker now holds the line in the hazard compare until its write-back is in the buffer.
+- `stress_retention_churn` seed 3: during a whole-cache clean-and-invalidate with retention on, the decision stage gave a decremented SCT row as write data for the invalidation of a line that was not retained, without writing it, and the SCT forwarding by set could pass that row to a younger pass (assertion `a_sct_unwritten`). The write data now changes only with the write.
+- `err_clean_reread`, `err_burst_counts`, `err_dirty_keep`, `err_retained`, `err_race`: a clean line with an uncorrectable word stayed valid (see `ecc_data`). With the first fix, reads replaying on the held line kept the invalidation busy without end; guard inspections now come right before it.
 - `ecc_data`: a clean line in which a read found an uncorrectable word stayed valid, so the second read of the line hit it again and got SLVERR on beat 1 instead of fetching the line from DRAM. The set walker now invalidates such a line.
 - `resp_order`: with a miss outstanding on another ID of the same port, every read hit took 20 cycles from AR accepted to its first R beat, above the 16-cycle target (15 cycles without the miss). Hits now take at most 16 cycles.
 - `stash_classify` seeds 1 and 2: a hinted payload write accepted in the cycles right after `STASHr_CFG` enabled a new window was classified with the old window and allocated. The window checks now hold accesses until a changed window applies.
