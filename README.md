@@ -53,19 +53,21 @@ All figures are with four slices, from `make test` (the test that measured each 
 | Read hit behind a miss of another ID on the same port | at most 16 cycles | 16 cycles | `resp_order` |
 | Each serial secondary probe | at most 3 cycles | +3 for the first probe, +1 for each further one | `sc_perf_probe` |
 | Five ports of random 64-byte read hits, share of R beats | at least 90% | 98.5% worst port (98.5% with retention on) | `perf_hit_bandwidth`, `sc_perf_hit_bandwidth` |
-| Two ports streaming misses at 150-cycle memory latency, memory R busy | at least 85% | 95.4% (retention on: 93.7% serial, 96.3% parallel probes) | `perf_miss_stream`, `sc_perf_miss_stream` |
+| Two ports streaming misses at 150-cycle memory latency, memory R busy | at least 85% | 94.1% (retention on: 94.3% serial, 93.5% parallel probes) | `perf_miss_stream`, `sc_perf_miss_stream` |
 
 The miss count of a skewed ring-buffer trace (a few hot sets cycling through more lines than their ways, the rest cold; parameters in `dv/tests/cases/sc_ring_trace.txt`) is a report, not a pass criterion. Of 1,200 accesses, 1,199 miss with retention off and 375 with retention on (32 lines retained, 176 secondary hits), measured by `sc_ring_trace`.
 
-`make synth` synthesizes the whole block at the ASAP7 slow corner (986,201 cells, 696 macros). Its estimate of the layout (wires, clock tree, port buffers) meets the 1,667 ps clock with 25 ps to spare. Timed on the netlist with an ideal clock and wires estimated by fan-out, the worst setup slack is -104.8 ps, with 123 failing endpoints:
+`make synth` synthesizes the whole block at the ASAP7 slow corner (1,009,251 cells, 696 macros). Its estimate of the layout (wires, clock tree, port buffers) meets the 1,667 ps clock with 56 ps to spare. Timed on the netlist with an ideal clock and wires estimated by fan-out, the worst setup slack is -293.5 ps, with 1,148 failing endpoints:
 
 | Unit | Worst slack (ps) | Failing endpoints |
 |---|---|---|
-| slice lookup (`pt_slice_lookup`) | -104.8 | 19 |
-| slice top and set walker | -95.1 | 47 |
-| MSHR file | -94.5 | 54 |
-| slice decision stage (`pt_slice_ctrl`) | -25.9 | 1 |
-| slice arbiter (`pt_slice_arb`) | -20.6 | 2 |
+| memory port read path, from the input FIFO's head into the parking and issue registers | -293.5 | 202 |
+| set walker, from the slot states into the operation register | -123.7 | 91 |
+| slice lookup: tag RAM through the tag checks into the hit at P2, and P1 into the tag RAM write data | -43.7 | 842 |
+| counters (hit and miss counts) | -21.1 | 6 |
+| replay queue, from the MSHR file's probe result | -16.5 | 7 |
+
+The figures of a single path move by up to about 150 ps between runs of nearly the same netlist, because the fan-out buffering of late signals differs. Of the four whole-block runs made while this version was built, two found no failing path in the memory port's read path and two found it failing (by -311 ps and by the -293.5 ps above).
 
 Every other unit meets the clock on the netlist. Hold is not timed.
 
@@ -77,7 +79,7 @@ The test command is:
 make lint elab test
 ```
 
-`lint` runs Verilator `-Wall` and slang on `rtl/pt_llc.f`, with every waiver and its reason in `lint/`. `elab` reads the whole design in synthesis and refuses latches, combinational loops, undriven and multiply driven nets. `test` runs the unit testbenches (`dv/slice` in the simulator, four-state; `dv/sc`, `dv/mshr` and `dv/walker` in Verilator) and the top-level suite (`dv/run_tests.sh`, a C++ testbench under Verilator, which joins the lists `dv/tests/testlist*`). The top-level suite takes about 47 CPU minutes of tests after its build; `.ci/run` took 14 minutes on eight cores with other jobs running.
+`lint` runs Verilator `-Wall` and slang on `rtl/pt_llc.f`, with every waiver and its reason in `lint/`. `elab` reads the whole design in synthesis and refuses latches, combinational loops, undriven and multiply driven nets. `test` runs the unit testbenches (`dv/slice` in the simulator, four-state; `dv/sc`, `dv/mshr` and `dv/walker` in Verilator) and the top-level suite (`dv/run_tests.sh`, a C++ testbench under Verilator, which joins the lists `dv/tests/testlist*`). The top-level suite (230 runs) takes about 60 CPU minutes of tests after its build.
 
 `make model` model-checks the slice protocol with Rumur, `make synth` synthesizes and times the block, and `make mutants` runs the mutant table (`dv/mutants/README.rst`). The EDA tools behind these targets, and their versions, are described in `tools/README.rst`.
 
@@ -97,10 +99,10 @@ make lint elab test
 
 Each line is a target or check not yet met, a test that fails, or a weakness found by a test, a probe or by reading the design.
 
-- Timing is not met at 600 MHz on the netlist: `make synth` gives a worst setup slack of -104.8 ps (table above), with the layout estimate at +25 ps. The worst paths run from the tag RAMs through the tag parity and meta code checks into the hit and tag-error invalidation registers at P2, from the set walker's command into its range registers, and from the MSHR file's memory-read arbiter into its read register. Hold is not timed.
+- Timing is not met at 600 MHz on the netlist: `make synth` gives a worst setup slack of -293.5 ps with 1,148 failing endpoints (table above), with the layout estimate at +56 ps. The slice's arbiter, replay queue, set-cooperation decision, MSHR file, register decode and write-back buffer paths were pipelined over two rounds and meet the clock in that run. What is left runs from the memory port's read input FIFO through the write-table compare and the slice arbitration into the parking and issue registers (it failed in two of four runs), from the set walker's slot states into its operation register, through the tag checks into the hit at P2 and from P1 into the tag RAM write data (limited by the RAM wrapper's row-select fan-out), and in the hit and miss counters. Hold is not timed.
 - `make pnr`, equivalence checking of a routed netlist and a gate-level test have not been run.
 - Line and branch coverage and formal proofs are not part of CI yet.
-- Mutants are outside CI, because a mutant needs a full rebuild of the top. Rows M31 to M44 for set cooperation, the set walker and the error log were drawn and run in this version (`dv/mutants/README.rst`). M31, M34 and M39 survive: each changes the reset value of a register that no path reads before it is written again, and the equivalence script does not prove a changed reset value, so `make mutants` fails. M32 (the retention queue's write-back pick) survives the top-level suite; the set-cooperation unit testbench catches it, but the mutant runner runs only top-level tests. The rows drawn before this version were not run again on the current design.
+- Mutants are outside CI, because a mutant needs a full rebuild of the top (the whole table takes about an hour on eight cores). The outcome of every row on the current design is in `dv/mutants/README.rst`. M31 is waived: its proof ran 40 minutes without an answer. M46 (the write-back flag of a poisoned-line invalidation) is listed there with its outcome.
 - The top-level suite runs in Verilator, two-state; the simulator runs it several times slower, so only the slice testbench runs four-state in CI.
 - A clean poisoned line that set cooperation retains in the few cycles between the read that found the word and the hold of its invalidation keeps its poison in its destination, so one more read of it can get SLVERR before it is invalidated.
 - While several poisoned lines of a slice wait for their invalidation, the slice holds its reads until a slot is free.
@@ -109,7 +111,7 @@ Each line is a target or check not yet met, a test that fails, or a weakness fou
 - The set walker assumes that `noretain` reaches P3 within 8 cycles of a walk's start; this holds in the current pipeline but no assertion checks it. BUSY answers are retried every 8 cycles without a bound, and a range walk can visit a destination set twice.
 - The set-walker operation contract, the probe queue and the walker's poisoned-line slots with their hold on reads, added in this version, have not had an independent design review.
 - A read hit behind a miss of another ID takes exactly the 16-cycle limit, with no margin. A multi-line burst that is not the oldest of its port waits until all its lines are in, and a slow burst stops AR acceptance once 31 bursts or 63 line slots are held behind it.
-- An MSHR answer of one target takes 3 cycles, misses take one cycle longer than before the fill buffers moved to RAMs, and allocations and write merges are refused while a forwarded victim is due.
+- An MSHR answer of one target takes 3 cycles, misses take one cycle longer than before the fill buffers moved to RAMs, and allocations and write merges are refused while a forwarded victim is due. Because P3 commands reach the MSHR entries a cycle late, an entry stops taking merges one cycle earlier before its line completes, and streaming misses keep the memory read channel 1.3 points less busy than before (94.1%).
 - A memory read error is logged with syndrome 2 whether the response was SLVERR or DECERR.
 - A poisoned word (check bits inverted) that takes one more bit flip decodes as a corrected good word for 16 of its 72 bit positions.
 - Illegal bursts (INCR crossing 4 KiB, FIXED over 16 beats, burst type 3) are caught only by assertions; an INCR that needs more than 64 lines stalls its port.
@@ -117,3 +119,7 @@ Each line is a target or check not yet met, a test that fails, or a weakness fou
 - While victim selections keep retrying on a full write-back buffer, MSHR passes can hold off new requests to the same bank.
 - When memory-ready falls, a transfer already offered on the manager port stays offered, as AXI4 requires, so the controller can still take it.
 - The models check the rule that a request replays behind any older pass to its line; the pipeline lets a hit go ahead, which no model checks.
+- The specification does not yet state which rows a partial-write hit reads and rewrites (so which row an armed injection lands on), whether a write of a whole poisoned word counts it as uncorrectable, whether ERR_LOC.SET of a retained line is its home or destination set (the design logs the destination), or how soon after STATUS.IDLE an injection's ARM bit clears (two cycles late after a write into a retained copy). The error tests accept every reading.
+- The specification does not say whether a line displaced from its way while a set/way command walks it is still covered by the done guarantee, or how a miss that ends on the no-allocate path counts as a hit or miss; the stress tests keep clear of both.
+- The state RAM and the SCT take a write on every valid P3 pass (the unchanged word for a pass that changes nothing), which costs RAM write power.
+- The SCT forwarding into P2 selects by set alone, and the destination pressures are read from the SCT word without its capture; both rely on rules that assertions check (`a_sct_unwritten`, `a_state_unwritten`), not on construction.
