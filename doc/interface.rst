@@ -187,16 +187,18 @@ Maintenance
 
 ``MAINT_CMD.OP`` is 1 for clean, 2 for invalidate and 3 for clean-and-invalidate. ``MAINT_CMD.SCOPE`` is 0 for an address range, 1 for a partition, 2 for one set and way of one slice (``MAINT_SEL.SLICE``) and 3 for the whole cache.
 
-One maintenance command runs at a time: clean (write back dirty lines, keep them), invalidate (drop lines without write-back), or clean-and-invalidate, over an address range (``MAINT_START`` to ``MAINT_END``, inclusive, line granular), a partition (lines whose stored partition is ``MAINT_SEL.PART``), a set and way (``MAINT_SEL``), or all. Locked CAR ways are skipped while CAR is live. The command runs under traffic. When ``MAINT_DONE`` is raised, every write acknowledged before the command was started and covered by its scope is in DRAM (its B received), and for an invalidate, no line of its scope acknowledged before the start remains in the cache. Lines that traffic brings in during the command may or may not be affected.
+One maintenance command runs at a time: clean (write back dirty lines, keep them), invalidate (drop lines without write-back), or clean-and-invalidate, over an address range (``MAINT_START`` to ``MAINT_END``, inclusive, line granular), a partition (lines whose stored partition is ``MAINT_SEL.PART``), a set and way (``MAINT_SEL``), or all. Locked CAR ways are skipped while CAR is live. The command runs under traffic. When ``MAINT_DONE`` is raised, every write acknowledged before the command was started and covered by its scope is in DRAM (its B received), and for an invalidate, no line of its scope acknowledged before the start remains in the cache. Lines that traffic brings in during the command may or may not be affected. A set/way command acts on the line that the way holds when the walker inspects it. A line that an install displaces from that way before then leaves by ordinary eviction, and its write-back may reach DRAM after ``MAINT_DONE``.
 
 Errors
 ------
 
 Data is protected by a (72,64) SECDED code per 8-byte word. A single-bit error is corrected on every read and counted. An uncorrectable word makes the 16-byte beats that contain it return SLVERR, is logged, and poisons the line: a clean line is invalidated, a dirty line keeps the uncorrectable pattern, stays poisoned when written partly, and is written back with AWUSER[0] set. A write that covers a whole poisoned word clears its poison.
 
-A clean line is invalidated after the read that found the uncorrectable word, if the way still holds that line and the line is still clean. A read of the line accepted after an SLVERR beat of that read has been returned misses and fetches the line from DRAM. Reads accepted before that beat may hit the line and get SLVERR again. A write to the line that is performed before the invalidation makes the line dirty, so the line stays in the cache, poisoned. A write accepted after the SLVERR beat is performed after the invalidation. Only a read for a requester invalidates a line: a partial write reads the line too, but makes it dirty. If set cooperation retains the line between the read and its invalidation, the retained copy stays valid with its poison, and the first read that finds the word there invalidates it.
+A partial write that hits reads both rows of the line and writes both back, the low row first, so an armed data injection lands on the low row. Every word it reads is checked like a word read for a requester: a corrected word is counted, and an uncorrectable word is counted and logged, also when the write covers that whole word and so clears its poison. A write that covers the whole line reads nothing and counts nothing.
 
-Tags carry parity, and their valid, retained, source and partition fields a SECDED code. A tag error makes the way miss, invalidates it and is logged as uncorrectable.
+A clean line is invalidated after the read that found the uncorrectable word, if the way still holds that line and the line is still clean. A read of the line accepted after an SLVERR beat of that read has been returned misses and fetches the line from DRAM. Reads accepted before that beat may hit the line and get SLVERR again. A write to the line that is performed before the invalidation makes the line dirty, so the line stays in the cache, poisoned. A write accepted after the SLVERR beat is performed after the invalidation. Only a read for a requester invalidates a line: a partial write reads the line too, but makes it dirty. A write that a secondary probe performs on a retained copy counts as such a write. A clean line that holds an uncorrectable word is never retained, because DRAM holds a good copy: when it is chosen as a victim it is dropped like any clean victim, and its pointer count is returned. The same rules apply to a retained copy, so a read of a clean retained copy that finds an uncorrectable word is the last to get SLVERR from it.
+
+Tags carry parity, and their valid, retained, source and partition fields a SECDED code. A tag error makes the way miss, invalidates it without write-back and is logged as uncorrectable. A retained copy that is invalidated this way counts its pointer down like any other, so the count stays exact after every tag error. A maintenance or CAR walk that inspects a way with a tag error handles it in the same way and never writes the line back, because its address cannot be trusted.
 
 A memory read with RRESP not OKAY answers every read waiting for that line with SLVERR and installs nothing; written bytes merged into the miss go to DRAM as a strobed write. A write-back with BRESP not OKAY is logged.
 
@@ -207,7 +209,8 @@ An error is logged when ``ERR_STATUS.VALID`` is clear. An error that arrives whi
 =============  ==================================================================
 Kind           Logged fields
 =============  ==================================================================
-data word      slice, set, way and line address of the line read; SYNDROME is the
+data word      slice, set and way where the line is held (for a retained copy, its
+               destination set) and the line's own address; SYNDROME is the
                8-bit check syndrome of the lowest uncorrectable word of the 32-byte
                half that was read
 tag            slice, set and way of the entry; line address from the stored tag
@@ -221,7 +224,7 @@ memory write   slice and set of the line, way 0, its line address; SYNDROME hold
 
 ``ERR_COUNT.CORRECTED`` adds one for every corrected 8-byte word read from the data array, by any read (hits, victims and partial-write merges), and ``ERR_COUNT.UNCORRECTABLE`` adds one for every uncorrectable word read, every tag error and every memory error response. Both saturate at 0xFFFF.
 
-Error injection flips bits of the next row stored after ``ERR_INJ`` is written with ARM set. With TAG clear, that is the next data row written in slice ``ERR_INJ.SLICE`` by any write (an install writes two rows, the low 32 bytes first). A data row holds the four 8-byte words of one half of a line in bits 255:0 (word w in bits 64w+63:64w) and their check bytes in bits 287:256 (word w's in bits 263+8w:256+8w). With TAG set, it is the next tag entry written in that slice, including an invalidation. A tag entry is 46 bits: the tag in bits 45:21, its parity in bit 20, valid in bit 19, retained in bit 18, the source set in bits 17:9, the partition in bits 8:6 and the meta code in bits 5:0. BIT_A is flipped, and BIT_B as well when DOUBLE is set.
+Error injection flips bits of the next row stored after ``ERR_INJ`` is written with ARM set. With TAG clear, that is the next data row written in slice ``ERR_INJ.SLICE`` by any write (an install writes two rows, the low 32 bytes first). A data row holds the four 8-byte words of one half of a line in bits 255:0 (word w in bits 64w+63:64w) and their check bytes in bits 287:256 (word w's in bits 263+8w:256+8w). With TAG set, it is the next tag entry written in that slice, including an invalidation and an entry cleared by the initialization walk. Where one cycle writes several entries (the initialization walk clears the 16 ways of a set together), only the lowest-numbered way takes the flip. A tag entry is 46 bits: the tag in bits 45:21, its parity in bit 20, valid in bit 19, retained in bit 18, the source set in bits 17:9, the partition in bits 8:6 and the meta code in bits 5:0. BIT_A is flipped, and BIT_B as well when DOUBLE is set.
 
 Registers
 ---------
@@ -267,7 +270,7 @@ Address     Name                Access  Contents
 0x28C       CNT_CLEAR           WO      [0] clears every miss, hit and retention counter
 ==========  ==================  ======  ==================================================
 
-Event counters are 32 bits and wrap. Every line request that looks up its home set counts once, under its partition (AxUSER[2:0], or the window's partition for a stash header line): a home hit adds to ``CNT_HITSp``, and a home miss of an allocating access adds to ``CNT_MISSESp``, also when a retained copy then hits. A request that replays is counted when it is finally performed. ``CNT_RET_INSERTS`` counts retained lines installed in their destination, and ``CNT_RET_HITS`` counts accesses served from a retained copy. ``CNT_OCCUPANCYp`` is the number of valid lines whose stored partition is p, retained copies and CAR lines included, and is never cleared by ``CNT_CLEAR``.
+Event counters are 32 bits and wrap. Every line request that looks up its home set counts once, under its partition (AxUSER[2:0], or the window's partition for a stash header line): a home hit adds to ``CNT_HITSp``, and a home miss of an allocating access adds to ``CNT_MISSESp``, also when a retained copy then hits. A request that replays is counted when it is finally performed. An access is allocating when the cache is enabled, it is not a payload stash write, and its partition's mask holds a way that is not locked when it looks up its home set. A home miss of such an access counts also when its line later takes the no-allocate path because no way qualifies at install. A miss of any other access counts in no counter. ``CNT_RET_INSERTS`` counts retained lines installed in their destination, and ``CNT_RET_HITS`` counts accesses served from a retained copy. ``CNT_OCCUPANCYp`` is the number of valid lines whose stored partition is p, retained copies and CAR lines included, and is never cleared by ``CNT_CLEAR``.
 
 CTRL
 ^^^^
@@ -317,6 +320,7 @@ Other rules
 - ``MAINT_CMD`` with START is legal only while no command runs and OP is not 0. A set/way command with SLICE above the enabled slices is illegal.
 - ``STASHr_CFG``: BUF_SIZE 0 to 3 gives 2, 4, 8 or 16 KiB; HDR_LINES must be 1 to 8 (64 to 512 bytes) and NUM_BUFS at least 1; a write setting EN is illegal unless the base is aligned to the buffer size, and a base write that would misalign an enabled window is illegal.
 - ``ERR_INJ`` arms an injection on the next data row or tag entry written in the chosen slice: bit BIT_A (and BIT_B when DOUBLE is set) of the stored row is flipped. ARM clears itself when the injection is done.
+- ARM clears within 4 cycles after the flipped row or entry is written. A write is acknowledged before its data rows are written, so ARM can still be set for up to 16 cycles after ``STATUS.IDLE`` is set. To learn that an injection is done, you poll ARM, not IDLE.
 
 Interrupts
 ----------
