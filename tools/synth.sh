@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Synthesis and timing at the slow corner
-# Usage: tools/synth.sh TOP FILE_LIST SDC OUTPUT_DIR
+# Usage: tools/synth.sh TOP FILE_LIST SDC OUTPUT_DIR HOLD_SCRIPT
 
 set -euo pipefail
 
@@ -8,6 +8,7 @@ top=$1
 list=$2
 sdc=$3
 out=$4
+hold_script=$5
 threads=${SYNTH_THREADS:-$(nproc)}
 
 if [ -z "${FLOW_HOME:-}" ] || [ ! -d "$FLOW_HOME/platforms/asap7/lib" ]; then
@@ -17,7 +18,7 @@ fi
 
 # Run gatesyn on the whole list
 mkdir -p "$out"
-rm -f "$out/summary.txt" "$out/run.json"
+rm -f "$out/summary.txt" "$out/run.json" "$out/hold_summary.txt"
 log=$out/synth.log
 echo "synth: gatesyn on $top from $list with $sdc, $threads threads, log in $log"
 start=$SECONDS
@@ -33,5 +34,21 @@ if [ "$status" -ne 0 ] || [ ! -s "$out/summary.txt" ]; then
   exit 1
 fi
 
-cat "$out/summary.txt"
-echo "synth: netlist and reports in $out (worst_paths.txt, unit_paths.txt, failing_endpoints.txt)"
+# Time hold at the fast corner with laypnr, since gatesyn times setup only
+echo "synth: laypnr hold timing of $out/$top.v at the fast corner, log in $out/hold.log"
+start=$SECONDS
+status=0
+PLATFORM_DIR=$FLOW_HOME/platforms/asap7 HOLD_OUTPUT_DIR=$out HOLD_NETLIST=$out/$top.v \
+  HOLD_TOP=$top HOLD_SDC=$sdc laypnr -no_init -threads "$threads" -exit "$hold_script" \
+  >"$out/hold.log" 2>&1 || status=$?
+echo "synth: hold timing finished in $((SECONDS - start)) s with exit code $status"
+if [ "$status" -ne 0 ] || [ ! -s "$out/hold_summary.txt" ]; then
+  grep -e '^\[ERROR' -e '^Error' "$out/hold.log" || tail -5 "$out/hold.log"
+  echo "synth: FAILED, no hold report in $out (see $out/hold.log)"
+  exit 1
+fi
+
+# Print the summary with the hold line after the setup line
+sed "/^Worst setup slack/r $out/hold_summary.txt" "$out/summary.txt"
+echo "synth: netlist and reports in $out (worst_paths.txt, unit_paths.txt, failing_endpoints.txt,"
+echo "synth: hold_paths.txt, hold_failing_endpoints.txt)"

@@ -19,3 +19,9 @@ SYNTH_SCRIPT := tools/synth.sh
 
 # Simulator: compile and run a SystemVerilog testbench in one step
 SIM_SV       := tools/sim_sv.sh
+
+# Layout of the units of a layout list: $(PNR_SCRIPT) LAYOUT_LIST OUTPUT_DIR [NAME..]
+PNR_SCRIPT   := tools/pnr.sh
+
+# Gate-level tests of the synthesized netlist: $(GATE_SCRIPT) NETLIST OUTPUT_DIR TEST
+GATE_SCRIPT  := tools/gate.sh

@@ -1,0 +1,69 @@
+#!/usr/bin/env bash
+# Gate-level tests of the synthesized netlist
+# Usage: tools/gate.sh NETLIST OUTPUT_DIR TEST
+# The netlist leaves reset from unknown state in poppy, four-state, and then
+# runs one top-level test in the C++ testbench (GATE_VERILATE builds it).
+
+set -euo pipefail
+
+netlist=$1
+out=$2
+test=$3
+lib_dir=${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow scripts}/platforms/asap7/lib/NLDM
+threads=${GATE_THREADS:-3}
+
+if [ ! -s "$netlist" ]; then
+  echo "gate: FAILED, no netlist at $netlist (run make synth first)"
+  exit 1
+fi
+mkdir -p "$out"
+
+# Write models of the cells without delays
+libs=()
+for group in AO INVBUF OA SEQ SIMPLE; do
+  for lib in "$lib_dir"/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*; do
+    libs+=(--lib "$lib")
+  done
+done
+echo "gate: gatesyn cell models in $out/cells.v"
+gatesyn models "${libs[@]}" -o "$out/cells.v" >"$out/models.log" 2>&1 || {
+  tail -5 "$out/models.log"
+  echo "gate: FAILED, no cell models"
+  exit 1
+}
+
+# List the packages, cell and macro models and the netlist
+list=$out/pt_llc_gate.f
+grep '_pkg\.sv$' rtl/pt_llc.f >"$list"
+echo "$out/cells.v" >>"$list"
+cat rtl/pt_llc_macros.f >>"$list"
+echo "$netlist" >>"$list"
+
+# Leave reset from unknown state, four-state
+echo "gate: poppy four-state reset of $netlist, log in $out/reset_x.log"
+start=$SECONDS
+status=0
+poppy sim --threads "$threads" -f "$list" dv/gate/tb_reset_x.sv --top tb_reset_x -nospecify \
+  >"$out/reset_x.log" 2>&1 || status=$?
+grep '^tb_reset_x' "$out/reset_x.log" | tail -20 || true
+echo "gate: reset check ended in $((SECONDS - start)) s with exit code $status"
+if [ "$status" -ne 0 ] || ! grep -q '^tb_reset_x: passed' "$out/reset_x.log"; then
+  tail -5 "$out/reset_x.log"
+  echo "gate: FAILED, reset check"
+  exit 1
+fi
+
+# Run one top-level test on the netlist
+echo "$test 1" >"$out/testlist"
+echo "gate: top-level test $test on the netlist, built with ${GATE_VERILATE:-verilator}"
+start=$SECONDS
+status=0
+DV_VERILATE=${GATE_VERILATE:-verilator} DV_FILELIST=$list DV_TESTLIST=$out/testlist \
+  DV_WORK=$out/dv DV_JOBS=$threads DV_TIMEOUT=${GATE_TIMEOUT:-3600} \
+  ./dv/run_tests.sh || status=$?
+echo "gate: top-level test ended in $((SECONDS - start)) s with exit code $status"
+if [ "$status" -ne 0 ]; then
+  echo "gate: FAILED, top-level test $test"
+  exit 1
+fi
+echo "gate: passed"

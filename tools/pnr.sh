@@ -1,0 +1,77 @@
+#!/usr/bin/env bash
+# Layout of the units of a layout list
+# Usage: tools/pnr.sh LAYOUT_LIST OUTPUT_DIR [NAME..]
+# PNR_JOBS layouts run at once (1 by default), each on NUM_CORES cores (3).
+
+set -euo pipefail
+
+list=$1
+out=$2
+shift 2
+root=$(pwd)
+jobs=${PNR_JOBS:-1}
+export NUM_CORES=${NUM_CORES:-3}
+
+if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
+  echo "pnr: FAILED, FLOW_HOME must name the OpenROAD flow scripts"
+  exit 1
+fi
+
+# Run one layout: synthesis, the stock flow under laypnr, report check, equivalence
+run_one() {
+  local name=$1 top=$2 parameters=$3 utilization=$4
+  local dir=$root/$out/$name
+  local start=$SECONDS
+  mkdir -p "$dir"
+  echo "pnr: $name ($top, $parameters) started, log in $out/$name/flow.log"
+
+  if ! tools/unit_synth.sh "$top" "$parameters" rtl/pt_llc.f syn/pt_llc.sdc "$dir/synth" \
+    >"$dir/synth.out" 2>&1; then
+    tail -5 "$dir/synth.out"
+    echo "pnr: $name FAILED in synthesis"
+    return 1
+  fi
+
+  rm -rf "$dir/flow"
+  mkdir -p "$dir/flow"
+  local status=0
+  (cd "$dir/flow" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+    OPENROAD_EXE="$(command -v laypnr)" LAYOUT_TOP="$top" LAYOUT_NAME="$name" LAYOUT_UTILIZATION="$utilization" \
+    LAYOUT_NETLIST="$dir/synth/$top.v") >"$dir/flow.log" 2>&1 || status=$?
+  echo "pnr: $name flow ended with exit code $status after $(((SECONDS - start) / 60)) min"
+  if [ "$status" -ne 0 ]; then
+    grep -e '^\[ERROR' -e '^Error' "$dir/flow.log" | head -5 || tail -5 "$dir/flow.log"
+    return 1
+  fi
+
+  local result=0
+  syn/check_layout.sh "$name" "$dir/flow" | tee "$dir/check.txt" || result=1
+  tools/equiv.sh "$top" "$dir/synth" "$dir/flow/results/asap7/$name/base/6_final.v" \
+    "$dir/equiv" | tee "$dir/equiv.txt" || result=1
+  return $result
+}
+
+# Pick the named layouts, or all
+selected=()
+while read -r name top parameters utilization; do
+  case $name in '#'* | '') continue ;; esac
+  if [ $# -eq 0 ] || [[ " $* " == *" $name "* ]]; then
+    selected+=("$name $top $parameters $utilization")
+  fi
+done <"$list"
+if [ ${#selected[@]} -eq 0 ]; then
+  echo "pnr: FAILED, no layout of $list is named by: $*"
+  exit 1
+fi
+
+# Run them, PNR_JOBS at a time
+export -f run_one
+export root out
+failed=0
+printf '%s\n' "${selected[@]}" |
+  xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ || failed=1
+if [ "$failed" -ne 0 ]; then
+  echo "pnr: FAILED, see the lines above"
+  exit 1
+fi
+echo "pnr: passed, ${#selected[@]} layouts"
