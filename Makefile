@@ -11,13 +11,15 @@ SLANG        ?= slang
 VERIBLE      ?= verible-verilog-format
 FORMAT_FILES ?= $(wildcard rtl/*.sv rtl/*/*.sv dv/*/*.sv dv/*/*/*.sv)
 
-.PHONY: help lint elab test synth format model mutants clean
+.PHONY: help lint elab test synth pnr gate format model mutants clean
 
 help:
 	@echo "make lint     Verilator -Wall and slang on the shipped file list"
 	@echo "make elab     synthesis lint: no latch, loop, undriven or multiply driven net"
 	@echo "make test     slice testbench and top-level tests"
 	@echo "make synth    synthesis and timing of the whole block (outside CI)"
+	@echo "make pnr      layout of the units of syn/layouts.txt (LAYOUTS=names, outside CI)"
+	@echo "make gate     gate-level tests of the synthesized block (after make synth)"
 	@echo "make format   reformat the SystemVerilog sources with Verible"
 	@echo "make model    model-check the line protocol and pipeline"
 	@echo "make mutants  run the mutant table against its tests (dv/mutants/run.sh)"
@@ -41,7 +43,16 @@ test:
 	./dv/run_tests.sh
 
 synth:
-	$(SYNTH_SCRIPT) $(TOP) $(SHIPPED) syn/pt_llc.sdc $(BUILD)/synth
+	$(SYNTH_SCRIPT) $(TOP) $(SHIPPED) syn/pt_llc.sdc $(BUILD)/synth syn/netlist_hold.tcl
+
+LAYOUTS      ?=
+GATE_TEST    ?= smoke
+
+pnr:
+	$(PNR_SCRIPT) syn/layouts.txt $(BUILD)/pnr $(LAYOUTS)
+
+gate:
+	$(GATE_SCRIPT) $(BUILD)/synth/$(TOP).v $(BUILD)/gate $(GATE_TEST)
 
 format:
 	$(VERIBLE) --flagfile=.verible-format --inplace $(FORMAT_FILES)

@@ -7,13 +7,17 @@ create_clock -name clk -period $clk_period [get_ports i_clk]
 # Port budget: the neighbours take 30% of the cycle on each side. The reset is
 # synchronous, so i_rst_n is timed as a data input with the others.
 set io_max [expr {0.30 * $clk_period}]
-set io_min 0
+
+# Inputs come from registers of the neighbouring units on the same clock tree,
+# so the earliest change arrives after their insertion delay and clock-to-output
+# time. Give it 5% of the cycle, so that hold is not fixed against a zero delay.
+set input_min [expr {0.05 * $clk_period}]
 set data_inputs [all_inputs -no_clocks]
 
 set_input_delay -clock clk -max $io_max $data_inputs
-set_input_delay -clock clk -min $io_min $data_inputs
+set_input_delay -clock clk -min $input_min $data_inputs
 set_output_delay -clock clk -max $io_max [all_outputs]
-set_output_delay -clock clk -min $io_min [all_outputs]
+set_output_delay -clock clk -min 0 [all_outputs]
 
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
@@ -21,5 +25,8 @@ set_load 4 [all_outputs]
 
 # Memory-ready comes from the training logic on another clock and only reaches
 # the two-flop synchronizer, so it is not timed. Its delays above stay so that
-# every port has a budget.
-set_false_path -from [get_ports i_mem_ready]
+# every port has a budget. A unit laid out alone may lack the port.
+set mem_ready [get_ports -quiet i_mem_ready]
+if {[llength $mem_ready] > 0} {
+  set_false_path -from $mem_ready
+}

@@ -1,0 +1,37 @@
+# Poteau-LLC layout of one unit
+
+# Unit and netlist from the layout driver
+export PLATFORM            = asap7
+export DESIGN_NAME         = $(LAYOUT_TOP)
+export DESIGN_NICKNAME     = $(LAYOUT_NAME)
+export SYNTH_NETLIST_FILES = $(LAYOUT_NETLIST)
+export VERILOG_FILES       = $(LAYOUT_NETLIST)
+export SDC_FILE            = $(dir $(DESIGN_CONFIG))pt_llc.sdc
+
+# Corners: setup at the slow one, hold at both
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros of the wrappers
+MACRO_NAMES                = fakeram7_2048x39 fakeram7_256x32 fakeram7_128x64 \
+                             fakeram7_64x256 fakeregfile_128x64 fakeregfile_64x64 \
+                             fakeregfile_32x46
+export ADDITIONAL_LEFS     = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS     = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY     = fake.*
+export MACRO_PLACE_HALO    = 10 10
+
+# Floorplan and placement
+export CORE_UTILIZATION    ?= $(LAYOUT_UTILIZATION)
+export CORE_ASPECT_RATIO   = 1
+export CORE_MARGIN         = 2
+export PLACE_DENSITY       ?= 0.60
+
+# Hold margin, so that the fast corner keeps positive slack after routing
+export HOLD_SLACK_MARGIN   = 10
+export TNS_END_PERCENT     = 100
+
+# Sign-off figures after the final report
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff.tcl
