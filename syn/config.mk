@@ -35,3 +35,6 @@ export TNS_END_PERCENT     = 100
 
 # Sign-off figures after the final report
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff.tcl
+
+# Keep macro pins off the vertical tracks after macro placement
+export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_pins.tcl
