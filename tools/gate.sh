@@ -53,12 +53,15 @@ if [ "$status" -ne 0 ] || ! grep -q '^tb_reset_x: passed' "$out/reset_x.log"; th
   exit 1
 fi
 
-# Run one top-level test on the netlist
+# Run one top-level test on the netlist, with the audit stand-in
+test_list=$out/pt_llc_gate_test.f
+cat "$list" >"$test_list"
+echo dv/gate/pt_gate_audit.sv >>"$test_list"
 echo "$test 1" >"$out/testlist"
 echo "gate: top-level test $test on the netlist, built with ${GATE_VERILATE:-verilator}"
 start=$SECONDS
 status=0
-DV_VERILATE=${GATE_VERILATE:-verilator} DV_FILELIST=$list DV_TESTLIST=$out/testlist \
+DV_VERILATE=${GATE_VERILATE:-verilator} DV_FILELIST=$test_list DV_TESTLIST=$out/testlist \
   DV_WORK=$out/dv DV_JOBS=$threads DV_TIMEOUT=${GATE_TIMEOUT:-3600} \
   ./dv/run_tests.sh || status=$?
 echo "gate: top-level test ended in $((SECONDS - start)) s with exit code $status"
