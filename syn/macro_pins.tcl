@@ -1,18 +1,22 @@
 # Macro pins clear of the vertical tracks
 
-# Shift each macro right by the least amount that leaves no M5 track over its
-# edge pins. A track through a pin makes the router drop a via onto it beside
-# the macro's own M4 supply rails, and that spacing cannot be cleared later.
+# Shift each macro right so that its edge pins lie midway between two M5
+# tracks. A track through or beside a pin makes the router drop a via onto it
+# next to the macro's own M4 supply rails, and that spacing cannot be cleared.
 set block [ord::get_db_block]
 set grid [$block findTrackGrid [[ord::get_db_tech] findLayer M5]]
 set tracks [$grid getGridX]
 set origin [lindex $tracks 0]
 set step [expr {[lindex $tracks 1] - $origin}]
+set rows_y [[$block findTrackGrid [[ord::get_db_tech] findLayer M4]] getGridY]
+set step_y [expr {[lindex $rows_y 1] - [lindex $rows_y 0]}]
+set core [$block getCoreArea]
+set margin [expr {2 * [$block getDbUnitsPerMicron]}]
 
-# Test whether a track falls within a pin's span
-proc track_inside {low high origin step} {
-  set first [expr {$origin + int(ceil(double($low - $origin) / $step)) * $step}]
-  return [expr {$first <= $high}]
+# Find the distance from a point to the nearest track
+proc track_distance {x origin step} {
+  set offset [expr {($x - $origin) % $step}]
+  return [expr {min($offset, $step - $offset)}]
 }
 
 foreach inst [$block getInsts] {
@@ -20,44 +24,89 @@ foreach inst [$block getInsts] {
     continue
   }
 
-  # Collect the spans of the signal pins
-  set spans {}
+  # Collect the centres of the signal pins, doubled to stay in whole units
+  set centres {}
   foreach iterm [$inst getITerms] {
     if {[[$iterm getMTerm] getSigType] in {POWER GROUND}} {
       continue
     }
     set box [$iterm getBBox]
-    lappend spans [list [$box xMin] [$box xMax]]
+    lappend centres [expr {[$box xMin] + [$box xMax]}]
   }
 
-  # Find the least shift that clears every span
-  set shift -1
-  for {set candidate 0} {$candidate < $step} {incr candidate} {
-    set clear 1
-    foreach span $spans {
-      lassign $span low high
-      if {[track_inside [expr {$low + $candidate}] [expr {$high + $candidate}] $origin $step]} {
-        set clear 0
-        break
-      }
+  # Find the least shift that keeps every pin farthest from the tracks
+  set best_shift 0
+  set best_distance -1
+  for {set shift 0} {$shift < $step} {incr shift} {
+    set distance [expr {2 * $step}]
+    foreach centre $centres {
+      set distance [expr {min($distance, \
+        [track_distance [expr {$centre + 2 * $shift}] [expr {2 * $origin}] [expr {2 * $step}]])}]
     }
-    if {$clear} {
-      set shift $candidate
-      break
+    if {$distance > $best_distance} {
+      set best_distance $distance
+      set best_shift $shift
     }
-  }
-  if {$shift < 0} {
-    utl::warn FLW 901 "[$inst getName]: no shift clears the M5 tracks from its pins"
-    continue
   }
 
-  # Move the macro and keep its placement status
-  if {$shift > 0} {
+  # Move the macro right and keep its placement status
+  if {$best_shift != 0} {
     set status [$inst getPlacementStatus]
     lassign [$inst getLocation] x y
     $inst setPlacementStatus PLACED
-    $inst setLocation [expr {$x + $shift}] $y
+    $inst setLocation [expr {$x + $best_shift}] $y
     $inst setPlacementStatus $status
   }
-  puts "macro_pins: [$inst getName] shifted by $shift database units"
+  puts [format "macro_pins: %s shifted by %d units, pins %.1f units from the tracks" \
+    [$inst getName] $best_shift [expr {$best_distance / 2.0}]]
+}
+
+# Lift the macros that sit on the bottom of the core by 2 um, in whole M4
+# pitches so that their pins stay on the tracks, and push up the macros stacked
+# above them. A pin next to a supply rail at the core edge can be reached from
+# one side only.
+proc move_up {inst lift} {
+  set status [$inst getPlacementStatus]
+  lassign [$inst getLocation] x y
+  $inst setPlacementStatus PLACED
+  $inst setLocation $x [expr {$y + $lift}]
+  $inst setPlacementStatus $status
+}
+
+set macros {}
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] isBlock]} {
+    lappend macros [list [[$inst getBBox] yMin] $inst]
+  }
+}
+foreach item [lsort -integer -index 0 $macros] {
+  set inst [lindex $item 1]
+  set box [$inst getBBox]
+  set gap [expr {[$box yMin] - [$core yMin]}]
+  if {$gap >= $margin} {
+    continue
+  }
+  set lift [expr {int(ceil(double($margin - $gap) / $step_y)) * $step_y}]
+  set column [list $inst]
+  foreach other [lsort -integer -index 0 $macros] {
+    set other_inst [lindex $other 1]
+    set other_box [$other_inst getBBox]
+    if {$other_inst eq $inst || [$other_box yMin] < [$box yMin]
+        || [$other_box xMax] <= [$box xMin] || [$other_box xMin] >= [$box xMax]} {
+      continue
+    }
+    lappend column $other_inst
+  }
+  set top 0
+  foreach member $column {
+    set top [expr {max($top, [[$member getBBox] yMax])}]
+  }
+  if {$top + $lift > [$core yMax]} {
+    utl::warn FLW 901 "[$inst getName]: no room to lift it off the core edge"
+    continue
+  }
+  foreach member $column {
+    move_up $member $lift
+  }
+  puts "macro_pins: [$inst getName] and [expr {[llength $column] - 1}] macros above it lifted by $lift units"
 }
