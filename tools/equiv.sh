@@ -25,6 +25,12 @@ for macro in fakeram7_2048x39 fakeram7_256x32 fakeram7_128x64 fakeram7_64x256 \
   - '$lib_dir/$macro.lib'"
 done
 
+# Name the clock, unless the unit is combinational
+clock_line="clock: ['i_clk']"
+if ! grep -q -E '^\s*input\b.*\bi_clk\b' "$out/in/ref.v"; then
+  clock_line="# combinational, no clock"
+fi
+
 # Write the job
 cat >"$out/job.yaml" <<JOB
 input_paths:
@@ -37,7 +43,7 @@ $libs
 mode: replace
 golden_x: free
 coarse_cells: true
-clock: ['i_clk']
+$clock_line
 hints: ['in/stages']
 budget_wall_s: $budget
 report_json: 'report.json'
