@@ -8,16 +8,25 @@ create_clock -name clk -period $clk_period [get_ports i_clk]
 # synchronous, so i_rst_n is timed as a data input with the others.
 set io_max [expr {0.30 * $clk_period}]
 
-# Inputs come from registers of the neighbouring units on the same clock tree,
-# so the earliest change arrives after their insertion delay and clock-to-output
-# time. Give it 5% of the cycle, so that hold is not fixed against a zero delay.
+# Inputs come from registers of the neighbouring units, so the earliest change
+# arrives a clock-to-output time after their clock. Give it 5% of the cycle, so
+# that hold is not fixed against a zero delay.
 set input_min [expr {0.05 * $clk_period}]
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -clock clk -max $io_max $data_inputs
-set_input_delay -clock clk -min $input_min $data_inputs
-set_output_delay -clock clk -max $io_max [all_outputs]
-set_output_delay -clock clk -min 0 [all_outputs]
+# Count the port delays from the clock at one of the unit's registers, because
+# the neighbours' registers sit on the same clock tree. Before the clock tree is
+# built, and in a unit without registers, this is the clock edge itself.
+set reference [lrange [all_registers -clock_pins] 0 0]
+if {[llength $reference] > 0} {
+  set reference_option [list -reference_pin $reference]
+} else {
+  set reference_option {}
+}
+set_input_delay -clock clk -max $io_max {*}$reference_option $data_inputs
+set_input_delay -clock clk -min $input_min {*}$reference_option $data_inputs
+set_output_delay -clock clk -max $io_max {*}$reference_option [all_outputs]
+set_output_delay -clock clk -min 0 {*}$reference_option [all_outputs]
 
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
