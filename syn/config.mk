@@ -29,6 +29,9 @@ export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
 export PLACE_DENSITY       ?= 0.60
 
+# Pins on every track, so that units with many ports fit a smaller die
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+
 # Hold margin, so that the fast corner keeps positive slack after routing
 export HOLD_SLACK_MARGIN   = 10
 export TNS_END_PERCENT     = 100
