@@ -23,6 +23,7 @@ run_one() {
   local dir=$root/$out/$name
   local start=$SECONDS
   mkdir -p "$dir"
+  rm -f "$dir/check.txt" "$dir/equiv.txt"
   echo "pnr: $name ($top, $parameters) started, log in $out/$name/flow.log"
 
   if ! tools/unit_synth.sh "$top" "$parameters" rtl/pt_llc.f syn/pt_llc.sdc "$dir/synth" \
