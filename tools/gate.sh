@@ -2,7 +2,8 @@
 # Gate-level tests of the synthesized netlist
 # Usage: tools/gate.sh NETLIST OUTPUT_DIR TEST
 # The netlist leaves reset from unknown state in poppy, four-state, and then
-# runs one top-level test in the C++ testbench (GATE_VERILATE builds it).
+# runs one top-level test in the C++ testbench, built by poppy verilate
+# (GATE_VERILATE), because Verilator took over 7 GB on the million-cell netlist.
 
 set -euo pipefail
 
@@ -58,10 +59,10 @@ test_list=$out/pt_llc_gate_test.f
 cat "$list" >"$test_list"
 echo dv/gate/pt_gate_audit.sv >>"$test_list"
 echo "$test 1" >"$out/testlist"
-echo "gate: top-level test $test on the netlist, built with ${GATE_VERILATE:-verilator}"
+echo "gate: top-level test $test on the netlist, built with ${GATE_VERILATE:-poppy verilate}"
 start=$SECONDS
 status=0
-DV_VERILATE=${GATE_VERILATE:-verilator} DV_FILELIST=$test_list DV_TESTLIST=$out/testlist \
+DV_VERILATE="${GATE_VERILATE:-poppy verilate}" DV_FILELIST=$test_list DV_TESTLIST=$out/testlist \
   DV_WORK=$out/dv DV_JOBS=$threads DV_TIMEOUT=${GATE_TIMEOUT:-3600} \
   ./dv/run_tests.sh || status=$?
 echo "gate: top-level test ended in $((SECONDS - start)) s with exit code $status"
