@@ -12,7 +12,7 @@ module pt_ram_1p #(
   output logic [        WIDTH-1:0] o_rdata
 );
 
-  // Read data is valid in the cycle after a read. It holds until the next read here, but
+  // Read data is valid in the cycle after a read. It holds until the next access here, but
   // callers must not rely on that, because a macro may change it on a write.
 
 `ifdef SYNTHESIS
@@ -81,16 +81,17 @@ module pt_ram_1p #(
     localparam int unsigned EXT_ADDR_W = ADDR_W + MACRO_ADDR_W;
     localparam int unsigned TILE_W = COLS * MACRO_WIDTH;
 
-    logic [    EXT_ADDR_W-1:0]             ext_addr;
-    logic [  MACRO_ADDR_W-1:0]             macro_addr;
-    logic [     ROW_SEL_W-1:0]             row_sel;
-    logic [     ROW_SEL_W-1:0]             row_sel_r;
-    logic [          ROWS-1:0]             row_en;
-    logic [        TILE_W-1:0]             tile_wdata;
-    // Padding columns of the last macro are never read. Row select codes past the last row
-    // read zero, so the output mux has a defined value for every code.
+    localparam int unsigned SEL_GROUP_W = 8;
+    localparam int unsigned SEL_COPIES = (WIDTH + SEL_GROUP_W - 1) / SEL_GROUP_W;
+
+    logic [EXT_ADDR_W-1:0]                   ext_addr;
+    logic [MACRO_ADDR_W-1:0]                 macro_addr;
+    logic [ROW_SEL_W-1:0]                    row_sel;
+    logic [ROWS-1:0]                         row_en;
+    logic [TILE_W-1:0]                       tile_wdata;
+    // Padding columns of the last macro are never read
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [(1<<ROW_SEL_W)-1:0][TILE_W-1:0] tile_rdata;
+    logic [ROWS-1:0][TILE_W-1:0]             tile_rdata;
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Split the address into macro row and word
@@ -106,21 +107,38 @@ module pt_ram_1p #(
       tile_wdata[WIDTH-1:0] = i_wdata;
     end
 
-    // Remember the row read for the output select
-    always_ff @(posedge i_clk) begin
-      if (i_en && !i_we) begin
-        row_sel_r <= row_sel;
+    if (ROWS == 1) begin : g_one_row
+      assign o_rdata = tile_rdata[0][WIDTH-1:0];
+    end else begin : g_rows
+      (* keep *) logic [SEL_COPIES-1:0][ROWS-1:0] row_hot_r;
+
+      // Keep the row accessed one-hot, with one copy for every 8 output bits. A single binary
+      // select drove the whole output mux and set the read path of the tag RAMs. The copies
+      // carry keep, because synthesis joins equal registers. A write loads them too, so that
+      // the late write enable stays off these flops.
+      always_ff @(posedge i_clk) begin
+        if (i_en) begin
+          for (int unsigned c = 0; c < SEL_COPIES; c++) begin
+            for (int unsigned r = 0; r < ROWS; r++) begin
+              row_hot_r[c][r] <= row_sel == ROW_SEL_W'(r);
+            end
+          end
+        end
+      end
+
+      // Select the row read
+      always_comb begin
+        o_rdata = '0;
+        for (int unsigned b = 0; b < WIDTH; b++) begin
+          for (int unsigned r = 0; r < ROWS; r++) begin
+            o_rdata[b] = o_rdata[b] | (row_hot_r[b/SEL_GROUP_W][r] & tile_rdata[r][b]);
+          end
+        end
       end
     end
 
-    assign o_rdata = tile_rdata[row_sel_r][WIDTH-1:0];
-
     // Tile the macros by depth and width. The macros have no write mask, so the wrapper
     // always writes whole words.
-    for (genvar r = ROWS; r < (1 << ROW_SEL_W); r++) begin : g_unused_row
-      assign tile_rdata[r] = '0;
-    end
-
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       for (genvar c = 0; c < COLS; c++) begin : g_col
         if (MACRO == MACRO_2048X39) begin : g_2048x39

@@ -85,20 +85,21 @@ module pt_ram_1r1w #(
     localparam int unsigned EXT_ADDR_W = ADDR_W + MACRO_ADDR_W;
     localparam int unsigned TILE_W = COLS * MACRO_WIDTH;
 
-    logic [    EXT_ADDR_W-1:0]             ext_raddr;
-    logic [    EXT_ADDR_W-1:0]             ext_waddr;
-    logic [  MACRO_ADDR_W-1:0]             macro_raddr;
-    logic [  MACRO_ADDR_W-1:0]             macro_waddr;
-    logic [     ROW_SEL_W-1:0]             rrow_sel;
-    logic [     ROW_SEL_W-1:0]             wrow_sel;
-    logic [     ROW_SEL_W-1:0]             rrow_sel_r;
-    logic [          ROWS-1:0]             row_re;
-    logic [          ROWS-1:0]             row_we;
-    logic [        TILE_W-1:0]             tile_wdata;
-    // Padding columns of the last macro are never read. Row select codes past the last row
-    // read zero, so the output mux has a defined value for every code.
+    localparam int unsigned SEL_GROUP_W = 8;
+    localparam int unsigned SEL_COPIES = (WIDTH + SEL_GROUP_W - 1) / SEL_GROUP_W;
+
+    logic [EXT_ADDR_W-1:0]                   ext_raddr;
+    logic [EXT_ADDR_W-1:0]                   ext_waddr;
+    logic [MACRO_ADDR_W-1:0]                 macro_raddr;
+    logic [MACRO_ADDR_W-1:0]                 macro_waddr;
+    logic [ROW_SEL_W-1:0]                    rrow_sel;
+    logic [ROW_SEL_W-1:0]                    wrow_sel;
+    logic [ROWS-1:0]                         row_re;
+    logic [ROWS-1:0]                         row_we;
+    logic [TILE_W-1:0]                       tile_wdata;
+    // Padding columns of the last macro are never read
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [(1<<ROW_SEL_W)-1:0][TILE_W-1:0] tile_rdata;
+    logic [ROWS-1:0][TILE_W-1:0]             tile_rdata;
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Split the addresses into macro row and word
@@ -118,21 +119,37 @@ module pt_ram_1r1w #(
       tile_wdata[WIDTH-1:0] = i_wdata;
     end
 
-    // Remember the row read for the output select
-    always_ff @(posedge i_clk) begin
-      if (i_re) begin
-        rrow_sel_r <= rrow_sel;
+    if (ROWS == 1) begin : g_one_row
+      assign o_rdata = tile_rdata[0][WIDTH-1:0];
+    end else begin : g_rows
+      (* keep *) logic [SEL_COPIES-1:0][ROWS-1:0] row_hot_r;
+
+      // Keep the row read one-hot, with one copy for every 8 output bits, so that no select
+      // flop drives the whole output mux. The copies carry keep, because synthesis joins
+      // equal registers.
+      always_ff @(posedge i_clk) begin
+        if (i_re) begin
+          for (int unsigned c = 0; c < SEL_COPIES; c++) begin
+            for (int unsigned r = 0; r < ROWS; r++) begin
+              row_hot_r[c][r] <= rrow_sel == ROW_SEL_W'(r);
+            end
+          end
+        end
+      end
+
+      // Select the row read
+      always_comb begin
+        o_rdata = '0;
+        for (int unsigned b = 0; b < WIDTH; b++) begin
+          for (int unsigned r = 0; r < ROWS; r++) begin
+            o_rdata[b] = o_rdata[b] | (row_hot_r[b/SEL_GROUP_W][r] & tile_rdata[r][b]);
+          end
+        end
       end
     end
 
-    assign o_rdata = tile_rdata[rrow_sel_r][WIDTH-1:0];
-
     // Tile the macros by depth and width. The bit write mask is held high, so the wrapper
     // always writes whole words.
-    for (genvar r = ROWS; r < (1 << ROW_SEL_W); r++) begin : g_unused_row
-      assign tile_rdata[r] = '0;
-    end
-
     for (genvar r = 0; r < ROWS; r++) begin : g_row
       for (genvar c = 0; c < COLS; c++) begin : g_col
         if (MACRO == MACRO_128X64) begin : g_128x64
