@@ -518,7 +518,7 @@ module pt_slice_ctrl
     end else if (install && pass.victim.valid && pass.victim.retained) begin
       o_sct_write = 1'b1;
       o_sct_wrow  = sct_dec(i_p3.sct, set);
-    end else if (((inval && i_p3.inval_done && pass.meta_ok && way_valid) || walk_inval) &&
+    end else if (((inval && i_p3.inval_done && way_valid) || walk_inval) &&
                  pass.victim.valid && pass.victim.retained) begin
       o_sct_write = 1'b1;
       o_sct_wrow  = sct_dec(i_p3.sct, set);
@@ -561,8 +561,8 @@ module pt_slice_ctrl
     o_replay_req.wdata = pass.data;
   end
 
-  // Walker results, in pass order. The entry comes from the corrected meta code; with an
-  // uncorrectable code its valid bit and partition come from the state RAM.
+  // Walker results, in pass order. The entry's valid bit and partition come from the state
+  // RAM and its source from the tag record, so they hold also with an uncorrectable meta code.
   always_comb begin
     o_wres_valid = walk;
     o_wres       = '0;

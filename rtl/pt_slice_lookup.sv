@@ -103,11 +103,13 @@ module pt_slice_lookup
   logic                                          p3_valid_r;
   stage3_t                                       p3_r;
   tag_t         [NUM_WAYS-1:0]                   p3_tags_r;
-  tag_meta_t    [NUM_WAYS-1:0]                   p3_meta_r;
+  tag_record_t  [NUM_WAYS-1:0]                   p3_record_r;
   way_mask_t                                     p3_line_ok_r;
   way_mask_t                                     p3_meta_ok_r;
 
-  // P1 signals
+  // P1 signals. The tag RAMs take their own copy of the set, kept apart from p1_pass_r, so
+  // that the RAM address pins and row decoders do not load the set's hazard compares.
+  (* keep *) set_t                               p1_tag_set_r;
   set_t                                          p1_set;
   logic                                          p1_lookup;
   way_mask_t                                     p1_alloc_ways;
@@ -117,8 +119,9 @@ module pt_slice_lookup
   logic                                          p1_line_busy;
   logic                                          p1_write_done;
   way_mask_t                                     p1_write_ways;
+  way_mask_t                                     p1_line_ways;
   slice_tag_t                                    p1_wentry;
-  slice_tag_t                                    p1_wentry_inj;
+  tag_record_t                                   p1_record;
   tag_meta_t                                     p1_meta;
 
   // P2 signals
@@ -130,6 +133,7 @@ module pt_slice_lookup
   way_mask_t                                     p2_tag_err;
   way_mask_t                                     p2_meta_err;
   logic         [NUM_WAYS-1:0][SYNDROME_W-1:0]   p2_syndrome;
+  tag_record_t  [NUM_WAYS-1:0]                   p2_record;
   way_mask_t                                     p2_line_ok;
   way_mask_t                                     p2_home_ways;
   way_mask_t                                     p2_probe_ways;
@@ -168,7 +172,8 @@ module pt_slice_lookup
   way_mask_t                                     p2_entry_sel;
   way_mask_t                                     p3_entry_sel_r;
   logic                                          p3_entry_line_ok;
-  logic                                          p3_entry_meta_ok;
+  logic                                          p3_entry_valid;
+  part_t                                         p3_entry_part;
   sct_row_t                                      p2_sct_ram;
   logic                                          cam_mshr_hit;
   mshr_idx_t                                     cam_mshr_idx;
@@ -191,13 +196,15 @@ module pt_slice_lookup
   logic                                          p3_select;
   logic                                          p3_victim;
   tag_t                                          p3_entry_tag;
-  tag_meta_t                                     p3_entry_meta;
+  tag_record_t                                   p3_entry_record;
   line_addr_t                                    p3_victim_addr;
 
   // Injection
   logic                                          inj_armed;
   logic                                          inj_applied_r;
   logic                                          inj_now;
+  logic         [SLICE_TAG_W-1:0]                inj_flip;
+  way_t                                          inj_way;
 
   // Invalidation register: the meta of the erroneous way
   logic         [NUM_WAYS-1:0][SYNDROME_W-1:0]   inval_syndrome_r;
@@ -230,53 +237,53 @@ module pt_slice_lookup
     if (p1_pass_r.kind == PASS_WALK) p1_write_done = !p1_way_busy && !p1_line_busy;
   end
 
-  // Write an installed line, or an invalid entry for init, rejection and invalidations
+  // Pick the ways written: the pass's own way, or every way for the initialization walk. The
+  // ways do not wait for the hazard CAM, whose decision gates the write enables last.
   always_comb begin
-    p1_meta       = '0;
     p1_write_ways = '0;
-    p1_wentry     = tag_encode('0, '0);
     if (p1_valid_r) begin
       unique case (p1_pass_r.kind)
-        PASS_INSTALL: begin
-          p1_write_ways[p1_pass_r.way] = 1'b1;
-          if (p1_install_ok) begin
-            p1_meta.valid    = 1'b1;
-            p1_meta.retained = p1_pass_r.retq;
-            p1_meta.src_set  = p1_pass_r.retq ? addr_set(p1_pass_r.addr) : '0;
-            p1_meta.part     = p1_pass_r.part;
-            p1_wentry        = tag_encode(addr_tag(p1_pass_r.addr), p1_meta);
-          end
-        end
+        PASS_INSTALL, PASS_INVAL: p1_write_ways[p1_pass_r.way] = 1'b1;
         PASS_INIT: p1_write_ways = '1;
-        PASS_INVAL: begin
-          if (p1_write_done) p1_write_ways[p1_pass_r.way] = 1'b1;
-        end
         PASS_WALK: begin
-          if (p1_write_done && p1_pass_r.wop == WOP_INVAL) begin
-            p1_write_ways[p1_pass_r.way] = 1'b1;
-          end
-          if (p1_write_done && p1_pass_r.wop == WOP_PRESET) begin
-            p1_write_ways[p1_pass_r.way] = 1'b1;
-            p1_meta.valid = 1'b1;
-            p1_meta.part  = p1_pass_r.part;
-            p1_wentry     = tag_encode(addr_tag(p1_pass_r.addr), p1_meta);
-          end
+          if (p1_pass_r.wop inside {WOP_INVAL, WOP_PRESET}) p1_write_ways[p1_pass_r.way] = 1'b1;
         end
         default: ;
       endcase
     end
   end
 
-  // Flip the armed bits of the next entry written, once per arming
+  // Build the entry of an installed or preset line. A way takes it where its bit of
+  // p1_line_ways is set and an invalid entry otherwise, so an install into a way outside the
+  // mask is rejected by that way's own mask bit, without a way multiplexer before the data.
+  always_comb begin
+    p1_meta       = '0;
+    p1_meta.valid = 1'b1;
+    p1_meta.part  = p1_pass_r.part;
+    p1_line_ways  = '0;
+    if (p1_pass_r.kind == PASS_INSTALL) begin
+      p1_meta.retained = p1_pass_r.retq;
+      p1_meta.src_set  = p1_pass_r.retq ? addr_set(p1_pass_r.addr) : '0;
+      p1_line_ways     = p1_alloc_ways;
+    end else if (p1_pass_r.kind == PASS_WALK && p1_pass_r.wop == WOP_PRESET) begin
+      p1_line_ways = '1;
+    end
+    p1_wentry = tag_encode(addr_tag(p1_pass_r.addr), p1_meta);
+    p1_record = '{retained: p1_meta.retained, src_set: p1_meta.src_set};
+  end
+
+  // Flip the armed bits of the next entry written, once per arming. The initialization walk
+  // writes every way, and only way 0 takes the flip. The flip does not wait for the write
+  // decision of the hazard CAM, because it lands only in a way that is written.
   assign inj_armed = i_inj.arm && i_inj.tag && !inj_applied_r;
-  assign inj_now   = inj_armed && (p1_write_ways != '0);
+  assign inj_now   = inj_armed && (p1_write_ways != '0) && p1_write_done;
+  assign inj_way   = (p1_pass_r.kind == PASS_INIT) ? '0 : p1_pass_r.way;
 
   always_comb begin
-    logic [SLICE_TAG_W-1:0] flip;
     for (int b = 0; b < SLICE_TAG_W; b++) begin
-      flip[b] = inj_now && ((i_inj.bit_a == 9'(b)) || (i_inj.two_bits && i_inj.bit_b == 9'(b)));
+      inj_flip[b] = inj_armed &&
+          ((i_inj.bit_a == 9'(b)) || (i_inj.two_bits && i_inj.bit_b == 9'(b)));
     end
-    p1_wentry_inj = slice_tag_t'(p1_wentry ^ flip);
   end
 
   always_ff @(posedge i_clk) begin
@@ -298,13 +305,19 @@ module pt_slice_lookup
     .i_rst_n     (i_rst_n),
     .i_read      (p1_lookup),
     .i_write_ways(p1_write_ways),
-    .i_set       (p1_set),
-    .i_wentry    (p1_wentry_inj),
+    .i_write_go  (p1_write_done),
+    .i_set       (p1_tag_set_r),
+    .i_line_ways (p1_line_ways),
+    .i_wentry    (p1_wentry),
+    .i_wrecord   (p1_record),
+    .i_flip      (inj_flip),
+    .i_flip_way  (inj_way),
     .o_tag       (p2_tag),
     .o_meta      (p2_meta),
     .o_tag_err   (p2_tag_err),
     .o_meta_err  (p2_meta_err),
-    .o_syndrome  (p2_syndrome)
+    .o_syndrome  (p2_syndrome),
+    .o_record    (p2_record)
   );
 
   // Write both arrays on every pass in P3. A pass that changes nothing gives its own view as
@@ -402,6 +415,7 @@ module pt_slice_lookup
 
   always_ff @(posedge i_clk) begin
     p1_pass_r       <= i_pass;
+    p1_tag_set_r    <= i_pass.set;
     p2_pass_r       <= p1_pass_r;
     p2_install_ok_r <= p1_install_ok;
     p2_alloc_ways_r <= p1_alloc_ways;
@@ -542,7 +556,7 @@ module pt_slice_lookup
     p3_r.part_empty   <= p2_alloc_ways_r == '0;
     p3_r.in_car       <= i_cfg.car_live && p2_car_above_r && (p2_pass_r.addr < car_end_r);
     p3_tags_r         <= p2_tag;
-    p3_meta_r         <= p2_meta;
+    p3_record_r       <= p2_record;
     p3_line_ok_r      <= p2_line_ok;
     p3_meta_ok_r      <= ~p2_meta_err;
     p3_entry_sel_r    <= p2_entry_sel;
@@ -559,23 +573,27 @@ module pt_slice_lookup
     end
   end
 
+  // The entry's valid bit and partition come from the state RAM and its source from the
+  // record, which a tag error leaves intact
   always_comb begin
     p3_entry_tag     = '0;
-    p3_entry_meta    = '0;
+    p3_entry_record  = '0;
     p3_entry_line_ok = 1'b0;
-    p3_entry_meta_ok = 1'b0;
+    p3_entry_valid   = 1'b0;
+    p3_entry_part    = '0;
     for (int w = 0; w < NUM_WAYS; w++) begin
       if (p3_entry_sel_r[w]) begin
         p3_entry_tag     |= p3_tags_r[w];
-        p3_entry_meta    |= p3_meta_r[w];
+        p3_entry_record  |= p3_record_r[w];
         p3_entry_line_ok |= p3_line_ok_r[w];
-        p3_entry_meta_ok |= p3_meta_ok_r[w];
+        p3_entry_valid   |= p3_r.state.valid[w];
+        p3_entry_part    |= p3_r.state.part[w];
       end
     end
   end
 
   assign p3_victim_addr = {
-    p3_entry_tag, p3_entry_meta.retained ? p3_entry_meta.src_set : p3_set
+    p3_entry_tag, p3_entry_record.retained ? p3_entry_record.src_set : p3_set
   };
 
   // Show P3 with its pressures after the updates made at P3 since they were read: the one
@@ -616,10 +634,10 @@ module pt_slice_lookup
   assign o_p3_valid                 = p3_valid_r;
   assign o_p3_victim_valid          = p3_entry_line_ok;
   assign o_p3_victim_addr           = p3_victim_addr;
-  assign o_p3_victim_info.valid     = p3_entry_meta.valid && p3_entry_meta_ok;
-  assign o_p3_victim_info.retained  = p3_entry_meta.retained && p3_entry_meta_ok;
-  assign o_p3_victim_info.src_set   = p3_entry_meta.src_set;
-  assign o_p3_victim_info.part      = p3_entry_meta.part;
+  assign o_p3_victim_info.valid     = p3_entry_valid;
+  assign o_p3_victim_info.retained  = p3_entry_valid && p3_entry_record.retained;
+  assign o_p3_victim_info.src_set   = p3_entry_record.src_set;
+  assign o_p3_victim_info.part      = p3_entry_part;
   assign o_p3_entry_tag             = p3_entry_tag;
 
   // Raise one invalidation for a way with a tag error, unless one for this set is already on
@@ -641,12 +659,13 @@ module pt_slice_lookup
     inval_syndrome_r <= p2_syndrome;
   end
 
-  // The erroneous way's meta, from the P3 copy of the entries, which the same pass registered.
-  // A retained line's source is known only when its meta code was corrected.
-  assign o_inval_meta.valid    = p3_meta_r[o_inval_way].valid;
-  assign o_inval_meta.retained = p3_meta_r[o_inval_way].retained;
-  assign o_inval_meta.src_set  = p3_meta_r[o_inval_way].src_set;
-  assign o_inval_meta.part     = p3_meta_r[o_inval_way].part;
+  // Describe the erroneous way from the P3 copies that the same pass registered: valid bit
+  // and partition from the state RAM, the source from the record, so that a retained line
+  // counts its pointer down whichever of its bits the error hit
+  assign o_inval_meta.valid    = p3_r.state.valid[o_inval_way];
+  assign o_inval_meta.retained = p3_r.state.valid[o_inval_way] && p3_record_r[o_inval_way].retained;
+  assign o_inval_meta.src_set  = p3_record_r[o_inval_way].src_set;
+  assign o_inval_meta.part     = p3_r.state.part[o_inval_way];
   assign o_inval_meta_ok       = p3_meta_ok_r[o_inval_way];
 
   // Report the error with the stored tag and the set of the entry
@@ -671,6 +690,10 @@ module pt_slice_lookup
   assign o_busy = p1_valid_r || p2_valid_r || p3_valid_r || o_inval_valid;
 
 `ifndef SYNTHESIS
+  // The tag RAMs' copy of the set follows the pass
+  a_tag_set_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p1_valid_r |-> p1_tag_set_r == p1_set);
+
   // At most one way hits in a set
   a_one_hit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -679,7 +702,7 @@ module pt_slice_lookup
   // An install writes only a way of the mask that is not locked
   a_install_in_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (p1_valid_r && p1_pass_r.kind == PASS_INSTALL && p1_wentry.meta.valid) |->
+      (p1_valid_r && p1_pass_r.kind == PASS_INSTALL && p1_line_ways[p1_pass_r.way]) |->
       (i_cfg.part_mask[p1_pass_r.part][p1_pass_r.way] &&
        !i_cfg.lock_mask[p1_pass_r.way]));
 

@@ -26,6 +26,15 @@ package pt_slice_pkg;
 
   localparam int unsigned SLICE_TAG_W = $bits(slice_tag_t);
 
+  // Retention record stored beside each tag entry, outside its parity and meta code, so that a
+  // tag error never loses the source of a retained line
+  typedef struct packed {
+    logic retained;
+    set_t src_set;
+  } tag_record_t;
+
+  localparam int unsigned TAG_RECORD_W = $bits(tag_record_t);
+
   // Code positions of the meta bits, skipping the powers of two
   localparam logic [TAG_META_W-1:0][META_CHECK_W-1:0] META_POS = {
     5'd19, 5'd18, 5'd17, 5'd15, 5'd14, 5'd13, 5'd12, 5'd11, 5'd10, 5'd9, 5'd7, 5'd6, 5'd5, 5'd3
