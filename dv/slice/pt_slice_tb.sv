@@ -2,6 +2,13 @@
 
 module pt_slice_tb;
   import pt_pkg::*;
+  import pt_slice_pkg::SLICE_TAG_W;
+  import pt_slice_pkg::META_CHECK_W;
+  import pt_slice_pkg::META_POS;
+  import pt_slice_pkg::TAG_RECORD_W;
+  import pt_slice_pkg::tag_record_t;
+  import pt_slice_pkg::meta_check;
+  import pt_slice_pkg::tag_encode;
 
   // The testbench keeps its own state in one clock process, updated in order, and starts every
   // counter at its declared value.
@@ -37,6 +44,7 @@ module pt_slice_tb;
   int unsigned gap_max;
   int unsigned toggle_pct;
   int unsigned retention;
+  int unsigned tag_inj;
 
   logic        clk;
   logic        rst_n = 1'b0;
@@ -63,6 +71,8 @@ module pt_slice_tb;
   logic        init_done;
   logic        idle;
   logic        empty;
+  inj_t        inj = '0;
+  logic        inj_done;
 
   pt_slice #(
     .SLICE_ID(0)
@@ -108,8 +118,8 @@ module pt_slice_tb;
     .o_err_valid      (),
     .o_err            (),
     .o_corrected      (),
-    .i_inj            ('0),
-    .o_inj_done       (),
+    .i_inj            (inj),
+    .o_inj_done       (inj_done),
     .o_evt            (),
     .o_read_grant     (),
     .o_read_release   (),
@@ -481,8 +491,11 @@ module pt_slice_tb;
   // Backdoor audit of the slice after the final drain: one valid copy per line, the state
   // RAM's valid bits and partitions agree with the tags, every retained line is counted by a
   // live pointer of its source whose count equals its retained lines, and the occupancy
-  // count agrees with the valid bits
-  function automatic pt_slice_pkg::slice_tag_t audit_entry(input int way, input set_t set_idx);
+  // count agrees with the valid bits. An entry that still holds a tag error is counted by
+  // its state bits and retention record, which the error leaves intact.
+  localparam int unsigned TAG_WORD_W = SLICE_TAG_W + TAG_RECORD_W;
+
+  function automatic logic [TAG_WORD_W-1:0] audit_word(input int way, input set_t set_idx);
     unique case (way)
       0: return dut.u_lookup.u_tag_array.g_way[0].u_ram.g_flops.mem_r[set_idx];
       1: return dut.u_lookup.u_tag_array.g_way[1].u_ram.g_flops.mem_r[set_idx];
@@ -504,6 +517,42 @@ module pt_slice_tb;
     endcase
   endfunction
 
+  function automatic pt_slice_pkg::slice_tag_t audit_entry(input int way, input set_t set_idx);
+    logic [TAG_WORD_W-1:0] word;
+    word = audit_word(way, set_idx);
+    return pt_slice_pkg::slice_tag_t'(word[SLICE_TAG_W-1:0]);
+  endfunction
+
+  function automatic tag_record_t audit_record(input int way, input set_t set_idx);
+    logic [TAG_WORD_W-1:0] word;
+    word = audit_word(way, set_idx);
+    return tag_record_t'(word[TAG_WORD_W-1:SLICE_TAG_W]);
+  endfunction
+
+  // Correct the meta fields of an entry; true when the entry holds a tag error, which is an
+  // uncorrectable meta code or a tag parity error of a valid entry
+  function automatic logic tag_error(input pt_slice_pkg::slice_tag_t entry,
+                                     output tag_meta_t meta);
+    logic [  TAG_META_W-1:0] bits;
+    logic [META_CHECK_W-1:0] syndrome;
+    logic                    overall;
+    logic                    fixed;
+    bits     = entry.meta;
+    syndrome = meta_check(entry.meta) ^ entry.meta_ecc[META_CHECK_W-1:0];
+    overall  = ^{entry.meta, entry.meta_ecc};
+    fixed    = 1'b0;
+    for (int i = 0; i < TAG_META_W; i++) begin
+      if (syndrome == META_POS[i]) begin
+        bits[i] = !bits[i];
+        fixed   = 1'b1;
+      end
+    end
+    meta = overall && fixed ? tag_meta_t'(bits) : entry.meta;
+    if (overall && !fixed && $countones(syndrome) > 1) return 1'b1;
+    if (!overall && syndrome != '0) return 1'b1;
+    return meta.valid && (^{entry.tag, entry.tag_parity});
+  endfunction
+
   function automatic pt_slice_pkg::slice_state_t audit_state(input set_t set_idx);
     unique case (set_idx[8:7])
       0: return pt_slice_pkg::slice_state_t'(dut.u_lookup.u_state_array.g_segment[0].u_ram.g_flops.mem_r[set_idx[6:0]]);
@@ -521,7 +570,9 @@ module pt_slice_tb;
     int unsigned copies[line_addr_t];
     int unsigned ret_count[int unsigned];
     int unsigned valid_lines;
+    int unsigned errors_left;
     valid_lines    = 0;
+    errors_left    = 0;
     retained_lines = 0;
     pointers_seen  = 0;
     for (int s = 0; s < NUM_SETS; s++) begin
@@ -529,27 +580,47 @@ module pt_slice_tb;
       state = audit_state(set_t'(s));
       for (int w = 0; w < NUM_WAYS; w++) begin
         pt_slice_pkg::slice_tag_t entry;
+        tag_record_t record;
+        tag_meta_t meta;
         line_addr_t line;
-        entry = audit_entry(w, set_t'(s));
-        if (entry.meta.valid != state.valid[w]) begin
-          fail($sformatf("set %0d way %0d: tag valid %0d, state valid %0d", s, w, entry.meta.valid,
-                         state.valid[w]));
+        entry  = audit_entry(w, set_t'(s));
+        record = audit_record(w, set_t'(s));
+
+        // Count an entry with a tag error by its state bits and record
+        if (tag_error(entry, meta)) begin
+          errors_left++;
+          if (!state.valid[w]) continue;
+          valid_lines++;
+          meta          = '0;
+          meta.valid    = 1'b1;
+          meta.retained = record.retained;
+          meta.src_set  = record.src_set;
+        end else begin
+          if (meta.valid != state.valid[w]) begin
+            fail($sformatf("set %0d way %0d: tag valid %0d, state valid %0d", s, w, meta.valid,
+                           state.valid[w]));
+          end
+          if (record != tag_record_t'({meta.valid && meta.retained, meta.valid ? meta.src_set : '0})) begin
+            fail($sformatf("set %0d way %0d: record %0d/%0d, entry %0d/%0d/%0d", s, w,
+                           record.retained, record.src_set, meta.valid, meta.retained,
+                           meta.src_set));
+          end
+          if (!meta.valid) continue;
+          valid_lines++;
+          if (meta.part != state.part[w]) begin
+            fail($sformatf("set %0d way %0d: tag partition %0d, state partition %0d", s, w,
+                           meta.part, state.part[w]));
+          end
+          line = {entry.tag, meta.retained ? meta.src_set : set_t'(s)};
+          if (!copies.exists(line)) copies[line] = 0;
+          copies[line]++;
+          if (copies[line] > 1) fail($sformatf("line %h has %0d valid copies", line, copies[line]));
         end
-        if (!entry.meta.valid) continue;
-        valid_lines++;
-        if (entry.meta.part != state.part[w]) begin
-          fail($sformatf("set %0d way %0d: tag partition %0d, state partition %0d", s, w,
-                         entry.meta.part, state.part[w]));
-        end
-        line = {entry.tag, entry.meta.retained ? entry.meta.src_set : set_t'(s)};
-        if (!copies.exists(line)) copies[line] = 0;
-        copies[line]++;
-        if (copies[line] > 1) fail($sformatf("line %h has %0d valid copies", line, copies[line]));
-        if (entry.meta.retained) begin
+        if (meta.retained) begin
           int unsigned key;
           retained_lines++;
-          if (entry.meta.src_set == set_t'(s)) fail($sformatf("line %h retained in its home set", line));
-          key = int'(entry.meta.src_set) * NUM_SETS + s;
+          if (meta.src_set == set_t'(s)) fail($sformatf("set %0d way %0d retained in its home set", s, w));
+          key = int'(meta.src_set) * NUM_SETS + s;
           if (!ret_count.exists(key)) ret_count[key] = 0;
           ret_count[key]++;
         end
@@ -586,8 +657,8 @@ module pt_slice_tb;
     if (dut.u_ctrl.line_count_r != valid_lines) begin
       fail($sformatf("line count %0d, %0d valid lines", dut.u_ctrl.line_count_r, valid_lines));
     end
-    $display("[%0d] audit: %0d valid lines, %0d retained, %0d pointers", cycle, valid_lines,
-             retained_lines, pointers_seen);
+    $display("[%0d] audit: %0d valid lines, %0d retained, %0d pointers, %0d tag errors left",
+             cycle, valid_lines, retained_lines, pointers_seen, errors_left);
   endfunction
 
   // Clock
@@ -616,6 +687,7 @@ module pt_slice_tb;
     if (!$value$plusargs("gap_max=%d", gap_max)) gap_max = 0;
     if (!$value$plusargs("toggle_pct=%d", toggle_pct)) toggle_pct = 0;
     if (!$value$plusargs("retention=%d", retention)) retention = 0;
+    if (!$value$plusargs("tag_inj=%d", tag_inj)) tag_inj = 0;
     void'($urandom(seed));
     $display("slice testbench: seed %0d, %0d requests over %0d sets x %0d tags, enable %0d", seed,
              num_requests, num_sets_used, num_tags_used, cache_enable);
@@ -646,6 +718,54 @@ module pt_slice_tb;
     value.car_size  = '0;
     value.lock_mask = '0;
     return value;
+  endfunction
+
+  // Tag injections: one bit of the tag or its parity, one meta bit (corrected), or two meta
+  // bits (uncorrectable). Two bits of the tag would pass the parity check and alias another
+  // line, so no injection flips them.
+  int unsigned injections = 0;
+  logic        init_flip_pending = 1'b0;
+  int unsigned init_flip_bit = 0;
+
+  function automatic inj_t random_tag_flip();
+    inj_t value;
+    value     = '0;
+    value.arm = 1'b1;
+    value.tag = 1'b1;
+    unique case ($urandom % 3)
+      0: value.bit_a = 9'(TAG_META_W + TAG_META_ECC_W + $urandom % (TAG_W + 1));
+      1: value.bit_a = 9'($urandom % (TAG_META_W + TAG_META_ECC_W));
+      default: begin
+        value.two_bits = 1'b1;
+        value.bit_a    = 9'($urandom % (TAG_META_W + TAG_META_ECC_W));
+        value.bit_b    = 9'((int'(value.bit_a) + 1 + $urandom % (TAG_META_W + TAG_META_ECC_W - 1))
+                            % (TAG_META_W + TAG_META_ECC_W));
+      end
+    endcase
+    return value;
+  endfunction
+
+  // The initialization walk writes the 16 ways of a set at once, and only way 0 of the first
+  // set takes an injection armed before it
+  function automatic void check_init_flip();
+    pt_slice_pkg::slice_tag_t clean;
+    int unsigned flipped;
+    clean   = tag_encode('0, '0);
+    flipped = 0;
+    for (int s = 0; s < NUM_SETS; s++) begin
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        pt_slice_pkg::slice_tag_t entry;
+        entry = audit_entry(w, set_t'(s));
+        if (entry == clean) continue;
+        flipped++;
+        if (w != 0 || (entry ^ clean) != (SLICE_TAG_W'(1) << init_flip_bit)) begin
+          fail($sformatf("initialization walk: set %0d way %0d holds %h after a flip of bit %0d",
+                         s, w, entry, init_flip_bit));
+        end
+      end
+    end
+    if (flipped != 1) fail($sformatf("initialization walk: %0d entries flipped, not 1", flipped));
+    $display("[%0d] initialization walk took the injection in way 0 alone", cycle);
   endfunction
 
   // Clear the slice-side model after a reset: the cache is empty and DRAM keeps its data
@@ -694,6 +814,12 @@ module pt_slice_tb;
       if (phase_cycles == 1) begin
         cfg <= initial_cfg();
         reset_model();
+        inj <= '0;
+        if (tag_inj != 0 && injections == 0) begin
+          init_flip_bit     = $urandom % SLICE_TAG_W;
+          init_flip_pending = 1'b1;
+          inj <= '{arm: 1'b1, tag: 1'b1, two_bits: 1'b0, bit_a: 9'(init_flip_bit), bit_b: '0};
+        end
       end
       if (phase_cycles >= 8) begin
         rst_n <= 1'b1;
@@ -704,11 +830,21 @@ module pt_slice_tb;
       if (init_done) begin
         $display("[%0d] initialization done", cycle);
         if (!empty) fail("o_empty low after initialization");
+        if (init_flip_pending) begin
+          check_init_flip();
+          init_flip_pending = 1'b0;
+        end
         phase         = PHASE_TRAFFIC;
         last_progress = cycle;
       end else if (phase_cycles > INIT_TIMEOUT) begin
         $fatal(1, "FAIL seed %0d: o_init_done did not rise within %0d cycles", seed, INIT_TIMEOUT);
       end
+    end
+
+    // Count an injection when it is done, and drop ARM for a cycle
+    if (inj.arm && inj_done) begin
+      inj.arm <= 1'b0;
+      injections++;
     end
 
     // Handshakes of this edge, sampled before the design updates
@@ -793,6 +929,11 @@ module pt_slice_tb;
         fill_valid <= 1'b0;
       end
 
+      // Arm tag injections at random until the drain
+      if (tag_inj != 0 && !inj.arm && !draining && $urandom % tag_inj == 0) begin
+        inj <= random_tag_flip();
+      end
+
       // Partition masks change under traffic
       if (mask_change_pct != 0 && $urandom % 1000 < mask_change_pct) begin
         cfg.part_mask[$urandom%NUM_PARTS] <= random_mask();
@@ -820,6 +961,10 @@ module pt_slice_tb;
           if (cycle - last_progress > 200) fail("o_idle stays low with nothing in flight");
         end else begin
           audit_slice();
+          if (tag_inj != 0) begin
+            $display("[%0d] %0d tag injections done", cycle, injections);
+            if (injections < 2) fail("no tag injection took place under traffic");
+          end
           $display(
               "[%0d] reads %0d, writes %0d, memory reads %0d, write-backs %0d, mask writes %0d",
               cycle, done_reads, done_writes, mem_reads, mem_writes, mask_changes);
