@@ -99,7 +99,18 @@ P3        decision: hit, merge, allocate, replay; state RAM write; MSHR command
 D1 to D3  data bank access, ECC, return queue
 ========  =====================================================================
 
-The tag array is 16 single-port RAMs of 512 entries (one a way), so a tag write touches one way and needs no write mask. Only tag-write passes write it, at P1: install, invalidate, initialization. The state RAM (``set_state_t``, 1R1W) is read at P1 and written at P3. A pass in P1 or P2 whose set matches an older pass's P3 write takes the written value (forwarding), so every pass sees the state of all older passes. The P2 register takes the write data of the pass in P3 whenever that pass works on the same set, written or not, because a pass that writes nothing gives its own view as write data, which is also what the RAM gave the younger pass. The forwarding select therefore needs no write enable, which is decided late in P3. For the same reason the state RAM and the SCT are written by every valid pass in P3, so the late decision drives only the write data and never a RAM write enable. The line count behind ``o_empty`` registers the P3 events and adds them one cycle later, and ``o_empty`` is formed from the count and the pending step, so it shows every event in the cycle after its P3 as before.
+The tag array is 16 single-port RAMs of 512 words (one a way), so a tag write touches one way and needs no write mask. Only tag-write passes write it, at P1: install, invalidate, preset, initialization. The state RAM (``slice_state_t``: the valid bit and partition of every way, dirty bits and replacement state) is four 1R1W RAMs of 128 sets, read at P1 and written at P3. A pass in P1 or P2 whose set matches an older pass's P3 write takes the written value (forwarding), so every pass sees the state of all older passes. The P2 register takes the write data of the pass in P3 whenever that pass works on the same set, written or not, because a pass that writes nothing gives its own view as write data, which is also what the RAM gave the younger pass. The forwarding select therefore needs no write enable, which is decided late in P3. For the same reason the state RAM and the SCT are written by every valid pass in P3, so the late decision drives only the write data and never a RAM write enable. The line count behind ``o_empty`` registers the P3 events and adds them one cycle later, and ``o_empty`` is formed from the count and the pending step, so it shows every event in the cycle after its P3 as before.
+
+Tag array
+^^^^^^^^^
+
+A tag RAM word holds the 46-bit tag entry of the interface specification and, above it, a 10-bit retention record (``tag_record_t``: the retained bit and the source set). The record is written with every entry, repeats the entry's retained bit and source set for a valid line and is zero for an invalid entry. It sits in columns that the 128 x 64 macros leave unused and outside the tag parity and the meta code, so no tag error and no injection reaches it. Like the state RAM it carries no code of its own.
+
+The hit compare uses the entry's corrected meta fields. Every consumer that removes or describes an entry takes the valid bit and partition from the state RAM and the retained bit and source set from the record: the victim of a select pass, the erroneous way of a tag-error invalidation and a walker inspection. A retained line therefore counts its source row down however it leaves, also when its tag parity or meta code is broken, and the pointer count stays exact.
+
+A write pass enables its way's RAM from the pass alone: the pass's way, or all 16 ways for the initialization walk. The hazard CAM decides late in P1 whether an invalidation or walker write goes ahead, and that decision gates only the write enables. A skipped write still reads its way, and nothing takes that data. Every way takes the same write data, an installed or preset line where its bit of ``p1_line_ways`` is set and an invalid entry otherwise. An install uses the allocation mask itself as ``p1_line_ways``, so a way outside the mask stores an invalid entry and the mask reaches the data without a way multiplexer. The tag RAMs take their set from a copy of the P1 set register of their own, kept apart so that their address pins and row decoders do not load the hazard compares.
+
+An armed tag injection flips BIT_A, and BIT_B with ``two_bits``, in the next entry written. The flip goes to one way only, the pass's way or way 0 for the initialization walk, and ``o_inj_done`` pulses when that way was written. The flip mask does not wait for the CAM, because it changes only the data of a way whose write may still be skipped.
 
 Arbiter
 ^^^^^^^
@@ -180,7 +191,7 @@ A read produces half 0 exactly ``DATA_RD_LAT`` (3) cycles after its command and 
 RAM wrappers
 ------------
 
-``pt_ram_1p`` and ``pt_ram_1r1w`` return read data the cycle after the read, and it must not be relied on later. A 1R1W read of the address written in the same cycle returns the old word, so the caller forwards. Under synthesis, arrays of 4,096 bits or fewer stay in flops and larger ones are tiled from the ASAP7 platform's single-port and 1R1W macros with the least placed area; every write stores a whole word. The data banks use eight 2048 x 39 macros each, the tag ways four 128 x 64, the state array (112 bits a set) eight 1R1W 128 x 64, the SCT (512 x 60) 1R1W macros, each MSHR fill-buffer RAM (32 x 256) 1R1W macros, and each ROB half four 1R1W 64 x 64. The simulation models of those macros are in ``dv/models``.
+``pt_ram_1p`` and ``pt_ram_1r1w`` return read data the cycle after the read, and it must not be relied on later. A 1R1W read of the address written in the same cycle returns the old word, so the caller forwards. Under synthesis, arrays of 4,096 bits or fewer stay in flops and larger ones are tiled from the ASAP7 platform's single-port and 1R1W macros with the least placed area; every write stores a whole word. Where the macros are stacked in rows, the row read is registered one-hot, with one copy for every 8 output bits, and the output is an AND-OR of the rows. The copies carry the ``keep`` attribute, because synthesis would join equal registers and one select flop would again drive the whole output. The single-port wrapper loads its row select on every access, a write included, so that a late write enable reaches only the macros. A wrapper with a single row has no select. The data banks use eight 2048 x 39 macros each, the tag ways (56-bit words) four 128 x 64, the state array (112 bits a set) eight 1R1W 128 x 64, the SCT (512 x 60) 1R1W macros, each MSHR fill-buffer RAM (32 x 256) 1R1W macros, and each ROB half four 1R1W 64 x 64. The simulation models of those macros are in ``dv/models``.
 
 The (72,64) code is a Hsiao code whose data columns are the 56 weight-3 bytes and the eight rotations of 0x1F, so every check bit covers 26 data bits. A poisoned word with all check bits inverted reads as uncorrectable, but one more bit flip in 16 of its 72 positions makes it decode as a corrected good word.
 
@@ -471,7 +482,7 @@ Errors and counters
 
 Each slice reports four error sources a cycle (``o_err``): the data array twice (uncorrectable words of the older and of the younger half decoded in the cycle, with ``dop.addr``), the tag lookup (parity or uncorrectable meta code) and the MSHR file (fills with an error). ``o_corrected`` counts the corrected words of both halves decoded in the cycle, 0 to 8. The memory port reports write responses with an error. The register file keeps the log and counts and fills the slice field from the source. ``ERR_INJ`` reaches the slice as ``inj_t``; the slice routes a data injection to the data array and a tag injection to the tag array, and ``o_inj_done`` pulses when the bits were flipped.
 
-Each slice reports its counter events at P3 in ``slice_evt_t``: a home hit or allocating home miss of an access when it is performed, a line installed (``occ_inc``) or removed (``occ_dec``, by displacement or any invalidation) with its stored partition, a retention install and a probe hit. A tag entry whose meta code is uncorrectable is removed without reading its valid bit or partition from the entry, so the slice keeps them in its state RAM as well, which keeps ``STATUS.EMPTY`` and the occupancy exact.
+Each slice reports its counter events at P3 in ``slice_evt_t``: a home hit or allocating home miss of an access when it is performed, a line installed (``occ_inc``) or removed (``occ_dec``, by displacement or any invalidation) with its stored partition, a retention install and a probe hit. A tag entry whose meta code is uncorrectable is removed without reading its valid bit or partition from the entry, so the slice keeps them in its state RAM as well, which keeps ``STATUS.EMPTY`` and the occupancy exact. Its retained bit and source set come from the retention record beside the entry, which keeps the pointer counts exact.
 
 Data array errors and injection
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -482,7 +493,7 @@ Each decode lane reports the half it corrects, for reads of every destination an
 
 A read for a requester (``DDST_RESP``) raises ``o_read_done`` in the cycle after its second half, and ``o_poison_valid`` with the set, way and line address when either half held an uncorrectable word. The line may be clean or dirty; the set walker finds out.
 
-Tag errors are reported once, when their invalidation is raised: bit 0 of the syndrome is the tag parity mismatch, bits 5:1 the meta Hamming syndrome and bit 6 the overall meta parity mismatch. A walker inspection of an entry whose meta code is uncorrectable reports valid and partition from the state RAM, with retained cleared.
+Tag errors are reported once, when their invalidation is raised: bit 0 of the syndrome is the tag parity mismatch, bits 5:1 the meta Hamming syndrome and bit 6 the overall meta parity mismatch. A walker inspection reports valid and partition from the state RAM and the retained bit and source set from the retention record, whether or not the entry holds a tag error.
 
 Memory port, error log and counters
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

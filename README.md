@@ -106,8 +106,6 @@ Each line is a target or check not yet met, a test that fails, or a weakness fou
 - The top-level suite runs in Verilator, two-state; the simulator runs it several times slower, so only the slice testbench runs four-state in CI.
 - A clean poisoned line that set cooperation retains in the few cycles between the read that found the word and the hold of its invalidation keeps its poison in its destination, so one more read of it can get SLVERR before it is invalidated.
 - While several poisoned lines of a slice wait for their invalidation, the slice holds its reads until a slot is free.
-- A retained line whose tag meta code is uncorrectable is invalidated without counting down its source pointer, so that count stays one too high until the pointer's other lines leave.
-- A tag injection armed during the initialization walk flips the bits of all 16 entries written in that cycle.
 - The set walker assumes that `noretain` reaches P3 within 8 cycles of a walk's start; this holds in the current pipeline but no assertion checks it. BUSY answers are retried every 8 cycles without a bound, and a range walk can visit a destination set twice.
 - The set-walker operation contract, the probe queue and the walker's poisoned-line slots with their hold on reads, added in this version, have not had an independent design review.
 - A read hit behind a miss of another ID takes exactly the 16-cycle limit, with no margin. A multi-line burst that is not the oldest of its port waits until all its lines are in, and a slow burst stops AR acceptance once 31 bursts or 63 line slots are held behind it.
