@@ -84,14 +84,14 @@ module pt_ram_1p #(
     localparam int unsigned SEL_GROUP_W = 8;
     localparam int unsigned SEL_COPIES = (WIDTH + SEL_GROUP_W - 1) / SEL_GROUP_W;
 
-    logic [EXT_ADDR_W-1:0]                   ext_addr;
-    logic [MACRO_ADDR_W-1:0]                 macro_addr;
-    logic [ROW_SEL_W-1:0]                    row_sel;
-    logic [ROWS-1:0]                         row_en;
-    logic [TILE_W-1:0]                       tile_wdata;
+    logic [  EXT_ADDR_W-1:0]             ext_addr;
+    logic [MACRO_ADDR_W-1:0]             macro_addr;
+    logic [   ROW_SEL_W-1:0]             row_sel;
+    logic [        ROWS-1:0]             row_en;
+    logic [      TILE_W-1:0]             tile_wdata;
     // Padding columns of the last macro are never read
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [ROWS-1:0][TILE_W-1:0]             tile_rdata;
+    logic [        ROWS-1:0][TILE_W-1:0] tile_rdata;
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Split the address into macro row and word

@@ -88,18 +88,18 @@ module pt_ram_1r1w #(
     localparam int unsigned SEL_GROUP_W = 8;
     localparam int unsigned SEL_COPIES = (WIDTH + SEL_GROUP_W - 1) / SEL_GROUP_W;
 
-    logic [EXT_ADDR_W-1:0]                   ext_raddr;
-    logic [EXT_ADDR_W-1:0]                   ext_waddr;
-    logic [MACRO_ADDR_W-1:0]                 macro_raddr;
-    logic [MACRO_ADDR_W-1:0]                 macro_waddr;
-    logic [ROW_SEL_W-1:0]                    rrow_sel;
-    logic [ROW_SEL_W-1:0]                    wrow_sel;
-    logic [ROWS-1:0]                         row_re;
-    logic [ROWS-1:0]                         row_we;
-    logic [TILE_W-1:0]                       tile_wdata;
+    logic [  EXT_ADDR_W-1:0]             ext_raddr;
+    logic [  EXT_ADDR_W-1:0]             ext_waddr;
+    logic [MACRO_ADDR_W-1:0]             macro_raddr;
+    logic [MACRO_ADDR_W-1:0]             macro_waddr;
+    logic [   ROW_SEL_W-1:0]             rrow_sel;
+    logic [   ROW_SEL_W-1:0]             wrow_sel;
+    logic [        ROWS-1:0]             row_re;
+    logic [        ROWS-1:0]             row_we;
+    logic [      TILE_W-1:0]             tile_wdata;
     // Padding columns of the last macro are never read
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [ROWS-1:0][TILE_W-1:0]             tile_rdata;
+    logic [        ROWS-1:0][TILE_W-1:0] tile_rdata;
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Split the addresses into macro row and word

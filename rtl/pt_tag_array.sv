@@ -10,15 +10,15 @@ module pt_tag_array
   // P1 access: a read of every way, or a write of the ways in i_write_ways that takes place
   // only with i_write_go. Ways in i_line_ways store i_wentry with its record, the others an
   // invalid entry. The bits in i_flip are flipped in the entry of way i_flip_way alone.
-  input logic                   i_read,
-  input way_mask_t              i_write_ways,
-  input logic                   i_write_go,
-  input set_t                   i_set,
-  input way_mask_t              i_line_ways,
-  input slice_tag_t             i_wentry,
-  input tag_record_t            i_wrecord,
-  input logic [SLICE_TAG_W-1:0] i_flip,
-  input way_t                   i_flip_way,
+  input logic                          i_read,
+  input way_mask_t                     i_write_ways,
+  input logic                          i_write_go,
+  input set_t                          i_set,
+  input way_mask_t                     i_line_ways,
+  input slice_tag_t                    i_wentry,
+  input tag_record_t                   i_wrecord,
+  input logic        [SLICE_TAG_W-1:0] i_flip,
+  input way_t                          i_flip_way,
 
   // P2 result, checked and corrected, and the retention records as written
   output tag_t        [NUM_WAYS-1:0]                 o_tag,
