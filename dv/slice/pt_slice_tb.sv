@@ -728,11 +728,13 @@ module pt_slice_tb;
   int unsigned init_flip_bit = 0;
 
   function automatic inj_t random_tag_flip();
-    inj_t value;
+    inj_t        value;
+    int unsigned kind;
     value     = '0;
     value.arm = 1'b1;
     value.tag = 1'b1;
-    unique case ($urandom % 3)
+    kind      = $urandom % 3;
+    unique case (kind)
       0: value.bit_a = 9'(TAG_META_W + TAG_META_ECC_W + $urandom % (TAG_W + 1));
       1: value.bit_a = 9'($urandom % (TAG_META_W + TAG_META_ECC_W));
       default: begin
