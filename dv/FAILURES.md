@@ -2,7 +2,7 @@
 
 Each test that fails on the current design is described here as a short case (stimulus, expected outcome, observed outcome) and listed with a one-line reason in `dv/tests/known_failures.txt`. Run one with `DV_FILTER='^NAME$' ./dv/run_tests.sh`; its log is in the build folder.
 
-No test fails at present.
+- `wr4_retained_tag_error` seeds 1 to 8: a retained line L (home set 60, destination set 0, way 0, masks of one way) gets a tag parity error or a meta double error, and a lookup finds it. The pointer of set 60 must be counted down and later home misses of set 60 must read memory. The design counts the pointer down in every seed (every audit of the test finds the counts exact), but the test itself fails. The line it reads as L's flipped tag (0x3023C) is the pusher B, which is legitimately cached in set 60. With a probe of L (seeds 1, 2, 5, 6), L's refetch displaces B, and B is retained into set 0 way 0, so the entry, the pointer count of 1 and the retention hit that the test reports belong to B.
 
 Cases found earlier and fixed in the design, kept in the list as regressions:
 
