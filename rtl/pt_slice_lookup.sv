@@ -107,9 +107,11 @@ module pt_slice_lookup
   way_mask_t                                     p3_line_ok_r;
   way_mask_t                                     p3_meta_ok_r;
 
-  // P1 signals. The tag RAMs take their own copy of the set, kept apart from p1_pass_r, so
-  // that the RAM address pins and row decoders do not load the set's hazard compares.
+  // P1 signals. The tag RAMs and the hazard CAM take copies of the set of their own, kept
+  // apart from p1_pass_r, so that the RAM address pins and row decoders do not load the
+  // reservation compares, which decide the tag write enables late in P1.
   (* keep *) set_t                               p1_tag_set_r;
+  (* keep *) set_t                               p1_cam_set_r;
   set_t                                          p1_set;
   logic                                          p1_lookup;
   way_mask_t                                     p1_alloc_ways;
@@ -355,7 +357,7 @@ module pt_slice_lookup
     .i_clk              (i_clk),
     .i_rst_n            (i_rst_n),
     .i_addr             (p1_pass_r.addr),
-    .i_set              (p1_set),
+    .i_set              (p1_cam_set_r),
     .i_way              (p1_pass_r.way),
     .i_from_replay      (p1_pass_r.from_replay),
     .i_mshr_valid       (i_mshr_valid),
@@ -416,6 +418,7 @@ module pt_slice_lookup
   always_ff @(posedge i_clk) begin
     p1_pass_r       <= i_pass;
     p1_tag_set_r    <= i_pass.set;
+    p1_cam_set_r    <= i_pass.set;
     p2_pass_r       <= p1_pass_r;
     p2_install_ok_r <= p1_install_ok;
     p2_alloc_ways_r <= p1_alloc_ways;
@@ -690,9 +693,10 @@ module pt_slice_lookup
   assign o_busy = p1_valid_r || p2_valid_r || p3_valid_r || o_inval_valid;
 
 `ifndef SYNTHESIS
-  // The tag RAMs' copy of the set follows the pass
-  a_tag_set_copy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) p1_valid_r |-> p1_tag_set_r == p1_set);
+  // The copies of the set follow the pass
+  a_set_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p1_valid_r |-> (p1_tag_set_r == p1_set) && (p1_cam_set_r == p1_set));
 
   // At most one way hits in a set
   a_one_hit :
