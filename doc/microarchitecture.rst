@@ -108,7 +108,7 @@ A tag RAM word holds the 46-bit tag entry of the interface specification and, ab
 
 The hit compare uses the entry's corrected meta fields. Every consumer that removes or describes an entry takes the valid bit and partition from the state RAM and the retained bit and source set from the record: the victim of a select pass, the erroneous way of a tag-error invalidation and a walker inspection. A retained line therefore counts its source row down however it leaves, also when its tag parity or meta code is broken, and the pointer count stays exact.
 
-A write pass enables its way's RAM from the pass alone: the pass's way, or all 16 ways for the initialization walk. The hazard CAM decides late in P1 whether an invalidation or walker write goes ahead, and that decision gates only the write enables. A skipped write still reads its way, and nothing takes that data. Every way takes the same write data, an installed or preset line where its bit of ``p1_line_ways`` is set and an invalid entry otherwise. An install uses the allocation mask itself as ``p1_line_ways``, so a way outside the mask stores an invalid entry and the mask reaches the data without a way multiplexer. The tag RAMs take their set from a copy of the P1 set register of their own, kept apart so that their address pins and row decoders do not load the hazard compares.
+A write pass enables its way's RAM from the pass alone: the pass's way, or all 16 ways for the initialization walk. The hazard CAM decides late in P1 whether an invalidation or walker write goes ahead, and that decision gates only the write enables. A skipped write still reads its way, and nothing takes that data. Every way takes the same write data, an installed or preset line where its bit of ``p1_line_ways`` is set and an invalid entry otherwise. An install uses the allocation mask itself as ``p1_line_ways``, so a way outside the mask stores an invalid entry and the mask reaches the data without a way multiplexer. The tag RAMs and the hazard CAM each take the set from a copy of the P1 set register of their own. The copies carry ``keep``, so that the RAM address pins, row decoders and other readers of the set do not load the reservation compares that decide the write enables.
 
 An armed tag injection flips BIT_A, and BIT_B with ``two_bits``, in the next entry written. The flip goes to one way only, the pass's way or way 0 for the initialization walk, and ``o_inj_done`` pulses when that way was written. The flip mask does not wait for the CAM, because it changes only the data of a way whose write may still be skipped.
 
