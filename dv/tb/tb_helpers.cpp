@@ -1,13 +1,301 @@
 // Shared helpers of the top-level tests
 
-#include "tb_helpers.h"
-
+#include <algorithm>
 #include <cstdio>
 
 #include "axi_util.h"
 #include "sc_model.h"
+#include "test_util.h"
 
 namespace tb {
+
+// Reset, wait for initialization and set the mode
+bool bring_up(Env& env, bool enable, int slices_log2, bool mem_ready) {
+  if (env.hung) return false;
+  env.set_mem_ready(mem_ready);
+  env.reset();
+  if (!env.wait_init()) return false;
+  return env.configure(enable, slices_log2);
+}
+
+void push_random(Env& env, int per_port, const TrafficShape& shape, int ports) {
+  for (int i = 0; i < per_port; i++) {
+    for (int p = 0; p < kNumPorts; p++) {
+      if ((ports >> p) & 1) env.random_txn(p, shape);
+    }
+  }
+}
+
+void stress_knobs(Env& env) {
+  for (auto& bfm : env.port) {
+    bfm->knobs.ar_gap = 20;
+    bfm->knobs.aw_gap = 20;
+    bfm->knobs.w_gap = 20;
+    bfm->knobs.r_stall = 30;
+    bfm->knobs.b_stall = 30;
+  }
+  env.ddr.knobs.lat_min = 60;
+  env.ddr.knobs.lat_max = 400;
+  env.ddr.knobs.ar_stall = 30;
+  env.ddr.knobs.aw_stall = 30;
+  env.ddr.knobs.w_stall = 30;
+  env.ddr.knobs.interleave = true;
+}
+
+// With nothing cached, DRAM must hold every byte the model allows
+void check_dram(Env& env) {
+  int bad = 0;
+  for (uint64_t line : env.model.touched_lines()) {
+    const LineData data = env.ddr.read_line(line);
+    for (int i = 0; i < kLineBytes && bad < 8; i++) {
+      const uint64_t byte_addr = line * kLineBytes + i;
+      const auto legal = env.model.legal_now(byte_addr, env.cycle);
+      if (legal.count(data[i])) continue;
+      char buf[128];
+      snprintf(buf, sizeof(buf), "DRAM byte %010llx is %02x, expected %02x",
+               static_cast<unsigned long long>(byte_addr), data[i], *legal.begin());
+      env.fault(buf);
+      bad++;
+    }
+  }
+}
+
+// Longest INCR burst from addr that stays inside its 4 KiB page
+int page_len(uint64_t addr, int len, int size) {
+  const uint64_t aligned = addr & ~((1ULL << size) - 1);
+  const int room = static_cast<int>((4096 - (aligned & 4095)) >> size);
+  return std::min(len, room - 1);
+}
+
+// Warm lines into the cache with one read each
+void warm(Env& env, int p, const std::vector<uint64_t>& lines) {
+  for (uint64_t line : lines) env.read(p, line * kLineBytes, 3, 4, kBurstIncr);
+  env.drain();
+}
+
+std::vector<uint64_t> slice_set_lines(int slices_log2, int slice, int set, int count,
+                                      uint64_t first) {
+  std::vector<uint64_t> lines;
+  for (uint64_t tag = first; static_cast<int>(lines.size()) < count; tag++) {
+    const uint64_t line = (tag << 9) | static_cast<uint64_t>(set);
+    if (slice_of(line, slices_log2) == slice) lines.push_back(line);
+  }
+  return lines;
+}
+
+uint32_t ctrl_word(int slices_log2, bool plru, bool retain, bool parallel) {
+  return reg::kCtrlEnable | (static_cast<uint32_t>(slices_log2) << reg::kCtrlSlicesShift) |
+         (plru ? reg::kCtrlPolicy : 0) | (retain ? reg::kCtrlRetEn : 0) | (parallel ? 1u << 5 : 0);
+}
+
+bool must_write(Env& env, uint16_t addr, uint32_t value, const char* what) {
+  if (env.apb_write(addr, value)) return true;
+  char buf[160];
+  snprintf(buf, sizeof(buf), "%s: legal write of %08x to %03x refused", what, value, addr);
+  env.fault(buf);
+  return false;
+}
+
+bool any_port_busy(Env& env) {
+  for (auto& bfm : env.port) {
+    if (!bfm->idle()) return true;
+  }
+  return false;
+}
+
+TxnPtr line_txn(Env& env, int port, uint64_t line, uint8_t part, const LineMix& mix, int id) {
+  const uint64_t base = line * kLineBytes;
+  int pick = static_cast<int>(env.rng() % 100);
+  auto take = [&pick](int share) {
+    const bool hit = pick < share;
+    pick -= share;
+    return hit;
+  };
+
+  // Whole line in one burst
+  if (take(mix.full_write)) return env.write(port, base, 3, 4, kBurstIncr, id, part, true);
+
+  // Some beats with sparse strobes; at least one byte written and at least one left
+  if (take(mix.partial_write)) {
+    const uint64_t offset = (env.rng() % 4) * 16;
+    const int len = static_cast<int>(env.rng() % ((kLineBytes - offset) / 16));
+    TxnPtr t = env.write(port, base + offset, len, 4, kBurstIncr, id, part, false);
+    bool any = false;
+    for (uint16_t s : t->wstrb) any = any || s != 0;
+    if (!any) t->wstrb[0] = 1;
+    if (offset == 0 && len == 3) t->wstrb[3] &= 0x7FFF;
+    return t;
+  }
+
+  // Narrow beats
+  if (take(mix.narrow_write)) {
+    const int size = static_cast<int>(env.rng() % 4);
+    const uint64_t bytes = 1ULL << size;
+    const uint64_t offset = (env.rng() % kLineBytes) & ~(bytes - 1);
+    const int room = static_cast<int>((kLineBytes - offset) / bytes);
+    const int len = static_cast<int>(env.rng() % std::min(room, 7));
+    return env.write(port, base + offset, len, size, kBurstIncr, id, part, true);
+  }
+
+  // WRAP and FIXED reads inside the line
+  if (take(mix.wrap_read)) {
+    static const int kLens[] = {1, 3, 7, 15};
+    const int len = kLens[env.rng() % 4];
+    int size = static_cast<int>(env.rng() % 5);
+    while ((len + 1) << size > kLineBytes) size--;
+    const uint64_t offset = (env.rng() % kLineBytes) & ~((1ULL << size) - 1);
+    return env.read(port, base + offset, len, size, kBurstWrap, id, part);
+  }
+  if (take(mix.fixed_read)) {
+    const int size = static_cast<int>(env.rng() % 5);
+    const uint64_t offset = (env.rng() % kLineBytes) & ~((1ULL << size) - 1);
+    return env.read(port, base + offset, static_cast<int>(env.rng() % 8), size, kBurstFixed, id,
+                    part);
+  }
+
+  // INCR read of part or all of the line
+  const int size = static_cast<int>(env.rng() % 5);
+  const uint64_t bytes = 1ULL << size;
+  const uint64_t offset = (env.rng() % kLineBytes) & ~(bytes - 1);
+  const int room = static_cast<int>((kLineBytes - offset) / bytes);
+  return env.read(port, base + offset, static_cast<int>(env.rng() % room), size, kBurstIncr, id,
+                  part);
+}
+
+uint64_t maint_begin(Env& env, const MaintOp& op) {
+  if (op.scope == 0) {
+    must_write(env, reg::kMaintStartLo, static_cast<uint32_t>(op.first), "MAINT_START_LO");
+    must_write(env, reg::kMaintStartHi, static_cast<uint32_t>(op.first >> 32) & 0xFF,
+               "MAINT_START_HI");
+    must_write(env, reg::kMaintEndLo, static_cast<uint32_t>(op.last), "MAINT_END_LO");
+    must_write(env, reg::kMaintEndHi, static_cast<uint32_t>(op.last >> 32) & 0xFF, "MAINT_END_HI");
+  }
+  const uint32_t sel = static_cast<uint32_t>(op.part) | (static_cast<uint32_t>(op.set) << 4) |
+                       (static_cast<uint32_t>(op.way) << 16) |
+                       (static_cast<uint32_t>(op.slice) << 20);
+  must_write(env, reg::kMaintSel, sel, "MAINT_SEL");
+  const uint64_t start = env.cycle;
+  env.model.pin(start);
+  const uint32_t value =
+      static_cast<uint32_t>(op.op) | (static_cast<uint32_t>(op.scope) << 4) | reg::kMaintStart;
+
+  // A refused start would only time out later: stop here
+  if (!must_write(env, reg::kMaintCmd, value, "MAINT_CMD start")) env.hung = true;
+  return start;
+}
+
+uint64_t maint_wait(Env& env, const char* what, uint64_t timeout) {
+  return maint_wait(env, what, [] {}, timeout);
+}
+
+uint64_t maint_wait(Env& env, const char* what, const std::function<void()>& each,
+                    uint64_t timeout) {
+  const uint64_t begin = env.cycle;
+  while (!env.hung && env.cycle - begin < timeout) {
+    if (env.apb_read(reg::kIrqStatus) & reg::kIrqMaintDone) {
+      const uint64_t seen = env.cycle;
+      must_write(env, reg::kIrqStatus, reg::kIrqMaintDone, "IRQ_STATUS");
+      return seen;
+    }
+    each();
+    env.run(16);
+  }
+  if (!env.hung) {
+    char buf[160];
+    snprintf(buf, sizeof(buf), "%s: MAINT_DONE not raised within %llu cycles", what,
+             static_cast<unsigned long long>(timeout));
+    env.fault(buf);
+    env.hung = true;
+  }
+  return 0;
+}
+
+int dram_check_between(Env& env, const std::vector<uint64_t>& lines, uint64_t from, uint64_t to,
+                       const char* what, const std::set<uint64_t>& skip) {
+  int bad = 0;
+  for (uint64_t line : lines) {
+    if (skip.count(line)) continue;
+    const LineData data = env.ddr.read_line(line);
+    for (int i = 0; i < kLineBytes; i++) {
+      const uint64_t byte_addr = line * kLineBytes + i;
+      const auto legal = env.model.legal_between(byte_addr, from, to);
+      if (legal.count(data[i])) continue;
+      if (bad++ < 8) {
+        char buf[200];
+        snprintf(buf, sizeof(buf), "%s: DRAM byte %010llx is %02x, expected %02x", what,
+                 static_cast<unsigned long long>(byte_addr), data[i], *legal.begin());
+        env.fault(buf);
+      }
+    }
+  }
+  return bad;
+}
+
+void clean_invalidate_all(Env& env) {
+  if (!env.drain()) return;
+  env.note("clean-and-invalidate of the whole cache");
+  const uint64_t start = maint_begin(env, MaintOp{});
+  const uint64_t done = maint_wait(env, "clean-and-invalidate of the whole cache");
+  env.model.unpin(start);
+  if (!done || !env.drain()) return;
+  for (int part = 0; part < 8; part++) {
+    const uint32_t lines = env.apb_read(reg::kCntOccupancy0 + reg::kCntStride * part);
+    if (lines == 0) continue;
+    char buf[96];
+    snprintf(buf, sizeof(buf), "CNT_OCCUPANCY%d reads %u after the whole cache was invalidated",
+             part, lines);
+    env.fault(buf);
+  }
+  if (!(env.apb_read(reg::kStatus) & reg::kStatusEmpty)) {
+    env.fault("STATUS.EMPTY clear after the whole cache was invalidated");
+  }
+  const auto& touched = env.model.touched_lines();
+  const std::vector<uint64_t> lines(touched.begin(), touched.end());
+  const int bad = dram_check_between(env, lines, env.cycle, env.cycle,
+                                     "after the whole cache was cleaned and invalidated");
+  env.note("DRAM checked: %zu lines, %d bad bytes", lines.size(), bad);
+}
+
+void LineFeeder::top_up() {
+  if (lines_.empty()) return;
+  open_.resize(kNumPorts);
+  for (int p = 0; p < kNumPorts; p++) {
+    if (!((ports_ >> p) & 1)) continue;
+    auto& list = open_[p];
+    list.erase(std::remove_if(list.begin(), list.end(), [](const TxnPtr& t) { return t->done; }),
+               list.end());
+    while (static_cast<int>(list.size()) < depth_) {
+      const uint64_t line = lines_[env_.rng() % lines_.size()];
+      list.push_back(line_txn(env_, p, line, static_cast<uint8_t>(env_.rng() % parts_), mix));
+      pushed++;
+    }
+  }
+}
+
+std::vector<HeldLine> held_lines(int slices_log2) {
+  std::vector<HeldLine> out;
+  if (!backdoor_present()) return out;
+  for (int slice = 0; slice < (1 << slices_log2); slice++) {
+    for (int set = 0; set < kScSets; set++) {
+      for (int way = 0; way < kScWays; way++) {
+        const AuditTag t = audit_tag(slice, set, way);
+        if (t.meta_error || !t.valid) continue;
+        HeldLine h;
+        h.slice = slice;
+        h.set = set;
+        h.way = way;
+        h.retained = t.retained;
+        h.source = t.retained ? static_cast<int>(t.src_set) : set;
+        h.line = entry_line(t.tag, h.source);
+        h.part = static_cast<int>(t.part);
+        h.dirty = t.dirty;
+        out.push_back(h);
+      }
+    }
+  }
+  return out;
+}
+
 
 // Registers
 
@@ -19,13 +307,30 @@ void set_mask(Env& env, int part, uint32_t mask) {
 
 void must_refuse(Env& env, uint16_t addr, uint32_t value, const char* what) {
   const uint32_t before = env.apb_read(addr);
-  bool refused = !env.apb_write(addr, value);
+  char buf[160];
+  if (env.apb_write(addr, value)) {
+    snprintf(buf, sizeof(buf), "%s: illegal write of %08x to %03x accepted", what, value, addr);
+    env.fault(buf);
+  }
+
+  // MAINT_CMD reads BUSY, which a running command may change
   const uint32_t after = env.apb_read(addr);
-  if (refused && after == before) return;
-  char buf[200];
-  snprintf(buf, sizeof(buf), "%s: illegal write of %08x to %03x %s (reads %08x, was %08x)", what,
-           value, addr, refused ? "changed the register" : "accepted", after, before);
-  env.fault(buf);
+  if (after != before && addr != reg::kMaintCmd) {
+    snprintf(buf, sizeof(buf), "%s: refused write changed %03x from %08x to %08x", what, addr,
+             before, after);
+    env.fault(buf);
+  }
+}
+
+void expect_reg(Env& env, uint16_t addr, uint32_t mask, uint32_t value, const char* what) {
+  bool err = false;
+  const uint32_t got = env.apb_read(addr, &err);
+  if ((got & mask) != value || err) {
+    char buf[200];
+    snprintf(buf, sizeof(buf), "%s: register %03x reads %08x (mask %08x, PSLVERR %d), expected %08x",
+             what, addr, got, mask, err, value);
+    env.fault(buf);
+  }
 }
 
 void write_addr(Env& env, uint16_t lo, uint64_t addr, const char* what) {
@@ -66,6 +371,15 @@ void expect_err_counts(Env& env, const char* what, uint32_t corrected, uint32_t 
   char buf[200];
   snprintf(buf, sizeof(buf), "%s: ERR_COUNT reads %u corrected, %u uncorrectable; expected %u, %u",
            what, count & 0xFFFF, count >> 16, corrected, uncorrectable);
+  env.fault(buf);
+}
+
+void expect_irq_err(Env& env, bool on, const char* what) {
+  const bool status = (env.apb_read(reg::kIrqStatus) & reg::kIrqErr) != 0;
+  if (status == on && env.pins.irq_err == on) return;
+  char buf[160];
+  snprintf(buf, sizeof(buf), "%s: IRQ_STATUS.ERR %d and o_irq_err %d, expected %d", what, status,
+           env.pins.irq_err, on);
   env.fault(buf);
 }
 
@@ -161,6 +475,19 @@ std::pair<uint64_t, uint64_t> maint_run(Env& env, const MaintOp& op, const char*
   const uint64_t done = maint_wait(env, what);
   env.model.unpin(start);
   return {start, done};
+}
+
+void flush_lines(Env& env, const std::vector<uint64_t>& lines, const char* what) {
+  if (!env.drain()) return;
+  for (uint64_t line : lines) {
+    MaintOp m;
+    m.op = kOpCleanInval;
+    m.scope = kScopeRange;
+    m.first = m.last = line * kLineBytes;
+    if (!maint_run(env, m, what).second) return;
+  }
+  if (!env.drain()) return;
+  dram_check_now(env, lines, what);
 }
 
 // Backdoor

@@ -5,7 +5,10 @@
 #include <cstdint>
 #include <functional>
 #include <map>
+#include <memory>
+#include <set>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "env.h"
@@ -72,7 +75,7 @@ uint64_t maint_wait(Env& env, const char* what, const std::function<void()>& eac
                     uint64_t timeout = 200000);
 // Every DRAM byte of the lines must be one a read over [from, to] could return
 int dram_check_between(Env& env, const std::vector<uint64_t>& lines, uint64_t from, uint64_t to,
-                       const char* what);
+                       const char* what, const std::set<uint64_t>& skip = {});
 // Clean and invalidate the whole cache; DRAM must then hold every byte written, the cache
 // must be empty and every occupancy counter zero
 void clean_invalidate_all(Env& env);
@@ -110,6 +113,109 @@ struct HeldLine {
 
 // Every valid entry of the enabled slices; the block must be idle
 std::vector<HeldLine> held_lines(int slices_log2);
+
+// Maintenance operations and scopes of MAINT_CMD
+constexpr int kOpClean = 1;
+constexpr int kOpInval = 2;
+constexpr int kOpCleanInval = 3;
+constexpr int kScopeRange = 0;
+constexpr int kScopePart = 1;
+constexpr int kScopeSetWay = 2;
+constexpr int kScopeAll = 3;
+
+// ERR_STATUS.KIND
+constexpr int kKindData = 0;
+constexpr int kKindTag = 1;
+constexpr int kKindMemRead = 2;
+constexpr int kKindMemWrite = 3;
+
+// ERR_INJ fields
+constexpr uint32_t kInjArm = 1u << 0;
+constexpr uint32_t kInjTag = 1u << 1;
+constexpr uint32_t kInjDouble = 1u << 4;
+
+// Tag entry bits: tag 45:21, parity 20, valid 19, retained 18, source 17:9, partition 8:6
+constexpr int kTagBit0 = 21;
+constexpr int kTagParityBit = 20;
+constexpr int kTagPartBit0 = 6;
+
+// Reads far in the future, for an alternative that stays legal
+constexpr uint64_t kLater = ~0ULL >> 1;
+
+// Register write that must be accepted; the part number of PART_MASKn is `part`
+void set_mask(Env& env, int part, uint32_t mask);
+// Register write that must be refused with PSLVERR and leave the register as it was
+void must_refuse(Env& env, uint16_t addr, uint32_t value, const char* what);
+// The register's bits under `mask` must read `value`, without PSLVERR
+void expect_reg(Env& env, uint16_t addr, uint32_t mask, uint32_t value, const char* what);
+// Writes a 40-bit address into a LO/HI register pair
+void write_addr(Env& env, uint16_t lo, uint64_t addr, const char* what);
+
+// Error log, as read from ERR_STATUS, ERR_LOC, ERR_ADDR and ERR_COUNT
+struct ErrLog {
+  uint32_t status = 0;
+  uint32_t loc = 0;
+  uint64_t addr = 0;
+  uint32_t count = 0;
+  bool valid() const { return status & 1; }
+  bool overflow() const { return (status >> 1) & 1; }
+  int kind() const { return static_cast<int>((status >> 2) & 7); }
+  int slice() const { return static_cast<int>(loc & 3); }
+  int set() const { return static_cast<int>((loc >> 4) & 0x1FF); }
+  int way() const { return static_cast<int>((loc >> 16) & 0xF); }
+  int syndrome() const { return static_cast<int>(loc >> 24); }
+  uint32_t corrected() const { return count & 0xFFFF; }
+  uint32_t uncorrectable() const { return count >> 16; }
+};
+
+ErrLog read_err_log(Env& env);
+std::string describe(const ErrLog& log);
+// Clears ERR_STATUS, ERR_COUNT and IRQ_STATUS.ERR
+void clear_err_log(Env& env);
+// ERR_COUNT must read these counts
+void expect_err_counts(Env& env, const char* what, uint32_t corrected, uint32_t uncorrectable);
+// IRQ_STATUS.ERR and o_irq_err must be as given, with IRQ_ENABLE.ERR set
+void expect_irq_err(Env& env, bool on, const char* what);
+
+// Arms ERR_INJ for the next data row (tag false) or tag entry written in the slice
+void arm_injection(Env& env, int slice, bool tag, int bit_a, int bit_b, bool both);
+// Polls ARM for up to `cycles`; true once it has cleared
+bool injection_done(Env& env, uint64_t cycles = 16);
+// Clears ARM of an injection that found no row
+void disarm_injection(Env& env);
+// Bit of a stored data row: position 0 to 71 of word w (data bits first, then its check byte)
+int row_bit(int word, int position);
+
+// Line of a set in one slice, the first from tag `tag` up
+uint64_t line_in(int slices_log2, int slice, int set, uint64_t tag);
+// Memory reads of the line so far
+uint64_t reads_of(const Env& env, uint64_t line);
+// Memory writes of the line, and poisoned ones, from a position of the DDR model's logs
+int writes_of(const Env& env, uint64_t line, size_t from = 0);
+int poisoned_writes_of(const Env& env, uint64_t line, size_t from = 0);
+// DRAM must hold the value the model gives a read issued now, all writes done
+int dram_check_now(Env& env, const std::vector<uint64_t>& lines, const char* what,
+                   const std::set<int>& skip_words = {});
+
+// Reads of the lines in the returned set may answer SLVERR or OKAY where a beat expects either
+std::shared_ptr<std::set<uint64_t>> allow_either(Env& env);
+
+// Runs a maintenance command to its MAINT_DONE; returns the start and done cycles (done 0 on
+// a time-out)
+std::pair<uint64_t, uint64_t> maint_run(Env& env, const MaintOp& op, const char* what);
+
+// Cleans and invalidates each line by a range command, then checks it in DRAM
+void flush_lines(Env& env, const std::vector<uint64_t>& lines, const char* what);
+
+// Backdoor views of one slice; valid at any cycle, since they read the RAMs as stored
+// Way of the home copy of the line in its set, or -1
+int home_way(int slice, uint64_t line);
+// Set and way of a retained copy of the line among the destinations of its home set's SCT row
+bool find_retained(int slice, uint64_t line, int* set, int* way);
+// Valid copies of the line in the slice: home set and every listed set (retained copies)
+int copies_of(int slice, uint64_t line, const std::vector<int>& sets);
+// Live pointers of a set's SCT row
+int live_pointers(int slice, int set);
 
 }  // namespace tb
 

@@ -16,42 +16,9 @@ using namespace tb;
 constexpr int kWays = 16;
 constexpr int kSets = 512;
 
-// Lines of one set in one slice, from tag `first` up
-std::vector<uint64_t> set_lines(int slices_log2, int slice, int set, int count, uint64_t first) {
-  std::vector<uint64_t> lines;
-  for (uint64_t tag = first; static_cast<int>(lines.size()) < count; tag++) {
-    const uint64_t line = (tag << 9) | static_cast<uint64_t>(set);
-    if (slice_of(line, slices_log2) == slice) lines.push_back(line);
-  }
-  return lines;
-}
-
-bool ports_busy(Env& env) {
-  for (auto& bfm : env.port) {
-    if (!bfm->idle()) return true;
-  }
-  return false;
-}
-
 uint32_t ctrl_value(bool enable, int slices_log2, bool plru) {
   return (enable ? reg::kCtrlEnable : 0) | (static_cast<uint32_t>(slices_log2) << 1) |
          (plru ? reg::kCtrlPolicy : 0);
-}
-
-void set_mask(Env& env, int part, uint32_t mask) {
-  if (!env.apb_write(reg::kPartMask0 + 4 * part, mask)) {
-    char buf[64];
-    snprintf(buf, sizeof(buf), "legal PART_MASK%d write of %04x refused", part, mask);
-    env.fault(buf);
-  }
-}
-
-void set_ctrl(Env& env, uint32_t value) {
-  if (!env.apb_write(reg::kCtrl, value)) {
-    char buf[64];
-    snprintf(buf, sizeof(buf), "legal CTRL write of %08x refused", value);
-    env.fault(buf);
-  }
 }
 
 uint32_t random_mask(Env& env) {
@@ -169,27 +136,9 @@ void push_pool(Env& env, int per_port, const std::vector<uint64_t>& pool, const 
 // Run until every port is idle, calling `poke` every `period` cycles
 template <typename Poke>
 void run_with(Env& env, int period_min, int period_max, Poke poke) {
-  while (!env.hung && ports_busy(env)) {
+  while (!env.hung && any_port_busy(env)) {
     env.run(period_min + env.rng() % (period_max - period_min + 1));
     poke();
-  }
-}
-
-// DRAM must hold the model's value for each listed line, which the cache no longer holds
-void check_dram_lines(Env& env, const std::vector<uint64_t>& lines, const char* what) {
-  int bad = 0;
-  for (uint64_t line : lines) {
-    const LineData data = env.ddr.read_line(line);
-    for (int i = 0; i < kLineBytes && bad < 8; i++) {
-      const uint64_t byte_addr = line * kLineBytes + i;
-      const auto legal = env.model.legal_now(byte_addr, env.cycle);
-      if (legal.count(data[i])) continue;
-      char buf[160];
-      snprintf(buf, sizeof(buf), "%s: DRAM byte %010llx is %02x, expected %02x", what,
-               static_cast<unsigned long long>(byte_addr), data[i], *legal.begin());
-      env.fault(buf);
-      bad++;
-    }
   }
 }
 
@@ -199,7 +148,7 @@ void evict_sets(Env& env, int slices_log2, int slice, const std::vector<int>& se
                 uint64_t fresh_tag, int spare_part = 7) {
   env.note("evicting %zu sets way by way", sets.size());
   std::vector<std::vector<uint64_t>> fresh;
-  for (int set : sets) fresh.push_back(set_lines(slices_log2, slice, set, kWays, fresh_tag));
+  for (int set : sets) fresh.push_back(slice_set_lines(slices_log2, slice, set, kWays, fresh_tag));
   for (int way = 0; way < kWays && !env.hung; way++) {
     set_mask(env, spare_part, 1u << way);
     for (size_t s = 0; s < sets.size(); s++) {
@@ -329,9 +278,9 @@ void test_hot_set(Env& env) {
   stress_knobs(env);
   env.ddr.knobs.lat_max = 200;
   for (auto& bfm : env.port) bfm->knobs.w_first = 30;
-  std::vector<uint64_t> pool = set_lines(slices_log2, slice, 37, 20, 1);
-  for (uint64_t line : set_lines(slices_log2, slice, 38, 6, 1)) pool.push_back(line);
-  for (uint64_t line : set_lines(slices_log2, slice, 300, 4, 1)) pool.push_back(line);
+  std::vector<uint64_t> pool = slice_set_lines(slices_log2, slice, 37, 20, 1);
+  for (uint64_t line : slice_set_lines(slices_log2, slice, 38, 6, 1)) pool.push_back(line);
+  for (uint64_t line : slice_set_lines(slices_log2, slice, 300, 4, 1)) pool.push_back(line);
   env.note("%zu lines in three sets of slice %d of %d", pool.size(), slice, 1 << slices_log2);
   const Mix mix;
 
@@ -340,13 +289,13 @@ void test_hot_set(Env& env) {
   env.run(400);
   env.note("disabling the cache under traffic");
   push_pool(env, 40, pool, mix);
-  set_ctrl(env, ctrl_value(false, slices_log2, false));
+  must_write(env, reg::kCtrl, ctrl_value(false, slices_log2, false), "CTRL");
   env.run(600);
 
   // Enabled again with every partition on one way, some sharing it
   env.note("enabling with one-way masks under traffic");
   for (int part = 0; part < 8; part++) set_mask(env, part, 1u << (part % 5));
-  set_ctrl(env, ctrl_value(true, slices_log2, false));
+  must_write(env, reg::kCtrl, ctrl_value(true, slices_log2, false), "CTRL");
   push_pool(env, 60, pool, mix);
   if (!env.drain()) return;
   env.note("%llu reads and %llu writes done, %llu memory reads and %llu memory writes",
@@ -359,7 +308,7 @@ void test_hot_set(Env& env) {
   // Every line leaves the cache: DRAM must hold the last data
   for (int part = 0; part < 8; part++) set_mask(env, part, 0xFFFF);
   evict_sets(env, slices_log2, slice, {37, 38, 300}, 4096);
-  check_dram_lines(env, pool, "after eviction");
+  dram_check_now(env, pool, "after eviction");
 }
 
 // Random traffic on four conflicting sets of every slice under back-pressure, with no
@@ -401,7 +350,7 @@ void test_one_line(Env& env) {
     bfm->knobs.aw_gap = 0;
     bfm->knobs.w_first = 20;
   }
-  const std::vector<uint64_t> lines = set_lines(slices_log2, 0, 77, 2, 1);
+  const std::vector<uint64_t> lines = slice_set_lines(slices_log2, 0, 77, 2, 1);
   const Mix mix;
   for (int round = 0; round < 3 && !env.hung; round++) {
     const std::vector<uint64_t> pool(lines.begin(), lines.begin() + 1 + round % 2);
@@ -409,9 +358,9 @@ void test_one_line(Env& env) {
     if (round == 1) set_mask(env, static_cast<int>(env.rng() % 8), 1u << (env.rng() % kWays));
     if (round == 2) {
       env.run(200);
-      set_ctrl(env, ctrl_value(false, slices_log2, false));
+      must_write(env, reg::kCtrl, ctrl_value(false, slices_log2, false), "CTRL");
       env.run(300);
-      set_ctrl(env, ctrl_value(true, slices_log2, false));
+      must_write(env, reg::kCtrl, ctrl_value(true, slices_log2, false), "CTRL");
     }
     if (!env.drain()) return;
   }
@@ -425,7 +374,7 @@ void test_bank_conflict(Env& env) {
   for (auto& bfm : env.port) bfm->knobs.r_stall = 20;
   std::vector<uint64_t> pool;
   for (int i = 0; i < 6; i++) {
-    for (uint64_t line : set_lines(2, slice, 3 + 8 * i, 6, 1)) pool.push_back(line);
+    for (uint64_t line : slice_set_lines(2, slice, 3 + 8 * i, 6, 1)) pool.push_back(line);
   }
   warm(env, 0, pool);
   const uint64_t misses = env.ddr.reads;
@@ -474,7 +423,7 @@ void test_way_alloc(Env& env) {
   const int slice = static_cast<int>(env.seed % slices);
   const int set = 200 + static_cast<int>(env.seed);
   if (!bring_up(env, true, slices_log2)) return;
-  std::vector<uint64_t> pool = set_lines(slices_log2, slice, set, 22, 1);
+  std::vector<uint64_t> pool = slice_set_lines(slices_log2, slice, set, 22, 1);
   SetModel model;
   std::array<uint32_t, 8> masks;
   masks.fill(0xFFFF);
@@ -540,7 +489,7 @@ void test_way_alloc(Env& env) {
     if (env.rng() % 6 == 0) mask(static_cast<int>(env.rng() % 4), random_mask(env));
     if (env.rng() % 25 == 0) {
       model.plru = !model.plru;
-      set_ctrl(env, ctrl_value(true, slices_log2, model.plru));
+      must_write(env, reg::kCtrl, ctrl_value(true, slices_log2, model.plru), "CTRL");
     }
     const uint64_t line = pool[env.rng() % pool.size()];
     access(line, static_cast<uint8_t>(env.rng() % 4), env.rng() % 3 == 0, "random step");
@@ -722,7 +671,7 @@ void test_all_slices_full(Env& env) {
   std::vector<uint64_t> pool;
   for (int slice = 0; slice < 4; slice++) {
     for (int set = 0; set < 4; set++) {
-      for (uint64_t line : set_lines(2, slice, 100 + 50 * set, 24, 1)) pool.push_back(line);
+      for (uint64_t line : slice_set_lines(2, slice, 100 + 50 * set, 24, 1)) pool.push_back(line);
     }
   }
   Mix mix;
@@ -754,7 +703,7 @@ void test_wbb_pressure(Env& env) {
   const std::vector<int> sets = {3, 4, 260, 511};
   std::vector<uint64_t> pool;
   for (int set : sets) {
-    for (uint64_t line : set_lines(2, slice, set, 40, 1)) pool.push_back(line);
+    for (uint64_t line : slice_set_lines(2, slice, set, 40, 1)) pool.push_back(line);
   }
   Mix mix;
   mix.full_write = 50;
@@ -767,7 +716,7 @@ void test_wbb_pressure(Env& env) {
   env.readback();
   env.ddr.knobs = DdrKnobs{};
   evict_sets(env, 2, slice, sets, 8192);
-  check_dram_lines(env, pool, "after eviction");
+  dram_check_now(env, pool, "after eviction");
 }
 
 // Every queue of one slice full at once: MSHRs, replay queue, WBB and write table, with
@@ -793,7 +742,7 @@ void test_all_full(Env& env) {
   for (int i = 0; i < 8; i++) {
     const int set = 400 + 13 * i;
     sets.push_back(set);
-    for (uint64_t line : set_lines(2, slice, set, 36, 1)) pool.push_back(line);
+    for (uint64_t line : slice_set_lines(2, slice, set, 36, 1)) pool.push_back(line);
   }
   const std::vector<uint64_t> hot(pool.begin(), pool.begin() + 6);
   Mix mix;
@@ -813,7 +762,7 @@ void test_all_full(Env& env) {
   env.ddr.knobs = DdrKnobs{};
   for (auto& bfm : env.port) bfm->knobs = PortKnobs{};
   evict_sets(env, 2, slice, sets, 8192);
-  check_dram_lines(env, pool, "after eviction");
+  dram_check_now(env, pool, "after eviction");
 }
 
 // Masks rewritten every few cycles, policy flips, then a mask shrinks to one way with 32
@@ -823,8 +772,8 @@ void test_mask_churn(Env& env) {
   if (!bring_up(env, true, 2)) return;
   stress_knobs(env);
   env.ddr.knobs.lat_max = 200;
-  std::vector<uint64_t> pool = set_lines(2, slice, 90, 24, 1);
-  for (uint64_t line : set_lines(2, slice, 91, 12, 1)) pool.push_back(line);
+  std::vector<uint64_t> pool = slice_set_lines(2, slice, 90, 24, 1);
+  for (uint64_t line : slice_set_lines(2, slice, 91, 12, 1)) pool.push_back(line);
   Mix mix;
   push_pool(env, 80, pool, mix);
   bool plru = false;
@@ -834,13 +783,13 @@ void test_mask_churn(Env& env) {
     writes++;
     if (env.rng() % 8 == 0) {
       plru = !plru;
-      set_ctrl(env, ctrl_value(true, 2, plru));
+      must_write(env, reg::kCtrl, ctrl_value(true, 2, plru), "CTRL");
     }
     if (env.rng() % 16 == 0) {
       env.note("cache disabled for a while");
-      set_ctrl(env, ctrl_value(false, 2, plru));
+      must_write(env, reg::kCtrl, ctrl_value(false, 2, plru), "CTRL");
       env.run(10 + env.rng() % 60);
-      set_ctrl(env, ctrl_value(true, 2, plru));
+      must_write(env, reg::kCtrl, ctrl_value(true, 2, plru), "CTRL");
     }
   });
   env.note("%d mask writes under traffic", writes);
@@ -852,7 +801,7 @@ void test_mask_churn(Env& env) {
   env.ddr.knobs = DdrKnobs{};
   env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = 400;
   for (auto& bfm : env.port) bfm->knobs = PortKnobs{};
-  const std::vector<uint64_t> lines = set_lines(2, slice, 150, 32, 1);
+  const std::vector<uint64_t> lines = slice_set_lines(2, slice, 150, 32, 1);
   for (size_t i = 0; i < lines.size(); i++) {
     env.write(static_cast<int>(i % kNumPorts), lines[i] * kLineBytes + 8 * (i % 7), 0, 3,
               kBurstIncr, -1, 5, true);
@@ -886,7 +835,7 @@ void test_mem_error_many(Env& env) {
   std::vector<uint64_t> good;
   for (int set : {12, 13}) {
     for (int slice = 0; slice < 4; slice++) {
-      for (uint64_t line : set_lines(2, slice, set, 6, 3)) {
+      for (uint64_t line : slice_set_lines(2, slice, set, 6, 3)) {
         ((line >> 9) % 3 == 0 ? good : bad).push_back(line);
       }
     }
@@ -907,7 +856,7 @@ void test_mem_error_many(Env& env) {
   if (!env.drain()) return;
 
   // No failing line can be cached, so DRAM holds every acknowledged byte
-  check_dram_lines(env, bad, "failed fills");
+  dram_check_now(env, bad, "failed fills");
   for (uint64_t line : bad) env.ddr.set_error(line, false, env.cycle);
   env.run(10);
   env.readback();
@@ -926,20 +875,20 @@ void test_ddr_aw_after_w(Env& env) {
   const std::vector<int> sets = {5, 6};
   std::vector<uint64_t> pool;
   for (int set : sets) {
-    for (uint64_t line : set_lines(2, slice, set, 30, 1)) pool.push_back(line);
+    for (uint64_t line : slice_set_lines(2, slice, set, 30, 1)) pool.push_back(line);
   }
   Mix mix;
   mix.full_write = 40;
   push_pool(env, 50, pool, mix);
   env.run(1500);
   env.note("disabling the cache: writes go straight to memory");
-  set_ctrl(env, ctrl_value(false, 2, false));
+  must_write(env, reg::kCtrl, ctrl_value(false, 2, false), "CTRL");
   push_pool(env, 30, pool, mix);
   if (!env.drain()) return;
-  set_ctrl(env, ctrl_value(true, 2, false));
+  must_write(env, reg::kCtrl, ctrl_value(true, 2, false), "CTRL");
   env.readback();
   evict_sets(env, 2, slice, sets, 8192);
-  check_dram_lines(env, pool, "after eviction");
+  dram_check_now(env, pool, "after eviction");
 }
 
 // Register rules of the specification: reset values, field widths, read-only and
@@ -1262,7 +1211,7 @@ void test_review_rd_wr(Env& env) {
   env.ddr.knobs.lat_max = 160;
   std::vector<uint64_t> lines;
   for (int set = 20; set < 32; set++) {
-    for (uint64_t line : set_lines(2, slice, set, 4, 5)) lines.push_back(line);
+    for (uint64_t line : slice_set_lines(2, slice, set, 4, 5)) lines.push_back(line);
   }
   TrafficShape background;
   background.base = 0x7000000;
@@ -1311,12 +1260,12 @@ void test_review_mask_install(Env& env) {
     set_mask(env, 0, 0xFFFF);
 
     // Sixteen dirty lines fill the set
-    const std::vector<uint64_t> held = set_lines(0, 0, set, kWays, 1);
+    const std::vector<uint64_t> held = slice_set_lines(0, 0, set, kWays, 1);
     for (int i = 0; i < kWays; i++) env.write(i % kNumPorts, held[i] * kLineBytes, 3, 4);
     if (!env.drain()) return;
 
     // One to four misses; the mask changes around the first fill
-    const std::vector<uint64_t> misses = set_lines(0, 0, set, 1 + (round + static_cast<int>(env.seed)) % 4, 100);
+    const std::vector<uint64_t> misses = slice_set_lines(0, 0, set, 1 + (round + static_cast<int>(env.seed)) % 4, 100);
     const uint32_t new_mask = (round % 3 == 0) ? (3u << (1 + round % 14)) : (1u << (1 + round % 15));
     for (size_t m = 0; m < misses.size(); m++) {
       env.read(static_cast<int>(m), misses[m] * kLineBytes, 3, 4, kBurstIncr);
@@ -1344,7 +1293,7 @@ void test_review_mask_install(Env& env) {
   // Push every line out and compare DRAM, then read them back
   env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = 60;
   evict_sets(env, 0, 0, sets, 200);
-  check_dram_lines(env, all, "after a mask write near a fill");
+  dram_check_now(env, all, "after a mask write near a fill");
   for (uint64_t line : all) env.read(2, line * kLineBytes, 3, 4, kBurstIncr);
   env.drain();
 }
@@ -1363,7 +1312,7 @@ void test_victim_race(Env& env) {
       const int set = 128 + round;
       sets.push_back(set);
       env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = latency;
-      const std::vector<uint64_t> held = set_lines(0, 0, set, kWays, 1);
+      const std::vector<uint64_t> held = slice_set_lines(0, 0, set, kWays, 1);
       for (int i = 0; i < kWays; i++) {
         if (dirty) {
           env.write(i % kNumPorts, held[i] * kLineBytes, 3, 4);
@@ -1374,7 +1323,7 @@ void test_victim_race(Env& env) {
       if (!env.drain()) return;
 
       // A miss, then partial writes to every held line around its fill
-      const uint64_t miss = set_lines(0, 0, set, 1, 100)[0];
+      const uint64_t miss = slice_set_lines(0, 0, set, 1, 100)[0];
       env.read(0, miss * kLineBytes, 3, 4, kBurstIncr);
       const uint64_t reads = env.ddr.reads;
       while (env.ddr.reads == reads && !env.hung) env.step();
@@ -1393,7 +1342,7 @@ void test_victim_race(Env& env) {
   }
   env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = 60;
   evict_sets(env, 0, 0, sets, 200);
-  check_dram_lines(env, all, "after writes racing a victim choice");
+  dram_check_now(env, all, "after writes racing a victim choice");
   for (uint64_t line : all) env.read(3, line * kLineBytes, 3, 4, kBurstIncr);
   env.drain();
 }

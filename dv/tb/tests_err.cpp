@@ -21,67 +21,15 @@ using namespace tb;
 constexpr int kSets = 512;
 constexpr int kWordsPerLine = 8;
 constexpr int kWordsPerRow = 4;
-constexpr int kOpClean = 1;
-constexpr int kOpCleanInval = 3;
-constexpr int kScopeRange = 0;
-constexpr int kScopeAll = 3;
-constexpr int kKindData = 0;
-constexpr int kKindMemRead = 2;
-constexpr uint32_t kInjArm = 1u << 0;
-constexpr uint32_t kInjDouble = 1u << 4;
-constexpr uint32_t kCtrlProbePar = 1u << 5;
 constexpr int kScIdle = 140;
 constexpr int kScLatency = 200;
-constexpr uint64_t kLater = ~0ULL >> 1;
 
-// Registers
-
-void put(Env& env, uint16_t addr, uint32_t value, const char* what) {
-  if (env.apb_write(addr, value)) return;
-  char buf[160];
-  snprintf(buf, sizeof(buf), "%s: legal write of %08x to %03x refused", what, value, addr);
-  env.fault(buf);
-}
-
-struct ErrLog {
-  uint32_t status = 0;
-  uint32_t loc = 0;
-  uint64_t addr = 0;
-  uint32_t count = 0;
-  bool valid() const { return status & 1; }
-  bool overflow() const { return (status >> 1) & 1; }
-  int kind() const { return static_cast<int>((status >> 2) & 7); }
-  int slice() const { return static_cast<int>(loc & 3); }
-  int set() const { return static_cast<int>((loc >> 4) & 0x1FF); }
-  int way() const { return static_cast<int>((loc >> 16) & 0xF); }
-  int syndrome() const { return static_cast<int>(loc >> 24); }
-  uint32_t corrected() const { return count & 0xFFFF; }
-  uint32_t uncorrectable() const { return count >> 16; }
-};
-
-ErrLog get_log(Env& env) {
-  ErrLog log;
-  log.status = env.apb_read(reg::kErrStatus);
-  log.loc = env.apb_read(reg::kErrLoc);
-  log.addr = env.apb_read(reg::kErrAddrLo) |
-             (static_cast<uint64_t>(env.apb_read(reg::kErrAddrHi) & 0xFF) << 32);
-  log.count = env.apb_read(reg::kErrCount);
-  return log;
-}
-
-std::string describe(const ErrLog& log) {
-  char buf[200];
-  snprintf(buf, sizeof(buf),
-           "VALID %d OVERFLOW %d KIND %d slice %d set %d way %d syndrome %02x address %010llx",
-           log.valid(), log.overflow(), log.kind(), log.slice(), log.set(), log.way(),
-           log.syndrome(), static_cast<unsigned long long>(log.addr));
-  return buf;
-}
+// Error log
 
 // The log must hold a data error of this line; set < 0 or way < 0 leaves that field unchecked
 void want_log(Env& env, const char* what, int kind, int slice, int set, int way, uint64_t line,
               bool overflow) {
-  const ErrLog log = get_log(env);
+  const ErrLog log = read_err_log(env);
   bool bad = !log.valid() || log.overflow() != overflow || log.kind() != kind;
   bad = bad || log.slice() != slice || log.addr != line * kLineBytes;
   bad = bad || (set >= 0 && log.set() != set) || (way >= 0 && log.way() != way);
@@ -107,28 +55,7 @@ void want_counts(Env& env, const char* what, uint32_t corrected, uint32_t uncorr
   env.fault(buf);
 }
 
-// IRQ_STATUS.ERR and o_irq_err, with IRQ_ENABLE.ERR set
-void want_irq(Env& env, bool on, const char* what) {
-  const bool status = (env.apb_read(reg::kIrqStatus) & reg::kIrqErr) != 0;
-  if (status == on && env.pins.irq_err == on) return;
-  char buf[160];
-  snprintf(buf, sizeof(buf), "%s: IRQ_STATUS.ERR %d and o_irq_err %d, expected %d", what, status,
-           env.pins.irq_err, on);
-  env.fault(buf);
-}
-
-void clear_log(Env& env) {
-  put(env, reg::kErrStatus, 3, "ERR_STATUS clear");
-  put(env, reg::kErrCount, 0, "ERR_COUNT clear");
-  put(env, reg::kIrqStatus, reg::kIrqErr, "IRQ_STATUS clear ERR");
-}
-
 // Error planting
-
-// Bit of a stored row: position 0 to 71 of word w (data bits first, then its check byte)
-int row_bit(int word, int position) {
-  return position < 64 ? 64 * word + position : 256 + 8 * word + (position - 64);
-}
 
 struct Flip {
   int bit_a = 0;
@@ -138,10 +65,10 @@ struct Flip {
 
 // Arms an injection and returns once the cause has written its row
 bool inject(Env& env, int slice, const Flip& flip, const std::function<void()>& cause) {
-  put(env, reg::kErrInjBits,
+  must_write(env, reg::kErrInjBits,
       static_cast<uint32_t>(flip.bit_a) | (static_cast<uint32_t>(flip.bit_b) << 16),
       "ERR_INJ_BITS");
-  put(env, reg::kErrInj,
+  must_write(env, reg::kErrInj,
       kInjArm | (static_cast<uint32_t>(slice) << 2) | (flip.twice ? kInjDouble : 0u), "ERR_INJ");
   cause();
   env.drain();
@@ -156,26 +83,8 @@ bool inject(Env& env, int slice, const Flip& flip, const std::function<void()>& 
     return true;
   }
   env.fault("ERR_INJ.ARM still set after the write it was armed for");
-  put(env, reg::kErrInj, 0, "ERR_INJ disarm");
+  must_write(env, reg::kErrInj, 0, "ERR_INJ disarm");
   return false;
-}
-
-uint64_t line_at(int slices_log2, int slice, int set, uint64_t tag) {
-  for (;; tag++) {
-    const uint64_t line = (tag << 9) | static_cast<uint64_t>(set);
-    if (slice_of(line, slices_log2) == slice) return line;
-  }
-}
-
-uint64_t reads_of(Env& env, uint64_t line) {
-  auto it = env.ddr.line_reads.find(line);
-  return it == env.ddr.line_reads.end() ? 0 : static_cast<uint64_t>(it->second);
-}
-
-size_t poisoned_writes_of(Env& env, uint64_t line, size_t from = 0) {
-  size_t count = 0;
-  for (size_t i = from; i < env.ddr.poison_log.size(); i++) count += env.ddr.poison_log[i].first == line;
-  return count;
 }
 
 // A cached line with planted errors; words are numbered 0 to 7 across the line
@@ -199,11 +108,6 @@ struct ErrLine {
   int in_row(int row) const {
     int count = 0;
     for (int w : words()) count += w / kWordsPerRow == row;
-    return count;
-  }
-  int se_in_row(int row) const {
-    int count = 0;
-    for (int w : se) count += w / kWordsPerRow == row;
     return count;
   }
 };
@@ -317,45 +221,17 @@ TxnPtr read_covering(Env& env, int p, const ErrLine& e, int id = -1, const char*
   return t;
 }
 
-// Reads of these lines may return SLVERR or OKAY on the beats that expect_for leaves open
-std::shared_ptr<std::set<uint64_t>> allow_either(Env& env) {
-  auto lines = std::make_shared<std::set<uint64_t>>();
-  auto before = env.model.line_error_in;
-  env.model.line_error_in = [lines, before](uint64_t line, uint64_t from, uint64_t to) {
-    if (lines->count(line)) return true;
-    return before ? before(line, from, to) : false;
-  };
-  return lines;
-}
-
 // Maintenance
-
-uint64_t wait_maint(Env& env, const char* what) {
-  const uint64_t begin = env.cycle;
-  while (!env.hung && env.cycle - begin < 150000) {
-    if (env.apb_read(reg::kIrqStatus) & reg::kIrqMaintDone) {
-      const uint64_t seen = env.cycle;
-      put(env, reg::kIrqStatus, reg::kIrqMaintDone, "IRQ_STATUS clear MAINT_DONE");
-      return seen;
-    }
-    env.run(16);
-  }
-  if (!env.hung) {
-    env.fault(std::string(what) + ": MAINT_DONE not raised");
-    env.hung = true;
-  }
-  return 0;
-}
 
 // Runs one maintenance command to its MAINT_DONE; returns its start and done cycles
 std::pair<uint64_t, uint64_t> maintain(Env& env, int op, int scope, uint64_t line,
                                        const char* what) {
   if (scope == kScopeRange) {
     const uint64_t addr = line * kLineBytes;
-    put(env, reg::kMaintStartLo, static_cast<uint32_t>(addr), what);
-    put(env, reg::kMaintStartHi, static_cast<uint32_t>(addr >> 32) & 0xFF, what);
-    put(env, reg::kMaintEndLo, static_cast<uint32_t>(addr), what);
-    put(env, reg::kMaintEndHi, static_cast<uint32_t>(addr >> 32) & 0xFF, what);
+    must_write(env, reg::kMaintStartLo, static_cast<uint32_t>(addr), what);
+    must_write(env, reg::kMaintStartHi, static_cast<uint32_t>(addr >> 32) & 0xFF, what);
+    must_write(env, reg::kMaintEndLo, static_cast<uint32_t>(addr), what);
+    must_write(env, reg::kMaintEndHi, static_cast<uint32_t>(addr >> 32) & 0xFF, what);
   }
   const uint64_t start = env.cycle;
   env.model.pin(start);
@@ -364,7 +240,7 @@ std::pair<uint64_t, uint64_t> maintain(Env& env, int op, int scope, uint64_t lin
     env.fault(std::string(what) + ": legal MAINT_CMD start refused");
     env.hung = true;
   }
-  const uint64_t done = wait_maint(env, what);
+  const uint64_t done = maint_wait(env, what);
   env.model.unpin(start);
   return {start, done};
 }
@@ -443,7 +319,7 @@ void tally_read(Tally& tally, const AxiTxn& t, const ErrLine& e) {
 
 void test_err_burst_counts(Env& env) {
   if (!bring_up(env, true, 2)) return;
-  put(env, reg::kIrqEnable, reg::kIrqErr, "IRQ_ENABLE.ERR");
+  must_write(env, reg::kIrqEnable, reg::kIrqErr, "IRQ_ENABLE.ERR");
   auto either = allow_either(env);
   std::map<uint64_t, std::set<int>> poisoned;
 
@@ -475,7 +351,7 @@ void test_err_burst_counts(Env& env) {
       ErrLine e;
       e.set = 11 + static_cast<int>(i) * 53 + slice;
       e.slice = slice;
-      e.line = line_at(2, slice, e.set, 0x100 + env.rng() % 0x1000);
+      e.line = line_in(2, slice, e.set, 0x100 + env.rng() % 0x1000);
       e.dirty = k.dirty;
       e.ue = k.ue;
       e.se = k.se;
@@ -492,7 +368,7 @@ void test_err_burst_counts(Env& env) {
     env.note("line %09llx slice %d set %d: %s", static_cast<unsigned long long>(e.line), e.slice, e.set, e.name);
     if (!plant(env, e)) return;
   }
-  clear_log(env);
+  clear_err_log(env);
   const uint32_t occupancy = occupancy_of(env, 0);
   if (occupancy != lines.size()) {
     char buf[96];
@@ -511,8 +387,8 @@ void test_err_burst_counts(Env& env) {
   expect_for(t, *first_se);
   env.drain();
   want_counts(env, "one read of a line with a corrected word", 1, 0);
-  if (get_log(env).valid()) env.fault("a corrected word was logged");
-  want_irq(env, false, "a corrected word");
+  if (read_err_log(env).valid()) env.fault("a corrected word was logged");
+  expect_irq_err(env, false, "a corrected word");
 
   // The first uncorrectable word is logged
   t = env.read(2, first_ue->line * kLineBytes, 3, 4, kBurstIncr);
@@ -521,8 +397,8 @@ void test_err_burst_counts(Env& env) {
   want_log(env, "first uncorrectable word", kKindData, first_ue->slice, first_ue->set, 0,
            first_ue->line, false);
   want_counts(env, "first uncorrectable word", 1, 1);
-  want_irq(env, true, "first uncorrectable word");
-  put(env, reg::kErrCount, 0, "ERR_COUNT clear");
+  expect_irq_err(env, true, "first uncorrectable word");
+  must_write(env, reg::kErrCount, 0, "ERR_COUNT clear");
   want_counts(env, "after clearing ERR_COUNT", 0, 0);
 
   // Reads back to back from five ports over every line
@@ -555,7 +431,7 @@ void test_err_burst_counts(Env& env) {
   }
   want_counts(env, "burst of reads", tally.corrected, tally.uncorrectable);
   want_log(env, "log after the burst", kKindData, first_ue->slice, first_ue->set, 0, first_ue->line, true);
-  want_irq(env, true, "after the burst");
+  expect_irq_err(env, true, "after the burst");
 
   // A clean line is dropped by the read that finds its poisoned word
   int after_drop = 0;
@@ -591,8 +467,8 @@ void test_err_burst_counts(Env& env) {
       env.fault(buf);
     }
   }
-  put(env, reg::kIrqStatus, reg::kIrqErr, "IRQ_STATUS clear ERR");
-  want_irq(env, false, "after clearing IRQ_STATUS.ERR");
+  must_write(env, reg::kIrqStatus, reg::kIrqErr, "IRQ_STATUS clear ERR");
+  expect_irq_err(env, false, "after clearing IRQ_STATUS.ERR");
 
   // Dropped clean lines come back from DRAM without error
   either->clear();
@@ -612,12 +488,12 @@ void test_err_burst_counts(Env& env) {
              static_cast<unsigned long long>(lines[i].line));
     env.fault(buf);
   }
-  put(env, reg::kErrCount, 0, "ERR_COUNT clear");
+  must_write(env, reg::kErrCount, 0, "ERR_COUNT clear");
   if (occupancy_of(env, 0) != lines.size()) env.fault("CNT_OCCUPANCY0 wrong after the dropped lines came back");
 
   // Short reads spread over the slices, each finding two corrected words or a poisoned one, with
   // the log empty
-  clear_log(env);
+  clear_err_log(env);
   std::array<std::vector<size_t>, 4> dense;
   for (size_t i = 0; i < lines.size(); i++) {
     const ErrLine& e = lines[i];
@@ -645,7 +521,7 @@ void test_err_burst_counts(Env& env) {
     if (has_error_beat(*rd)) logged_ok.insert(i);
   }
   want_counts(env, "short reads back to back", dense_tally.corrected, dense_tally.uncorrectable);
-  const ErrLog dense_log = get_log(env);
+  const ErrLog dense_log = read_err_log(env);
   {
     // Take whichever error the log holds, as long as it is one of those found
     const ErrLog& log = dense_log;
@@ -659,19 +535,20 @@ void test_err_burst_counts(Env& env) {
       env.fault("log after the short reads holds no error they found: " + describe(log));
     }
   }
-  want_irq(env, true, "short reads back to back");
+  expect_irq_err(env, true, "short reads back to back");
 
   // Interrupt output follows IRQ_ENABLE.ERR
-  put(env, reg::kIrqEnable, 0, "IRQ_ENABLE clear");
+  must_write(env, reg::kIrqEnable, 0, "IRQ_ENABLE clear");
   env.run(2);
   if (env.pins.irq_err) env.fault("o_irq_err high with IRQ_ENABLE.ERR clear");
   if (!(env.apb_read(reg::kIrqStatus) & reg::kIrqErr)) env.fault("IRQ_STATUS.ERR cleared by an IRQ_ENABLE write");
-  put(env, reg::kIrqEnable, reg::kIrqErr, "IRQ_ENABLE.ERR");
+  must_write(env, reg::kIrqEnable, reg::kIrqErr, "IRQ_ENABLE.ERR");
   env.run(2);
   if (!env.pins.irq_err) env.fault("o_irq_err low with IRQ_STATUS.ERR and IRQ_ENABLE.ERR set");
-  put(env, reg::kErrCount, 0, "ERR_COUNT clear");
+  must_write(env, reg::kErrCount, 0, "ERR_COUNT clear");
 
-  // Partial-write merges into the half that holds the errors, beside the error words
+  // Partial-write hits into the half that holds the errors, beside the error words; each reads
+  // both rows, so it counts every error word of the line
   std::vector<size_t> merged;
   Tally merges;
   for (size_t i = 0; i < lines.size(); i++) {
@@ -687,8 +564,8 @@ void test_err_burst_counts(Env& env) {
     const int bytes = 1 + static_cast<int>(env.rng() % 7);
     env.write(static_cast<int>(env.rng() % kNumPorts), e.line * kLineBytes + 8 * w, bytes - 1, 0,
               kBurstIncr, -1, 0, true);
-    merges.corrected += static_cast<uint32_t>(e.se_in_row(row));
-    if (e.ue >= 0 && e.ue / kWordsPerRow == row) merges.uncorrectable++;
+    merges.corrected += static_cast<uint32_t>(e.se.size());
+    if (e.ue >= 0) merges.uncorrectable++;
     merged.push_back(i);
   }
   env.note("%zu partial writes merged into halves with errors", merged.size());
@@ -697,15 +574,15 @@ void test_err_burst_counts(Env& env) {
   for (size_t i : merged) lines[i].dirty = true;
 
   // Dirty victims not merged: each is read once for its write-back
-  put(env, reg::kErrCount, 0, "ERR_COUNT clear");
-  put(env, reg::kPartMask0 + 4 * 7, 1, "PART_MASK7");
+  must_write(env, reg::kErrCount, 0, "ERR_COUNT clear");
+  must_write(env, reg::kPartMask0 + 4 * 7, 1, "PART_MASK7");
   Tally victims;
   std::vector<size_t> evicted;
   const size_t poison_before = env.ddr.poison_log.size();
   for (size_t i = 0; i < lines.size(); i++) {
     const ErrLine& e = lines[i];
     if (!e.dirty || std::find(merged.begin(), merged.end(), i) != merged.end()) continue;
-    const uint64_t other = line_at(2, e.slice, e.set, (e.line >> 9) + 0x3000);
+    const uint64_t other = line_in(2, e.slice, e.set, (e.line >> 9) + 0x3000);
     env.read(static_cast<int>(env.rng() % kNumPorts), other * kLineBytes, 3, 4, kBurstIncr, -1, 7);
     victims.corrected += static_cast<uint32_t>(e.se.size());
     if (e.ue >= 0) victims.uncorrectable++;
@@ -713,7 +590,7 @@ void test_err_burst_counts(Env& env) {
   }
   env.note("%zu dirty lines with errors evicted", evicted.size());
   env.drain();
-  put(env, reg::kPartMask0 + 4 * 7, 0xFFFF, "PART_MASK7");
+  must_write(env, reg::kPartMask0 + 4 * 7, 0xFFFF, "PART_MASK7");
   want_counts(env, "dirty victims", victims.corrected, victims.uncorrectable);
   for (size_t i : evicted) {
     const ErrLine& e = lines[i];
@@ -729,7 +606,7 @@ void test_err_burst_counts(Env& env) {
     check_dram_line(env, e.line, skip, env.cycle, env.cycle, "evicted line with errors");
     if (e.ue >= 0) accept_dram_copy(env, e.line);
   }
-  const ErrLog end_log = get_log(env);
+  const ErrLog end_log = read_err_log(env);
   if (end_log.status != dense_log.status || end_log.loc != dense_log.loc || end_log.addr != dense_log.addr) {
     env.fault("the log changed while VALID was set: " + describe(end_log));
   }
@@ -740,21 +617,21 @@ void test_err_burst_counts(Env& env) {
 
 void test_err_clean_reread(Env& env) {
   if (!bring_up(env, true, 2)) return;
-  put(env, reg::kIrqEnable, reg::kIrqErr, "IRQ_ENABLE.ERR");
+  must_write(env, reg::kIrqEnable, reg::kIrqErr, "IRQ_ENABLE.ERR");
   const uint8_t part = 3;
   std::vector<ErrLine> lines;
   for (int i = 0; i < 8; i++) {
     ErrLine e;
     e.slice = i % 4;
     e.set = 40 + 61 * i;
-    e.line = line_at(2, e.slice, e.set, 0x200 + env.rng() % 0x2000);
+    e.line = line_in(2, e.slice, e.set, 0x200 + env.rng() % 0x2000);
     e.part = part;
     e.ue = static_cast<int>(env.rng() % kWordsPerRow);
     e.name = "poisoned clean";
     lines.push_back(e);
     if (!plant(env, e)) return;
   }
-  clear_log(env);
+  clear_err_log(env);
   uint32_t occupancy = occupancy_of(env, part);
   if (occupancy != lines.size()) env.fault("CNT_OCCUPANCY3 does not count the planted lines");
 
@@ -830,7 +707,7 @@ void test_err_clean_reread(Env& env) {
     }
     want_log(env, "poisoned clean line", kKindData, lines[0].slice, lines[0].set, 0, lines[0].line, i > 0);
     want_counts(env, "poisoned clean lines so far", 0, static_cast<uint32_t>(i + 1));
-    want_irq(env, true, "poisoned clean line");
+    expect_irq_err(env, true, "poisoned clean line");
   }
   flush_all(env, {});
 }
@@ -839,20 +716,20 @@ void test_err_clean_reread(Env& env) {
 
 void test_err_dirty_keep(Env& env) {
   if (!bring_up(env, true, 2)) return;
-  put(env, reg::kIrqEnable, reg::kIrqErr, "IRQ_ENABLE.ERR");
+  must_write(env, reg::kIrqEnable, reg::kIrqErr, "IRQ_ENABLE.ERR");
   std::map<uint64_t, std::set<int>> poisoned;
   const int slice = static_cast<int>(env.seed % 4);
   ErrLine d;
   d.slice = slice;
   d.set = 40 + static_cast<int>(env.rng() % 400);
-  d.line = line_at(2, slice, d.set, 0x300 + env.rng() % 0x1000);
+  d.line = line_in(2, slice, d.set, 0x300 + env.rng() % 0x1000);
   d.dirty = true;
   d.ue = static_cast<int>(env.rng() % kWordsPerRow);
   d.name = "poisoned dirty";
   env.ddr.poison_ok.insert(d.line);
   env.note("line %09llx slice %d set %d: poisoned word %d", static_cast<unsigned long long>(d.line), slice, d.set, d.ue);
   if (!plant(env, d)) return;
-  clear_log(env);
+  clear_err_log(env);
 
   // Reads from every port: SLVERR on the beat of the word, the line stays
   const uint64_t fetched = reads_of(env, d.line);
@@ -862,7 +739,7 @@ void test_err_dirty_keep(Env& env) {
   ue++;
   want_log(env, "poisoned dirty line", kKindData, slice, d.set, 0, d.line, false);
   want_counts(env, "poisoned dirty line, one read", 0, ue);
-  want_irq(env, true, "poisoned dirty line");
+  expect_irq_err(env, true, "poisoned dirty line");
   for (int p = 1; p < kNumPorts; p++) {
     read_covering(env, p, d, static_cast<int>(env.rng() % 64));
     ue++;
@@ -883,21 +760,14 @@ void test_err_dirty_keep(Env& env) {
   ue++;
   env.drain();
   want_counts(env, "a read after the writes", 0, ue);
-  // Write into the other half: its merge may read the poisoned half as well
+  // Write into the other half: its merge reads both rows, so it counts the poisoned word
   env.write(4, d.line * kLineBytes + 32 + env.rng() % 16, 3, 0, kBurstIncr);
   env.drain();
+  ue++;
   read_covering(env, 0, d);
   ue++;
   env.drain();
-  const uint32_t other_half = env.apb_read(reg::kErrCount) >> 16;
-  env.note("a write into the other half and a read: ERR_COUNT.UNCORRECTABLE %u", other_half);
-  if (other_half != ue && other_half != ue + 1) {
-    char buf[120];
-    snprintf(buf, sizeof(buf), "write into the other half and a read: ERR_COUNT.UNCORRECTABLE %u, expected %u or %u",
-             other_half, ue, ue + 1);
-    env.fault(buf);
-  }
-  ue = other_half;
+  want_counts(env, "a write into the other half and a read", 0, ue);
   if (reads_of(env, d.line) != fetched) env.fault("the poisoned dirty line was dropped by a partial write");
 
   // A write of the whole word clears the poison
@@ -953,18 +823,18 @@ void test_err_dirty_keep(Env& env) {
   ErrLine e;
   e.slice = slice;
   e.set = (d.set + 100) % kSets;
-  e.line = line_at(2, slice, e.set, 0x400 + env.rng() % 0x1000);
+  e.line = line_in(2, slice, e.set, 0x400 + env.rng() % 0x1000);
   e.dirty = true;
   e.ue = static_cast<int>(env.rng() % kWordsPerRow);
   env.ddr.poison_ok.insert(e.line);
   if (!plant(env, e)) return;
   read_covering(env, 2, e);
   env.drain();
-  put(env, reg::kPartMask0 + 4 * 7, 1, "PART_MASK7");
+  must_write(env, reg::kPartMask0 + 4 * 7, 1, "PART_MASK7");
   const size_t victim_before = env.ddr.poison_log.size();
-  env.read(3, line_at(2, slice, e.set, (e.line >> 9) + 0x2000) * kLineBytes, 3, 4, kBurstIncr, -1, 7);
+  env.read(3, line_in(2, slice, e.set, (e.line >> 9) + 0x2000) * kLineBytes, 3, 4, kBurstIncr, -1, 7);
   env.drain();
-  put(env, reg::kPartMask0 + 4 * 7, 0xFFFF, "PART_MASK7");
+  must_write(env, reg::kPartMask0 + 4 * 7, 0xFFFF, "PART_MASK7");
   if (poisoned_writes_of(env, e.line, victim_before) != 1) env.fault("the poisoned victim was not written back with AWUSER[0]");
   check_dram_line(env, e.line, {e.ue}, env.cycle, env.cycle, "poisoned victim");
   accept_dram_copy(env, e.line);
@@ -1005,7 +875,7 @@ struct ScStepper {
                 [&] { return env.write(0, line * kLineBytes, 3, 4, kBurstIncr, -1, static_cast<uint8_t>(part)); });
   }
   void set_mask(int part, uint32_t mask) {
-    put(env, reg::kPartMask0 + 4 * part, mask, "PART_MASK");
+    must_write(env, reg::kPartMask0 + 4 * part, mask, "PART_MASK");
     model.masks[part] = mask;
   }
 };
@@ -1013,8 +883,8 @@ struct ScStepper {
 bool sc_start(Env& env) {
   end_check_options().audit_required = true;
   if (!bring_up(env, true, 0)) return false;
-  put(env, reg::kCtrl, reg::kCtrlEnable | reg::kCtrlRetEn, "CTRL");
-  put(env, reg::kIrqEnable, reg::kIrqErr, "IRQ_ENABLE.ERR");
+  must_write(env, reg::kCtrl, reg::kCtrlEnable | reg::kCtrlRetEn, "CTRL");
+  must_write(env, reg::kIrqEnable, reg::kIrqErr, "IRQ_ENABLE.ERR");
   if (!backdoor_present()) {
     env.fault("the retained-line checks need the backdoor");
     return false;
@@ -1032,13 +902,6 @@ int retained_way(uint64_t line, int home, int dest) {
   return -1;
 }
 
-// Lines of one set of the single slice
-std::vector<uint64_t> set_lines(int set, int count, uint64_t first) {
-  std::vector<uint64_t> out;
-  for (int i = 0; i < count; i++) out.push_back(((first + static_cast<uint64_t>(i)) << 9) | static_cast<uint64_t>(set));
-  return out;
-}
-
 void test_err_retained(Env& env) {
   std::map<uint64_t, std::set<int>> poisoned;
   for (int variant = 0; variant < 3 && !env.hung; variant++) {
@@ -1046,7 +909,7 @@ void test_err_retained(Env& env) {
     ScStepper sc(env);
     sc.set_mask(1, 0x0001);
     const int home = 100 + 50 * variant + static_cast<int>(env.rng() % 40);
-    const auto pair = set_lines(home, 2, 0x40 + env.rng() % 0x400);
+    const auto pair = slice_set_lines(0, 0, home, 2, 0x40 + env.rng() % 0x400);
     const uint64_t a = pair[0];
     const uint64_t b = pair[1];
     ErrLine ea;
@@ -1061,9 +924,9 @@ void test_err_retained(Env& env) {
       // Clean A pushed out by B with an injection armed: the first row written is B's or A's
       env.note("variant %d: clean A retained while an injection is armed", variant);
       sc.read(a, 1);
-      put(env, reg::kErrInjBits, static_cast<uint32_t>(row_bit(ea.ue, 3)) | (static_cast<uint32_t>(row_bit(ea.ue, 66)) << 16),
+      must_write(env, reg::kErrInjBits, static_cast<uint32_t>(row_bit(ea.ue, 3)) | (static_cast<uint32_t>(row_bit(ea.ue, 66)) << 16),
           "ERR_INJ_BITS");
-      put(env, reg::kErrInj, kInjArm | kInjDouble, "ERR_INJ");
+      must_write(env, reg::kErrInj, kInjArm | kInjDouble, "ERR_INJ");
       pred = sc.read(b, 1);
       if (!pred.retained || pred.victim_line != a) {
         env.fault("setup: the model did not retain A: " + pred.describe());
@@ -1073,7 +936,7 @@ void test_err_retained(Env& env) {
       const int way = retained_way(a, home, pred.dest);
       env.note("A retained in set %d way %d", pred.dest, way);
       if (way < 0) env.fault("A is not retained where the model put it");
-      put(env, reg::kErrCount, 0, "ERR_COUNT clear");
+      must_write(env, reg::kErrCount, 0, "ERR_COUNT clear");
       auto either = allow_either(env);
       either->insert(a);
       either->insert(b);
@@ -1132,21 +995,21 @@ void test_err_retained(Env& env) {
         if (dt.valid) env.note("destination set %d way %d: tag %07x retained %d source %u dirty %d", dest, w, dt.tag, dt.retained, dt.src_set, dt.dirty);
       }
     }
-    clear_log(env);
+    clear_err_log(env);
     const uint64_t fetched = reads_of(env, a);
     read_covering(env, 3, ea);
     env.drain();
     read_covering(env, 4, ea);
     env.drain();
     want_counts(env, "two reads of poisoned retained A", 0, 2);
-    // Accept the home set or the destination set and way in the log
-    const ErrLog log = get_log(env);
+    // A retained copy is logged at its destination set and way
+    const ErrLog log = read_err_log(env);
     if (!log.valid() || log.kind() != kKindData || log.slice() != 0 || log.addr != a * kLineBytes ||
-        !((log.set() == dest && log.way() == way) || log.set() == home)) {
+        log.set() != dest || log.way() != way) {
       env.fault("poisoned retained A: log holds " + describe(log));
     }
     env.note("log of retained A: %s (home %d, destination %d way %d)", describe(log).c_str(), home, dest, way);
-    want_irq(env, true, "poisoned retained A");
+    expect_irq_err(env, true, "poisoned retained A");
     if (reads_of(env, a) != fetched) env.fault("poisoned dirty retained A was fetched again");
     if (retained_way(a, home, dest) != way) env.fault("poisoned dirty retained A left its destination");
     audit_invariants(env, "with poisoned dirty A retained");
@@ -1161,7 +1024,7 @@ void test_err_retained(Env& env) {
       poisoned[a].insert(ea.ue);
       const AuditTag kept = audit_tag(0, dest, way);
       if (retained_way(a, home, dest) != way || kept.dirty) env.fault("retained A not kept clean after the clean");
-      put(env, reg::kErrCount, 0, "ERR_COUNT clear");
+      must_write(env, reg::kErrCount, 0, "ERR_COUNT clear");
       ErrLine now_clean = ea;
       read_covering(env, 0, now_clean);
       env.drain();
@@ -1175,7 +1038,7 @@ void test_err_retained(Env& env) {
       if (poisoned_writes_of(env, a, poison_before) != 1) env.fault("dropped clean A was written back again");
     } else {
       // A miss in the destination through partition 1 evicts A, poisoned
-      const uint64_t c = set_lines(dest, 1, 0x900 + env.rng() % 0x100)[0];
+      const uint64_t c = slice_set_lines(0, 0, dest, 1, 0x900 + env.rng() % 0x100)[0];
       const ScPrediction evict = sc.read(c, 1);
       if (evict.victim_line != a || evict.retained) env.fault("setup: the model does not evict A: " + evict.describe());
       if (poisoned_writes_of(env, a, poison_before) != 1) env.fault("evicted retained A not written back with AWUSER[0]");
@@ -1192,7 +1055,7 @@ void test_err_retained(Env& env) {
 
 void test_err_race(Env& env) {
   if (!bring_up(env, true, 2)) return;
-  put(env, reg::kIrqEnable, reg::kIrqErr, "IRQ_ENABLE.ERR");
+  must_write(env, reg::kIrqEnable, reg::kIrqErr, "IRQ_ENABLE.ERR");
   auto either = allow_either(env);
   std::map<uint64_t, std::set<int>> poisoned;
   static const char* const kWriteKinds[] = {"inside the poisoned word", "beside it in its half", "in the other half",
@@ -1206,11 +1069,11 @@ void test_err_race(Env& env) {
     ErrLine e;
     e.slice = static_cast<int>(env.rng() % 4);
     e.set = 20 + 17 * i;
-    e.line = line_at(2, e.slice, e.set, 0x500 + env.rng() % 0x1000);
+    e.line = line_in(2, e.slice, e.set, 0x500 + env.rng() % 0x1000);
     e.ue = static_cast<int>(env.rng() % kWordsPerRow);
     env.ddr.poison_ok.insert(e.line);
     if (!plant(env, e)) return;
-    clear_log(env);
+    clear_err_log(env);
 
     // Place the write
     const uint64_t word = e.line * kLineBytes + 8 * static_cast<uint64_t>(e.ue);
@@ -1227,6 +1090,7 @@ void test_err_race(Env& env) {
     const int rp = static_cast<int>(env.rng() % kNumPorts);
     const int wp = random_port_except(env, rp);
     either->insert(e.line);
+    const uint64_t fetched = reads_of(env, e.line);
     TxnPtr rd;
     TxnPtr wr;
     if (offset >= 0) {
@@ -1240,6 +1104,9 @@ void test_err_race(Env& env) {
     }
     wr->expect_resp = kRespOkay;
     if (!env.drain()) return;
+    // A write that missed fetched the line after its invalidation; one that hit read the
+    // poisoned word with both rows
+    const bool write_hit = reads_of(env, e.line) == fetched;
 
     // Two reads after: the line is either whole or poisoned, and stays so
     TxnPtr p1 = read_covering(env, random_port_except(env, rp), e);
@@ -1262,13 +1129,14 @@ void test_err_race(Env& env) {
     if (still && wr->t_issue > rd->t_done) env.fault(std::string(buf) + ": the write came after the SLVERR read, yet the line is poisoned");
     const int slverr_reads = read_bad + still + has_error_beat(*p2);
     const uint32_t count = env.apb_read(reg::kErrCount) >> 16;
-    // Allow one more count for a merge that read the poisoned word
-    if (count < static_cast<uint32_t>(slverr_reads) || count > static_cast<uint32_t>(slverr_reads) + 1) {
+    const uint32_t want = static_cast<uint32_t>(slverr_reads) + (write_hit ? 1u : 0u);
+    if (count != want) {
       env.fault(std::string(buf) + ": ERR_COUNT.UNCORRECTABLE " + std::to_string(count) + " for " +
-                std::to_string(slverr_reads) + " SLVERR reads");
+                std::to_string(slverr_reads) + " SLVERR reads and a write that " +
+                (write_hit ? "hit" : "missed"));
     }
     if (count > 0) want_log(env, buf, kKindData, e.slice, e.set, -1, e.line, count > 1);
-    if (count > 0) want_irq(env, true, buf);
+    if (count > 0) expect_irq_err(env, true, buf);
 
     // Clean: a poisoned line leaves with AWUSER[0], a whole one without
     const size_t poison_before = env.ddr.poison_log.size();
@@ -1292,7 +1160,7 @@ void test_err_race(Env& env) {
 
 void test_err_same_cycle(Env& env) {
   if (!bring_up(env, true, 2)) return;
-  put(env, reg::kIrqEnable, reg::kIrqErr, "IRQ_ENABLE.ERR");
+  must_write(env, reg::kIrqEnable, reg::kIrqErr, "IRQ_ENABLE.ERR");
   std::map<uint64_t, std::set<int>> poisoned;
   const int set = 64 + static_cast<int>(env.rng() % 256);
 
@@ -1303,8 +1171,8 @@ void test_err_same_cycle(Env& env) {
     bad[h].slice = soft[h].slice = h;
     bad[h].set = set;
     soft[h].set = set + 1;
-    bad[h].line = line_at(2, h, set, 0x600);
-    soft[h].line = line_at(2, h, set + 1, 0x600);
+    bad[h].line = line_in(2, h, set, 0x600);
+    soft[h].line = line_in(2, h, set + 1, 0x600);
     bad[h].dirty = soft[h].dirty = true;
     bad[h].ue = static_cast<int>(env.rng() % kWordsPerRow);
     soft[h].se = {0, 3};
@@ -1331,30 +1199,30 @@ void test_err_same_cycle(Env& env) {
   };
 
   // Corrected words of four slices together: all counted, nothing logged
-  clear_log(env);
+  clear_err_log(env);
   std::vector<TxnPtr> reads;
   together({0, 1, 2, 3}, false, &reads);
   want_counts(env, "corrected words of four slices together", 8, 0);
-  if (get_log(env).valid()) env.fault("corrected words were logged");
-  want_irq(env, false, "corrected words of four slices together");
+  if (read_err_log(env).valid()) env.fault("corrected words were logged");
+  expect_irq_err(env, false, "corrected words of four slices together");
 
   // Poisoned words of four slices together: the lowest slice is logged
-  clear_log(env);
+  clear_err_log(env);
   reads.clear();
   together({0, 1, 2, 3}, true, &reads);
   want_counts(env, "poisoned words of four slices together", 0, 4);
   {
-    const ErrLog log = get_log(env);
+    const ErrLog log = read_err_log(env);
     const bool tie = same_timing(reads);
     env.note("four slices together, reads %s: %s", tie ? "in step" : "not in step", describe(log).c_str());
     const int want = tie ? 0 : log.slice();
     want_log(env, "poisoned words of four slices together", kKindData, want, set, 0, bad[want].line, true);
   }
-  want_irq(env, true, "poisoned words of four slices together");
+  expect_irq_err(env, true, "poisoned words of four slices together");
 
   // Mixed: corrected in slices 0 and 2, poisoned in 1 and 3, with the log already full
-  put(env, reg::kErrCount, 0, "ERR_COUNT clear");
-  const ErrLog full = get_log(env);
+  must_write(env, reg::kErrCount, 0, "ERR_COUNT clear");
+  const ErrLog full = read_err_log(env);
   reads.clear();
   for (int h = 0; h < 4; h++) {
     const ErrLine& e = h % 2 ? bad[h] : soft[h];
@@ -1363,7 +1231,7 @@ void test_err_same_cycle(Env& env) {
   }
   env.drain();
   want_counts(env, "mixed errors with the log full", 4, 2);
-  const ErrLog after = get_log(env);
+  const ErrLog after = read_err_log(env);
   if (after.status != full.status || after.loc != full.loc || after.addr != full.addr) {
     env.fault("the log changed while VALID was set: " + describe(after));
   }
@@ -1379,7 +1247,7 @@ void test_err_same_cycle(Env& env) {
     const int lo = pair[0];
     const int hi = pair[1];
     for (int d = -3; d <= 3 && !env.hung; d++) {
-      clear_log(env);
+      clear_err_log(env);
       TxnPtr tl;
       TxnPtr th;
       auto issue = [&](int h) {
@@ -1397,7 +1265,7 @@ void test_err_same_cycle(Env& env) {
         tl = issue(lo);
       }
       env.drain();
-      const ErrLog log = get_log(env);
+      const ErrLog log = read_err_log(env);
       char buf[160];
       snprintf(buf, sizeof(buf), "slices %d and %d, %d cycles apart", lo, hi, d);
       if (!log.valid() || !log.overflow() || (log.slice() != lo && log.slice() != hi) ||
@@ -1429,8 +1297,8 @@ void test_err_same_cycle(Env& env) {
   env.note("%d ties checked against the lowest-slice rule", checked_ties);
 
   // A memory read error and poisoned words in the same few cycles
-  clear_log(env);
-  const uint64_t missing = line_at(2, 0, set + 2, 0x700);
+  clear_err_log(env);
+  const uint64_t missing = line_in(2, 0, set + 2, 0x700);
   env.ddr.set_error(missing, true, env.cycle, 1);
   TxnPtr miss = env.read(4, missing * kLineBytes, 3, 4, kBurstIncr, 1, 0);
   miss->expect_resp = kRespSlverr;
@@ -1443,7 +1311,7 @@ void test_err_same_cycle(Env& env) {
   env.drain();
   env.ddr.set_error(missing, false, env.cycle);
   {
-    const ErrLog log = get_log(env);
+    const ErrLog log = read_err_log(env);
     env.note("memory read error beside four poisoned reads: %s", describe(log).c_str());
     if (!log.valid() || !log.overflow() || log.uncorrectable() != 5) {
       env.fault("memory read error beside four poisoned reads: " + describe(log) + ", count " +
@@ -1451,17 +1319,17 @@ void test_err_same_cycle(Env& env) {
     }
     if (log.valid() && log.kind() == kKindMemRead && log.addr != missing * kLineBytes) env.fault("memory read error logged with a wrong address");
   }
-  want_irq(env, true, "memory read error beside poisoned reads");
+  expect_irq_err(env, true, "memory read error beside poisoned reads");
 
   // A tag parity error in slice 2 read together with poisoned words of slices 0, 1 and 3
-  const uint64_t tagged = line_at(2, 2, set + 3, 0x780);
+  const uint64_t tagged = line_in(2, 2, set + 3, 0x780);
   const uint32_t tag_parity_bit = 20;
-  put(env, reg::kErrInjBits, tag_parity_bit, "ERR_INJ_BITS");
-  put(env, reg::kErrInj, kInjArm | (2u << 2) | 2u, "ERR_INJ tag");
+  must_write(env, reg::kErrInjBits, tag_parity_bit, "ERR_INJ_BITS");
+  must_write(env, reg::kErrInj, kInjArm | (2u << 2) | 2u, "ERR_INJ tag");
   env.read(0, tagged * kLineBytes + 32, 1, 4, kBurstIncr);
   env.drain();
   if (env.apb_read(reg::kErrInj) & kInjArm) env.fault("tag ERR_INJ.ARM still set after the fill");
-  clear_log(env);
+  clear_err_log(env);
   const uint64_t fetched = reads_of(env, tagged);
   for (int h = 0; h < 4; h++) {
     if (h == 2) {
@@ -1472,7 +1340,7 @@ void test_err_same_cycle(Env& env) {
   }
   env.drain();
   {
-    const ErrLog log = get_log(env);
+    const ErrLog log = read_err_log(env);
     env.note("tag error beside three poisoned reads: %s", describe(log).c_str());
     const bool tag_ok = log.kind() == 1 && log.slice() == 2 && log.set() == set + 3 && log.addr == tagged * kLineBytes &&
                         (log.syndrome() & 1);
@@ -1482,7 +1350,7 @@ void test_err_same_cycle(Env& env) {
     }
   }
   if (reads_of(env, tagged) != fetched + 1) env.fault("the line with a tag error was not fetched again");
-  want_irq(env, true, "tag error beside poisoned reads");
+  expect_irq_err(env, true, "tag error beside poisoned reads");
   flush_all(env, poisoned);
 }
 
@@ -1497,8 +1365,8 @@ void test_err_saturate(Env& env) {
     soft[h].slice = bad[h].slice = h;
     soft[h].set = 200 + h;
     bad[h].set = 300 + h;
-    soft[h].line = line_at(2, h, soft[h].set, 0x800 + env.rng() % 0x1000);
-    bad[h].line = line_at(2, h, bad[h].set, 0x800 + env.rng() % 0x1000);
+    soft[h].line = line_in(2, h, soft[h].set, 0x800 + env.rng() % 0x1000);
+    bad[h].line = line_in(2, h, bad[h].set, 0x800 + env.rng() % 0x1000);
     soft[h].dirty = bad[h].dirty = true;
     soft[h].se = {0, 1};
     bad[h].ue = 0;
@@ -1514,7 +1382,7 @@ void test_err_saturate(Env& env) {
     const uint64_t byte = bad[h].line * kLineBytes + 16 + env.rng() % 16;
     if (!inject(env, h, second, [&] { env.write(0, byte, 0, 0, kBurstIncr); })) return;
   }
-  clear_log(env);
+  clear_err_log(env);
 
   // Reads of beat 0, each finding two error words, in chunks from five ports, the count checked
   // after each chunk
@@ -1550,13 +1418,13 @@ void test_err_saturate(Env& env) {
   };
   env.note("corrected words up to saturation");
   run_up(soft, true);
-  if (get_log(env).valid()) env.fault("corrected words were logged");
-  put(env, reg::kErrCount, 0, "ERR_COUNT clear");
+  if (read_err_log(env).valid()) env.fault("corrected words were logged");
+  must_write(env, reg::kErrCount, 0, "ERR_COUNT clear");
   env.note("uncorrectable words up to saturation");
   run_up(bad, false);
-  const ErrLog log = get_log(env);
+  const ErrLog log = read_err_log(env);
   if (!log.valid() || !log.overflow() || log.kind() != kKindData) env.fault("log after the uncorrectable words: " + describe(log));
-  put(env, reg::kErrCount, 0, "ERR_COUNT clear");
+  must_write(env, reg::kErrCount, 0, "ERR_COUNT clear");
   want_counts(env, "after clearing saturated counts", 0, 0);
   flush_all(env, poisoned);
 }

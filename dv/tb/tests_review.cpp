@@ -6,7 +6,7 @@
 
 #include "axi_util.h"
 #include "sc_model.h"
-#include "tb_helpers.h"
+#include "test_util.h"
 
 namespace {
 
@@ -159,7 +159,9 @@ void test_wr1_walk_forward(Env& env) {
       if (!env.drain()) return;
       audit_invariants(env, "after the walk");
       if (op == kOpInval) {
-        clean_invalidate_all(env);
+        // The invalidate dropped L's written data
+        env.model.set_line(r.line, old);
+        flush_lines(env, {r.line}, "L after the invalidate");
       } else {
         env.readback();
       }
@@ -179,8 +181,9 @@ bool retain_with_tag_flip(Env& env, bool parallel, bool dirty, bool meta, int ho
   for (int delay = kLatency - 4; delay <= kLatency + 40 && !env.hung; delay++) {
     if (!review_bring_up(env, parallel, 0x0001)) return false;
     r->home = home;
-    r->line = line_in(0, 0, home, 0x180);
-    r->pusher = line_in(0, 0, home, 0x181);
+    // The flipped tag of L must not name B
+    r->line = line_in(0, 0, home, 0x182);
+    r->pusher = line_in(0, 0, home, 0x185);
     if (!(dirty ? write_line(env, r->line) : read_line(env, r->line))) return false;
     TxnPtr push = env.read(1, r->pusher * kLineBytes, 3, 4, kBurstIncr, -1, kPart);
     env.run(static_cast<uint64_t>(delay));
@@ -335,7 +338,7 @@ void test_wr3_retq_victim_write(Env& env) {
     env.read(3, v * kLineBytes, 3, 4, kBurstIncr, -1, kPart);
     if (!env.drain()) return;
     audit_invariants(env, "after the write to V");
-    clean_invalidate_all(env);
+    flush_lines(env, {v, l, b}, "after the write to V");
     cases++;
   }
   env.note("%d of %d writes hit V and V was displaced by L", hits, cases);
@@ -352,6 +355,8 @@ void test_wr4_retained_tag_error(Env& env) {
            dirty ? "dirty" : "clean", by_probe ? "a probe of its own line" : "a lookup in its set");
   Retained r;
   if (!retain_with_tag_flip(env, false, dirty, meta, 60, &r)) return;
+  // No new retention, so the home row can only lose its pointer
+  must_write(env, reg::kCtrl, ctrl_word(0, false, false, false), "CTRL");
   clear_err_log(env);
   must_write(env, reg::kIrqEnable, reg::kIrqErr, "IRQ_ENABLE");
   env.model.set_line(r.line, env.ddr.read_line(r.line));
@@ -365,9 +370,8 @@ void test_wr4_retained_tag_error(Env& env) {
   }
   if (!env.drain()) return;
   expect_tag_log(env, "lookup of the retained entry", r.dest, r.way);
-  if (audit_tag(0, r.dest, r.way).valid && audit_tag(0, r.dest, r.way).retained) {
-    env.fault("the retained entry with a tag error is still valid");
-  }
+  const AuditTag entry = audit_tag(0, r.dest, r.way);
+  if (entry.valid && entry.retained) env.fault("the retained entry with a tag error is still valid");
   const AuditRow row = audit_sct(0, r.home);
   for (int k = 0; k < 4; k++) {
     if (!row[k].valid) continue;
@@ -498,9 +502,7 @@ void test_wr5_poison_probe_write(Env& env) {
       }
     }
     audit_invariants(env, "after the race");
-    either->insert(r.line);
-    clean_invalidate_all(env);
-    either->erase(r.line);
+    flush_lines(env, {r.line, r.pusher}, "after the race");
   }
   env.note("%d reads found the poisoned word; %d of the writes reached the copy through a probe",
            cases, probe_writes);
@@ -602,11 +604,273 @@ void test_car_retained_copy(Env& env) {
   clean_invalidate_all(env);
 }
 
+
+// Rows read and rewritten by writes, and what their errors count
+
+// Installs the line dirty by a full-line write, with an injection in its low row
+bool plant_low_row(Env& env, int slice, uint64_t line, int bit_a, int bit_b, bool both) {
+  arm_injection(env, slice, false, bit_a, bit_b, both);
+  env.write(0, line * kLineBytes, 3, 4, kBurstIncr, -1, 0);
+  if (!env.drain()) return false;
+  if (injection_done(env)) return true;
+  env.fault("ERR_INJ.ARM still set 16 cycles after the install went idle");
+  disarm_injection(env);
+  return false;
+}
+
+TxnPtr read_beats(Env& env, int port, uint64_t line, int bad_beat) {
+  TxnPtr t = env.read(port, line * kLineBytes, 3, 4, kBurstIncr, -1, 0);
+  t->expect_beats.assign(4, kRespOkay);
+  if (bad_beat >= 0) t->expect_beats[bad_beat] = kRespSlverr;
+  return t;
+}
+
+void expect_data_log(Env& env, const char* what, int slice, int set, uint64_t line) {
+  const ErrLog log = read_err_log(env);
+  if (log.valid() && !log.overflow() && log.kind() == kKindData && log.slice() == slice &&
+      log.set() == set && log.addr == line * kLineBytes && log.syndrome() != 0) {
+    return;
+  }
+  char buf[320];
+  snprintf(buf, sizeof(buf), "%s: log holds %s; expected one data error of line %09llx in set %d",
+           what, describe(log).c_str(), static_cast<unsigned long long>(line), set);
+  env.fault(buf);
+}
+
+void test_err_rows(Env& env) {
+  const int slices_log2 = static_cast<int>((env.seed + 2) % 3);
+  if (!bring_up(env, true, slices_log2)) return;
+  must_write(env, reg::kIrqEnable, reg::kIrqErr, "IRQ_ENABLE");
+  const int slice = static_cast<int>(env.seed % (1u << slices_log2));
+  uint64_t tag = 0x400;
+  auto fresh = [&](int set) {
+    const uint64_t line = line_in(slices_log2, slice, set, tag);
+    tag = (line >> 9) + 1;
+    env.ddr.poison_ok.insert(line);
+    return line;
+  };
+
+  // An armed injection lands on the low row of a partial write hit into the high half
+  env.note("injection armed before a partial write hit of the high half");
+  const uint64_t a = fresh(100);
+  env.write(0, a * kLineBytes, 3, 4, kBurstIncr, -1, 0);
+  if (!env.drain()) return;
+  arm_injection(env, slice, false, row_bit(1, 66), row_bit(1, 69), true);
+  env.write(1, a * kLineBytes + 48, 0, 2, kBurstIncr, -1, 0);
+  if (!env.drain()) return;
+  if (!injection_done(env)) {
+    env.fault("ERR_INJ.ARM still set 16 cycles after the partial write went idle");
+    disarm_injection(env);
+  }
+  clear_err_log(env);
+  read_beats(env, 2, a, 0);
+  if (!env.drain()) return;
+  expect_err_counts(env, "read after the injected partial write", 0, 1);
+  expect_data_log(env, "read after the injected partial write", slice, 100, a);
+
+  // A partial write hit of the high half reads the low row too, counts its corrected word
+  // and writes it back corrected
+  env.note("partial write hit of the high half over a corrected word in the low row");
+  const uint64_t b = fresh(110);
+  if (!plant_low_row(env, slice, b, row_bit(2, 5), 0, false)) return;
+  clear_err_log(env);
+  env.write(3, b * kLineBytes + 36, 0, 2, kBurstIncr, -1, 0);
+  if (!env.drain()) return;
+  expect_err_counts(env, "partial write hit of the high half", 1, 0);
+  read_beats(env, 4, b, -1);
+  if (!env.drain()) return;
+  expect_err_counts(env, "read after the partial write hit", 1, 0);
+
+  // A write of a whole poisoned word counts and logs it, and clears the poison
+  env.note("partial write covering a whole poisoned word");
+  const uint64_t c = fresh(120);
+  if (!plant_low_row(env, slice, c, row_bit(0, 65), row_bit(0, 70), true)) return;
+  clear_err_log(env);
+  env.write(0, c * kLineBytes, 0, 3, kBurstIncr, -1, 0)->expect_resp = kRespOkay;
+  if (!env.drain()) return;
+  expect_err_counts(env, "write over the whole poisoned word", 0, 1);
+  expect_data_log(env, "write over the whole poisoned word", slice, 120, c);
+  if (!(env.apb_read(reg::kIrqStatus) & reg::kIrqErr)) env.fault("IRQ_STATUS.ERR clear after the poisoned word was read by a write");
+  read_beats(env, 1, c, -1);
+  if (!env.drain()) return;
+  expect_err_counts(env, "read after the whole-word write", 0, 1);
+
+  // A whole-line write reads nothing and counts nothing
+  env.note("whole-line write over a poisoned line");
+  const uint64_t d = fresh(130);
+  if (!plant_low_row(env, slice, d, row_bit(1, 64), row_bit(1, 71), true)) return;
+  clear_err_log(env);
+  env.write(2, d * kLineBytes, 3, 4, kBurstIncr, -1, 0);
+  if (!env.drain()) return;
+  expect_err_counts(env, "whole-line write over the poisoned line", 0, 0);
+  if (env.apb_read(reg::kErrStatus) & 1) env.fault("a whole-line write over a poisoned line was logged");
+  read_beats(env, 3, d, -1);
+  if (!env.drain()) return;
+  expect_err_counts(env, "read after the whole-line write", 0, 0);
+
+  // An arming stays while no row is written, and a write of zero disarms it
+  env.note("arming with read hits only");
+  arm_injection(env, slice, false, row_bit(2, 66), row_bit(2, 69), true);
+  for (int i = 0; i < 6; i++) read_beats(env, i % kNumPorts, d, -1);
+  if (!env.drain()) return;
+  env.run(100);
+  if (!(env.apb_read(reg::kErrInj) & kInjArm)) env.fault("ERR_INJ.ARM cleared with no row written");
+  disarm_injection(env);
+  if (env.apb_read(reg::kErrInj) & kInjArm) env.fault("ERR_INJ.ARM still set after a write of zero");
+  env.write(4, d * kLineBytes + 20, 0, 2, kBurstIncr, -1, 0);
+  read_beats(env, 0, d, -1);
+  if (!env.drain()) return;
+  expect_err_counts(env, "after the disarmed injection", 0, 0);
+  clear_err_log(env);
+  clean_invalidate_all(env);
+}
+
+// Home misses that end on the no-allocate path, and misses of accesses that cannot allocate
+void test_cnt_no_allocate(Env& env) {
+  if (!bring_up(env, true, 0)) return;
+  env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = 200;
+  auto counter = [&](uint16_t base, int part) {
+    return env.apb_read(static_cast<uint16_t>(base + reg::kCntStride * part));
+  };
+  auto expect_step = [&](const char* what, int part, uint32_t misses, uint32_t hits, uint32_t occupancy,
+                         uint32_t want_misses, uint32_t want_hits, uint32_t want_occupancy) {
+    const uint32_t m = counter(reg::kCntMisses0, part) - misses;
+    const uint32_t h = counter(reg::kCntHits0, part) - hits;
+    const uint32_t o = counter(reg::kCntOccupancy0, part) - occupancy;
+    env.note("%s: partition %d misses +%u, hits +%u, occupancy +%d", what, part, m, h, static_cast<int>(o));
+    if (m == want_misses && h == want_hits && o == want_occupancy) return;
+    char buf[240];
+    snprintf(buf, sizeof(buf), "%s: partition %d counted %u misses, %u hits, occupancy %+d; expected %u, %u, %+d",
+             what, part, m, h, static_cast<int>(o), want_misses, want_hits, static_cast<int>(want_occupancy));
+    env.fault(buf);
+  };
+
+  // Eight misses of one set through a one-way mask: all count, one line stays
+  set_mask(env, 3, 1u << 5);
+  uint32_t m0 = counter(reg::kCntMisses0, 3);
+  uint32_t h0 = counter(reg::kCntHits0, 3);
+  uint32_t o0 = counter(reg::kCntOccupancy0, 3);
+  for (int i = 0; i < 8; i++) {
+    env.read(i % kNumPorts, line_in(0, 0, 9, 0x600 + static_cast<uint64_t>(i)) * kLineBytes, 3, 4,
+             kBurstIncr, i / kNumPorts, 3);
+  }
+  if (!env.drain()) return;
+  expect_step("eight misses through one way", 3, m0, h0, o0, 8, 0, 1);
+
+  // Enter CAR with ways 0 to 3 locked
+  const int ways = 4;
+  const uint64_t base = 0x8000000ULL;
+  const uint64_t size = static_cast<uint64_t>(ways) * kWay;
+  must_write(env, reg::kCarCtrl, static_cast<uint32_t>(ways) | (1u << 8) | (5u << 12), "CAR_CTRL");
+  write_addr(env, reg::kCarBaseLo, base, "CAR_BASE");
+  const uint64_t start = env.cycle;
+  env.model.pin(start);
+  must_write(env, reg::kCarCmd, reg::kCarEnter, "CAR_CMD.ENTER");
+  const uint64_t done = maint_wait(env, "CAR entry");
+  env.model.unpin(start);
+  if (!done) return;
+  const LineData zero{};
+  for (uint64_t line = base / kLineBytes; line < (base + size) / kLineBytes; line++) env.model.set_line(line, zero);
+  env.model.car_live(base, size, env.cycle);
+
+  // A mask of locked ways only: not allocating, so not counted
+  set_mask(env, 4, 0x000F);
+  m0 = counter(reg::kCntMisses0, 4);
+  h0 = counter(reg::kCntHits0, 4);
+  o0 = counter(reg::kCntOccupancy0, 4);
+  for (int i = 0; i < 4; i++) {
+    env.read(i, line_in(0, 0, 20 + i, 0x640) * kLineBytes, 3, 4, kBurstIncr, -1, 4);
+    env.write(i, line_in(0, 0, 30 + i, 0x640) * kLineBytes + 8, 0, 2, kBurstIncr, -1, 4);
+  }
+  if (!env.drain()) return;
+  expect_step("misses through locked ways only", 4, m0, h0, o0, 0, 0, 0);
+
+  // A mask that loses its unlocked way between lookup and install: counted, not allocated
+  set_mask(env, 6, 0x001F);
+  m0 = counter(reg::kCntMisses0, 6);
+  h0 = counter(reg::kCntHits0, 6);
+  o0 = counter(reg::kCntOccupancy0, 6);
+  env.read(0, line_in(0, 0, 40, 0x680) * kLineBytes, 3, 4, kBurstIncr, -1, 6);
+  env.write(1, line_in(0, 0, 41, 0x680) * kLineBytes + 8, 0, 2, kBurstIncr, -1, 6);
+  env.run(60);
+  set_mask(env, 6, 0x000F);
+  if (!env.drain()) return;
+  expect_step("misses whose mask lost its unlocked way before install", 6, m0, h0, o0, 2, 0, 0);
+  set_mask(env, 6, 0xFFFF);
+
+  // Flush exit
+  const uint64_t exit_start = env.cycle;
+  env.model.pin(exit_start);
+  must_write(env, reg::kCarCmd, reg::kCarExit, "CAR_CMD.EXIT");
+  env.model.car_end(env.cycle);
+  const uint64_t exit_done = maint_wait(env, "CAR flush exit");
+  env.model.unpin(exit_start);
+  if (!exit_done) return;
+  clean_invalidate_all(env);
+}
+
+// A set/way clean of a way whose dirty line A an install displaces around the walker's
+// inspection. The walker waits for miss C of its start; miss B of A's set is swept from 0 to
+// 32 cycles after the start, so that B's install lands before or after the inspection.
+void test_maint_setway_displace(Env& env) {
+  if (!bring_up(env, true, 0)) return;
+  env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = 100;
+  set_mask(env, kPart, 1u << 3);
+  int cases = 0;
+  int displaced = 0;
+  for (int delay = 0; delay <= 32 && !env.hung; delay += 2) {
+    const int set = 50 + cases;
+    const uint64_t a = line_in(0, 0, set, 0x700 + static_cast<uint64_t>(cases));
+    const uint64_t b = line_in(0, 0, set, 0x780 + static_cast<uint64_t>(cases));
+    const uint64_t c = line_in(0, 0, set + 200, 0x7C0 + static_cast<uint64_t>(cases));
+    env.write(0, a * kLineBytes, 3, 4, kBurstIncr, -1, kPart);
+    if (!env.drain()) return;
+    const size_t log_from = env.ddr.write_log.size();
+    env.read(3, c * kLineBytes, 3, 4, kBurstIncr, -1, 2);
+    env.run(2);
+    MaintOp m;
+    m.op = kOpClean;
+    m.scope = kScopeSetWay;
+    m.set = set;
+    m.way = 3;
+    const uint64_t start = maint_begin(env, m);
+    env.run(static_cast<uint64_t>(delay));
+    env.read(4, b * kLineBytes, 3, 4, kBurstIncr, -1, kPart);
+    const uint64_t done = maint_wait(env, "set/way clean");
+    env.model.unpin(start);
+    if (!done) return;
+
+    // The walker acted on A if A is still in the way: clean, and in DRAM at MAINT_DONE
+    const AuditTag held = audit_tag(0, set, 3);
+    const bool a_held = held.valid && !held.retained && entry_line(held.tag, set) == a;
+    char what[120];
+    snprintf(what, sizeof(what), "B %d cycles after the start", delay);
+    if (a_held) {
+      if (held.dirty) env.fault(std::string(what) + ": A is still dirty in the way at MAINT_DONE");
+      dram_check_between(env, {a}, start, done, what);
+    }
+    if (!env.drain()) return;
+    const bool b_held = home_way(0, b) == 3;
+    displaced += b_held && writes_of(env, a, log_from) == 1 && !a_held;
+    if (writes_of(env, a, log_from) != 1) {
+      env.fault(std::string(what) + ": A was written back " + std::to_string(writes_of(env, a, log_from)) + " times");
+    }
+    dram_check_now(env, {a}, what);
+    env.note("%s: way 3 holds %s at MAINT_DONE", what, a_held ? "A" : "another line");
+    cases++;
+  }
+  env.note("%d of %d cases displaced A from the way around the walk", displaced, cases);
+  env.readback();
+}
+
 TestRegistrar reg_wr1("wr1_walk_forward", test_wr1_walk_forward);
 TestRegistrar reg_wr2("wr2_walk_tag_error", test_wr2_walk_tag_error);
 TestRegistrar reg_wr3("wr3_retq_victim_write", test_wr3_retq_victim_write);
 TestRegistrar reg_wr4("wr4_retained_tag_error", test_wr4_retained_tag_error);
 TestRegistrar reg_wr5("wr5_poison_probe_write", test_wr5_poison_probe_write);
 TestRegistrar reg_car_retained("car_retained_copy", test_car_retained_copy);
+TestRegistrar reg_err_rows("err_rows", test_err_rows);
+TestRegistrar reg_cnt_no_allocate("cnt_no_allocate", test_cnt_no_allocate);
+TestRegistrar reg_maint_setway_displace("maint_setway_displace", test_maint_setway_displace);
 
 }  // namespace

@@ -21,14 +21,6 @@ using namespace tb;
 
 constexpr uint32_t kCtrlRetEn = 1u << 4;
 constexpr uint32_t kCtrlProbePar = 1u << 5;
-constexpr uint16_t kCntRetInserts = 0x280;
-constexpr uint16_t kCntRetHits = 0x284;
-constexpr uint16_t kCntClear = 0x28C;
-constexpr uint16_t kErrStatus = 0x100;
-constexpr uint16_t kErrCount = 0x110;
-constexpr uint16_t kErrInj = 0x140;
-constexpr uint16_t kErrInjBits = 0x144;
-constexpr uint16_t kIrqStatus = 0x014;
 
 // Idle cycles after each serial access, so that a sweep sees every pressure change
 constexpr int kIdle = 140;
@@ -51,18 +43,11 @@ uint32_t ctrl_of(const ScMode& mode, bool enable = true) {
          (mode.parallel ? kCtrlProbePar : 0);
 }
 
-void write_reg(Env& env, uint16_t addr, uint32_t value, const char* name) {
-  if (env.apb_write(addr, value)) return;
-  char buf[96];
-  snprintf(buf, sizeof(buf), "legal %s write of %08x refused", name, value);
-  env.fault(buf);
-}
-
 // Reset, enable and set the retention mode
 bool sc_bring_up(Env& env, const ScMode& mode) {
   end_check_options().audit_required = mode.retain;
   if (!bring_up(env, true, mode.slices_log2)) return false;
-  write_reg(env, reg::kCtrl, ctrl_of(mode), "CTRL");
+  must_write(env, reg::kCtrl, ctrl_of(mode), "CTRL");
   const uint32_t back = env.apb_read(reg::kCtrl);
   if ((back & 0x3F) != ctrl_of(mode)) {
     char buf[96];
@@ -73,23 +58,6 @@ bool sc_bring_up(Env& env, const ScMode& mode) {
   env.note("slices %d, %s, %s probes, retention %s", 1 << mode.slices_log2,
            mode.plru ? "PLRU" : "SRRIP", mode.parallel ? "parallel" : "serial",
            mode.retain ? "on" : "off");
-  return true;
-}
-
-// Line addresses of one set in one slice, from tag `first` up
-std::vector<uint64_t> lines_of(int slices_log2, int slice, int set, int count, uint64_t first) {
-  std::vector<uint64_t> lines;
-  for (uint64_t tag = first; static_cast<int>(lines.size()) < count; tag++) {
-    const uint64_t line = (tag << 9) | static_cast<uint64_t>(set);
-    if (slice_of(line, slices_log2) == slice) lines.push_back(line);
-  }
-  return lines;
-}
-
-bool ports_idle(Env& env) {
-  for (auto& bfm : env.port) {
-    if (!bfm->idle()) return false;
-  }
   return true;
 }
 
@@ -115,17 +83,17 @@ class ScBench {
       hits_[part] = env_.apb_read(cnt_hits(part));
       misses_[part] = env_.apb_read(cnt_misses(part));
     }
-    inserts_ = env_.apb_read(kCntRetInserts);
-    ret_hits_ = env_.apb_read(kCntRetHits);
+    inserts_ = env_.apb_read(reg::kCntRetInserts);
+    ret_hits_ = env_.apb_read(reg::kCntRetHits);
   }
 
   void set_mask(int part, uint32_t mask) {
-    write_reg(env_, reg::kPartMask0 + 4 * part, mask, "PART_MASK");
+    must_write(env_, reg::kPartMask0 + 4 * part, mask, "PART_MASK");
     model.masks[part] = mask;
   }
 
   void set_sc_cfg(int alpha, int limit) {
-    write_reg(env_, reg::kScCfg, static_cast<uint32_t>(alpha) | (static_cast<uint32_t>(limit) << 8),
+    must_write(env_, reg::kScCfg, static_cast<uint32_t>(alpha) | (static_cast<uint32_t>(limit) << 8),
               "SC_CFG");
     model.alpha = alpha;
     model.limit = limit;
@@ -134,13 +102,13 @@ class ScBench {
   void set_retain(bool on) {
     mode_.retain = on;
     model.ret_en = on;
-    write_reg(env_, reg::kCtrl, ctrl_of(mode_), "CTRL");
+    must_write(env_, reg::kCtrl, ctrl_of(mode_), "CTRL");
   }
 
   void set_policy(bool plru) {
     mode_.plru = plru;
     model.plru = plru;
-    write_reg(env_, reg::kCtrl, ctrl_of(mode_), "CTRL");
+    must_write(env_, reg::kCtrl, ctrl_of(mode_), "CTRL");
   }
 
   // One access, alone; returns the prediction the design was checked against
@@ -244,9 +212,9 @@ class ScBench {
     any_err = any_err || err;
     const uint32_t misses = env_.apb_read(cnt_misses(part), &err);
     any_err = any_err || err;
-    const uint32_t inserts = env_.apb_read(kCntRetInserts, &err);
+    const uint32_t inserts = env_.apb_read(reg::kCntRetInserts, &err);
     any_err = any_err || err;
-    const uint32_t ret_hits = env_.apb_read(kCntRetHits, &err);
+    const uint32_t ret_hits = env_.apb_read(reg::kCntRetHits, &err);
     any_err = any_err || err;
     if (!any_err && hits == hits_[part] && misses == misses_[part] && inserts == inserts_ &&
         ret_hits == ret_hits_) {
@@ -346,7 +314,7 @@ void test_sc_one_slice(Env& env) {
 
   // Fill a hot set, then retain its victims in the lowest set
   const int hot = 100;
-  const auto hot_lines = lines_of(0, 0, hot, 24, 1);
+  const auto hot_lines = slice_set_lines(0, 0, hot, 24, 1);
   env.note("filling set %d and retaining its victims", hot);
   for (int i = 0; i < 22; i++) bench.step(hot_lines[i], 0, i % 5 == 2, "fill the hot set");
   for (int i = 0; i < 6; i++) bench.step(hot_lines[i], 0, i % 2 == 1, "re-read an early line");
@@ -356,7 +324,7 @@ void test_sc_one_slice(Env& env) {
   env.note("two-way partition on a second hot set");
   bench.set_mask(1, 0x0018);
   const int second = 200;
-  const auto second_lines = lines_of(0, 0, second, 8, 1);
+  const auto second_lines = slice_set_lines(0, 0, second, 8, 1);
   for (int round = 0; round < 2; round++) {
     for (const uint64_t line : second_lines) bench.step(line, 1, round == 1, "two-way partition");
   }
@@ -364,7 +332,7 @@ void test_sc_one_slice(Env& env) {
   // Misses in the destinations raise their pressure and push new retentions elsewhere
   env.note("raising the pressure of the destinations");
   const int dest = bench.model.sct[hot][0].valid ? bench.model.sct[hot][0].dest : 0;
-  const auto dest_lines = lines_of(0, 0, dest, 8, 1);
+  const auto dest_lines = slice_set_lines(0, 0, dest, 8, 1);
   for (const uint64_t line : dest_lines) bench.step(line, 2, false, "miss in a destination");
   for (int i = 0; i < 8; i++) bench.step(hot_lines[(i * 5) % 24], 0, i % 3 == 0, "hot set again");
 
@@ -373,9 +341,9 @@ void test_sc_one_slice(Env& env) {
   end_check_options().masks_stable = false;
   std::vector<uint64_t> pool(hot_lines.begin(), hot_lines.end());
   for (uint64_t line : second_lines) pool.push_back(line);
-  for (uint64_t line : lines_of(0, 0, 300, 20, 1)) pool.push_back(line);
+  for (uint64_t line : slice_set_lines(0, 0, 300, 20, 1)) pool.push_back(line);
   for (int set = 0; set < 4; set++) {
-    for (uint64_t line : lines_of(0, 0, set, 5, 40)) pool.push_back(line);
+    for (uint64_t line : slice_set_lines(0, 0, set, 5, 40)) pool.push_back(line);
   }
   static const int kAlphas[] = {13, 13, 32, 63, 5};
   static const uint32_t kMasks[] = {0xFFFF, 0x0018, 0x00F0, 0x8001, 0x0001};
@@ -394,7 +362,7 @@ void test_sc_one_slice(Env& env) {
   if (!bench.ok()) return;
 
   // CNT_CLEAR zeroes the event counters once, and they count again from there
-  write_reg(env, kCntClear, 1, "CNT_CLEAR");
+  must_write(env, reg::kCntClear, 1, "CNT_CLEAR");
   bench.clear_counters();
   if (bench.counter_sum() != 0) env.fault("event counters not zero after CNT_CLEAR");
   for (int i = 0; i < 6; i++) bench.step(pool[env.rng() % pool.size()], i % 3, false, "after CNT_CLEAR");
@@ -405,7 +373,7 @@ void test_sc_one_slice(Env& env) {
 void test_sc_clear_early(Env& env) {
   const ScMode mode = mode_from_seed(env.seed);
   if (!sc_bring_up(env, mode)) return;
-  write_reg(env, kCntClear, 1, "CNT_CLEAR");
+  must_write(env, reg::kCntClear, 1, "CNT_CLEAR");
   const uint32_t sc_cfg = env.apb_read(reg::kScCfg);
   if (sc_cfg != (13u | (4u << 8))) {
     char buf[96];
@@ -415,7 +383,7 @@ void test_sc_clear_early(Env& env) {
   ScBench bench(env, mode);
   if (bench.counter_sum() != 0) env.fault("event counters not zero after CNT_CLEAR");
   env.run(200);
-  const auto lines = lines_of(0, 0, 100, 24, 1);
+  const auto lines = slice_set_lines(0, 0, 100, 24, 1);
   for (int i = 0; i < 22; i++) bench.step(lines[i], 0, i % 5 == 2, "fill the hot set");
   for (int i = 0; i < 6; i++) bench.step(lines[i], 0, false, "re-read an early line");
   report_model(env, bench);
@@ -457,8 +425,8 @@ void sc_random(Env& env, const ScMode& mode, bool stress) {
            static_cast<unsigned long long>(env.ddr.reads),
            static_cast<unsigned long long>(env.ddr.writes));
   bool err = false;
-  const uint32_t inserts = env.apb_read(kCntRetInserts, &err);
-  const uint32_t ret_hits = env.apb_read(kCntRetHits, &err);
+  const uint32_t inserts = env.apb_read(reg::kCntRetInserts, &err);
+  const uint32_t ret_hits = env.apb_read(reg::kCntRetHits, &err);
   env.note("%u lines retained, %u secondary hits%s", inserts, ret_hits, err ? " (PSLVERR)" : "");
   env.readback();
 }
@@ -495,7 +463,7 @@ struct RetainedLine {
 bool retain_one(Env& env, ScBench& bench, int home, uint64_t first_tag, bool dirty,
                 RetainedLine* out) {
   bench.set_mask(1, 0x0001);
-  const auto lines = lines_of(0, bench.slice(), home, 2, first_tag);
+  const auto lines = slice_set_lines(0, bench.slice(), home, 2, first_tag);
   out->a = lines[0];
   out->b = lines[1];
   out->home = home;
@@ -510,49 +478,22 @@ bool retain_one(Env& env, ScBench& bench, int home, uint64_t first_tag, bool dir
   return true;
 }
 
-// Memory writes of one line in the DDR model's log from position `from`
-int writes_of(const Env& env, uint64_t line, size_t from) {
-  int count = 0;
-  for (size_t i = from; i < env.ddr.write_log.size(); i++) {
-    count += env.ddr.write_log[i].first == line;
-  }
-  return count;
-}
-
-// DRAM must hold the model's value for each listed line
-void check_dram_of(Env& env, const std::vector<uint64_t>& lines, const char* what) {
-  int bad = 0;
-  for (uint64_t line : lines) {
-    const LineData data = env.ddr.read_line(line);
-    for (int i = 0; i < kLineBytes && bad < 4; i++) {
-      const uint64_t byte_addr = line * kLineBytes + i;
-      const auto legal = env.model.legal_now(byte_addr, env.cycle);
-      if (legal.count(data[i])) continue;
-      char buf[160];
-      snprintf(buf, sizeof(buf), "%s: DRAM byte %010llx is %02x, expected %02x", what,
-               static_cast<unsigned long long>(byte_addr), data[i], *legal.begin());
-      env.fault(buf);
-      bad++;
-    }
-  }
-}
-
 // Push every line out of the given sets of one slice with retention off, way by way through
 // a one-way spare partition, then restore the mode
 void flush_sets(Env& env, const ScMode& mode, int slice, const std::vector<int>& sets) {
   ScMode off = mode;
   off.retain = false;
-  write_reg(env, reg::kCtrl, ctrl_of(off), "CTRL");
+  must_write(env, reg::kCtrl, ctrl_of(off), "CTRL");
   for (int way = 0; way < kScWays && !env.hung; way++) {
-    write_reg(env, reg::kPartMask0 + 4 * 7, 1u << way, "PART_MASK7");
+    must_write(env, reg::kPartMask0 + 4 * 7, 1u << way, "PART_MASK7");
     for (int set : sets) {
-      const uint64_t line = lines_of(mode.slices_log2, slice, set, way + 1, 0x7000)[way];
+      const uint64_t line = slice_set_lines(mode.slices_log2, slice, set, way + 1, 0x7000)[way];
       env.read(0, line * kLineBytes, 3, 4, kBurstIncr, -1, 7);
     }
     env.drain();
   }
-  write_reg(env, reg::kPartMask0 + 4 * 7, 0xFFFF, "PART_MASK7");
-  write_reg(env, reg::kCtrl, ctrl_of(mode), "CTRL");
+  must_write(env, reg::kPartMask0 + 4 * 7, 0xFFFF, "PART_MASK7");
+  must_write(env, reg::kCtrl, ctrl_of(mode), "CTRL");
 }
 
 uint32_t read_counter(Env& env, uint16_t addr) { return env.apb_read(addr); }
@@ -580,7 +521,7 @@ void test_sc_dr2(Env& env) {
         env.run(100);
         RetainedLine r;
         if (!retain_one(env, bench, 120 + cases, 1, kind == 2, &r)) return;
-        const uint32_t ret_hits = read_counter(env, kCntRetHits);
+        const uint32_t ret_hits = read_counter(env, reg::kCntRetHits);
         const uint32_t misses = read_counter(env, cnt_misses(1));
         const uint64_t before = env.ddr.line_reads[r.a];
 
@@ -616,7 +557,7 @@ void test_sc_dr2(Env& env) {
                    parallel ? "parallel" : "serial", gap, reads, allowed);
           env.fault(buf);
         }
-        expect_counter(env, kCntRetHits, ret_hits, 2, "CNT_RET_HITS after two requests to a retained line");
+        expect_counter(env, reg::kCntRetHits, ret_hits, 2, "CNT_RET_HITS after two requests to a retained line");
         expect_counter(env, cnt_misses(1), misses, 2, "CNT_MISSES1 after two requests to a retained line");
         if (backdoor_present()) audit_invariants(env, "after the two requests");
         env.readback();
@@ -642,7 +583,7 @@ void forward_sweep(Env& env, bool parallel, int lat_min, int lat_max, int from, 
     // A miss in the destination evicts A while the read of A probes
     env.ddr.knobs.lat_min = lat_min;
     env.ddr.knobs.lat_max = lat_max;
-    const uint64_t c = lines_of(0, 0, r.dest, 1, 0x300 + offset - from)[0];
+    const uint64_t c = slice_set_lines(0, 0, r.dest, 1, 0x300 + offset - from)[0];
     const size_t log_from = env.ddr.write_log.size();
     env.read(2, c * kLineBytes, 3, 4, kBurstIncr, 3, 1);
     env.run(lat_min + offset);
@@ -654,7 +595,7 @@ void forward_sweep(Env& env, bool parallel, int lat_min, int lat_max, int from, 
 
     // A reaches memory with its dirty data once it leaves the cache
     flush_sets(env, mode, 0, {r.home, r.dest, 0, 1, 2, 3, 4, 5, 6, 7});
-    check_dram_of(env, {r.a, r.b, c}, "after the sets were flushed");
+    dram_check_now(env, {r.a, r.b, c}, "after the sets were flushed");
     if (backdoor_present()) audit_invariants(env, "after the flush");
   }
   env.note("%d of %d offsets evicted A while its read was in flight (no write-back of A)",
@@ -680,7 +621,7 @@ void test_sc_dr11(Env& env) {
   env.run(100);
   RetainedLine r;
   if (!retain_one(env, bench, 150, 1, true, &r)) return;
-  const uint64_t c = lines_of(0, 0, r.home, 1, 0x40)[0];
+  const uint64_t c = slice_set_lines(0, 0, r.home, 1, 0x40)[0];
   const ScPrediction pred = bench.step(c, 1, false, "line C pushes B into A's way");
   if (bench.ok() && (!pred.retained || !pred.displaced_valid || pred.displaced_line != r.a)) {
     env.fault("the model did not displace A by B's retention: " + pred.describe());
@@ -705,7 +646,7 @@ void test_sc_third_set(Env& env) {
   if (!retain_one(env, bench, 160, 1, true, &r)) return;
 
   // Misses in a second hot set until one of its victims lands on A
-  const auto others = lines_of(0, 0, 170, 20, 1);
+  const auto others = slice_set_lines(0, 0, 170, 20, 1);
   bool displaced = false;
   for (size_t i = 0; i < others.size() && bench.ok() && !displaced; i++) {
     const ScPrediction pred = bench.step(others[i], 1, false, "miss in the second hot set");
@@ -729,7 +670,7 @@ void test_sc_limit_drain(Env& env) {
   ScBench bench(env, mode);
   env.run(100);
   const int hot = 180;
-  const auto hot_lines = lines_of(0, 0, hot, 30, 1);
+  const auto hot_lines = slice_set_lines(0, 0, hot, 30, 1);
   for (int i = 0; i < 22; i++) bench.step(hot_lines[i], 0, i % 3 == 0, "fill the hot set");
   const int retained = bench.retentions;
 
@@ -741,7 +682,7 @@ void test_sc_limit_drain(Env& env) {
 
   // Misses in the destination drain its pointer to zero
   const int dest = bench.model.sct[hot][0].dest;
-  const auto dest_lines = lines_of(0, 0, dest, 40, 0x50);
+  const auto dest_lines = slice_set_lines(0, 0, dest, 40, 0x50);
   for (const uint64_t line : dest_lines) bench.step(line, 2, false, "miss in the destination");
   int live = 0;
   for (int j = 0; j < kScSlots; j++) live += bench.model.sct[hot][j].valid ? 1 : 0;
@@ -760,7 +701,7 @@ void test_sc_dest_full(Env& env) {
   ScBench bench(env, mode);
   env.run(100);
   const int hot = 190;
-  const auto hot_lines = lines_of(0, 0, hot, 36, 1);
+  const auto hot_lines = slice_set_lines(0, 0, hot, 36, 1);
   for (int i = 0; i < 32; i++) bench.step(hot_lines[i], 0, i % 2 == 0, "fill the hot set");
   const int dest = bench.model.sct[hot][0].dest;
   env.note("slot 0 of set %d points to set %d with count %d", hot, dest,
@@ -771,11 +712,11 @@ void test_sc_dest_full(Env& env) {
   if (!bench.ok()) return;
 
   // Two misses together: both victims go through the retention queue to the full destination
-  const uint32_t inserts = read_counter(env, kCntRetInserts);
+  const uint32_t inserts = read_counter(env, reg::kCntRetInserts);
   env.read(0, hot_lines[32] * kLineBytes, 3, 4, kBurstIncr, 1, 0);
   env.read(1, hot_lines[33] * kLineBytes, 3, 4, kBurstIncr, 1, 0);
   if (!env.drain()) return;
-  expect_counter(env, kCntRetInserts, inserts, 2, "CNT_RET_INSERTS after the two queued retentions");
+  expect_counter(env, reg::kCntRetInserts, inserts, 2, "CNT_RET_INSERTS after the two queued retentions");
   if (!backdoor_present()) {
     env.fault("audit not available: the count of 18 is seen only through the backdoor");
     return;
@@ -798,7 +739,7 @@ void test_sc_count_zero(Env& env) {
 
     // Raise the home pressure with retention off, so one miss leaves the destination low
     const int home = 210;
-    const auto lines = lines_of(0, 0, home, 8, 1 + cases);
+    const auto lines = slice_set_lines(0, 0, home, 8, 1 + cases);
     bench.set_mask(1, 0x0003);
     bench.set_mask(2, 0x0001);
     bench.set_retain(false);
@@ -810,10 +751,10 @@ void test_sc_count_zero(Env& env) {
       env.fault("setup: the model did not retain into way 0: " + pred.describe());
       return;
     }
-    const uint32_t inserts = read_counter(env, kCntRetInserts);
+    const uint32_t inserts = read_counter(env, reg::kCntRetInserts);
 
     // The destination's own miss evicts the retained line while a home miss retains another
-    const uint64_t c = lines_of(0, 0, pred.dest, 1, 0x500 + cases)[0];
+    const uint64_t c = slice_set_lines(0, 0, pred.dest, 1, 0x500 + cases)[0];
     const uint64_t e = lines[7];
     const uint64_t first = offset < 0 ? e : c;
     const uint64_t second = offset < 0 ? c : e;
@@ -821,7 +762,7 @@ void test_sc_count_zero(Env& env) {
     env.run(static_cast<uint64_t>(std::abs(offset)));
     env.read(0, second * kLineBytes, 3, 4, kBurstIncr, 1, second == c ? 2 : 1);
     if (!env.drain()) return;
-    expect_counter(env, kCntRetInserts, inserts, 1, "CNT_RET_INSERTS after the race");
+    expect_counter(env, reg::kCntRetInserts, inserts, 1, "CNT_RET_INSERTS after the race");
     if (backdoor_present()) {
       audit_invariants(env, "after the race");
       const AuditRow row = audit_sct(0, home);
@@ -853,18 +794,18 @@ void test_sc_na_probe(Env& env) {
     const uint64_t addr = r.a * kLineBytes;
     const size_t log_from = env.ddr.write_log.size();
     if (variant < 2) {
-      write_reg(env, reg::kCtrl, ctrl_of(mode, false), "CTRL");
+      must_write(env, reg::kCtrl, ctrl_of(mode, false), "CTRL");
       auto wr = env.write(0, addr + 20, 1, 3, kBurstIncr, 1, 1, true);
       if (!env.wait_done(wr) || !env.drain()) return;
       env.read(1, addr, 3, 4, kBurstIncr, 2, 1);
       if (!env.drain()) return;
-      write_reg(env, reg::kCtrl, ctrl_of(mode), "CTRL");
+      must_write(env, reg::kCtrl, ctrl_of(mode), "CTRL");
     } else {
       // Radio 0's window of one 2 KiB buffer with one header line: the line is payload
       const uint64_t base = addr & ~0x7FFULL;
-      write_reg(env, 0x080, static_cast<uint32_t>(base), "STASH0_BASE_LO");
-      write_reg(env, 0x084, static_cast<uint32_t>(base >> 32), "STASH0_BASE_HI");
-      write_reg(env, 0x088, (1u << 4) | (1u << 16) | (2u << 28) | (1u << 31), "STASH0_CFG");
+      must_write(env, 0x080, static_cast<uint32_t>(base), "STASH0_BASE_LO");
+      must_write(env, 0x084, static_cast<uint32_t>(base >> 32), "STASH0_BASE_HI");
+      must_write(env, 0x088, (1u << 4) | (1u << 16) | (2u << 28) | (1u << 31), "STASH0_CFG");
       auto wr = env.write(1, addr + 20, 1, 3, kBurstIncr, 1, 1 | 8, true);
       if (!env.wait_done(wr) || !env.drain()) return;
     }
@@ -874,7 +815,7 @@ void test_sc_na_probe(Env& env) {
     if (!env.drain()) return;
     if (backdoor_present()) audit_invariants(env, "after the no-allocate write");
     flush_sets(env, mode, 0, {r.home, r.dest});
-    check_dram_of(env, {r.a}, "after the sets were flushed");
+    dram_check_now(env, {r.a}, "after the sets were flushed");
   }
 }
 
@@ -892,7 +833,7 @@ void test_sc_probe_held(Env& env) {
       if (!retain_one(env, bench, 230, 1 + cases, true, &r)) return;
 
       // C pushes B into A's way while a write to A probes
-      const uint64_t c = lines_of(0, 0, r.home, 1, 0x700 + cases)[0];
+      const uint64_t c = slice_set_lines(0, 0, r.home, 1, 0x700 + cases)[0];
       env.read(2, c * kLineBytes, 3, 4, kBurstIncr, 3, 1);
       env.run(static_cast<uint64_t>(kModelLatency + offset));
       env.write(0, r.a * kLineBytes + 36, 2, 2, kBurstIncr, 1, 1, true);
@@ -901,7 +842,7 @@ void test_sc_probe_held(Env& env) {
       if (!env.drain()) return;
       if (backdoor_present()) audit_invariants(env, "after the write");
       flush_sets(env, mode, 0, {r.home, r.dest, 0, 1, 2, 3, 4, 5, 6, 7});
-      check_dram_of(env, {r.a, r.b, c}, "after the sets were flushed");
+      dram_check_now(env, {r.a, r.b, c}, "after the sets were flushed");
       cases++;
     }
   }
@@ -915,7 +856,7 @@ void test_sc_mask_shrink(Env& env) {
   end_check_options().masks_stable = false;
   env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = 400;
   const int hot = 240;
-  const auto lines = lines_of(0, 0, hot, 64, 1);
+  const auto lines = slice_set_lines(0, 0, hot, 64, 1);
   const uint8_t part = 3;
 
   // Make the set a source first
@@ -929,10 +870,10 @@ void test_sc_mask_shrink(Env& env) {
   const uint64_t before = env.ddr.reads;
   while (env.ddr.reads - before < 32 && env.cycle - start < 3000 && !env.hung) env.step();
   env.note("%llu misses pending", static_cast<unsigned long long>(env.ddr.reads - before));
-  write_reg(env, reg::kPartMask0 + 4 * part, 1u << 9, "PART_MASK3");
+  must_write(env, reg::kPartMask0 + 4 * part, 1u << 9, "PART_MASK3");
   if (!env.drain()) return;
   bool err = false;
-  env.note("%u lines retained", env.apb_read(kCntRetInserts, &err));
+  env.note("%u lines retained", env.apb_read(reg::kCntRetInserts, &err));
   for (int i = 0; i < 52; i++) env.read(2, lines[i] * kLineBytes, 3, 4, kBurstIncr, 1, part);
   if (!env.drain()) return;
   env.readback();
@@ -953,11 +894,11 @@ void test_sc_cfg_traffic(Env& env) {
   shape.max_len = 7;
   push_random(env, 200, shape);
   int writes = 0;
-  while (!env.hung && !ports_idle(env)) {
+  while (!env.hung && any_port_busy(env)) {
     env.run(50 + env.rng() % 200);
     const uint32_t alpha = static_cast<uint32_t>(env.rng() % 64);
     const uint32_t limit = static_cast<uint32_t>(env.rng() % 5);
-    write_reg(env, reg::kScCfg, alpha | (limit << 8), "SC_CFG");
+    must_write(env, reg::kScCfg, alpha | (limit << 8), "SC_CFG");
     writes++;
   }
   env.note("%d SC_CFG writes under traffic", writes);
@@ -996,14 +937,14 @@ void test_sc_reset_traffic(Env& env) {
   push_random(env, 100, shape);
   if (!env.drain()) return;
   bool err = false;
-  env.note("%u lines retained after the reset", env.apb_read(kCntRetInserts, &err));
+  env.note("%u lines retained after the reset", env.apb_read(reg::kCntRetInserts, &err));
   env.readback();
 }
 
 // Error injection into the next data row written in slice 0
 void arm_double_error(Env& env) {
-  write_reg(env, kErrInjBits, 0u | (1u << 16), "ERR_INJ_BITS");
-  write_reg(env, kErrInj, 1u | (1u << 4), "ERR_INJ");
+  must_write(env, reg::kErrInjBits, 0u | (1u << 16), "ERR_INJ_BITS");
+  must_write(env, reg::kErrInj, 1u | (1u << 4), "ERR_INJ");
 }
 
 // Reads of each 16-byte beat of a line; beat 0 holds the poisoned word
@@ -1038,7 +979,7 @@ void test_sc_poison(Env& env) {
     ScBench bench(env, mode);
     env.run(100);
     bench.set_mask(1, 0x0001);
-    const auto lines = lines_of(0, 0, 250, 2, 1 + variant);
+    const auto lines = slice_set_lines(0, 0, 250, 2, 1 + variant);
     const uint64_t a = lines[0];
     const uint64_t b = lines[1];
     bench.step(a, 1, true, "line A written");
@@ -1057,18 +998,18 @@ void test_sc_poison(Env& env) {
       arm_double_error(env);
       bench.step(a, 1, true, "partial write into the retained copy poisons it");
     }
-    if ((env.apb_read(kErrInj) & 1) != 0) env.fault("ERR_INJ.ARM still set after the row write");
+    if ((env.apb_read(reg::kErrInj) & 1) != 0) env.fault("ERR_INJ.ARM still set after the row write");
     read_beats(env, a, 1, "A retained");
-    const uint32_t status = env.apb_read(kErrStatus);
+    const uint32_t status = env.apb_read(reg::kErrStatus);
     if ((status & 1) == 0 || ((status >> 2) & 7) != 0) {
       char buf[96];
       snprintf(buf, sizeof(buf), "ERR_STATUS reads %08x, expected VALID and KIND 0", status);
       env.fault(buf);
     }
-    if ((env.apb_read(kIrqStatus) & 1) == 0) env.fault("IRQ_STATUS.ERR clear after the error");
+    if ((env.apb_read(reg::kIrqStatus) & 1) == 0) env.fault("IRQ_STATUS.ERR clear after the error");
 
     // A miss in the destination evicts the poisoned copy
-    const uint64_t c = lines_of(0, 0, pred.dest, 1, 0x900)[0];
+    const uint64_t c = slice_set_lines(0, 0, pred.dest, 1, 0x900)[0];
     env.read(2, c * kLineBytes, 3, 4, kBurstIncr, 3, 1);
     bool poison = false;
     if (!run_until_written(env, a, &poison, 5000)) {
@@ -1085,8 +1026,8 @@ void test_sc_poison(Env& env) {
       }
     }
     if (backdoor_present()) audit_invariants(env, "after the poisoned line left");
-    write_reg(env, kErrStatus, 3, "ERR_STATUS");
-    write_reg(env, kIrqStatus, 1, "IRQ_STATUS");
+    must_write(env, reg::kErrStatus, 3, "ERR_STATUS");
+    must_write(env, reg::kIrqStatus, 1, "IRQ_STATUS");
   }
 }
 
@@ -1104,14 +1045,14 @@ void test_sc_perf_probe(Env& env) {
   env.run(100);
   bench.set_mask(1, 0x0001);
   const int home = 260;
-  const auto home_lines = lines_of(2, 0, home, 40, 1);
+  const auto home_lines = slice_set_lines(2, 0, home, 40, 1);
   size_t next = 0;
 
   // Saturate the home pressure with retention off, then turn it on
   for (int i = 0; i < 16; i++) bench.step(home_lines[next++], 1, false, "raise the home pressure");
   mode.retain = true;
   bench.model.ret_en = true;
-  write_reg(env, reg::kCtrl, ctrl_of(mode), "CTRL");
+  must_write(env, reg::kCtrl, ctrl_of(mode), "CTRL");
 
   // Each miss adds a pointer; a destination is then pressed out of the low sets
   std::array<uint64_t, 5> miss_latency{};
@@ -1130,7 +1071,7 @@ void test_sc_perf_probe(Env& env) {
       return;
     }
     held[k] = pred.victim_line;
-    const auto dest_lines = lines_of(2, 0, pred.dest, 8, 0x80);
+    const auto dest_lines = slice_set_lines(2, 0, pred.dest, 8, 0x80);
     for (size_t i = 0; i < dest_lines.size() && bench.model.is_destination(pred.dest); i++) {
       bench.step(dest_lines[i], 2, false, "press the destination");
       bench.model.sweep();
@@ -1309,7 +1250,7 @@ std::vector<std::pair<uint64_t, bool>> make_trace(const RingTrace& trace) {
   std::vector<std::vector<uint64_t>> rings;
   for (int h = 0; h < trace.hot_sets; h++) {
     const int set = 64 + 37 * h;
-    rings.push_back(lines_of(trace.slices_log2, h % slices, set, trace.ring_lines, 0x100));
+    rings.push_back(slice_set_lines(trace.slices_log2, h % slices, set, trace.ring_lines, 0x100));
   }
   std::vector<size_t> cursor(rings.size(), 0);
   std::vector<std::pair<uint64_t, bool>> out;
@@ -1350,8 +1291,8 @@ void test_sc_ring_trace(Env& env) {
     if (!env.drain()) return;
     misses[on] = env.ddr.reads - before;
     bool err = false;
-    const uint32_t inserts = env.apb_read(kCntRetInserts, &err);
-    const uint32_t ret_hits = env.apb_read(kCntRetHits, &err);
+    const uint32_t inserts = env.apb_read(reg::kCntRetInserts, &err);
+    const uint32_t ret_hits = env.apb_read(reg::kCntRetHits, &err);
     printf("MEASURE ring-buffer trace, retention %s: %llu misses of %zu accesses (%u lines "
            "retained, %u secondary hits)\n",
            on ? "on" : "off", static_cast<unsigned long long>(misses[on]), accesses.size(),
@@ -1383,11 +1324,11 @@ void test_sc_range_maint(Env& env) {
   const size_t writes_before = env.ddr.write_log.size();
   const uint64_t start = retained.a * kLineBytes;
   const uint64_t last = start + 2 * kLineBytes - 1;
-  write_reg(env, reg::kMaintStartLo, static_cast<uint32_t>(start), "MAINT_START_LO");
-  write_reg(env, reg::kMaintStartHi, static_cast<uint32_t>(start >> 32), "MAINT_START_HI");
-  write_reg(env, reg::kMaintEndLo, static_cast<uint32_t>(last), "MAINT_END_LO");
-  write_reg(env, reg::kMaintEndHi, static_cast<uint32_t>(last >> 32), "MAINT_END_HI");
-  write_reg(env, reg::kMaintCmd, 3u | reg::kMaintStart, "MAINT_CMD clean-and-invalidate by range");
+  must_write(env, reg::kMaintStartLo, static_cast<uint32_t>(start), "MAINT_START_LO");
+  must_write(env, reg::kMaintStartHi, static_cast<uint32_t>(start >> 32), "MAINT_START_HI");
+  must_write(env, reg::kMaintEndLo, static_cast<uint32_t>(last), "MAINT_END_LO");
+  must_write(env, reg::kMaintEndHi, static_cast<uint32_t>(last >> 32), "MAINT_END_HI");
+  must_write(env, reg::kMaintCmd, 3u | reg::kMaintStart, "MAINT_CMD clean-and-invalidate by range");
   const uint64_t begin = env.cycle;
   while (!env.hung && (env.apb_read(reg::kIrqStatus) & reg::kIrqMaintDone) == 0) {
     env.run(20);
@@ -1396,7 +1337,7 @@ void test_sc_range_maint(Env& env) {
       return;
     }
   }
-  write_reg(env, reg::kIrqStatus, reg::kIrqMaintDone, "IRQ_STATUS clear MAINT_DONE");
+  must_write(env, reg::kIrqStatus, reg::kIrqMaintDone, "IRQ_STATUS clear MAINT_DONE");
   env.note("range clean-and-invalidate done in %llu cycles",
            static_cast<unsigned long long>(env.cycle - begin));
 
@@ -1408,7 +1349,7 @@ void test_sc_range_maint(Env& env) {
              static_cast<unsigned long long>(retained.a), writes);
     env.fault(buf);
   }
-  check_dram_of(env, {retained.a}, "range clean-and-invalidate");
+  dram_check_now(env, {retained.a}, "range clean-and-invalidate");
   if (!audit_available || !audit_available()) {
     env.fault("the backdoor is needed to check the destination set");
     return;

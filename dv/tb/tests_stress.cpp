@@ -13,243 +13,9 @@
 #include "sc_model.h"
 #include "test_util.h"
 
-namespace tb {
-
-std::vector<uint64_t> slice_set_lines(int slices_log2, int slice, int set, int count,
-                                      uint64_t first) {
-  std::vector<uint64_t> lines;
-  for (uint64_t tag = first; static_cast<int>(lines.size()) < count; tag++) {
-    const uint64_t line = (tag << 9) | static_cast<uint64_t>(set);
-    if (slice_of(line, slices_log2) == slice) lines.push_back(line);
-  }
-  return lines;
-}
-
-uint32_t ctrl_word(int slices_log2, bool plru, bool retain, bool parallel) {
-  return reg::kCtrlEnable | (static_cast<uint32_t>(slices_log2) << reg::kCtrlSlicesShift) |
-         (plru ? reg::kCtrlPolicy : 0) | (retain ? reg::kCtrlRetEn : 0) | (parallel ? 1u << 5 : 0);
-}
-
-bool must_write(Env& env, uint16_t addr, uint32_t value, const char* what) {
-  if (env.apb_write(addr, value)) return true;
-  char buf[160];
-  snprintf(buf, sizeof(buf), "%s: legal write of %08x to %03x refused", what, value, addr);
-  env.fault(buf);
-  return false;
-}
-
-bool any_port_busy(Env& env) {
-  for (auto& bfm : env.port) {
-    if (!bfm->idle()) return true;
-  }
-  return false;
-}
-
-TxnPtr line_txn(Env& env, int port, uint64_t line, uint8_t part, const LineMix& mix, int id) {
-  const uint64_t base = line * kLineBytes;
-  int pick = static_cast<int>(env.rng() % 100);
-  auto take = [&pick](int share) {
-    const bool hit = pick < share;
-    pick -= share;
-    return hit;
-  };
-
-  // Whole line in one burst
-  if (take(mix.full_write)) return env.write(port, base, 3, 4, kBurstIncr, id, part, true);
-
-  // Some beats with sparse strobes; at least one byte written and at least one left
-  if (take(mix.partial_write)) {
-    const uint64_t offset = (env.rng() % 4) * 16;
-    const int len = static_cast<int>(env.rng() % ((kLineBytes - offset) / 16));
-    TxnPtr t = env.write(port, base + offset, len, 4, kBurstIncr, id, part, false);
-    bool any = false;
-    for (uint16_t s : t->wstrb) any = any || s != 0;
-    if (!any) t->wstrb[0] = 1;
-    if (offset == 0 && len == 3) t->wstrb[3] &= 0x7FFF;
-    return t;
-  }
-
-  // Narrow beats
-  if (take(mix.narrow_write)) {
-    const int size = static_cast<int>(env.rng() % 4);
-    const uint64_t bytes = 1ULL << size;
-    const uint64_t offset = (env.rng() % kLineBytes) & ~(bytes - 1);
-    const int room = static_cast<int>((kLineBytes - offset) / bytes);
-    const int len = static_cast<int>(env.rng() % std::min(room, 7));
-    return env.write(port, base + offset, len, size, kBurstIncr, id, part, true);
-  }
-
-  // WRAP and FIXED reads inside the line
-  if (take(mix.wrap_read)) {
-    static const int kLens[] = {1, 3, 7, 15};
-    const int len = kLens[env.rng() % 4];
-    int size = static_cast<int>(env.rng() % 5);
-    while ((len + 1) << size > kLineBytes) size--;
-    const uint64_t offset = (env.rng() % kLineBytes) & ~((1ULL << size) - 1);
-    return env.read(port, base + offset, len, size, kBurstWrap, id, part);
-  }
-  if (take(mix.fixed_read)) {
-    const int size = static_cast<int>(env.rng() % 5);
-    const uint64_t offset = (env.rng() % kLineBytes) & ~((1ULL << size) - 1);
-    return env.read(port, base + offset, static_cast<int>(env.rng() % 8), size, kBurstFixed, id,
-                    part);
-  }
-
-  // INCR read of part or all of the line
-  const int size = static_cast<int>(env.rng() % 5);
-  const uint64_t bytes = 1ULL << size;
-  const uint64_t offset = (env.rng() % kLineBytes) & ~(bytes - 1);
-  const int room = static_cast<int>((kLineBytes - offset) / bytes);
-  return env.read(port, base + offset, static_cast<int>(env.rng() % room), size, kBurstIncr, id,
-                  part);
-}
-
-uint64_t maint_begin(Env& env, const MaintOp& op) {
-  if (op.scope == 0) {
-    must_write(env, reg::kMaintStartLo, static_cast<uint32_t>(op.first), "MAINT_START_LO");
-    must_write(env, reg::kMaintStartHi, static_cast<uint32_t>(op.first >> 32) & 0xFF,
-               "MAINT_START_HI");
-    must_write(env, reg::kMaintEndLo, static_cast<uint32_t>(op.last), "MAINT_END_LO");
-    must_write(env, reg::kMaintEndHi, static_cast<uint32_t>(op.last >> 32) & 0xFF, "MAINT_END_HI");
-  }
-  const uint32_t sel = static_cast<uint32_t>(op.part) | (static_cast<uint32_t>(op.set) << 4) |
-                       (static_cast<uint32_t>(op.way) << 16) |
-                       (static_cast<uint32_t>(op.slice) << 20);
-  must_write(env, reg::kMaintSel, sel, "MAINT_SEL");
-  const uint64_t start = env.cycle;
-  env.model.pin(start);
-  const uint32_t value =
-      static_cast<uint32_t>(op.op) | (static_cast<uint32_t>(op.scope) << 4) | reg::kMaintStart;
-
-  // A refused start would only time out later: stop here
-  if (!must_write(env, reg::kMaintCmd, value, "MAINT_CMD start")) env.hung = true;
-  return start;
-}
-
-uint64_t maint_wait(Env& env, const char* what, uint64_t timeout) {
-  return maint_wait(env, what, [] {}, timeout);
-}
-
-uint64_t maint_wait(Env& env, const char* what, const std::function<void()>& each,
-                    uint64_t timeout) {
-  const uint64_t begin = env.cycle;
-  while (!env.hung && env.cycle - begin < timeout) {
-    if (env.apb_read(reg::kIrqStatus) & reg::kIrqMaintDone) {
-      const uint64_t seen = env.cycle;
-      must_write(env, reg::kIrqStatus, reg::kIrqMaintDone, "IRQ_STATUS");
-      return seen;
-    }
-    each();
-    env.run(16);
-  }
-  if (!env.hung) {
-    char buf[160];
-    snprintf(buf, sizeof(buf), "%s: MAINT_DONE not raised within %llu cycles", what,
-             static_cast<unsigned long long>(timeout));
-    env.fault(buf);
-    env.hung = true;
-  }
-  return 0;
-}
-
-int dram_check_between(Env& env, const std::vector<uint64_t>& lines, uint64_t from, uint64_t to,
-                       const char* what) {
-  int bad = 0;
-  for (uint64_t line : lines) {
-    const LineData data = env.ddr.read_line(line);
-    for (int i = 0; i < kLineBytes; i++) {
-      const uint64_t byte_addr = line * kLineBytes + i;
-      const auto legal = env.model.legal_between(byte_addr, from, to);
-      if (legal.count(data[i])) continue;
-      if (bad++ < 8) {
-        char buf[200];
-        snprintf(buf, sizeof(buf), "%s: DRAM byte %010llx is %02x, expected %02x", what,
-                 static_cast<unsigned long long>(byte_addr), data[i], *legal.begin());
-        env.fault(buf);
-      }
-    }
-  }
-  return bad;
-}
-
-void clean_invalidate_all(Env& env) {
-  if (!env.drain()) return;
-  env.note("clean-and-invalidate of the whole cache");
-  const uint64_t start = maint_begin(env, MaintOp{});
-  const uint64_t done = maint_wait(env, "clean-and-invalidate of the whole cache");
-  env.model.unpin(start);
-  if (!done || !env.drain()) return;
-  for (int part = 0; part < 8; part++) {
-    const uint32_t lines = env.apb_read(reg::kCntOccupancy0 + reg::kCntStride * part);
-    if (lines == 0) continue;
-    char buf[96];
-    snprintf(buf, sizeof(buf), "CNT_OCCUPANCY%d reads %u after the whole cache was invalidated",
-             part, lines);
-    env.fault(buf);
-  }
-  if (!(env.apb_read(reg::kStatus) & reg::kStatusEmpty)) {
-    env.fault("STATUS.EMPTY clear after the whole cache was invalidated");
-  }
-  const auto& touched = env.model.touched_lines();
-  const std::vector<uint64_t> lines(touched.begin(), touched.end());
-  const int bad = dram_check_between(env, lines, env.cycle, env.cycle,
-                                     "after the whole cache was cleaned and invalidated");
-  env.note("DRAM checked: %zu lines, %d bad bytes", lines.size(), bad);
-}
-
-void LineFeeder::top_up() {
-  if (lines_.empty()) return;
-  open_.resize(kNumPorts);
-  for (int p = 0; p < kNumPorts; p++) {
-    if (!((ports_ >> p) & 1)) continue;
-    auto& list = open_[p];
-    list.erase(std::remove_if(list.begin(), list.end(), [](const TxnPtr& t) { return t->done; }),
-               list.end());
-    while (static_cast<int>(list.size()) < depth_) {
-      const uint64_t line = lines_[env_.rng() % lines_.size()];
-      list.push_back(line_txn(env_, p, line, static_cast<uint8_t>(env_.rng() % parts_), mix));
-      pushed++;
-    }
-  }
-}
-
-std::vector<HeldLine> held_lines(int slices_log2) {
-  std::vector<HeldLine> out;
-  if (!backdoor_present()) return out;
-  for (int slice = 0; slice < (1 << slices_log2); slice++) {
-    for (int set = 0; set < kScSets; set++) {
-      for (int way = 0; way < kScWays; way++) {
-        const AuditTag t = audit_tag(slice, set, way);
-        if (t.meta_error || !t.valid) continue;
-        HeldLine h;
-        h.slice = slice;
-        h.set = set;
-        h.way = way;
-        h.retained = t.retained;
-        h.source = t.retained ? static_cast<int>(t.src_set) : set;
-        h.line = entry_line(t.tag, h.source);
-        h.part = static_cast<int>(t.part);
-        h.dirty = t.dirty;
-        out.push_back(h);
-      }
-    }
-  }
-  return out;
-}
-
-}  // namespace tb
-
 namespace {
 
 using namespace tb;
-
-constexpr uint16_t kCntRetInserts = 0x280;
-constexpr uint16_t kCntRetHits = 0x284;
-constexpr int kOpClean = 1;
-constexpr int kOpInval = 2;
-constexpr int kOpCleanInval = 3;
-constexpr int kScopeRange = 0;
-constexpr int kScopeSetWay = 2;
 
 uint32_t random_mask(Env& env) {
   switch (env.rng() % 5) {
@@ -266,10 +32,6 @@ uint32_t random_mask(Env& env) {
       return mask ? mask : 0x8000;
     }
   }
-}
-
-void set_mask(Env& env, int part, uint32_t mask) {
-  must_write(env, reg::kPartMask0 + 4 * part, mask, "PART_MASK");
 }
 
 void restore_masks(Env& env) {
@@ -303,8 +65,8 @@ void run_poking(Env& env, int period_min, int period_max, Poke poke) {
 
 void report_traffic(Env& env) {
   bool err = false;
-  const uint32_t inserts = env.apb_read(kCntRetInserts, &err);
-  const uint32_t ret_hits = env.apb_read(kCntRetHits, &err);
+  const uint32_t inserts = env.apb_read(reg::kCntRetInserts, &err);
+  const uint32_t ret_hits = env.apb_read(reg::kCntRetHits, &err);
   env.note("%llu reads and %llu writes done, %llu memory reads and %llu memory writes, "
            "%u lines retained, %u retained hits%s",
            static_cast<unsigned long long>(env.reads_done),
@@ -316,8 +78,8 @@ void report_traffic(Env& env) {
 
 // The retention counters must have moved, or the traffic missed its aim
 void expect_retention(Env& env, const char* what) {
-  const uint32_t inserts = env.apb_read(kCntRetInserts);
-  const uint32_t ret_hits = env.apb_read(kCntRetHits);
+  const uint32_t inserts = env.apb_read(reg::kCntRetInserts);
+  const uint32_t ret_hits = env.apb_read(reg::kCntRetHits);
   if (inserts != 0 && ret_hits != 0) return;
   char buf[160];
   snprintf(buf, sizeof(buf), "%s: %u lines retained and %u retained hits: the test lost its aim",

@@ -19,13 +19,6 @@ using namespace tb;
 constexpr int kParts = 8;
 constexpr int kSets = 512;
 constexpr int kWays = 16;
-constexpr int kOpClean = 1;
-constexpr int kOpInval = 2;
-constexpr int kOpCleanInval = 3;
-constexpr int kScopeRange = 0;
-constexpr int kScopePart = 1;
-constexpr int kScopeSetWay = 2;
-constexpr int kScopeAll = 3;
 constexpr int kExitKeep = 0;
 constexpr int kExitFlush = 1;
 constexpr int kExitDiscard = 2;
@@ -36,45 +29,6 @@ const char* const kScopeNames[] = {"range", "partition", "set/way", "all"};
 const char* const kExitNames[] = {"keep", "flush", "discard"};
 
 // Registers
-
-void write_reg(Env& env, uint16_t addr, uint32_t value, const char* what) {
-  if (!env.apb_write(addr, value)) {
-    char buf[160];
-    snprintf(buf, sizeof(buf), "%s: legal write of %08x to %03x refused", what, value, addr);
-    env.fault(buf);
-  }
-}
-
-void refuse_reg(Env& env, uint16_t addr, uint32_t value, const char* what) {
-  const uint32_t before = env.apb_read(addr);
-  char buf[160];
-  if (env.apb_write(addr, value)) {
-    snprintf(buf, sizeof(buf), "%s: illegal write of %08x to %03x accepted", what, value, addr);
-    env.fault(buf);
-  }
-  const uint32_t after = env.apb_read(addr);
-  if (after != before && addr != reg::kMaintCmd) {
-    snprintf(buf, sizeof(buf), "%s: refused write changed %03x from %08x to %08x", what, addr,
-             before, after);
-    env.fault(buf);
-  }
-}
-
-void expect_reg(Env& env, uint16_t addr, uint32_t mask, uint32_t value, const char* what) {
-  bool err = false;
-  const uint32_t got = env.apb_read(addr, &err);
-  if ((got & mask) != value || err) {
-    char buf[200];
-    snprintf(buf, sizeof(buf), "%s: register %03x reads %08x (mask %08x, PSLVERR %d), expected %08x",
-             what, addr, got, mask, err, value);
-    env.fault(buf);
-  }
-}
-
-void write_addr(Env& env, uint16_t lo, uint64_t addr, const char* what) {
-  write_reg(env, lo, static_cast<uint32_t>(addr), what);
-  write_reg(env, lo + 4, static_cast<uint32_t>(addr >> 32) & 0xFF, what);
-}
 
 uint32_t ctrl_of(int slices_log2, bool ret) {
   return reg::kCtrlEnable | (static_cast<uint32_t>(slices_log2) << reg::kCtrlSlicesShift) |
@@ -143,7 +97,7 @@ uint64_t maint_start(Env& env, const MaintCmd& cmd) {
   const uint32_t sel = static_cast<uint32_t>(cmd.part) | (static_cast<uint32_t>(cmd.set) << 4) |
                        (static_cast<uint32_t>(cmd.way) << 16) |
                        (static_cast<uint32_t>(cmd.slice) << 20);
-  write_reg(env, reg::kMaintSel, sel, "MAINT_SEL");
+  must_write(env, reg::kMaintSel, sel, "MAINT_SEL");
   const uint64_t start = env.cycle;
   env.model.pin(start);
   const uint32_t value = static_cast<uint32_t>(cmd.op) | (static_cast<uint32_t>(cmd.scope) << 4) |
@@ -158,50 +112,6 @@ uint64_t maint_start(Env& env, const MaintCmd& cmd) {
   return start;
 }
 
-// Waits for IRQ_STATUS.MAINT_DONE and clears it; returns the cycle it was seen, 0 on time-out
-uint64_t wait_maint_done(Env& env, const char* what, uint64_t timeout = 150000) {
-  const uint64_t begin = env.cycle;
-  while (!env.hung && env.cycle - begin < timeout) {
-    const uint32_t irq = env.apb_read(reg::kIrqStatus);
-    if (irq & reg::kIrqMaintDone) {
-      const uint64_t seen = env.cycle;
-      write_reg(env, reg::kIrqStatus, reg::kIrqMaintDone, "IRQ_STATUS clear MAINT_DONE");
-      return seen;
-    }
-    env.run(16);
-  }
-  if (!env.hung) {
-    char buf[160];
-    snprintf(buf, sizeof(buf), "%s: MAINT_DONE not raised within %llu cycles", what,
-             static_cast<unsigned long long>(timeout));
-    env.fault(buf);
-    env.hung = true;
-  }
-  return 0;
-}
-
-// Every byte of the lines in DRAM must be one a read over [from, to] could return
-int check_dram_between(Env& env, const std::vector<uint64_t>& lines, uint64_t from, uint64_t to,
-                       const char* what, const std::set<uint64_t>& skip = {}) {
-  int bad = 0;
-  for (uint64_t line : lines) {
-    if (skip.count(line)) continue;
-    const LineData data = env.ddr.read_line(line);
-    for (int i = 0; i < kLineBytes; i++) {
-      const uint64_t byte_addr = line * kLineBytes + i;
-      const auto legal = env.model.legal_between(byte_addr, from, to);
-      if (legal.count(data[i])) continue;
-      if (bad++ < 8) {
-        char buf[200];
-        snprintf(buf, sizeof(buf), "%s: DRAM byte %010llx is %02x, expected %02x", what,
-                 static_cast<unsigned long long>(byte_addr), data[i], *legal.begin());
-        env.fault(buf);
-      }
-    }
-  }
-  return bad;
-}
-
 std::vector<uint64_t> touched(Env& env) {
   const auto& lines = env.model.touched_lines();
   return std::vector<uint64_t>(lines.begin(), lines.end());
@@ -213,26 +123,19 @@ void final_flush(Env& env, const std::set<uint64_t>& skip = {}) {
   env.note("final clean-and-invalidate of the whole cache");
   MaintCmd cmd;
   const uint64_t start = maint_start(env, cmd);
-  const uint64_t done = wait_maint_done(env, "final clean-and-invalidate");
+  const uint64_t done = maint_wait(env, "final clean-and-invalidate");
   env.model.unpin(start);
   if (!done || !env.drain()) return;
   Counters zero;
   check_counters(env, zero, "after the final clean-and-invalidate", false);
   expect_reg(env, reg::kStatus, reg::kStatusEmpty, reg::kStatusEmpty, "STATUS.EMPTY at the end");
-  const int bad = check_dram_between(env, touched(env), env.cycle, env.cycle,
+  const int bad = dram_check_between(env, touched(env), env.cycle, env.cycle,
                                      "after the final clean-and-invalidate", skip);
   env.note("DRAM checked after the final clean-and-invalidate: %zu lines, %d bad bytes",
            env.model.touched_lines().size(), bad);
 }
 
 // Address helpers
-
-uint64_t line_in(int slices_log2, int slice, int set, uint64_t tag) {
-  for (;; tag++) {
-    const uint64_t line = (tag << 9) | static_cast<uint64_t>(set);
-    if (slice_of(line, slices_log2) == slice) return line;
-  }
-}
 
 // Lines each in its own (slice, set), from a random area
 std::vector<uint64_t> spread_lines(Env& env, int slices_log2, int count, uint64_t base_tag) {
@@ -332,7 +235,7 @@ bool car_enter(Env& env, const CarWindow& w, int exit_mode,
                const std::vector<uint64_t>& written = {}) {
   const uint64_t start = env.cycle;
   env.model.pin(start);
-  write_reg(env, reg::kCarCtrl,
+  must_write(env, reg::kCarCtrl,
             static_cast<uint32_t>(w.ways) | (static_cast<uint32_t>(exit_mode) << 8) |
                 (static_cast<uint32_t>(w.part) << 12),
             "CAR_CTRL");
@@ -344,12 +247,12 @@ bool car_enter(Env& env, const CarWindow& w, int exit_mode,
     env.fault("legal CAR_CMD.ENTER refused");
     return false;
   }
-  const uint64_t done = wait_maint_done(env, "CAR entry");
+  const uint64_t done = maint_wait(env, "CAR entry");
   env.model.unpin(start);
   if (!done) return false;
   expect_reg(env, reg::kStatus, reg::kStatusCarLive | reg::kStatusCarBusy, reg::kStatusCarLive,
              "STATUS after CAR entry");
-  if (!written.empty()) check_dram_between(env, written, start, done, "window line after CAR entry");
+  if (!written.empty()) dram_check_between(env, written, start, done, "window line after CAR entry");
   const LineData zero{};
   for (uint64_t line : w.lines()) env.model.set_line(line, zero);
   env.model.car_live(w.base, w.size, env.cycle);
@@ -422,7 +325,7 @@ void test_counters(Env& env) {
     while (!ports_idle(env) && !env.hung) {
       env.run(5 + env.rng() % 40);
       const uint32_t mask = static_cast<uint32_t>(env.rng() & 0xFFFF);
-      write_reg(env, reg::kPartMask0 + 4 * (env.rng() % kParts), mask ? mask : 0x8000,
+      must_write(env, reg::kPartMask0 + 4 * (env.rng() % kParts), mask ? mask : 0x8000,
                 "PART_MASKn");
     }
     if (!env.drain()) return;
@@ -432,7 +335,7 @@ void test_counters(Env& env) {
 
     // Clear the event counters now and then; occupancy stays
     if (wave % 7 == 3) {
-      write_reg(env, reg::kCntClear, 1, "CNT_CLEAR");
+      must_write(env, reg::kCntClear, 1, "CNT_CLEAR");
       cache.clear_events();
       check_counters(env, cache.want, "after CNT_CLEAR");
     }
@@ -445,7 +348,7 @@ void test_counters(Env& env) {
       cmd.part = static_cast<int>(env.rng() % kParts);
       env.note("%s of partition %d", kOpNames[cmd.op], cmd.part);
       const uint64_t start = maint_start(env, cmd);
-      if (!wait_maint_done(env, "partition maintenance")) return;
+      if (!maint_wait(env, "partition maintenance")) return;
       env.model.unpin(start);
       env.drain();
       std::vector<uint64_t> dropped;
@@ -459,7 +362,7 @@ void test_counters(Env& env) {
       check_counters(env, cache.want, "after partition maintenance");
     }
   }
-  for (int p = 0; p < kParts; p++) write_reg(env, reg::kPartMask0 + 4 * p, 0xFFFF, "PART_MASKn");
+  for (int p = 0; p < kParts; p++) must_write(env, reg::kPartMask0 + 4 * p, 0xFFFF, "PART_MASKn");
   env.readback();
   final_flush(env);
 }
@@ -655,10 +558,10 @@ void test_maint_scopes(Env& env) {
       for (uint64_t line : scope) env.model.allow_alternative(line, env.cycle, kForever, before[line]);
     }
     const uint64_t start = maint_start(env, cmd);
-    const uint64_t done = wait_maint_done(env, "maintenance under traffic");
+    const uint64_t done = maint_wait(env, "maintenance under traffic");
     if (!done) return;
     if (cmd.op & kOpClean) {
-      check_dram_between(env, scope, start, done, "at MAINT_DONE of a clean");
+      dram_check_between(env, scope, start, done, "at MAINT_DONE of a clean");
     }
     env.model.unpin(start);
     if (!env.drain()) return;
@@ -722,9 +625,9 @@ void test_maint_directed(Env& env) {
   cmd.op = kOpClean;
   cmd.way = 3;
   uint64_t start = maint_start(env, cmd);
-  uint64_t done = wait_maint_done(env, "set/way clean");
+  uint64_t done = maint_wait(env, "set/way clean");
   if (!done) return;
-  check_dram_between(env, {lines[3]}, start, done, "set/way clean");
+  dram_check_between(env, {lines[3]}, start, done, "set/way clean");
   env.model.unpin(start);
   check_kept(3, true, "set/way clean");
 
@@ -733,7 +636,7 @@ void test_maint_directed(Env& env) {
   cmd.way = 5;
   const LineData old5 = env.ddr.read_line(lines[5]);
   start = maint_start(env, cmd);
-  done = wait_maint_done(env, "set/way invalidate");
+  done = maint_wait(env, "set/way invalidate");
   env.model.unpin(start);
   env.model.set_line(lines[5], old5);
   if (env.ddr.read_line(lines[5]) != old5) env.fault("set/way invalidate wrote the line back");
@@ -743,8 +646,8 @@ void test_maint_directed(Env& env) {
   cmd.op = kOpCleanInval;
   cmd.way = 7;
   start = maint_start(env, cmd);
-  done = wait_maint_done(env, "set/way clean-and-invalidate");
-  check_dram_between(env, {lines[7]}, start, done, "set/way clean-and-invalidate");
+  done = maint_wait(env, "set/way clean-and-invalidate");
+  dram_check_between(env, {lines[7]}, start, done, "set/way clean-and-invalidate");
   env.model.unpin(start);
   check_kept(7, false, "set/way clean-and-invalidate");
   check_kept(9, true, "way beside a set/way command");
@@ -763,8 +666,8 @@ void test_maint_directed(Env& env) {
   cmd.first = area[10] * kLineBytes + 17;
   cmd.last = area[29] * kLineBytes + 3;
   start = maint_start(env, cmd);
-  done = wait_maint_done(env, "range clean");
-  check_dram_between(env, inside, start, done, "range clean");
+  done = maint_wait(env, "range clean");
+  dram_check_between(env, inside, start, done, "range clean");
   env.model.unpin(start);
   for (uint64_t line : outside) {
     if (env.ddr.image().count(line)) {
@@ -781,7 +684,7 @@ void test_maint_directed(Env& env) {
   cmd.first = area[40] * kLineBytes;
   cmd.last = area[47] * kLineBytes;
   start = maint_start(env, cmd);
-  done = wait_maint_done(env, "range invalidate");
+  done = maint_wait(env, "range invalidate");
   env.model.unpin(start);
   const uint64_t reads = env.ddr.reads;
   for (int i = 40; i <= 47; i++) env.model.set_line(area[i], env.ddr.read_line(area[i]));
@@ -844,12 +747,12 @@ void test_car_boot(Env& env) {
   }
   const uint64_t start = env.cycle;
   env.model.pin(start);
-  write_reg(env, reg::kCarCmd, reg::kCarExit, "CAR_CMD.EXIT");
+  must_write(env, reg::kCarCmd, reg::kCarExit, "CAR_CMD.EXIT");
   env.model.car_end(env.cycle);
   uint64_t done = env.cycle;
-  if (exit_mode != kExitKeep) done = wait_maint_done(env, "CAR exit");
+  if (exit_mode != kExitKeep) done = maint_wait(env, "CAR exit");
   if (!done) return;
-  if (exit_mode == kExitFlush) check_dram_between(env, w.lines(), start, done, "CAR flush exit");
+  if (exit_mode == kExitFlush) dram_check_between(env, w.lines(), start, done, "CAR flush exit");
   env.model.unpin(start);
   if (!env.drain()) return;
   expect_reg(env, reg::kStatus, reg::kStatusCarLive | reg::kStatusCarBusy, 0,
@@ -869,7 +772,7 @@ void test_car_entry_cached(Env& env) {
   const int slices_log2 = static_cast<int>((env.seed + 2) % 3);
   if (!bring_up(env, true, slices_log2)) return;
   const bool retention = env.seed % 2 == 0;
-  if (retention) write_reg(env, reg::kCtrl, ctrl_of(slices_log2, true), "CTRL.RET_EN");
+  if (retention) must_write(env, reg::kCtrl, ctrl_of(slices_log2, true), "CTRL.RET_EN");
   const CarWindow w = car_window(slices_log2, 1 + static_cast<int>(env.seed % 3), 5, 0x20000000ULL);
   const auto window = w.lines();
 
@@ -919,12 +822,12 @@ void test_car_entry_cached(Env& env) {
   // Flush exit: DRAM then holds the window's data
   const uint64_t start = env.cycle;
   env.model.pin(start);
-  refuse_reg(env, reg::kCarCtrl, 1, "CAR_CTRL while CAR is live");
-  write_reg(env, reg::kCarCmd, reg::kCarExit, "CAR_CMD.EXIT");
+  must_refuse(env, reg::kCarCtrl, 1, "CAR_CTRL while CAR is live");
+  must_write(env, reg::kCarCmd, reg::kCarExit, "CAR_CMD.EXIT");
   env.model.car_end(env.cycle);
-  const uint64_t done = wait_maint_done(env, "CAR flush exit");
+  const uint64_t done = maint_wait(env, "CAR flush exit");
   if (!done) return;
-  check_dram_between(env, window, start, done, "CAR flush exit");
+  dram_check_between(env, window, start, done, "CAR flush exit");
   env.model.unpin(start);
   final_flush(env);
 }
@@ -959,7 +862,7 @@ void test_car_exit_keep_stream(Env& env) {
   push_random(env, 80, outside, 0x11);
   env.run(500 + env.rng() % 500);
   env.note("CAR exit in keep mode while the radios stream");
-  write_reg(env, reg::kCarCmd, reg::kCarExit, "CAR_CMD.EXIT");
+  must_write(env, reg::kCarCmd, reg::kCarExit, "CAR_CMD.EXIT");
   env.model.car_end(env.cycle);
   expect_reg(env, reg::kStatus, reg::kStatusCarLive, 0, "STATUS.CAR_LIVE after a keep exit");
   stream(30);
@@ -1005,13 +908,13 @@ StashWindow stash_config(Env& env, int r, uint64_t area) {
   s.num_bufs = 1 + static_cast<int>(env.rng() % 4);
   s.part = 1 + static_cast<int>(env.rng() % 7);
   s.base = area;
-  write_reg(env, reg::kStashCfg + reg::kStashStride * r, static_cast<uint32_t>(s.hdr_lines) << 4 | 1u << 16,
+  must_write(env, reg::kStashCfg + reg::kStashStride * r, static_cast<uint32_t>(s.hdr_lines) << 4 | 1u << 16,
             "STASHr_CFG disable");
   write_addr(env, reg::kStashBaseLo + reg::kStashStride * r, s.base, "STASHr_BASE");
   const uint32_t cfg = static_cast<uint32_t>(size_code) | (static_cast<uint32_t>(s.hdr_lines) << 4) |
                        (static_cast<uint32_t>(s.num_bufs) << 16) |
                        (static_cast<uint32_t>(s.part) << 28) | (1u << 31);
-  write_reg(env, reg::kStashCfg + reg::kStashStride * r, cfg, "STASHr_CFG");
+  must_write(env, reg::kStashCfg + reg::kStashStride * r, cfg, "STASHr_CFG");
   env.note("radio %d window %010llx: %d buffers of %llu bytes, %d header lines, partition %d", r,
            static_cast<unsigned long long>(s.base), s.num_bufs,
            static_cast<unsigned long long>(s.buf_bytes), s.hdr_lines, s.part);
@@ -1079,7 +982,7 @@ void test_stash_classify(Env& env) {
                  static_cast<unsigned long long>(want_writes));
         env.fault(text);
       }
-      if (payload && !was_cached) check_dram_between(env, {line}, env.cycle, env.cycle, buf);
+      if (payload && !was_cached) dram_check_between(env, {line}, env.cycle, env.cycle, buf);
     }
 
     // A partial header line merges with a fill already in flight
@@ -1122,33 +1025,17 @@ void test_stash_classify(Env& env) {
     }
     env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = 60;
   }
-  for (int r = 0; r < 3; r++) write_reg(env, reg::kStashCfg + reg::kStashStride * r, 1u << 4 | 1u << 16, "STASHr_CFG off");
+  for (int r = 0; r < 3; r++) must_write(env, reg::kStashCfg + reg::kStashStride * r, 1u << 4 | 1u << 16, "STASHr_CFG off");
   env.readback();
   final_flush(env);
 }
 
 // Error log
 
-struct ErrLog {
-  uint32_t status = 0;
-  uint32_t loc = 0;
-  uint64_t addr = 0;
-  uint32_t count = 0;
-};
-
-ErrLog read_log(Env& env) {
-  ErrLog log;
-  log.status = env.apb_read(reg::kErrStatus);
-  log.loc = env.apb_read(reg::kErrLoc);
-  log.addr = env.apb_read(reg::kErrAddrLo) | (static_cast<uint64_t>(env.apb_read(reg::kErrAddrHi) & 0xFF) << 32);
-  log.count = env.apb_read(reg::kErrCount);
-  return log;
-}
-
 // The log must hold one error of this kind and place; way < 0 leaves the way unchecked
 void expect_log(Env& env, const char* what, int kind, int slice, int set, int way, uint64_t line,
                 int syndrome = -1, bool overflow = false) {
-  const ErrLog log = read_log(env);
+  const ErrLog log = read_err_log(env);
   uint32_t want_status = 1u | (overflow ? 2u : 0u) | (static_cast<uint32_t>(kind) << 2);
   char buf[300];
   bool bad = (log.status & 0x1F) != want_status;
@@ -1167,46 +1054,17 @@ void expect_log(Env& env, const char* what, int kind, int slice, int set, int wa
   }
 }
 
-void expect_counts(Env& env, const char* what, uint32_t corrected, uint32_t uncorrectable) {
-  const uint32_t count = env.apb_read(reg::kErrCount);
-  if ((count & 0xFFFF) != corrected || (count >> 16) != uncorrectable) {
-    char buf[200];
-    snprintf(buf, sizeof(buf), "%s: ERR_COUNT reads %u corrected, %u uncorrectable; expected %u, %u",
-             what, count & 0xFFFF, count >> 16, corrected, uncorrectable);
-    env.fault(buf);
-  }
-}
-
-// Expects IRQ_STATUS.ERR and o_irq_err as given, with IRQ_ENABLE.ERR set
-void expect_irq_err(Env& env, bool on, const char* what) {
-  const bool status = (env.apb_read(reg::kIrqStatus) & reg::kIrqErr) != 0;
-  if (status != on || env.pins.irq_err != on) {
-    char buf[160];
-    snprintf(buf, sizeof(buf), "%s: IRQ_STATUS.ERR %d and o_irq_err %d, expected %d", what, status,
-             env.pins.irq_err, on);
-    env.fault(buf);
-  }
-}
-
-void clear_errors(Env& env) {
-  write_reg(env, reg::kErrStatus, 3, "ERR_STATUS clear");
-  write_reg(env, reg::kErrCount, 0, "ERR_COUNT clear");
-  write_reg(env, reg::kIrqStatus, reg::kIrqErr, "IRQ_STATUS clear ERR");
-}
-
 // Arms an injection and returns once it has happened; `cause` makes the write
 bool inject(Env& env, int slice, bool tag, bool double_bit, int bit_a, int bit_b,
             const std::function<void()>& cause) {
-  write_reg(env, reg::kErrInjBits, static_cast<uint32_t>(bit_a) | (static_cast<uint32_t>(bit_b) << 16),
-            "ERR_INJ_BITS");
-  write_reg(env, reg::kErrInj,
-            1u | (tag ? 2u : 0u) | (static_cast<uint32_t>(slice) << 2) | (double_bit ? 16u : 0u),
-            "ERR_INJ");
+  arm_injection(env, slice, tag, bit_a, bit_b, double_bit);
   cause();
   env.drain();
-  if (env.apb_read(reg::kErrInj) & 1) {
-    env.fault("ERR_INJ.ARM still set after the write it was armed for");
-    write_reg(env, reg::kErrInj, 0, "ERR_INJ disarm");
+
+  // ARM may stay set for 16 cycles after STATUS.IDLE
+  if (!injection_done(env, 16)) {
+    env.fault("ERR_INJ.ARM still set 16 cycles after the write it was armed for went idle");
+    disarm_injection(env);
     return false;
   }
   return true;
@@ -1224,7 +1082,7 @@ TxnPtr read_line_beats(Env& env, int p, uint64_t line, int bad_beat) {
 void test_ecc_data(Env& env) {
   const int slices_log2 = 2;
   if (!bring_up(env, true, slices_log2)) return;
-  write_reg(env, reg::kIrqEnable, reg::kIrqErr, "IRQ_ENABLE.ERR");
+  must_write(env, reg::kIrqEnable, reg::kIrqErr, "IRQ_ENABLE.ERR");
   const int slice = static_cast<int>(env.seed % 4);
   int tag = 0x40;
   auto fresh = [&](int set) {
@@ -1245,7 +1103,7 @@ void test_ecc_data(Env& env) {
   read_line_beats(env, 1, a, -1);
   read_line_beats(env, 2, a, -1);
   env.drain();
-  expect_counts(env, "two hits of a line with a corrected word", after_fill + 2, 0);
+  expect_err_counts(env, "two hits of a line with a corrected word", after_fill + 2, 0);
   expect_reg(env, reg::kErrStatus, 1, 0, "ERR_STATUS after corrected errors");
   expect_irq_err(env, false, "corrected errors");
 
@@ -1254,25 +1112,20 @@ void test_ecc_data(Env& env) {
   env.drain();
   read_line_beats(env, 0, a, -1);
   env.drain();
-  // The merge may write the corrected half back, so the last read may find no error
-  const uint32_t merged = env.apb_read(reg::kErrCount);
-  if ((merged >> 16) != 0 || ((merged & 0xFFFF) != after_fill + 3 && (merged & 0xFFFF) != after_fill + 4)) {
-    char buf[160];
-    snprintf(buf, sizeof(buf), "partial write hit and a read of a corrected line: ERR_COUNT %08x, "
-             "expected %u or %u corrected", merged, after_fill + 3, after_fill + 4);
-    env.fault(buf);
-  }
-  clear_errors(env);
+  // The merge counts the corrected word and writes its row back corrected, so the last read
+  // finds no error
+  expect_err_counts(env, "partial write hit and a read of a corrected line", after_fill + 3, 0);
+  clear_err_log(env);
 
   // Double error in word 2 of a clean line: SLVERR on beat 1, logged, line dropped
   env.note("double-bit error on a clean line");
   const uint64_t b = fresh(20);
   inject(env, slice, false, true, 128 + 3, 128 + 40, [&] { env.read(0, b * kLineBytes, 3, 4, kBurstIncr); });
-  write_reg(env, reg::kErrCount, 0, "ERR_COUNT clear");
+  must_write(env, reg::kErrCount, 0, "ERR_COUNT clear");
   read_line_beats(env, 1, b, 1);
   env.drain();
   expect_log(env, "double error on a clean line", 0, slice, 20, 0, b);
-  expect_counts(env, "double error on a clean line", 0, 1);
+  expect_err_counts(env, "double error on a clean line", 0, 1);
   expect_irq_err(env, true, "double error on a clean line");
   int before = reads_of(b);
   read_line_beats(env, 2, b, -1);
@@ -1280,7 +1133,7 @@ void test_ecc_data(Env& env) {
   env.note("line %09llx: %d memory reads before the read after the error, %d after",
            static_cast<unsigned long long>(b), before, reads_of(b));
   if (reads_of(b) != before + 1) env.fault("clean line with an uncorrectable word was not dropped");
-  write_reg(env, reg::kIrqStatus, reg::kIrqErr, "IRQ_STATUS clear ERR");
+  must_write(env, reg::kIrqStatus, reg::kIrqErr, "IRQ_STATUS clear ERR");
   expect_irq_err(env, false, "after clearing IRQ_STATUS.ERR");
 
   // A second error while the log is full sets OVERFLOW and changes nothing else
@@ -1290,7 +1143,7 @@ void test_ecc_data(Env& env) {
   env.drain();
   expect_log(env, "second error with the log full", 0, slice, 20, 0, b, -1, true);
   expect_irq_err(env, true, "second error with the log full");
-  clear_errors(env);
+  clear_err_log(env);
 
   // Double error in word 3 of a dirty line: stays poisoned, written back with AWUSER[0]
   env.note("double-bit error on a dirty line");
@@ -1314,7 +1167,7 @@ void test_ecc_data(Env& env) {
   cmd.first = cmd.last = d * kLineBytes;
   const size_t poisoned = env.ddr.poison_log.size();
   uint64_t start = maint_start(env, cmd);
-  uint64_t done = wait_maint_done(env, "clean of a poisoned line");
+  uint64_t done = maint_wait(env, "clean of a poisoned line");
   env.model.unpin(start);
   if (env.ddr.poison_log.size() != poisoned + 1 || env.ddr.poison_log.back().first != d) {
     env.fault("poisoned dirty line written back without AWUSER[0]");
@@ -1336,29 +1189,29 @@ void test_ecc_data(Env& env) {
   read_line_beats(env, 4, d, -1);
   env.drain();
   start = maint_start(env, cmd);
-  wait_maint_done(env, "clean of a repaired line");
+  maint_wait(env, "clean of a repaired line");
   env.model.unpin(start);
   if (env.ddr.poison_log.size() != poisoned + 1) env.fault("repaired line written back poisoned");
-  clear_errors(env);
+  clear_err_log(env);
 
   // A poisoned dirty victim: evicted through a one-way partition, written back poisoned
   env.note("poisoned dirty victim");
   const uint64_t e = fresh(50);
   env.ddr.poison_ok.insert(e);
   inject(env, slice, false, true, 256 + 9, 256 + 10, [&] { env.write(0, e * kLineBytes, 3, 4, kBurstIncr); });
-  write_reg(env, reg::kPartMask0 + 4 * 7, 1, "PART_MASK7");
+  must_write(env, reg::kPartMask0 + 4 * 7, 1, "PART_MASK7");
   const size_t before_victim = env.ddr.poison_log.size();
   env.read(1, fresh(50) * kLineBytes, 3, 4, kBurstIncr, -1, 7);
   env.drain();
-  write_reg(env, reg::kPartMask0 + 4 * 7, 0xFFFF, "PART_MASK7");
+  must_write(env, reg::kPartMask0 + 4 * 7, 0xFFFF, "PART_MASK7");
   int written = 0;
   for (const auto& [line, strobes] : env.ddr.write_log) written += line == e;
   env.note("line %09llx: %d writes reach DRAM, %zu poisoned writes so far", static_cast<unsigned long long>(e),
            written, env.ddr.poison_log.size());
   if (env.ddr.poison_log.size() != before_victim + 1) env.fault("poisoned victim not written back with AWUSER[0]");
   // Check bits only were flipped, so the data in DRAM is whole
-  check_dram_between(env, {e}, env.cycle, env.cycle, "victim with poisoned check bits");
-  clear_errors(env);
+  dram_check_between(env, {e}, env.cycle, env.cycle, "victim with poisoned check bits");
+  clear_err_log(env);
   final_flush(env);
 }
 
@@ -1366,7 +1219,7 @@ void test_ecc_data(Env& env) {
 void test_ecc_tag(Env& env) {
   const int slices_log2 = static_cast<int>((env.seed + 2) % 3);
   if (!bring_up(env, true, slices_log2)) return;
-  write_reg(env, reg::kIrqEnable, reg::kIrqErr, "IRQ_ENABLE.ERR");
+  must_write(env, reg::kIrqEnable, reg::kIrqErr, "IRQ_ENABLE.ERR");
   const int slice = static_cast<int>(env.rng() % (1u << slices_log2));
   int tag = 0x80;
   struct Case {
@@ -1386,7 +1239,7 @@ void test_ecc_tag(Env& env) {
   int set = 60;
   for (const Case& k : cases) {
     env.note("tag injection: %s", k.name);
-    clear_errors(env);
+    clear_err_log(env);
     const uint64_t line = line_in(slices_log2, slice, set, static_cast<uint64_t>(tag));
     tag = static_cast<int>(line >> 9) + 1;
     const Counters before = read_counters(env);
@@ -1415,7 +1268,7 @@ void test_ecc_tag(Env& env) {
       expect_log(env, k.name, 1, slice, set, 0, line);
       const uint32_t loc = env.apb_read(reg::kErrLoc);
       if (k.bit_a == 20 && !((loc >> 24) & 1)) env.fault("tag parity error without SYNDROME bit 0");
-      expect_counts(env, k.name, 0, 1);
+      expect_err_counts(env, k.name, 0, 1);
     } else {
       expect_reg(env, reg::kErrStatus, 1, 0, k.name);
     }
@@ -1432,7 +1285,7 @@ void test_ecc_tag(Env& env) {
     }
     set += 7;
   }
-  clear_errors(env);
+  clear_err_log(env);
   final_flush(env);
 }
 
@@ -1440,7 +1293,7 @@ void test_ecc_tag(Env& env) {
 void test_mem_errors(Env& env) {
   const int slices_log2 = 2;
   if (!bring_up(env, true, slices_log2)) return;
-  write_reg(env, reg::kIrqEnable, reg::kIrqErr, "IRQ_ENABLE.ERR");
+  must_write(env, reg::kIrqEnable, reg::kIrqErr, "IRQ_ENABLE.ERR");
 
   // Memory read error: SLVERR on every beat, logged with RRESP
   const int slice = static_cast<int>(env.seed % 4);
@@ -1451,9 +1304,9 @@ void test_mem_errors(Env& env) {
   env.drain();
   env.ddr.set_error(r, false, env.cycle);
   expect_log(env, "memory read error", 2, slice, 77, 0, r, kRespSlverr);
-  expect_counts(env, "memory read error", 0, 1);
+  expect_err_counts(env, "memory read error", 0, 1);
   expect_irq_err(env, true, "memory read error");
-  clear_errors(env);
+  clear_err_log(env);
 
   // Memory write error on a write-back: logged with BRESP, MAINT_DONE still raised
   const uint64_t w = line_in(slices_log2, slice, 88, 0x44);
@@ -1465,15 +1318,15 @@ void test_mem_errors(Env& env) {
   cmd.scope = kScopeRange;
   cmd.first = cmd.last = w * kLineBytes;
   uint64_t start = maint_start(env, cmd);
-  wait_maint_done(env, "clean with a failing write-back");
+  maint_wait(env, "clean with a failing write-back");
   env.model.unpin(start);
   env.drain();
   env.ddr.set_write_error(w, false);
   if (env.ddr.write_errors == 0) env.fault("no write-back reached the failing line");
   expect_log(env, "memory write error", 3, slice, 88, 0, w, kRespSlverr);
-  expect_counts(env, "memory write error", 0, 1);
+  expect_err_counts(env, "memory write error", 0, 1);
   expect_irq_err(env, true, "memory write error");
-  clear_errors(env);
+  clear_err_log(env);
   // Rewrite the line so the final flush puts it in DRAM
   env.write(2, w * kLineBytes, 3, 4, kBurstIncr);
   env.drain();
@@ -1485,16 +1338,16 @@ void test_mem_errors(Env& env) {
     env.ddr.poison_ok.insert(lines.back());
     inject(env, h, false, true, 3, 4, [&] { env.write(4, lines.back() * kLineBytes, 3, 4, kBurstIncr); });
   }
-  clear_errors(env);
+  clear_err_log(env);
   for (int h = 0; h < 4; h++) read_line_beats(env, h, lines[h], 0);
   env.drain();
-  const ErrLog log = read_log(env);
+  const ErrLog log = read_err_log(env);
   const int logged = static_cast<int>(log.loc & 3);
   env.note("four uncorrectable reads together: slice %d logged, ERR_STATUS %08x", logged, log.status);
   expect_log(env, "errors of four slices together", 0, logged, 99, 0, lines[logged], -1, true);
-  expect_counts(env, "errors of four slices together", 0, 4);
+  expect_err_counts(env, "errors of four slices together", 0, 4);
   expect_irq_err(env, true, "errors of four slices together");
-  clear_errors(env);
+  clear_err_log(env);
 
   // Repair the words so the final flush writes whole lines
   for (int h = 0; h < 4; h++) env.write(0, lines[h] * kLineBytes, 3, 4, kBurstIncr);
@@ -1505,7 +1358,7 @@ void test_mem_errors(Env& env) {
 // IRQ_STATUS bits stay set when other registers are written with the bit's value
 void test_irq_sticky(Env& env) {
   if (!bring_up(env, true, 2)) return;
-  write_reg(env, reg::kIrqEnable, reg::kIrqErr | reg::kIrqMaintDone, "IRQ_ENABLE");
+  must_write(env, reg::kIrqEnable, reg::kIrqErr | reg::kIrqMaintDone, "IRQ_ENABLE");
   const uint64_t line = 0x1234567;
   env.ddr.set_error(line, true, env.cycle);
   TxnPtr rd = env.read(0, line * kLineBytes, 3, 4, kBurstIncr);
@@ -1555,19 +1408,19 @@ void test_irq_sticky(Env& env) {
   }
 
   // Write one to clear, one bit at a time; IRQ_ENABLE masks the outputs only
-  write_reg(env, reg::kIrqEnable, reg::kIrqMaintDone, "IRQ_ENABLE");
+  must_write(env, reg::kIrqEnable, reg::kIrqMaintDone, "IRQ_ENABLE");
   env.run(2);
   if (env.pins.irq_err) env.fault("o_irq_err high with IRQ_ENABLE.ERR clear");
   expect_reg(env, reg::kIrqStatus, 3, 3, "IRQ_STATUS with ERR masked");
-  write_reg(env, reg::kIrqStatus, reg::kIrqErr, "IRQ_STATUS clear ERR");
+  must_write(env, reg::kIrqStatus, reg::kIrqErr, "IRQ_STATUS clear ERR");
   env.run(2);
   expect_reg(env, reg::kIrqStatus, 3, reg::kIrqMaintDone, "IRQ_STATUS after clearing ERR");
   if (!env.pins.irq_maint) env.fault("o_irq_maint fell when ERR was cleared");
-  write_reg(env, reg::kIrqStatus, reg::kIrqMaintDone, "IRQ_STATUS clear MAINT_DONE");
+  must_write(env, reg::kIrqStatus, reg::kIrqMaintDone, "IRQ_STATUS clear MAINT_DONE");
   env.run(2);
   expect_reg(env, reg::kIrqStatus, 3, 0, "IRQ_STATUS after clearing both");
   if (env.pins.irq_err || env.pins.irq_maint) env.fault("interrupt output high after clearing");
-  clear_errors(env);
+  clear_err_log(env);
   final_flush(env);
 }
 
@@ -1582,13 +1435,13 @@ void test_regs_commands(Env& env) {
   cmd.scope = kScopeSetWay;
   cmd.slice = slices;
   if (slices < 4) {
-    write_reg(env, reg::kMaintSel, static_cast<uint32_t>(slices) << 20, "MAINT_SEL");
-    refuse_reg(env, reg::kMaintCmd, 1u | (2u << 4) | reg::kMaintStart, "set/way on a slice not enabled");
+    must_write(env, reg::kMaintSel, static_cast<uint32_t>(slices) << 20, "MAINT_SEL");
+    must_refuse(env, reg::kMaintCmd, 1u | (2u << 4) | reg::kMaintStart, "set/way on a slice not enabled");
   }
   cmd.op = kOpClean;
   cmd.slice = slices - 1;
   const uint64_t first = maint_start(env, cmd);
-  if (!wait_maint_done(env, "set/way on the last slice")) return;
+  if (!maint_wait(env, "set/way on the last slice")) return;
   env.model.unpin(first);
 
   // A second START while a whole-cache command runs is refused
@@ -1607,33 +1460,33 @@ void test_regs_commands(Env& env) {
   if (env.apb_write(reg::kMaintCmd, 2u | (3u << 4) | reg::kMaintStart)) {
     env.fault("MAINT_CMD.START accepted while a command runs");
   }
-  wait_maint_done(env, "whole-cache clean");
+  maint_wait(env, "whole-cache clean");
   env.model.unpin(start);
   expect_reg(env, reg::kMaintCmd, reg::kMaintBusy, 0, "MAINT_CMD.BUSY after done");
   expect_reg(env, reg::kStatus, reg::kStatusMaintBusy, 0, "STATUS.MAINT_BUSY after done");
 
   // CAR: misaligned base, then the rules while busy and while live
   const CarWindow w = car_window(slices_log2, 2, 4, 0x8000000ULL);
-  write_reg(env, reg::kCarCtrl, 2u | (4u << 12), "CAR_CTRL");
+  must_write(env, reg::kCarCtrl, 2u | (4u << 12), "CAR_CTRL");
   write_addr(env, reg::kCarBaseLo, w.base + w.size / 2, "CAR_BASE misaligned");
-  refuse_reg(env, reg::kCarCmd, reg::kCarEnter, "CAR_CMD.ENTER with a misaligned base");
+  must_refuse(env, reg::kCarCmd, reg::kCarEnter, "CAR_CMD.ENTER with a misaligned base");
   write_addr(env, reg::kCarBaseLo, w.base, "CAR_BASE");
-  write_reg(env, reg::kCarCmd, reg::kCarEnter, "CAR_CMD.ENTER");
+  must_write(env, reg::kCarCmd, reg::kCarEnter, "CAR_CMD.ENTER");
   const uint32_t status = env.apb_read(reg::kStatus);
   if (status & reg::kStatusCarBusy) {
-    refuse_reg(env, reg::kCarCtrl, 1, "CAR_CTRL while CAR is busy");
-    refuse_reg(env, reg::kCarCmd, reg::kCarExit, "CAR_CMD.EXIT while CAR is busy");
-    refuse_reg(env, reg::kCarCmd, reg::kCarEnter, "CAR_CMD.ENTER while CAR is busy");
+    must_refuse(env, reg::kCarCtrl, 1, "CAR_CTRL while CAR is busy");
+    must_refuse(env, reg::kCarCmd, reg::kCarExit, "CAR_CMD.EXIT while CAR is busy");
+    must_refuse(env, reg::kCarCmd, reg::kCarEnter, "CAR_CMD.ENTER while CAR is busy");
   } else {
     env.fault("STATUS.CAR_BUSY not set right after CAR_CMD.ENTER");
   }
-  if (!wait_maint_done(env, "CAR entry")) return;
+  if (!maint_wait(env, "CAR entry")) return;
   env.model.car_live(w.base, w.size, env.cycle);
   const LineData zero{};
   for (uint64_t line : w.lines()) env.model.set_line(line, zero);
-  refuse_reg(env, reg::kCarCtrl, 1, "CAR_CTRL while CAR is live");
-  refuse_reg(env, reg::kCarCmd, reg::kCarEnter, "CAR_CMD.ENTER while CAR is live");
-  refuse_reg(env, reg::kCarCmd, reg::kCarEnter | reg::kCarExit, "CAR_CMD with both bits");
+  must_refuse(env, reg::kCarCtrl, 1, "CAR_CTRL while CAR is live");
+  must_refuse(env, reg::kCarCmd, reg::kCarEnter, "CAR_CMD.ENTER while CAR is live");
+  must_refuse(env, reg::kCarCmd, reg::kCarEnter | reg::kCarExit, "CAR_CMD with both bits");
   expect_reg(env, reg::kCarCmd, 0xFFFFFFFF, 0, "CAR_CMD reads zero");
 
   // Maintenance while CAR is live skips the locked ways
@@ -1643,7 +1496,7 @@ void test_regs_commands(Env& env) {
   cmd.op = kOpCleanInval;
   const uint64_t reads = env.ddr.reads;
   uint64_t s2 = maint_start(env, cmd);
-  wait_maint_done(env, "clean-and-invalidate with CAR live");
+  maint_wait(env, "clean-and-invalidate with CAR live");
   env.model.unpin(s2);
   for (uint64_t line : w.lines()) {
     if (env.rng() % 16 == 0) env.read(0, line * kLineBytes, 3, 4, kBurstIncr);
@@ -1652,10 +1505,10 @@ void test_regs_commands(Env& env) {
   if (env.ddr.reads != reads) env.fault("maintenance dropped a line of the live CAR window");
 
   // Keep exit; the registers are writable again
-  write_reg(env, reg::kCarCmd, reg::kCarExit, "CAR_CMD.EXIT");
+  must_write(env, reg::kCarCmd, reg::kCarExit, "CAR_CMD.EXIT");
   env.model.car_end(env.cycle);
-  refuse_reg(env, reg::kCarCmd, reg::kCarExit, "CAR_CMD.EXIT with no window live");
-  write_reg(env, reg::kCarCtrl, 1, "CAR_CTRL after exit");
+  must_refuse(env, reg::kCarCmd, reg::kCarExit, "CAR_CMD.EXIT with no window live");
+  must_write(env, reg::kCarCtrl, 1, "CAR_CTRL after exit");
   final_flush(env);
 }
 
@@ -1673,8 +1526,8 @@ void test_car_lost_line(Env& env) {
   const CarWindow w = car_window(slices_log2, 1, 2, 0x20000000ULL + (env.seed << 21));
 
   // Flip tag bit 0 of the first entry the entry walk writes in the slice
-  write_reg(env, reg::kErrInjBits, 21, "ERR_INJ_BITS");
-  write_reg(env, reg::kErrInj, 1u | 2u | (static_cast<uint32_t>(slice) << 2), "ERR_INJ");
+  must_write(env, reg::kErrInjBits, 21, "ERR_INJ_BITS");
+  must_write(env, reg::kErrInj, 1u | 2u | (static_cast<uint32_t>(slice) << 2), "ERR_INJ");
   if (!car_enter(env, w, kExitKeep)) return;
   if (env.apb_read(reg::kErrInj) & 1) {
     env.fault("ERR_INJ.ARM still set after the CAR preset");
