@@ -399,6 +399,62 @@ New tests
      - IRQ_STATUS bits kept when other registers are written with ones in those bits; the PSLVERR rules of the new commands.
      - Unit 10
 
+Second design review
+--------------------
+
+These tests drive the failing cases of the second design review and the outcomes that the interface specification now states once. They are listed in ``dv/tests/testlist_review``. Where a case needs a window of a few cycles, the test sweeps one delay over a range of cycles from reset each time (or on fresh sets), with the memory latency fixed, and reports how many steps hit the window; a sweep that never hits it fails as having lost its aim. The review tests use one slice and find retained copies and pointers through the backdoor, which reads the tag, state and SCT RAMs as stored and so can be read in any cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 48 22
+
+   * - Test
+     - Seeds
+     - What it checks
+     - Covers
+   * - ``wr1_walk_forward``
+     - 8
+     - A dirty line L of set 0 retained in set 16 (sets 1 to 15 raised to pressure 1 first), a range walk over sets 0 to 31 or a whole-cache walk, then a miss X of set 16 and a read of L 4 to 16 cycles after X's fill is due, so that X's select forwards L into the read's probing MSHR behind the walker. Seeds 1 to 3 clean, invalidate and clean-and-invalidate a range with serial probes, 4 to 6 the same with parallel probes, 7 and 8 clean-and-invalidate everything. At ``MAINT_DONE`` DRAM must hold L's data (clean), and no dirty copy of L may stay (invalidate).
+     - WR1, R2
+   * - ``wr2_walk_tag_error``
+     - 4
+     - A tag bit flipped on a dirty home line (so the stored tag names another line), or two meta bits flipped on a dirty retained line, met first by a clean of everything, a range clean-and-invalidate or a partition clean. The walk writes nothing to DRAM, one tag error is logged and counted at the entry, the entry is invalid, and a retained entry's pointer is freed.
+     - WR2, Errors
+   * - ``wr3_retq_victim_write``
+     - 2
+     - A partial write of line V, held in the way that a retention insert from set 5 selects, swept from 4 cycles before to 24 after the fill that starts the insert; V clean or dirty. The write must be kept: a read back, then DRAM after V is cleaned and invalidated.
+     - WR3
+   * - ``wr4_retained_tag_error``
+     - 8
+     - A retained line with one pointer of count 1 gets a tag parity or meta double error (the tag injection is swept until it lands on the retained entry), found by a probe of its own line or by a lookup of its set; dirty (seeds 1 to 4) or clean. The pointer must be freed, the error logged once, and later misses of the home set, including the line whose tag the flip produced, must read memory without a retained hit.
+     - WR4, DR8
+   * - ``wr5_poison_probe_write``
+     - 2
+     - A clean retained line with an uncorrectable word (the data injection is swept until it lands on the retained copy); a read finds it, and a partial write of the other half is swept 0 to 24 cycles after the read. When the write reached the copy through its probe, the line must stay cached, dirty and poisoned with the written bytes, and must not be written back; otherwise the write fetches the line from DRAM.
+     - WR5, Errors
+   * - ``car_retained_copy``
+     - 3
+     - A window line retained in set 1 from set 0 (dirty or clean, in way 8 or in a way that CAR locks) when CAR is entered with four ways. The copies of the line are counted through the backdoor in every cycle of the entry and may never exceed one; the window then reads as zeros with no memory traffic, and a flush exit leaves zeros in DRAM.
+     - Invariant 1, R3
+   * - ``bypass_victim_write``
+     - 2
+     - A partial write hit of line A swept around the select pass of a miss in A's set that picks A as victim, A clean or dirty: the write must be kept. This is the counterexample of the pipeline model with the hit bypass extended to victims.
+     - Model check ``bypass_victim``, DR1
+   * - ``err_rows``
+     - 3
+     - An injection armed before a partial write hit of the high half lands in the low row; a partial write hit counts a corrected word of the other row and rewrites it corrected; a write of a whole poisoned word is counted, logged and clears the poison; a whole-line write over a poisoned line counts nothing; an arming with no row written stays set until it is written to zero.
+     - Errors, Registers
+   * - ``cnt_no_allocate``
+     - 1
+     - Eight misses of one set through a one-way mask each count once though most end on the no-allocate path; with CAR live, misses of a partition whose mask holds only locked ways count nothing; misses whose mask loses its unlocked way before install count once and allocate nothing.
+     - Counters
+   * - ``maint_setway_displace``
+     - 1
+     - A set/way clean of a way whose dirty line an install displaces, swept from 0 to 32 cycles after the start: when the walker finds the line it is clean and in DRAM at ``MAINT_DONE``; in every case it is written back exactly once.
+     - Maintenance
+
+The error tests that once accepted either of two readings now check the stated one: ``ecc_data`` counts the corrected word of a partial write hit exactly once, ``err_dirty_keep`` counts the poisoned word for a write into the other half, ``err_burst_counts`` counts every error word of a line for each partial-write hit, ``err_race`` counts the poisoned word exactly when the write hit the cached line, ``err_retained`` expects a retained copy's data error at its destination set and way, and the injection helper of ``ecc_data`` and ``ecc_tag`` allows ``ERR_INJ.ARM`` 16 cycles after ``STATUS.IDLE``.
+
 Slice stress tests
 ------------------
 

@@ -5,6 +5,7 @@ RUMUR ?= rumur
 CC ?= gcc
 CFLAGS ?= -O2 -mcx16
 TIMEOUT ?= 300
+THREADS ?= 3
 
 # Checks that must pass: model and constant overrides
 PASS := line_serial line_parallel line_three pipe_serial pipe_parallel pipe_replay1
@@ -26,7 +27,7 @@ pipe_replay1_SET := REPLAY_DEPTH=1 MASK_WRITES=0
 
 # Counterexamples: one rule switched off, and the failures that may show it
 CEX := dr1_line dr1_victim reject_invalid replay_credit dr2 dr3 dr5 dr11 \
-       line_reject_invalid fill_wait na_probe probe_held
+       line_reject_invalid fill_wait na_probe probe_held bypass_victim
 
 DATA_LOST := read returned data older|memory holds the latest data|cached copy holds the latest data
 COPIES := one live MSHR per line|one valid copy per slice
@@ -43,6 +44,9 @@ reject_invalid_EXPECT := $(COPIES)|$(DATA_LOST)
 replay_credit_MODEL := pt_pipe
 replay_credit_SET := FIX_REPLAY_CREDIT=false REPLAY_DEPTH=1 MASK_WRITES=0
 replay_credit_EXPECT := replay queue overflow
+bypass_victim_MODEL := pt_pipe
+bypass_victim_SET := BYPASS_VICTIM=true MASK_WRITES=0
+bypass_victim_EXPECT := $(COPIES)|$(DATA_LOST)
 dr2_MODEL := pt_line
 dr2_SET := FIX_DR2=false MASK_WRITES=0
 dr2_EXPECT := $(COPIES)|$(DATA_LOST)
@@ -80,7 +84,7 @@ $(BUILD)/%.m: $$($$*_MODEL).m Makefile
 	sed -e 's/[[:space:]]*$$//' $(foreach s,$($*_SET),-e 's/^\(  $(word 1,$(subst =, ,$(s)))\) : [a-z0-9]*;/\1 : $(word 2,$(subst =, ,$(s)));/') $< > $@
 
 $(BUILD)/%.bin: $(BUILD)/%.m
-	$(RUMUR) --deadlock-detection stuttering --output $(BUILD)/$*.c $<
+	$(RUMUR) --deadlock-detection stuttering --threads $(THREADS) --output $(BUILD)/$*.c $<
 	$(CC) $(CFLAGS) -o $@ $(BUILD)/$*.c -lpthread
 
 $(BUILD)/%.pass: $(BUILD)/%.bin

@@ -18,6 +18,11 @@ const
   FIX_PROBE_HELD : true;
   FIX_REPLAY_CREDIT : true;
 
+  -- A request that hits goes ahead of an older pass to its line, unless that pass replayed
+  HIT_BYPASS : true;
+  -- The bypass also taken past an older pass whose victim is the line (must fail)
+  BYPASS_VICTIM : false;
+
 type
   line_t : 0..1;
   ver_t : 0..MAX_VER;
@@ -72,6 +77,8 @@ type
     cam_mshr : mshr_opt_t;
     cam_other : boolean;
     conflict : boolean;
+    line_dep : boolean;
+    older_replayed : boolean;
     old_valid : boolean;
     old_line : line_t;
     rejected : boolean;
@@ -230,25 +237,42 @@ begin
   return false;
 end;
 
--- Lines a pass in flight touches, for the comparison with younger passes
+-- Lines a pass in flight works on, for the comparison with younger passes
+function pass_line(p : pass_rec; l : line_t) : boolean;
+begin
+  return FIX_DR1_LINE & p.valid & p.kind != P_DEV & p.line = l;
+end;
+
+-- Victims a pass in flight has chosen or displaces
+function pass_victim(p : pass_rec; l : line_t) : boolean;
+begin
+  if !p.valid | !FIX_DR1_VICTIM then return false; endif;
+  switch p.kind
+  case P_SEL, P_RSEL:
+    return p.victim_valid & p.victim = l;
+  case P_INS, P_RINS, P_DEV:
+    return p.old_valid & p.old_line = l;
+  else
+    return false;
+  endswitch;
+end;
+
 function pass_touches(p : pass_rec; l : line_t) : boolean;
 begin
-  if !p.valid then return false; endif;
-  switch p.kind
-  case P_REQ, P_PRB:
-    return FIX_DR1_LINE & p.line = l;
-  case P_SEL:
-    return (FIX_DR1_LINE & p.line = l) | (FIX_DR1_VICTIM & p.victim_valid & p.victim = l);
-  case P_INS:
-    return (FIX_DR1_LINE & p.line = l) | (FIX_DR1_VICTIM & p.old_valid & p.old_line = l);
-  case P_RSEL:
-    return (FIX_DR1_LINE & p.line = l) | (FIX_DR1_VICTIM & p.victim_valid & p.victim = l);
-  case P_RINS:
-    return (FIX_DR1_LINE & p.line = l) | (FIX_DR1_VICTIM & p.old_valid & p.old_line = l);
-  case P_DEV:
-    return FIX_DR1_VICTIM & p.old_valid & p.old_line = l;
-  endswitch;
-  return false;
+  return pass_line(p, l) | pass_victim(p, l);
+end;
+
+-- Compares a pass with an older one; a request may go ahead of the older pass if it hits
+procedure compare_older(var young : pass_rec; old : pass_rec);
+var l : line_t;
+begin
+  l := young.line;
+  if young.kind = P_REQ & HIT_BYPASS then
+    if pass_line(old, l) | (BYPASS_VICTIM & pass_victim(old, l)) then young.line_dep := true; endif;
+    if !BYPASS_VICTIM & pass_victim(old, l) then young.conflict := true; endif;
+  elsif pass_touches(old, l) then
+    young.conflict := true;
+  endif;
 end;
 
 -- Requests that may still need a replay-queue entry
@@ -271,7 +295,8 @@ var l : line_t; w : way_t;
 begin
   if !pipe[1].valid then return; endif;
   l := pipe[1].line;
-  pipe[1].conflict := pass_touches(pipe[2], l) | pass_touches(pipe[3], l);
+  compare_older(pipe[1], pipe[2]);
+  compare_older(pipe[1], pipe[3]);
   switch pipe[1].kind
   case P_REQ:
     pipe[1].hit := false;
@@ -326,7 +351,7 @@ var l : line_t; found : boolean; m : mshr_t;
 begin
   if !pipe[2].valid then return; endif;
   l := pipe[2].line;
-  if pass_touches(pipe[3], l) then pipe[2].conflict := true; endif;
+  compare_older(pipe[2], pipe[3]);
   switch pipe[2].kind
   case P_SEL:
     m := pipe[2].m;
@@ -437,9 +462,11 @@ begin
   l := pipe[3].line;
   k := slot[s].kind;
   if pipe[3].conflict | pipe[3].cam_other then return true; endif;
+  if pipe[3].line_dep & (!pipe[3].hit | pipe[3].older_replayed) then return true; endif;
   m := pipe[3].cam_mshr;
   if m != NUM_MSHR then
-    assert mshr[m].st = M_FREE | mshr[m].line = l "merge into an MSHR that changed lines";
+    -- A matched MSHR that was freed since P1 sends the request back to replay
+    if !(mshr_in_cam(m) & mshr[m].line = l) then return true; endif;
     if mshr[m].st != M_WAIT_FILL then return true; endif;
     if k = K_READ then
       if target_count(m) >= TARGETS then return true; endif;
@@ -499,6 +526,16 @@ begin
   return false;
 end;
 
+-- A request that replays holds back the younger requests of its line
+procedure mark_replayed(l : line_t);
+begin
+  for st : 1..2 do
+    if pipe[st].valid & pipe[st].kind = P_REQ & pipe[st].line = l then
+      pipe[st].older_replayed := true;
+    endif;
+  end;
+end;
+
 -- P3: decision, state, data and SCT writes, MSHR commands
 
 procedure stage3();
@@ -511,6 +548,7 @@ begin
     s := pipe[3].slot;
     if slot[s].st = S_REPLAY then
       if decide_request(s) then
+        mark_replayed(l);
         slot[s].st := S_REPLAY;
         for i : 0..REPLAY_DEPTH-1 do
           if i < replay_count then
@@ -521,7 +559,10 @@ begin
         dequeue_replay(s);
       endif;
     else
-      if decide_request(s) then enqueue_replay(s); endif;
+      if decide_request(s) then
+        mark_replayed(l);
+        enqueue_replay(s);
+      endif;
     endif;
 
   case P_SEL:
@@ -659,6 +700,8 @@ begin
   p.cam_mshr := NUM_MSHR;
   p.cam_other := false;
   p.conflict := false;
+  p.line_dep := false;
+  p.older_replayed := false;
   p.old_valid := false;
   p.rejected := false;
   p.noway := false;

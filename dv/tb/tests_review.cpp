@@ -88,19 +88,19 @@ const char* op_name(int op) {
 // WR1: a dirty retained line L in set d of home s < d, while a walk has passed s. A read of L
 // allocates a probing MSHR, and the select of line X in d picks L as victim and forwards it
 // into that MSHR, which installs L in s behind the walker. The test sweeps the read of L from
-// 6 cycles before to 10 cycles after X's fill is due, at two distances of X from the start.
+// 4 to 16 cycles after X's fill is due, at two distances of X from the start.
 void test_wr1_walk_forward(Env& env) {
   const int variant = static_cast<int>((env.seed - 1) % 8);
   const bool parallel = (variant >= 3 && variant < 6) || variant == 7;
   const int op = variant < 6 ? 1 + variant % 3 : kOpCleanInval;
   const int scope = variant < 6 ? kScopeRange : kScopeAll;
-  const int step = scope == kScopeAll ? 4 : 1;
+  const int step = scope == kScopeAll ? 3 : 1;
   env.note("%s of %s, %s probes", op_name(op), scope == kScopeAll ? "the whole cache" : "a range",
            parallel ? "parallel" : "serial");
   int cases = 0;
   int aimed = 0;
   for (int delay : {24, 56}) {
-    for (int offset = -6; offset <= 10 && !env.hung; offset += step) {
+    for (int offset = 4; offset <= 16 && !env.hung; offset += step) {
       if (!review_bring_up(env, parallel, 0x0001)) return;
       raise_sets(env, 1, 15);
       Retained r;
@@ -111,6 +111,10 @@ void test_wr1_walk_forward(Env& env) {
       }
       const uint64_t x = line_in(0, 0, r.dest, 0x2000 + static_cast<uint64_t>(cases));
       const LineData old = env.ddr.read_line(r.line);
+      LineData written{};
+      for (int i = 0; i < kLineBytes; i++) {
+        written[i] = *env.model.legal_now(r.line * kLineBytes + i, env.cycle).begin();
+      }
       if (op == kOpInval) env.model.allow_alternative(r.line, env.cycle, kLater, old);
 
       // Start the walk over sets 0 to 31 of L's tag, or the whole cache
@@ -159,8 +163,10 @@ void test_wr1_walk_forward(Env& env) {
       if (!env.drain()) return;
       audit_invariants(env, "after the walk");
       if (op == kOpInval) {
-        // The invalidate dropped L's written data
-        env.model.set_line(r.line, old);
+        // An eviction before the walk may have written L back; the invalidate drops it otherwise
+        const LineData now = env.ddr.read_line(r.line);
+        if (now != old && now != written) env.fault(std::string(what) + ": DRAM holds neither L's old nor its written data");
+        env.model.set_line(r.line, now);
         flush_lines(env, {r.line}, "L after the invalidate");
       } else {
         env.readback();
@@ -863,6 +869,44 @@ void test_maint_setway_displace(Env& env) {
   env.readback();
 }
 
+
+// A partial write hit of line A while the select pass of miss B in A's set picks A as victim.
+// The write is swept from 4 cycles before to 24 cycles after B's fill is due, so that it
+// reaches P1 while the select is in P2 or P3.
+void test_bypass_victim_write(Env& env) {
+  const bool dirty = env.seed % 2 == 1;
+  if (!bring_up(env, true, 0)) return;
+  env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = kLatency;
+  set_mask(env, kPart, 1u << 2);
+  env.note("%s line A, the write sweeps B's select", dirty ? "dirty" : "clean");
+  int cases = 0;
+  int hits = 0;
+  for (int offset = -4; offset <= 24 && !env.hung; offset++) {
+    const int set = 100 + cases;
+    const uint64_t a = line_in(0, 0, set, 0x800 + static_cast<uint64_t>(cases));
+    const uint64_t b = line_in(0, 0, set, 0x880 + static_cast<uint64_t>(cases));
+    if (dirty) {
+      env.write(0, a * kLineBytes, 3, 4, kBurstIncr, -1, kPart);
+    } else {
+      env.read(0, a * kLineBytes, 3, 4, kBurstIncr, -1, kPart);
+    }
+    if (!env.drain()) return;
+    const uint64_t reads = reads_of(env, a);
+    env.read(2, b * kLineBytes, 3, 4, kBurstIncr, -1, kPart);
+    env.run(static_cast<uint64_t>(kLatency + offset));
+    env.write(1, a * kLineBytes + 8 + env.rng() % 24, 0, 2, kBurstIncr, -1, 2);
+    if (!env.drain()) return;
+    const bool hit = reads_of(env, a) == reads;
+    hits += hit;
+    env.note("offset %d: the write %s A", offset, hit ? "hit" : "missed");
+    env.read(3, a * kLineBytes, 3, 4, kBurstIncr, -1, kPart);
+    flush_lines(env, {a, b}, "after the write to A");
+    cases++;
+  }
+  env.note("%d of %d writes hit A", hits, cases);
+  if (hits == 0 && !env.hung) env.fault("no write hit A: the test lost its aim");
+}
+
 TestRegistrar reg_wr1("wr1_walk_forward", test_wr1_walk_forward);
 TestRegistrar reg_wr2("wr2_walk_tag_error", test_wr2_walk_tag_error);
 TestRegistrar reg_wr3("wr3_retq_victim_write", test_wr3_retq_victim_write);
@@ -872,5 +916,6 @@ TestRegistrar reg_car_retained("car_retained_copy", test_car_retained_copy);
 TestRegistrar reg_err_rows("err_rows", test_err_rows);
 TestRegistrar reg_cnt_no_allocate("cnt_no_allocate", test_cnt_no_allocate);
 TestRegistrar reg_maint_setway_displace("maint_setway_displace", test_maint_setway_displace);
+TestRegistrar reg_bypass_victim_write("bypass_victim_write", test_bypass_victim_write);
 
 }  // namespace
