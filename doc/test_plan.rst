@@ -440,6 +440,10 @@ These tests drive the failing cases of the second design review and the outcomes
      - 2
      - A partial write hit of line A swept around the select pass of a miss in A's set that picks A as victim, A clean or dirty: the write must be kept. This is the counterexample of the pipeline model with the hit bypass extended to victims.
      - Model check ``bypass_victim``, DR1
+   * - ``bypass_install_hit``
+     - 3
+     - A read or partial write of line A swept from 4 cycles before to 24 after the fill of A's own miss, so that it hits the installed tag while its compare matched A's MSHR; one memory read of A and the data of every access. One, two or four slices by seed.
+     - Model detail: freed MSHR match
    * - ``err_rows``
      - 3
      - An injection armed before a partial write hit of the high half lands in the low row; a partial write hit counts a corrected word of the other row and rewrites it corrected; a write of a whole poisoned word is counted, logged and clears the poison; a whole-line write over a poisoned line counts nothing; an arming with no row written stays set until it is written to zero.

@@ -907,6 +907,37 @@ void test_bypass_victim_write(Env& env) {
   if (hits == 0 && !env.hung) env.fault("no write hit A: the test lost its aim");
 }
 
+
+// A request to line A swept around the install of A's own miss, so that it hits the installed
+// tag while its hazard compare still matched A's MSHR, which the install frees. Reads and
+// partial writes alternate; one memory read of A, and the data of every access, are checked.
+void test_bypass_install_hit(Env& env) {
+  if (!bring_up(env, true, static_cast<int>(env.seed % 3))) return;
+  env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = kLatency;
+  int cases = 0;
+  for (int offset = -4; offset <= 24 && !env.hung; offset++) {
+    const uint64_t a = 0x90000 + static_cast<uint64_t>(cases) * 7;
+    const uint64_t reads = reads_of(env, a);
+    env.read(0, a * kLineBytes, 3, 4, kBurstIncr, 1, 0);
+    env.run(static_cast<uint64_t>(kLatency + offset));
+    if (cases % 2) {
+      env.write(1, a * kLineBytes + 4 * (env.rng() % 16), 0, 2, kBurstIncr, 2, 0);
+    } else {
+      env.read(1, a * kLineBytes, 3, 4, kBurstIncr, 2, 0);
+    }
+    env.read(2, a * kLineBytes, 3, 4, kBurstIncr, 3, 0);
+    if (!env.drain()) return;
+    if (reads_of(env, a) != reads + 1) {
+      env.fault("offset " + std::to_string(offset) + ": " + std::to_string(reads_of(env, a) - reads) +
+                " memory reads of A, expected 1");
+    }
+    cases++;
+  }
+  env.note("%d offsets around the install", cases);
+  env.readback();
+  clean_invalidate_all(env);
+}
+
 TestRegistrar reg_wr1("wr1_walk_forward", test_wr1_walk_forward);
 TestRegistrar reg_wr2("wr2_walk_tag_error", test_wr2_walk_tag_error);
 TestRegistrar reg_wr3("wr3_retq_victim_write", test_wr3_retq_victim_write);
@@ -917,5 +948,6 @@ TestRegistrar reg_err_rows("err_rows", test_err_rows);
 TestRegistrar reg_cnt_no_allocate("cnt_no_allocate", test_cnt_no_allocate);
 TestRegistrar reg_maint_setway_displace("maint_setway_displace", test_maint_setway_displace);
 TestRegistrar reg_bypass_victim_write("bypass_victim_write", test_bypass_victim_write);
+TestRegistrar reg_bypass_install_hit("bypass_install_hit", test_bypass_install_hit);
 
 }  // namespace
