@@ -770,16 +770,12 @@ void test_err_dirty_keep(Env& env) {
   want_counts(env, "a write into the other half and a read", 0, ue);
   if (reads_of(env, d.line) != fetched) env.fault("the poisoned dirty line was dropped by a partial write");
 
-  // A write of the whole word clears the poison
+  // A write of the whole word clears the poison, and its merge still counts the word
   env.write(1, word_addr, 0, 3, kBurstIncr);
   env.drain();
+  ue++;
+  want_counts(env, "whole-word write", 0, ue);
   const uint32_t after_repair = env.apb_read(reg::kErrCount) >> 16;
-  if (after_repair != ue && after_repair != ue + 1) {
-    char buf[120];
-    snprintf(buf, sizeof(buf), "whole-word write: ERR_COUNT.UNCORRECTABLE %u, expected %u or %u", after_repair, ue,
-             ue + 1);
-    env.fault(buf);
-  }
   ErrLine repaired = d;
   repaired.ue = -1;
   read_covering(env, 2, repaired)->expect_resp = kRespOkay;

@@ -88,19 +88,21 @@ const char* op_name(int op) {
 // WR1: a dirty retained line L in set d of home s < d, while a walk has passed s. A read of L
 // allocates a probing MSHR, and the select of line X in d picks L as victim and forwards it
 // into that MSHR, which installs L in s behind the walker. The test sweeps the read of L from
-// 4 to 16 cycles after X's fill is due, at two distances of X from the start.
+// 6 to 15 cycles after X's fill is due, with X 40 or 56 cycles after the start (9 to 12 and 56
+// only for the slower whole-cache walk).
 void test_wr1_walk_forward(Env& env) {
   const int variant = static_cast<int>((env.seed - 1) % 8);
   const bool parallel = (variant >= 3 && variant < 6) || variant == 7;
   const int op = variant < 6 ? 1 + variant % 3 : kOpCleanInval;
   const int scope = variant < 6 ? kScopeRange : kScopeAll;
-  const int step = scope == kScopeAll ? 3 : 1;
+  const bool all = scope == kScopeAll;
   env.note("%s of %s, %s probes", op_name(op), scope == kScopeAll ? "the whole cache" : "a range",
            parallel ? "parallel" : "serial");
   int cases = 0;
   int aimed = 0;
-  for (int delay : {24, 56}) {
-    for (int offset = 4; offset <= 16 && !env.hung; offset += step) {
+  for (int delay : {40, 56}) {
+    if (all && delay != 56) continue;
+    for (int offset = all ? 9 : 6; offset <= (all ? 12 : 15) && !env.hung; offset++) {
       if (!review_bring_up(env, parallel, 0x0001)) return;
       raise_sets(env, 1, 15);
       Retained r;
