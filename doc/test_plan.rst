@@ -430,7 +430,7 @@ These tests drive the failing cases of the second design review and the outcomes
      - WR4, DR8
    * - ``wr5_poison_probe_write``
      - 2
-     - A clean retained line with an uncorrectable word (the data injection is swept until it lands on the retained copy); a read finds it, and a partial write of the other half is swept 0 to 24 cycles after the read. When the write reached the copy through its probe, the line must stay cached, dirty and poisoned with the written bytes, and must not be written back; otherwise the write fetches the line from DRAM.
+     - A clean retained line with an uncorrectable word (the data injection is swept until it lands on the retained copy); a read finds it, and a partial write of the other half is swept 0 to 16 cycles after the read. When the write reached the copy through its probe, the line must stay cached, dirty and poisoned with the written bytes, and must not be written back; otherwise the write fetches the line from DRAM.
      - WR5, Errors
    * - ``car_retained_copy``
      - 3

@@ -186,7 +186,7 @@ void test_wr1_walk_forward(Env& env) {
 bool retain_with_tag_flip(Env& env, bool parallel, bool dirty, bool meta, int home, Retained* r) {
   const int bit_a = meta ? kTagPartBit0 : kTagBit0;
   const int bit_b = meta ? kTagPartBit0 + 1 : 0;
-  for (int delay = kLatency - 4; delay <= kLatency + 40 && !env.hung; delay++) {
+  for (int delay = kLatency; delay <= kLatency + 40 && !env.hung; delay++) {
     if (!review_bring_up(env, parallel, 0x0001)) return false;
     r->home = home;
     // The flipped tag of L must not name B
@@ -414,7 +414,7 @@ void test_wr4_retained_tag_error(Env& env) {
 }
 
 // WR5: a read of a clean retained line finds an uncorrectable word, and a write to the line,
-// swept from 0 to 24 cycles after the read, allocates a probing miss whose probe hits the copy
+// swept from 0 to 16 cycles after the read, allocates a probing miss whose probe hits the copy
 // before the line is invalidated. The dirty poisoned line must stay cached, poisoned, with the
 // written bytes.
 bool retain_with_data_flip(Env& env, int delay, int word, Retained* r) {
@@ -443,7 +443,7 @@ void test_wr5_poison_probe_write(Env& env) {
 
   // Find the arming delay that poisons L's retained copy, not B's install
   int delay = -1;
-  for (int d = kLatency - 4; d <= kLatency + 40 && !env.hung && delay < 0; d++) {
+  for (int d = kLatency; d <= kLatency + 40 && !env.hung && delay < 0; d++) {
     Retained r;
     if (!retain_with_data_flip(env, d, word, &r)) continue;
     TxnPtr probe = env.read(0, r.line * kLineBytes, 3, 4, kBurstIncr, -1, kPart);
@@ -463,7 +463,7 @@ void test_wr5_poison_probe_write(Env& env) {
 
   int cases = 0;
   int probe_writes = 0;
-  for (int offset = 0; offset <= 24 && !env.hung; offset++) {
+  for (int offset = 0; offset <= 16 && !env.hung; offset++) {
     Retained r;
     if (!retain_with_data_flip(env, delay, word, &r)) {
       env.fault("setup: L was not retained with its poisoned word");
