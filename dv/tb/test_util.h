@@ -136,13 +136,12 @@ constexpr uint32_t kInjDouble = 1u << 4;
 
 // Tag entry bits: tag 45:21, parity 20, valid 19, retained 18, source 17:9, partition 8:6
 constexpr int kTagBit0 = 21;
-constexpr int kTagParityBit = 20;
 constexpr int kTagPartBit0 = 6;
 
 // Reads far in the future, for an alternative that stays legal
 constexpr uint64_t kLater = ~0ULL >> 1;
 
-// Register write that must be accepted; the part number of PART_MASKn is `part`
+// Writes PART_MASKn of partition `part`; a refusal is a fault
 void set_mask(Env& env, int part, uint32_t mask);
 // Register write that must be refused with PSLVERR and leave the register as it was
 void must_refuse(Env& env, uint16_t addr, uint32_t value, const char* what);
