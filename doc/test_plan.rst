@@ -424,9 +424,9 @@ These tests drive the failing cases of the second design review and the outcomes
      - 2
      - A partial write of line V, held in the way that a retention insert from set 5 selects, swept from 4 cycles before to 24 after the fill that starts the insert; V clean or dirty. The write must be kept: a read back, then DRAM after V is cleaned and invalidated.
      - WR3
-   * - ``wr4_retained_tag_error``
-     - 8
-     - A retained line with one pointer of count 1 gets a tag parity or meta double error (the tag injection is swept until it lands on the retained entry), found by a probe of its own line or by a lookup of its set; dirty (seeds 1 to 4) or clean. The pointer must be freed, the error logged once, and later misses of the home set, including the line whose tag the flip produced, must read memory without a retained hit.
+   * - ``wr4_retained_tag_error``, ``wr4_retained_meta_error``
+     - 4, 4
+     - A retained line with one pointer of count 1 gets a tag parity error or a meta double error (the tag injection is swept until it lands on the retained entry), found by a probe of its own line (seeds 1 and 2) or by a lookup of its set, dirty (odd seeds) or clean. The pointer must be freed, the error logged once, and later misses of the home set, including the line whose tag the flip produced, must read memory without a retained hit.
      - WR4, DR8
    * - ``wr5_poison_probe_write``
      - 2

@@ -354,11 +354,10 @@ void test_wr3_retq_victim_write(Env& env) {
 }
 
 // WR4: a retained line with a tag error found by a lookup; its pointer is counted down
-void test_wr4_retained_tag_error(Env& env) {
+void retained_tag_error(Env& env, bool meta) {
   const int variant = static_cast<int>((env.seed - 1) % 4);
-  const bool meta = variant & 1;
   const bool by_probe = variant < 2;
-  const bool dirty = env.seed <= 4;
+  const bool dirty = variant % 2 == 0;
   env.note("%s on a %s retained line, found by %s", meta ? "meta double error" : "tag parity error",
            dirty ? "dirty" : "clean", by_probe ? "a probe of its own line" : "a lookup in its set");
   Retained r;
@@ -943,7 +942,8 @@ void test_bypass_install_hit(Env& env) {
 TestRegistrar reg_wr1("wr1_walk_forward", test_wr1_walk_forward);
 TestRegistrar reg_wr2("wr2_walk_tag_error", test_wr2_walk_tag_error);
 TestRegistrar reg_wr3("wr3_retq_victim_write", test_wr3_retq_victim_write);
-TestRegistrar reg_wr4("wr4_retained_tag_error", test_wr4_retained_tag_error);
+TestRegistrar reg_wr4("wr4_retained_tag_error", [](Env& env) { retained_tag_error(env, false); });
+TestRegistrar reg_wr4_meta("wr4_retained_meta_error", [](Env& env) { retained_tag_error(env, true); });
 TestRegistrar reg_wr5("wr5_poison_probe_write", test_wr5_poison_probe_write);
 TestRegistrar reg_car_retained("car_retained_copy", test_car_retained_copy);
 TestRegistrar reg_err_rows("err_rows", test_err_rows);
