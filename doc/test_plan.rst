@@ -402,7 +402,7 @@ New tests
 Second design review
 --------------------
 
-These tests drive the failing cases of the second design review and the outcomes that the interface specification now states once. They are listed in ``dv/tests/testlist_review``. Where a case needs a window of a few cycles, the test sweeps one delay over a range of cycles from reset each time (or on fresh sets), with the memory latency fixed, and reports how many steps hit the window; a sweep that never hits it fails as having lost its aim. The review tests use one slice and find retained copies and pointers through the backdoor, which reads the tag, state and SCT RAMs as stored and so can be read in any cycle.
+These tests drive the failing cases of the second design review and the outcomes that the interface specification now states once. They are listed in ``dv/tests/testlist_review``. Where a case needs a window of a few cycles, the test sweeps one delay over a range of cycles from reset each time (or on fresh sets), with the memory latency fixed, and reports how many steps hit the window; a sweep that never hits it fails as having lost its aim. The tests with retained lines use one slice and find retained copies and pointers through the backdoor, which reads the tag, state and SCT RAMs as stored and so can be read in any cycle.
 
 .. list-table::
    :header-rows: 1
