@@ -437,8 +437,8 @@ These tests drive the failing cases of the second design review and the outcomes
      - A window line retained in set 1 from set 0 (dirty or clean, in way 8 or in a way that CAR locks) when CAR is entered with four ways. The copies of the line are counted through the backdoor in every cycle of the entry and may never exceed one; the window then reads as zeros with no memory traffic, and a flush exit leaves zeros in DRAM.
      - Invariant 1, R3
    * - ``bypass_victim_write``
-     - 2
-     - A partial write hit of line A swept around the select pass of a miss in A's set that picks A as victim, A clean or dirty: the write must be kept. This is the counterexample of the pipeline model with the hit bypass extended to victims.
+     - 4
+     - A partial write hit of line A swept around the select pass of a miss in A's set that picks A as victim, A clean or dirty: the write must be kept. Seeds 3 and 4 send two writes of the same bytes with one ID, and the second must land last. This is the counterexample of the pipeline model with the hit bypass extended to victims.
      - Model check ``bypass_victim``, DR1
    * - ``bypass_install_hit``
      - 3

@@ -873,7 +873,8 @@ void test_maint_setway_displace(Env& env) {
 
 // A partial write hit of line A while the select pass of miss B in A's set picks A as victim.
 // The write is swept from 4 cycles before to 24 cycles after B's fill is due, so that it
-// reaches P1 while the select is in P2 or P3.
+// reaches P1 while the select is in P2 or P3. With two writes of one ID, the younger must not
+// go ahead of the older when that one replays.
 void test_bypass_victim_write(Env& env) {
   const bool dirty = env.seed % 2 == 1;
   if (!bring_up(env, true, 0)) return;
@@ -895,7 +896,10 @@ void test_bypass_victim_write(Env& env) {
     const uint64_t reads = reads_of(env, a);
     env.read(2, b * kLineBytes, 3, 4, kBurstIncr, -1, kPart);
     env.run(static_cast<uint64_t>(kLatency + offset));
-    env.write(1, a * kLineBytes + 8 + env.rng() % 24, 0, 2, kBurstIncr, -1, 2);
+    const uint64_t addr = a * kLineBytes + 8 + env.rng() % 24;
+    env.write(1, addr, 0, 2, kBurstIncr, 5, 2);
+    // Seeds 3 and 4: a second write of the same bytes and ID, which must land last
+    if (env.seed > 2) env.write(1, addr, 0, 2, kBurstIncr, 5, 2);
     if (!env.drain()) return;
     const bool hit = reads_of(env, a) == reads;
     hits += hit;
