@@ -19,41 +19,6 @@ proc track_distance {x origin step} {
   return [expr {min($offset, $step - $offset)}]
 }
 
-# Find the side of a macro that holds its signal pins
-proc pin_side {inst} {
-  set box [$inst getBBox]
-  set middle [expr {([$box xMin] + [$box xMax]) / 2}]
-  foreach iterm [$inst getITerms] {
-    if {[[$iterm getMTerm] getSigType] ni {POWER GROUND}} {
-      set pin [$iterm getBBox]
-      return [expr {[$pin xMin] < $middle ? "left" : "right"}]
-    }
-  }
-  return none
-}
-
-# Mirror a macro whose pins face a near core edge, so that they face the core
-# and its nets reach them without crowding into the channel at the edge
-set mirror {R0 MY MY R0 MX R180 R180 MX}
-foreach inst [$block getInsts] {
-  if {![[$inst getMaster] isBlock]} {
-    continue
-  }
-  set box [$inst getBBox]
-  set left [expr {[$box xMin] - [$core xMin]}]
-  set right [expr {[$core xMax] - [$box xMax]}]
-  set side [pin_side $inst]
-  if {($side eq "left" && $left < $right) || ($side eq "right" && $right < $left)} {
-    set status [$inst getPlacementStatus]
-    lassign [list [$box xMin] [$box yMin]] x y
-    $inst setPlacementStatus PLACED
-    $inst setOrient [dict get $mirror [$inst getOrient]]
-    $inst setLocation $x $y
-    $inst setPlacementStatus $status
-    puts "macro_pins: [$inst getName] mirrored to [$inst getOrient], pins face the core"
-  }
-}
-
 foreach inst [$block getInsts] {
   if {![[$inst getMaster] isBlock]} {
     continue
