@@ -1,6 +1,6 @@
 # Macro pins clear of the vertical tracks
 
-# Shift each macro right so that its edge pins lie midway between two M5
+# Shift each macro sideways so that its edge pins lie midway between two M5
 # tracks. A track through or beside a pin makes the router drop a via onto it
 # next to the macro's own M4 supply rails, and that spacing cannot be cleared.
 set block [ord::get_db_block]
@@ -34,22 +34,41 @@ foreach inst [$block getInsts] {
     lappend centres [expr {[$box xMin] + [$box xMax]}]
   }
 
-  # Find the least shift that keeps every pin farthest from the tracks
+  # Find the smallest shift, either way, that keeps every pin farthest from
+  # the tracks and overlaps no other macro
+  set box [$inst getBBox]
   set best_shift 0
   set best_distance -1
-  for {set shift 0} {$shift < $step} {incr shift} {
-    set distance [expr {2 * $step}]
-    foreach centre $centres {
-      set distance [expr {min($distance, \
-        [track_distance [expr {$centre + 2 * $shift}] [expr {2 * $origin}] [expr {2 * $step}]])}]
-    }
-    if {$distance > $best_distance} {
-      set best_distance $distance
-      set best_shift $shift
+  for {set step_count 0} {$step_count < $step} {incr step_count} {
+    foreach shift [list $step_count [expr {-$step_count}]] {
+      set distance [expr {2 * $step}]
+      foreach centre $centres {
+        set distance [expr {min($distance, \
+          [track_distance [expr {$centre + 2 * $shift}] [expr {2 * $origin}] [expr {2 * $step}]])}]
+      }
+      if {$distance <= $best_distance} {
+        continue
+      }
+      set overlap 0
+      foreach other [$block getInsts] {
+        if {$other eq $inst || ![[$other getMaster] isBlock]} {
+          continue
+        }
+        set other_box [$other getBBox]
+        if {[$box xMin] + $shift < [$other_box xMax] && [$box xMax] + $shift > [$other_box xMin]
+            && [$box yMin] < [$other_box yMax] && [$box yMax] > [$other_box yMin]} {
+          set overlap 1
+          break
+        }
+      }
+      if {!$overlap} {
+        set best_distance $distance
+        set best_shift $shift
+      }
     }
   }
 
-  # Move the macro right and keep its placement status
+  # Move the macro and keep its placement status
   if {$best_shift != 0} {
     set status [$inst getPlacementStatus]
     lassign [$inst getLocation] x y
@@ -88,14 +107,26 @@ foreach item [lsort -integer -index 0 $macros] {
   }
   set lift [expr {int(ceil(double($margin - $gap) / $step_y)) * $step_y}]
   set column [list $inst]
-  foreach other [lsort -integer -index 0 $macros] {
-    set other_inst [lindex $other 1]
-    set other_box [$other_inst getBBox]
-    if {$other_inst eq $inst || [$other_box yMin] < [$box yMin]
-        || [$other_box xMax] <= [$box xMin] || [$other_box xMin] >= [$box xMax]} {
-      continue
+  set grown 1
+  while {$grown} {
+    set grown 0
+    foreach other $macros {
+      set other_inst [lindex $other 1]
+      if {$other_inst in $column} {
+        continue
+      }
+      set other_box [$other_inst getBBox]
+      foreach member $column {
+        set member_box [$member getBBox]
+        if {[$other_box xMin] < [$member_box xMax] && [$other_box xMax] > [$member_box xMin]
+            && [$other_box yMin] < [$member_box yMax] + $lift
+            && [$other_box yMax] > [$member_box yMin] + $lift} {
+          lappend column $other_inst
+          set grown 1
+          break
+        }
+      }
     }
-    lappend column $other_inst
   }
   set top 0
   foreach member $column {
