@@ -34,13 +34,17 @@ foreach inst [$block getInsts] {
     lappend centres [expr {[$box xMin] + [$box xMax]}]
   }
 
-  # Find the smallest shift, either way, that keeps every pin farthest from
-  # the tracks and overlaps no other macro
+  # Find the smallest shift that keeps every pin farthest from the tracks and
+  # overlaps no other macro, to the right if one will do, else to the left
   set box [$inst getBBox]
   set best_shift 0
   set best_distance -1
-  for {set step_count 0} {$step_count < $step} {incr step_count} {
-    foreach shift [list $step_count [expr {-$step_count}]] {
+  foreach direction {1 -1} {
+    if {$best_distance >= 0} {
+      break
+    }
+    for {set step_count 0} {$step_count < $step} {incr step_count} {
+      set shift [expr {$direction * $step_count}]
       set distance [expr {2 * $step}]
       foreach centre $centres {
         set distance [expr {min($distance, \
@@ -82,7 +86,7 @@ foreach inst [$block getInsts] {
 
 # Lift the macros that sit on the bottom of the core by 2 um, in whole M4
 # pitches so that their pins stay on the tracks, and push up the macros stacked
-# above them. A pin next to a supply rail at the core edge can be reached from
+# above them and any that the lift would touch. A pin next to a supply rail at the core edge can be reached from
 # one side only.
 proc move_up {inst lift} {
   set status [$inst getPlacementStatus]
@@ -107,6 +111,14 @@ foreach item [lsort -integer -index 0 $macros] {
   }
   set lift [expr {int(ceil(double($margin - $gap) / $step_y)) * $step_y}]
   set column [list $inst]
+  foreach other $macros {
+    set other_inst [lindex $other 1]
+    set other_box [$other_inst getBBox]
+    if {$other_inst ne $inst && [$other_box yMin] >= [$box yMin]
+        && [$other_box xMin] < [$box xMax] && [$other_box xMax] > [$box xMin]} {
+      lappend column $other_inst
+    }
+  }
   set grown 1
   while {$grown} {
     set grown 0
