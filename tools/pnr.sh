@@ -19,6 +19,7 @@ fi
 
 # Run one layout: synthesis, the stock flow under laypnr, report check, equivalence
 run_one() {
+  set -o pipefail
   local name=$1 top=$2 parameters=$3 utilization=$4
   local dir=$root/$out/$name
   local start=$SECONDS
