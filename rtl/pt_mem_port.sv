@@ -91,6 +91,7 @@ module pt_mem_port
   logic                          bresp_err_r;
   err_rep_t                      bresp_rep_r;
   logic       [ TABLE_DEPTH-1:0] wr_free_r;
+  line_addr_t [  MAX_SLICES-1:0] wb_addr;
 
   // Written lines awaiting B
   pt_mem_wr_table #(
@@ -110,23 +111,33 @@ module pt_mem_port
     .o_empty       (table_empty)
   );
 
-  // Reads
+  // Reads, compared with the table as writes enter it and leave
+  for (genvar s = 0; s < MAX_SLICES; s++) begin : g_wb_addr
+    assign wb_addr[s] = i_wb[s].addr;
+  end
+
   pt_mem_rd_path #(
-    .TABLE_DEPTH(TABLE_DEPTH)
+    .TABLE_DEPTH(TABLE_DEPTH),
+    .SLOT_W     (TABLE_SLOT_W)
   ) u_rd (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_mem_ready  (i_mem_ready),
-    .i_rd_valid   (i_rd_valid),
-    .o_rd_ready   (o_rd_ready),
-    .i_rd         (i_rd),
-    .i_table_valid(table_valid),
-    .i_table_addr (table_addr),
-    .o_ar_valid   (o_m_arvalid),
-    .i_ar_ready   (i_m_arready),
-    .o_ar_id      (o_m_arid),
-    .o_ar_addr    (ar_addr),
-    .o_idle       (rd_idle)
+    .i_clk               (i_clk),
+    .i_rst_n             (i_rst_n),
+    .i_mem_ready         (i_mem_ready),
+    .i_rd_valid          (i_rd_valid),
+    .o_rd_ready          (o_rd_ready),
+    .i_rd                (i_rd),
+    .i_table_valid       (table_valid),
+    .i_table_addr        (table_addr),
+    .i_wr_take           (o_wb_ready),
+    .i_wr_addr           (wb_addr),
+    .i_table_alloc_slot  (table_free_slot),
+    .i_table_release     (table_release),
+    .i_table_release_slot(b_slot),
+    .o_ar_valid          (o_m_arvalid),
+    .i_ar_ready          (i_m_arready),
+    .o_ar_id             (o_m_arid),
+    .o_ar_addr           (ar_addr),
+    .o_idle              (rd_idle)
   );
 
   assign o_m_araddr  = {ar_addr, OFFSET_W'(0)};
