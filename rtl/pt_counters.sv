@@ -42,6 +42,23 @@ module pt_counters
   logic       [     CNT_W-1:0]            ret_inserts_r;
   logic       [     CNT_W-1:0]            ret_hits_r;
 
+  // Each event counter adds to its low half, and its carry selects the high half plus one,
+  // which a register holds ready, so no carry runs through all the bits. The count is exact
+  // in every cycle.
+  localparam int unsigned NUM_CNT = 2 * NUM_PARTS + 2;
+  localparam int unsigned LO_W = CNT_W / 2;
+  localparam int unsigned HI_W = CNT_W - LO_W;
+
+  typedef logic [LO_W-1:0] cnt_lo_t;
+  typedef logic [HI_W-1:0] cnt_hi_t;
+
+  evt_inc_t [NUM_CNT-1:0] cnt_inc;
+  cnt_lo_t  [NUM_CNT-1:0] cnt_lo_r;
+  cnt_hi_t  [NUM_CNT-1:0] cnt_hi_r;
+  cnt_hi_t  [NUM_CNT-1:0] cnt_hi_up_r;
+  logic     [NUM_CNT-1:0] cnt_carry;
+  cnt_lo_t  [NUM_CNT-1:0] cnt_lo_sum;
+
   // Register the events where they arrive
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -113,25 +130,42 @@ module pt_counters
   end
 
   // Event counters wrap. CNT_CLEAR also drops the events still on their way.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      misses_r      <= '0;
-      hits_r        <= '0;
-      ret_inserts_r <= '0;
-      ret_hits_r    <= '0;
-    end else if (i_clear) begin
-      misses_r      <= '0;
-      hits_r        <= '0;
-      ret_inserts_r <= '0;
-      ret_hits_r    <= '0;
-    end else begin
-      for (int unsigned p = 0; p < NUM_PARTS; p++) begin
-        misses_r[p] <= misses_r[p] + CNT_W'(miss_inc_r[p]);
-        hits_r[p]   <= hits_r[p] + CNT_W'(hit_inc_r[p]);
-      end
-      ret_inserts_r <= ret_inserts_r + CNT_W'(ret_insert_inc_r);
-      ret_hits_r    <= ret_hits_r + CNT_W'(ret_hit_inc_r);
+  // Counters: misses by partition, hits by partition, retention inserts and retention hits
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PARTS; p++) begin
+      cnt_inc[p]           = miss_inc_r[p];
+      cnt_inc[NUM_PARTS+p] = hit_inc_r[p];
     end
+    cnt_inc[2*NUM_PARTS]   = ret_insert_inc_r;
+    cnt_inc[2*NUM_PARTS+1] = ret_hit_inc_r;
+    for (int unsigned c = 0; c < NUM_CNT; c++) begin
+      {cnt_carry[c], cnt_lo_sum[c]} = (LO_W + 1)'(cnt_lo_r[c]) + (LO_W + 1)'(cnt_inc[c]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      cnt_lo_r    <= '0;
+      cnt_hi_r    <= '0;
+      cnt_hi_up_r <= {NUM_CNT{HI_W'(1)}};
+    end else begin
+      for (int unsigned c = 0; c < NUM_CNT; c++) begin
+        cnt_lo_r[c] <= cnt_lo_sum[c];
+        if (cnt_carry[c]) begin
+          cnt_hi_r[c]    <= cnt_hi_up_r[c];
+          cnt_hi_up_r[c] <= cnt_hi_up_r[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PARTS; p++) begin
+      misses_r[p] = {cnt_hi_r[p], cnt_lo_r[p]};
+      hits_r[p]   = {cnt_hi_r[NUM_PARTS+p], cnt_lo_r[NUM_PARTS+p]};
+    end
+    ret_inserts_r = {cnt_hi_r[2*NUM_PARTS], cnt_lo_r[2*NUM_PARTS]};
+    ret_hits_r    = {cnt_hi_r[2*NUM_PARTS+1], cnt_lo_r[2*NUM_PARTS+1]};
   end
 
   assign o_occupancy   = occupancy_r;
@@ -179,6 +213,21 @@ module pt_counters
       ret_inserts_r
   ) + CNT_W'($past(
       ret_insert_inc_r
+  )));
+
+  // The high half plus one stands ready for the carry of every counter
+  for (genvar c = 0; c < NUM_CNT; c++) begin : g_counter
+    a_hi_up_ready :
+    assert property (cnt_hi_up_r[c] == cnt_hi_r[c] + 1'b1);
+  end
+
+  a_misses_step :
+  assert property (!$past(
+      i_clear
+  ) |-> misses_r[0] == $past(
+      misses_r[0]
+  ) + CNT_W'($past(
+      miss_inc_r[0]
   )));
 
   a_cleared :
