@@ -30,24 +30,27 @@ module pt_replay_queue
   input logic i_wake
 );
 
-  line_req_t  [REPLAY_DEPTH-1:0]                   req_r;
-  pass_need_t [REPLAY_DEPTH-1:0]                   need_r;
-  logic       [REPLAY_DEPTH-1:0]                   valid_r;
-  logic       [REPLAY_DEPTH-1:0]                   issued_r;
-  logic       [REPLAY_DEPTH-1:0][   BACKOFF_W-1:0] backoff_r;
-  logic       [REPLAY_DEPTH-1:0][REPLAY_DEPTH-1:0] older_r;
-  logic       [REPLAY_DEPTH-1:0][REPLAY_DEPTH-1:0] depends_r;
-  // Picks for no change, a completion, an issue, and both
-  logic       [             3:0][REPLAY_DEPTH-1:0] eligible;
-  logic       [             3:0]                   pick_valid;
-  logic       [             3:0][    REPLAY_W-1:0] pick_idx;
-  pass_need_t [             3:0]                   pick_need;
-  logic       [             1:0]                   pick_case;
-  logic                                            issue_valid_r;
-  logic       [    REPLAY_W-1:0]                   issue_idx_r;
-  pass_need_t                                      issue_need_r;
-  logic       [    REPLAY_W-1:0]                   free_idx;
-  logic                                            free_found;
+  line_req_t  [REPLAY_DEPTH-1:0]                                     req_r;
+  pass_need_t [REPLAY_DEPTH-1:0]                                     need_r;
+  logic       [REPLAY_DEPTH-1:0]                                     valid_r;
+  logic       [REPLAY_DEPTH-1:0]                                     issued_r;
+  logic       [REPLAY_DEPTH-1:0][   BACKOFF_W-1:0]                   backoff_r;
+  logic       [REPLAY_DEPTH-1:0][REPLAY_DEPTH-1:0]                   older_r;
+  logic       [REPLAY_DEPTH-1:0][REPLAY_DEPTH-1:0]                   depends_r;
+  // Picks without and with a wake, each for no change, a completion, an issue, and both
+  logic       [             1:0][             3:0][REPLAY_DEPTH-1:0] eligible;
+  logic       [             1:0][             3:0]                   pick_valid;
+  logic       [             1:0][             3:0][    REPLAY_W-1:0] pick_idx;
+  pass_need_t [             1:0][             3:0]                   pick_need;
+  logic       [             1:0]                                     pick_late_valid;
+  logic       [             1:0][    REPLAY_W-1:0]                   pick_late_idx;
+  pass_need_t [             1:0]                                     pick_late_need;
+  logic                                                              issue_valid_r;
+  logic       [    REPLAY_W-1:0]                                     issue_idx_r;
+  pass_need_t                                                        issue_need_r;
+  logic       [    REPLAY_W-1:0]                                     free_idx;
+  logic                                                              free_found;
+  logic       [REPLAY_DEPTH-1:0]                                     push_depends;
 
   // Oldest of a set of entries
   function automatic logic [REPLAY_W-1:0] oldest_of(
@@ -73,48 +76,60 @@ module pt_replay_queue
   // Pick the entry to offer in the next cycle: the oldest whose back-off ends and that no
   // older entry of its line blocks, from the next state. A pushed or requeued entry starts a
   // back-off, and an issued one is never ready, so neither can be picked. The completion of
-  // an entry, which frees the entries of its line, and the issue of the entry offered now
-  // come late, so the pick is made for each of the four cases and they only choose, which
-  // keeps the arbiter's candidate in flops.
+  // an entry, which frees the entries of its line, the issue of the entry offered now and a
+  // wake come late, so the pick is made for each of the eight cases and they only choose,
+  // which keeps the arbiter's candidate in flops.
   always_comb begin
-    logic [REPLAY_DEPTH-1:0] ready;
-    logic [REPLAY_DEPTH-1:0] done_vec;
-    logic [REPLAY_DEPTH-1:0] offered;
+    logic [             1:0][REPLAY_DEPTH-1:0] ready;
+    logic [REPLAY_DEPTH-1:0]                   done_vec;
+    logic [REPLAY_DEPTH-1:0]                   offered;
     done_vec = REPLAY_DEPTH'(1) << i_entry_idx;
     offered  = issue_valid_r ? (REPLAY_DEPTH'(1) << issue_idx_r) : '0;
-    for (int r = 0; r < REPLAY_DEPTH; r++) begin
-      ready[r]       = valid_r[r] && !issued_r[r] && (i_wake || backoff_r[r] <= BACKOFF_W'(1));
-      eligible[0][r] = ready[r] && ((depends_r[r] & valid_r) == '0);
-      eligible[1][r] = ready[r] && ((depends_r[r] & valid_r & ~done_vec) == '0);
-    end
-    eligible[2] = eligible[0] & ~offered;
-    eligible[3] = eligible[1] & ~offered;
-    // Take each pick's resources by its one-hot vector rather than its index, so that the
-    // late case select stays behind the four multiplexers
-    for (int c = 0; c < 4; c++) begin
-      pick_valid[c] = |eligible[c];
-      pick_idx[c]   = oldest_of(eligible[c], older_r);
-      pick_need[c]  = '0;
+    for (int w = 0; w < 2; w++) begin
       for (int r = 0; r < REPLAY_DEPTH; r++) begin
-        if (eligible[c][r] && ((older_r[r] & eligible[c]) == '0)) pick_need[c] |= need_r[r];
+        ready[w][r]       = valid_r[r] && !issued_r[r] && (w == 1 || backoff_r[r] <= BACKOFF_W'(1));
+        eligible[w][0][r] = ready[w][r] && ((depends_r[r] & valid_r) == '0);
+        eligible[w][1][r] = ready[w][r] && ((depends_r[r] & valid_r & ~done_vec) == '0);
+      end
+      eligible[w][2] = eligible[w][0] & ~offered;
+      eligible[w][3] = eligible[w][1] & ~offered;
+      // Take each pick's resources by its one-hot vector rather than its index, so that the
+      // late selects stay behind the multiplexers
+      for (int c = 0; c < 4; c++) begin
+        pick_valid[w][c] = |eligible[w][c];
+        pick_idx[w][c]   = oldest_of(eligible[w][c], older_r);
+        pick_need[w][c]  = '0;
+        for (int r = 0; r < REPLAY_DEPTH; r++) begin
+          if (eligible[w][c][r] && ((older_r[r] & eligible[w][c]) == '0)) begin
+            pick_need[w][c] |= need_r[r];
+          end
+        end
       end
     end
   end
 
-  assign pick_case = {i_issue, i_done};
+  // Select the pick by the wake and the grant, and last by the completion, which comes latest,
+  // so that it drives one multiplexer a bit
+  always_comb begin
+    for (int d = 0; d < 2; d++) begin
+      pick_late_valid[d] = pick_valid[i_wake][{i_issue, d[0]}];
+      pick_late_idx[d]   = pick_idx[i_wake][{i_issue, d[0]}];
+      pick_late_need[d]  = pick_need[i_wake][{i_issue, d[0]}];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       issue_valid_r <= 1'b0;
       issue_idx_r   <= '0;
     end else begin
-      issue_valid_r <= pick_valid[pick_case];
-      issue_idx_r   <= pick_idx[pick_case];
+      issue_valid_r <= i_done ? pick_late_valid[1] : pick_late_valid[0];
+      issue_idx_r   <= i_done ? pick_late_idx[1] : pick_late_idx[0];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    issue_need_r <= pick_need[pick_case];
+    issue_need_r <= i_done ? pick_late_need[1] : pick_late_need[0];
   end
 
   assign o_issue_valid = issue_valid_r;
@@ -134,7 +149,18 @@ module pt_replay_queue
     end
   end
 
+  // Compare a pushed request with the entries of its line
+  always_comb begin
+    for (int r = 0; r < REPLAY_DEPTH; r++) begin
+      push_depends[r] = valid_r[r] && (req_r[r].addr == i_push_req.addr);
+    end
+  end
+
   // Update entry state
+  // The P3 outcomes come late, so they reach only the valid and issued bits and the back-off
+  // of the entry they name. A free entry loads its order and back-off in every cycle, so a push
+  // only sets its valid bit. A finished entry leaves the order of the others one cycle after
+  // its valid bit drops, and every reader masks the order with the valid bits.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r   <= '0;
@@ -144,10 +170,19 @@ module pt_replay_queue
       depends_r <= '0;
     end else begin
       for (int r = 0; r < REPLAY_DEPTH; r++) begin
-        if (i_wake) begin
-          backoff_r[r] <= '0;
-        end else if (backoff_r[r] != '0) begin
-          backoff_r[r] <= backoff_r[r] - 1'b1;
+        if (!valid_r[r]) begin
+          issued_r[r]  <= 1'b0;
+          backoff_r[r] <= BACKOFF_W'(REPLAY_BACKOFF);
+          older_r[r]   <= valid_r;
+          depends_r[r] <= push_depends;
+        end else begin
+          if (i_wake) begin
+            backoff_r[r] <= '0;
+          end else if (backoff_r[r] != '0) begin
+            backoff_r[r] <= backoff_r[r] - 1'b1;
+          end
+          older_r[r]   <= older_r[r] & valid_r;
+          depends_r[r] <= depends_r[r] & valid_r;
         end
       end
 
@@ -158,30 +193,19 @@ module pt_replay_queue
         backoff_r[i_entry_idx] <= BACKOFF_W'(REPLAY_BACKOFF);
       end
 
-      // Drop a finished entry from the order of the others, since its slot is reused
       if (i_done) begin
-        valid_r[i_entry_idx]  <= 1'b0;
-        issued_r[i_entry_idx] <= 1'b0;
-        for (int r = 0; r < REPLAY_DEPTH; r++) begin
-          older_r[r][i_entry_idx]   <= 1'b0;
-          depends_r[r][i_entry_idx] <= 1'b0;
-        end
+        valid_r[i_entry_idx] <= 1'b0;
       end
 
       if (i_push) begin
-        valid_r[free_idx]   <= 1'b1;
-        issued_r[free_idx]  <= 1'b0;
-        backoff_r[free_idx] <= BACKOFF_W'(REPLAY_BACKOFF);
-        older_r[free_idx]   <= valid_r;
-        for (int r = 0; r < REPLAY_DEPTH; r++) begin
-          depends_r[free_idx][r] <= valid_r[r] && (req_r[r].addr == i_push_req.addr);
-        end
+        valid_r[free_idx] <= 1'b1;
       end
     end
   end
 
+  // Load the request into the entry that a push takes
   always_ff @(posedge i_clk) begin
-    if (i_push) begin
+    if (!valid_r[free_idx]) begin
       req_r[free_idx]  <= i_push_req;
       need_r[free_idx] <= req_need(i_push_req);
     end
@@ -233,6 +257,27 @@ module pt_replay_queue
     a_line_order :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (valid_r[r] && issued_r[r]) |-> ((depends_r[r] & valid_r) == '0));
+
+    // Among the valid entries the age order is strict and total, and an entry waits only for
+    // older entries of its own line
+    a_order_self :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[r] |-> !older_r[r][r]);
+
+    a_depends_older :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        valid_r[r] |-> (depends_r[r] & valid_r & ~older_r[r]) == '0);
+
+    for (genvar c = 0; c < REPLAY_DEPTH; c++) begin : g_pair
+      if (c != r) begin : g_other
+        a_order_total :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+            valid_r[r] && valid_r[c] |-> older_r[r][c] != older_r[c][r]);
+
+        a_depends_line :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+            valid_r[r] && valid_r[c] && depends_r[r][c] |-> req_r[r].addr == req_r[c].addr);
+      end
+    end
   end
 `endif
 
