@@ -141,7 +141,9 @@ Replay queue
 
 Eight entries. A request that matches a replay-queue entry joins the queue behind it, so requests to one line are performed in the order the slice accepted them. An entry is re-issued when the resource it waited for changes (an MSHR or WBB entry freed, a victim released, a full queue drained) or after a short fixed back-off, oldest first per line. While the queue is full, ``o_req_ready`` is low; internal operations keep their priority, so MSHRs always drain.
 
-The queue offers one entry a cycle: the oldest entry whose back-off has ended, that is not in the pipeline, and that no older entry of its line blocks. The offer and its resources are registered, as described for the arbiter. An entry pushed or requeued at P3 starts its back-off and an issued entry waits for its outcome, so neither can be the next offer. An entry completed at P3 unblocks the younger entries of its line in the next cycle, as before.
+The queue offers one entry a cycle: the oldest entry whose back-off has ended, that is not in the pipeline, and that no older entry of its line blocks. The offer and its resources are registered, as described for the arbiter. An entry pushed or requeued at P3 starts its back-off and an issued entry waits for its outcome, so neither can be the next offer. An entry completed at P3 unblocks the younger entries of its line in the next cycle. A wake (an MSHR, victim, WBB, retention-queue or walker hold released) ends every back-off and also arrives late, so the queue makes each of its picks both with and without a wake, and the wake selects between them with the grant and the completion.
+
+The P3 outcomes depend on the MSHR file's probe result and arrive late, so they only set or clear the valid and issued bits and the back-off of the entry they name. The free entry that the next push will take loads the request in every cycle, and every free entry loads its age order, its line dependences and a fresh back-off, so a push only sets a valid bit. A completed entry's bits in the age order and dependences of the other entries are cleared in the cycle after its valid bit drops. Every reader masks those vectors with the valid bits, so the stale bits are never seen.
 
 Implementation rules of the pipeline
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -489,7 +491,15 @@ Memory port, error log and counters
 
 A write response with BRESP other than OKAY is reported in the next cycle as ``ERR_MEM_WRITE``, with the slice from BID, the line address and set held in the write's table slot, way 0 and BRESP in the syndrome. ``o_wr_busy`` is the write table's valid vector, and ``o_wr_free`` pulses a slot's bit in the cycle its busy bit drops. The check of a WBB head against the write table is registered: the WBB never offers in the cycle after a pop, so it shows its head's address at least one cycle before it offers the head, and a slot released by a B blocks its line for one extra cycle.
 
-``pt_err_log`` registers the seventeen sources and picks the lowest valid one: slice s source k is numbered 4s + k (older data half, younger data half, tag, fill), and the memory port is 16. A cycle can bring 41 uncorrectable and 32 corrected words, and both counts take them in one addition. The report is logged when ``ERR_STATUS.VALID`` is clear after any write-one-to-clear of the same cycle; every other report of that cycle, and any report while VALID stays set, sets OVERFLOW. The counts lag the reports by two cycles, saturate, and a write to ``ERR_COUNT`` drops the increments still on their way. ``pt_counters`` registers the four slices' events, sums each kind per partition in a second stage and adds the sums in a third. ``CNT_CLEAR`` zeroes the miss, hit and retention counters with the events of those kinds still in its pipeline.
+A read is compared with the write table as it enters the port's input queue (two entries a slice), and each entry keeps its match vector current from then on. A write whose line matches sets its slot in the vector as it enters the table, and a B clears its slot. The vector and the entry's blocked bit are flops, and each cycle they equal a compare of the read's line with the table as it stands, so a read waits for the same writes that a compare at the head of the queue would find, and the slice arbitration, the parking slot and the issue queue start from flops. Three details keep the late signals short:
+
+- The entering and held reads are compared with every slice's offered write (the WBB head address, a flop), and the write path's grant only selects the result.
+- The blocked bit is formed without decoding BID. For each bit of the slot number, the match vector is ORed over the slots whose bit is 0 and over those whose bit is 1, and BID selects, for each bit, the half that cannot hold the released slot. The read stays blocked when any selected half has a match.
+- A copy of each entry's valid bit enables the loads of the free entries, so the valid bits drive only the control logic.
+
+A parked read waits for the writes of its vector at the time it was parked, and writes that enter the table later do not hold it. An assertion compares every held vector with the table in each cycle.
+
+``pt_err_log`` registers the seventeen sources and picks the lowest valid one: slice s source k is numbered 4s + k (older data half, younger data half, tag, fill), and the memory port is 16. A cycle can bring 41 uncorrectable and 32 corrected words, and both counts take them in one addition. The report is logged when ``ERR_STATUS.VALID`` is clear after any write-one-to-clear of the same cycle; every other report of that cycle, and any report while VALID stays set, sets OVERFLOW. The counts lag the reports by two cycles, saturate, and a write to ``ERR_COUNT`` drops the increments still on their way. ``pt_counters`` registers the four slices' events, sums each kind per partition in a second stage and adds the sums in a third. Each 32-bit event counter adds its sum to its low 16 bits, and the carry selects the high half plus one, which a register holds ready, so no carry runs through all 32 bits and the count is exact in every cycle. ``CNT_CLEAR`` zeroes the miss, hit and retention counters with the events of those kinds still in its pipeline.
 
 The register file decodes PADDR in the APB setup phase into one-hot select flops, and takes PWDATA and PSTRB there as well. In the access phase each register is enabled by its own select, full strobes and its own value check, while PSLVERR is still formed from the whole decode, so the access-phase timing seen on APB is unchanged.
 
