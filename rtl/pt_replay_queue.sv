@@ -42,6 +42,9 @@ module pt_replay_queue
   logic       [             1:0][             3:0]                   pick_valid;
   logic       [             1:0][             3:0][    REPLAY_W-1:0] pick_idx;
   pass_need_t [             1:0][             3:0]                   pick_need;
+  logic       [             1:0][             1:0]                   pick_grant_valid;
+  logic       [             1:0][             1:0][    REPLAY_W-1:0] pick_grant_idx;
+  pass_need_t [             1:0][             1:0]                   pick_grant_need;
   logic       [             1:0]                                     pick_late_valid;
   logic       [             1:0][    REPLAY_W-1:0]                   pick_late_idx;
   pass_need_t [             1:0]                                     pick_late_need;
@@ -108,13 +111,20 @@ module pt_replay_queue
     end
   end
 
-  // Select the pick by the wake and the grant, and last by the completion, which comes latest,
-  // so that it drives one multiplexer a bit
+  // Select the pick by the grant, then by the wake, and last by the completion, which comes
+  // latest, so that it drives one multiplexer a bit
   always_comb begin
+    for (int w = 0; w < 2; w++) begin
+      for (int d = 0; d < 2; d++) begin
+        pick_grant_valid[w][d] = pick_valid[w][{i_issue, d[0]}];
+        pick_grant_idx[w][d]   = pick_idx[w][{i_issue, d[0]}];
+        pick_grant_need[w][d]  = pick_need[w][{i_issue, d[0]}];
+      end
+    end
     for (int d = 0; d < 2; d++) begin
-      pick_late_valid[d] = pick_valid[i_wake][{i_issue, d[0]}];
-      pick_late_idx[d]   = pick_idx[i_wake][{i_issue, d[0]}];
-      pick_late_need[d]  = pick_need[i_wake][{i_issue, d[0]}];
+      pick_late_valid[d] = i_wake ? pick_grant_valid[1][d] : pick_grant_valid[0][d];
+      pick_late_idx[d]   = i_wake ? pick_grant_idx[1][d] : pick_grant_idx[0][d];
+      pick_late_need[d]  = i_wake ? pick_grant_need[1][d] : pick_grant_need[0][d];
     end
   end
 
