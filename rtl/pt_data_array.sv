@@ -105,6 +105,7 @@ module pt_data_array
     cmd.port       = i_dop.port;
     cmd.slot       = i_dop.slot;
     cmd.dirty      = i_dop.dirty;
+    cmd.writeback  = i_dop.writeback;
     line_in.wmask  = i_dop.wmask;
     line_in.poison = i_dop.poison;
     line_in.wdata  = i_dop.wdata;
@@ -318,6 +319,7 @@ module pt_data_array
       o_dres.port      = stage_r[3].port;
       o_dres.slot      = stage_r[3].slot;
       o_dres.dirty     = stage_r[3].dirty;
+      o_dres.writeback = stage_r[3].writeback;
       o_dres.half      = 1'b0;
       o_dres.poison    = dec_r[0].poison;
       o_dres.corrected = dec_r[0].corrected;
@@ -327,6 +329,7 @@ module pt_data_array
       o_dres.port      = stage_r[4].port;
       o_dres.slot      = stage_r[4].slot;
       o_dres.dirty     = stage_r[4].dirty;
+      o_dres.writeback = stage_r[4].writeback;
       o_dres.half      = 1'b1;
       o_dres.poison    = dec_r[1].poison;
       o_dres.corrected = dec_r[1].corrected;

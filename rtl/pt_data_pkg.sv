@@ -50,6 +50,7 @@ package pt_data_pkg;
     port_t            port;
     logic [ROB_W-1:0] slot;
     logic             dirty;
+    logic             writeback;
   } data_cmd_t;
 
   // Write data of a whole line and of one row

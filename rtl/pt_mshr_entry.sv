@@ -473,6 +473,9 @@ module pt_mshr_entry
         fwd_r         <= fwd_nxt;
         fwd_halves_r  <= fwd_halves_nxt;
         if (i_ans_done) ans_done_r <= 1'b1;
+
+        // Keep a line forwarded during a walk out of the cache
+        if (i_fwd_cmd && i_cmd_noalloc) noalloc_r <= 1'b1;
       end
       if (i_ans_taken) begin
         ans_active_r <= 1'b1;

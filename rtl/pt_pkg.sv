@@ -297,7 +297,8 @@ package pt_pkg;
     DDST_FWD = 2'd3
   } ddst_e;
 
-  // addr is the line held in (set, way), for the error log; dirty is carried to the result
+  // addr is the line held in (set, way), for the error log; dirty is carried to the result.
+  // writeback sends a forwarded victim to the write-back buffer as well.
   typedef struct packed {
     dop_kind_e kind;
     set_t set;
@@ -307,6 +308,7 @@ package pt_pkg;
     port_t port;
     logic [ROB_W-1:0] slot;
     logic dirty;
+    logic writeback;
     word_flags_t poison;
     line_mask_t wmask;
     line_data_t wdata;
@@ -318,6 +320,7 @@ package pt_pkg;
     port_t port;
     logic [ROB_W-1:0] slot;
     logic dirty;
+    logic writeback;
     logic half;
     logic [WORDS_PER_LINE/2-1:0] poison;
     logic [WORDS_PER_LINE/2-1:0] corrected;

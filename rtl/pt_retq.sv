@@ -123,10 +123,13 @@ module pt_retq
     end
   end
 
-  // Request passes and write-backs. An install waits for both halves of the line.
+  // Request passes and write-backs. An install waits for both halves of the line, and so does
+  // the select of a clean line, which carries the poison flags: a clean line with an
+  // uncorrectable word is dropped at its select.
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      pass_req[e] = (state_r[e] == RQ_SELECT) || ((state_r[e] == RQ_INSTALL) && data_done[e]);
+      pass_req[e] = ((state_r[e] == RQ_SELECT) && (dirty_r[e] || data_done[e])) ||
+          ((state_r[e] == RQ_INSTALL) && data_done[e]);
       wb_req[e]   = (state_r[e] == RQ_EVICT) && data_done[e] && dirty_r[e];
     end
   end
@@ -224,7 +227,7 @@ module pt_retq
   // the payload stays stable until the pipeline takes it.
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      pass_req_nxt[e] = (state_nxt[e] == RQ_SELECT) ||
+      pass_req_nxt[e] = ((state_nxt[e] == RQ_SELECT) && (dirty_nxt[e] || (&halves_nxt[e]))) ||
           ((state_nxt[e] == RQ_INSTALL) && (&halves_nxt[e]));
       wb_req_nxt[e] = (state_nxt[e] == RQ_EVICT) && (&halves_nxt[e]) && dirty_nxt[e];
     end
@@ -412,6 +415,10 @@ module pt_retq
 
   a_wb_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wb_valid |-> wb_req[wb_idx_r]);
+
+  a_clean_select_has_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pass_valid && (o_pass.kind == MOP_SELECT) && !o_pass.dirty |-> data_done[pass_idx_r]);
 
   a_install_has_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -134,12 +134,15 @@ module pt_slice_ctrl
 
   logic                           select;
   logic                           install;
+  logic                           drop;
+  logic                           found;
   logic                           vdirty;
   logic                           vret;
   logic        [    NUM_MSHR-1:0] fwd_vec;
   logic                           fwd_any;
   mshr_idx_t                      fwd_idx;
   logic                           fwd;
+  logic                           fwd_go;
   logic                           retain;
   logic                           need_wb;
   logic                           retry;
@@ -271,13 +274,23 @@ module pt_slice_ctrl
     end
   end
 
+  // Drop a clean queued line with an uncorrectable word instead of retaining it, because DRAM
+  // holds a good copy. Its select finds no way and gives the pointer count back.
+  assign drop = pass.retq && !pass.dirty && (|pass.poison);
+  assign found = i_p3.victim_found && !drop;
+
+  // While a walk runs, a dirty victim forwarded into an MSHR is also written back, and the
+  // MSHR takes it clean and does not install it. The line may have left a set the walker has
+  // not reached for a home set it has already passed.
   assign fwd_any = |fwd_vec;
-  assign fwd = select && i_p3.victim_found && i_victim_valid && vret && fwd_any;
-  assign retain   = select && !pass.retq && i_p3.victim_found && i_victim_valid && !vret &&
+  assign fwd = select && found && i_victim_valid && vret && fwd_any;
+  assign retain   = select && !pass.retq && found && i_victim_valid && !vret &&
       i_decision.retain;
-  assign need_wb = select && i_p3.victim_found && i_victim_valid && vdirty && !fwd && !retain;
+  assign need_wb = select && found && i_victim_valid && vdirty && (!fwd || i_cfg.noretain) &&
+      !retain;
   assign retry = need_wb && !i_wbb_credit;
-  assign selected = select && i_p3.victim_found && !retry;
+  assign fwd_go = fwd && !retry;
+  assign selected = select && found && !retry;
 
   // Other passes
   assign inval = i_valid && pass.kind == PASS_INVAL;
@@ -307,6 +320,7 @@ module pt_slice_ctrl
     o_cmd.wmask    = pass.wmask;
     o_cmd.wdata    = pass.data;
     o_cmd.noalloc  = !i_cfg.enable || pass.req_kind == REQ_WRITE_NA || i_p3.part_empty;
+    if (pass.kind == PASS_SELECT) o_cmd.noalloc = i_cfg.noretain;
     o_cmd.mem_err  = mem_err;
     o_cmd.probing  = probe_need;
     o_cmd.read_now = i_cfg.probe_parallel;
@@ -323,7 +337,7 @@ module pt_slice_ctrl
     end else if (probe_hit || probe_miss_last) begin
       o_cmd_valid = 1'b1;
       o_cmd.cmd   = probe_hit ? MCMD_PROBE_HIT : MCMD_PROBE_MISS;
-    end else if (fwd) begin
+    end else if (fwd_go) begin
       o_cmd_valid = 1'b1;
       o_cmd.cmd   = MCMD_FWD;
     end
@@ -342,7 +356,7 @@ module pt_slice_ctrl
     o_mres.victim       = i_victim_info;
     if (install) begin
       o_mres.kind = i_p3.install_ok ? MRES_INSTALLED : MRES_REJECTED;
-    end else if (!i_p3.victim_found) begin
+    end else if (!found) begin
       o_mres.kind = MRES_NO_WAY;
     end else if (retry) begin
       o_mres.kind = MRES_RETRY;
@@ -400,8 +414,10 @@ module pt_slice_ctrl
           dop.dst  = DDST_RETQ;
           dop.slot = ROB_W'(i_retq_push_idx);
         end else if (fwd) begin
-          dop.dst  = DDST_FWD;
-          dop.slot = ROB_W'(fwd_idx);
+          dop.dst       = DDST_FWD;
+          dop.slot      = ROB_W'(fwd_idx);
+          dop.dirty     = vdirty && !i_cfg.noretain;
+          dop.writeback = vdirty && i_cfg.noretain;
         end else begin
           dop.dst = DDST_VICTIM;
         end
@@ -512,7 +528,7 @@ module pt_slice_ctrl
     if (retain) begin
       o_sct_write = 1'b1;
       o_sct_wrow  = sct_inc(i_p3.sct, i_decision.slot, i_decision.new_ptr, i_decision.dest);
-    end else if (select && pass.retq && !i_p3.victim_found) begin
+    end else if (select && pass.retq && !found) begin
       o_sct_write = 1'b1;
       o_sct_wrow  = sct_dec(i_p3.sct, set);
     end else if (install && pass.victim.valid && pass.victim.retained) begin

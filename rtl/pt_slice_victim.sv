@@ -19,7 +19,7 @@ module pt_slice_victim
   input  logic i_hold_drop,
   output logic o_hold_credit,
 
-  // Victim halves from the data array
+  // Victim halves from the data array, also those of a forwarded victim that is written back
   // A victim half needs no port, slot or corrected-word flags
   input logic  i_dres_valid,
   /* verilator lint_off UNUSEDSIGNAL */
@@ -72,7 +72,8 @@ module pt_slice_victim
   wb_entry_t                         victim_entry;
 
   assign read_any    = i_read || i_read_held;
-  assign victim_half = i_dres_valid && i_dres.dst == DDST_VICTIM;
+  assign victim_half = i_dres_valid &&
+      ((i_dres.dst == DDST_VICTIM) || ((i_dres.dst == DDST_FWD) && i_dres.writeback));
   assign victim_push = victim_half && i_dres.half;
 
   // Hold the low half until the high half arrives

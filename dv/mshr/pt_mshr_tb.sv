@@ -668,6 +668,54 @@ module pt_mshr_tb;
     end_test();
   endtask
 
+  // A victim forwarded during a walk arrives clean and is answered or written back, never
+  // installed
+  task automatic test_fwd_walk();
+    mshr_idx_t   index;
+    mem_rd_t     read;
+    wb_entry_t   line_out;
+    mshr_cmd_t   command;
+    line_addr_t  line;
+    line_data_t  written;
+    line_data_t  victim_data;
+    line_mask_t  mask;
+    word_flags_t victim_poison;
+    begin_test("fwd_walk");
+    line        = 34'h1_2345_0042;
+    victim_data = random_line();
+    alloc(REQ_READ, line, 1'b1, 1'b1, '0, '0, 6'd50, index);
+    wait_mrd(read);
+    command         = '0;
+    command.cmd     = MCMD_FWD;
+    command.idx     = index;
+    command.addr    = line;
+    command.noalloc = 1'b1;
+    send_cmd(command);
+    send_fwd(index, 1'b0, '0, victim_data);
+    entry_cmd(MCMD_PROBE_MISS, index, line);
+    send_line(index, random_line(), 1'b0, 1'b0);
+    expect_answer(3'd1, 6'd50, victim_data, 1'b0);
+    expect_freed(index);
+
+    // A probing write keeps its bytes and leaves as a whole line with the victim's poison
+    clear_free_counts();
+    written       = random_line();
+    mask          = {8'hF0, 48'h0, 8'h0F};
+    victim_poison = 8'b0100_0001;
+    victim_data   = random_line();
+    alloc(REQ_WRITE, line, 1'b1, 1'b0, mask, written, '0, index);
+    command.idx = index;
+    send_cmd(command);
+    send_fwd(index, 1'b0, victim_poison, victim_data);
+    entry_cmd(MCMD_PROBE_MISS, index, line);
+    wait_wb(line_out);
+    if ((line_out.addr != line) || (line_out.mask != '1)) fail("write-back line or mask");
+    if (line_out.data != merge_bytes(victim_data, written, mask)) fail("write-back data differs");
+    if (line_out.poison != (victim_poison & ~covered_words(mask))) fail("write-back poison");
+    expect_freed(index);
+    end_test();
+  endtask
+
   // A victim forwarded while the read is out: the fill is waited for and dropped
   task automatic test_fwd_read_out();
     mshr_idx_t  index;
@@ -948,6 +996,7 @@ module pt_mshr_tb;
     test_fwd_no_read();
     test_fwd_read_out();
     test_fwd_read_held();
+    test_fwd_walk();
     test_fill_error();
     test_last_beat_merge();
     test_many_misses();

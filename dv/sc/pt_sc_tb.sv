@@ -1089,6 +1089,7 @@ module pt_sc_tb;
   int                 n_noway;
   int                 n_wbs;
   int                 n_drops;
+  int                 n_poison_drops;
   int                 n_full;
 
   logic               force_push;
@@ -1127,9 +1128,13 @@ module pt_sc_tb;
     q_changed[e] = cycle;
   endfunction
 
-  // The cycle from which an entry must be asking for a pass, or a large number
+  // The cycle from which an entry must be asking for a pass, or a large number. A clean line
+  // asks for its select only once both halves are in.
   function automatic int q_pass_due(input int e);
-    if (q_state[e] == Q_SELECT) return q_must[e];
+    if ((q_state[e] == Q_SELECT) && q_push[e].dirty) return q_must[e];
+    if ((q_state[e] == Q_SELECT) && (q_halves[e] == 2'b11)) begin
+      return (q_must[e] > q_data_at[e]) ? q_must[e] : q_data_at[e];
+    end
     if ((q_state[e] == Q_INSTALL) && (q_halves[e] == 2'b11)) begin
       return (q_since[e] > q_data_at[e]) ? q_since[e] : q_data_at[e];
     end
@@ -1206,6 +1211,17 @@ module pt_sc_tb;
       if (pass.kind == MOP_SELECT) begin
         if ((q_state[offered] != Q_SELECT) || (cycle < q_earliest[offered])) begin
           fail($sformatf("select offered for entry %0d in state %0d", offered, q_state[offered]));
+        end
+        if (pass.dirty != q_push[offered].dirty) begin
+          fail($sformatf("select of entry %0d: dirty %0d", offered, pass.dirty));
+        end else if (!q_push[offered].dirty && ((q_halves[offered] != 2'b11) ||
+                                                (pass.poison != q_poison[offered]))) begin
+          fail($sformatf(
+               "select of clean entry %0d: halves %b poison %h",
+               offered,
+               q_halves[offered],
+               pass.poison
+               ));
         end
       end else if ((q_state[offered] != Q_INSTALL) || (q_halves[offered] != 2'b11)) begin
         fail($sformatf(
@@ -1303,7 +1319,11 @@ module pt_sc_tb;
     if (kind == MOP_SELECT) begin
       int draw;
       draw = rnd(100);
-      if (draw < r_noway_pct) begin
+      if (!q_push[e].dirty && (q_poison[e] != '0)) begin
+        // The pipeline drops a clean line with an uncorrectable word
+        result.kind = MRES_NO_WAY;
+        n_poison_drops++;
+      end else if (draw < r_noway_pct) begin
         result.kind = MRES_NO_WAY;
       end else if (draw < r_noway_pct + r_retry_pct) begin
         result.kind = MRES_RETRY;
@@ -1358,6 +1378,7 @@ module pt_sc_tb;
           port: 3'(rnd(5)),
           slot: 6'(rnd(2)),
           dirty: 1'b1,
+          writeback: 1'b0,
           half: 1'b0,
           poison: 4'hf,
           corrected: 4'h0,
@@ -1523,6 +1544,8 @@ module pt_sc_tb;
              n_rejects, n_retries);
     $display("retq: %0d no way (%0d written back, %0d dropped), %0d pushes refused while full",
              n_noway, n_wbs, n_drops, n_full);
+    $display("retq: %0d clean lines with an uncorrectable word dropped at their select",
+             n_poison_drops);
     if ((n_pushes < 20) || (n_installs < 5)) fail("too little traffic through the queue");
   endtask
 
