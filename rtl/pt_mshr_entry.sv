@@ -40,6 +40,7 @@ module pt_mshr_entry
   input logic i_fwd_half,
   input logic i_fwd_half_sel,
   input logic i_fwd_dirty,
+  input logic i_fwd_poison,
 
   // Passes, their outcomes and the write-back. An outcome arrives a cycle after P3, and the
   // way and victim of a select at P3.
@@ -142,6 +143,8 @@ module pt_mshr_entry
   logic                            read_busy;
   logic                            fill_err_quiet;
   logic                            dirty_quiet;
+  logic                            fwd_poison_r;
+  logic                            poison_quiet;
   logic                            line_error;
   tcount_t                         tcount_r;
   tcount_t                         tcount_nxt;
@@ -209,6 +212,7 @@ module pt_mshr_entry
   assign complete = (!need_data_r || got_data) && !read_busy && !read_held_r && !fwd_waiting_quiet;
   assign fill_err_quiet = fill_err_r || (i_fill && i_fill_err && !fwd_r);
   assign dirty_quiet = dirty_r || (i_fwd_half && i_fwd_dirty);
+  assign poison_quiet = fwd_poison_r || (i_fwd_half && i_fwd_poison);
 
   assign dirty_nxt = i_alloc ? i_cmd_write : (dirty_quiet || i_merge_wr) && !i_probe_hit;
   assign line_whole_nxt = i_alloc ? (i_cmd_write && i_cmd_full) :
@@ -231,8 +235,10 @@ module pt_mshr_entry
   assign finish_state = ans_finished ? ST_FREE : ST_DONE;
 
   // Pick the state after a complete line. An error or the no-allocate path ends in a
-  // write-back of the written bytes, or in the answers alone.
-  assign line_error   = fill_err_quiet || mem_err_r || noalloc_r;
+  // write-back of the written bytes, or in the answers alone. A clean forwarded line with an
+  // uncorrectable word is not installed either, because DRAM holds a good copy.
+  assign line_error   = fill_err_quiet || mem_err_r || noalloc_r ||
+      (poison_quiet && !dirty_quiet);
   assign line_state   = !line_error ? ST_SELECT : (dirty_quiet ? ST_WB : finish_state);
 
   // Pick the state a new allocation enters
@@ -422,6 +428,7 @@ module pt_mshr_entry
       beats_r        <= '0;
       fwd_r          <= 1'b0;
       fwd_halves_r   <= '0;
+      fwd_poison_r   <= 1'b0;
       tcount_r       <= '0;
       ans_active_r   <= 1'b0;
       ans_done_r     <= 1'b0;
@@ -462,6 +469,7 @@ module pt_mshr_entry
         beats_r       <= '0;
         fwd_r         <= 1'b0;
         fwd_halves_r  <= '0;
+        fwd_poison_r  <= 1'b0;
         ans_done_r    <= 1'b0;
       end else begin
         fill_err_r    <= fill_err_nxt;
@@ -472,6 +480,7 @@ module pt_mshr_entry
         beats_r       <= beats_nxt;
         fwd_r         <= fwd_nxt;
         fwd_halves_r  <= fwd_halves_nxt;
+        fwd_poison_r  <= poison_quiet;
         if (i_ans_done) ans_done_r <= 1'b1;
 
         // Keep a line forwarded during a walk out of the cache

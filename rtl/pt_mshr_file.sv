@@ -118,6 +118,7 @@ module pt_mshr_file
   logic         [    NUM_MSHR-1:0]                   fwd_half_vec;
   logic         [    NUM_MSHR-1:0]                   fwd_high_q;
   logic         [    NUM_MSHR-1:0]                   fwd_dirty_q;
+  logic         [    NUM_MSHR-1:0]                   fwd_poison_q;
 
   // Entry outputs
   logic         [    NUM_MSHR-1:0]                   valid;
@@ -386,6 +387,7 @@ module pt_mshr_file
   always_ff @(posedge i_clk) begin
     fwd_high_q  <= i_fwd.half ? fwd_next_vec : '0;
     fwd_dirty_q <= i_fwd.dirty ? fwd_next_vec : '0;
+    fwd_poison_q <= (|i_fwd.poison) ? fwd_next_vec : '0;
   end
 
   // Find the fill beats and forwarded halves that reach the entries in the next cycle
@@ -444,6 +446,7 @@ module pt_mshr_file
       .i_fwd_half         (fwd_half_vec[e]),
       .i_fwd_half_sel     (fwd_high_q[e]),
       .i_fwd_dirty        (fwd_dirty_q[e]),
+      .i_fwd_poison       (fwd_poison_q[e]),
       .i_pass_taken       (taken_q[e]),
       .i_mres             (mres_vec[e]),
       .i_mres_kind        (mres_kind_q),

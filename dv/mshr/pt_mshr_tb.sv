@@ -716,6 +716,44 @@ module pt_mshr_tb;
     end_test();
   endtask
 
+  // A clean forwarded line with an uncorrectable word is answered with SLVERR on the beat
+  // that holds the word and is not installed
+  task automatic test_fwd_poison_clean();
+    mshr_idx_t   index;
+    line_addr_t  line;
+    line_data_t  victim_data;
+    int unsigned waited;
+    rd_resp_t    half;
+    begin_test("fwd_poison_clean");
+    line        = 34'h0_3C3C_0101;
+    victim_data = random_line();
+    alloc(REQ_READ, line, 1'b1, 1'b0, '0, '0, 6'd55, index);
+    entry_cmd(MCMD_FWD, index, line);
+    send_fwd(index, 1'b0, 8'b0010_0000, victim_data);
+    entry_cmd(MCMD_PROBE_MISS, index, line);
+    for (int h = 0; h < 2; h++) begin
+      waited = 0;
+      while (ret_q.size() == 0 && waited < WAIT_LIMIT) begin
+        waited++;
+        @(negedge clk);
+      end
+      if (ret_q.size() == 0) begin
+        fail($sformatf("no half %0d", h));
+        break;
+      end
+      half = ret_q.pop_front();
+      if ((half.slot != 6'd55) || (half.half != h[0])) fail("answer to the wrong target");
+      if (half.err != ((h == 1) ? 2'b01 : 2'b00)) begin
+        fail($sformatf("half %0d error %b", h, half.err));
+      end
+      if ((half.err == 2'b00) && (half.data != victim_data[h*HALF_W+:HALF_W])) begin
+        fail($sformatf("half %0d data differs", h));
+      end
+    end
+    expect_freed(index);
+    end_test();
+  endtask
+
   // A victim forwarded while the read is out: the fill is waited for and dropped
   task automatic test_fwd_read_out();
     mshr_idx_t  index;
@@ -997,6 +1035,7 @@ module pt_mshr_tb;
     test_fwd_read_out();
     test_fwd_read_held();
     test_fwd_walk();
+    test_fwd_poison_clean();
     test_fill_error();
     test_last_beat_merge();
     test_many_misses();
