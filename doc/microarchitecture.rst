@@ -457,7 +457,7 @@ The two guard inspections are offered right before the invalidation, so the walk
 
 A report must always find an idle slot, so every read for a requester takes a place at its grant. The slots keep ``room``, the idle slots less the reads between their grant and their end (``i_read_grant`` up, ``i_read_release`` at P3 or ``i_read_done`` down, a report taking a slot). The slice registers grants and releases before they leave it, and the walker takes a grant off the room as soon as it sees it. While the room left is zero, ``o_read_hold`` makes the slice show the arbiter no return-queue room, which holds reads and read probes and nothing else. Reads are at least two cycles apart and a read counts until the cycle after its data, so at most four are in flight at a grant and the hold never acts in error-free traffic; it acts only while several poisoned lines wait. A slot can only wait for long on a line with a probing MSHR, and the probe queue holds two, so four slots always make progress and the hold cannot deadlock. ``o_poison_idle`` is part of ``STATUS.IDLE``.
 
-If set cooperation chooses the line as a victim and retains it in the cycles between the read and the hold, the inspection finds the way reserved and the retained copy keeps its poison until a read finds it there.
+If set cooperation chooses the line as a victim in the cycles between the read and the hold, the inspection finds the way reserved. The line then never stays in the cache: the retention queue drops a clean line whose read-out shows the uncorrectable word, and an MSHR that takes it as a forwarded victim answers its targets without installing it.
 
 ``pt_maint_ctrl`` runs one walk at a time on every enabled slice. One maintenance command and one CAR command can be held while another walk runs, and a held CAR command starts first. When every started walker is done, the controller waits 2 cycles for the last hand-off to reach the write table, takes the busy write slots, and completes when every one of them has been freed.
 
