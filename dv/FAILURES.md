@@ -4,7 +4,7 @@ Each test that fails on the current design is described here as a short case (st
 
 These tests fail on the current design. Each case uses one slice, fixed memory latency and the seed given; the test's log names the step that shows it.
 
-- `wr1_walk_forward` seeds 1 to 6 (range clean, invalidate and clean-and-invalidate, serial and parallel probes): dirty line L of set 0 is retained in set 16, and a range walk over sets 0 to 31 starts. 56 cycles later a read of line X of set 16 misses, and 10 cycles after X's fill is due a read of L misses set 0 and allocates a probing MSHR. X's select picks L as victim and forwards it into that MSHR, which installs L dirty in set 0 behind the walker. Expected: at `MAINT_DONE` DRAM holds L's written data (clean), and no copy of L acknowledged before the start stays dirty (invalidate). Observed: DRAM still holds L's old data at `MAINT_DONE` of the clean and the clean-and-invalidate; for the invalidate, L's written data reached DRAM after the command, so it was neither dropped nor cleaned by the walk.
+- `wr1_walk_forward` seeds 1 to 6 (range clean, invalidate and clean-and-invalidate, serial and parallel probes): dirty line L of set 0 is retained in set 16, and a range walk over sets 0 to 31 starts. 56 cycles later a read of line X of set 16 misses, and 10 cycles after X's fill is due a read of L misses set 0 and allocates a probing MSHR. X's select picks L as victim and forwards it into that MSHR, which installs L dirty in set 0 behind the walker. Expected: at `MAINT_DONE` DRAM holds L's written data (clean), and no copy of L acknowledged before the start stays dirty (invalidate). Observed before the fix: DRAM still held L's old data at `MAINT_DONE` of the clean and the clean-and-invalidate; for the invalidate, L's written data reached DRAM after the command. A victim forwarded during a walk is now written back and not installed, and every seed passes its DRAM and copy checks, with L cached nowhere after its read (0 retained groups at the audit). The test still fails because it counts a case as aimed only when L is back in its home set without a write-back, which no longer happens, so it reports that it lost its aim.
 - `wr2_walk_tag_error` seed 1 (also 2 to 4): tag bit 0 of a dirty line of set 40 is flipped by a tag injection at its install, and a clean of the whole cache starts before any lookup of the set. Expected: one tag error logged and counted (`ERR_COUNT.UNCORRECTABLE` 1, OVERFLOW clear), the entry invalid, nothing written to DRAM. Observed: the entry is invalidated and nothing is written, but the error is counted four times and sets OVERFLOW (the log holds the right entry).
 - `wr2_walk_tag_error` seeds 2 and 3, `wr4_retained_tag_error` seeds 2, 4, 6 and 8: two partition bits of a retained line's tag entry are flipped by a tag injection at its retention install (set 0 way 0, source set 40 or 60, pointer count 1). The entry is then met by a walk, by a probe of its line or by a lookup of set 0. Expected: the entry is invalidated and its pointer counted down to zero and freed. Observed: the entry is invalidated and the tag error logged, but the pointer keeps its count of 1 with no line retained, which the audit reports (`pointer to set 0 counts 1, 0 lines retained there`); the count stays wrong to the end of the test.
 - `car_retained_copy` seeds 1 to 3: a window line W of set 0 is retained in set 1 (dirty or clean, in way 8 or in way 0, which CAR locks), then CAR entry with four ways starts. Expected: at most one valid copy of W in every cycle. Observed: from 28 to 36 cycles after `CAR_CMD.ENTER` the slice holds W's preset copy in set 0 and its retained copy in set 1 together, until the walker reaches set 1; after the entry one copy is left and the window reads as zeros.
