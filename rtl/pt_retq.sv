@@ -89,6 +89,7 @@ module pt_retq
   logic                                           offer_install_nxt;
   set_t                                           offer_dest_nxt;
   logic                                           offer_install_r;
+  logic                                           offer_valid_r;
   set_t                                           offer_dest_r;
   logic                                           data_for_us;
 
@@ -134,7 +135,6 @@ module pt_retq
     end
   end
 
-  assign o_pass_valid = |pass_req;
   assign o_wb_valid   = |wb_req;
 
   // Find the offers taken
@@ -251,18 +251,22 @@ module pt_retq
     if (o_wb_valid && !i_wb_ready) wb_idx_nxt = wb_idx_r;
   end
 
-  // Register the kind and destination of the next offer as well, so that the arbiter's bank
-  // and set checks start from flops. A free entry loads the offered line in this cycle.
+  // Register the valid bit, kind and destination of the next offer as well, so that the arbiter's
+  // grant and its bank and set checks start from flops. A free entry loads the offered line now.
   assign offer_install_nxt = state_nxt[pass_idx_nxt] == RQ_INSTALL;
   assign offer_dest_nxt    = busy[pass_idx_nxt] ? line_r[pass_idx_nxt].dest : i_push.dest;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      offer_valid_r   <= 1'b0;
       offer_install_r <= 1'b0;
     end else begin
+      offer_valid_r   <= |pass_req_nxt;
       offer_install_r <= offer_install_nxt;
     end
   end
+
+  assign o_pass_valid = offer_valid_r;
 
   always_ff @(posedge i_clk) begin
     offer_dest_r <= offer_dest_nxt;
@@ -412,6 +416,9 @@ module pt_retq
 
   a_pass_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pass_valid |-> pass_req[pass_idx_r]);
+
+  a_offer_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pass_valid == (|pass_req));
 
   a_wb_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wb_valid |-> wb_req[wb_idx_r]);
