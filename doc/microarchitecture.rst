@@ -143,7 +143,7 @@ The grant is settled late in P0, so the units around the arbiter take it, and th
 Hazard CAM and older passes
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-At P1 a pass's line address is compared with every valid MSHR (``o_valid``, ``o_addr``), every victim held by an MSHR (``o_victim_valid``, ``o_victim_addr``), every WBB entry not yet handed to the memory port, every replay-queue entry and every retention-queue entry. MSHR and victim registrations become visible the cycle after the P3 that made them, so the pass is also compared with every older pass in P2 and P3 at that moment, by line address and by chosen victim (set and way), and the result is carried with it. A pass that entered P1 just after an older pass left P3 sees that older pass's registration. This closes every gap between the lookup and the registered state: a younger pass that matches an older pass still in flight replays.
+At P1 a pass's line address is compared with every valid MSHR (``o_valid``, ``o_addr``), every victim held by an MSHR (``o_victim_valid``, ``o_victim_addr``), every WBB entry not yet handed to the memory port, every replay-queue entry, every retention-queue entry, and every victim held by a retention-queue entry (``o_victim_valid``, ``o_victim_addr`` of ``pt_retq``). MSHR and victim registrations become visible the cycle after the P3 that made them, so the pass is also compared with every older pass in P2 and P3 at that moment, by line address and by chosen victim (set and way), and the result is carried with it. A pass that entered P1 just after an older pass left P3 sees that older pass's registration. This closes every gap between the lookup and the registered state: a younger pass that matches an older pass still in flight replays.
 
 At P3 a read that matches an MSHR whose ``o_rd_mergeable`` bit is set merges as a target; a write merges its bytes when ``o_wr_mergeable`` is set. Any other match replays. The MSHR file honours a merge command issued in any cycle in which the matching mergeable bit is set.
 
@@ -261,7 +261,7 @@ State             Entry
 
 An ``MCMD_ALLOC`` with ``probing`` set enters ``ST_PROBE``. The entry is in the hazard CAM from the next cycle, but both mergeable bits stay low, so matching requests replay, and it requests no pass, answer or write-back. Its memory read is issued at once when ``read_now`` is set and is held otherwise. ``MCMD_PROBE_MISS`` moves the entry to ``ST_FILL``, issues a held read and makes the entry mergeable. ``MCMD_PROBE_HIT`` drops the targets and the written bytes, and ``o_valid`` falls in the next cycle. If a read or forwarded halves are still on their way, the entry waits in ``ST_DISCARD``, still counted in ``o_busy``, and drops them before it is freed.
 
-``MCMD_FWD`` is accepted in ``ST_PROBE`` and ``ST_FILL``, and its two halves must follow on ``i_fwd`` between 3 and 16 cycles later (the victim read-out brings them 4 and 5 cycles later). Each half is merged under the bytes the entry already holds. Its poison flags are kept on words that the entry has not written whole, and a dirty victim makes the entry dirty. From ``MCMD_FWD`` on, the entry ignores memory data: a read not yet issued is never issued, and a read already issued is waited for and dropped. From the second cycle after ``MCMD_FWD`` until one cycle after the last half, ``o_alloc_ready`` and every ``o_wr_mergeable`` bit are low, so that no request bytes reach the fill buffer during a forward. A write accepted in the cycle after ``MCMD_FWD`` has left the fill buffer's read-modify-write before the first half enters it.
+``MCMD_FWD`` is accepted in ``ST_PROBE`` and ``ST_FILL``, and its two halves must follow on ``i_fwd`` between 3 and 16 cycles later (the victim read-out brings them 4 and 5 cycles later). Each half is merged under the bytes the entry already holds. Its poison flags are kept on words that the entry has not written whole, and a dirty victim makes the entry dirty. An entry that is still clean when its line completes with a poisoned word answers its targets and is freed without a select, so a clean line with an uncorrectable word never enters the cache again. With ``noalloc`` set on ``MCMD_FWD`` (a forward during a walk) the entry takes the no-allocate path. From ``MCMD_FWD`` on, the entry ignores memory data: a read not yet issued is never issued, and a read already issued is waited for and dropped. From the second cycle after ``MCMD_FWD`` until one cycle after the last half, ``o_alloc_ready`` and every ``o_wr_mergeable`` bit are low, so that no request bytes reach the fill buffer during a forward. A write accepted in the cycle after ``MCMD_FWD`` has left the fill buffer's read-modify-write before the first half enters it.
 
 The 32 lines are kept in four 1R1W RAMs of 32 x 256 bits: a low and a high RAM for memory data, and a low and a high RAM for request bytes. Each entry's byte mask and eight poison flags are kept in flops. A fill beat is written whole into the memory RAM of its half, and a line read takes each byte from the request RAM where the mask is set and from the memory RAM elsewhere, so fills never merge. A write merge or a forwarded half reads the old row in the cycle after the command and writes the merged row one cycle later; a write merge is refused in the cycle after any write to the same entry. The install and write-back reader and the answer engine share the RAMs' read port and alternate when both wait, and a waiting reader makes write merges refuse for a cycle, which bounds its wait to 8 cycles. Fill beats and forwarded halves reach the entries one cycle after the ports.
 
@@ -328,11 +328,18 @@ A home lookup matches a way that is valid, not retained and has the line's tag. 
 
 Pressure is updated at P3, one update a cycle: an access pass that hits its home set subtracts one, and an allocating access that misses its home set adds one. The pipeline reads p(s) at P1 and the four destination pressures of the row at P2, and later stages take the updates made since, so the decision at P3 sees the update of every older pass. The sweep reads eight counters a cycle and, after its 64th cycle, registers the minimum, the maximum, the four lowest sets by (pressure, set) and the thresholds ``hpt64`` = 64 max - a (max - min) and ``lpt64`` = 64 min + a (max - min). ``o_low_p`` follows every update of those four sets. Set s is a source when 64 p(s) > ``hpt64`` and set d a destination when 64 p(d) < ``lpt64``. Nothing is retained before the first sweep completes.
 
-Retention is decided at P3 of an MSHR select pass whose victim is valid and not retained, with ``CTRL.RET_EN`` set and ``noretain`` clear. If the decision retains, the victim is read out to the retention queue (``DDST_RETQ``, whether clean or dirty), the queue takes the entry at P3, the home row's pointer is created or incremented in the same P3 write, and the MSHR gets ``MRES_SELECTED`` as usual. The queue entry then issues a select pass on its destination, with candidates from the line's own partition mask minus locked, reserved and held ways. That pass never retains its victim. A dirty victim goes to the WBB (``MRES_RETRY`` without a credit). A retained victim whose line has a valid MSHR is forwarded into that MSHR instead. With no candidate the pass answers ``MRES_NO_WAY``, returns the count in the source row (``sct_dec``) and the queue hands a dirty line to the WBB and drops a clean one. Otherwise an install pass writes the tag as retained with the source set and partition, the state with the line's dirty bit and the data with its poison flags, and decrements the row of a retained line it displaces.
+Retention is decided at P3 of an MSHR select pass whose victim is valid and not retained, with ``CTRL.RET_EN`` set and ``noretain`` clear. If the decision retains, the victim is read out to the retention queue (``DDST_RETQ``, whether clean or dirty), the queue takes the entry at P3, the home row's pointer is created or incremented in the same P3 write, and the MSHR gets ``MRES_SELECTED`` as usual. The queue entry then issues a select pass on its destination, with candidates from the line's own partition mask minus locked, reserved and held ways. That pass never retains its victim. A clean line whose read-out found an uncorrectable word is not retained, because DRAM holds a good copy: its select pass chooses no way, answers ``MRES_NO_WAY`` and returns the count, and the queue drops the line. A dirty victim goes to the WBB (``MRES_RETRY`` without a credit). A retained victim whose line has a valid MSHR is forwarded into that MSHR instead. With no candidate the pass answers ``MRES_NO_WAY``, returns the count in the source row (``sct_dec``) and the queue hands a dirty line to the WBB and drops a clean one. Otherwise an install pass writes the tag as retained with the source set and partition, the state with the line's dirty bit and the data with its poison flags, and decrements the row of a retained line it displaces.
 
 After a home miss with valid pointers in any slot, the MSHR is allocated with ``probing`` set and ``read_now`` equal to ``CTRL.PROBE_PAR``, and the slice runs a probe pass on each valid pointer's destination in slot order. A probe that hits serves the request in place (a read from the copy to the requester, a write into the copy, which becomes dirty) and updates the destination's replacement state; its P3 sends ``MCMD_PROBE_HIT`` and the later probes of that request are dropped. After the last probe misses, ``MCMD_PROBE_MISS`` is sent. The write of a probing request is acknowledged at its allocation. Probe passes do not change pressure.
 
-A select pass (MSHR, retention or walker) whose victim is a retained line, or a walker invalidation of one, compares the victim's line address ({tag, source set}) with the valid MSHRs. On a match the pass sends ``MCMD_FWD`` for that MSHR at P3 and reads the victim with ``DDST_FWD`` and the MSHR in ``slot``; the two halves reach the MSHR file through ``i_fwd``. The entry merges them under the bytes it already holds, becomes dirty if the victim was dirty, and from then on ignores its memory data, waiting for a fill already requested before it selects, installs or is freed.
+A select pass (MSHR or retention queue) whose victim is a retained line compares the victim's line address ({tag, source set}) with the valid MSHRs. On a match the pass sends ``MCMD_FWD`` for that MSHR at P3 and reads the victim with ``DDST_FWD`` and the MSHR in ``slot``; the two halves reach the MSHR file through ``i_fwd``. The entry merges them under the bytes it already holds, becomes dirty if the victim was dirty, and from then on ignores its memory data, waiting for a fill already requested before it selects, installs or is freed. A walker clean or invalidation of a line with a valid MSHR answers ``WRES_BUSY`` instead, so the walker never forwards.
+
+While ``noretain`` is set, a forward must not move a line behind the walker: the retained copy may sit in a set the walker has not reached, while the MSHR would install it in a home set the walker has already passed. Such a forward is therefore changed in two ways:
+
+- A dirty victim is also written back. The read-out carries ``writeback``, takes WBB room at P3 like any dirty victim (``MRES_RETRY`` without it, and then no ``MCMD_FWD``), and ``pt_slice_victim`` pushes it when its second half arrives. The halves reach the MSHR as clean.
+- ``MCMD_FWD`` carries ``noalloc``, and the entry takes the no-allocate path: its targets are answered, and the line is written back whole if the request wrote into it and dropped otherwise.
+
+The write-back is covered by the walk's drain. A way whose line a select has chosen is not held by a walk slot at the select, because a hold keeps the way out of victim selection, so the walker inspects that way later and gets ``WRES_BUSY`` until the select's install. The install comes after the read-out has reached the WBB, so the walker's last answer follows the push, and the count it takes 16 cycles later, and then the controller's snapshot of the write table, include the line.
 
 Every pass carries the set it works on beside its line address: a probe works on a destination set for its home line, a retention-queue pass on its destination for a line whose address holds its source set, and a walker pass on the walker's set and way. The SCT (``pt_slice_sct``) is one 512 x 60 RAM. A write to the row being read in the same cycle is captured beside the RAM, and the P2 register takes the write of the pass in P3, so each pass sees the rows of all older passes. The state RAM word holds the valid bit and stored partition of every way beside the dirty bits and the replacement state. Victim selection takes its valid bits from this word, and every tag write that adds or removes a line updates them at P3, so the occupancy events and the line count behind ``o_empty`` stay exact even when a tag's meta code is uncorrectable.
 
@@ -373,7 +380,7 @@ Retention queue
 ==============  =================================================================
 State           Leaves on
 ==============  =================================================================
-select          pass taken
+select          pass taken (a clean line asks only when both halves are in)
 select wait     ``MRES_SELECTED`` to install, ``MRES_RETRY`` to back-off,
                 ``MRES_NO_WAY`` to evict
 back-off        8 cycles, then select
@@ -383,7 +390,7 @@ evict           both halves in, then a dirty line handed whole to the WBB or a c
                 line dropped
 ==============  =================================================================
 
-An entry is never freed while a half of its line is still due. Each entry has at most one pass outstanding, and of two entries asking the older is offered first. The next offer is chosen from the next state and registered, so the pass and write-back multiplexers are driven from flops. The ages used for that choice come from flops, an entry in use being older than one pushed in the same cycle, and a free entry loads every line offered, so the push from P3 steers neither the ages nor the data flops. The kind and destination set of the next offer are registered beside its index, so the arbiter's bank and set checks on a retention pass start from flops.
+An entry is never freed while a half of its line is still due. A clean line asks for its select only when both halves are in, so the select carries the poison flags and a clean line with an uncorrectable word is dropped there. From the ``MRES_SELECTED`` of its select until the result of its install (or a rejection), the entry shows its way as reserved and the victim's address in ``o_victim_addr``, which the hazard CAM compares like an MSHR's victim. A write to the victim that reaches P1 in that time replays, and the compare with the select in P2 and P3 covers the cycles before the result is registered, so no write can hit the way between the select and the install. Each entry has at most one pass outstanding, and of two entries asking the older is offered first. The next offer is chosen from the next state and registered, so the pass and write-back multiplexers are driven from flops. The ages used for that choice come from flops, an entry in use being older than one pushed in the same cycle, and a free entry loads every line offered, so the push from P3 steers neither the ages nor the data flops. The valid bit, kind and destination set of the next offer are registered beside its index, so the arbiter's grant and its bank and set checks on a retention pass start from flops.
 
 Set walker
 ----------
@@ -463,7 +470,7 @@ The two guard inspections are offered right before the invalidation, so the walk
 
 A report must always find an idle slot, so every read for a requester takes a place at its grant. The slots keep ``room``, the idle slots less the reads between their grant and their end (``i_read_grant`` up, ``i_read_release`` at P3 or ``i_read_done`` down, a report taking a slot). The slice registers grants and releases before they leave it, and the walker takes a grant off the room as soon as it sees it. While the room left is zero, ``o_read_hold`` makes the slice show the arbiter no return-queue room, which holds reads and read probes and nothing else. Reads are at least two cycles apart and a read counts until the cycle after its data, so at most four are in flight at a grant and the hold never acts in error-free traffic; it acts only while several poisoned lines wait. A slot can only wait for long on a line with a probing MSHR, and the probe queue holds two, so four slots always make progress and the hold cannot deadlock. ``o_poison_idle`` is part of ``STATUS.IDLE``.
 
-If set cooperation chooses the line as a victim and retains it in the cycles between the read and the hold, the inspection finds the way reserved and the retained copy keeps its poison until a read finds it there.
+If set cooperation chooses the line as a victim in the cycles between the read and the hold, the inspection finds the way reserved. The line then never stays in the cache: the retention queue drops a clean line whose read-out shows the uncorrectable word, and an MSHR that takes it as a forwarded victim answers its targets without installing it.
 
 ``pt_maint_ctrl`` runs one walk at a time on every enabled slice. One maintenance command and one CAR command can be held while another walk runs, and a held CAR command starts first. When every started walker is done, the controller waits 2 cycles for the last hand-off to reach the write table, takes the busy write slots, and completes when every one of them has been freed.
 
@@ -489,9 +496,9 @@ Each slice reports its counter events at P3 in ``slice_evt_t``: a home hit or al
 Data array errors and injection
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The data array takes the flip mask of an armed ``inj_t`` one cycle after the register file. The first data row written afterwards by any write (either row of a whole-line write or install, or a write-back row of a partial write) is stored with BIT_A, and BIT_B when ``two_bits`` is set, inverted after encoding. When rows of several commands are written in one cycle, the oldest command's row takes the flips. ``o_inj_done`` pulses in the next cycle, and the array ignores the arming until it drops, so one arming corrupts exactly one row.
+The data array takes the flip mask of an armed ``inj_t`` one cycle after the register file. The first data row written afterwards by any write (either row of a whole-line write or install, or a write-back row of a partial write) is stored with BIT_A, and BIT_B when ``two_bits`` is set, inverted after encoding. When rows of several commands are written in one cycle, the oldest command's row takes the flips. ``o_inj_done`` pulses in the next cycle, and the array ignores the arming until it drops, so one arming corrupts exactly one row. The register file clears ARM on that pulse, so ARM reads clear two cycles after the flipped row is written. A partial write writes its low row 4 cycles and its high row 5 cycles after its P3, and a whole-line write or an install writes its rows 1 and 2 cycles after its P3. The slice shows idle no earlier than 2 cycles after the last P3, so ARM clears at most 5 cycles after ``STATUS.IDLE`` rises, well inside the 16 cycles the specification allows.
 
-Each decode lane reports the half it corrects, for reads of every destination and for the merge read of a partial write. A half with an uncorrectable word becomes one report of kind ``ERR_DATA_UE`` with the command's set, way and ``dop.addr`` and the syndrome of the lowest uncorrectable word. Its slice field holds the number of uncorrectable words in the half minus one, which the register file adds to the count before it replaces the field with the source slice. A partial write followed one cycle later by a read on another bank puts two halves in one cycle, so each lane has its own source: the older command's half (lane 1) goes out on the first, the younger's on the second, both registered. No report waits and none is dropped, and the corrected words of both lanes are summed into ``o_corrected`` in the same register stage.
+Each decode lane reports the half it corrects, for reads of every destination and for the merge read of a partial write. A half with an uncorrectable word becomes one report of kind ``ERR_DATA_UE`` with the command's set, way and ``dop.addr`` and the syndrome of the lowest uncorrectable word. For a retained copy the command's set is the destination and ``dop.addr`` the line's own address, whether it is read by a probe or as a victim. The merge read of a partial write is decoded before the merge, so every uncorrectable word it reads is counted and reported, also one that the write covers whole and so clears. Its slice field holds the number of uncorrectable words in the half minus one, which the register file adds to the count before it replaces the field with the source slice. A partial write followed one cycle later by a read on another bank puts two halves in one cycle, so each lane has its own source: the older command's half (lane 1) goes out on the first, the younger's on the second, both registered. No report waits and none is dropped, and the corrected words of both lanes are summed into ``o_corrected`` in the same register stage.
 
 A read for a requester (``DDST_RESP``) raises ``o_read_done`` in the cycle after its second half, and ``o_poison_valid`` with the set, way and line address when either half held an uncorrectable word. The line may be clean or dirty; the set walker finds out.
 
