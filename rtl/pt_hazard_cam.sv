@@ -65,7 +65,7 @@ module pt_hazard_cam
   input way_t       i_p3_install_way,
 
   // P1 results: the way is reserved or being installed, the way is held by the walker, the
-  // line has a valid MSHR or an older pass in P2 or P3
+  // line has a valid MSHR
   output logic o_way_busy,
   output logic o_way_held,
   output logic o_line_busy,
@@ -165,7 +165,9 @@ module pt_hazard_cam
 
   assign older_p2 = i_p2_req && (i_p2_addr == i_addr);
   assign older_p3 = i_p3_req && (i_p3_addr == i_addr);
-  assign o_line_busy = (|mshr_match) || older_p2 || older_p3;
+  // Only an MSHR of the line makes a walker operation wait. A request of the line in P2 or P3
+  // passed P1 after the walker raised its address, so it replays, and a probe has an MSHR.
+  assign o_line_busy = |mshr_match;
 
   // Register for P2
   always_ff @(posedge i_clk) begin

@@ -443,10 +443,12 @@ package pt_pkg;
     part_t part;
   } walk_op_t;
 
+  // WRES_ERROR answers an inspection whose entry has a tag error, which is logged
   typedef enum logic [1:0] {
     WRES_DONE = 2'd0,
     WRES_BUSY = 2'd1,
-    WRES_RETRY = 2'd2
+    WRES_RETRY = 2'd2,
+    WRES_ERROR = 2'd3
   } wres_kind_e;
 
   // readout marks a clean or invalidation that read its line out to the write-back buffer

@@ -792,6 +792,34 @@ module pt_slice
   a_init_gate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_ready |-> o_init_done);
 
+  // No line is retained while a walk runs. The controller raises noretain with the walk's
+  // start, so the walker's start settle covers every retention decided before it.
+  a_noretain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) retq_push |-> !i_cfg.noretain);
+
+  // A line read out to the write-back buffer at P3 arrives there well within the walker's end
+  // settle, which counts the buffer only after it
+  logic [3:0] victim_due_r;
+  logic [5:0] victim_age_r;
+  logic       victim_arrive;
+
+  assign victim_arrive = dres_valid && dres.dst == DDST_VICTIM && dres.half;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      victim_due_r <= '0;
+      victim_age_r <= '0;
+    end else begin
+      victim_due_r <= victim_due_r + 4'(victim_read || victim_read_held) - 4'(victim_arrive);
+      if (victim_arrive || victim_due_r == '0) victim_age_r <= '0;
+      else victim_age_r <= victim_age_r + 1'b1;
+    end
+  end
+
+  a_victim_in_settle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      victim_age_r < 6'(pt_walk_pkg::WALK_END_SETTLE / 2));
+
   // Data commands leave one cycle after a pass in P3
   a_dop_from_p3 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dop_valid |-> $past(p3_valid));

@@ -149,6 +149,8 @@ module pt_slice_ctrl
   logic                           init;
   logic                           walk;
   logic                           walk_busy;
+  logic                           walk_error;
+  logic                           walk_line_wait;
   logic                           walk_inspect;
   logic                           walk_clean;
   logic                           walk_inval;
@@ -285,6 +287,12 @@ module pt_slice_ctrl
   assign walk = i_valid && pass.kind == PASS_WALK;
   assign walk_inspect = walk && pass.wop == WOP_INSPECT;
   assign walk_busy = walk_inspect ? i_p3.way_resv : !i_p3.inval_done;
+
+  // An inspection of a way with a tag error answers with the error once it is logged, and as
+  // busy otherwise. An inspection from a poisoned-line slot waits while an MSHR holds its line.
+  assign walk_error = walk_inspect && i_p3.entry_err;
+  assign walk_line_wait = walk_inspect && (pass.hold >= WALK_HOLD_W'(WALK_SLOTS)) &&
+      i_p3.mshr_hit;
   assign walk_clean = walk && pass.wop == WOP_CLEAN && !walk_busy;
   assign walk_inval = walk && pass.wop == WOP_INVAL && !walk_busy;
   assign walk_preset = walk && pass.wop == WOP_PRESET && !walk_busy;
@@ -562,14 +570,17 @@ module pt_slice_ctrl
   end
 
   // Walker results, in pass order. The entry comes from the corrected meta code; with an
-  // uncorrectable code its valid bit and partition come from the state RAM.
+  // uncorrectable code its valid bit and partition come from the state RAM, and the answer is
+  // an error.
   always_comb begin
     o_wres_valid = walk;
     o_wres       = '0;
     o_wres.hold  = pass.hold;
-    if (walk_busy) begin
+    if (walk_busy || (walk_error && !i_p3.err_logged)) begin
       o_wres.kind = WRES_BUSY;
-    end else if (walk_clean && clean_retry) begin
+    end else if (walk_error) begin
+      o_wres.kind = WRES_ERROR;
+    end else if (walk_line_wait || (walk_clean && clean_retry)) begin
       o_wres.kind = WRES_RETRY;
     end else begin
       o_wres.kind = WRES_DONE;
@@ -663,6 +674,11 @@ module pt_slice_ctrl
   // A retention needs room in the queue, and never moves a retained line again
   a_retain_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) retain |-> i_retq_room && !vret);
+
+  // A clean reads out exactly the line the walker holds
+  a_walk_clean_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      clean_read |-> i_victim_addr == pass.addr);
 
   // The line count never wraps
   a_count_range :

@@ -150,6 +150,8 @@ module pt_slice_lookup
   repl_state_t                                   p2_victim_repl;
   logic                                          p2_victim_hit;
   logic                                          p2_inval_blocked;
+  logic                                          p2_own_err;
+  logic                                          p2_own_pending;
   logic                                          p2_state_fwd;
   logic                                          p2_sct_fwd;
   logic                                          p1_prs_hit;
@@ -539,6 +541,8 @@ module pt_slice_lookup
     p3_r.install_ok   <= p2_install_ok_r;
     p3_r.inval_done   <= p2_write_done_r;
     p3_r.way_resv     <= cam_way_resv;
+    p3_r.entry_err    <= p2_own_err;
+    p3_r.err_logged   <= !p2_inval_blocked || p2_own_pending;
     p3_r.part_empty   <= p2_alloc_ways_r == '0;
     p3_r.in_car       <= i_cfg.car_live && p2_car_above_r && (p2_pass_r.addr < car_end_r);
     p3_tags_r         <= p2_tag;
@@ -635,9 +639,18 @@ module pt_slice_lookup
     end
   end
 
+  // A walker inspection reports the error of its own way ahead of the others, and its answer
+  // says whether that error was logged now or by an invalidation already on its way
+  assign p2_own_err = p2_valid_r && p2_pass_r.kind == PASS_WALK && p2_pass_r.wop == WOP_INSPECT &&
+      p2_err_ways[p2_pass_r.way];
+  assign p2_own_pending =
+      (o_inval_valid && o_inval_set == p2_set && o_inval_way == p2_pass_r.way) ||
+      (p1_valid_r && p1_pass_r.kind == PASS_INVAL && p1_set == p2_set &&
+       p1_pass_r.way == p2_pass_r.way);
+
   always_ff @(posedge i_clk) begin
     o_inval_set      <= p2_set;
-    o_inval_way      <= p2_err_way;
+    o_inval_way      <= p2_own_err ? p2_pass_r.way : p2_err_way;
     inval_syndrome_r <= p2_syndrome;
   end
 

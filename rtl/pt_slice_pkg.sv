@@ -139,6 +139,8 @@ package pt_slice_pkg;
     logic                       install_ok;
     logic                       inval_done;
     logic                       way_resv;
+    logic                       entry_err;
+    logic                       err_logged;
     logic                       part_empty;
     logic                       in_car;
     sct_row_t                   sct;
