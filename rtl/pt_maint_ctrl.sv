@@ -219,6 +219,10 @@ module pt_maint_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       |o_walk_start |-> (i_walk_busy & o_walk_start) == '0);
 
+  // Retentions stop in the cycle a walk starts
+  a_noretain_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |o_walk_start |-> o_status.noretain);
+
   a_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_walk_done & ~walk_left_r) == '0);
 

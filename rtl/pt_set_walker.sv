@@ -57,6 +57,7 @@ module pt_set_walker
   localparam int unsigned SLOT_W = $clog2(WALK_SLOTS);
   localparam int unsigned SPLIT_LO_W = LINE_ADDR_W / 2;
   localparam int unsigned SPLIT_HI_W = LINE_ADDR_W - SPLIT_LO_W;
+  localparam int unsigned ROW_W = SCT_K * (SET_W + 1);
 
   // Results of the slice, registered
   logic                             wres_valid_r;
@@ -70,14 +71,13 @@ module pt_set_walker
   way_t                             way_lo_r;
   way_t                             way_hi_r;
   logic                             mem_ready_r;
+  logic                             preset_pass_r;
   line_addr_t                       range_span_r;
   logic                             range_empty_r;
   line_addr_t                       window_last_r;
   logic         [     SPLIT_LO_W:0] span_lo_r;
   line_addr_t                       window_size_r;
-  logic         [     SPLIT_LO_W:0] window_lo_r;
   logic         [     SPLIT_HI_W:0] span_hi;
-  logic         [   SPLIT_HI_W-1:0] window_hi;
   line_addr_t                       range_lo_r;
   line_addr_t                       range_hi_r;
   set_t                             home_first_r;
@@ -86,6 +86,8 @@ module pt_set_walker
   logic         [WALK_SETTLE_W-1:0] settle_r;
   logic         [     NUM_MSHR-1:0] mshr_wait_r;
   logic         [  WBB_COUNT_W-1:0] wbb_wait_r;
+  logic                             run_end;
+  logic                             pass_restart;
 
   // Start decode
   logic                             range_all;
@@ -104,18 +106,24 @@ module pt_set_walker
   set_t                             last_row_set_r;
   logic                             last_row_valid_r;
   logic                             row_valid;
-  sct_row_t                         row_head;
+  logic         [        ROW_W-1:0] row_head;
+  set_t         [        SCT_K-1:0] row_dest;
+  logic         [        SCT_K-1:0] row_usable;
+  logic         [        ROW_W-1:0] row_push_data;
+  set_t         [        SCT_K-1:0] push_dest;
+  logic         [        SCT_K-1:0] push_usable;
   logic                             row_full;
   logic                             row_push;
   logic                             row_pop;
-  sct_slot_t                        dest_ptr;
-  set_t                             dest_offset;
+  set_t                             dest_set;
   logic                             dest_usable;
   logic                             dest_step;
-  logic                             cand_valid;
   set_t                             cand_set;
   way_t                             cand_way;
-  logic                             cand_conflict;
+  logic                             row_conflict;
+  logic                             gen_conflict;
+  logic                             row_ok;
+  logic                             gen_ok;
   logic                             alloc;
   logic         [   WALK_SLOTS-1:0] slot_free;
   logic         [       SLOT_W-1:0] free_index;
@@ -124,11 +132,16 @@ module pt_set_walker
 
   // Way slots
   slot_state_e  [   WALK_SLOTS-1:0] slot_state_r;
+  slot_state_e  [   WALK_SLOTS-1:0] slot_state_nxt;
   set_t         [   WALK_SLOTS-1:0] slot_set_r;
   way_t         [   WALK_SLOTS-1:0] slot_way_r;
+  logic         [   WALK_SLOTS-1:0] slot_locked_r;
   victim_info_t [   WALK_SLOTS-1:0] slot_entry_r;
   line_addr_t   [   WALK_SLOTS-1:0] slot_line_r;
   logic         [   WALK_SLOTS-1:0] slot_dirty_r;
+  logic         [   WALK_SLOTS-1:0] slot_err_r;
+  logic         [   WALK_SLOTS-1:0] slot_in_range_r;
+  logic         [   WALK_SLOTS-1:0] slot_part_hit_r;
   wop_kind_e    [   WALK_SLOTS-1:0] slot_op_r;
   logic         [   WALK_SLOTS-1:0] slot_writeback_r;
   line_addr_t   [   WALK_SLOTS-1:0] slot_addr_r;
@@ -136,23 +149,41 @@ module pt_set_walker
   line_addr_t   [   WALK_SLOTS-1:0] slot_preset_addr_r;
   logic         [   WALK_SLOTS-1:0] slot_want_row_r;
   backoff_t     [   WALK_SLOTS-1:0] slot_count_r;
+  logic         [   WALK_SLOTS-1:0] fill;
+  logic         [   WALK_SLOTS-1:0] take_entry;
+  logic         [   WALK_SLOTS-1:0] act_done;
+  logic         [   WALK_SLOTS-1:0] wb_arrived;
+  logic         [   WALK_SLOTS-1:0] back_off;
+  logic         [   WALK_SLOTS-1:0] to_preset;
+
+  // Inspection results, decoded once for the slot they answer
+  logic         [       SLOT_W-1:0] res_slot;
+  logic                             res_entry;
+  line_addr_t                       res_line;
+  logic                             res_in_range;
+  logic                             res_part_hit;
 
   // Poisoned-line slots
   logic         [ POISON_SLOTS-1:0] poison_owned;
   logic         [ POISON_SLOTS-1:0] poison_ready;
   walk_op_t     [ POISON_SLOTS-1:0] poison_op;
-  poison_idx_t                      poison_issue_slot;
+  logic         [ POISON_SLOTS-1:0] poison_issue;
   logic         [   WALK_SLOTS-1:0] walk_owned;
   logic                             walk_result;
 
-  // Issue and results
-  logic         [   WALK_HOLDS-1:0] slot_ready;
-  logic         [  WALK_HOLD_W-1:0] grant_index;
-  logic                             grant_any;
-  logic                             grant_poison;
+  // Issue and results: poisoned-line slots first, then the walk's slots
+  logic         [   WALK_SLOTS-1:0] walk_ready;
+  walk_op_t     [   WALK_SLOTS-1:0] walk_op;
+  logic         [   WALK_HOLDS-1:0] offer;
+  walk_op_t     [   WALK_HOLDS-1:0] offer_op;
+  logic         [   WALK_HOLDS-1:0] pick;
+  logic         [   WALK_SLOTS-1:0] walk_issue;
   logic                             issue;
+  logic                             pop;
   logic                             wop_valid_r;
   walk_op_t                         wop_r;
+  logic                             spare_valid_r;
+  walk_op_t                         spare_r;
   walk_op_t                         wop_nxt;
   logic         [   WALK_SLOTS-1:0] result_hit;
 
@@ -210,39 +241,42 @@ module pt_set_walker
 
   assign start_ways_none = start_way_lo > {1'b0, start_way_hi};
 
-  // Pick the next (set, way) to inspect: retained-copy destinations first, then home sets
-  assign dest_ptr = row_head[dest_slot_r];
-  assign dest_offset = dest_ptr.dest - home_first_r;
-  assign dest_usable = dest_ptr.valid && (dest_ptr.count != '0) &&
-      (SET_COUNT_W'(dest_offset) >= home_count_r);
+  // Pick the next (set, way) to inspect: retained-copy destinations first, then home sets.
+  // Whether a destination lies outside the covered home sets was found when its row was kept.
+  assign {row_dest, row_usable} = row_head;
+  assign dest_set = row_dest[dest_slot_r];
+  assign dest_usable = row_usable[dest_slot_r];
+
+  // Compare both candidates with the owned ways, and choose between them last
+  assign cand_set = row_valid ? dest_set : gen_set_r;
+  assign cand_way = row_valid ? dest_way_r : gen_way_r;
 
   always_comb begin
-    if (row_valid) begin
-      cand_valid = dest_usable;
-      cand_set   = dest_ptr.dest;
-      cand_way   = dest_way_r;
-    end else begin
-      cand_valid = gen_left_r != '0;
-      cand_set   = gen_set_r;
-      cand_way   = gen_way_r;
-    end
-  end
-
-  always_comb begin
-    cand_conflict = 1'b0;
+    row_conflict = 1'b0;
+    gen_conflict = 1'b0;
     for (int i = 0; i < WALK_SLOTS; i++) begin
       slot_free[i] = slot_state_r[i] == SLOT_IDLE;
-      if (!slot_free[i] && slot_set_r[i] == cand_set && slot_way_r[i] == cand_way) begin
-        cand_conflict = 1'b1;
+      if (!slot_free[i] && slot_set_r[i] == dest_set && slot_way_r[i] == dest_way_r) begin
+        row_conflict = 1'b1;
+      end
+      if (!slot_free[i] && slot_set_r[i] == gen_set_r && slot_way_r[i] == gen_way_r) begin
+        gen_conflict = 1'b1;
       end
     end
     for (int i = 0; i < POISON_SLOTS; i++) begin
-      if (poison_owned[i] && o_hold_set[WALK_SLOTS+i] == cand_set &&
-          o_hold_way[WALK_SLOTS+i] == cand_way) begin
-        cand_conflict = 1'b1;
+      if (poison_owned[i] && o_hold_set[WALK_SLOTS+i] == dest_set &&
+          o_hold_way[WALK_SLOTS+i] == dest_way_r) begin
+        row_conflict = 1'b1;
+      end
+      if (poison_owned[i] && o_hold_set[WALK_SLOTS+i] == gen_set_r &&
+          o_hold_way[WALK_SLOTS+i] == gen_way_r) begin
+        gen_conflict = 1'b1;
       end
     end
   end
+
+  assign row_ok = dest_usable && !row_conflict;
+  assign gen_ok = (gen_left_r != '0) && !gen_conflict;
 
   assign slots_idle = &slot_free;
 
@@ -254,9 +288,16 @@ module pt_set_walker
     .o_any  (free_any)
   );
 
-  assign alloc     = (phase_r == WALK_RUN) && cand_valid && free_any && !cand_conflict;
+  assign alloc     = (phase_r == WALK_RUN) && free_any && (row_valid ? row_ok : gen_ok);
   assign dest_step = row_valid && (!dest_usable || (alloc && dest_way_r == way_hi_r));
   assign row_pop   = dest_step && (dest_slot_r == SCT_SLOT_W'(SCT_K - 1));
+
+  // A CAR entry walks twice: every set first loses the window's lines and what its locked
+  // ways hold, then its locked ways are preset. A window line is preset only once no copy of
+  // it is left in the slice, because a retained copy may sit in a set the first pass reaches
+  // later than the line's home set.
+  assign run_end = (phase_r == WALK_RUN) && (gen_left_r == '0) && !row_valid && slots_idle;
+  assign pass_restart = run_end && (cmd_r.kind == WCMD_CAR_ENTER) && !preset_pass_r;
 
   // Step the generator
   always_ff @(posedge i_clk) begin
@@ -280,6 +321,10 @@ module pt_set_walker
       end else if (cmd_r.kind == WCMD_MAINT && cmd_r.scope == MSCOPE_SETWAY) begin
         gen_set_r <= cmd_r.set;
       end
+    end else if (pass_restart) begin
+      gen_set_r  <= '0;
+      gen_way_r  <= '0;
+      gen_left_r <= SET_COUNT_W'(NUM_SETS);
     end else begin
       if (alloc && !row_valid) begin
         if (gen_way_r == way_hi_r) begin
@@ -299,33 +344,45 @@ module pt_set_walker
       end
 
       if (row_push) begin
-        last_row_set_r   <= slot_set_r[wres_r.hold[SLOT_W-1:0]];
+        last_row_set_r   <= slot_set_r[res_slot];
         last_row_valid_r <= 1'b1;
       end
     end
   end
 
-  // Keep the SCT row of each covered set of a range, once per set
+  // Keep the SCT row of each covered set of a range, once per set, with the pointers whose
+  // destinations lie outside the covered sets
   assign walk_result = wres_valid_r && (wres_r.hold < WALK_HOLD_W'(WALK_SLOTS));
+  assign res_slot = wres_r.hold[SLOT_W-1:0];
+  assign res_entry = walk_result && (wres_r.kind inside {WRES_DONE, WRES_ERROR}) &&
+      (slot_state_r[res_slot] == SLOT_INSPECT_WAIT);
 
   always_comb begin
+    for (int k = 0; k < SCT_K; k++) begin
+      set_t offset;
+      push_dest[k]   = wres_r.sct[k].dest;
+      offset         = wres_r.sct[k].dest - home_first_r;
+      push_usable[k] = wres_r.sct[k].valid && (wres_r.sct[k].count != '0) &&
+          (SET_COUNT_W'(offset) >= home_count_r);
+    end
     row_push = 1'b0;
-    if (walk_result && wres_r.kind == WRES_DONE && slot_want_row_r[wres_r.hold[SLOT_W-1:0]] &&
-        slot_state_r[wres_r.hold[SLOT_W-1:0]] == SLOT_INSPECT_WAIT) begin
-      row_push = !last_row_valid_r || (last_row_set_r != slot_set_r[wres_r.hold[SLOT_W-1:0]]);
+    if (res_entry && slot_want_row_r[res_slot]) begin
+      row_push = !last_row_valid_r || (last_row_set_r != slot_set_r[res_slot]);
       row_push = row_push && (wres_r.sct[0].valid || wres_r.sct[1].valid ||
           wres_r.sct[2].valid || wres_r.sct[3].valid);
     end
   end
 
+  assign row_push_data = {push_dest, push_usable};
+
   pt_fifo #(
-    .WIDTH($bits(sct_row_t)),
+    .WIDTH(ROW_W),
     .DEPTH(WALK_SLOTS)
   ) u_rows (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
     .i_push (row_push),
-    .i_data (wres_r.sct),
+    .i_data (row_push_data),
     .i_pop  (row_pop),
     .o_data (row_head),
     .o_valid(row_valid),
@@ -336,21 +393,7 @@ module pt_set_walker
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       phase_r       <= WALK_IDLE;
-      cmd_r         <= '0;
-      mem_ready_r   <= 1'b0;
-      range_span_r  <= '0;
-      range_empty_r <= 1'b0;
-      window_last_r <= '0;
-      span_lo_r     <= '0;
-      window_size_r <= '0;
-      window_lo_r   <= '0;
-      way_lo_r      <= '0;
-      way_hi_r      <= '0;
-      range_lo_r    <= '0;
-      range_hi_r    <= '0;
-      home_first_r  <= '0;
-      home_count_r  <= '0;
-      range_rows_r  <= 1'b0;
+      preset_pass_r <= 1'b0;
       settle_r      <= '0;
       mshr_wait_r   <= '0;
       wbb_wait_r    <= '0;
@@ -360,33 +403,15 @@ module pt_set_walker
       unique case (phase_r)
         WALK_IDLE: begin
           if (i_start) begin
-            cmd_r       <= i_cmd;
-            mem_ready_r <= i_mem_ready;
-            settle_r    <= WALK_SETTLE_W'(WALK_START_SETTLE);
-            mshr_wait_r <= i_mshr_busy & ~i_mshr_free;
-            phase_r     <= WALK_SETTLE_IN;
+            preset_pass_r <= 1'b0;
+            settle_r      <= WALK_SETTLE_W'(WALK_START_SETTLE);
+            mshr_wait_r   <= i_mshr_busy & ~i_mshr_free;
+            phase_r       <= WALK_SETTLE_IN;
           end
         end
 
-        // Decode the bounds over the settle cycles, so no adder follows the command input. The
-        // wide sums are split into halves a cycle apart, the carry registered between them.
         WALK_SETTLE_IN: begin
           settle_r <= settle_r - 1'b1;
-          span_lo_r <= {1'b0, cmd_r.last[SPLIT_LO_W-1:0]} - {1'b0, cmd_r.start[SPLIT_LO_W-1:0]};
-          range_span_r <= {span_hi[SPLIT_HI_W-1:0], span_lo_r[SPLIT_LO_W-1:0]};
-          range_empty_r <= span_hi[SPLIT_HI_W];
-          window_size_r <= car_lines(cmd_r.car_ways, cmd_r.slices_log2) - 1'b1;
-          window_lo_r <= {1'b0, cmd_r.car_base[SPLIT_LO_W-1:0]} +
-              {1'b0, window_size_r[SPLIT_LO_W-1:0]};
-          window_last_r <= {window_hi, window_lo_r[SPLIT_LO_W-1:0]};
-          way_lo_r <= start_way_lo[WAY_W-1:0];
-          way_hi_r <= start_way_hi;
-          range_lo_r <= (cmd_r.kind == WCMD_CAR_ENTER) ? cmd_r.car_base : cmd_r.start;
-          range_hi_r <= (cmd_r.kind == WCMD_CAR_ENTER) ? window_last_r : cmd_r.last;
-          home_first_r <= addr_set(cmd_r.start);
-          home_count_r <= start_count;
-          range_rows_r  <= (cmd_r.kind == WCMD_MAINT) && (cmd_r.scope == MSCOPE_RANGE) &&
-              !range_all && !range_empty_r;
           if (settle_r == '0) begin
             phase_r <= start_skip ? WALK_DONE : WALK_DRAIN_IN;
           end
@@ -399,14 +424,17 @@ module pt_set_walker
         end
 
         WALK_RUN: begin
-          if (gen_left_r == '0 && !row_valid && slots_idle) begin
+          if (pass_restart) begin
+            preset_pass_r <= 1'b1;
+          end else if (run_end) begin
             settle_r <= WALK_SETTLE_W'(WALK_END_SETTLE);
             phase_r  <= WALK_SETTLE_OUT;
           end
         end
 
-        // Write-backs leave the data array a few cycles after their result, so the count is
-        // taken only once the last of them has reached the write-back buffer.
+        // The walk's own write-backs are in the write-back buffer by now, because each slot
+        // waits for its line there. The settle leaves time for a victim that an install took
+        // from a way before the walker reached it.
         WALK_SETTLE_OUT: begin
           settle_r <= settle_r - 1'b1;
           if (settle_r == '0) begin
@@ -430,20 +458,56 @@ module pt_set_walker
     end
   end
 
-  // Upper halves of the split sums
+  // Decode the bounds over the settle cycles, so no adder follows the command input. The range
+  // span is split into halves a cycle apart, the borrow registered between them. The window's
+  // base is aligned to its size, so its last line needs no sum. These registers are loaded
+  // before the walk reads them, so they take no reset.
+  always_ff @(posedge i_clk) begin
+    if (phase_r == WALK_IDLE && i_start) begin
+      cmd_r       <= i_cmd;
+      mem_ready_r <= i_mem_ready;
+    end
+
+    if (phase_r == WALK_SETTLE_IN) begin
+      span_lo_r <= {1'b0, cmd_r.last[SPLIT_LO_W-1:0]} - {1'b0, cmd_r.start[SPLIT_LO_W-1:0]};
+      range_span_r <= {span_hi[SPLIT_HI_W-1:0], span_lo_r[SPLIT_LO_W-1:0]};
+      range_empty_r <= span_hi[SPLIT_HI_W];
+      window_size_r <= car_lines(cmd_r.car_ways, cmd_r.slices_log2) - 1'b1;
+      window_last_r <= cmd_r.car_base | window_size_r;
+      range_lo_r <= (cmd_r.kind == WCMD_CAR_ENTER) ? cmd_r.car_base : cmd_r.start;
+      range_hi_r <= (cmd_r.kind == WCMD_CAR_ENTER) ? window_last_r : cmd_r.last;
+      home_first_r <= addr_set(cmd_r.start);
+      home_count_r <= start_count;
+      range_rows_r <= (cmd_r.kind == WCMD_MAINT) && (cmd_r.scope == MSCOPE_RANGE) &&
+          !range_all && !range_empty_r;
+    end
+
+    if (phase_r == WALK_SETTLE_IN) begin
+      way_lo_r <= start_way_lo[WAY_W-1:0];
+      way_hi_r <= start_way_hi;
+    end else if (pass_restart) begin
+      way_lo_r <= '0;
+      way_hi_r <= way_t'(cmd_r.car_ways - 1'b1);
+    end
+  end
+
+  // Upper half of the split span
   assign span_hi = {1'b0, cmd_r.last[LINE_ADDR_W-1:SPLIT_LO_W]} -
       {1'b0, cmd_r.start[LINE_ADDR_W-1:SPLIT_LO_W]} - (SPLIT_HI_W + 1)'(span_lo_r[SPLIT_LO_W]);
-  assign window_hi = cmd_r.car_base[LINE_ADDR_W-1:SPLIT_LO_W] +
-      window_size_r[LINE_ADDR_W-1:SPLIT_LO_W] + SPLIT_HI_W'(window_lo_r[SPLIT_LO_W]);
 
   assign o_busy = phase_r != WALK_IDLE;
   assign o_done = phase_r == WALK_DONE;
 
+  // Decode an inspection result for its slot: the line's address and its scope compares are
+  // registered with the entry, so the decision only combines flops
+  assign res_line = entry_line(
+      wres_r.tag, slot_set_r[res_slot], wres_r.entry.retained, wres_r.entry.src_set
+  );
+  assign res_in_range = line_at_least(res_line, range_lo_r) && line_at_least(range_hi_r, res_line);
+  assign res_part_hit = wres_r.entry.part == cmd_r.part;
+
   // Way slots
   for (genvar i = 0; i < WALK_SLOTS; i++) begin : g_slot
-    line_addr_t line;
-    logic       in_range;
-    logic       locked;
     logic       scope_hit;
     logic       act;
     logic       preset;
@@ -451,27 +515,25 @@ module pt_set_walker
     logic       act_writeback;
     line_addr_t preset_addr;
 
-    // Decide from the inspected entry
-    assign line = slot_line_r[i];
-    assign in_range = (line >= range_lo_r) && (line <= range_hi_r);
-    assign locked = {1'b0, slot_way_r[i]} < cmd_r.car_ways;
     assign preset_addr = car_line(
         cmd_r.car_base, slot_way_r[i], slot_set_r[i], OWN_SLICE, cmd_r.slices_log2
     );
 
+    // Decide from the inspected entry. An entry with a tag error is invalidated without
+    // write-back whatever the command, because its address cannot be trusted.
     always_comb begin
       unique case (cmd_r.scope)
-        MSCOPE_RANGE: scope_hit = in_range;
-        MSCOPE_PART:  scope_hit = slot_entry_r[i].part == cmd_r.part;
+        MSCOPE_RANGE: scope_hit = slot_in_range_r[i];
+        MSCOPE_PART:  scope_hit = slot_part_hit_r[i];
         default:      scope_hit = 1'b1;
       endcase
     end
 
     always_comb begin
       act           = 1'b0;
-      preset        = 1'b0;
       act_op        = WOP_INVAL;
       act_writeback = cmd_r.writeback;
+      preset        = (cmd_r.kind == WCMD_CAR_ENTER) && preset_pass_r && slot_locked_r[i];
       unique case (cmd_r.kind)
         WCMD_MAINT: begin
           act_writeback = cmd_r.op[0];
@@ -484,163 +546,151 @@ module pt_set_walker
         end
         WCMD_CAR_ENTER: begin
           act_writeback = mem_ready_r;
-          act           = slot_entry_r[i].valid && (locked || in_range);
-          preset        = locked;
+          act           = slot_entry_r[i].valid && (slot_locked_r[i] || slot_in_range_r[i]);
         end
         default: act = slot_entry_r[i].valid;
       endcase
+      if (slot_err_r[i]) begin
+        act           = 1'b1;
+        act_op        = WOP_INVAL;
+        act_writeback = 1'b0;
+      end
     end
 
     assign result_hit[i] = walk_result && (wres_r.hold == WALK_HOLD_W'(i));
 
+    // Events of the slot, shared by its state and its data registers
+    assign fill[i] = (slot_state_r[i] == SLOT_IDLE) && alloc && (free_index == SLOT_W'(i));
+    assign take_entry[i] = (slot_state_r[i] == SLOT_INSPECT_WAIT) && result_hit[i] &&
+        (wres_r.kind inside {WRES_DONE, WRES_ERROR});
+    assign act_done[i] = (slot_state_r[i] == SLOT_ACT_WAIT) && result_hit[i] &&
+        (wres_r.kind == WRES_DONE);
+    assign wb_arrived[i] = (slot_state_r[i] == SLOT_WB_WAIT) && wb_push_valid_r &&
+        (wb_push_addr_r == slot_addr_r[i]);
+    assign back_off[i] = result_hit[i] && ((slot_state_r[i] == SLOT_INSPECT_WAIT) ?
+        !take_entry[i] : !act_done[i]);
+    assign to_preset[i] = slot_preset_r[i] &&
+        ((act_done[i] && !wres_r.readout) || wb_arrived[i]);
+
+    // Step the slot
+    always_comb begin
+      slot_state_nxt[i] = slot_state_r[i];
+      unique case (slot_state_r[i])
+        SLOT_IDLE: if (fill[i]) slot_state_nxt[i] = SLOT_HOLD;
+
+        SLOT_HOLD: slot_state_nxt[i] = SLOT_INSPECT;
+
+        SLOT_INSPECT: if (walk_issue[i]) slot_state_nxt[i] = SLOT_INSPECT_WAIT;
+
+        // A busy way is reserved for an install. The way stays held while the slot waits, so
+        // no later selection takes it, and the wait ends with that one install.
+        SLOT_INSPECT_WAIT: begin
+          if (take_entry[i]) slot_state_nxt[i] = SLOT_DECIDE;
+          else if (back_off[i]) slot_state_nxt[i] = SLOT_BACKOFF;
+        end
+
+        SLOT_DECIDE: slot_state_nxt[i] = (act || preset) ? SLOT_ACT_HOLD : SLOT_IDLE;
+
+        SLOT_ACT_HOLD: slot_state_nxt[i] = SLOT_ACT;
+
+        SLOT_ACT: if (walk_issue[i]) slot_state_nxt[i] = SLOT_ACT_WAIT;
+
+        // A line read out stays held until the write-back buffer shows it, because until then
+        // no other compare of the hazard CAM sees it. A busy or retry answer keeps the way and
+        // the line held and offers the operation again: the line's address makes every new
+        // request of it replay, so no new miss of the line can start, and the one in flight
+        // ends.
+        SLOT_ACT_WAIT: begin
+          if (act_done[i] && wres_r.readout) slot_state_nxt[i] = SLOT_WB_WAIT;
+          else if (act_done[i]) slot_state_nxt[i] = to_preset[i] ? SLOT_ACT_HOLD : SLOT_IDLE;
+          else if (back_off[i]) slot_state_nxt[i] = SLOT_ACT_BACKOFF;
+        end
+
+        SLOT_WB_WAIT: begin
+          if (wb_arrived[i]) slot_state_nxt[i] = to_preset[i] ? SLOT_ACT_HOLD : SLOT_IDLE;
+        end
+
+        SLOT_ACT_BACKOFF: if (slot_count_r[i] == '0) slot_state_nxt[i] = SLOT_ACT;
+
+        SLOT_BACKOFF: if (slot_count_r[i] == '0) slot_state_nxt[i] = SLOT_INSPECT;
+
+        default: slot_state_nxt[i] = SLOT_IDLE;
+      endcase
+    end
+
+    // Keep the offer in a flop of its own, so the choice of the next operation starts there
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        slot_state_r[i]       <= SLOT_IDLE;
-        slot_set_r[i]         <= '0;
-        slot_way_r[i]         <= '0;
-        slot_entry_r[i]       <= '0;
-        slot_line_r[i]        <= '0;
-        slot_dirty_r[i]       <= 1'b0;
-        slot_op_r[i]          <= WOP_INSPECT;
-        slot_writeback_r[i]   <= 1'b0;
-        slot_addr_r[i]        <= '0;
-        slot_preset_r[i]      <= 1'b0;
-        slot_preset_addr_r[i] <= '0;
-        slot_want_row_r[i]    <= 1'b0;
-        slot_count_r[i]       <= '0;
+        slot_state_r[i] <= SLOT_IDLE;
+        walk_ready[i]   <= 1'b0;
       end else begin
-        unique case (slot_state_r[i])
-          SLOT_IDLE: begin
-            if (alloc && free_index == SLOT_W'(i)) begin
-              slot_state_r[i]    <= SLOT_HOLD;
-              slot_set_r[i]      <= cand_set;
-              slot_way_r[i]      <= cand_way;
-              slot_want_row_r[i] <= range_rows_r && !row_valid;
-            end
-          end
-
-          // Find the window line of the way early, to keep its hash off the decision
-          SLOT_HOLD: begin
-            slot_state_r[i]       <= SLOT_INSPECT;
-            slot_preset_addr_r[i] <= preset_addr;
-          end
-
-          SLOT_INSPECT: begin
-            if (issue && grant_index == WALK_HOLD_W'(i)) begin
-              slot_state_r[i] <= SLOT_INSPECT_WAIT;
-            end
-          end
-
-          SLOT_INSPECT_WAIT: begin
-            if (result_hit[i]) begin
-              if (wres_r.kind == WRES_DONE) begin
-                slot_state_r[i] <= SLOT_DECIDE;
-                slot_entry_r[i] <= wres_r.entry;
-                slot_line_r[i] <= entry_line(
-                    wres_r.tag, slot_set_r[i], wres_r.entry.retained, wres_r.entry.src_set
-                );
-                slot_dirty_r[i] <= wres_r.dirty;
-                slot_want_row_r[i] <= 1'b0;
-              end else begin
-                slot_state_r[i] <= SLOT_BACKOFF;
-                slot_count_r[i] <= WALK_BACKOFF_W'(WALK_BACKOFF - 1);
-              end
-            end
-          end
-
-          SLOT_DECIDE: begin
-            slot_writeback_r[i] <= act_writeback;
-            if (act) begin
-              slot_state_r[i]  <= SLOT_ACT_HOLD;
-              slot_op_r[i]     <= act_op;
-              slot_addr_r[i]   <= line;
-              slot_preset_r[i] <= preset;
-            end else if (preset) begin
-              slot_state_r[i]  <= SLOT_ACT_HOLD;
-              slot_op_r[i]     <= WOP_PRESET;
-              slot_addr_r[i]   <= slot_preset_addr_r[i];
-              slot_preset_r[i] <= 1'b0;
-            end else begin
-              slot_state_r[i] <= SLOT_IDLE;
-            end
-          end
-
-          SLOT_ACT_HOLD: slot_state_r[i] <= SLOT_ACT;
-
-          SLOT_ACT: begin
-            if (issue && grant_index == WALK_HOLD_W'(i)) begin
-              slot_state_r[i] <= SLOT_ACT_WAIT;
-            end
-          end
-
-          // An invalidated line that was read out stays held until the write-back buffer
-          // shows it, because until then no other compare of the hazard CAM sees it
-          SLOT_ACT_WAIT: begin
-            if (result_hit[i]) begin
-              if (wres_r.kind == WRES_DONE && wres_r.readout && slot_op_r[i] == WOP_INVAL) begin
-                slot_state_r[i] <= SLOT_WB_WAIT;
-              end else if (wres_r.kind == WRES_DONE) begin
-                if (slot_preset_r[i]) begin
-                  slot_state_r[i]  <= SLOT_ACT_HOLD;
-                  slot_op_r[i]     <= WOP_PRESET;
-                  slot_addr_r[i]   <= slot_preset_addr_r[i];
-                  slot_preset_r[i] <= 1'b0;
-                end else begin
-                  slot_state_r[i] <= SLOT_IDLE;
-                end
-              end else if (wres_r.kind == WRES_BUSY && slot_op_r[i] != WOP_PRESET) begin
-                // The line has a miss in flight: let it finish, then look at the way again.
-                slot_state_r[i]  <= SLOT_BACKOFF;
-                slot_preset_r[i] <= 1'b0;
-                slot_count_r[i]  <= WALK_BACKOFF_W'(WALK_BACKOFF - 1);
-              end else begin
-                slot_state_r[i] <= SLOT_ACT_BACKOFF;
-                slot_count_r[i] <= WALK_BACKOFF_W'(WALK_BACKOFF - 1);
-              end
-            end
-          end
-
-          SLOT_WB_WAIT: begin
-            if (wb_push_valid_r && wb_push_addr_r == slot_addr_r[i]) begin
-              if (slot_preset_r[i]) begin
-                slot_state_r[i]  <= SLOT_ACT_HOLD;
-                slot_op_r[i]     <= WOP_PRESET;
-                slot_addr_r[i]   <= slot_preset_addr_r[i];
-                slot_preset_r[i] <= 1'b0;
-              end else begin
-                slot_state_r[i] <= SLOT_IDLE;
-              end
-            end
-          end
-
-          SLOT_ACT_BACKOFF: begin
-            slot_count_r[i] <= slot_count_r[i] - 1'b1;
-            if (slot_count_r[i] == '0) begin
-              slot_state_r[i] <= SLOT_ACT;
-            end
-          end
-
-          SLOT_BACKOFF: begin
-            slot_count_r[i] <= slot_count_r[i] - 1'b1;
-            if (slot_count_r[i] == '0) begin
-              slot_state_r[i] <= SLOT_HOLD;
-            end
-          end
-
-          default: slot_state_r[i] <= SLOT_IDLE;
-        endcase
+        slot_state_r[i] <= slot_state_nxt[i];
+        walk_ready[i]   <= slot_state_nxt[i] inside {SLOT_INSPECT, SLOT_ACT};
       end
     end
 
+    // Load the slot's data, which the state guards, so it takes no reset
+    always_ff @(posedge i_clk) begin
+      if (fill[i]) begin
+        slot_set_r[i]      <= cand_set;
+        slot_way_r[i]      <= cand_way;
+        slot_locked_r[i]   <= {1'b0, cand_way} < cmd_r.car_ways;
+        slot_want_row_r[i] <= range_rows_r && !row_valid;
+      end else if (take_entry[i]) begin
+        slot_want_row_r[i] <= 1'b0;
+      end
+
+      // Find the window line of the way early, to keep its hash off the decision
+      if (slot_state_r[i] == SLOT_HOLD) begin
+        slot_preset_addr_r[i] <= preset_addr;
+      end
+
+      if (take_entry[i]) begin
+        slot_entry_r[i]    <= wres_r.entry;
+        slot_line_r[i]     <= res_line;
+        slot_dirty_r[i]    <= wres_r.dirty;
+        slot_err_r[i]      <= wres_r.kind == WRES_ERROR;
+        slot_in_range_r[i] <= res_in_range;
+        slot_part_hit_r[i] <= res_part_hit;
+      end
+
+      if (back_off[i]) begin
+        slot_count_r[i] <= WALK_BACKOFF_W'(WALK_BACKOFF - 1);
+      end else if (slot_state_r[i] inside {SLOT_BACKOFF, SLOT_ACT_BACKOFF}) begin
+        slot_count_r[i] <= slot_count_r[i] - 1'b1;
+      end
+
+      if (slot_state_r[i] == SLOT_HOLD) begin
+        slot_op_r[i] <= WOP_INSPECT;
+      end else if (slot_state_r[i] == SLOT_DECIDE) begin
+        slot_writeback_r[i] <= act_writeback;
+        slot_op_r[i]        <= act ? act_op : WOP_PRESET;
+        slot_addr_r[i]      <= act ? slot_line_r[i] : slot_preset_addr_r[i];
+        slot_preset_r[i]    <= act && preset;
+      end else if (to_preset[i]) begin
+        slot_op_r[i]     <= WOP_PRESET;
+        slot_addr_r[i]   <= slot_preset_addr_r[i];
+        slot_preset_r[i] <= 1'b0;
+      end
+    end
+
+    // Offer the slot's operation from its registers
+    assign walk_op[i].kind = slot_op_r[i];
+    assign walk_op[i].hold = WALK_HOLD_W'(i);
+    assign walk_op[i].set = slot_set_r[i];
+    assign walk_op[i].way = slot_way_r[i];
+    assign walk_op[i].writeback = slot_writeback_r[i];
+    assign walk_op[i].entry = slot_entry_r[i];
+    assign walk_op[i].addr = slot_addr_r[i];
+    assign walk_op[i].part = cmd_r.car_part;
+
     // Drive the hold
     assign walk_owned[i] = !slot_free[i];
-    assign slot_ready[i] = (slot_state_r[i] == SLOT_INSPECT) || (slot_state_r[i] == SLOT_ACT);
-    assign o_hold_valid[i] = (slot_state_r[i] != SLOT_IDLE) && (slot_state_r[i] != SLOT_BACKOFF);
+    assign o_hold_valid[i] = slot_state_r[i] != SLOT_IDLE;
     assign o_hold_set[i] = slot_set_r[i];
     assign o_hold_way[i] = slot_way_r[i];
-    assign o_hold_addr_valid[i] = (slot_state_r[i] == SLOT_ACT_HOLD) ||
-        (slot_state_r[i] == SLOT_ACT) || (slot_state_r[i] == SLOT_ACT_WAIT) ||
-        (slot_state_r[i] == SLOT_ACT_BACKOFF) || (slot_state_r[i] == SLOT_WB_WAIT);
+    assign o_hold_addr_valid[i] = slot_state_r[i] inside {SLOT_ACT_HOLD, SLOT_ACT, SLOT_ACT_WAIT,
+                                                          SLOT_ACT_BACKOFF, SLOT_WB_WAIT};
     assign o_hold_addr[i] = slot_addr_r[i];
   end
 
@@ -654,8 +704,6 @@ module pt_set_walker
     .i_poison_valid   (i_poison_valid),
     .i_poison         (i_poison),
     .o_read_hold      (o_read_hold),
-    .i_wb_push_valid  (wb_push_valid_r),
-    .i_wb_push_addr   (wb_push_addr_r),
     .i_walk_owned     (walk_owned),
     .i_walk_set       (slot_set_r),
     .i_walk_way       (slot_way_r),
@@ -667,61 +715,56 @@ module pt_set_walker
     .o_hold_addr      (o_hold_addr[WALK_HOLDS-1:WALK_SLOTS]),
     .o_ready          (poison_ready),
     .o_op             (poison_op),
-    .i_issue          (issue && grant_poison),
-    .i_issue_slot     (poison_issue_slot),
+    .i_issue          (poison_issue),
     .i_wres_valid     (wres_valid_r && !walk_result),
     .i_wres           (wres_r),
     .o_idle           (o_poison_idle)
   );
 
-  assign slot_ready[WALK_HOLDS-1:WALK_SLOTS] = poison_ready;
-
-  // Pick the slot whose operation goes out next
-  pt_find_first #(
-    .N(WALK_HOLDS)
-  ) u_grant (
-    .i_bits (slot_ready),
-    .o_index(grant_index),
-    .o_any  (grant_any)
-  );
-
-  assign issue             = grant_any && (!wop_valid_r || i_wop_ready);
-
-  assign grant_poison      = grant_index >= WALK_HOLD_W'(WALK_SLOTS);
-  assign poison_issue_slot = POISON_IDX_W'(grant_index - WALK_HOLD_W'(WALK_SLOTS));
-
+  // Pick the next operation one-hot from registered offers, poisoned-line slots first, so
+  // that the hold on reads they may cause is short
+  assign offer    = {walk_ready, poison_ready};
+  assign offer_op = {walk_op, poison_op};
   always_comb begin
-    logic [SLOT_W-1:0] slot;
-    slot         = grant_index[SLOT_W-1:0];
-    wop_nxt      = '0;
-    wop_nxt.hold = grant_index;
-    wop_nxt.set  = slot_set_r[slot];
-    wop_nxt.way  = slot_way_r[slot];
-    wop_nxt.part = cmd_r.car_part;
-    if (grant_poison) begin
-      for (int k = 0; k < POISON_SLOTS; k++) begin
-        if (poison_issue_slot == POISON_IDX_W'(k)) wop_nxt = poison_op[k];
-      end
-    end else if (slot_state_r[slot] == SLOT_INSPECT) begin
-      wop_nxt.kind = WOP_INSPECT;
-    end else begin
-      wop_nxt.kind      = slot_op_r[slot];
-      wop_nxt.writeback = slot_writeback_r[slot];
-      wop_nxt.entry     = slot_entry_r[slot];
-      wop_nxt.addr      = slot_addr_r[slot];
+    for (int k = 0; k < WALK_HOLDS; k++) begin
+      pick[k] = offer[k] && !(|(offer & ((WALK_HOLDS'(1) << k) - 1'b1)));
     end
   end
 
-  // Register the operation offered to the slice
+  always_comb begin
+    wop_nxt = '0;
+    for (int k = 0; k < WALK_HOLDS; k++) begin
+      if (pick[k]) wop_nxt |= offer_op[k];
+    end
+  end
+
+  // Issue into a two-entry output register. The slots see only whether the spare entry is
+  // free, so the slice's late acceptance reaches nothing but the register enables.
+  assign issue        = (offer != '0) && !spare_valid_r;
+  assign pop          = wop_valid_r && i_wop_ready;
+  assign poison_issue = issue ? pick[POISON_SLOTS-1:0] : '0;
+  assign walk_issue   = issue ? pick[WALK_HOLDS-1:POISON_SLOTS] : '0;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wop_valid_r <= 1'b0;
-      wop_r       <= '0;
-    end else if (issue) begin
-      wop_valid_r <= 1'b1;
-      wop_r       <= wop_nxt;
-    end else if (i_wop_ready) begin
-      wop_valid_r <= 1'b0;
+      wop_valid_r   <= 1'b0;
+      spare_valid_r <= 1'b0;
+    end else begin
+      if (!wop_valid_r || pop) begin
+        wop_valid_r   <= spare_valid_r || issue;
+        spare_valid_r <= 1'b0;
+      end else if (issue) begin
+        spare_valid_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!wop_valid_r || pop) begin
+      wop_r <= spare_valid_r ? spare_r : wop_nxt;
+    end
+    if (!spare_valid_r) begin
+      spare_r <= wop_nxt;
     end
   end
 
@@ -738,6 +781,9 @@ module pt_set_walker
       o_wop
   ));
 
+  a_spare_behind_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) spare_valid_r |-> wop_valid_r);
+
   a_wop_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wop_valid |-> o_hold_valid[o_wop.hold] && o_hold_set[o_wop.hold] == o_wop.set &&
@@ -748,26 +794,50 @@ module pt_set_walker
       o_wop_valid && o_wop.kind != WOP_INSPECT |->
       o_hold_addr_valid[o_wop.hold] && o_hold_addr[o_wop.hold] == o_wop.addr);
 
+  a_pick_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pick));
+
   a_result_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      walk_result |-> slot_state_r[wres_r.hold[SLOT_W-1:0]] == SLOT_INSPECT_WAIT ||
-      slot_state_r[wres_r.hold[SLOT_W-1:0]] == SLOT_ACT_WAIT);
+      walk_result |-> slot_state_r[res_slot] == SLOT_INSPECT_WAIT ||
+      slot_state_r[res_slot] == SLOT_ACT_WAIT);
 
-  // A line read out by an invalidation reaches the write-back buffer soon, which holds a
-  // credit for it from P0. The wait is counted, because the simulator of the top-level suite
-  // does not check a ##[0:N] delay.
+  // An error answer comes only to an inspection
+  a_error_inspect :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      walk_result && wres_r.kind == WRES_ERROR |-> slot_state_r[res_slot] == SLOT_INSPECT_WAIT);
+
+  // A line read out by a clean or an invalidation reaches the write-back buffer soon, which
+  // holds a credit for it from P0 or P3. The wait is counted, because the simulator of the
+  // top-level suite does not check a ##[0:N] delay.
   localparam int unsigned WB_WAIT_MAX = 64;
 
-  for (genvar i = 0; i < WALK_SLOTS; i++) begin : g_wb_wait
-    logic [6:0] wait_r;
+  for (genvar i = 0; i < WALK_SLOTS; i++) begin : g_wait
+    logic [ 6:0] wb_wait_r;
+    logic [ 7:0] tries_r;
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n || slot_state_r[i] != SLOT_WB_WAIT) wait_r <= '0;
-      else wait_r <= wait_r + 1'b1;
+      if (!i_rst_n || slot_state_r[i] != SLOT_WB_WAIT) wb_wait_r <= '0;
+      else wb_wait_r <= wb_wait_r + 1'b1;
+    end
+
+    // Count busy and retry answers since the slot took its way
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || slot_state_r[i] == SLOT_IDLE) tries_r <= '0;
+      else if (result_hit[i] && !(wres_r.kind inside {WRES_DONE, WRES_ERROR})) begin
+        tries_r <= tries_r + 1'b1;
+      end
     end
 
     a_wb_wait_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r <= 7'(WB_WAIT_MAX));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_wait_r <= 7'(WB_WAIT_MAX));
+
+    a_ready_state :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        walk_ready[i] == (slot_state_r[i] inside {SLOT_INSPECT, SLOT_ACT}));
+
+    a_tries_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) tries_r < 8'(WALK_TRIES_MAX));
   end
 
   a_row_room :
@@ -776,7 +846,8 @@ module pt_set_walker
   a_walk_quiet_outside_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       phase_r != WALK_RUN |-> slots_idle &&
-      !(o_wop_valid && o_wop.hold < WALK_HOLD_W'(WALK_SLOTS)));
+      !(o_wop_valid && o_wop.hold < WALK_HOLD_W'(WALK_SLOTS)) &&
+      !(spare_valid_r && spare_r.hold < WALK_HOLD_W'(WALK_SLOTS)));
 
   for (genvar i = 0; i < WALK_HOLDS; i++) begin : g_unique_hold
     for (genvar j = i + 1; j < WALK_HOLDS; j++) begin : g_other

@@ -13,6 +13,11 @@ package pt_walk_pkg;
   localparam int unsigned SET_COUNT_W = SET_W + 1;
   localparam int unsigned MEM_SETTLE = 2;
 
+  // Bounds checked by assertions: busy or retry answers to one slot in a row, and the cycles
+  // a poisoned-line slot stays in use
+  localparam int unsigned WALK_TRIES_MAX = 255;
+  localparam int unsigned POISON_LIFE_MAX = 4096;
+
   typedef logic [WALK_BACKOFF_W-1:0] backoff_t;
 
   // Way slot of the walker
@@ -46,10 +51,7 @@ package pt_walk_pkg;
     POISON_DECIDE       = 4'd5,
     POISON_INVAL        = 4'd6,
     POISON_INVAL_WAIT   = 4'd7,
-    POISON_BACKOFF      = 4'd8,
-    POISON_WB_WAIT      = 4'd9,
-    POISON_GUARD1       = 4'd10,
-    POISON_GUARD2       = 4'd11
+    POISON_BACKOFF      = 4'd8
   } poison_state_e;
 
   // Walker phases
@@ -75,6 +77,24 @@ package pt_walk_pkg;
   function automatic line_addr_t entry_line(input tag_t tag, input set_t set, input logic retained,
                                             input set_t src_set);
     return {tag, retained ? src_set : set};
+  endfunction
+
+  // Whether a is at least b, from 4-bit group compares joined in one short chain, because a
+  // plain compare of two line addresses is built as a ripple of the whole width
+  function automatic logic line_at_least(input line_addr_t a, input line_addr_t b);
+    localparam int unsigned GROUP_W = 4;
+    localparam int unsigned GROUPS = (LINE_ADDR_W + GROUP_W - 1) / GROUP_W;
+    logic [GROUPS*GROUP_W-1:0] wide_a;
+    logic [GROUPS*GROUP_W-1:0] wide_b;
+    logic                      at_least;
+    wide_a   = (GROUPS * GROUP_W)'(a);
+    wide_b   = (GROUPS * GROUP_W)'(b);
+    at_least = wide_a[GROUP_W-1:0] >= wide_b[GROUP_W-1:0];
+    for (int g = 1; g < GROUPS; g++) begin
+      at_least = (wide_a[g*GROUP_W+:GROUP_W] > wide_b[g*GROUP_W+:GROUP_W]) ||
+          ((wide_a[g*GROUP_W+:GROUP_W] == wide_b[g*GROUP_W+:GROUP_W]) && at_least);
+    end
+    return at_least;
   endfunction
 
   // Window line of chunk k held by one slice and set. The bits above the set index that the

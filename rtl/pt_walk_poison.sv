@@ -15,10 +15,6 @@ module pt_walk_poison
   input  poison_rep_t i_poison,
   output logic        o_read_hold,
 
-  // Lines entering the write-back buffer
-  input logic       i_wb_push_valid,
-  input line_addr_t i_wb_push_addr,
-
   // Ways owned by the walk's own slots
   input logic [WALK_SLOTS-1:0] i_walk_owned,
   input set_t [WALK_SLOTS-1:0] i_walk_set,
@@ -33,45 +29,42 @@ module pt_walk_poison
   output line_addr_t [POISON_SLOTS-1:0] o_hold_addr,
 
   // Operations offered, the one issued, and results
-  output logic        [POISON_SLOTS-1:0] o_ready,
-  output walk_op_t    [POISON_SLOTS-1:0] o_op,
-  input  logic                           i_issue,
-  input  poison_idx_t                    i_issue_slot,
-  input  logic                           i_wres_valid,
-  // The SCT row of a result serves the walk only
+  output logic     [POISON_SLOTS-1:0] o_ready,
+  output walk_op_t [POISON_SLOTS-1:0] o_op,
+  input  logic     [POISON_SLOTS-1:0] i_issue,
+  input  logic                        i_wres_valid,
+  // The SCT row and the read-out flag of a result serve the walk only
   /* verilator lint_off UNUSEDSIGNAL */
-  input  walk_res_t                      i_wres,
+  input  walk_res_t                   i_wres,
   /* verilator lint_on UNUSEDSIGNAL */
 
   output logic o_idle
 );
 
-  poison_state_e [POISON_SLOTS-1:0]      state_r;
-  set_t          [POISON_SLOTS-1:0]      set_r;
-  way_t          [POISON_SLOTS-1:0]      way_r;
-  line_addr_t    [POISON_SLOTS-1:0]      addr_r;
-  victim_info_t  [POISON_SLOTS-1:0]      entry_r;
-  tag_t          [POISON_SLOTS-1:0]      tag_r;
-  logic          [POISON_SLOTS-1:0]      dirty_r;
-  backoff_t      [POISON_SLOTS-1:0]      count_r;
+  poison_state_e [POISON_SLOTS-1:0] state_r;
+  set_t          [POISON_SLOTS-1:0] set_r;
+  way_t          [POISON_SLOTS-1:0] way_r;
+  line_addr_t    [POISON_SLOTS-1:0] addr_r;
+  victim_info_t  [POISON_SLOTS-1:0] entry_r;
+  tag_t          [POISON_SLOTS-1:0] tag_r;
+  logic          [POISON_SLOTS-1:0] dirty_r;
+  logic          [POISON_SLOTS-1:0] err_r;
+  backoff_t      [POISON_SLOTS-1:0] count_r;
+  logic          [POISON_SLOTS-1:0] ready_r;
 
-  logic          [POISON_SLOTS-1:0]      slot_idle;
-  logic          [POISON_SLOTS-1:0]      slot_waiting;
-  logic          [POISON_SLOTS-1:0]      slot_same;
-  logic          [POISON_SLOTS-1:0]      slot_clear;
-  logic          [POISON_SLOTS-1:0]      slot_done;
-  logic          [POISON_SLOTS-1:0]      result_hit;
-  logic          [POISON_SLOTS-1:0]      wb_arrived;
-  logic          [POISON_SLOTS-1:0]      answer;
-  logic          [POISON_SLOTS-1:0]      guard_issue;
-  logic          [POISON_SLOTS-1:0][1:0] skip_r;
-  poison_idx_t                           free_index;
-  logic                                  free_any;
-  logic                                  duplicate;
-  logic                                  alloc;
-  poison_count_t                         room_r;
-  poison_count_t                         room_up;
-  poison_count_t                         room_down;
+  logic          [POISON_SLOTS-1:0] slot_idle;
+  logic          [POISON_SLOTS-1:0] slot_waiting;
+  logic          [POISON_SLOTS-1:0] slot_same;
+  logic          [POISON_SLOTS-1:0] slot_clear;
+  logic          [POISON_SLOTS-1:0] slot_done;
+  logic          [POISON_SLOTS-1:0] answer;
+  poison_idx_t                      free_index;
+  logic                             free_any;
+  logic                             duplicate;
+  logic                             alloc;
+  poison_count_t                    room_r;
+  poison_count_t                    room_up;
+  poison_count_t                    room_down;
 
   // Take a new report into the lowest idle slot, unless a slot already has its line
   always_comb begin
@@ -113,27 +106,15 @@ module pt_walk_poison
     end
   end
 
-  // Sequence each slot: wait for its way, hold it, inspect, then invalidate a clean copy of
-  // the line with write-back, so that a write that races in is never lost
+  // Sequence each slot: wait for its way, hold it, inspect until no miss of the line is in
+  // flight, then invalidate the line without write-back if it is still there and clean
   for (genvar i = 0; i < POISON_SLOTS; i++) begin : g_slot
     line_addr_t line;
     logic       act;
 
-    assign result_hit[i] = i_wres_valid && (i_wres.hold == WALK_HOLD_W'(WALK_SLOTS + i));
-    assign answer[i] = result_hit[i] && (skip_r[i] == '0);
-    assign guard_issue[i] = i_issue && i_issue_slot == POISON_IDX_W'(i) &&
-        (state_r[i] inside {POISON_GUARD1, POISON_GUARD2});
-
-    // Count the answers of guard inspections still due, which are dropped
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        skip_r[i] <= '0;
-      end else begin
-        skip_r[i] <= skip_r[i] + 2'(guard_issue[i]) - 2'(result_hit[i] && (skip_r[i] != '0));
-      end
-    end
+    assign answer[i] = i_wres_valid && (i_wres.hold == WALK_HOLD_W'(WALK_SLOTS + i));
     assign line = entry_line(tag_r[i], set_r[i], entry_r[i].retained, entry_r[i].src_set);
-    assign act  = entry_r[i].valid && (line == addr_r[i]) && !dirty_r[i];
+    assign act = err_r[i] || (entry_r[i].valid && (line == addr_r[i]) && !dirty_r[i]);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -144,6 +125,7 @@ module pt_walk_poison
         entry_r[i] <= '0;
         tag_r[i]   <= '0;
         dirty_r[i] <= 1'b0;
+        err_r[i]   <= 1'b0;
         count_r[i] <= '0;
       end else begin
         unique case (state_r[i])
@@ -163,43 +145,42 @@ module pt_walk_poison
           POISON_HOLD: state_r[i] <= POISON_INSPECT;
 
           POISON_INSPECT: begin
-            if (i_issue && i_issue_slot == POISON_IDX_W'(i)) state_r[i] <= POISON_INSPECT_WAIT;
+            if (i_issue[i]) state_r[i] <= POISON_INSPECT_WAIT;
           end
 
-          // A reserved way is about to be replaced, which removes the line as well
+          // The slice answers the inspection with a retry while an MSHR holds the line. Once
+          // none does, no write can make the line dirty before the invalidation: every request
+          // of the line replays on the held address, so no new MSHR of it can start. A busy
+          // way is reserved for an install, which removes the line as well.
           POISON_INSPECT_WAIT: begin
             if (answer[i]) begin
               entry_r[i] <= i_wres.entry;
               tag_r[i]   <= i_wres.tag;
               dirty_r[i] <= i_wres.dirty;
-              state_r[i] <= (i_wres.kind == WRES_DONE) ? POISON_DECIDE : POISON_IDLE;
+              err_r[i]   <= i_wres.kind == WRES_ERROR;
+              unique case (i_wres.kind)
+                WRES_DONE, WRES_ERROR: state_r[i] <= POISON_DECIDE;
+                WRES_RETRY: begin
+                  state_r[i] <= POISON_BACKOFF;
+                  count_r[i] <= WALK_BACKOFF_W'(WALK_BACKOFF - 1);
+                end
+                default: state_r[i] <= POISON_IDLE;
+              endcase
             end
           end
 
-          POISON_DECIDE: state_r[i] <= act ? POISON_GUARD1 : POISON_IDLE;
-
-          // Send two inspections right before the invalidation, so that the passes ahead of
-          // it in P2 and P3 are no requests of the line. A request of the line replays on the
-          // hold, but the invalidation would still answer busy, again and again while the
-          // replays keep coming.
-          POISON_GUARD1: begin
-            if (i_issue && i_issue_slot == POISON_IDX_W'(i)) state_r[i] <= POISON_GUARD2;
-          end
-
-          POISON_GUARD2: begin
-            if (i_issue && i_issue_slot == POISON_IDX_W'(i)) state_r[i] <= POISON_INVAL;
-          end
+          POISON_DECIDE: state_r[i] <= act ? POISON_INVAL : POISON_IDLE;
 
           POISON_INVAL: begin
-            if (i_issue && i_issue_slot == POISON_IDX_W'(i)) state_r[i] <= POISON_INVAL_WAIT;
+            if (i_issue[i]) state_r[i] <= POISON_INVAL_WAIT;
           end
 
-          // A busy line may have taken a write from a probe, so it is inspected again. A line
-          // read out stays held until the write-back buffer shows it.
+          // An invalidation is answered busy only while an MSHR holds the address it carries,
+          // which is possible after a tag error, so the way is inspected again
           POISON_INVAL_WAIT: begin
             if (answer[i]) begin
               if (i_wres.kind == WRES_DONE) begin
-                state_r[i] <= i_wres.readout ? POISON_WB_WAIT : POISON_IDLE;
+                state_r[i] <= POISON_IDLE;
               end else begin
                 state_r[i] <= POISON_BACKOFF;
                 count_r[i] <= WALK_BACKOFF_W'(WALK_BACKOFF - 1);
@@ -212,24 +193,28 @@ module pt_walk_poison
             if (count_r[i] == '0) state_r[i] <= POISON_INSPECT;
           end
 
-          POISON_WB_WAIT: begin
-            if (wb_arrived[i]) state_r[i] <= POISON_IDLE;
-          end
-
           default: state_r[i] <= POISON_IDLE;
         endcase
       end
     end
 
-    assign wb_arrived[i] = i_wb_push_valid && (i_wb_push_addr == addr_r[i]);
+    // Keep the offer in a flop of its own, so the walker's choice of the next operation starts
+    // there
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ready_r[i] <= 1'b0;
+      end else begin
+        ready_r[i] <= (state_r[i] == POISON_HOLD) || (state_r[i] == POISON_DECIDE && act) ||
+            (state_r[i] == POISON_BACKOFF && count_r[i] == '0) || (ready_r[i] && !i_issue[i]);
+      end
+    end
 
     always_comb begin
       unique case (state_r[i])
         POISON_DECIDE: slot_done[i] = !act;
-        POISON_INSPECT_WAIT: slot_done[i] = answer[i] && (i_wres.kind != WRES_DONE);
-        POISON_INVAL_WAIT:
-        slot_done[i] = answer[i] && (i_wres.kind == WRES_DONE) && !i_wres.readout;
-        POISON_WB_WAIT: slot_done[i] = wb_arrived[i];
+        POISON_INSPECT_WAIT:
+        slot_done[i] = answer[i] && !(i_wres.kind inside {WRES_DONE, WRES_ERROR, WRES_RETRY});
+        POISON_INVAL_WAIT: slot_done[i] = answer[i] && (i_wres.kind == WRES_DONE);
         default: slot_done[i] = 1'b0;
       endcase
     end
@@ -242,9 +227,9 @@ module pt_walk_poison
     assign o_hold_addr_valid[i] = !slot_idle[i];
     assign o_hold_addr[i] = addr_r[i];
 
-    // Offer the inspection or the invalidation
-    assign o_ready[i] = state_r[i] inside {POISON_INSPECT, POISON_GUARD1, POISON_GUARD2,
-                                           POISON_INVAL};
+    // Offer the inspection or the invalidation. An inspection from these slots also checks
+    // its line against the MSHRs.
+    assign o_ready[i] = ready_r[i];
 
     always_comb begin
       o_op[i]           = '0;
@@ -252,7 +237,7 @@ module pt_walk_poison
       o_op[i].hold      = WALK_HOLD_W'(WALK_SLOTS + i);
       o_op[i].set       = set_r[i];
       o_op[i].way       = way_r[i];
-      o_op[i].writeback = 1'b1;
+      o_op[i].writeback = 1'b0;
       o_op[i].entry     = entry_r[i];
       o_op[i].addr      = addr_r[i];
     end
@@ -280,6 +265,7 @@ module pt_walk_poison
 
 `ifndef SYNTHESIS
   logic [POISON_IDX_W:0] idle_count;
+  logic [          12:0] hold_age_r;
 
   always_comb begin
     idle_count = '0;
@@ -304,28 +290,37 @@ module pt_walk_poison
   a_report_with_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_poison_valid |-> i_read_done);
 
-  // A line read out reaches the write-back buffer soon, which holds a credit for it from P0
-  for (genvar i = 0; i < POISON_SLOTS; i++) begin : g_wb_wait
-    logic [6:0] wait_r;
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n || state_r[i] != POISON_WB_WAIT) wait_r <= '0;
-      else wait_r <= wait_r + 1'b1;
-    end
-
-    a_wb_wait_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r <= 7'd64);
+  // Reads stop for a bounded time, because every slot is idle again within its bound
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !o_read_hold) hold_age_r <= '0;
+    else hold_age_r <= hold_age_r + 1'b1;
   end
 
-  // Results only for a slot that waits for one
+  a_read_hold_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_age_r < 13'(POISON_LIFE_MAX));
+
   for (genvar i = 0; i < POISON_SLOTS; i++) begin : g_check
+    logic [12:0] age_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || slot_idle[i]) age_r <= '0;
+      else age_r <= age_r + 1'b1;
+    end
+
+    a_life_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) age_r < 13'(POISON_LIFE_MAX));
+
     a_result_expected :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         answer[i] |-> state_r[i] inside {POISON_INSPECT_WAIT, POISON_INVAL_WAIT});
 
-    a_guard_answer :
+    a_ready_state :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        result_hit[i] && skip_r[i] != '0 |-> i_wres.kind == WRES_DONE);
+        ready_r[i] == (state_r[i] inside {POISON_INSPECT, POISON_INVAL}));
+
+    a_error_inspect :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        answer[i] && i_wres.kind == WRES_ERROR |-> state_r[i] == POISON_INSPECT_WAIT);
   end
 `endif
 

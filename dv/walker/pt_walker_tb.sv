@@ -63,6 +63,7 @@ module pt_walker_tb;
   int unsigned                                      overlap;
   int unsigned                                      density;
   int unsigned                                      reset_walk_at;
+  int unsigned                                      tag_err_pml;
 
   // Design signals
   logic                                             clk;
@@ -174,6 +175,8 @@ module pt_walker_tb;
 
   // Slice images
   line_t                       img             [  MAX_SLICES] [   NUM_SETS] [NUM_WAYS];
+  bit                          tag_err         [  MAX_SLICES] [   NUM_SETS] [NUM_WAYS];
+  bit                          start_err       [  MAX_SLICES] [   NUM_SETS] [NUM_WAYS];
   line_t                       start_img       [  MAX_SLICES] [   NUM_SETS] [NUM_WAYS];
   sct_row_t                    sct             [  MAX_SLICES] [   NUM_SETS];
   sct_row_t                    start_sct       [  MAX_SLICES] [   NUM_SETS];
@@ -183,7 +186,6 @@ module pt_walker_tb;
   pend_op_t                    pend            [  MAX_SLICES] [          $];
   longint                      last_due        [  MAX_SLICES];
   int                          outstanding     [  MAX_SLICES] [ WALK_HOLDS];
-  int                          guards_due      [  MAX_SLICES] [ WALK_HOLDS];
   logic       [WALK_HOLDS-1:0] prev_hold_valid [  MAX_SLICES];
   set_t                        prev_hold_set   [  MAX_SLICES] [ WALK_HOLDS];
   way_t                        prev_hold_way   [  MAX_SLICES] [ WALK_HOLDS];
@@ -407,6 +409,46 @@ module pt_walker_tb;
     for (int i = 0; i < MAX_SLICES * NUM_SETS * NUM_WAYS * density / 100; i++) begin
       place(pool_line(), ($urandom % 8) == 0, lowest);
     end
+    // Give some lines a tag error
+    for (int s = 0; s < MAX_SLICES; s++) begin
+      for (int set = 0; set < NUM_SETS; set++) begin
+        for (int w = 0; w < NUM_WAYS; w++) begin
+          if (w >= lowest) begin
+            tag_err[s][set][w] = img[s][set][w].valid && rand_range(0, 999) < tag_err_pml;
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Ways a command inspects, from the image and pointers at its start
+  function automatic bit walked(input int s, input int set, input int w);
+    bit covered;
+    if (s >= slices()) return 1'b0;
+    unique case (cur.kind)
+      WCMD_MAINT: begin
+        if (cur_live && w < tb_car_ways) return 1'b0;
+        unique case (cur.scope)
+          MSCOPE_SETWAY: return s == cur.slice && set == cur.set && w == cur.way;
+          MSCOPE_RANGE: begin
+            if (cur.last < cur.start) return 1'b0;
+            if (cur.last - cur.start >= NUM_SETS - 1) return 1'b1;
+            covered = 1'b0;
+            for (line_addr_t a = cur.start; a <= cur.last; a++) begin
+              if (addr_set(a) == set_t'(set)) return 1'b1;
+              for (int k = 0; k < SCT_K; k++) begin
+                if (start_sct[s][addr_set(a)][k].valid && start_sct[s][addr_set(a)][k].dest == set)
+                  covered = 1'b1;
+              end
+            end
+            return covered;
+          end
+          default: return 1'b1;
+        endcase
+      end
+      WCMD_CAR_ENTER: return 1'b1;
+      default: return w < tb_car_ways;
+    endcase
   endfunction
 
   // Expected outcome of the command at its end, from the image at its start
@@ -422,6 +464,11 @@ module pt_walker_tb;
           exp_img[s][set][w] = l;
           addr               = line_of(l, set_t'(set));
           if (s >= slices() || !l.valid) continue;
+          // A way with a tag error that the walk inspects is invalidated without write-back
+          if (start_err[s][set][w]) begin
+            if (walked(s, set, w)) exp_img[s][set][w] = '0;
+            continue;
+          end
           unique case (cur.kind)
             WCMD_MAINT: begin
               eligible = !(cur_live && w < tb_car_ways);
@@ -572,6 +619,16 @@ module pt_walker_tb;
           ((op.addr - tb_car_base) >> (SET_W + slices_log2)) == line_addr_t'(op.way) &&
           op.part == tb_car_part && !preset_seen.exists(op.addr) && !l.valid;
       if (!ok) error($sformatf("slice %0d: bad preset %p", s, op));
+      if (copies_of(s, op.addr) != 0) begin
+        error($sformatf("slice %0d: preset of %h while a copy of it is still valid", s, op.addr));
+      end
+      return;
+    end
+    if (tag_err[s][op.set][op.way]) begin
+      if (op.kind != WOP_INVAL || op.writeback) begin
+        error($sformatf("slice %0d: %s with write-back %0d of set %0d way %0d, which has a tag error",
+                        s, op.kind.name(), op.writeback, op.set, op.way));
+      end
       return;
     end
     if (!l.valid || op.addr != addr) begin
@@ -606,6 +663,27 @@ module pt_walker_tb;
       end
     endcase
     if (!ok) error($sformatf("slice %0d: %s of %p outside the command", s, op.kind.name(), l));
+  endfunction
+
+  // Valid copies of a line in its home set and in the destinations of the home set's pointers
+  function automatic int copies_of(input int s, input line_addr_t addr);
+    int   n;
+    set_t home;
+    home = addr_set(addr);
+    n    = 0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (img[s][home][w].valid && !img[s][home][w].retained &&
+          line_of(img[s][home][w], home) == addr) n++;
+    end
+    for (int k = 0; k < SCT_K; k++) begin
+      if (!sct[s][home][k].valid) continue;
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        line_t l;
+        l = img[s][sct[s][home][k].dest][w];
+        if (l.valid && l.retained && l.src == home && l.tag == addr_tag(addr)) n++;
+      end
+    end
+    return n;
   endfunction
 
   // Debug views of the poisoned-line slots
@@ -649,13 +727,22 @@ module pt_walker_tb;
     };
     psn_prior[s][set][way]  = img[s][set][way];
     psn_expect[s][set][way] = 1'b0;
+    tag_err[s][set][way]    = 1'b0;
   endfunction
 
-  // A poisoned-line invalidation removes a reported line that is clean, with write-back
+  // A poisoned-line invalidation removes a reported line that is clean, without write-back
   function automatic void check_poison(input int s, input walk_op_t op);
     line_t l;
     l = img[s][op.set][op.way];
-    if (op.kind != WOP_INVAL || !op.writeback || !l.valid || l.dirty ||
+    if (tag_err[s][op.set][op.way]) begin
+      if (op.kind != WOP_INVAL || op.writeback || !psn_reported[s].exists(op.addr)) begin
+        error($sformatf("slice %0d: poison %s of set %0d way %0d with a tag error", s,
+                        op.kind.name(), op.set, op.way));
+      end
+      psn_invals++;
+      return;
+    end
+    if (op.kind != WOP_INVAL || op.writeback || !l.valid || l.dirty ||
         op.addr != line_of(l, op.set) || !psn_reported[s].exists(op.addr) ||
         op.entry.retained != l.retained || (l.retained && op.entry.src_set != l.src)) begin
       error($sformatf("slice %0d: poison %s of set %0d way %0d, which holds %p", s,
@@ -688,10 +775,6 @@ module pt_walker_tb;
     if (op.kind == WOP_INSPECT) begin
       inspects++;
       inspected[s][op.set] = 1'b1;
-      if (guards_due[s][op.hold] != 0) begin
-        guards_due[s][op.hold]--;
-        roll = 100;
-      end
       if (roll < busy_pct) begin
         // For a poisoned line, a busy way is one reserved for an install, which replaces the
         // line: put an unrelated line there
@@ -699,11 +782,12 @@ module pt_walker_tb;
         r.kind = WRES_BUSY;
         return r;
       end
-      r.kind  = WRES_DONE;
-      if (op.hold >= WALK_HOLD_W'(WALK_SLOTS) && roll < 100 && l.valid && !l.dirty &&
-          op.addr == line_of(l, op.set)) begin
-        guards_due[s][op.hold] = 2;
+      // For a poisoned line, a retry stands for an MSHR of the line still in flight
+      if (op.hold >= WALK_HOLD_W'(WALK_SLOTS) && roll < busy_pct + retry_pct) begin
+        r.kind = WRES_RETRY;
+        return r;
       end
+      r.kind  = tag_err[s][op.set][op.way] ? WRES_ERROR : WRES_DONE;
       r.entry = '{valid: l.valid, retained: l.retained, src_set: l.src, part: l.part};
       r.tag   = l.tag;
       r.dirty = l.dirty;
@@ -749,11 +833,13 @@ module pt_walker_tb;
             end
           end
         end
-        img[s][op.set][op.way] = '0;
+        img[s][op.set][op.way]     = '0;
+        tag_err[s][op.set][op.way] = 1'b0;
       end
       WOP_PRESET: begin
         preset_seen[op.addr] = 1'b1;
         preset_count++;
+        tag_err[s][op.set][op.way] = 1'b0;
         img[s][op.set][op.way] = '{
             valid: 1'b1,
             retained: 1'b0,
@@ -784,7 +870,9 @@ module pt_walker_tb;
     end
     l    = img[s][set][way];
     addr = (rand_range(0, 99) < 15) ? pool_line() : line_of(l, set);
-    if (l.valid && !l.dirty && addr == line_of(l, set)) psn_expect[s][set][way] = 1'b1;
+    if ((l.valid && !l.dirty && addr == line_of(l, set)) || tag_err[s][set][way]) begin
+      psn_expect[s][set][way] = 1'b1;
+    end
     psn_reported[s][addr] = 1'b1;
     psn_valid[s] <= 1'b1;
     psn[s]       <= '{set: set, way: way, addr: addr};
@@ -811,7 +899,6 @@ module pt_walker_tb;
         start_busy[s] = '0;
         for (int h = 0; h < WALK_HOLDS; h++) begin
           outstanding[s][h] = 0;
-          guards_due[s][h]  = 0;
         end
       end
       for (int id = 0; id < entry_b.size(); id++) entry_b[id] = 1'b1;
@@ -838,6 +925,7 @@ module pt_walker_tb;
           cur_mem_ready = mem_ready;
           cur_start     = cycle;
           start_img     = img;
+          start_err     = tag_err;
           start_sct     = sct;
           act_wb.delete();
           walk_ops = 0;
@@ -884,8 +972,7 @@ module pt_walker_tb;
               !hold_addr_valid[s][h])) begin
             error($sformatf("slice %0d: %s without the line's address held", s, op.kind.name()));
           end
-          // A poisoned-line slot sends two guard inspections right before its invalidation
-          if (outstanding[s][h] != 0 && (h < WALK_SLOTS || outstanding[s][h] > 2)) begin
+          if (outstanding[s][h] != 0) begin
             error($sformatf("slice %0d: hold %0d has too many operations", s, h));
           end
           if (h < WALK_SLOTS && !status.noretain) error("walk operation without noretain");
@@ -1359,6 +1446,7 @@ module pt_walker_tb;
     if (!$value$plusargs("overlap=%d", overlap)) overlap = 0;
     if (!$value$plusargs("density=%d", density)) density = 25;
     if (!$value$plusargs("reset_walk=%d", reset_walk_at)) reset_walk_at = 0;
+    if (!$value$plusargs("tag_err=%d", tag_err_pml)) tag_err_pml = 20;
     void'($urandom(seed));
     $display("walker testbench: seed %0d, %0d slices, %0d CAR ways, exit %0d, %0d commands", seed,
              1 << slices_log2, car_ways, exit_mode, num_maint);
