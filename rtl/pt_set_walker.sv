@@ -166,6 +166,7 @@ module pt_set_walker
   // Poisoned-line slots
   logic         [ POISON_SLOTS-1:0] poison_owned;
   logic         [ POISON_SLOTS-1:0] poison_ready;
+  logic         [ POISON_SLOTS-1:0] poison_ready_nxt;
   walk_op_t     [ POISON_SLOTS-1:0] poison_op;
   logic         [ POISON_SLOTS-1:0] poison_issue;
   logic         [   WALK_SLOTS-1:0] walk_owned;
@@ -173,10 +174,13 @@ module pt_set_walker
 
   // Issue and results: poisoned-line slots first, then the walk's slots
   logic         [   WALK_SLOTS-1:0] walk_ready;
+  logic         [   WALK_SLOTS-1:0] walk_ready_nxt;
   walk_op_t     [   WALK_SLOTS-1:0] walk_op;
   logic         [   WALK_HOLDS-1:0] offer;
   walk_op_t     [   WALK_HOLDS-1:0] offer_op;
+  logic         [   WALK_HOLDS-1:0] offer_nxt;
   logic         [   WALK_HOLDS-1:0] pick;
+  logic         [   WALK_HOLDS-1:0] pick_nxt;
   logic         [   WALK_SLOTS-1:0] walk_issue;
   logic                             issue;
   logic                             pop;
@@ -618,14 +622,19 @@ module pt_set_walker
       endcase
     end
 
-    // Keep the offer in a flop of its own, so the choice of the next operation starts there
+    // Keep the offer in a flop of its own, formed from the cycles before the offer and not from
+    // the slot's next state, because that state follows the generator
+    assign walk_ready_nxt[i] = (slot_state_r[i] inside {SLOT_HOLD, SLOT_ACT_HOLD}) ||
+        ((slot_state_r[i] inside {SLOT_BACKOFF, SLOT_ACT_BACKOFF}) && slot_count_r[i] == '0) ||
+        (walk_ready[i] && !walk_issue[i]);
+
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         slot_state_r[i] <= SLOT_IDLE;
         walk_ready[i]   <= 1'b0;
       end else begin
         slot_state_r[i] <= slot_state_nxt[i];
-        walk_ready[i]   <= slot_state_nxt[i] inside {SLOT_INSPECT, SLOT_ACT};
+        walk_ready[i]   <= walk_ready_nxt[i];
       end
     end
 
@@ -714,6 +723,7 @@ module pt_set_walker
     .o_hold_addr_valid(o_hold_addr_valid[WALK_HOLDS-1:WALK_SLOTS]),
     .o_hold_addr      (o_hold_addr[WALK_HOLDS-1:WALK_SLOTS]),
     .o_ready          (poison_ready),
+    .o_ready_nxt      (poison_ready_nxt),
     .o_op             (poison_op),
     .i_issue          (poison_issue),
     .i_wres_valid     (wres_valid_r && !walk_result),
@@ -721,13 +731,24 @@ module pt_set_walker
     .o_idle           (o_poison_idle)
   );
 
-  // Pick the next operation one-hot from registered offers, poisoned-line slots first, so
-  // that the hold on reads they may cause is short
-  assign offer    = {walk_ready, poison_ready};
-  assign offer_op = {walk_op, poison_op};
+  // Pick the next operation one-hot, poisoned-line slots first, so that the hold on reads they
+  // may cause is short. The pick is made from the next cycle's offers and registered, so the
+  // operation multiplexer starts at a flop.
+  assign offer     = {walk_ready, poison_ready};
+  assign offer_nxt = {walk_ready_nxt, poison_ready_nxt};
+  assign offer_op  = {walk_op, poison_op};
+
   always_comb begin
     for (int k = 0; k < WALK_HOLDS; k++) begin
-      pick[k] = offer[k] && !(|(offer & ((WALK_HOLDS'(1) << k) - 1'b1)));
+      pick_nxt[k] = offer_nxt[k] && !(|(offer_nxt & ((WALK_HOLDS'(1) << k) - 1'b1)));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick <= '0;
+    end else begin
+      pick <= pick_nxt;
     end
   end
 
@@ -794,8 +815,10 @@ module pt_set_walker
       o_wop_valid && o_wop.kind != WOP_INSPECT |->
       o_hold_addr_valid[o_wop.hold] && o_hold_addr[o_wop.hold] == o_wop.addr);
 
-  a_pick_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pick));
+  a_pick_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0(pick) && (pick & offer) == pick && ((offer != '0) == (pick != '0)) &&
+      ((pick - 1'b1) & offer & ~pick) == '0);
 
   a_result_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

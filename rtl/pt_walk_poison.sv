@@ -30,6 +30,7 @@ module pt_walk_poison
 
   // Operations offered, the one issued, and results
   output logic     [POISON_SLOTS-1:0] o_ready,
+  output logic     [POISON_SLOTS-1:0] o_ready_nxt,
   output walk_op_t [POISON_SLOTS-1:0] o_op,
   input  logic     [POISON_SLOTS-1:0] i_issue,
   input  logic                        i_wres_valid,
@@ -200,12 +201,14 @@ module pt_walk_poison
 
     // Keep the offer in a flop of its own, so the walker's choice of the next operation starts
     // there
+    assign o_ready_nxt[i] = (state_r[i] == POISON_HOLD) || (state_r[i] == POISON_DECIDE && act) ||
+        (state_r[i] == POISON_BACKOFF && count_r[i] == '0) || (ready_r[i] && !i_issue[i]);
+
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         ready_r[i] <= 1'b0;
       end else begin
-        ready_r[i] <= (state_r[i] == POISON_HOLD) || (state_r[i] == POISON_DECIDE && act) ||
-            (state_r[i] == POISON_BACKOFF && count_r[i] == '0) || (ready_r[i] && !i_issue[i]);
+        ready_r[i] <= o_ready_nxt[i];
       end
     end
 
