@@ -135,6 +135,7 @@ module pt_slice_lookup
   way_mask_t                                     p2_probe_ways;
   way_mask_t                                     p2_hit_ways;
   way_mask_t                                     p2_err_ways;
+  way_mask_t                                     p2_walker_ways;
   way_t                                          p2_hit_way;
   logic                                          p2_hit_any;
   way_t                                          p2_err_way;
@@ -430,6 +431,16 @@ module pt_slice_lookup
     if (p3_select && p3_r.victim_found && p3_set == p2_set) p2_p3_excl[p3_r.victim_way] = 1'b1;
   end
 
+  // A way the walker holds reports its tag error only to the walker's own inspection, which
+  // logs it once and has the walker invalidate the way. Another pass would log it again, and
+  // its invalidation would be skipped for the hold.
+  always_comb begin
+    p2_walker_ways = cam_resv_ways & ~cam_held_ways;
+    if (p2_valid_r && p2_pass_r.kind == PASS_WALK && p2_pass_r.wop == WOP_INSPECT) begin
+      p2_walker_ways[p2_pass_r.way] = 1'b0;
+    end
+  end
+
   // Home compare on ways that are not retained; a probe compares the retained ways of the
   // destination that hold the home set's lines
   always_comb begin
@@ -440,7 +451,8 @@ module pt_slice_lookup
       p2_probe_ways[w] = p2_line_ok[w] && p2_meta[w].retained &&
           (p2_meta[w].src_set == addr_set(p2_pass_r.addr)) &&
           (p2_tag[w] == addr_tag(p2_pass_r.addr)) && !cam_held_ways[w] && !p2_p3_excl[w];
-      p2_err_ways[w] = (p2_tag_err[w] && p2_meta[w].valid) || p2_meta_err[w];
+      p2_err_ways[w] = ((p2_tag_err[w] && p2_meta[w].valid) || p2_meta_err[w]) &&
+          !p2_walker_ways[w];
     end
     p2_hit_ways = p2_probe ? p2_probe_ways : p2_home_ways;
   end
