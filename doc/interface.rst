@@ -187,7 +187,7 @@ Maintenance
 
 ``MAINT_CMD.OP`` is 1 for clean, 2 for invalidate and 3 for clean-and-invalidate. ``MAINT_CMD.SCOPE`` is 0 for an address range, 1 for a partition, 2 for one set and way of one slice (``MAINT_SEL.SLICE``) and 3 for the whole cache.
 
-One maintenance command runs at a time: clean (write back dirty lines, keep them), invalidate (drop lines without write-back), or clean-and-invalidate, over an address range (``MAINT_START`` to ``MAINT_END``, inclusive, line granular), a partition (lines whose stored partition is ``MAINT_SEL.PART``), a set and way (``MAINT_SEL``), or all. Locked CAR ways are skipped while CAR is live. The command runs under traffic. When ``MAINT_DONE`` is raised, every write acknowledged before the command was started and covered by its scope is in DRAM (its B received), and for an invalidate, no line of its scope acknowledged before the start remains in the cache. Lines that traffic brings in during the command may or may not be affected. A set/way command acts on the line that the way holds when the walker inspects it. A line that an install displaces from that way before then leaves by ordinary eviction, and its write-back may reach DRAM after ``MAINT_DONE``.
+One maintenance command runs at a time: clean (write back dirty lines, keep them), invalidate (drop lines without write-back), or clean-and-invalidate, over an address range (``MAINT_START`` to ``MAINT_END``, inclusive, line granular), a partition (lines whose stored partition is ``MAINT_SEL.PART``), a set and way (``MAINT_SEL``), or all. Locked CAR ways are skipped while CAR is live. The command runs under traffic. When ``MAINT_DONE`` is raised, every write acknowledged before the command was started and covered by its scope is in DRAM (its B received), and for an invalidate, no line of its scope acknowledged before the start remains in the cache. Lines that traffic brings in during the command may or may not be affected. A set/way command acts on the line that the way holds when the walker inspects it. A dirty line that an install displaces from that way before then is written back as a victim, and that write-back is in DRAM when ``MAINT_DONE`` is raised as well.
 
 Errors
 ------

@@ -382,7 +382,10 @@ Operation                 Effect in the pipeline
 ========================  ===============================================================
 ``WOP_INSPECT``           reads the tag entry (meta corrected), the dirty bit and the SCT row
                           of the set; answers ``WRES_BUSY`` if the way is reserved by an
-                          MSHR or the retention queue, else ``WRES_DONE`` with the entry
+                          MSHR or the retention queue, ``WRES_ERROR`` with the entry if the
+                          way's tag parity or meta code fails, ``WRES_RETRY`` to a
+                          poisoned-line slot (hold 4 to 9) while an MSHR holds ``addr``,
+                          else ``WRES_DONE`` with the entry
 ``WOP_CLEAN``             if the way holds a valid dirty line, reads it out to the WBB and
                           clears its dirty bit; ``WRES_RETRY`` without a WBB credit
 ``WOP_INVAL``             writes the way invalid at P1; at P3 reads the line out to the WBB
@@ -394,7 +397,9 @@ Operation                 Effect in the pipeline
                           marks it dirty, writes the data as zeros
 ========================  ===============================================================
 
-``WOP_CLEAN`` and ``WOP_INVAL`` carry the line's address in ``addr``. If it matches a valid MSHR, they answer ``WRES_BUSY`` and do nothing, and the walker retries later. Results come back in issue order and carry the hold index.
+``WOP_CLEAN`` and ``WOP_INVAL`` carry the line's address in ``addr``. If it matches a valid MSHR, they answer ``WRES_BUSY`` and do nothing, and the walker offers them again later. A request of the line in P2 or P3 does not make them busy: it passed P1 after the walker raised the line's address, so it replays, and a probe of the line always has an MSHR. Results come back in issue order and carry the hold index.
+
+An inspection that finds a tag error raises the lookup's invalidation request for its own way, which logs the error, and answers ``WRES_ERROR``. That invalidation is skipped at P1 because the walker holds the way, so the walker invalidates the way itself. If an invalidation of another way of the set is already on its way, the error is not logged by this pass, and the inspection answers ``WRES_BUSY`` instead.
 
 The slice reports what the walker needs to drain: ``o_mshr_busy`` (entries in use, including those waiting to discard a fill), ``o_mshr_free`` (entries freed this cycle), ``o_retq_empty``, ``o_wbb_count`` and ``o_wbb_pop`` (an entry handed to the memory port). The memory port reports its written lines awaiting B (``o_wr_busy``) and their release (``o_wr_free``). With these, a walker waits at the start of a command for every MSHR that was in use to be freed, and the controller waits at the end for every WBB entry and every write in the table at that moment to complete, so the maintenance guarantee holds without stopping traffic.
 
@@ -403,7 +408,7 @@ The controller drives ``cfg.noretain`` while a command runs, so no new retention
 Set walker implementation
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
-``pt_set_walker`` keeps one way slot for each hold index. A generator gives the next (set, way) of the command to a free slot in every cycle, way by way within a set and then set by set, so up to four ways are in the pipeline at once, and no slot takes a (set, way) that another slot still owns. A slot raises its hold in the cycle after it is filled and offers ``WOP_INSPECT`` no earlier than the next cycle. When the line must be acted on, the slot raises ``o_hold_addr`` one cycle before it offers ``WOP_CLEAN`` or ``WOP_INVAL``; in a CAR entry the same slot then offers ``WOP_PRESET`` with the hold address changed to the window line. The hold drops when the last operation on the way is answered, except after an invalidation that read its line out (``readout`` in the answer): the line is then in neither the tag array nor any other compare of the hazard CAM until it enters the WBB, so the slot keeps the hold address until the slice shows the line's address on ``i_wb_push_valid`` and ``i_wb_push_addr``, and only then drops the hold or goes on to the preset. A request to the line can therefore never read DRAM before the line's write-back is ordered ahead of it. ``WRES_BUSY`` drops the hold and starts the way again from its inspection after 8 cycles, because the line had a miss in flight; ``WRES_RETRY`` keeps the hold and offers the operation again after 8 cycles.
+``pt_set_walker`` keeps one way slot for each hold index. A generator gives the next (set, way) of the command to a free slot in every cycle, way by way within a set and then set by set, so up to four ways are in the pipeline at once, and no slot takes a (set, way) that another slot still owns. A slot raises its hold in the cycle after it is filled and keeps it until the slot is idle again, through every back-off. It offers ``WOP_INSPECT`` no earlier than the next cycle. When the line must be acted on, the slot raises ``o_hold_addr`` one cycle before it offers ``WOP_CLEAN`` or ``WOP_INVAL``; in the preset pass of a CAR entry the same slot then offers ``WOP_PRESET`` with the hold address changed to the window line. A clean or invalidation that read its line out (``readout`` in the answer) keeps the hold address until the slice shows the line's address on ``i_wb_push_valid`` and ``i_wb_push_addr``, because the line is then in no other compare of the hazard CAM, and only then drops the hold or goes on to the preset. A request to the line can therefore never read DRAM before the line's write-back is ordered ahead of it.
 
 ==================  ===========  ================  ===============================================
 Command             Sets         Ways              Action on a valid line
@@ -411,15 +416,22 @@ Command             Sets         Ways              Action on a valid line
 clean               by scope     N to 15 if live   ``WOP_CLEAN`` if in scope and dirty
 invalidate          by scope     N to 15 if live   ``WOP_INVAL`` without write-back if in scope
 clean-invalidate    by scope     N to 15 if live   ``WOP_INVAL`` with write-back if in scope
-CAR entry           all          0 to 15           ``WOP_INVAL`` in ways 0 to N-1 and of window
-                                                   lines anywhere, then ``WOP_PRESET`` of ways
-                                                   0 to N-1
+CAR entry, pass 1   all          0 to 15           ``WOP_INVAL`` in ways 0 to N-1 and of window
+                                                   lines anywhere
+CAR entry, pass 2   all          0 to N-1          ``WOP_INVAL`` if still valid, then
+                                                   ``WOP_PRESET``
 CAR flush, discard  all          0 to N-1          ``WOP_INVAL`` with or without write-back
 ==================  ===========  ================  ===============================================
 
-A CAR entry writes dirty lines back only when memory was ready at its start. A set/way command walks one way in the slice named by ``MAINT_SEL.SLICE``, and the other walkers report done after their start-up wait. An address range walks only the home sets it covers, one set per line up to all 512. The first inspection of each covered set returns the set's SCT row, which is kept in a four-entry queue when any pointer is valid, and every destination of such a row that is not itself a covered set is walked in full before the next home set. The window line of chunk k for slice h and set s places k above the slice bits over the base, puts s in the set index, and solves the slice hash for the bits just above the set index (``pt_walk_pkg::car_line``).
+A way whose inspection answers ``WRES_ERROR`` is invalidated without write-back whatever the command, with the entry as inspected, so a retained copy counts its pointer down when its meta code was corrected. A CAR entry writes dirty lines back only when memory was ready at its start. It walks the slice twice, because a window line can have a retained copy in a set that the first pass reaches after the line's home set: the first pass removes every window line and empties the locked ways, and the second presets the locked ways, so a window line is preset only when the slice holds no other copy of it. A set/way command walks one way in the slice named by ``MAINT_SEL.SLICE``, and the other walkers report done after their start-up wait.
 
-At the start the walker registers the command and a snapshot of the busy MSHRs, and waits 8 cycles for ``noretain`` to reach P3. The range span, its emptiness and the last window line are computed over the first settle cycles, each 34-bit sum in two halves a cycle apart with the carry registered between them. The walker registers the slice's results and the lines entering the WBB before it uses them, both by one cycle, so they stay in order. A slot computes its way's window line while it raises its hold, and the inspected line's address when the inspection is answered, so the decision after the inspection only compares and selects. It walks once every MSHR of the snapshot has been freed and the retention queue is empty. After the last answer it waits 16 cycles, takes ``i_wbb_count``, counts ``i_wbb_pop`` down to zero and pulses ``o_done``.
+An address range walks only the home sets it covers, one set per line up to all 512. The first inspection of each covered set returns the set's SCT row, which is kept in a four-entry queue when any pointer is valid, with a flag for each pointer whose destination is not itself a covered set and still counts lines. Every such destination is walked in full before the next home set. Two covered sets can point to the same destination, which is then walked twice. That is harmless, because a walk only acts on what it finds: the second visit finds the lines of the first already cleaned or removed, and acts only on a line in scope that is still dirty or still there, which the command asks for anyway. It costs time and nothing else. The window line of chunk k for slice h and set s places k above the slice bits over the base, puts s in the set index, and solves the slice hash for the bits just above the set index (``pt_walk_pkg::car_line``).
+
+Each slot keeps its offer in a flop of its own, formed from the cycles before the offer. The walker picks the next operation one-hot from the next cycle's offers, the poisoned-line slots ahead of the walk's, and registers the pick, so the operation multiplexer starts at flops. An issued operation enters a two-entry output register. A slot is told only whether the spare entry is free, so the slice's acceptance (``i_wop_ready``) reaches nothing but the enables of the output register. The slice's results and the lines entering the WBB are registered by one cycle before use, so they stay in order. An inspection's answer is decoded once for the slot it answers: the line's address, its compares with the range bounds (joined from 4-bit groups) and its partition compare are registered with the entry, so the decision only combines flops. A slot computes its way's window line while it raises its hold.
+
+A ``WRES_BUSY`` answer to an inspection means the way is reserved for an install. The slot keeps the hold and inspects again after 8 cycles, and since the hold keeps every later victim selection off the way, the wait ends with that one install. A ``WRES_BUSY`` or ``WRES_RETRY`` answer to a clean, invalidation or preset keeps both holds and offers the operation again after 8 cycles. Busy means an MSHR holds the line, and while the line's address is held every new request of it replays, so no new miss of it can start and the wait ends with the MSHR in flight. Retry means that no WBB credit was free, which the write-back buffer's drain ends. Each slot asserts that it gets fewer than 255 such answers in a row.
+
+At the start the walker registers the command and a snapshot of the busy MSHRs, and waits 8 cycles. The controller raises ``noretain`` in the cycle it starts the walk, the retention decision at P3 reads it in the same cycle, and a line pushed into the retention queue shows in ``i_retq_empty`` one cycle later, so the 8 cycles cover every retention (asserted in the slice and the controller). They also give the range span time to form, in two halves a cycle apart with the borrow registered between them. The window's base is aligned to its size, so its last line is the base ORed with the size less one. The walker runs once every MSHR of the snapshot has been freed and the retention queue is empty. After the last answer it waits 16 cycles, takes ``i_wbb_count``, counts ``i_wbb_pop`` down to zero and pulses ``o_done``. The walk's own write-backs are in the WBB by then, because each slot waits for its line there. The 16 cycles are for a dirty victim that an install took from a way before the walker reached it. Its select read it out at P3 before the walker's inspection of that way reached P1, and the slice asserts that every read-out reaches the WBB within 8 cycles.
 
 Poisoned lines
 ^^^^^^^^^^^^^^
@@ -431,24 +443,22 @@ State           Leaves on
 ==============  ==================================================================================
 wait            no walk slot and no other poisoned-line slot owns the way (a lower slot first)
 hold            next cycle; the way is held from here on
-inspect         ``WOP_INSPECT`` issued
-inspect wait    ``WRES_DONE`` to decide, ``WRES_BUSY`` to idle (the way is reserved for an install,
+inspect         ``WOP_INSPECT`` with the line in ``addr`` issued
+inspect wait    ``WRES_DONE`` or ``WRES_ERROR`` to decide, ``WRES_RETRY`` to back-off (an MSHR
+                holds the line), ``WRES_BUSY`` to idle (the way is reserved for an install,
                 which removes the line)
-decide          next cycle: guard if the entry is valid, holds the reported line and is clean,
-                else idle
-guard           two ``WOP_INSPECT`` issued, whose answers are dropped
-invalidate      ``WOP_INVAL`` with write-back and the inspected entry issued
-inval wait      ``WRES_DONE`` to idle (to wb wait if the line was read out), any other answer
-                to back-off
+decide          next cycle: invalidate if the entry has a tag error, or is valid, holds the
+                reported line and is clean, else idle
+invalidate      ``WOP_INVAL`` without write-back and with the inspected entry issued
+inval wait      ``WRES_DONE`` to idle, any other answer to back-off
 back-off        8 cycles, then inspect again
-wb wait         the line's address entering the WBB
 ==============  ==================================================================================
 
-The invalidation asks for write-back even though the line was clean when inspected. A probe of a request that was allocated before the hold can still write into a retained copy between the inspection and the invalidation, and its MSHR may be freed before the invalidation reaches P1, so the write-back keeps such a write in DRAM instead of losing it. Every other write to the line replays on the hold address.
+The line cannot become dirty between an inspection that found it clean and the invalidation. The inspection of a poisoned-line slot answers ``WRES_RETRY`` while an MSHR holds the line, and the slot inspects again after 8 cycles. A probe, the only pass that can write the line without replaying on the hold address, belongs to such an MSHR. Once an inspection finds no MSHR of the line, none can start before the slot is idle, because every request of the line replays on the hold address. A probe that wrote into a retained copy of the line before that inspection made the line dirty, and the inspection then finds it dirty and leaves it cached and poisoned, as the specification requires. The invalidation therefore needs no write-back and takes no WBB credit. It counts down occupancy, the line count and, for a retained copy, its pointer, like a walker invalidation. A line in P2 or P3 does not make it busy (see the operations above), so requests that replay on the hold cannot keep it waiting.
 
-The two guard inspections are offered right before the invalidation, so the walker's port is offered in every cycle from the first guard to the invalidation's grant, and the passes in P2 and P3 when the invalidation reaches P1 are walker passes or internal passes, never requests. Without them, requests of the line that replay on the hold keep passing through P2 and P3, the invalidation finds an older request of its line there and answers busy, and with the replay queue's back-off the two can stay in step for good. The invalidation counts down occupancy, the line count and, for a retained copy, its pointer, like a walker invalidation.
+A report must always find an idle slot, so every read for a requester takes a place at its grant. The slots keep ``room``, the idle slots less the reads between their grant and their end (``i_read_grant`` up, ``i_read_release`` at P3 or ``i_read_done`` down, a report taking a slot). The slice registers grants and releases before they leave it, and the walker takes a grant off the room as soon as it sees it. While the room left is zero, ``o_read_hold`` makes the slice show the arbiter no return-queue room, which holds reads and read probes and nothing else. Reads are at least two cycles apart and a read counts until the cycle after its data, so at most four are in flight at a grant and the hold never acts in error-free traffic; it acts only while several poisoned lines wait. A slot can only wait on a read probe, which the hold stops, when the line has a probing MSHR, and the probe queue holds two, so four slots always make progress and the hold cannot deadlock. ``o_poison_idle`` is part of ``STATUS.IDLE``.
 
-A report must always find an idle slot, so every read for a requester takes a place at its grant. The slots keep ``room``, the idle slots less the reads between their grant and their end (``i_read_grant`` up, ``i_read_release`` at P3 or ``i_read_done`` down, a report taking a slot). The slice registers grants and releases before they leave it, and the walker takes a grant off the room as soon as it sees it. While the room left is zero, ``o_read_hold`` makes the slice show the arbiter no return-queue room, which holds reads and read probes and nothing else. Reads are at least two cycles apart and a read counts until the cycle after its data, so at most four are in flight at a grant and the hold never acts in error-free traffic; it acts only while several poisoned lines wait. A slot can only wait for long on a line with a probing MSHR, and the probe queue holds two, so four slots always make progress and the hold cannot deadlock. ``o_poison_idle`` is part of ``STATUS.IDLE``.
+The hold on reads lasts at most 4,096 cycles, because every slot is idle again within 4,096 cycles of its report. Both bounds are assertions (``POISON_LIFE_MAX``). The walker offers the poisoned-line slots' operations ahead of its own walk's. A slot can wait for three things, each of which ends: a walk slot that owns the way, whose own retries end as described above; an MSHR of the line, which no new request can renew while the line's address is held; and the walker's port, which the slice's higher passes leave within a few cycles. The longest of these is a memory read under a full read queue, some hundreds of cycles at the longest memory latency of 400 cycles.
 
 If set cooperation chooses the line as a victim and retains it in the cycles between the read and the hold, the inspection finds the way reserved and the retained copy keeps its poison until a read finds it there.
 

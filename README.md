@@ -105,10 +105,9 @@ Each line is a target or check not yet met, a test that fails, or a weakness fou
 - Mutants are outside CI, because a mutant needs a full rebuild of the top (the whole table took 28 minutes on eight cores). Every row was run on the current design (`dv/mutants/README.rst`): 28 are killed, 3 proved equivalent, and M31 and M46 waived, M31 because its proof did not finish in 40 minutes and M46 because it is unreachable by reasoning but not proved.
 - The top-level suite runs in Verilator, two-state; the simulator runs it several times slower, so only the slice testbench runs four-state in CI.
 - A clean poisoned line that set cooperation retains in the few cycles between the read that found the word and the hold of its invalidation keeps its poison in its destination, so one more read of it can get SLVERR before it is invalidated.
-- While several poisoned lines of a slice wait for their invalidation, the slice holds its reads until a slot is free.
+- While several poisoned lines of a slice wait for their invalidation, the slice holds its reads until a slot is free, for at most 4,096 cycles (asserted).
 - A retained line whose tag meta code is uncorrectable is invalidated without counting down its source pointer, so that count stays one too high until the pointer's other lines leave.
 - A tag injection armed during the initialization walk flips the bits of all 16 entries written in that cycle.
-- The set walker assumes that `noretain` reaches P3 within 8 cycles of a walk's start; this holds in the current pipeline but no assertion checks it. BUSY answers are retried every 8 cycles without a bound, and a range walk can visit a destination set twice.
 - The set-walker operation contract, the probe queue and the walker's poisoned-line slots with their hold on reads, added in this version, have not had an independent design review.
 - A read hit behind a miss of another ID takes exactly the 16-cycle limit, with no margin. A multi-line burst that is not the oldest of its port waits until all its lines are in, and a slow burst stops AR acceptance once 31 bursts or 63 line slots are held behind it.
 - An MSHR answer of one target takes 3 cycles, misses take one cycle longer than before the fill buffers moved to RAMs, and allocations and write merges are refused while a forwarded victim is due. Because P3 commands reach the MSHR entries a cycle late, an entry stops taking merges one cycle earlier before its line completes, and streaming misses keep the memory read channel 1.3 points less busy than before (94.1%).
