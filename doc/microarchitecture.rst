@@ -418,12 +418,12 @@ invalidate          by scope     N to 15 if live   ``WOP_INVAL`` without write-b
 clean-invalidate    by scope     N to 15 if live   ``WOP_INVAL`` with write-back if in scope
 CAR entry, pass 1   all          0 to 15           ``WOP_INVAL`` in ways 0 to N-1 and of window
                                                    lines anywhere
-CAR entry, pass 2   all          0 to N-1          ``WOP_INVAL`` if still valid, then
-                                                   ``WOP_PRESET``
+CAR entry, pass 2   all          0 to 15           as pass 1, then ``WOP_PRESET`` of ways 0 to
+                                                   N-1
 CAR flush, discard  all          0 to N-1          ``WOP_INVAL`` with or without write-back
 ==================  ===========  ================  ===============================================
 
-A way whose inspection answers ``WRES_ERROR`` is invalidated without write-back whatever the command, with the entry as inspected, so a retained copy counts its pointer down when its meta code was corrected. A CAR entry writes dirty lines back only when memory was ready at its start. It walks the slice twice, because a window line can have a retained copy in a set that the first pass reaches after the line's home set: the first pass removes every window line and empties the locked ways, and the second presets the locked ways, so a window line is preset only when the slice holds no other copy of it. A set/way command walks one way in the slice named by ``MAINT_SEL.SLICE``, and the other walkers report done after their start-up wait.
+A way whose inspection answers ``WRES_ERROR`` is invalidated without write-back whatever the command, with the entry as inspected, so a retained copy counts its pointer down when its meta code was corrected. A CAR entry writes dirty lines back only when memory was ready at its start. It walks the slice twice, because a window line can have a retained copy in a set that the first pass reaches after the line's home set: the first pass removes every window line and empties the locked ways, and the second walks the same ways again and presets the locked ones, so a window line is preset only when the slice holds no other copy of it. The second pass inspects the unlocked ways as well, so a later inspection of the set can find a tag error that an armed injection put into a preset. A set/way command walks one way in the slice named by ``MAINT_SEL.SLICE``, and the other walkers report done after their start-up wait.
 
 An address range walks only the home sets it covers, one set per line up to all 512. The first inspection of each covered set returns the set's SCT row, which is kept in a four-entry queue when any pointer is valid, with a flag for each pointer whose destination is not itself a covered set and still counts lines. Every such destination is walked in full before the next home set. Two covered sets can point to the same destination, which is then walked twice. That is harmless, because a walk only acts on what it finds: the second visit finds the lines of the first already cleaned or removed, and acts only on a line in scope that is still dirty or still there, which the command asks for anyway. It costs time and nothing else. The window line of chunk k for slice h and set s places k above the slice bits over the base, puts s in the set index, and solves the slice hash for the bits just above the set index (``pt_walk_pkg::car_line``).
 

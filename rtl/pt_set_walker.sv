@@ -296,10 +296,10 @@ module pt_set_walker
   assign dest_step = row_valid && (!dest_usable || (alloc && dest_way_r == way_hi_r));
   assign row_pop   = dest_step && (dest_slot_r == SCT_SLOT_W'(SCT_K - 1));
 
-  // A CAR entry walks twice: every set first loses the window's lines and what its locked
-  // ways hold, then its locked ways are preset. A window line is preset only once no copy of
-  // it is left in the slice, because a retained copy may sit in a set the first pass reaches
-  // later than the line's home set.
+  // A CAR entry walks every way twice: every set first loses the window's lines and what its
+  // locked ways hold, and the second pass presets the locked ways. A window line is preset
+  // only once no copy of it is left in the slice, because a retained copy may sit in a set
+  // the first pass reaches later than the line's home set.
   assign run_end = (phase_r == WALK_RUN) && (gen_left_r == '0) && !row_valid && slots_idle;
   assign pass_restart = run_end && (cmd_r.kind == WCMD_CAR_ENTER) && !preset_pass_r;
 
@@ -489,9 +489,6 @@ module pt_set_walker
     if (phase_r == WALK_SETTLE_IN) begin
       way_lo_r <= start_way_lo[WAY_W-1:0];
       way_hi_r <= start_way_hi;
-    end else if (pass_restart) begin
-      way_lo_r <= '0;
-      way_hi_r <= way_t'(cmd_r.car_ways - 1'b1);
     end
   end
 
