@@ -2,13 +2,13 @@
 
 Each test that fails on the current design is described here as a short case (stimulus, expected outcome, observed outcome) and listed with a one-line reason in `dv/tests/known_failures.txt`. Run one with `DV_FILTER='^NAME$' ./dv/run_tests.sh`; its log is in the build folder.
 
-No test fails at present.
+- `wr2_walk_tag_error` seeds 2 and 3: a dirty retained line whose tag meta code has a double-bit error is swept by a clean of the whole cache or of its range. The walker's inspection answers with the error, which is logged once, and the walker invalidates the way without write-back, as expected. The source set's pointer is expected to reach zero, but it keeps its count, because the retained bit and source set are read from the uncorrectable meta code and the invalidation cannot count the pointer down.
 
 Cases found earlier and fixed in the design, kept in the list as regressions:
 
 - `stress_maint_mix` seeds 1 to 3: during a range clean-and-invalidate under five-port traffic, a read of a dirty line missed between the walker's invalidation of the way and the line's entry into the write-back buffer, so its memory read overtook the write-back and installed DRAM's stale data, which a later clean wrote over the good copy. The walker now holds the line in the hazard compare until its write-back is in the buffer.
 - `stress_retention_churn` seed 3: during a whole-cache clean-and-invalidate with retention on, the decision stage gave a decremented SCT row as write data for the invalidation of a line that was not retained, without writing it, and the SCT forwarding by set could pass that row to a younger pass (assertion `a_sct_unwritten`). The write data now changes only with the write.
-- `err_clean_reread`, `err_burst_counts`, `err_dirty_keep`, `err_retained`, `err_race`: a clean line with an uncorrectable word stayed valid (see `ecc_data`). With the first fix, reads replaying on the held line kept the invalidation busy without end; guard inspections now come right before it.
+- `err_clean_reread`, `err_burst_counts`, `err_dirty_keep`, `err_retained`, `err_race`: a clean line with an uncorrectable word stayed valid (see `ecc_data`). With the first fix, reads replaying on the held line kept the invalidation busy without end; a walker operation now waits only on an MSHR of its line.
 - `ecc_data`: a clean line in which a read found an uncorrectable word stayed valid, so the second read of the line hit it again and got SLVERR on beat 1 instead of fetching the line from DRAM. The set walker now invalidates such a line.
 - `resp_order`: with a miss outstanding on another ID of the same port, every read hit took 20 cycles from AR accepted to its first R beat, above the 16-cycle target (15 cycles without the miss). Hits now take at most 16 cycles.
 - `stash_classify` seeds 1 and 2: a hinted payload write accepted in the cycles right after `STASHr_CFG` enabled a new window was classified with the old window and allocated. The window checks now hold accesses until a changed window applies.
