@@ -243,17 +243,17 @@ module pt_set_walker
     endcase
   end
 
-  assign start_ways_none = start_way_lo > {1'b0, start_way_hi};
+  assign start_ways_none        = start_way_lo > {1'b0, start_way_hi};
 
   // Pick the next (set, way) to inspect: retained-copy destinations first, then home sets.
   // Whether a destination lies outside the covered home sets was found when its row was kept.
   assign {row_dest, row_usable} = row_head;
-  assign dest_set = row_dest[dest_slot_r];
-  assign dest_usable = row_usable[dest_slot_r];
+  assign dest_set               = row_dest[dest_slot_r];
+  assign dest_usable            = row_usable[dest_slot_r];
 
   // Compare both candidates with the owned ways, and choose between them last
-  assign cand_set = row_valid ? dest_set : gen_set_r;
-  assign cand_way = row_valid ? dest_way_r : gen_way_r;
+  assign cand_set               = row_valid ? dest_set : gen_set_r;
+  assign cand_way               = row_valid ? dest_way_r : gen_way_r;
 
   always_comb begin
     row_conflict = 1'b0;
@@ -279,8 +279,8 @@ module pt_set_walker
     end
   end
 
-  assign row_ok = dest_usable && !row_conflict;
-  assign gen_ok = (gen_left_r != '0) && !gen_conflict;
+  assign row_ok     = dest_usable && !row_conflict;
+  assign gen_ok     = (gen_left_r != '0) && !gen_conflict;
 
   assign slots_idle = &slot_free;
 
@@ -292,15 +292,15 @@ module pt_set_walker
     .o_any  (free_any)
   );
 
-  assign alloc     = (phase_r == WALK_RUN) && free_any && (row_valid ? row_ok : gen_ok);
-  assign dest_step = row_valid && (!dest_usable || (alloc && dest_way_r == way_hi_r));
-  assign row_pop   = dest_step && (dest_slot_r == SCT_SLOT_W'(SCT_K - 1));
+  assign alloc        = (phase_r == WALK_RUN) && free_any && (row_valid ? row_ok : gen_ok);
+  assign dest_step    = row_valid && (!dest_usable || (alloc && dest_way_r == way_hi_r));
+  assign row_pop      = dest_step && (dest_slot_r == SCT_SLOT_W'(SCT_K - 1));
 
   // A CAR entry walks every way twice: every set first loses the window's lines and what its
   // locked ways hold, and the second pass presets the locked ways. A window line is preset
   // only once no copy of it is left in the slice, because a retained copy may sit in a set
   // the first pass reaches later than the line's home set.
-  assign run_end = (phase_r == WALK_RUN) && (gen_left_r == '0) && !row_valid && slots_idle;
+  assign run_end      = (phase_r == WALK_RUN) && (gen_left_r == '0) && !row_valid && slots_idle;
   assign pass_restart = run_end && (cmd_r.kind == WCMD_CAR_ENTER) && !preset_pass_r;
 
   // Step the generator
@@ -364,8 +364,8 @@ module pt_set_walker
   always_comb begin
     for (int k = 0; k < SCT_K; k++) begin
       set_t offset;
-      push_dest[k]   = wres_r.sct[k].dest;
-      offset         = wres_r.sct[k].dest - home_first_r;
+      push_dest[k] = wres_r.sct[k].dest;
+      offset = wres_r.sct[k].dest - home_first_r;
       push_usable[k] = wres_r.sct[k].valid && (wres_r.sct[k].count != '0) &&
           (SET_COUNT_W'(offset) >= home_count_r);
     end
@@ -570,8 +570,7 @@ module pt_set_walker
         (wb_push_addr_r == slot_addr_r[i]);
     assign back_off[i] = result_hit[i] && ((slot_state_r[i] == SLOT_INSPECT_WAIT) ?
         !take_entry[i] : !act_done[i]);
-    assign to_preset[i] = slot_preset_r[i] &&
-        ((act_done[i] && !wres_r.readout) || wb_arrived[i]);
+    assign to_preset[i] = slot_preset_r[i] && ((act_done[i] && !wres_r.readout) || wb_arrived[i]);
 
     // Step the slot
     always_comb begin
@@ -813,8 +812,9 @@ module pt_set_walker
       o_hold_addr_valid[o_wop.hold] && o_hold_addr[o_wop.hold] == o_wop.addr);
 
   a_pick_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $onehot0(pick) && (pick & offer) == pick && ((offer != '0) == (pick != '0)) &&
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      pick
+  ) && (pick & offer) == pick && ((offer != '0) == (pick != '0)) &&
       ((pick - 1'b1) & offer & ~pick) == '0);
 
   a_result_expected :
@@ -833,8 +833,8 @@ module pt_set_walker
   localparam int unsigned WB_WAIT_MAX = 64;
 
   for (genvar i = 0; i < WALK_SLOTS; i++) begin : g_wait
-    logic [ 6:0] wb_wait_r;
-    logic [ 7:0] tries_r;
+    logic [6:0] wb_wait_r;
+    logic [7:0] tries_r;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || slot_state_r[i] != SLOT_WB_WAIT) wb_wait_r <= '0;

@@ -291,8 +291,7 @@ module pt_slice_ctrl
   // An inspection of a way with a tag error answers with the error once it is logged, and as
   // busy otherwise. An inspection from a poisoned-line slot waits while an MSHR holds its line.
   assign walk_error = walk_inspect && i_p3.entry_err;
-  assign walk_line_wait = walk_inspect && (pass.hold >= WALK_HOLD_W'(WALK_SLOTS)) &&
-      i_p3.mshr_hit;
+  assign walk_line_wait = walk_inspect && (pass.hold >= WALK_HOLD_W'(WALK_SLOTS)) && i_p3.mshr_hit;
   assign walk_clean = walk && pass.wop == WOP_CLEAN && !walk_busy;
   assign walk_inval = walk && pass.wop == WOP_INVAL && !walk_busy;
   assign walk_preset = walk && pass.wop == WOP_PRESET && !walk_busy;

@@ -29,14 +29,14 @@ module pt_walk_poison
   output line_addr_t [POISON_SLOTS-1:0] o_hold_addr,
 
   // Operations offered, the one issued, and results
-  output logic     [POISON_SLOTS-1:0] o_ready,
-  output logic     [POISON_SLOTS-1:0] o_ready_nxt,
-  output walk_op_t [POISON_SLOTS-1:0] o_op,
-  input  logic     [POISON_SLOTS-1:0] i_issue,
-  input  logic                        i_wres_valid,
+  output logic      [POISON_SLOTS-1:0] o_ready,
+  output logic      [POISON_SLOTS-1:0] o_ready_nxt,
+  output walk_op_t  [POISON_SLOTS-1:0] o_op,
+  input  logic      [POISON_SLOTS-1:0] i_issue,
+  input  logic                         i_wres_valid,
   // The SCT row and the read-out flag of a result serve the walk only
   /* verilator lint_off UNUSEDSIGNAL */
-  input  walk_res_t                   i_wres,
+  input  walk_res_t                    i_wres,
   /* verilator lint_on UNUSEDSIGNAL */
 
   output logic o_idle
@@ -114,8 +114,8 @@ module pt_walk_poison
     logic       act;
 
     assign answer[i] = i_wres_valid && (i_wres.hold == WALK_HOLD_W'(WALK_SLOTS + i));
-    assign line = entry_line(tag_r[i], set_r[i], entry_r[i].retained, entry_r[i].src_set);
-    assign act = err_r[i] || (entry_r[i].valid && (line == addr_r[i]) && !dirty_r[i]);
+    assign line      = entry_line(tag_r[i], set_r[i], entry_r[i].retained, entry_r[i].src_set);
+    assign act       = err_r[i] || (entry_r[i].valid && (line == addr_r[i]) && !dirty_r[i]);
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -165,7 +165,7 @@ module pt_walk_poison
                   state_r[i] <= POISON_BACKOFF;
                   count_r[i] <= WALK_BACKOFF_W'(WALK_BACKOFF - 1);
                 end
-                default: state_r[i] <= POISON_IDLE;
+                default:               state_r[i] <= POISON_IDLE;
               endcase
             end
           end
@@ -223,16 +223,16 @@ module pt_walk_poison
     end
 
     // Hold the line from the report on, and the way once no other slot owns it
-    assign o_owned[i] = !slot_idle[i];
-    assign o_hold_valid[i] = !slot_idle[i] && !slot_waiting[i];
-    assign o_hold_set[i] = set_r[i];
-    assign o_hold_way[i] = way_r[i];
+    assign o_owned[i]           = !slot_idle[i];
+    assign o_hold_valid[i]      = !slot_idle[i] && !slot_waiting[i];
+    assign o_hold_set[i]        = set_r[i];
+    assign o_hold_way[i]        = way_r[i];
     assign o_hold_addr_valid[i] = !slot_idle[i];
-    assign o_hold_addr[i] = addr_r[i];
+    assign o_hold_addr[i]       = addr_r[i];
 
     // Offer the inspection or the invalidation. An inspection from these slots also checks
     // its line against the MSHRs.
-    assign o_ready[i] = ready_r[i];
+    assign o_ready[i]           = ready_r[i];
 
     always_comb begin
       o_op[i]           = '0;

@@ -164,7 +164,7 @@ module pt_walker_tb;
   poison_rep_t [MAX_SLICES-1:0] psn;
   logic        [MAX_SLICES-1:0] psn_idle;
   bit                           psn_grants;
-  tb_read_t                     rd_q            [  MAX_SLICES] [$];
+  tb_read_t                     rd_q            [  MAX_SLICES] [          $];
   longint                       next_grant      [  MAX_SLICES];
   bit                           psn_expect      [  MAX_SLICES] [   NUM_SETS] [NUM_WAYS];
   line_t                        psn_prior       [  MAX_SLICES] [   NUM_SETS] [NUM_WAYS];
@@ -174,69 +174,69 @@ module pt_walker_tb;
   int                           rd_holds;
 
   // Slice images
-  line_t                       img             [  MAX_SLICES] [   NUM_SETS] [NUM_WAYS];
-  bit                          tag_err         [  MAX_SLICES] [   NUM_SETS] [NUM_WAYS];
-  bit                          start_err       [  MAX_SLICES] [   NUM_SETS] [NUM_WAYS];
-  line_t                       start_img       [  MAX_SLICES] [   NUM_SETS] [NUM_WAYS];
-  sct_row_t                    sct             [  MAX_SLICES] [   NUM_SETS];
-  sct_row_t                    start_sct       [  MAX_SLICES] [   NUM_SETS];
-  bit                          used            [  MAX_SLICES] [line_addr_t];
+  line_t                        img             [  MAX_SLICES] [   NUM_SETS] [NUM_WAYS];
+  bit                           tag_err         [  MAX_SLICES] [   NUM_SETS] [NUM_WAYS];
+  bit                           start_err       [  MAX_SLICES] [   NUM_SETS] [NUM_WAYS];
+  line_t                        start_img       [  MAX_SLICES] [   NUM_SETS] [NUM_WAYS];
+  sct_row_t                     sct             [  MAX_SLICES] [   NUM_SETS];
+  sct_row_t                     start_sct       [  MAX_SLICES] [   NUM_SETS];
+  bit                           used            [  MAX_SLICES] [line_addr_t];
 
   // Stand-in pipelines
-  pend_op_t                    pend            [  MAX_SLICES] [          $];
-  longint                      last_due        [  MAX_SLICES];
-  int                          outstanding     [  MAX_SLICES] [ WALK_HOLDS];
-  logic       [WALK_HOLDS-1:0] prev_hold_valid [  MAX_SLICES];
-  set_t                        prev_hold_set   [  MAX_SLICES] [ WALK_HOLDS];
-  way_t                        prev_hold_way   [  MAX_SLICES] [ WALK_HOLDS];
-  logic       [WALK_HOLDS-1:0] prev_addr_valid [  MAX_SLICES];
-  line_addr_t                  prev_addr       [  MAX_SLICES] [ WALK_HOLDS];
-  bit                          inspected       [  MAX_SLICES] [   NUM_SETS];
+  pend_op_t                     pend            [  MAX_SLICES] [          $];
+  longint                       last_due        [  MAX_SLICES];
+  int                           outstanding     [  MAX_SLICES] [ WALK_HOLDS];
+  logic        [WALK_HOLDS-1:0] prev_hold_valid [  MAX_SLICES];
+  set_t                         prev_hold_set   [  MAX_SLICES] [ WALK_HOLDS];
+  way_t                         prev_hold_way   [  MAX_SLICES] [ WALK_HOLDS];
+  logic        [WALK_HOLDS-1:0] prev_addr_valid [  MAX_SLICES];
+  line_addr_t                   prev_addr       [  MAX_SLICES] [ WALK_HOLDS];
+  bit                           inspected       [  MAX_SLICES] [   NUM_SETS];
 
   // Write-backs and writes in flight
-  int                          wbb_q           [  MAX_SLICES] [          $];
-  wbb_push_t                   wbb_pend        [  MAX_SLICES] [          $];
-  longint                      entry_created   [           $];
-  bit                          entry_walker    [           $];
-  bit                          entry_b         [           $];
-  int                          table_id        [MEM_WR_SLOTS];
-  longint                      table_due       [MEM_WR_SLOTS];
-  bit                          table_used      [MEM_WR_SLOTS];
-  int                          table_insert    [           $];
-  line_addr_t                  exp_wb          [           $];
-  line_t                       exp_img         [  MAX_SLICES] [   NUM_SETS] [NUM_WAYS];
-  bit                          seed_request;
-  line_addr_t                  act_wb          [           $];
+  int                           wbb_q           [  MAX_SLICES] [          $];
+  wbb_push_t                    wbb_pend        [  MAX_SLICES] [          $];
+  longint                       entry_created   [           $];
+  bit                           entry_walker    [           $];
+  bit                           entry_b         [           $];
+  int                           table_id        [MEM_WR_SLOTS];
+  longint                       table_due       [MEM_WR_SLOTS];
+  bit                           table_used      [MEM_WR_SLOTS];
+  int                           table_insert    [           $];
+  line_addr_t                   exp_wb          [           $];
+  line_t                        exp_img         [  MAX_SLICES] [   NUM_SETS] [NUM_WAYS];
+  bit                           seed_request;
+  line_addr_t                   act_wb          [           $];
 
   // Drains in the slices
-  longint                      mshr_due        [  MAX_SLICES] [   NUM_MSHR];
-  logic       [  NUM_MSHR-1:0] start_busy      [  MAX_SLICES];
-  longint                      retq_due        [  MAX_SLICES];
+  longint                       mshr_due        [  MAX_SLICES] [   NUM_MSHR];
+  logic        [  NUM_MSHR-1:0] start_busy      [  MAX_SLICES];
+  longint                       retq_due        [  MAX_SLICES];
 
   // Commands
-  tcmd_t                       cmd_q           [           $];
-  tcmd_t                       cur;
-  bit                          cur_active;
-  bit                          cur_live;
-  bit                          cur_mem_ready;
-  longint                      cur_start;
-  int                          dones;
-  int                          expected_dones;
-  bit                          tb_car_live;
-  int                          tb_car_ways;
-  line_addr_t                  tb_car_base;
-  part_t                       tb_car_part;
-  bit                          preset_seen     [ line_addr_t];
-  int                          preset_count;
-  longint                      maint_req_cycle;
-  longint                      car_req_cycle;
-  bit                          maint_open;
-  bit                          car_open;
-  int                          walk_ops;
-  int                          inspects;
+  tcmd_t                        cmd_q           [           $];
+  tcmd_t                        cur;
+  bit                           cur_active;
+  bit                           cur_live;
+  bit                           cur_mem_ready;
+  longint                       cur_start;
+  int                           dones;
+  int                           expected_dones;
+  bit                           tb_car_live;
+  int                           tb_car_ways;
+  line_addr_t                   tb_car_base;
+  part_t                        tb_car_part;
+  bit                           preset_seen     [ line_addr_t];
+  int                           preset_count;
+  longint                       maint_req_cycle;
+  longint                       car_req_cycle;
+  bit                           maint_open;
+  bit                           car_open;
+  int                           walk_ops;
+  int                           inspects;
 
-  longint                      cycle;
-  int                          errors;
+  longint                       cycle;
+  int                           errors;
 
   function automatic void error(input string msg);
     errors++;
@@ -443,11 +443,11 @@ module pt_walker_tb;
             end
             return covered;
           end
-          default: return 1'b1;
+          default:       return 1'b1;
         endcase
       end
       WCMD_CAR_ENTER: return 1'b1;
-      default: return w < tb_car_ways;
+      default:        return w < tb_car_ways;
     endcase
   endfunction
 
@@ -626,8 +626,14 @@ module pt_walker_tb;
     end
     if (tag_err[s][op.set][op.way]) begin
       if (op.kind != WOP_INVAL || op.writeback) begin
-        error($sformatf("slice %0d: %s with write-back %0d of set %0d way %0d, which has a tag error",
-                        s, op.kind.name(), op.writeback, op.set, op.way));
+        error($sformatf(
+              "slice %0d: %s with write-back %0d of set %0d way %0d, which has a tag error",
+              s,
+              op.kind.name(),
+              op.writeback,
+              op.set,
+              op.way
+              ));
       end
       return;
     end
@@ -672,8 +678,10 @@ module pt_walker_tb;
     home = addr_set(addr);
     n    = 0;
     for (int w = 0; w < NUM_WAYS; w++) begin
-      if (img[s][home][w].valid && !img[s][home][w].retained &&
-          line_of(img[s][home][w], home) == addr) n++;
+      if (img[s][home][w].valid && !img[s][home][w].retained && line_of(
+              img[s][home][w], home
+          ) == addr)
+        n++;
     end
     for (int k = 0; k < SCT_K; k++) begin
       if (!sct[s][home][k].valid) continue;
@@ -689,18 +697,18 @@ module pt_walker_tb;
   // Debug views of the poisoned-line slots
   function automatic int room_of(input int s);
     unique case (s)
-      0: return int'(g_slice[0].u_walker.u_poison.room_r);
-      1: return int'(g_slice[1].u_walker.u_poison.room_r);
-      2: return int'(g_slice[2].u_walker.u_poison.room_r);
+      0:       return int'(g_slice[0].u_walker.u_poison.room_r);
+      1:       return int'(g_slice[1].u_walker.u_poison.room_r);
+      2:       return int'(g_slice[2].u_walker.u_poison.room_r);
       default: return int'(g_slice[3].u_walker.u_poison.room_r);
     endcase
   endfunction
 
   function automatic string slots_of(input int s);
     unique case (s)
-      0: return $sformatf("%p", g_slice[0].u_walker.u_poison.state_r);
-      1: return $sformatf("%p", g_slice[1].u_walker.u_poison.state_r);
-      2: return $sformatf("%p", g_slice[2].u_walker.u_poison.state_r);
+      0:       return $sformatf("%p", g_slice[0].u_walker.u_poison.state_r);
+      1:       return $sformatf("%p", g_slice[1].u_walker.u_poison.state_r);
+      2:       return $sformatf("%p", g_slice[2].u_walker.u_poison.state_r);
       default: return $sformatf("%p", g_slice[3].u_walker.u_poison.state_r);
     endcase
   endfunction
@@ -725,9 +733,9 @@ module pt_walker_tb;
         tag: tag_t'(POOL_TAG + POOL_TAGS + way),
         dirty: 1'b0
     };
-    psn_prior[s][set][way]  = img[s][set][way];
+    psn_prior[s][set][way] = img[s][set][way];
     psn_expect[s][set][way] = 1'b0;
-    tag_err[s][set][way]    = 1'b0;
+    tag_err[s][set][way] = 1'b0;
   endfunction
 
   // A poisoned-line invalidation removes a reported line that is clean, without write-back
@@ -736,17 +744,30 @@ module pt_walker_tb;
     l = img[s][op.set][op.way];
     if (tag_err[s][op.set][op.way]) begin
       if (op.kind != WOP_INVAL || op.writeback || !psn_reported[s].exists(op.addr)) begin
-        error($sformatf("slice %0d: poison %s of set %0d way %0d with a tag error", s,
-                        op.kind.name(), op.set, op.way));
+        error($sformatf(
+              "slice %0d: poison %s of set %0d way %0d with a tag error",
+              s,
+              op.kind.name(),
+              op.set,
+              op.way
+              ));
       end
       psn_invals++;
       return;
     end
-    if (op.kind != WOP_INVAL || op.writeback || !l.valid || l.dirty ||
-        op.addr != line_of(l, op.set) || !psn_reported[s].exists(op.addr) ||
-        op.entry.retained != l.retained || (l.retained && op.entry.src_set != l.src)) begin
-      error($sformatf("slice %0d: poison %s of set %0d way %0d, which holds %p", s,
-                      op.kind.name(), op.set, op.way, l));
+    if (op.kind != WOP_INVAL || op.writeback || !l.valid || l.dirty || op.addr != line_of(
+            l, op.set
+        ) || !psn_reported[s].exists(
+            op.addr
+        ) || op.entry.retained != l.retained || (l.retained && op.entry.src_set != l.src)) begin
+      error($sformatf(
+            "slice %0d: poison %s of set %0d way %0d, which holds %p",
+            s,
+            op.kind.name(),
+            op.set,
+            op.way,
+            l
+            ));
     end
     psn_invals++;
   endfunction
@@ -757,7 +778,7 @@ module pt_walker_tb;
     entry_walker.push_back(1'b1);
     entry_b.push_back(1'b0);
     wbb_pend[s].push_back('{id: entry_created.size() - 1, due: cycle + rand_range(1, 8),
-                            addr: addr});
+                          addr: addr});
     if (!removed) return;
     if (wb_unseen[s].exists(addr)) wb_unseen[s][addr]++;
     else wb_unseen[s][addr] = 1;
@@ -982,7 +1003,7 @@ module pt_walker_tb;
           if (cur.kind != WCMD_MAINT && status.car_live) error("CAR live during a CAR walk");
           if (cur.kind == WCMD_MAINT && status.car_live != cur_live) error("CAR live changed");
           outstanding[s][h]++;
-          due               = cycle + rand_range(1, max_latency);
+          due = cycle + rand_range(1, max_latency);
           if (due > last_due[s]) last_due[s] = due;
           pend[s].push_back('{op: op, due: last_due[s]});
         end
@@ -997,7 +1018,7 @@ module pt_walker_tb;
           wres_valid[s] <= 1'b1;
           wres[s]       <= answer(s, p.op);
         end
-        wop_ready[s] <= rand_range(0, 99) < ready_pct;
+        wop_ready[s]  <= rand_range(0, 99) < ready_pct;
 
         // Reads: released at P3 or done with their data, a poisoned line reported with some
         rd_grant[s]   <= 1'b0;
@@ -1042,8 +1063,11 @@ module pt_walker_tb;
             still |= hold_addr_valid[s][g] && hold_addr[s][g] == prev_addr[s][h];
           end
           if (prev_addr_valid[s][h] && !still && wb_unseen[s].exists(prev_addr[s][h])) begin
-            error($sformatf("slice %0d: hold of %h dropped before its write-back entered the buffer",
-                            s, prev_addr[s][h]));
+            error($sformatf(
+                  "slice %0d: hold of %h dropped before its write-back entered the buffer",
+                  s,
+                  prev_addr[s][h]
+                  ));
           end
         end
 
@@ -1395,8 +1419,8 @@ module pt_walker_tb;
     repeat (3000) @(posedge clk);
     psn_grants = 1'b0;
     // Wait until the reads, the reports on their way and the slots are all done
-    limit = cycle + CMD_LIMIT;
-    quiet = 0;
+    limit      = cycle + CMD_LIMIT;
+    quiet      = 0;
     while (cycle < limit && quiet < 4) begin
       bit busy;
       busy = psn_idle != '1 || psn_valid != '0;
@@ -1418,8 +1442,9 @@ module pt_walker_tb;
           line_t e;
           e = psn_expect[s][set][w] ? '0 : psn_prior[s][set][w];
           if (e != img[s][set][w] && mismatches++ < 5) begin
-            error($sformatf("slice %0d set %0d way %0d: expected %p, holds %p", s, set, w, e,
-                            img[s][set][w]));
+            error($sformatf(
+                  "slice %0d set %0d way %0d: expected %p, holds %p", s, set, w, e, img[s][set][w]
+                  ));
           end
         end
       end
@@ -1465,28 +1490,28 @@ module pt_walker_tb;
     car_req_cycle   = 0;
     for (int s = 0; s < MAX_SLICES; s++) last_due[s] = 0;
     for (int t = 0; t < MEM_WR_SLOTS; t++) table_used[t] = 1'b0;
-    seed_request = 1'b0;
-    req          = '0;
-    mem_ready    = 1'b1;
-    wop_ready    = '0;
-    wres_valid   = '0;
-    wres         = '0;
-    mshr_busy    = '0;
-    mshr_free    = '0;
-    retq_empty   = '1;
-    wbb_count    = '0;
-    wbb_pop      = '0;
-    wr_busy      = '0;
-    wr_free      = '0;
-    rd_grant     = '0;
+    seed_request  = 1'b0;
+    req           = '0;
+    mem_ready     = 1'b1;
+    wop_ready     = '0;
+    wres_valid    = '0;
+    wres          = '0;
+    mshr_busy     = '0;
+    mshr_free     = '0;
+    retq_empty    = '1;
+    wbb_count     = '0;
+    wbb_pop       = '0;
+    wr_busy       = '0;
+    wr_free       = '0;
+    rd_grant      = '0;
     wb_push_valid = '0;
     wb_push_addr  = '0;
-    rd_release   = '0;
-    rd_done      = '0;
-    psn_valid    = '0;
-    psn          = '0;
-    psn_grants   = 1'b0;
-    rst_n        = 1'b0;
+    rd_release    = '0;
+    rd_done       = '0;
+    psn_valid     = '0;
+    psn           = '0;
+    psn_grants    = 1'b0;
+    rst_n         = 1'b0;
 
     check_car_lines();
 
