@@ -59,6 +59,9 @@ module pt_walk_poison
   logic          [POISON_SLOTS-1:0] slot_clear;
   logic          [POISON_SLOTS-1:0] slot_done;
   logic          [POISON_SLOTS-1:0] answer;
+  logic          [POISON_SLOTS-1:0] take;
+  logic          [POISON_SLOTS-1:0] take_entry;
+  logic          [POISON_SLOTS-1:0] back_off;
   poison_idx_t                      free_index;
   logic                             free_any;
   logic                             duplicate;
@@ -114,57 +117,38 @@ module pt_walk_poison
     logic       act;
 
     assign answer[i] = i_wres_valid && (i_wres.hold == WALK_HOLD_W'(WALK_SLOTS + i));
-    assign line      = entry_line(tag_r[i], set_r[i], entry_r[i].retained, entry_r[i].src_set);
-    assign act       = err_r[i] || (entry_r[i].valid && (line == addr_r[i]) && !dirty_r[i]);
+    assign line = entry_line(tag_r[i], set_r[i], entry_r[i].retained, entry_r[i].src_set);
+    assign act = err_r[i] || (entry_r[i].valid && (line == addr_r[i]) && !dirty_r[i]);
+
+    // Events of the slot, shared by its state and its data registers
+    assign take[i] = (state_r[i] == POISON_IDLE) && alloc && (free_index == POISON_IDX_W'(i));
+    assign take_entry[i] = (state_r[i] == POISON_INSPECT_WAIT) && answer[i];
+    assign back_off[i] = answer[i] &&
+        (((state_r[i] == POISON_INSPECT_WAIT) && (i_wres.kind == WRES_RETRY)) ||
+         ((state_r[i] == POISON_INVAL_WAIT) && (i_wres.kind != WRES_DONE)));
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         state_r[i] <= POISON_IDLE;
-        set_r[i]   <= '0;
-        way_r[i]   <= '0;
-        addr_r[i]  <= '0;
-        entry_r[i] <= '0;
-        tag_r[i]   <= '0;
-        dirty_r[i] <= 1'b0;
-        err_r[i]   <= 1'b0;
-        count_r[i] <= '0;
       end else begin
         unique case (state_r[i])
-          POISON_IDLE: begin
-            if (alloc && free_index == POISON_IDX_W'(i)) begin
-              state_r[i] <= POISON_WAIT;
-              set_r[i]   <= i_poison.set;
-              way_r[i]   <= i_poison.way;
-              addr_r[i]  <= i_poison.addr;
-            end
-          end
+          POISON_IDLE: if (take[i]) state_r[i] <= POISON_WAIT;
 
-          POISON_WAIT: begin
-            if (slot_clear[i]) state_r[i] <= POISON_HOLD;
-          end
+          POISON_WAIT: if (slot_clear[i]) state_r[i] <= POISON_HOLD;
 
           POISON_HOLD: state_r[i] <= POISON_INSPECT;
 
-          POISON_INSPECT: begin
-            if (i_issue[i]) state_r[i] <= POISON_INSPECT_WAIT;
-          end
+          POISON_INSPECT: if (i_issue[i]) state_r[i] <= POISON_INSPECT_WAIT;
 
           // The slice answers the inspection with a retry while an MSHR holds the line. Once
           // none does, no write can make the line dirty before the invalidation: every request
           // of the line replays on the held address, so no new MSHR of it can start. A busy
           // way is reserved for an install, which removes the line as well.
           POISON_INSPECT_WAIT: begin
-            if (answer[i]) begin
-              entry_r[i] <= i_wres.entry;
-              tag_r[i]   <= i_wres.tag;
-              dirty_r[i] <= i_wres.dirty;
-              err_r[i]   <= i_wres.kind == WRES_ERROR;
+            if (take_entry[i]) begin
               unique case (i_wres.kind)
                 WRES_DONE, WRES_ERROR: state_r[i] <= POISON_DECIDE;
-                WRES_RETRY: begin
-                  state_r[i] <= POISON_BACKOFF;
-                  count_r[i] <= WALK_BACKOFF_W'(WALK_BACKOFF - 1);
-                end
+                WRES_RETRY:            state_r[i] <= POISON_BACKOFF;
                 default:               state_r[i] <= POISON_IDLE;
               endcase
             end
@@ -172,30 +156,40 @@ module pt_walk_poison
 
           POISON_DECIDE: state_r[i] <= act ? POISON_INVAL : POISON_IDLE;
 
-          POISON_INVAL: begin
-            if (i_issue[i]) state_r[i] <= POISON_INVAL_WAIT;
-          end
+          POISON_INVAL: if (i_issue[i]) state_r[i] <= POISON_INVAL_WAIT;
 
           // An invalidation is answered busy only while an MSHR holds the address it carries,
           // which is possible after a tag error, so the way is inspected again
           POISON_INVAL_WAIT: begin
-            if (answer[i]) begin
-              if (i_wres.kind == WRES_DONE) begin
-                state_r[i] <= POISON_IDLE;
-              end else begin
-                state_r[i] <= POISON_BACKOFF;
-                count_r[i] <= WALK_BACKOFF_W'(WALK_BACKOFF - 1);
-              end
-            end
+            if (answer[i]) state_r[i] <= back_off[i] ? POISON_BACKOFF : POISON_IDLE;
           end
 
-          POISON_BACKOFF: begin
-            count_r[i] <= count_r[i] - 1'b1;
-            if (count_r[i] == '0) state_r[i] <= POISON_INSPECT;
-          end
+          POISON_BACKOFF: if (count_r[i] == '0) state_r[i] <= POISON_INSPECT;
 
           default: state_r[i] <= POISON_IDLE;
         endcase
+      end
+    end
+
+    // Load the slot's data, which the state guards, so it takes no reset
+    always_ff @(posedge i_clk) begin
+      if (take[i]) begin
+        set_r[i]  <= i_poison.set;
+        way_r[i]  <= i_poison.way;
+        addr_r[i] <= i_poison.addr;
+      end
+
+      if (take_entry[i]) begin
+        entry_r[i] <= i_wres.entry;
+        tag_r[i]   <= i_wres.tag;
+        dirty_r[i] <= i_wres.dirty;
+        err_r[i]   <= i_wres.kind == WRES_ERROR;
+      end
+
+      if (back_off[i]) begin
+        count_r[i] <= WALK_BACKOFF_W'(WALK_BACKOFF - 1);
+      end else if (state_r[i] == POISON_BACKOFF) begin
+        count_r[i] <= count_r[i] - 1'b1;
       end
     end
 
