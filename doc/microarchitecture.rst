@@ -399,7 +399,7 @@ Operation                 Effect in the pipeline
 
 ``WOP_CLEAN`` and ``WOP_INVAL`` carry the line's address in ``addr``. If it matches a valid MSHR, they answer ``WRES_BUSY`` and do nothing, and the walker offers them again later. A request of the line in P2 or P3 does not make them busy: it passed P1 after the walker raised the line's address, so it replays, and a probe of the line always has an MSHR. Results come back in issue order and carry the hold index.
 
-An inspection that finds a tag error raises the lookup's invalidation request for its own way, which logs the error, and answers ``WRES_ERROR``. That invalidation is skipped at P1 because the walker holds the way, so the walker invalidates the way itself. If an invalidation of another way of the set is already on its way, the error is not logged by this pass, and the inspection answers ``WRES_BUSY`` instead.
+An inspection that finds a tag error raises the lookup's invalidation request for its own way, which logs the error, and answers ``WRES_ERROR``. That invalidation is skipped at P1 because the walker holds the way, so the walker invalidates the way itself. If an invalidation of another way of the set is already on its way, the error is not logged by this pass, and the inspection answers ``WRES_BUSY`` instead. Other passes of the set do not report the tag error of a way the walker holds, so the error is logged once.
 
 The slice reports what the walker needs to drain: ``o_mshr_busy`` (entries in use, including those waiting to discard a fill), ``o_mshr_free`` (entries freed this cycle), ``o_retq_empty``, ``o_wbb_count`` and ``o_wbb_pop`` (an entry handed to the memory port). The memory port reports its written lines awaiting B (``o_wr_busy``) and their release (``o_wr_free``). With these, a walker waits at the start of a command for every MSHR that was in use to be freed, and the controller waits at the end for every WBB entry and every write in the table at that moment to complete, so the maintenance guarantee holds without stopping traffic.
 
