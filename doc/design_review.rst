@@ -1,7 +1,7 @@
 Design review
 =============
 
-The microarchitecture was reviewed before design work by reviewers who had no part in it. They worked concrete cases through the plan and reported only faults they could show. A second review of the plan added the cases R1 to R6. The Murphi models then found the cases M1 to M5, each a rule the plan did not state. C1 to C5 are the corner cases of the requirements, which the reviewers worked without finding a fault. Each row gives the failing case, its severity, the fix that was made to the plan (or the reason for none), and the test or run that covers it. Tests are named as in ``dv/tests/testlist``; models are in ``model/``.
+The microarchitecture was reviewed before design work by reviewers who had no part in it. They worked concrete cases through the plan and reported only faults they could show. A second review of the plan added the cases R1 to R6. The Murphi models then found the cases M1 to M5, each a rule the plan did not state. C1 to C5 are the corner cases of the requirements, which the reviewers worked without finding a fault. The set walker, the poisoned-line slots, the probe queue and the retention queue were added later and reviewed the same way, by a reviewer who read only the requirements, the microarchitecture and the interface specification; that review found WR1 to WR6. M6 and M7 come from the pipeline model once it let a hit go ahead of an older pass to its line. Each row gives the failing case, its severity, the fix that was made to the plan (or the reason for none), and the test or run that covers it. Tests are named as in ``dv/tests/testlist``; models are in ``model/``.
 
 
 .. list-table::
@@ -163,3 +163,43 @@ The microarchitecture was reviewed before design work by reviewers who had no pa
      - corner case
      - The line keeps its poison through retention and is written back with AWUSER[0] set.
      - ``sc_poison``, ``err_retained`` (a clean and a dirty retained line with a double-bit error: the clean copy is invalidated and its pointer counted down, the dirty one written back poisoned)
+   * - WR1
+     - A dirty line L is retained in set d from home set s, with d above s, and a clean or invalidate walk passes s. A read of L then misses s and allocates a probing MSHR, an MSHR of another line picks L as its victim in d, and L is forwarded into the waiting miss, which installs it dirty in s behind the walker. ``MAINT_DONE`` is raised with the write not in DRAM, and an invalidate leaves the line cached.
+     - high
+     - While a walk runs, a dirty victim forwarded into an MSHR is also read out to the write-back buffer, reaches the MSHR as clean and is not installed, so the MSHR answers its targets and drops the line. The walker's inspection of the victim's way answers busy until the select's install, which comes after the write-back has entered the buffer, so the walk's write-back drain includes it.
+     - ``wr1_walk_forward`` (range and whole-cache clean, invalidate and clean-and-invalidate, serial and parallel probes); MSHR unit testbench ``fwd_walk``
+   * - WR2
+     - A tag entry with a parity error, or a meta double-bit error on a dirty retained line, is held by a walker slot before any lookup sees it. The slot forms a wrong address from it, and its clean writes the line over an unrelated DRAM line.
+     - high
+     - The inspection checks its way's tag parity and meta code and answers with an error. The walker then invalidates the way without write-back, and the error is logged once, by the inspection, because other passes do not report an error in a way the walker holds.
+     - ``wr2_walk_tag_error``; walker unit testbench (tag-error inspections)
+   * - WR3
+     - Between a retention-queue select on set d, which picks line V in way w, and its install, a write to V hits w and is acknowledged. The install overwrites w and the write is lost.
+     - high
+     - None needed in the design: the queue keeps the victim's address from the select's P3 until the install or its failure, and the hazard compare checks it, as for MSHR victims. The microarchitecture now says so.
+     - ``wr3_retq_victim_write`` (the write swept around the select)
+   * - WR4
+     - A retained line with count 1 gets a tag parity error or a meta double-bit error. The tag-error invalidation takes no retained bit or source set from the damaged entry, so no pointer is counted down, and the pointer is never freed.
+     - high
+     - Each tag RAM word also holds a record of the retained bit and source set, outside the entry's codes, and every invalidation of a retained line counts its source pointer down from the record, whatever its cause.
+     - ``wr4_retained_tag_error`` (parity), ``wr4_retained_meta_error`` (meta double-bit error); slice testbench seeds 22 to 24 (tag injections under traffic)
+   * - WR5
+     - A clean retained line L holds an uncorrectable word. A poisoned-line slot holds L and inspects it clean, and a miss allocated before the hold then completes its probe and writes L. The invalidation writes L back and removes it, where the specification keeps a dirty poisoned line cached.
+     - medium
+     - The slot's inspection answers retry while an MSHR holds the line. Once none does, every request to the line replays on the held address, so nothing can make it dirty, and the invalidation needs no write-back.
+     - ``wr5_poison_probe_write`` (a write reaching the poisoned copy through a probe, swept over 17 offsets)
+   * - WR6
+     - CAR entry presets a window line in its home set while a retained copy of it in a later set is still valid, so the slice holds two copies until the walker reaches that set.
+     - medium
+     - Entry walks every way twice: the first pass removes window lines and empties the locked ways, the second presets them.
+     - ``car_retained_copy`` (one copy checked every cycle); walker unit testbench (no other valid copy at any preset)
+   * - M6
+     - With the hit bypass, a write hit goes ahead of an older select pass whose victim is its line. The write lands after the victim was read out, and the install that replaces the victim loses it.
+     - high
+     - None needed in the design: the compare of DR1 by chosen victim already sends the younger request to replay, so the bypass applies only past passes that work on the line itself. The model now states that rule.
+     - ``bypass_victim_write``; pipeline model check ``bypass_victim``
+   * - M7
+     - With the hit bypass, a hit can follow an install of its own line that frees the MSHR it matched at P1.
+     - medium
+     - None needed in the design, which already replays a request whose matched MSHR is freed before its P3. The model now states that rule.
+     - ``bypass_install_hit``; pipeline model
