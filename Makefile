@@ -11,7 +11,7 @@ SLANG        ?= slang
 VERIBLE      ?= verible-verilog-format
 FORMAT_FILES ?= $(wildcard rtl/*.sv rtl/*/*.sv dv/*/*.sv dv/*/*/*.sv)
 
-.PHONY: help lint elab test synth format model mutants clean
+.PHONY: help lint elab test synth format model mutants formal clean
 
 help:
 	@echo "make lint     Verilator -Wall and slang on the shipped file list"
@@ -21,6 +21,7 @@ help:
 	@echo "make format   reformat the SystemVerilog sources with Verible"
 	@echo "make model    model-check the line protocol and pipeline"
 	@echo "make mutants  run the mutant table against its tests (dv/mutants/run.sh)"
+	@echo "make formal   run the formal proofs of dv/formal (dv/formal/run.sh)"
 	@echo "make clean    remove the build folder"
 
 lint:
@@ -51,6 +52,9 @@ model:
 
 mutants:
 	./dv/mutants/run.sh $(MUTANTS)
+
+formal:
+	./dv/formal/run.sh $(PROOFS)
 
 clean:
 	rm -rf $(BUILD)

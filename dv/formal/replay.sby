@@ -1,0 +1,16 @@
+[options]
+mode bmc
+depth 10
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top pt_replay_queue pt_pkg.sv pt_slice_pkg.sv pt_replay_queue.sv replay_props.sv
+prep -top pt_replay_queue
+
+[files]
+../../rtl/pt_pkg.sv
+../../rtl/pt_slice_pkg.sv
+../../rtl/pt_replay_queue.sv
+replay_props.sv

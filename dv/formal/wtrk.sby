@@ -1,0 +1,19 @@
+[options]
+mode bmc
+depth 14
+
+[engines]
+abc bmc3
+
+[script]
+read_slang --top pt_wtrk pt_pkg.sv pt_ingress_pkg.sv pt_fifo.sv pt_find_first.sv pt_ingress_pick.sv pt_wtrk.sv wtrk_props.sv
+prep -top pt_wtrk
+
+[files]
+../../rtl/pt_pkg.sv
+../../rtl/pt_ingress_pkg.sv
+../../rtl/pt_fifo.sv
+../../rtl/pt_find_first.sv
+../../rtl/pt_ingress_pick.sv
+../../rtl/pt_wtrk.sv
+wtrk_props.sv

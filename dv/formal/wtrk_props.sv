@@ -1,0 +1,155 @@
+// Write tracker answer properties
+
+module wtrk_props
+  import pt_pkg::*;
+  import pt_ingress_pkg::*;
+(
+  input logic         i_clk,
+  input logic         i_rst_n,
+  input logic         i_alloc_valid,
+  input logic  [S_ID_W-1:0] i_alloc_id,
+  input wtrk_idx_t    o_alloc_idx,
+  input logic         o_full,
+  input logic         i_wdone_valid,
+  input wtrk_idx_t    i_wdone_idx,
+  input burst_lines_t i_wdone_sent,
+  input logic         i_wack_valid,
+  input wr_ack_t      i_wack,
+  input logic         o_bvalid,
+  input logic         i_bready,
+  input logic         b_load,
+  input wtrk_idx_t    pick_index_r
+);
+
+  localparam int unsigned COUNT_W = WTRK_W + 2;
+
+  logic                                  started_r = 1'b0;
+  logic         [    WTRK_DEPTH-1:0]     held_r;
+  logic         [    WTRK_DEPTH-1:0]     young_r;
+  logic         [    WTRK_DEPTH-1:0]     wdone_r;
+  burst_lines_t [    WTRK_DEPTH-1:0]     sent_r;
+  burst_lines_t [    WTRK_DEPTH-1:0]     acked_r;
+  logic         [    WTRK_DEPTH-1:0]     answered_r;
+  logic         [        S_ID_W-1:0]     chosen_id;
+  logic         [       COUNT_W-1:0]     id_allocs_r;
+  logic         [       COUNT_W-1:0]     id_answers_r;
+  logic                                  track_r;
+  wtrk_idx_t                             track_idx_r;
+  logic         [       COUNT_W-1:0]     track_seq_r;
+  logic                                  track_answered_r;
+  logic                                  load_chosen;
+  logic                                  track_gone_r;
+  logic         [    WTRK_DEPTH-1:0][S_ID_W-1:0] id_of_r;
+  // Left undriven, so the prover sets it freely in every cycle
+  logic                                  pick_free;
+
+  // Hold an ID, chosen freely at the start
+  always_ff @(posedge i_clk) chosen_id <= chosen_id;
+
+  always_ff @(posedge i_clk) started_r <= 1'b1;
+
+  // Environment: reset first; allocate with room; end the W beats of a held burst once, a
+  // cycle after its allocation or later, with at least the lines already committed; commit
+  // only lines sent by a held burst, after its allocation is written. Two IDs and two lines
+  // a burst keep the search small.
+  always_comb begin
+    if (!started_r) assume (!i_rst_n);
+    if (i_rst_n) begin
+      assume (!i_alloc_valid || !o_full);
+      assume (i_alloc_id[S_ID_W-1:1] == '0);
+      assume (!i_wdone_valid || (held_r[i_wdone_idx] && !wdone_r[i_wdone_idx] &&
+          i_wdone_sent >= acked_r[i_wdone_idx] && i_wdone_sent != '0 &&
+          i_wdone_sent <= LINES_W'(2)));
+      assume (!i_wack_valid || (held_r[i_wack.idx] && !young_r[i_wack.idx] &&
+          (!wdone_r[i_wack.idx] || acked_r[i_wack.idx] < sent_r[i_wack.idx]) &&
+          acked_r[i_wack.idx] < LINES_W'(2)));
+      assume (!(i_wdone_valid && i_wack_valid && i_wdone_idx == i_wack.idx &&
+          i_wdone_sent == acked_r[i_wdone_idx]));
+    end
+  end
+
+  // Follow every burst from allocation to its answer
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r     <= '0;
+      young_r    <= '0;
+      wdone_r    <= '0;
+      answered_r <= '0;
+    end else begin
+      young_r <= '0;
+      for (int unsigned e = 0; e < WTRK_DEPTH; e++) begin
+        if (i_alloc_valid && o_alloc_idx == WTRK_W'(e)) begin
+          held_r[e]     <= 1'b1;
+          young_r[e]    <= 1'b1;
+          wdone_r[e]    <= 1'b0;
+          answered_r[e] <= 1'b0;
+          acked_r[e]    <= '0;
+        end else begin
+          if (i_wdone_valid && i_wdone_idx == WTRK_W'(e)) begin
+            wdone_r[e] <= 1'b1;
+            sent_r[e]  <= i_wdone_sent;
+          end
+          if (i_wack_valid && i_wack.idx == WTRK_W'(e)) begin
+            acked_r[e] <= acked_r[e] + 1'b1;
+          end
+          if (b_load && pick_index_r == WTRK_W'(e)) begin
+            answered_r[e] <= 1'b1;
+            held_r[e]     <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Count the chosen ID's allocations and answers, and follow one of its bursts, chosen
+  // freely, with its place among them
+  assign load_chosen = b_load && track_r && !track_gone_r && pick_index_r == track_idx_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      id_allocs_r      <= '0;
+      id_answers_r     <= '0;
+      track_r          <= 1'b0;
+      track_gone_r     <= 1'b0;
+      track_answered_r <= 1'b0;
+    end else begin
+      if (i_alloc_valid && i_alloc_id == chosen_id) begin
+        id_allocs_r <= id_allocs_r + 1'b1;
+      end
+      if (b_load && held_r[pick_index_r] && id_of_r[pick_index_r] == chosen_id) begin
+        id_answers_r <= id_answers_r + 1'b1;
+      end
+      if (i_alloc_valid && i_alloc_id == chosen_id && !track_r && pick_free) begin
+        track_r     <= 1'b1;
+        track_idx_r <= o_alloc_idx;
+        track_seq_r <= id_allocs_r;
+      end
+      if (load_chosen) begin
+        track_answered_r <= 1'b1;
+      end
+      if (track_r && i_alloc_valid && o_alloc_idx == track_idx_r) begin
+        track_gone_r <= 1'b1;
+      end
+    end
+  end
+
+  // Keep each burst's ID
+  always_ff @(posedge i_clk) begin
+    if (i_alloc_valid) id_of_r[o_alloc_idx] <= i_alloc_id;
+  end
+
+  // Every answer is for a held burst whose W beats are in and whose lines are all
+  // committed; the chosen burst is answered once, after every older burst of its ID
+  a_answer_held :
+  assert property (@(posedge i_clk) !i_rst_n || !b_load || held_r[pick_index_r]);
+  a_answer_complete :
+  assert property (@(posedge i_clk) !i_rst_n || !b_load ||
+      (wdone_r[pick_index_r] && acked_r[pick_index_r] == sent_r[pick_index_r]));
+  a_answer_once :
+  assert property (@(posedge i_clk) !i_rst_n || !load_chosen || !track_answered_r);
+  a_same_id_order :
+  assert property (@(posedge i_clk) !i_rst_n || !load_chosen || id_answers_r == track_seq_r);
+
+endmodule
+
+bind pt_wtrk wtrk_props u_props (.*);
