@@ -46,6 +46,40 @@ sed -E "s#(^|[+=])rtl/#\1$root/rtl/#" "$root/rtl/pt_llc.f" >files.f
 # Rename the mutated module, so that both read into one design
 sed -i -E "s/^module $top\b/module ${top}_mutant/" "gate/$top.sv"
 
+# A row with a miter of its own in miters/, which asserts the invariant that makes the proof
+# inductive, is proved by induction on that miter
+miter="$root/dv/mutants/miters/$id.sv"
+if [[ -f $miter ]]; then
+  cp "$miter" "$id.sv"
+  cat >"$id.sby" <<SETUP
+[options]
+mode prove
+depth 2
+timeout $limit
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -f files.f gate/$top.sv $id.sv --top ${id}_miter
+prep -top ${id}_miter
+
+[files]
+$work/files.f
+$work/gate
+$work/$id.sv
+SETUP
+  sby -f "$id.sby" >sby.log 2>&1
+  status=$?
+  grep -E "summary|DONE" sby.log | sed "s/^/$id: /"
+  if ((status == 0)) && grep -q "DONE (PASS" sby.log; then
+    echo "$id: equivalent from reset, by induction on miters/$id.sv"
+    exit 0
+  fi
+  echo "$id: not proved equivalent (log build/mutants/prove/$id/sby.log)"
+  exit 1
+fi
+
 # Build the miter of the two modules, inputs shared and every output compared. Simulate the
 # first cycle with reset asserted and keep its state as the initial state.
 yosys -q -l reset.log -p "read_slang -D SYNTHESIS --top $top --top ${top}_mutant \

@@ -102,7 +102,7 @@ Each line is a target or check not yet met, a test that fails, or a weakness fou
 - Timing is not met at 600 MHz on the netlist: `make synth` gives a worst setup slack of -293.5 ps with 1,148 failing endpoints (table above), with the layout estimate at +56 ps. The paths of the previous version's table (arbiter and replay queue, return and write-ack queues, set-cooperation decision, MSHR file, victim path, pressure array, retention queue, reorder buffer) were pipelined over two rounds and meet the clock in that run. What is left runs from the memory port's read input FIFO through the write-table compare and the slice arbitration into the parking and issue registers (it failed in two of four runs), from the set walker's slot states into its operation register, through the tag checks into the hit at P2 and from P1 into the tag RAM write data (limited by the RAM wrapper's row-select fan-out), in the hit and miss counters, and from the MSHR file's probe result into the replay queue. Hold is not timed.
 - `make pnr`, equivalence checking of a routed netlist and a gate-level test have not been run.
 - Line and branch coverage and formal proofs are not part of CI yet.
-- Mutants are outside CI, because a mutant needs a full rebuild of the top (the whole table took 28 minutes on eight cores). Every row was run on the current design (`dv/mutants/README.rst`): 28 are killed, 3 proved equivalent, and M31 and M46 waived, M31 because its proof did not finish in 40 minutes and M46 because it is unreachable by reasoning but not proved.
+- Mutants are outside CI, because a mutant needs a full rebuild of the top (the whole table took 28 minutes on eight cores). Every row was run on the current design (`dv/mutants/README.rst`): 28 are killed, 4 proved equivalent, and M46 waived, because it is unreachable by reasoning but not proved.
 - The top-level suite runs in Verilator, two-state; the simulator runs it several times slower, so only the slice testbench runs four-state in CI.
 - A clean poisoned line that set cooperation retains in the few cycles between the read that found the word and the hold of its invalidation keeps its poison in its destination, so one more read of it can get SLVERR before it is invalidated.
 - While several poisoned lines of a slice wait for their invalidation, the slice holds its reads until a slot is free.
