@@ -71,6 +71,37 @@ module pt_fifo #(
 
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(DEPTH));
+
+  // Keep a model queue; every pop takes the oldest entry pushed, so an entry leaves after
+  // at most DEPTH - 1 pops of older ones
+  logic        [WIDTH-1:0] model_q    [$];
+  logic        [WIDTH-1:0] model_head;
+  int unsigned             model_size;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      model_q.delete();
+    end else begin
+      if (i_pop && model_q.size() != 0) begin
+        void'(model_q.pop_front());
+      end
+      if (i_push) begin
+        model_q.push_back(i_data);
+      end
+    end
+  end
+
+  always_comb begin
+    model_size = model_q.size();
+    model_head = (model_size != 0) ? model_q[0] : '0;
+  end
+
+  a_model_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid == (model_size != 0) && o_full == (model_size == DEPTH));
+
+  a_model_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_data == model_head);
 `endif
 
 endmodule

@@ -234,6 +234,41 @@ module pt_replay_queue
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (valid_r[r] && issued_r[r]) |-> ((depends_r[r] & valid_r) == '0));
   end
+
+  // Count the older entries of each entry's line; an entry is offered, issued and finished
+  // only when none is left
+  logic [REPLAY_DEPTH-1:0][REPLAY_W:0] ahead_r;
+  logic [      REPLAY_W:0]             push_ahead;
+
+  always_comb begin
+    push_ahead = '0;
+    for (int r = 0; r < REPLAY_DEPTH; r++) begin
+      push_ahead += (REPLAY_W + 1)'(valid_r[r] && req_r[r].addr == i_push_req.addr);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ahead_r <= '0;
+    end else begin
+      for (int r = 0; r < REPLAY_DEPTH; r++) begin
+        if (i_done && valid_r[r] && r != int'(i_entry_idx) &&
+            req_r[r].addr == req_r[i_entry_idx].addr && ahead_r[r] != '0) begin
+          ahead_r[r] <= ahead_r[r] - 1'b1;
+        end
+      end
+      if (i_push) begin
+        ahead_r[free_idx] <= push_ahead;
+      end
+    end
+  end
+
+  a_offer_line_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_valid_r |-> ahead_r[issue_idx_r] == '0);
+
+  a_done_line_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done |-> ahead_r[i_entry_idx] == '0);
 `endif
 
 endmodule

@@ -840,6 +840,48 @@ module pt_rob
       o_rvalid && !i_rready |=> o_rvalid && $stable(
       {o_rid, o_rdata, o_rresp, o_rlast}
   ));
+
+  // Number each burst among the bursts of its ID; bursts of one ID load in that order, and
+  // each gives exactly len + 1 beats, the last one marked
+  localparam int unsigned SEQ_W = BURST_IDX_W + 2;
+
+  logic [(1<<S_ID_W)-1:0][SEQ_W-1:0] id_allocs_r;
+  logic [(1<<S_ID_W)-1:0][SEQ_W-1:0] id_loads_r;
+  logic [     BURSTS-1:0][SEQ_W-1:0] seq_r;
+  logic [  AXI_LEN_W-1:0]            beats_r;
+  logic [  AXI_LEN_W-1:0]            len_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      id_allocs_r <= '0;
+      id_loads_r  <= '0;
+    end else begin
+      if (i_alloc_valid) begin
+        seq_r[o_alloc_burst]         <= id_allocs_r[i_alloc_desc.id];
+        id_allocs_r[i_alloc_desc.id] <= id_allocs_r[i_alloc_desc.id] + 1'b1;
+      end
+      if (load_take) begin
+        id_loads_r[load_desc.id] <= id_loads_r[load_desc.id] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load_take) begin
+      beats_r <= '0;
+      len_r   <= load_desc.len;
+    end else if (issue) begin
+      beats_r <= beats_r + 1'b1;
+    end
+  end
+
+  a_id_load_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_take |-> id_loads_r[load_desc.id] == seq_r[load_index]);
+
+  a_beat_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue |-> beat_last == (beats_r == len_r));
 `endif
 
 endmodule

@@ -76,6 +76,29 @@ module pt_rr_arb #(
   a_grant_round_robin :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_any |-> (masked_any ? ((lower & above) == '0 && above[grant_index]) : (lower == '0)));
+
+  // Count the grants that pass over each waiting request; a request is granted within
+  // N - 1 grants to others
+  logic [N-1:0][IDX_W:0] passed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      passed_r <= '0;
+    end else begin
+      for (int unsigned r = 0; r < N; r++) begin
+        if (!i_req[r] || (o_grant[r] && i_advance)) begin
+          passed_r[r] <= '0;
+        end else if (i_advance && o_any) begin
+          passed_r[r] <= passed_r[r] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar r = 0; r < N; r++) begin : g_wait
+    a_wait_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) passed_r[r] < (IDX_W + 1)'(N));
+  end
 `endif
 
 endmodule

@@ -668,6 +668,19 @@ module pt_slice_ctrl
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(line_down_r && line_count_r == '0) && !(line_up_r && line_count_r == '1));
+
+  // A pass that writes nothing gives its own view as write data, because the lookup forwards
+  // the write data to a younger pass of the same set or row whether it is written or not
+  a_state_unwritten :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && !o_state_write |-> o_state_wdata == i_p3.state);
+
+  a_sct_unwritten :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && !o_sct_write |-> o_sct_wrow == i_p3.sct);
+
+  a_sct_wset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> o_sct_wset == i_p3.pass.sct_set);
 `endif
 
 endmodule

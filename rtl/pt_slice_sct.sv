@@ -55,4 +55,17 @@ module pt_slice_sct
   assign o_row     = fwd_valid_r ? fwd_row_r : sct_row_t'(ram_rdata);
   assign o_ram_row = sct_row_t'(ram_rdata);
 
+`ifndef SYNTHESIS
+  // Return a write to the row in its read cycle, and the RAM word otherwise
+  a_fwd_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_read && i_write && i_wset == i_rset |=> o_row == $past(
+      i_wrow
+  ));
+
+  a_fwd_ram :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_read && !(i_write && i_wset == i_rset) |=> o_row == o_ram_row);
+`endif
+
 endmodule

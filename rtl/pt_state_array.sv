@@ -95,6 +95,17 @@ module pt_state_array
   // One segment is read at a time
   a_segment_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(segment_sel_r));
+
+  // Return a write to the set in its read cycle, and the RAM word otherwise
+  a_fwd_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_read && i_write && i_wset == i_rset |=> o_state == $past(
+      i_wstate
+  ));
+
+  a_fwd_ram :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_read && !(i_write && i_wset == i_rset) |=> o_state == o_ram_state);
 `endif
 
 endmodule

@@ -327,6 +327,32 @@ module pt_wtrk
       o_bvalid && !i_bready |=> o_bvalid && $stable(
       {o_bid, o_bresp}
   ));
+
+  // Number each burst among the bursts of its ID; bursts of one ID are answered in that order
+  localparam int unsigned SEQ_W = WTRK_W + 2;
+
+  logic [(1<<S_ID_W)-1:0][SEQ_W-1:0] id_allocs_r;
+  logic [(1<<S_ID_W)-1:0][SEQ_W-1:0] id_answers_r;
+  logic [ WTRK_DEPTH-1:0][SEQ_W-1:0] seq_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      id_allocs_r  <= '0;
+      id_answers_r <= '0;
+    end else begin
+      if (i_alloc_valid) begin
+        seq_r[o_alloc_idx]      <= id_allocs_r[i_alloc_id];
+        id_allocs_r[i_alloc_id] <= id_allocs_r[i_alloc_id] + 1'b1;
+      end
+      if (b_load) begin
+        id_answers_r[id_r[pick_index_r]] <= id_answers_r[id_r[pick_index_r]] + 1'b1;
+      end
+    end
+  end
+
+  a_id_answer_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b_load |-> id_answers_r[id_r[pick_index_r]] == seq_r[pick_index_r]);
 `endif
 
 endmodule
