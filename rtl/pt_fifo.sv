@@ -101,7 +101,7 @@ module pt_fifo #(
       o_valid == (model_size != 0) && o_full == (model_size == DEPTH));
 
   a_model_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_data == model_head);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_data === model_head);
 `endif
 
 endmodule

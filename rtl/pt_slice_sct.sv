@@ -65,7 +65,7 @@ module pt_slice_sct
 
   a_fwd_ram :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_read && !(i_write && i_wset == i_rset) |=> o_row == o_ram_row);
+      i_read && !(i_write && i_wset == i_rset) |=> o_row === o_ram_row);
 `endif
 
 endmodule

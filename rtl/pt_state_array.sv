@@ -105,7 +105,7 @@ module pt_state_array
 
   a_fwd_ram :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_read && !(i_write && i_wset == i_rset) |=> o_state == o_ram_state);
+      i_read && !(i_write && i_wset == i_rset) |=> o_state === o_ram_state);
 `endif
 
 endmodule
