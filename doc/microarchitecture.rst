@@ -99,7 +99,18 @@ P3        decision: hit, merge, allocate, replay; state RAM write; MSHR command
 D1 to D3  data bank access, ECC, return queue
 ========  =====================================================================
 
-The tag array is 16 single-port RAMs of 512 entries (one a way), so a tag write touches one way and needs no write mask. Only tag-write passes write it, at P1: install, invalidate, initialization. The state RAM (``set_state_t``, 1R1W) is read at P1 and written at P3. A pass in P1 or P2 whose set matches an older pass's P3 write takes the written value (forwarding), so every pass sees the state of all older passes. The P2 register takes the write data of the pass in P3 whenever that pass works on the same set, written or not, because a pass that writes nothing gives its own view as write data, which is also what the RAM gave the younger pass. The forwarding select therefore needs no write enable, which is decided late in P3. For the same reason the state RAM and the SCT are written by every valid pass in P3, so the late decision drives only the write data and never a RAM write enable. The line count behind ``o_empty`` registers the P3 events and adds them one cycle later, and ``o_empty`` is formed from the count and the pending step, so it shows every event in the cycle after its P3 as before.
+The tag array is 16 single-port RAMs of 512 words (one a way), so a tag write touches one way and needs no write mask. Only tag-write passes write it, at P1: install, invalidate, preset, initialization. The state RAM (``slice_state_t``: the valid bit and partition of every way, dirty bits and replacement state) is four 1R1W RAMs of 128 sets, read at P1 and written at P3. A pass in P1 or P2 whose set matches an older pass's P3 write takes the written value (forwarding), so every pass sees the state of all older passes. The P2 register takes the write data of the pass in P3 whenever that pass works on the same set, written or not, because a pass that writes nothing gives its own view as write data, which is also what the RAM gave the younger pass. The forwarding select therefore needs no write enable, which is decided late in P3. For the same reason the state RAM and the SCT are written by every valid pass in P3, so the late decision drives only the write data and never a RAM write enable. The line count behind ``o_empty`` registers the P3 events and adds them one cycle later, and ``o_empty`` is formed from the count and the pending step, so it shows every event in the cycle after its P3 as before.
+
+Tag array
+^^^^^^^^^
+
+A tag RAM word holds the 46-bit tag entry of the interface specification and, above it, a 10-bit retention record (``tag_record_t``: the retained bit and the source set). The record is written with every entry, repeats the entry's retained bit and source set for a valid line and is zero for an invalid entry. It sits in columns that the 128 x 64 macros leave unused and outside the tag parity and the meta code, so no tag error and no injection reaches it. Like the state RAM it carries no code of its own.
+
+The hit compare uses the entry's corrected meta fields. Every consumer that removes or describes an entry takes the valid bit and partition from the state RAM and the retained bit and source set from the record: the victim of a select pass, the erroneous way of a tag-error invalidation and a walker inspection. A retained line therefore counts its source row down however it leaves, also when its tag parity or meta code is broken, and the pointer count stays exact.
+
+A write pass enables its way's RAM from the pass alone: the pass's way, or all 16 ways for the initialization walk. The hazard CAM decides late in P1 whether an invalidation or walker write goes ahead, and that decision gates only the write enables. A skipped write still reads its way, and nothing takes that data. Every way takes the same write data, an installed or preset line where its bit of ``p1_line_ways`` is set and an invalid entry otherwise. An install uses the allocation mask itself as ``p1_line_ways``, so a way outside the mask stores an invalid entry and the mask reaches the data without a way multiplexer. The tag RAMs and the hazard CAM each take the set from a copy of the P1 set register of their own. The copies carry ``keep``, so that the RAM address pins, row decoders and other readers of the set do not load the reservation compares that decide the write enables.
+
+An armed tag injection flips BIT_A, and BIT_B with ``two_bits``, in the next entry written. The flip goes to one way only, the pass's way or way 0 for the initialization walk, and ``o_inj_done`` pulses when that way was written. The flip mask does not wait for the CAM, because it changes only the data of a way whose write may still be skipped.
 
 Arbiter
 ^^^^^^^
@@ -132,7 +143,7 @@ The grant is settled late in P0, so the units around the arbiter take it, and th
 Hazard CAM and older passes
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-At P1 a pass's line address is compared with every valid MSHR (``o_valid``, ``o_addr``), every victim held by an MSHR (``o_victim_valid``, ``o_victim_addr``), every WBB entry not yet handed to the memory port, every replay-queue entry and every retention-queue entry. MSHR and victim registrations become visible the cycle after the P3 that made them, so the pass is also compared with every older pass in P2 and P3 at that moment, by line address and by chosen victim (set and way), and the result is carried with it. A pass that entered P1 just after an older pass left P3 sees that older pass's registration. This closes every gap between the lookup and the registered state: a younger pass that matches an older pass still in flight replays.
+At P1 a pass's line address is compared with every valid MSHR (``o_valid``, ``o_addr``), every victim held by an MSHR (``o_victim_valid``, ``o_victim_addr``), every WBB entry not yet handed to the memory port, every replay-queue entry, every retention-queue entry, and every victim held by a retention-queue entry (``o_victim_valid``, ``o_victim_addr`` of ``pt_retq``). MSHR and victim registrations become visible the cycle after the P3 that made them, so the pass is also compared with every older pass in P2 and P3 at that moment, by line address and by chosen victim (set and way), and the result is carried with it. A pass that entered P1 just after an older pass left P3 sees that older pass's registration. This closes every gap between the lookup and the registered state: a younger pass that matches an older pass still in flight replays.
 
 At P3 a read that matches an MSHR whose ``o_rd_mergeable`` bit is set merges as a target; a write merges its bytes when ``o_wr_mergeable`` is set. Any other match replays. The MSHR file honours a merge command issued in any cycle in which the matching mergeable bit is set.
 
@@ -141,7 +152,9 @@ Replay queue
 
 Eight entries. A request that matches a replay-queue entry joins the queue behind it, so requests to one line are performed in the order the slice accepted them. An entry is re-issued when the resource it waited for changes (an MSHR or WBB entry freed, a victim released, a full queue drained) or after a short fixed back-off, oldest first per line. While the queue is full, ``o_req_ready`` is low; internal operations keep their priority, so MSHRs always drain.
 
-The queue offers one entry a cycle: the oldest entry whose back-off has ended, that is not in the pipeline, and that no older entry of its line blocks. The offer and its resources are registered, as described for the arbiter. An entry pushed or requeued at P3 starts its back-off and an issued entry waits for its outcome, so neither can be the next offer. An entry completed at P3 unblocks the younger entries of its line in the next cycle, as before.
+The queue offers one entry a cycle: the oldest entry whose back-off has ended, that is not in the pipeline, and that no older entry of its line blocks. The offer and its resources are registered, as described for the arbiter. An entry pushed or requeued at P3 starts its back-off and an issued entry waits for its outcome, so neither can be the next offer. An entry completed at P3 unblocks the younger entries of its line in the next cycle. A wake (an MSHR, victim, WBB, retention-queue or walker hold released) ends every back-off and also arrives late, so the queue makes each of its picks both with and without a wake, and the wake selects between them with the grant and the completion. The completion, which comes last, is the final select, so it drives one multiplexer for each bit of the offer.
+
+The P3 outcomes depend on the MSHR file's probe result and arrive late, so they only set or clear the valid and issued bits and the back-off of the entry they name. The free entry that the next push will take loads the request in every cycle, and every free entry loads its age order, its line dependences and a fresh back-off, so a push only sets a valid bit. A completed entry's bits in the age order and dependences of the other entries are cleared in the cycle after its valid bit drops. Every reader masks those vectors with the valid bits, so the stale bits are never seen.
 
 Implementation rules of the pipeline
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -180,7 +193,7 @@ A read produces half 0 exactly ``DATA_RD_LAT`` (3) cycles after its command and 
 RAM wrappers
 ------------
 
-``pt_ram_1p`` and ``pt_ram_1r1w`` return read data the cycle after the read, and it must not be relied on later. A 1R1W read of the address written in the same cycle returns the old word, so the caller forwards. Under synthesis, arrays of 4,096 bits or fewer stay in flops and larger ones are tiled from the ASAP7 platform's single-port and 1R1W macros with the least placed area; every write stores a whole word. The data banks use eight 2048 x 39 macros each, the tag ways four 128 x 64, the state array (112 bits a set) eight 1R1W 128 x 64, the SCT (512 x 60) 1R1W macros, each MSHR fill-buffer RAM (32 x 256) 1R1W macros, and each ROB half four 1R1W 64 x 64. The simulation models of those macros are in ``dv/models``.
+``pt_ram_1p`` and ``pt_ram_1r1w`` return read data the cycle after the read, and it must not be relied on later. A 1R1W read of the address written in the same cycle returns the old word, so the caller forwards. Under synthesis, arrays of 4,096 bits or fewer stay in flops and larger ones are tiled from the ASAP7 platform's single-port and 1R1W macros with the least placed area; every write stores a whole word. Where the macros are stacked in rows, the row read is registered one-hot, with one copy for every 8 output bits, and the output is an AND-OR of the rows. The copies carry the ``keep`` attribute, because synthesis would join equal registers and one select flop would again drive the whole output. The single-port wrapper loads its row select on every access, a write included, so that a late write enable reaches only the macros. A wrapper with a single row has no select. The data banks use eight 2048 x 39 macros each, the tag ways (56-bit words) four 128 x 64, the state array (112 bits a set) eight 1R1W 128 x 64, the SCT (512 x 60) 1R1W macros, each MSHR fill-buffer RAM (32 x 256) 1R1W macros, and each ROB half four 1R1W 64 x 64. The simulation models of those macros are in ``dv/models``.
 
 The (72,64) code is a Hsiao code whose data columns are the 56 weight-3 bytes and the eight rotations of 0x1F, so every check bit covers 26 data bits. A poisoned word with all check bits inverted reads as uncorrectable, but one more bit flip in 16 of its 72 positions makes it decode as a corrected good word.
 
@@ -248,7 +261,7 @@ State             Entry
 
 An ``MCMD_ALLOC`` with ``probing`` set enters ``ST_PROBE``. The entry is in the hazard CAM from the next cycle, but both mergeable bits stay low, so matching requests replay, and it requests no pass, answer or write-back. Its memory read is issued at once when ``read_now`` is set and is held otherwise. ``MCMD_PROBE_MISS`` moves the entry to ``ST_FILL``, issues a held read and makes the entry mergeable. ``MCMD_PROBE_HIT`` drops the targets and the written bytes, and ``o_valid`` falls in the next cycle. If a read or forwarded halves are still on their way, the entry waits in ``ST_DISCARD``, still counted in ``o_busy``, and drops them before it is freed.
 
-``MCMD_FWD`` is accepted in ``ST_PROBE`` and ``ST_FILL``, and its two halves must follow on ``i_fwd`` between 3 and 16 cycles later (the victim read-out brings them 4 and 5 cycles later). Each half is merged under the bytes the entry already holds. Its poison flags are kept on words that the entry has not written whole, and a dirty victim makes the entry dirty. From ``MCMD_FWD`` on, the entry ignores memory data: a read not yet issued is never issued, and a read already issued is waited for and dropped. From the second cycle after ``MCMD_FWD`` until one cycle after the last half, ``o_alloc_ready`` and every ``o_wr_mergeable`` bit are low, so that no request bytes reach the fill buffer during a forward. A write accepted in the cycle after ``MCMD_FWD`` has left the fill buffer's read-modify-write before the first half enters it.
+``MCMD_FWD`` is accepted in ``ST_PROBE`` and ``ST_FILL``, and its two halves must follow on ``i_fwd`` between 3 and 16 cycles later (the victim read-out brings them 4 and 5 cycles later). Each half is merged under the bytes the entry already holds. Its poison flags are kept on words that the entry has not written whole, and a dirty victim makes the entry dirty. An entry that is still clean when its line completes with a poisoned word answers its targets and is freed without a select, so a clean line with an uncorrectable word never enters the cache again. With ``noalloc`` set on ``MCMD_FWD`` (a forward during a walk) the entry takes the no-allocate path. From ``MCMD_FWD`` on, the entry ignores memory data: a read not yet issued is never issued, and a read already issued is waited for and dropped. From the second cycle after ``MCMD_FWD`` until one cycle after the last half, ``o_alloc_ready`` and every ``o_wr_mergeable`` bit are low, so that no request bytes reach the fill buffer during a forward. A write accepted in the cycle after ``MCMD_FWD`` has left the fill buffer's read-modify-write before the first half enters it.
 
 The 32 lines are kept in four 1R1W RAMs of 32 x 256 bits: a low and a high RAM for memory data, and a low and a high RAM for request bytes. Each entry's byte mask and eight poison flags are kept in flops. A fill beat is written whole into the memory RAM of its half, and a line read takes each byte from the request RAM where the mask is set and from the memory RAM elsewhere, so fills never merge. A write merge or a forwarded half reads the old row in the cycle after the command and writes the merged row one cycle later; a write merge is refused in the cycle after any write to the same entry. The install and write-back reader and the answer engine share the RAMs' read port and alternate when both wait, and a waiting reader makes write merges refuse for a cycle, which bounds its wait to 8 cycles. Fill beats and forwarded halves reach the entries one cycle after the ports.
 
@@ -315,11 +328,18 @@ A home lookup matches a way that is valid, not retained and has the line's tag. 
 
 Pressure is updated at P3, one update a cycle: an access pass that hits its home set subtracts one, and an allocating access that misses its home set adds one. The pipeline reads p(s) at P1 and the four destination pressures of the row at P2, and later stages take the updates made since, so the decision at P3 sees the update of every older pass. The sweep reads eight counters a cycle and, after its 64th cycle, registers the minimum, the maximum, the four lowest sets by (pressure, set) and the thresholds ``hpt64`` = 64 max - a (max - min) and ``lpt64`` = 64 min + a (max - min). ``o_low_p`` follows every update of those four sets. Set s is a source when 64 p(s) > ``hpt64`` and set d a destination when 64 p(d) < ``lpt64``. Nothing is retained before the first sweep completes.
 
-Retention is decided at P3 of an MSHR select pass whose victim is valid and not retained, with ``CTRL.RET_EN`` set and ``noretain`` clear. If the decision retains, the victim is read out to the retention queue (``DDST_RETQ``, whether clean or dirty), the queue takes the entry at P3, the home row's pointer is created or incremented in the same P3 write, and the MSHR gets ``MRES_SELECTED`` as usual. The queue entry then issues a select pass on its destination, with candidates from the line's own partition mask minus locked, reserved and held ways. That pass never retains its victim. A dirty victim goes to the WBB (``MRES_RETRY`` without a credit). A retained victim whose line has a valid MSHR is forwarded into that MSHR instead. With no candidate the pass answers ``MRES_NO_WAY``, returns the count in the source row (``sct_dec``) and the queue hands a dirty line to the WBB and drops a clean one. Otherwise an install pass writes the tag as retained with the source set and partition, the state with the line's dirty bit and the data with its poison flags, and decrements the row of a retained line it displaces.
+Retention is decided at P3 of an MSHR select pass whose victim is valid and not retained, with ``CTRL.RET_EN`` set and ``noretain`` clear. If the decision retains, the victim is read out to the retention queue (``DDST_RETQ``, whether clean or dirty), the queue takes the entry at P3, the home row's pointer is created or incremented in the same P3 write, and the MSHR gets ``MRES_SELECTED`` as usual. The queue entry then issues a select pass on its destination, with candidates from the line's own partition mask minus locked, reserved and held ways. That pass never retains its victim. A clean line whose read-out found an uncorrectable word is not retained, because DRAM holds a good copy: its select pass chooses no way, answers ``MRES_NO_WAY`` and returns the count, and the queue drops the line. A dirty victim goes to the WBB (``MRES_RETRY`` without a credit). A retained victim whose line has a valid MSHR is forwarded into that MSHR instead. With no candidate the pass answers ``MRES_NO_WAY``, returns the count in the source row (``sct_dec``) and the queue hands a dirty line to the WBB and drops a clean one. Otherwise an install pass writes the tag as retained with the source set and partition, the state with the line's dirty bit and the data with its poison flags, and decrements the row of a retained line it displaces.
 
 After a home miss with valid pointers in any slot, the MSHR is allocated with ``probing`` set and ``read_now`` equal to ``CTRL.PROBE_PAR``, and the slice runs a probe pass on each valid pointer's destination in slot order. A probe that hits serves the request in place (a read from the copy to the requester, a write into the copy, which becomes dirty) and updates the destination's replacement state; its P3 sends ``MCMD_PROBE_HIT`` and the later probes of that request are dropped. After the last probe misses, ``MCMD_PROBE_MISS`` is sent. The write of a probing request is acknowledged at its allocation. Probe passes do not change pressure.
 
-A select pass (MSHR, retention or walker) whose victim is a retained line, or a walker invalidation of one, compares the victim's line address ({tag, source set}) with the valid MSHRs. On a match the pass sends ``MCMD_FWD`` for that MSHR at P3 and reads the victim with ``DDST_FWD`` and the MSHR in ``slot``; the two halves reach the MSHR file through ``i_fwd``. The entry merges them under the bytes it already holds, becomes dirty if the victim was dirty, and from then on ignores its memory data, waiting for a fill already requested before it selects, installs or is freed.
+A select pass (MSHR or retention queue) whose victim is a retained line compares the victim's line address ({tag, source set}) with the valid MSHRs. On a match the pass sends ``MCMD_FWD`` for that MSHR at P3 and reads the victim with ``DDST_FWD`` and the MSHR in ``slot``; the two halves reach the MSHR file through ``i_fwd``. The entry merges them under the bytes it already holds, becomes dirty if the victim was dirty, and from then on ignores its memory data, waiting for a fill already requested before it selects, installs or is freed. A walker clean or invalidation of a line with a valid MSHR answers ``WRES_BUSY`` instead, so the walker never forwards.
+
+While ``noretain`` is set, a forward must not move a line behind the walker: the retained copy may sit in a set the walker has not reached, while the MSHR would install it in a home set the walker has already passed. Such a forward is therefore changed in two ways:
+
+- A dirty victim is also written back. The read-out carries ``writeback``, takes WBB room at P3 like any dirty victim (``MRES_RETRY`` without it, and then no ``MCMD_FWD``), and ``pt_slice_victim`` pushes it when its second half arrives. The halves reach the MSHR as clean.
+- ``MCMD_FWD`` carries ``noalloc``, and the entry takes the no-allocate path: its targets are answered, and the line is written back whole if the request wrote into it and dropped otherwise.
+
+The write-back is covered by the walk's drain. A way whose line a select has chosen is not held by a walk slot at the select, because a hold keeps the way out of victim selection, so the walker inspects that way later and gets ``WRES_BUSY`` until the select's install. The install comes after the read-out has reached the WBB, so the walker's last answer follows the push, and the count it takes 16 cycles later, and then the controller's snapshot of the write table, include the line.
 
 Every pass carries the set it works on beside its line address: a probe works on a destination set for its home line, a retention-queue pass on its destination for a line whose address holds its source set, and a walker pass on the walker's set and way. The SCT (``pt_slice_sct``) is one 512 x 60 RAM. A write to the row being read in the same cycle is captured beside the RAM, and the P2 register takes the write of the pass in P3, so each pass sees the rows of all older passes. The state RAM word holds the valid bit and stored partition of every way beside the dirty bits and the replacement state. Victim selection takes its valid bits from this word, and every tag write that adds or removes a line updates them at P3, so the occupancy events and the line count behind ``o_empty`` stay exact even when a tag's meta code is uncorrectable.
 
@@ -360,7 +380,7 @@ Retention queue
 ==============  =================================================================
 State           Leaves on
 ==============  =================================================================
-select          pass taken
+select          pass taken (a clean line asks only when both halves are in)
 select wait     ``MRES_SELECTED`` to install, ``MRES_RETRY`` to back-off,
                 ``MRES_NO_WAY`` to evict
 back-off        8 cycles, then select
@@ -370,7 +390,7 @@ evict           both halves in, then a dirty line handed whole to the WBB or a c
                 line dropped
 ==============  =================================================================
 
-An entry is never freed while a half of its line is still due. Each entry has at most one pass outstanding, and of two entries asking the older is offered first. The next offer is chosen from the next state and registered, so the pass and write-back multiplexers are driven from flops. The ages used for that choice come from flops, an entry in use being older than one pushed in the same cycle, and a free entry loads every line offered, so the push from P3 steers neither the ages nor the data flops. The kind and destination set of the next offer are registered beside its index, so the arbiter's bank and set checks on a retention pass start from flops.
+An entry is never freed while a half of its line is still due. A clean line asks for its select only when both halves are in, so the select carries the poison flags and a clean line with an uncorrectable word is dropped there. From the ``MRES_SELECTED`` of its select until the result of its install (or a rejection), the entry shows its way as reserved and the victim's address in ``o_victim_addr``, which the hazard CAM compares like an MSHR's victim. A write to the victim that reaches P1 in that time replays, and the compare with the select in P2 and P3 covers the cycles before the result is registered, so no write can hit the way between the select and the install. Each entry has at most one pass outstanding, and of two entries asking the older is offered first. The next offer is chosen from the next state and registered, so the pass and write-back multiplexers are driven from flops. The ages used for that choice come from flops, an entry in use being older than one pushed in the same cycle, and a free entry loads every line offered, so the push from P3 steers neither the ages nor the data flops. The valid bit, kind and destination set of the next offer are registered beside its index, so the arbiter's grant and its bank and set checks on a retention pass start from flops.
 
 Set walker
 ----------
@@ -450,7 +470,7 @@ The two guard inspections are offered right before the invalidation, so the walk
 
 A report must always find an idle slot, so every read for a requester takes a place at its grant. The slots keep ``room``, the idle slots less the reads between their grant and their end (``i_read_grant`` up, ``i_read_release`` at P3 or ``i_read_done`` down, a report taking a slot). The slice registers grants and releases before they leave it, and the walker takes a grant off the room as soon as it sees it. While the room left is zero, ``o_read_hold`` makes the slice show the arbiter no return-queue room, which holds reads and read probes and nothing else. Reads are at least two cycles apart and a read counts until the cycle after its data, so at most four are in flight at a grant and the hold never acts in error-free traffic; it acts only while several poisoned lines wait. A slot can only wait for long on a line with a probing MSHR, and the probe queue holds two, so four slots always make progress and the hold cannot deadlock. ``o_poison_idle`` is part of ``STATUS.IDLE``.
 
-If set cooperation chooses the line as a victim and retains it in the cycles between the read and the hold, the inspection finds the way reserved and the retained copy keeps its poison until a read finds it there.
+If set cooperation chooses the line as a victim in the cycles between the read and the hold, the inspection finds the way reserved. The line then never stays in the cache: the retention queue drops a clean line whose read-out shows the uncorrectable word, and an MSHR that takes it as a forwarded victim answers its targets without installing it.
 
 ``pt_maint_ctrl`` runs one walk at a time on every enabled slice. One maintenance command and one CAR command can be held while another walk runs, and a held CAR command starts first. When every started walker is done, the controller waits 2 cycles for the last hand-off to reach the write table, takes the busy write slots, and completes when every one of them has been freed.
 
@@ -471,25 +491,33 @@ Errors and counters
 
 Each slice reports four error sources a cycle (``o_err``): the data array twice (uncorrectable words of the older and of the younger half decoded in the cycle, with ``dop.addr``), the tag lookup (parity or uncorrectable meta code) and the MSHR file (fills with an error). ``o_corrected`` counts the corrected words of both halves decoded in the cycle, 0 to 8. The memory port reports write responses with an error. The register file keeps the log and counts and fills the slice field from the source. ``ERR_INJ`` reaches the slice as ``inj_t``; the slice routes a data injection to the data array and a tag injection to the tag array, and ``o_inj_done`` pulses when the bits were flipped.
 
-Each slice reports its counter events at P3 in ``slice_evt_t``: a home hit or allocating home miss of an access when it is performed, a line installed (``occ_inc``) or removed (``occ_dec``, by displacement or any invalidation) with its stored partition, a retention install and a probe hit. A tag entry whose meta code is uncorrectable is removed without reading its valid bit or partition from the entry, so the slice keeps them in its state RAM as well, which keeps ``STATUS.EMPTY`` and the occupancy exact.
+Each slice reports its counter events at P3 in ``slice_evt_t``: a home hit or allocating home miss of an access when it is performed, a line installed (``occ_inc``) or removed (``occ_dec``, by displacement or any invalidation) with its stored partition, a retention install and a probe hit. A tag entry whose meta code is uncorrectable is removed without reading its valid bit or partition from the entry, so the slice keeps them in its state RAM as well, which keeps ``STATUS.EMPTY`` and the occupancy exact. Its retained bit and source set come from the retention record beside the entry, which keeps the pointer counts exact.
 
 Data array errors and injection
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The data array takes the flip mask of an armed ``inj_t`` one cycle after the register file. The first data row written afterwards by any write (either row of a whole-line write or install, or a write-back row of a partial write) is stored with BIT_A, and BIT_B when ``two_bits`` is set, inverted after encoding. When rows of several commands are written in one cycle, the oldest command's row takes the flips. ``o_inj_done`` pulses in the next cycle, and the array ignores the arming until it drops, so one arming corrupts exactly one row.
+The data array takes the flip mask of an armed ``inj_t`` one cycle after the register file. The first data row written afterwards by any write (either row of a whole-line write or install, or a write-back row of a partial write) is stored with BIT_A, and BIT_B when ``two_bits`` is set, inverted after encoding. When rows of several commands are written in one cycle, the oldest command's row takes the flips. ``o_inj_done`` pulses in the next cycle, and the array ignores the arming until it drops, so one arming corrupts exactly one row. The register file clears ARM on that pulse, so ARM reads clear two cycles after the flipped row is written. A partial write writes its low row 4 cycles and its high row 5 cycles after its P3, and a whole-line write or an install writes its rows 1 and 2 cycles after its P3. The slice shows idle no earlier than 2 cycles after the last P3, so ARM clears at most 5 cycles after ``STATUS.IDLE`` rises, well inside the 16 cycles the specification allows.
 
-Each decode lane reports the half it corrects, for reads of every destination and for the merge read of a partial write. A half with an uncorrectable word becomes one report of kind ``ERR_DATA_UE`` with the command's set, way and ``dop.addr`` and the syndrome of the lowest uncorrectable word. Its slice field holds the number of uncorrectable words in the half minus one, which the register file adds to the count before it replaces the field with the source slice. A partial write followed one cycle later by a read on another bank puts two halves in one cycle, so each lane has its own source: the older command's half (lane 1) goes out on the first, the younger's on the second, both registered. No report waits and none is dropped, and the corrected words of both lanes are summed into ``o_corrected`` in the same register stage.
+Each decode lane reports the half it corrects, for reads of every destination and for the merge read of a partial write. A half with an uncorrectable word becomes one report of kind ``ERR_DATA_UE`` with the command's set, way and ``dop.addr`` and the syndrome of the lowest uncorrectable word. For a retained copy the command's set is the destination and ``dop.addr`` the line's own address, whether it is read by a probe or as a victim. The merge read of a partial write is decoded before the merge, so every uncorrectable word it reads is counted and reported, also one that the write covers whole and so clears. Its slice field holds the number of uncorrectable words in the half minus one, which the register file adds to the count before it replaces the field with the source slice. A partial write followed one cycle later by a read on another bank puts two halves in one cycle, so each lane has its own source: the older command's half (lane 1) goes out on the first, the younger's on the second, both registered. No report waits and none is dropped, and the corrected words of both lanes are summed into ``o_corrected`` in the same register stage.
 
 A read for a requester (``DDST_RESP``) raises ``o_read_done`` in the cycle after its second half, and ``o_poison_valid`` with the set, way and line address when either half held an uncorrectable word. The line may be clean or dirty; the set walker finds out.
 
-Tag errors are reported once, when their invalidation is raised: bit 0 of the syndrome is the tag parity mismatch, bits 5:1 the meta Hamming syndrome and bit 6 the overall meta parity mismatch. A walker inspection of an entry whose meta code is uncorrectable reports valid and partition from the state RAM, with retained cleared.
+Tag errors are reported once, when their invalidation is raised: bit 0 of the syndrome is the tag parity mismatch, bits 5:1 the meta Hamming syndrome and bit 6 the overall meta parity mismatch. A walker inspection reports valid and partition from the state RAM and the retained bit and source set from the retention record, whether or not the entry holds a tag error.
 
 Memory port, error log and counters
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 A write response with BRESP other than OKAY is reported in the next cycle as ``ERR_MEM_WRITE``, with the slice from BID, the line address and set held in the write's table slot, way 0 and BRESP in the syndrome. ``o_wr_busy`` is the write table's valid vector, and ``o_wr_free`` pulses a slot's bit in the cycle its busy bit drops. The check of a WBB head against the write table is registered: the WBB never offers in the cycle after a pop, so it shows its head's address at least one cycle before it offers the head, and a slot released by a B blocks its line for one extra cycle.
 
-``pt_err_log`` registers the seventeen sources and picks the lowest valid one: slice s source k is numbered 4s + k (older data half, younger data half, tag, fill), and the memory port is 16. A cycle can bring 41 uncorrectable and 32 corrected words, and both counts take them in one addition. The report is logged when ``ERR_STATUS.VALID`` is clear after any write-one-to-clear of the same cycle; every other report of that cycle, and any report while VALID stays set, sets OVERFLOW. The counts lag the reports by two cycles, saturate, and a write to ``ERR_COUNT`` drops the increments still on their way. ``pt_counters`` registers the four slices' events, sums each kind per partition in a second stage and adds the sums in a third. ``CNT_CLEAR`` zeroes the miss, hit and retention counters with the events of those kinds still in its pipeline.
+A read is compared with the write table as it enters the port's input queue (two entries a slice), and each entry keeps its match vector current from then on. A write whose line matches sets its slot in the vector as it enters the table, and a B clears its slot. The vector and the entry's blocked bit are flops, and each cycle they equal a compare of the read's line with the table as it stands, so a read waits for the same writes that a compare at the head of the queue would find, and the slice arbitration, the parking slot and the issue queue start from flops. Three details keep the late signals short:
+
+- The entering and held reads are compared with every slice's offered write (the WBB head address, a flop), and the write path's grant only selects the result.
+- The blocked bit is formed without decoding BID. For each bit of the slot number, the match vector is ORed over the slots whose bit is 0 and over those whose bit is 1, and BID selects, for each bit, the half that cannot hold the released slot. The read stays blocked when any selected half has a match.
+- A copy of each entry's valid bit enables the loads of the free entries, so the valid bits drive only the control logic.
+
+A parked read waits for the writes of its vector at the time it was parked, and writes that enter the table later do not hold it. An assertion compares every held vector with the table in each cycle.
+
+``pt_err_log`` registers the seventeen sources and picks the lowest valid one: slice s source k is numbered 4s + k (older data half, younger data half, tag, fill), and the memory port is 16. A cycle can bring 41 uncorrectable and 32 corrected words, and both counts take them in one addition. The report is logged when ``ERR_STATUS.VALID`` is clear after any write-one-to-clear of the same cycle; every other report of that cycle, and any report while VALID stays set, sets OVERFLOW. The counts lag the reports by two cycles, saturate, and a write to ``ERR_COUNT`` drops the increments still on their way. ``pt_counters`` registers the four slices' events, sums each kind per partition in a second stage and adds the sums in a third. Each 32-bit event counter adds its sum to its low 16 bits, and the carry selects the high half plus one, which a register holds ready, so no carry runs through all 32 bits and the count is exact in every cycle. ``CNT_CLEAR`` zeroes the miss, hit and retention counters with the events of those kinds still in its pipeline.
 
 The register file decodes PADDR in the APB setup phase into one-hot select flops, and takes PWDATA and PSTRB there as well. In the access phase each register is enabled by its own select, full strobes and its own value check, while PSLVERR is still formed from the whole decode, so the access-phase timing seen on APB is unchanged.
 
