@@ -43,6 +43,7 @@ module mem_order_check
   logic       [   M_STRB_W-1:0] w_strb;
   logic                         w_last;
   logic                         rd_idle;
+  line_addr_t [ MAX_SLICES-1:0] wb_addr;
   logic                         wr_idle;
 
   pt_mem_wr_table #(
@@ -62,22 +63,32 @@ module mem_order_check
     .o_empty       (table_empty)
   );
 
+  for (genvar s = 0; s < MAX_SLICES; s++) begin : g_wb_addr
+    assign wb_addr[s] = i_wb[s].addr;
+  end
+
   pt_mem_rd_path #(
-    .TABLE_DEPTH(TABLE_DEPTH)
+    .TABLE_DEPTH(TABLE_DEPTH),
+    .SLOT_W     (SLOT_W)
   ) u_rd (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_mem_ready  (i_mem_ready),
-    .i_rd_valid   (i_rd_valid),
-    .o_rd_ready   (rd_ready),
-    .i_rd         (i_rd),
-    .i_table_valid(table_valid),
-    .i_table_addr (table_addr),
-    .o_ar_valid   (ar_valid),
-    .i_ar_ready   (i_ar_ready),
-    .o_ar_id      (ar_id),
-    .o_ar_addr    (ar_addr),
-    .o_idle       (rd_idle)
+    .i_clk               (i_clk),
+    .i_rst_n             (i_rst_n),
+    .i_mem_ready         (i_mem_ready),
+    .i_rd_valid          (i_rd_valid),
+    .o_rd_ready          (rd_ready),
+    .i_rd                (i_rd),
+    .i_table_valid       (table_valid),
+    .i_table_addr        (table_addr),
+    .i_wr_take           (wb_ready),
+    .i_wr_addr           (wb_addr),
+    .i_table_alloc_slot  (table_free_slot),
+    .i_table_release     (i_b_valid),
+    .i_table_release_slot(i_b_slot),
+    .o_ar_valid          (ar_valid),
+    .i_ar_ready          (i_ar_ready),
+    .o_ar_id             (ar_id),
+    .o_ar_addr           (ar_addr),
+    .o_idle              (rd_idle)
   );
 
   pt_mem_wr_path #(
