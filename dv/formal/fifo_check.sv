@@ -19,7 +19,7 @@ module fifo_check #(
   logic               full;
   logic [COUNT_W-1:0] held_r;
   logic               track_r;
-  logic [WIDTH-1:0]   track_data_r;
+  logic [  WIDTH-1:0] track_data_r;
   logic [COUNT_W-1:0] ahead_r;
   logic [COUNT_W-1:0] waited_r;
   logic               take;

@@ -8,22 +8,22 @@ module mem_order_check
   parameter int unsigned TABLE_DEPTH = 4,
   parameter int unsigned SLOT_W      = $clog2(TABLE_DEPTH)
 ) (
-  input logic                             i_clk,
-  input logic                             i_rst_n,
-  input logic                             i_mem_ready,
-  input logic      [MAX_SLICES-1:0]       i_rd_valid,
-  input mem_rd_t   [MAX_SLICES-1:0]       i_rd,
-  input logic      [MAX_SLICES-1:0]       i_wb_valid,
-  input wb_entry_t [MAX_SLICES-1:0]       i_wb,
-  input logic                             i_ar_ready,
-  input logic                             i_aw_ready,
-  input logic                             i_w_ready,
-  input logic                             i_b_valid,
-  input logic      [    SLOT_W-1:0]       i_b_slot
+  input logic                       i_clk,
+  input logic                       i_rst_n,
+  input logic                       i_mem_ready,
+  input logic      [MAX_SLICES-1:0] i_rd_valid,
+  input mem_rd_t   [MAX_SLICES-1:0] i_rd,
+  input logic      [MAX_SLICES-1:0] i_wb_valid,
+  input wb_entry_t [MAX_SLICES-1:0] i_wb,
+  input logic                       i_ar_ready,
+  input logic                       i_aw_ready,
+  input logic                       i_w_ready,
+  input logic                       i_b_valid,
+  input logic      [    SLOT_W-1:0] i_b_slot
 );
 
-  logic       [MAX_SLICES-1:0] rd_ready;
-  logic       [MAX_SLICES-1:0] wb_ready;
+  logic       [ MAX_SLICES-1:0] rd_ready;
+  logic       [ MAX_SLICES-1:0] wb_ready;
   logic       [TABLE_DEPTH-1:0] table_valid;
   line_addr_t [TABLE_DEPTH-1:0] table_addr;
   logic                         table_empty;
@@ -120,25 +120,25 @@ module mem_order_check
     .o_idle            (wr_idle)
   );
 
-  logic                          started_r = 1'b0;
-  line_addr_t                    chosen;
-  slice_t                        chosen_slice;
-  logic                          rd_chosen;
-  logic                          wb_chosen;
-  logic                          ar_chosen;
-  logic                          aw_chosen;
-  logic                          b_chosen;
-  logic       [MAX_SLICES-1:0]   wb_wait_r;
-  wb_entry_t  [MAX_SLICES-1:0]   wb_last_r;
-  logic       [MAX_SLICES-1:0]   wb_taken_r;
-  logic       [MAX_SLICES-1:0]   rd_wait_r;
-  mem_rd_t    [MAX_SLICES-1:0]   rd_last_r;
-  logic       [TABLE_DEPTH-1:0]  aw_out_r;
-  logic                          wr_pend_r;
-  logic                          wr_issued_r;
-  logic       [     SLOT_W-1:0]  wr_slot_r;
-  logic                          rd_live_r;
-  logic                          rd_behind_r;
+  logic                         started_r = 1'b0;
+  line_addr_t                   chosen;
+  slice_t                       chosen_slice;
+  logic                         rd_chosen;
+  logic                         wb_chosen;
+  logic                         ar_chosen;
+  logic                         aw_chosen;
+  logic                         b_chosen;
+  logic       [ MAX_SLICES-1:0] wb_wait_r;
+  wb_entry_t  [ MAX_SLICES-1:0] wb_last_r;
+  logic       [ MAX_SLICES-1:0] wb_taken_r;
+  logic       [ MAX_SLICES-1:0] rd_wait_r;
+  mem_rd_t    [ MAX_SLICES-1:0] rd_last_r;
+  logic       [TABLE_DEPTH-1:0] aw_out_r;
+  logic                         wr_pend_r;
+  logic                         wr_issued_r;
+  logic       [     SLOT_W-1:0] wr_slot_r;
+  logic                         rd_live_r;
+  logic                         rd_behind_r;
 
   // Hold a line and its slice, chosen freely at the start
   always_ff @(posedge i_clk) begin
@@ -155,7 +155,7 @@ module mem_order_check
       i_wb[chosen_slice].addr == chosen;
   assign ar_chosen = ar_valid && i_ar_ready && ar_addr == chosen;
   assign aw_chosen = aw_valid && i_aw_ready && aw_addr == chosen;
-  assign b_chosen  = i_b_valid && wr_pend_r && i_b_slot == wr_slot_r;
+  assign b_chosen = i_b_valid && wr_pend_r && i_b_slot == wr_slot_r;
 
   // Environment: reset first; slices hold an offer until it is taken, show a write-back's
   // line a cycle before offering it and pause after a hand-off; a line lives in one slice

@@ -4,31 +4,31 @@ module replay_props
   import pt_pkg::*;
   import pt_slice_pkg::*;
 (
-  input logic                           i_clk,
-  input logic                           i_rst_n,
-  input logic      [      REPLAY_W:0]   o_count,
-  input logic                           o_issue_valid,
-  input logic      [    REPLAY_W-1:0]   o_issue_idx,
-  input line_req_t                      o_issue_req,
-  input logic                           i_issue,
-  input logic                           i_push,
-  input line_req_t                      i_push_req,
-  input logic                           i_requeue,
-  input logic                           i_done,
-  input logic      [    REPLAY_W-1:0]   i_entry_idx,
-  input logic      [    REPLAY_W-1:0]   free_idx
+  input logic                     i_clk,
+  input logic                     i_rst_n,
+  input logic      [  REPLAY_W:0] o_count,
+  input logic                     o_issue_valid,
+  input logic      [REPLAY_W-1:0] o_issue_idx,
+  input line_req_t                o_issue_req,
+  input logic                     i_issue,
+  input logic                     i_push,
+  input line_req_t                i_push_req,
+  input logic                     i_requeue,
+  input logic                     i_done,
+  input logic      [REPLAY_W-1:0] i_entry_idx,
+  input logic      [REPLAY_W-1:0] free_idx
 );
 
   localparam int unsigned SEQ_W = REPLAY_W + 2;
 
-  logic                                  started_r = 1'b0;
-  line_addr_t                            chosen;
-  logic       [REPLAY_DEPTH-1:0]         held_r;
-  logic       [REPLAY_DEPTH-1:0]         issued_r;
-  logic       [REPLAY_DEPTH-1:0]         of_line_r;
+  logic                                     started_r = 1'b0;
+  line_addr_t                               chosen;
+  logic       [REPLAY_DEPTH-1:0]            held_r;
+  logic       [REPLAY_DEPTH-1:0]            issued_r;
+  logic       [REPLAY_DEPTH-1:0]            of_line_r;
   logic       [REPLAY_DEPTH-1:0][SEQ_W-1:0] seq_r;
-  logic       [       SEQ_W-1:0]         pushed_r;
-  logic       [       SEQ_W-1:0]         finished_r;
+  logic       [       SEQ_W-1:0]            pushed_r;
+  logic       [       SEQ_W-1:0]            finished_r;
 
   // Hold a line, chosen freely at the start
   always_ff @(posedge i_clk) chosen <= chosen;

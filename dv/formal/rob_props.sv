@@ -4,58 +4,58 @@ module rob_props
   import pt_pkg::*;
   import pt_ingress_pkg::*;
 (
-  input logic                       i_clk,
-  input logic                       i_rst_n,
-  input logic         [    ROB_W:0] o_free_slots,
-  input rob_ptr_t                   o_alloc_ptr,
-  input burst_idx_t                 o_alloc_burst,
-  input logic                       o_desc_full,
-  input logic                       i_alloc_valid,
-  input burst_lines_t               i_alloc_lines,
-  input rob_burst_t                 i_alloc_desc,
-  input logic                       i_own_valid,
-  input logic         [  ROB_W-1:0] i_own_slot,
-  input burst_idx_t                 i_own_burst,
-  input logic                       i_rd_valid,
-  input rd_resp_t                   i_rd,
-  input logic                       o_rvalid,
-  input logic                       i_rready,
-  input logic         [ S_ID_W-1:0] o_rid,
-  input logic                       o_rlast,
-  input logic                       load_take,
-  input burst_idx_t                 load_index,
-  input rob_burst_t                 load_desc,
-  input logic                       issue,
-  input logic                       beat_last,
-  input burst_idx_t                 cur_index_r
+  input logic                      i_clk,
+  input logic                      i_rst_n,
+  input logic         [   ROB_W:0] o_free_slots,
+  input rob_ptr_t                  o_alloc_ptr,
+  input burst_idx_t                o_alloc_burst,
+  input logic                      o_desc_full,
+  input logic                      i_alloc_valid,
+  input burst_lines_t              i_alloc_lines,
+  input rob_burst_t                i_alloc_desc,
+  input logic                      i_own_valid,
+  input logic         [ ROB_W-1:0] i_own_slot,
+  input burst_idx_t                i_own_burst,
+  input logic                      i_rd_valid,
+  input rd_resp_t                  i_rd,
+  input logic                      o_rvalid,
+  input logic                      i_rready,
+  input logic         [S_ID_W-1:0] o_rid,
+  input logic                      o_rlast,
+  input logic                      load_take,
+  input burst_idx_t                load_index,
+  input rob_burst_t                load_desc,
+  input logic                      issue,
+  input logic                      beat_last,
+  input burst_idx_t                cur_index_r
 );
 
   localparam int unsigned BURSTS = MAX_RD_OUT;
   localparam int unsigned COUNT_W = BURST_IDX_W + 2;
 
   logic                                   started_r = 1'b0;
-  logic       [    BURSTS-1:0]            held_r;
-  logic       [    BURSTS-1:0]            young_r;
-  logic       [    BURSTS-1:0]            line_r;
-  logic       [    BURSTS-1:0]            owned_r;
-  logic       [    BURSTS-1:0]            own_young_r;
-  logic       [    BURSTS-1:0][      1:0] halves_r;
-  logic       [    BURSTS-1:0]            loaded_r;
-  rob_ptr_t   [    BURSTS-1:0]            slot_r;
-  logic       [    BURSTS-1:0][S_ID_W-1:0] id_of_r;
-  logic       [    S_ID_W-1:0]            chosen_id;
-  logic       [   COUNT_W-1:0]            id_allocs_r;
-  logic       [   COUNT_W-1:0]            id_loads_r;
+  logic       [   BURSTS-1:0]             held_r;
+  logic       [   BURSTS-1:0]             young_r;
+  logic       [   BURSTS-1:0]             line_r;
+  logic       [   BURSTS-1:0]             owned_r;
+  logic       [   BURSTS-1:0]             own_young_r;
+  logic       [   BURSTS-1:0][       1:0] halves_r;
+  logic       [   BURSTS-1:0]             loaded_r;
+  rob_ptr_t   [   BURSTS-1:0]             slot_r;
+  logic       [   BURSTS-1:0][S_ID_W-1:0] id_of_r;
+  logic       [   S_ID_W-1:0]             chosen_id;
+  logic       [  COUNT_W-1:0]             id_allocs_r;
+  logic       [  COUNT_W-1:0]             id_loads_r;
   logic                                   track_r;
   logic                                   track_gone_r;
   burst_idx_t                             track_idx_r;
-  logic       [   COUNT_W-1:0]            track_seq_r;
+  logic       [  COUNT_W-1:0]             track_seq_r;
   logic                                   track_loaded_r;
   logic                                   load_chosen;
   logic                                   r_open_r;
-  logic       [    S_ID_W-1:0]            r_open_id_r;
-  logic       [ AXI_LEN_W-1:0]            beats_r;
-  logic       [ AXI_LEN_W-1:0]            len_r;
+  logic       [   S_ID_W-1:0]             r_open_id_r;
+  logic       [AXI_LEN_W-1:0]             beats_r;
+  logic       [AXI_LEN_W-1:0]             len_r;
   // Left undriven, so the prover sets them freely in every cycle
   logic                                   pick_free;
   burst_idx_t                             resp_burst;

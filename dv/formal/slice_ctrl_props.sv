@@ -30,8 +30,7 @@ module slice_ctrl_props
   assert property (@(posedge i_clk)
       !i_rst_n || !i_valid || o_state_write || o_state_wdata == i_p3.state);
   a_sct_unwritten :
-  assert property (@(posedge i_clk)
-      !i_rst_n || !i_valid || o_sct_write || o_sct_wrow == i_p3.sct);
+  assert property (@(posedge i_clk) !i_rst_n || !i_valid || o_sct_write || o_sct_wrow == i_p3.sct);
   a_sct_wset :
   assert property (@(posedge i_clk) !i_rst_n || !i_valid || o_sct_wset == i_p3.pass.sct_set);
 

@@ -4,44 +4,44 @@ module wtrk_props
   import pt_pkg::*;
   import pt_ingress_pkg::*;
 (
-  input logic         i_clk,
-  input logic         i_rst_n,
-  input logic         i_alloc_valid,
-  input logic  [S_ID_W-1:0] i_alloc_id,
-  input wtrk_idx_t    o_alloc_idx,
-  input logic         o_full,
-  input logic         i_wdone_valid,
-  input wtrk_idx_t    i_wdone_idx,
-  input burst_lines_t i_wdone_sent,
-  input logic         i_wack_valid,
-  input wr_ack_t      i_wack,
-  input logic         o_bvalid,
-  input logic         i_bready,
-  input logic         b_load,
-  input wtrk_idx_t    pick_index_r
+  input logic                      i_clk,
+  input logic                      i_rst_n,
+  input logic                      i_alloc_valid,
+  input logic         [S_ID_W-1:0] i_alloc_id,
+  input wtrk_idx_t                 o_alloc_idx,
+  input logic                      o_full,
+  input logic                      i_wdone_valid,
+  input wtrk_idx_t                 i_wdone_idx,
+  input burst_lines_t              i_wdone_sent,
+  input logic                      i_wack_valid,
+  input wr_ack_t                   i_wack,
+  input logic                      o_bvalid,
+  input logic                      i_bready,
+  input logic                      b_load,
+  input wtrk_idx_t                 pick_index_r
 );
 
   localparam int unsigned COUNT_W = WTRK_W + 2;
 
-  logic                                  started_r = 1'b0;
-  logic         [    WTRK_DEPTH-1:0]     held_r;
-  logic         [    WTRK_DEPTH-1:0]     young_r;
-  logic         [    WTRK_DEPTH-1:0]     wdone_r;
-  burst_lines_t [    WTRK_DEPTH-1:0]     sent_r;
-  burst_lines_t [    WTRK_DEPTH-1:0]     acked_r;
-  logic         [    WTRK_DEPTH-1:0]     answered_r;
-  logic         [        S_ID_W-1:0]     chosen_id;
-  logic         [       COUNT_W-1:0]     id_allocs_r;
-  logic         [       COUNT_W-1:0]     id_answers_r;
-  logic                                  track_r;
-  wtrk_idx_t                             track_idx_r;
-  logic         [       COUNT_W-1:0]     track_seq_r;
-  logic                                  track_answered_r;
-  logic                                  load_chosen;
-  logic                                  track_gone_r;
-  logic         [    WTRK_DEPTH-1:0][S_ID_W-1:0] id_of_r;
+  logic                                      started_r = 1'b0;
+  logic         [WTRK_DEPTH-1:0]             held_r;
+  logic         [WTRK_DEPTH-1:0]             young_r;
+  logic         [WTRK_DEPTH-1:0]             wdone_r;
+  burst_lines_t [WTRK_DEPTH-1:0]             sent_r;
+  burst_lines_t [WTRK_DEPTH-1:0]             acked_r;
+  logic         [WTRK_DEPTH-1:0]             answered_r;
+  logic         [    S_ID_W-1:0]             chosen_id;
+  logic         [   COUNT_W-1:0]             id_allocs_r;
+  logic         [   COUNT_W-1:0]             id_answers_r;
+  logic                                      track_r;
+  wtrk_idx_t                                 track_idx_r;
+  logic         [   COUNT_W-1:0]             track_seq_r;
+  logic                                      track_answered_r;
+  logic                                      load_chosen;
+  logic                                      track_gone_r;
+  logic         [WTRK_DEPTH-1:0][S_ID_W-1:0] id_of_r;
   // Left undriven, so the prover sets it freely in every cycle
-  logic                                  pick_free;
+  logic                                      pick_free;
 
   // Hold an ID, chosen freely at the start
   always_ff @(posedge i_clk) chosen_id <= chosen_id;

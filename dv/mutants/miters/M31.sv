@@ -10,32 +10,32 @@ module M31_miter
   import pt_pkg::*;
   import pt_sc_pkg::*;
 (
-  input logic                   i_clk,
-  input logic                   i_rst_n,
-  input logic [    ALPHA_W-1:0] i_alpha,
-  input logic                   i_upd_valid,
-  input set_t                   i_upd_set,
-  input pressure_t              i_upd_base,
-  input logic                   i_upd_up,
-  input set_t      [SCT_K:0]    i_rd_set
+  input logic                    i_clk,
+  input logic                    i_rst_n,
+  input logic      [ALPHA_W-1:0] i_alpha,
+  input logic                    i_upd_valid,
+  input set_t                    i_upd_set,
+  input pressure_t               i_upd_base,
+  input logic                    i_upd_up,
+  input set_t      [    SCT_K:0] i_rd_set
 );
 
   localparam int unsigned KEEP = SCT_K;
   localparam int unsigned LANES = SCAN_PER_CYCLE;
 
-  pressure_t [SCT_K:0]    gold_rd_p;
-  pressure_t [SCT_K:0]    gate_rd_p;
-  sc_sweep_t              gold_sweep;
-  sc_sweep_t              gate_sweep;
-  logic                   gold_sweep_valid;
-  logic                   gate_sweep_valid;
-  pressure_t [SCT_K-1:0]  gold_low_p;
-  pressure_t [SCT_K-1:0]  gate_low_p;
-  logic      [SCT_K-1:0]  gold_low_dest;
-  logic      [SCT_K-1:0]  gate_low_dest;
-  logic                   started_r = 1'b0;
-  logic                   pend_apart;
-  logic                   stages_empty;
+  pressure_t [  SCT_K:0] gold_rd_p;
+  pressure_t [  SCT_K:0] gate_rd_p;
+  sc_sweep_t             gold_sweep;
+  sc_sweep_t             gate_sweep;
+  logic                  gold_sweep_valid;
+  logic                  gate_sweep_valid;
+  pressure_t [SCT_K-1:0] gold_low_p;
+  pressure_t [SCT_K-1:0] gate_low_p;
+  logic      [SCT_K-1:0] gold_low_dest;
+  logic      [SCT_K-1:0] gate_low_dest;
+  logic                  started_r = 1'b0;
+  logic                  pend_apart;
+  logic                  stages_empty;
 
   pt_sc_pressure u_gold (
     .i_clk        (i_clk),
@@ -164,13 +164,17 @@ module M31_miter
        u_gold.sweep_valid_r == u_gate.sweep_valid_r && u_gold.low_p_r == u_gate.low_p_r &&
        u_gold.low_dest_r == u_gate.low_dest_r));
   a_swept :
-  assert property (@(posedge i_clk) !started_r ||
-      (ranked_equal(u_gold.batch_r, u_gate.batch_r, u_gold.batch_valid_r) &&
-       ranked_equal(u_gold.kept_r, u_gate.kept_r, u_gold.kept_valid_r) &&
-       ranked_equal(u_gold.cap_low_r, u_gate.cap_low_r,
-                    u_gold.cap_valid_r || u_gold.mul_valid_r || u_gold.sweep_valid_r) &&
-       ranked_equal(u_gold.mul_low_r, u_gate.mul_low_r,
-                    u_gold.mul_valid_r || u_gold.sweep_valid_r)));
+  assert property (@(posedge i_clk) !started_r || (ranked_equal(
+      u_gold.batch_r, u_gate.batch_r, u_gold.batch_valid_r
+  ) && ranked_equal(
+      u_gold.kept_r, u_gate.kept_r, u_gold.kept_valid_r
+  ) && ranked_equal(
+      u_gold.cap_low_r,
+      u_gate.cap_low_r,
+      u_gold.cap_valid_r || u_gold.mul_valid_r || u_gold.sweep_valid_r
+  ) && ranked_equal(
+      u_gold.mul_low_r, u_gate.mul_low_r, u_gold.mul_valid_r || u_gold.sweep_valid_r
+  )));
   a_kept_batch :
   assert property (@(posedge i_clk) !started_r || !u_gold.kept_valid_r || u_gold.batch_valid_r);
   a_batch_lane :
