@@ -166,6 +166,12 @@ module pt_rob
   logic                                              beat_last;
   logic         [      HALVES-1:0]                   present;
   logic         [      HALVES-1:0]                   beat_filled_r;
+  logic         [      HALVES-1:0]                   fill_next;
+  logic         [      HALVES-1:0]                   fill_arr;
+  logic         [      HALVES-1:0]                   fill_old;
+  logic         [      HALVES-1:0]                   fill_pick;
+  logic         [      HALVES-1:0]                   fill_own;
+  logic         [      HALVES-1:0]                   fill_load;
   logic                                              releasing;
   logic                                              data_ready;
   logic                                              credit;
@@ -575,12 +581,20 @@ module pt_rob
     return bits;
   endfunction
 
+  // Read the fill bits of each load candidate apart and let the late load choice pick one at
+  // the flop, because the choice waits for the started bits
+  assign fill_next = fill_bits(next_slot[ROB_W-1:0]);
+  assign fill_arr  = fill_bits(arr_desc.slot[ROB_W-1:0]);
+  assign fill_old  = fill_bits(old_desc_r.slot[ROB_W-1:0]);
+  assign fill_pick = fill_bits(pick_desc_r.slot[ROB_W-1:0]);
+  assign fill_own  = fill_bits(beat_index);
+  assign fill_load = use_arr ? fill_arr : (use_old ? fill_old : fill_pick);
+
   always_ff @(posedge i_clk) begin
     if (!cur_valid_r || issue) begin
-      beat_filled_r <= cur_step ? fill_bits(next_slot[ROB_W-1:0]) :
-          fill_bits(load_desc.slot[ROB_W-1:0]);
+      beat_filled_r <= cur_step ? fill_next : fill_load;
     end else begin
-      beat_filled_r <= fill_bits(beat_index);
+      beat_filled_r <= fill_own;
     end
   end
 
