@@ -100,7 +100,11 @@ module pt_sc_pressure
   logic         [      KEEP-1:0] low_keep_dest;
   logic         [      KEEP-1:0] low_inc_dest;
   logic         [      KEEP-1:0] low_dec_dest;
-  logic         [      KEEP-1:0] low_dest_r;
+  logic         [      KEEP-1:0] low_hit_r;
+  logic         [      KEEP-1:0] low_keep_r;
+  logic         [      KEEP-1:0] low_inc_r;
+  logic         [      KEEP-1:0] low_dec_r;
+  logic                          upd_up_r;
 
   // Apply the pending update to a swept entry
   function automatic sweep_entry_t track(input sweep_entry_t entry, input logic pend_valid,
@@ -373,8 +377,10 @@ module pt_sc_pressure
   end
 
   // Flag the low sets that are destinations in the next cycle, under the thresholds shown
-  // then. A low set hit by this cycle's update compares both of its stepped values, and the
-  // late direction picks one at the flop, so the decision at P3 starts from flops.
+  // then. A low set hit by this cycle's update keeps the flags of both of its stepped values,
+  // and the registered update picks one behind the flops. The update's valid and direction
+  // come too late in the cycle for logic in front of a flop, and the decision at P3 has time
+  // for the one multiplexer.
   always_comb begin
     lpt64_nxt = mul_valid_r ? sweep_nxt.lpt64 : sweep_r.lpt64;
     for (int k = 0; k < KEEP; k++) begin
@@ -388,19 +394,29 @@ module pt_sc_pressure
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      low_dest_r <= '0;
+      low_hit_r  <= '0;
+      low_keep_r <= '0;
+      low_inc_r  <= '0;
+      low_dec_r  <= '0;
+      upd_up_r   <= 1'b0;
     end else begin
-      for (int k = 0; k < KEEP; k++) begin
-        if (i_upd_valid && low_hit[k]) begin
-          low_dest_r[k] <= i_upd_up ? low_inc_dest[k] : low_dec_dest[k];
-        end else begin
-          low_dest_r[k] <= low_keep_dest[k];
-        end
-      end
+      low_hit_r  <= low_hit;
+      low_keep_r <= low_keep_dest;
+      low_inc_r  <= low_inc_dest;
+      low_dec_r  <= low_dec_dest;
+      upd_up_r   <= i_upd_up;
     end
   end
 
-  assign o_low_dest = low_dest_r;
+  always_comb begin
+    for (int k = 0; k < KEEP; k++) begin
+      if (upd_valid_r && low_hit_r[k]) begin
+        o_low_dest[k] = upd_up_r ? low_inc_r[k] : low_dec_r[k];
+      end else begin
+        o_low_dest[k] = low_keep_r[k];
+      end
+    end
+  end
 
 `ifndef SYNTHESIS
   // Check that a tracked entry holds its set's current counter. The checks take every value
