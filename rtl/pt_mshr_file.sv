@@ -69,6 +69,9 @@ module pt_mshr_file
 
   localparam int unsigned HALF_WORDS = WORDS_PER_LINE / 2;
   localparam int unsigned FWD_COUNT_W = 4;
+  localparam int unsigned CMD_GROUPS = 4;
+  localparam int unsigned GROUP_W = $clog2(CMD_GROUPS);
+  localparam int unsigned GROUP_SIZE = NUM_MSHR / CMD_GROUPS;
 
   // Command decode
   logic                                              cmd_write;
@@ -91,9 +94,6 @@ module pt_mshr_file
 
   // Command register
   logic                                              alloc_q;
-  logic                                              merge_rd_q;
-  logic                                              merge_wr_q;
-  logic                                              probe_hit_q;
   logic                                              probe_miss_q;
   logic                                              fwd_cmd_q;
   logic         [    NUM_MSHR-1:0]                   cmd_sel_q;
@@ -108,6 +108,11 @@ module pt_mshr_file
   logic                                              cmd_probing_q;
   logic                                              cmd_read_now_q;
   logic                                              cmd_alloc_read_q;
+  logic         [  CMD_GROUPS-1:0]                   cmd_group;
+  logic         [  CMD_GROUPS-1:0]                   alloc_group_q;
+  logic         [  CMD_GROUPS-1:0]                   merge_rd_group_q;
+  logic         [  CMD_GROUPS-1:0]                   merge_wr_group_q;
+  logic         [  CMD_GROUPS-1:0]                   probe_hit_group_q;
 
   // Forward window
   logic         [ FWD_COUNT_W-1:0]                   fwd_expect_r;
@@ -296,16 +301,10 @@ module pt_mshr_file
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       alloc_q      <= 1'b0;
-      merge_rd_q   <= 1'b0;
-      merge_wr_q   <= 1'b0;
-      probe_hit_q  <= 1'b0;
       probe_miss_q <= 1'b0;
       fwd_cmd_q    <= 1'b0;
     end else begin
       alloc_q      <= cmd_alloc;
-      merge_rd_q   <= cmd_merge_rd;
-      merge_wr_q   <= cmd_merge_wr;
-      probe_hit_q  <= cmd_probe_hit;
       probe_miss_q <= cmd_probe_miss;
       fwd_cmd_q    <= cmd_fwd;
     end
@@ -326,10 +325,32 @@ module pt_mshr_file
     cmd_alloc_read_q <= cmd_alloc_read;
   end
 
-  assign alloc_vec      = alloc_q ? cmd_sel_q : '0;
-  assign merge_rd_vec   = merge_rd_q ? cmd_sel_q : '0;
-  assign merge_wr_vec   = merge_wr_q ? cmd_sel_q : '0;
-  assign probe_hit_vec  = probe_hit_q ? cmd_sel_q : '0;
+  // Keep a copy of the command bits that reach the entry view for each group of entries. The
+  // view is read by index at P3 in the same cycle, and one flop driving every entry took a
+  // third of the cycle in its buffer tree.
+  assign cmd_group = CMD_GROUPS'(1) << i_cmd.idx[MSHR_W-1-:GROUP_W];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_group_q     <= '0;
+      merge_rd_group_q  <= '0;
+      merge_wr_group_q  <= '0;
+      probe_hit_group_q <= '0;
+    end else begin
+      alloc_group_q     <= cmd_alloc ? cmd_group : '0;
+      merge_rd_group_q  <= cmd_merge_rd ? cmd_group : '0;
+      merge_wr_group_q  <= cmd_merge_wr ? cmd_group : '0;
+      probe_hit_group_q <= cmd_probe_hit ? cmd_group : '0;
+    end
+  end
+
+  for (genvar e = 0; e < NUM_MSHR; e++) begin : g_cmd_vec
+    assign alloc_vec[e]     = alloc_group_q[e/GROUP_SIZE] && cmd_sel_q[e];
+    assign merge_rd_vec[e]  = merge_rd_group_q[e/GROUP_SIZE] && cmd_sel_q[e];
+    assign merge_wr_vec[e]  = merge_wr_group_q[e/GROUP_SIZE] && cmd_sel_q[e];
+    assign probe_hit_vec[e] = probe_hit_group_q[e/GROUP_SIZE] && cmd_sel_q[e];
+  end
+
   assign probe_miss_vec = probe_miss_q ? cmd_sel_q : '0;
   assign fwd_cmd_vec    = fwd_cmd_q ? cmd_sel_q : '0;
 
@@ -716,8 +737,10 @@ module pt_mshr_file
   end
 
   // Read the attributes of the entry a pass or write-back is loaded for. A select and a
-  // write-back line can load in one cycle, so each has its own view.
-  assign attr_sel = select_load ? reader_sel_r : pend_sel_r;
+  // write-back line can load in one cycle, so each has its own view. A select and a line for
+  // the pass register never load together, so the early line valid chooses the entry and the
+  // select, which waits for the pipeline's ready, reaches only the enables.
+  assign attr_sel = line_to_mop ? pend_sel_r : reader_sel_r;
 
   always_comb begin
     wb_addr  = '0;
