@@ -58,7 +58,7 @@ The reorder buffer has 64 line slots and 32 burst entries per port, both allocat
 #. the oldest complete burst;
 #. the oldest burst not yet started, on the cycle its first half arrives.
 
-The second and third choices take a burst only when every older burst with its ID has started. The oldest burst therefore streams as its beats become due, while a younger burst of several lines waits until all of them are in, so it never holds R while one of its own lines is missing. A beat issues the cycle after its half is written. A slow burst stops AR acceptance once 31 bursts or 63 line slots are held behind it, because entries are freed in order.
+The second and third choices take a burst only when every older burst with its ID has started. The oldest burst therefore streams as its beats become due, while a younger burst of several lines waits until all of them are in, so it never holds R while one of its own lines is missing. A beat issues the cycle after its half is written. The engine keeps the fill bits of its beat's slot in a register. The fill bits of each of the three load candidates are read apart, and the choice among the candidates, which waits for the started bits, picks one set of them at that register. A slow burst stops AR acceptance once 31 bursts or 63 line slots are held behind it, because entries are freed in order.
 
 The write tracker keeps one entry per burst in AW order and counts the line requests a burst sends and the acks that come back. A burst is answered when its last W beat is in and the two counts are equal. Answers are picked oldest first among the bursts whose older bursts with the same AWID have been answered, and they leave through a two-entry queue. A WRAP write that starts inside a line sends that line twice, and a FIXED write sends one request per beat. A FIXED read sends one request that every beat reads from.
 
@@ -223,7 +223,7 @@ Registered command or outcome           Shown in the cycle after P3
                                         ``o_victim_valid`` with a victim
 ======================================  ====================================================
 
-The addresses behind these bits are written at P3 and need no decision: the entry offered for allocation takes the line of every P3 command, and an entry waiting for its select takes the way and victim of every pass outcome that names it. The file keeps two allocation candidates, the lowest free entry with and without the one offered, and the registered ``MCMD_ALLOC`` picks between them, so ``o_alloc_idx`` and ``o_alloc_ready`` never wait for the P3 decision. Because a merge reaches its entry a cycle late, an entry clears its mergeable bits one cycle before its line can complete, in the cycle before it sees the fill beat that completes the memory data or a forwarded half. A merge decided in the last mergeable cycle arrives together with that beat or half and is applied with it. Merges into one entry are at least three cycles apart, because the compare with older passes replays a request behind a pass to its line in P2 or P3.
+The addresses behind these bits are written at P3 and need no decision: the entry offered for allocation takes the line of every P3 command, and an entry waiting for its select takes the way and victim of every pass outcome that names it. The file keeps two allocation candidates, the lowest free entry with and without the one offered, and the registered ``MCMD_ALLOC`` picks between them, so ``o_alloc_idx`` and ``o_alloc_ready`` never wait for the P3 decision. The registered ``MCMD_ALLOC``, ``MCMD_PROBE_HIT`` and merge bits that build the views in the table are kept in four copies, one for each group of eight entries, because P3 reads these views by index in the same cycle and a single flop driving all 32 entries took a third of the cycle in its buffer tree. Because a merge reaches its entry a cycle late, an entry clears its mergeable bits one cycle before its line can complete, in the cycle before it sees the fill beat that completes the memory data or a forwarded half. A merge decided in the last mergeable cycle arrives together with that beat or half and is applied with it. Merges into one entry are at least three cycles apart, because the compare with older passes replays a request behind a pass to its line in P2 or P3.
 
 Memory reads are issued in two registered stages, a round-robin pick among the entries that wait and then the read register. A picked read still belongs to its entry, so a forward or a probe hit can cancel it. The read of an allocation, or of a probe miss that releases a held read, goes from the command register straight into the read register when no picked read waits, so ``o_mrd_valid`` rises two cycles after the P3 of a miss. An entry learns that its pass or write-back was taken one cycle after the pick, and is left out of the pick in that cycle.
 
@@ -350,7 +350,7 @@ A home miss with a valid pointer takes an entry of a two-entry probe queue (``pt
 Pressure array
 ^^^^^^^^^^^^^^
 
-``pt_sc_pressure`` keeps the 512 counters in flops. An update from P3 comes with its counter's current value. Both steps of that value are formed early, the late direction picks one at the flop, and the update stays pending for a cycle before it reaches its counter. The read ports show the counters as written, and the sweep and ``o_low_p`` take the pending value on the way out, so they see the value before this cycle's update. Whether the pending update hits one of the sweep's next eight sets is registered a cycle ahead. ``o_low_dest`` flags the four lowest sets that are destinations, registered from the next cycle's thresholds and pressures with both steps of an update compared, so the decision reads the flags from flops. The sweep starts at set 0 after reset and reads sets 8b to 8b+7 in cycle b of each sweep. It runs in six registered stages:
+``pt_sc_pressure`` keeps the 512 counters in flops. An update from P3 comes with its counter's current value. Both steps of that value are formed early, the late direction picks one at the flop, and the update stays pending for a cycle before it reaches its counter. The read ports show the counters as written, and the sweep and ``o_low_p`` take the pending value on the way out, so they see the value before this cycle's update. Whether the pending update hits one of the sweep's next eight sets is registered a cycle ahead. ``o_low_dest`` flags the four lowest sets that are destinations under the next cycle's thresholds. Each low set has three registered flags, for its pressure and for both steps of it, and a registered bit that tells whether this cycle's update hits it. The update's registered valid and direction pick one flag behind the flops, because they come too late for logic in front of a flop, so the decision reads the flags one multiplexer after the flops. The sweep starts at set 0 after reset and reads sets 8b to 8b+7 in cycle b of each sweep. It runs in six registered stages:
 
 =========  ==========================================================================
 Stage      Work
