@@ -41,6 +41,8 @@ module pt_rob
 
   localparam int unsigned HALVES = 2;
   localparam int unsigned QUARTERS = 4;
+  localparam int unsigned OWN_HALF = 0;
+  localparam int unsigned OTHER_HALF = 1;
   localparam int unsigned BURSTS = MAX_RD_OUT;
   localparam int unsigned R_DEPTH = 4;
   localparam int unsigned R_COUNT_W = $clog2(R_DEPTH + 1);
@@ -509,7 +511,7 @@ module pt_rob
   // A beat that releases its line also waits for the half it does not read, because that
   // half may still be on its way and would land in the slot's next use
   assign releasing = beat_last || (cur_r.burst == AXI_BURST_INCR && next_cross);
-  assign data_ready = present[beat_half] && (!releasing || present[!beat_half]);
+  assign data_ready = present[OWN_HALF] && (!releasing || present[OTHER_HALF]);
   assign credit = r_held_r < R_COUNT_W'(R_DEPTH);
   assign issue = cur_valid_r && credit && (cur_r.err || data_ready);
   assign beat_err = err_r[beat_index][{beat_half, beat_quarter}];
@@ -581,13 +583,21 @@ module pt_rob
     return bits;
   endfunction
 
+  // Put the fill bit of the half that a beat reads first, so that the issue decision does not
+  // wait for the beat's address
+  function automatic logic [HALVES-1:0] own_first(input logic [HALVES-1:0] bits, input logic half);
+    return half ? {bits[0], bits[1]} : bits;
+  endfunction
+
   // Read the fill bits of each load candidate apart and let the late load choice pick one at
   // the flop, because the choice waits for the started bits
-  assign fill_next = fill_bits(next_slot[ROB_W-1:0]);
-  assign fill_arr  = fill_bits(arr_desc.slot[ROB_W-1:0]);
-  assign fill_old  = fill_bits(old_desc_r.slot[ROB_W-1:0]);
-  assign fill_pick = fill_bits(pick_desc_r.slot[ROB_W-1:0]);
-  assign fill_own  = fill_bits(beat_index);
+  assign fill_next = own_first(fill_bits(next_slot[ROB_W-1:0]), next_addr[OFFSET_W-1]);
+  assign fill_arr = own_first(fill_bits(arr_desc.slot[ROB_W-1:0]), arr_desc.addr[OFFSET_W-1]);
+  assign fill_old = own_first(fill_bits(old_desc_r.slot[ROB_W-1:0]), old_desc_r.addr[OFFSET_W-1]);
+  assign fill_pick = own_first(
+      fill_bits(pick_desc_r.slot[ROB_W-1:0]), pick_desc_r.addr[OFFSET_W-1]
+  );
+  assign fill_own = own_first(fill_bits(beat_index), beat_half);
   assign fill_load = use_arr ? fill_arr : (use_old ? fill_old : fill_pick);
 
   always_ff @(posedge i_clk) begin
@@ -839,7 +849,9 @@ module pt_rob
 
   a_beat_filled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cur_valid_r |-> beat_filled_r == filled_r[beat_index]);
+      cur_valid_r |-> beat_filled_r == own_first(
+      filled_r[beat_index], beat_half
+  ));
 
   a_old_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
