@@ -406,8 +406,8 @@ module pt_mshr_file
   end
 
   always_ff @(posedge i_clk) begin
-    fwd_high_q  <= i_fwd.half ? fwd_next_vec : '0;
-    fwd_dirty_q <= i_fwd.dirty ? fwd_next_vec : '0;
+    fwd_high_q   <= i_fwd.half ? fwd_next_vec : '0;
+    fwd_dirty_q  <= i_fwd.dirty ? fwd_next_vec : '0;
     fwd_poison_q <= (|i_fwd.poison) ? fwd_next_vec : '0;
   end
 
