@@ -58,7 +58,7 @@ The reorder buffer has 64 line slots and 32 burst entries per port, both allocat
 #. the oldest complete burst;
 #. the oldest burst not yet started, on the cycle its first half arrives.
 
-The second and third choices take a burst only when every older burst with its ID has started. The oldest burst therefore streams as its beats become due, while a younger burst of several lines waits until all of them are in, so it never holds R while one of its own lines is missing. A beat issues the cycle after its half is written. The engine keeps the fill bits of its beat's slot in a register. The fill bits of each of the three load candidates are read apart, and the choice among the candidates, which waits for the started bits, picks one set of them at that register. A slow burst stops AR acceptance once 31 bursts or 63 line slots are held behind it, because entries are freed in order.
+The second and third choices take a burst only when every older burst with its ID has started. The oldest burst therefore streams as its beats become due, while a younger burst of several lines waits until all of them are in, so it never holds R while one of its own lines is missing. A beat issues the cycle after its half is written. The engine keeps the fill bits of its beat's slot in a register, the bit of the half that the beat reads first, so the issue decision does not wait for the beat's address. The fill bits of each of the three load candidates are read apart, and the choice among the candidates, which waits for the started bits, picks one pair of them at that register. A slow burst stops AR acceptance once 31 bursts or 63 line slots are held behind it, because entries are freed in order.
 
 The write tracker keeps one entry per burst in AW order and counts the line requests a burst sends and the acks that come back. A burst is answered when its last W beat is in and the two counts are equal. Answers are picked oldest first among the bursts whose older bursts with the same AWID have been answered, and they leave through a two-entry queue. A WRAP write that starts inside a line sends that line twice, and a FIXED write sends one request per beat. A FIXED read sends one request that every beat reads from.
 
