@@ -590,15 +590,16 @@ module pt_rob
   endfunction
 
   // Read the fill bits of each load candidate apart and let the late load choice pick one at
-  // the flop, because the choice waits for the started bits
-  assign fill_next = own_first(fill_bits(next_slot[ROB_W-1:0]), next_addr[OFFSET_W-1]);
-  assign fill_arr = own_first(fill_bits(arr_desc.slot[ROB_W-1:0]), arr_desc.addr[OFFSET_W-1]);
-  assign fill_old = own_first(fill_bits(old_desc_r.slot[ROB_W-1:0]), old_desc_r.addr[OFFSET_W-1]);
-  assign fill_pick = own_first(
-      fill_bits(pick_desc_r.slot[ROB_W-1:0]), pick_desc_r.addr[OFFSET_W-1]
-  );
-  assign fill_own = own_first(fill_bits(beat_index), beat_half);
-  assign fill_load = use_arr ? fill_arr : (use_old ? fill_old : fill_pick);
+  // the flop, because the choice waits for the started bits. The reads sit in a process,
+  // because a continuous assignment would not follow the fill bits that the function reads.
+  always_comb begin
+    fill_next = own_first(fill_bits(next_slot[ROB_W-1:0]), next_addr[OFFSET_W-1]);
+    fill_arr  = own_first(fill_bits(arr_desc.slot[ROB_W-1:0]), arr_desc.addr[OFFSET_W-1]);
+    fill_old  = own_first(fill_bits(old_desc_r.slot[ROB_W-1:0]), old_desc_r.addr[OFFSET_W-1]);
+    fill_pick = own_first(fill_bits(pick_desc_r.slot[ROB_W-1:0]), pick_desc_r.addr[OFFSET_W-1]);
+    fill_own  = own_first(fill_bits(beat_index), beat_half);
+    fill_load = use_arr ? fill_arr : (use_old ? fill_old : fill_pick);
+  end
 
   always_ff @(posedge i_clk) begin
     if (!cur_valid_r || issue) begin
