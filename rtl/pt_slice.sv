@@ -52,7 +52,7 @@ module pt_slice
   output logic       [  NUM_MSHR-1:0] o_mshr_busy,
   output logic       [  NUM_MSHR-1:0] o_mshr_free,
   output logic                        o_retq_empty,
-  output logic       [     WBB_W:0]   o_wbb_count,
+  output logic       [       WBB_W:0] o_wbb_count,
   output logic                        o_wbb_pop,
 
   // Errors, error injection and counter events
@@ -83,186 +83,185 @@ module pt_slice
   localparam int unsigned WACK_W = $bits(wr_ack_t);
 
   // MSHR file view
-  logic       [    NUM_MSHR-1:0] mshr_valid;
-  line_addr_t [    NUM_MSHR-1:0] mshr_addr;
-  logic       [    NUM_MSHR-1:0] mshr_rd_mergeable;
-  logic       [    NUM_MSHR-1:0] mshr_wr_mergeable;
-  logic                          mshr_alloc_ready;
-  mshr_idx_t                     mshr_alloc_idx;
-  logic       [    NUM_MSHR-1:0] resv_valid;
-  set_t       [    NUM_MSHR-1:0] resv_set;
-  way_t       [    NUM_MSHR-1:0] resv_way;
-  logic       [    NUM_MSHR-1:0] victim_valid;
-  line_addr_t [    NUM_MSHR-1:0] victim_addr;
-  logic                          mop_valid;
-  logic                          mop_ready;
-  mop_t                          mop;
-  logic                          ret_valid;
-  logic                          ret_ready;
-  rd_resp_t                      ret;
-  logic                          mshr_wb_valid;
-  logic                          mshr_wb_ready;
-  wb_entry_t                     mshr_wb;
-  logic                          mshr_idle;
+  logic         [    NUM_MSHR-1:0] mshr_valid;
+  line_addr_t   [    NUM_MSHR-1:0] mshr_addr;
+  logic         [    NUM_MSHR-1:0] mshr_rd_mergeable;
+  logic         [    NUM_MSHR-1:0] mshr_wr_mergeable;
+  logic                            mshr_alloc_ready;
+  mshr_idx_t                       mshr_alloc_idx;
+  logic         [    NUM_MSHR-1:0] resv_valid;
+  set_t         [    NUM_MSHR-1:0] resv_set;
+  way_t         [    NUM_MSHR-1:0] resv_way;
+  logic         [    NUM_MSHR-1:0] victim_valid;
+  line_addr_t   [    NUM_MSHR-1:0] victim_addr;
+  logic                            mop_valid;
+  logic                            mop_ready;
+  mop_t                            mop;
+  logic                            ret_valid;
+  logic                            ret_ready;
+  rd_resp_t                        ret;
+  logic                            mshr_wb_valid;
+  logic                            mshr_wb_ready;
+  wb_entry_t                       mshr_wb;
+  logic                            mshr_idle;
 
   // Retention queue view
-  logic                          retq_room;
-  logic       [      RETQ_W-1:0] retq_push_idx;
-  logic                          retq_push;
-  retq_push_t                    retq_push_data;
-  logic       [  RETQ_DEPTH-1:0] retq_cam_valid;
-  line_addr_t [  RETQ_DEPTH-1:0] retq_cam_addr;
-  logic       [  RETQ_DEPTH-1:0] retq_resv_valid;
-  set_t       [  RETQ_DEPTH-1:0] retq_resv_set;
-  way_t       [  RETQ_DEPTH-1:0] retq_resv_way;
-  logic       [  RETQ_DEPTH-1:0] retq_victim_valid;
-  line_addr_t [  RETQ_DEPTH-1:0] retq_victim_addr;
-  logic                          retq_pass_valid;
-  logic                          retq_pass_ready;
-  retq_pass_t                    retq_pass;
-  logic                          retq_wb_valid;
-  logic                          retq_wb_ready;
-  wb_entry_t                     retq_wb;
-  logic                          retq_empty;
-  logic       [  RETQ_DEPTH-1:0] retq_cam_valid_q;
-  logic       [  WALK_HOLDS-1:0] hold_addr_valid_q;
+  logic                            retq_room;
+  logic         [      RETQ_W-1:0] retq_push_idx;
+  logic                            retq_push;
+  retq_push_t                      retq_push_data;
+  logic         [  RETQ_DEPTH-1:0] retq_cam_valid;
+  line_addr_t   [  RETQ_DEPTH-1:0] retq_cam_addr;
+  logic         [  RETQ_DEPTH-1:0] retq_resv_valid;
+  set_t         [  RETQ_DEPTH-1:0] retq_resv_set;
+  way_t         [  RETQ_DEPTH-1:0] retq_resv_way;
+  logic         [  RETQ_DEPTH-1:0] retq_victim_valid;
+  line_addr_t   [  RETQ_DEPTH-1:0] retq_victim_addr;
+  logic                            retq_pass_valid;
+  logic                            retq_pass_ready;
+  retq_pass_t                      retq_pass;
+  logic                            retq_wb_valid;
+  logic                            retq_wb_ready;
+  wb_entry_t                       retq_wb;
+  logic                            retq_empty;
+  logic         [  RETQ_DEPTH-1:0] retq_cam_valid_q;
+  logic         [  WALK_HOLDS-1:0] hold_addr_valid_q;
 
   // Pressure and decision
-  set_t       [       SCT_K:0]   prs_set;
-  pressure_t  [       SCT_K:0]   prs;
-  sc_sweep_t                     sweep;
-  logic                          sweep_valid;
+  set_t         [         SCT_K:0] prs_set;
+  pressure_t    [         SCT_K:0] prs;
+  sc_sweep_t                       sweep;
+  logic                            sweep_valid;
   // The low sets' pressures are checked by the pressure array's own assertions and testbench;
   // the decision takes their registered destination flags
   /* verilator lint_off UNUSEDSIGNAL */
-  pressure_t  [     SCT_K-1:0]   low_p;
+  pressure_t    [       SCT_K-1:0] low_p;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [     SCT_K-1:0]   low_dest;
-  pressure_t                     upd_base;
-  sc_decision_t                  decision;
-  logic                          decide_sel;
-  sct_row_t                      decide_row;
-  logic                          upd_valid;
-  set_t                          upd_set;
-  logic                          upd_up;
+  logic         [       SCT_K-1:0] low_dest;
+  pressure_t                       upd_base;
+  sc_decision_t                    decision;
+  logic                            decide_sel;
+  sct_row_t                        decide_row;
+  logic                            upd_valid;
+  set_t                            upd_set;
+  logic                            upd_up;
 
   // Probe queue
-  logic                          probe_room;
-  logic                          probe_push;
-  logic                          probe_valid;
-  logic                          probe_ready;
-  pass_t                         probe_pass;
-  logic                          probe_done;
-  logic                          probe_served;
-  logic       [ PROBE_DEPTH-1:0] probe_hit;
-  logic                          probe_empty;
-  logic                          probe_take;
-  logic       [     PROBE_W-1:0] probe_take_idx;
+  logic                            probe_room;
+  logic                            probe_push;
+  logic                            probe_valid;
+  logic                            probe_ready;
+  pass_t                           probe_pass;
+  logic                            probe_done;
+  logic                            probe_served;
+  logic         [ PROBE_DEPTH-1:0] probe_hit;
+  logic                            probe_empty;
+  logic                            probe_take;
+  logic         [     PROBE_W-1:0] probe_take_idx;
 
   // WBB view
-  logic                          wbb_push_valid;
-  logic                          wbb_push_ready;
-  wb_entry_t                     wbb_push;
-  logic       [         WBB_W:0] wbb_free_count;
-  logic       [     NUM_WBB-1:0] wbb_cam_valid;
-  line_addr_t [     NUM_WBB-1:0] wbb_cam_addr;
-  logic                          wbb_idle;
+  logic                            wbb_push_valid;
+  logic                            wbb_push_ready;
+  wb_entry_t                       wbb_push;
+  logic         [         WBB_W:0] wbb_free_count;
+  logic         [     NUM_WBB-1:0] wbb_cam_valid;
+  line_addr_t   [     NUM_WBB-1:0] wbb_cam_addr;
+  logic                            wbb_idle;
 
   // Arbiter
-  logic                          p0_valid;
-  pass_t                         p0_pass;
-  logic                          return_reserve;
-  logic                          wack_reserve;
-  logic                          wbb_hold;
-  logic                          wbb_hold_credit;
-  logic                          replay_issue;
+  logic                            p0_valid;
+  pass_t                           p0_pass;
+  logic                            return_reserve;
+  logic                            wack_reserve;
+  logic                            wbb_hold;
+  logic                            wbb_hold_credit;
+  logic                            replay_issue;
 
   // Lookup
-  logic                          p1_valid;
-  set_t                          p1_set;
-  logic                          p2_valid;
-  set_t                          p2_set;
-  logic       [             1:0] new_in_flight;
-  logic                          pipe_busy;
-  logic                          inval_valid;
-  set_t                          inval_set;
-  way_t                          inval_way;
-  victim_info_t                  inval_meta;
-  logic                          inval_meta_ok;
-  logic                          p3_valid;
-  stage3_t                       p3;
-  logic                          p3_victim_valid;
-  line_addr_t                    p3_victim_addr;
-  victim_info_t                  p3_victim_info;
-  tag_t                          p3_entry_tag;
+  logic                            p1_valid;
+  set_t                            p1_set;
+  logic                            p2_valid;
+  set_t                            p2_set;
+  logic         [             1:0] new_in_flight;
+  logic                            pipe_busy;
+  logic                            inval_valid;
+  set_t                            inval_set;
+  way_t                            inval_way;
+  victim_info_t                    inval_meta;
+  logic                            p3_valid;
+  stage3_t                         p3;
+  logic                            p3_victim_valid;
+  line_addr_t                      p3_victim_addr;
+  victim_info_t                    p3_victim_info;
+  tag_t                            p3_entry_tag;
 
   // Decision
-  logic                          cmd_valid;
-  mshr_cmd_t                     cmd;
-  logic                          mres_valid;
-  logic                          rres_valid;
-  mres_t                         mres;
-  logic                          dop_valid;
-  dop_t                          dop;
-  logic                          victim_read;
-  logic                          victim_read_held;
-  logic                          victim_hold_drop;
-  line_addr_t                    victim_read_addr;
-  logic                          wbb_credit;
-  logic                          state_write;
-  slice_state_t                  state_wdata;
-  logic                          sct_write;
-  set_t                          sct_wset;
-  sct_row_t                      sct_wrow;
-  logic                          wack_push;
-  wr_ack_t                       wack_push_data;
-  logic                          wack_release;
-  logic                          return_release;
+  logic                            cmd_valid;
+  mshr_cmd_t                       cmd;
+  logic                            mres_valid;
+  logic                            rres_valid;
+  mres_t                           mres;
+  logic                            dop_valid;
+  dop_t                            dop;
+  logic                            victim_read;
+  logic                            victim_read_held;
+  logic                            victim_hold_drop;
+  line_addr_t                      victim_read_addr;
+  logic                            wbb_credit;
+  logic                            state_write;
+  slice_state_t                    state_wdata;
+  logic                            sct_write;
+  set_t                            sct_wset;
+  sct_row_t                        sct_wrow;
+  logic                            wack_push;
+  wr_ack_t                         wack_push_data;
+  logic                            wack_release;
+  logic                            return_release;
 
   // Replay queue
-  logic       [REPLAY_DEPTH-1:0] replay_valid;
-  line_addr_t [REPLAY_DEPTH-1:0] replay_addr;
-  logic       [      REPLAY_W:0] replay_count;
-  logic                          replay_issue_valid;
-  logic       [    REPLAY_W-1:0] replay_issue_idx;
-  line_req_t                     replay_issue_req;
-  pass_need_t                    replay_issue_need;
-  logic                          replay_push;
-  line_req_t                     replay_push_req;
-  logic                          replay_requeue;
-  logic                          replay_done;
-  logic       [    REPLAY_W-1:0] replay_idx;
-  logic                          replay_wake;
-  logic       [    NUM_MSHR-1:0] mshr_valid_q;
-  logic       [    NUM_MSHR-1:0] victim_valid_q;
-  logic       [     NUM_WBB-1:0] wbb_cam_valid_q;
+  logic         [REPLAY_DEPTH-1:0] replay_valid;
+  line_addr_t   [REPLAY_DEPTH-1:0] replay_addr;
+  logic         [      REPLAY_W:0] replay_count;
+  logic                            replay_issue_valid;
+  logic         [    REPLAY_W-1:0] replay_issue_idx;
+  line_req_t                       replay_issue_req;
+  pass_need_t                      replay_issue_need;
+  logic                            replay_push;
+  line_req_t                       replay_push_req;
+  logic                            replay_requeue;
+  logic                            replay_done;
+  logic         [    REPLAY_W-1:0] replay_idx;
+  logic                            replay_wake;
+  logic         [    NUM_MSHR-1:0] mshr_valid_q;
+  logic         [    NUM_MSHR-1:0] victim_valid_q;
+  logic         [     NUM_WBB-1:0] wbb_cam_valid_q;
 
   // Return path and acks
-  logic                          dres_valid;
-  dres_t                         dres;
-  logic                          return_room;
-  logic                          return_credit;
-  logic                          return_empty;
-  logic                          wack_room;
-  logic                          wack_empty;
-  logic       [      WACK_W-1:0] wack_out;
-  logic                          victim_idle;
-  logic                          init_done;
-  logic                          idle_r;
+  logic                            dres_valid;
+  dres_t                           dres;
+  logic                            return_room;
+  logic                            return_credit;
+  logic                            return_empty;
+  logic                            wack_room;
+  logic                            wack_empty;
+  logic         [      WACK_W-1:0] wack_out;
+  logic                            victim_idle;
+  logic                            init_done;
+  logic                            idle_r;
 
   // Errors and injection
-  logic       [             1:0] data_err_valid;
-  err_rep_t   [             1:0] data_err;
-  logic                          data_inj_done;
-  logic                          tag_inj_done;
-  logic                          tag_err_valid;
-  err_rep_t                      tag_err;
-  logic                          fill_err_valid;
-  err_rep_t                      fill_err;
-  inj_t                          data_inj;
-  logic                          fwd_valid;
-  mshr_fwd_t                     fwd;
-  walk_res_t                     ctrl_wres;
+  logic         [             1:0] data_err_valid;
+  err_rep_t     [             1:0] data_err;
+  logic                            data_inj_done;
+  logic                            tag_inj_done;
+  logic                            tag_err_valid;
+  err_rep_t                        tag_err;
+  logic                            fill_err_valid;
+  err_rep_t                        fill_err;
+  inj_t                            data_inj;
+  logic                            fwd_valid;
+  mshr_fwd_t                       fwd;
+  walk_res_t                       ctrl_wres;
 
   pt_slice_arb u_arb (
     .i_clk            (i_clk),
@@ -271,7 +270,6 @@ module pt_slice
     .i_inval_set      (inval_set),
     .i_inval_way      (inval_way),
     .i_inval_meta     (inval_meta),
-    .i_inval_meta_ok  (inval_meta_ok),
     .i_mop_valid      (mop_valid),
     .o_mop_ready      (mop_ready),
     .i_mop            (mop),
@@ -363,7 +361,6 @@ module pt_slice
     .o_inval_set        (inval_set),
     .o_inval_way        (inval_way),
     .o_inval_meta       (inval_meta),
-    .o_inval_meta_ok    (inval_meta_ok),
     .o_err_valid        (tag_err_valid),
     .o_err              (tag_err),
     .o_p3_valid         (p3_valid),
@@ -612,22 +609,22 @@ module pt_slice
   );
 
   // A retained victim forwarded into the MSHR of its line
-  assign fwd_valid   = dres_valid && dres.dst == DDST_FWD;
-  assign fwd.idx     = dres.slot[MSHR_W-1:0];
-  assign fwd.half    = dres.half;
-  assign fwd.dirty   = dres.dirty;
-  assign fwd.poison  = dres.poison;
-  assign fwd.data    = dres.data;
+  assign fwd_valid  = dres_valid && dres.dst == DDST_FWD;
+  assign fwd.idx    = dres.slot[MSHR_W-1:0];
+  assign fwd.half   = dres.half;
+  assign fwd.dirty  = dres.dirty;
+  assign fwd.poison = dres.poison;
+  assign fwd.data   = dres.data;
 
   pt_data_array u_data_array (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_dop_valid (dop_valid),
-    .i_dop       (dop),
-    .o_dres_valid(dres_valid),
-    .o_dres      (dres),
-    .i_inj       (data_inj),
-    .o_inj_done  (data_inj_done),
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_dop_valid   (dop_valid),
+    .i_dop         (dop),
+    .o_dres_valid  (dres_valid),
+    .o_dres        (dres),
+    .i_inj         (data_inj),
+    .o_inj_done    (data_inj_done),
     .o_err_valid   (data_err_valid),
     .o_err         (data_err),
     .o_corrected   (o_corrected),
@@ -757,9 +754,9 @@ module pt_slice
   assign o_wb_push_addr  = wbb_push.addr;
 
   // Walker drain tracking
-  assign o_retq_empty = retq_empty;
-  assign o_wbb_count  = (WBB_W + 1)'(NUM_WBB) - wbb_free_count;
-  assign o_wbb_pop    = o_wb_valid && i_wb_ready;
+  assign o_retq_empty    = retq_empty;
+  assign o_wbb_count     = (WBB_W + 1)'(NUM_WBB) - wbb_free_count;
+  assign o_wbb_pop       = o_wb_valid && i_wb_ready;
 
   // Error reports: data words of the older and the younger half, tags, fills
   always_comb begin
@@ -826,12 +823,10 @@ module pt_slice
 
   // The retention decision sees the current pressure of its home set and of every pointer's
   // destination: the counter as written, or the value of the update still pending
-  function automatic logic pressures_current(input set_t src_set, input pressure_t src_p,
-                                             input sct_row_t row,
-                                             input pressure_t [SCT_K-1:0] dest_p,
-                                             input pressure_t [NUM_SETS-1:0] counts,
-                                             input logic pend_valid, input set_t pend_set,
-                                             input pressure_t pend_p);
+  function automatic logic pressures_current(
+      input set_t src_set, input pressure_t src_p, input sct_row_t row,
+      input pressure_t [SCT_K-1:0] dest_p, input pressure_t [NUM_SETS-1:0] counts,
+      input logic pend_valid, input set_t pend_set, input pressure_t pend_p);
     logic ok;
     ok = src_p ==
         pt_sc_pkg::pressure_follow(counts[src_set], src_set, pend_valid, pend_set, pend_p);
@@ -845,8 +840,7 @@ module pt_slice
   endfunction
 
   a_decide_pressures :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      decide_sel |-> pressures_current(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) decide_sel |-> pressures_current(
       p3.pass.set,
       p3.src_p,
       p3.sct,

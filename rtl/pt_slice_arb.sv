@@ -12,7 +12,6 @@ module pt_slice_arb
   input set_t         i_inval_set,
   input way_t         i_inval_way,
   input victim_info_t i_inval_meta,
-  input logic         i_inval_meta_ok,
 
   input  logic i_mop_valid,
   output logic o_mop_ready,
@@ -216,7 +215,6 @@ module pt_slice_arb
     cand[SRC_INVAL].addr = LINE_ADDR_W'(i_inval_set);
     cand[SRC_INVAL].way = i_inval_way;
     cand[SRC_INVAL].victim = i_inval_meta;
-    cand[SRC_INVAL].meta_ok = i_inval_meta_ok;
     cand[SRC_INVAL].sct_set = i_inval_meta.src_set;
     cand_valid[SRC_INVAL] = i_inval_valid;
 
@@ -262,7 +260,6 @@ module pt_slice_arb
     cand[SRC_WALK].part = i_wop.part;
     cand[SRC_WALK].writeback = i_wop.writeback;
     cand[SRC_WALK].victim = i_wop.entry;
-    cand[SRC_WALK].meta_ok = 1'b1;
     cand[SRC_WALK].sct_set = (i_wop.kind == WOP_INVAL) ? i_wop.entry.src_set : i_wop.set;
     cand[SRC_WALK].wmask = '1;
     cand_valid[SRC_WALK] = i_wop_valid && init_done_r;

@@ -79,7 +79,6 @@ module pt_slice_lookup
   output set_t         o_inval_set,
   output way_t         o_inval_way,
   output victim_info_t o_inval_meta,
-  output logic         o_inval_meta_ok,
   output logic         o_err_valid,
   output err_rep_t     o_err,
 
@@ -94,125 +93,124 @@ module pt_slice_lookup
 );
 
   // Stage registers
-  logic                                          p1_valid_r;
-  pass_t                                         p1_pass_r;
-  logic                                          p2_valid_r;
-  pass_t                                         p2_pass_r;
-  logic                                          p2_install_ok_r;
-  logic                                          p2_write_done_r;
-  logic                                          p3_valid_r;
-  stage3_t                                       p3_r;
-  tag_t         [NUM_WAYS-1:0]                   p3_tags_r;
-  tag_record_t  [NUM_WAYS-1:0]                   p3_record_r;
-  way_mask_t                                     p3_line_ok_r;
-  way_mask_t                                     p3_meta_ok_r;
+  logic                                           p1_valid_r;
+  pass_t                                          p1_pass_r;
+  logic                                           p2_valid_r;
+  pass_t                                          p2_pass_r;
+  logic                                           p2_install_ok_r;
+  logic                                           p2_write_done_r;
+  logic                                           p3_valid_r;
+  stage3_t                                        p3_r;
+  tag_t         [   NUM_WAYS-1:0]                 p3_tags_r;
+  tag_record_t  [   NUM_WAYS-1:0]                 p3_record_r;
+  way_mask_t                                      p3_line_ok_r;
 
   // P1 signals. The tag RAMs and the hazard CAM take copies of the set of their own, kept
   // apart from p1_pass_r, so that the RAM address pins and row decoders do not load the
   // reservation compares, which decide the tag write enables late in P1.
-  (* keep *) set_t                               p1_tag_set_r;
-  (* keep *) set_t                               p1_cam_set_r;
-  set_t                                          p1_set;
-  logic                                          p1_lookup;
-  way_mask_t                                     p1_alloc_ways;
-  logic                                          p1_install_ok;
-  logic                                          p1_way_busy;
-  logic                                          p1_way_held;
-  logic                                          p1_line_busy;
-  logic                                          p1_write_done;
-  way_mask_t                                     p1_write_ways;
-  way_mask_t                                     p1_line_ways;
-  slice_tag_t                                    p1_wentry;
-  tag_record_t                                   p1_record;
-  tag_meta_t                                     p1_meta;
+  (* keep *)set_t                                           p1_tag_set_r;
+  (* keep *)set_t                                           p1_cam_set_r;
+  set_t                                           p1_set;
+  logic                                           p1_lookup;
+  way_mask_t                                      p1_alloc_ways;
+  logic                                           p1_install_ok;
+  logic                                           p1_way_busy;
+  logic                                           p1_way_held;
+  logic                                           p1_line_busy;
+  logic                                           p1_write_done;
+  way_mask_t                                      p1_write_ways;
+  way_mask_t                                      p1_line_ways;
+  slice_tag_t                                     p1_wentry;
+  tag_record_t                                    p1_record;
+  tag_meta_t                                      p1_meta;
 
   // P2 signals
-  set_t                                          p2_set;
-  logic                                          p2_lookup;
-  logic                                          p2_probe;
-  tag_t         [NUM_WAYS-1:0]                   p2_tag;
-  tag_meta_t    [NUM_WAYS-1:0]                   p2_meta;
-  way_mask_t                                     p2_tag_err;
-  way_mask_t                                     p2_meta_err;
-  logic         [NUM_WAYS-1:0][SYNDROME_W-1:0]   p2_syndrome;
-  tag_record_t  [NUM_WAYS-1:0]                   p2_record;
-  way_mask_t                                     p2_line_ok;
-  way_mask_t                                     p2_home_ways;
-  way_mask_t                                     p2_probe_ways;
-  way_mask_t                                     p2_hit_ways;
-  way_mask_t                                     p2_err_ways;
-  way_mask_t                                     p2_walker_ways;
-  way_t                                          p2_hit_way;
-  logic                                          p2_hit_any;
-  way_t                                          p2_err_way;
-  logic                                          p2_err_any;
-  slice_state_t                                  p2_state;
-  slice_state_t                                  p2_ram_state;
-  sct_row_t                                      p2_sct;
-  way_mask_t                                     p2_alloc_ways_r;
-  way_mask_t                                     p2_cand;
-  way_mask_t                                     p2_p3_excl;
-  logic                                          p2_victim_found;
-  way_t                                          p2_victim_way;
-  repl_state_t                                   p2_victim_repl;
-  logic                                          p2_victim_hit;
-  logic                                          p2_inval_blocked;
-  logic                                          p2_own_err;
-  logic                                          p2_own_pending;
-  logic                                          p2_state_fwd;
-  logic                                          p2_sct_fwd;
-  logic                                          p1_prs_hit;
-  pressure_t                                     p2_src_p_r;
-  logic                                          p2_src_hit_r;
-  pressure_t                                     p2_src_p;
-  logic         [   SCT_K:0]                     p2_prs_hit;
-  logic         [   SCT_K:0]                     p3_prs_hit_r;
-  logic         [ SCT_K-1:0]                     p2_prev_hit;
-  logic         [ SCT_K-1:0]                     p3_prev_hit_r;
-  logic                                          pend_valid_r;
-  set_t                                          pend_set_r;
-  pressure_t                                     pend_p_r;
-  logic                                          prev_valid_r;
-  pressure_t                                     prev_p_r;
-  way_mask_t                                     p2_entry_sel;
-  way_mask_t                                     p3_entry_sel_r;
-  logic                                          p3_entry_line_ok;
-  logic                                          p3_entry_valid;
-  part_t                                         p3_entry_part;
-  sct_row_t                                      p2_sct_ram;
-  logic                                          cam_mshr_hit;
-  mshr_idx_t                                     cam_mshr_idx;
-  logic                                          cam_victim_hit;
-  logic                                          cam_wbb_hit;
-  logic                                          cam_replay_hit;
-  logic                                          cam_retq_hit;
-  logic                                          cam_hold_hit;
-  logic                                          cam_older_p2;
-  logic                                          cam_older_p3;
-  logic                                          cam_way_resv;
-  way_mask_t                                     cam_resv_ways;
-  way_mask_t                                     cam_held_ways;
+  set_t                                           p2_set;
+  logic                                           p2_lookup;
+  logic                                           p2_probe;
+  tag_t         [   NUM_WAYS-1:0]                 p2_tag;
+  tag_meta_t    [   NUM_WAYS-1:0]                 p2_meta;
+  way_mask_t                                      p2_tag_err;
+  way_mask_t                                      p2_meta_err;
+  logic         [   NUM_WAYS-1:0][SYNDROME_W-1:0] p2_syndrome;
+  tag_record_t  [   NUM_WAYS-1:0]                 p2_record;
+  way_mask_t                                      p2_line_ok;
+  way_mask_t                                      p2_home_ways;
+  way_mask_t                                      p2_probe_ways;
+  way_mask_t                                      p2_hit_ways;
+  way_mask_t                                      p2_err_ways;
+  way_mask_t                                      p2_walker_ways;
+  way_t                                           p2_hit_way;
+  logic                                           p2_hit_any;
+  way_t                                           p2_err_way;
+  logic                                           p2_err_any;
+  slice_state_t                                   p2_state;
+  slice_state_t                                   p2_ram_state;
+  sct_row_t                                       p2_sct;
+  way_mask_t                                      p2_alloc_ways_r;
+  way_mask_t                                      p2_cand;
+  way_mask_t                                      p2_p3_excl;
+  logic                                           p2_victim_found;
+  way_t                                           p2_victim_way;
+  repl_state_t                                    p2_victim_repl;
+  logic                                           p2_victim_hit;
+  logic                                           p2_inval_blocked;
+  logic                                           p2_own_err;
+  logic                                           p2_own_pending;
+  logic                                           p2_state_fwd;
+  logic                                           p2_sct_fwd;
+  logic                                           p1_prs_hit;
+  pressure_t                                      p2_src_p_r;
+  logic                                           p2_src_hit_r;
+  pressure_t                                      p2_src_p;
+  logic         [        SCT_K:0]                 p2_prs_hit;
+  logic         [        SCT_K:0]                 p3_prs_hit_r;
+  logic         [      SCT_K-1:0]                 p2_prev_hit;
+  logic         [      SCT_K-1:0]                 p3_prev_hit_r;
+  logic                                           pend_valid_r;
+  set_t                                           pend_set_r;
+  pressure_t                                      pend_p_r;
+  logic                                           prev_valid_r;
+  pressure_t                                      prev_p_r;
+  way_mask_t                                      p2_entry_sel;
+  way_mask_t                                      p3_entry_sel_r;
+  logic                                           p3_entry_line_ok;
+  logic                                           p3_entry_valid;
+  part_t                                          p3_entry_part;
+  sct_row_t                                       p2_sct_ram;
+  logic                                           cam_mshr_hit;
+  mshr_idx_t                                      cam_mshr_idx;
+  logic                                           cam_victim_hit;
+  logic                                           cam_wbb_hit;
+  logic                                           cam_replay_hit;
+  logic                                           cam_retq_hit;
+  logic                                           cam_hold_hit;
+  logic                                           cam_older_p2;
+  logic                                           cam_older_p3;
+  logic                                           cam_way_resv;
+  way_mask_t                                      cam_resv_ways;
+  way_mask_t                                      cam_held_ways;
   // CAR window compare, split over P1 and P2
-  line_addr_t                                    car_end_r;
-  logic                                          p2_car_above_r;
+  line_addr_t                                     car_end_r;
+  logic                                           p2_car_above_r;
 
   // P3 signals
-  set_t                                          p3_set;
-  logic                                          p3_select;
-  logic                                          p3_victim;
-  tag_t                                          p3_entry_tag;
-  tag_record_t                                   p3_entry_record;
-  line_addr_t                                    p3_victim_addr;
+  set_t                                           p3_set;
+  logic                                           p3_select;
+  logic                                           p3_victim;
+  tag_t                                           p3_entry_tag;
+  tag_record_t                                    p3_entry_record;
+  line_addr_t                                     p3_victim_addr;
 
   // Injection
-  logic                                          inj_armed;
-  logic                                          inj_applied_r;
-  logic                                          inj_now;
-  logic         [SLICE_TAG_W-1:0]                inj_flip;
-  way_t                                          inj_way;
+  logic                                           inj_armed;
+  logic                                           inj_applied_r;
+  logic                                           inj_now;
+  logic         [SLICE_TAG_W-1:0]                 inj_flip;
+  way_t                                           inj_way;
 
   // Invalidation register: the meta of the erroneous way
-  logic         [NUM_WAYS-1:0][SYNDROME_W-1:0]   inval_syndrome_r;
+  logic         [   NUM_WAYS-1:0][SYNDROME_W-1:0] inval_syndrome_r;
 
   // Advance the stages; nothing stalls after P0
   always_ff @(posedge i_clk) begin
@@ -249,11 +247,11 @@ module pt_slice_lookup
     if (p1_valid_r) begin
       unique case (p1_pass_r.kind)
         PASS_INSTALL, PASS_INVAL: p1_write_ways[p1_pass_r.way] = 1'b1;
-        PASS_INIT: p1_write_ways = '1;
+        PASS_INIT:                p1_write_ways = '1;
         PASS_WALK: begin
           if (p1_pass_r.wop inside {WOP_INVAL, WOP_PRESET}) p1_write_ways[p1_pass_r.way] = 1'b1;
         end
-        default: ;
+        default:                  ;
       endcase
     end
   end
@@ -436,8 +434,8 @@ module pt_slice_lookup
   end
 
   // P2: hit, tag errors and victim choice
-  assign p2_set    = p2_pass_r.set;
-  assign p2_probe  = p2_valid_r && p2_pass_r.kind == PASS_PROBE;
+  assign p2_set = p2_pass_r.set;
+  assign p2_probe = p2_valid_r && p2_pass_r.kind == PASS_PROBE;
   assign p2_lookup = p2_valid_r && ((p2_pass_r.kind inside {PASS_REQ, PASS_SELECT, PASS_PROBE}) ||
       (p2_pass_r.kind == PASS_WALK && p2_pass_r.wop inside {WOP_INSPECT, WOP_CLEAN}));
 
@@ -530,12 +528,11 @@ module pt_slice_lookup
   end
 
   always_ff @(posedge i_clk) begin
-    p2_src_p_r <=
-        pt_sc_pkg::pressure_follow(i_prs[0], p1_set, pend_valid_r, pend_set_r, pend_p_r);
+    p2_src_p_r <= pt_sc_pkg::pressure_follow(i_prs[0], p1_set, pend_valid_r, pend_set_r, pend_p_r);
     p2_src_hit_r <= p1_prs_hit;
   end
 
-  assign p2_src_p = (p2_src_hit_r && pend_valid_r) ? pend_p_r : p2_src_p_r;
+  assign p2_src_p     = (p2_src_hit_r && pend_valid_r) ? pend_p_r : p2_src_p_r;
 
   // Take the state and SCT row of the pass now in P3 when it works on the same set or row.
   // Its write data is its own view when it writes nothing, and that view is also what the
@@ -555,30 +552,29 @@ module pt_slice_lookup
     p3_r.sct          <= p2_sct_fwd ? i_sct_wrow : p2_sct;
     p3_r.src_p        <= p2_src_p;
     for (int k = 0; k < SCT_K; k++) p3_r.dest_p[k] <= i_prs[k+1];
-    p3_prs_hit_r      <= p2_prs_hit;
-    p3_prev_hit_r     <= p2_prev_hit;
-    p3_r.mshr_hit     <= cam_mshr_hit;
-    p3_r.mshr_idx     <= cam_mshr_idx;
-    p3_r.mshr_live    <= i_mshr_valid[cam_mshr_idx];
-    p3_r.victim_hit   <= cam_victim_hit || p2_victim_hit;
-    p3_r.wbb_hit      <= cam_wbb_hit;
-    p3_r.replay_hit   <= cam_replay_hit;
-    p3_r.retq_hit     <= cam_retq_hit;
-    p3_r.hold_hit     <= cam_hold_hit;
-    p3_r.older_p2     <= cam_older_p2;
-    p3_r.older_p3     <= cam_older_p3;
-    p3_r.install_ok   <= p2_install_ok_r;
-    p3_r.inval_done   <= p2_write_done_r;
-    p3_r.way_resv     <= cam_way_resv;
-    p3_r.entry_err    <= p2_own_err;
-    p3_r.err_logged   <= !p2_inval_blocked || p2_own_pending;
-    p3_r.part_empty   <= p2_alloc_ways_r == '0;
-    p3_r.in_car       <= i_cfg.car_live && p2_car_above_r && (p2_pass_r.addr < car_end_r);
-    p3_tags_r         <= p2_tag;
-    p3_record_r       <= p2_record;
-    p3_line_ok_r      <= p2_line_ok;
-    p3_meta_ok_r      <= ~p2_meta_err;
-    p3_entry_sel_r    <= p2_entry_sel;
+    p3_prs_hit_r    <= p2_prs_hit;
+    p3_prev_hit_r   <= p2_prev_hit;
+    p3_r.mshr_hit   <= cam_mshr_hit;
+    p3_r.mshr_idx   <= cam_mshr_idx;
+    p3_r.mshr_live  <= i_mshr_valid[cam_mshr_idx];
+    p3_r.victim_hit <= cam_victim_hit || p2_victim_hit;
+    p3_r.wbb_hit    <= cam_wbb_hit;
+    p3_r.replay_hit <= cam_replay_hit;
+    p3_r.retq_hit   <= cam_retq_hit;
+    p3_r.hold_hit   <= cam_hold_hit;
+    p3_r.older_p2   <= cam_older_p2;
+    p3_r.older_p3   <= cam_older_p3;
+    p3_r.install_ok <= p2_install_ok_r;
+    p3_r.inval_done <= p2_write_done_r;
+    p3_r.way_resv   <= cam_way_resv;
+    p3_r.entry_err  <= p2_own_err;
+    p3_r.err_logged <= !p2_inval_blocked || p2_own_pending;
+    p3_r.part_empty <= p2_alloc_ways_r == '0;
+    p3_r.in_car     <= i_cfg.car_live && p2_car_above_r && (p2_pass_r.addr < car_end_r);
+    p3_tags_r       <= p2_tag;
+    p3_record_r     <= p2_record;
+    p3_line_ok_r    <= p2_line_ok;
+    p3_entry_sel_r  <= p2_entry_sel;
   end
 
   // Select the entry for P3 one-hot at P2: the victim way of a select pass, the pass's own
@@ -602,11 +598,11 @@ module pt_slice_lookup
     p3_entry_part    = '0;
     for (int w = 0; w < NUM_WAYS; w++) begin
       if (p3_entry_sel_r[w]) begin
-        p3_entry_tag     |= p3_tags_r[w];
-        p3_entry_record  |= p3_record_r[w];
+        p3_entry_tag |= p3_tags_r[w];
+        p3_entry_record |= p3_record_r[w];
         p3_entry_line_ok |= p3_line_ok_r[w];
-        p3_entry_valid   |= p3_r.state.valid[w];
-        p3_entry_part    |= p3_r.state.part[w];
+        p3_entry_valid |= p3_r.state.valid[w];
+        p3_entry_part |= p3_r.state.part[w];
       end
     end
   end
@@ -650,14 +646,14 @@ module pt_slice_lookup
     end
   end
 
-  assign o_p3_valid                 = p3_valid_r;
-  assign o_p3_victim_valid          = p3_entry_line_ok;
-  assign o_p3_victim_addr           = p3_victim_addr;
-  assign o_p3_victim_info.valid     = p3_entry_valid;
-  assign o_p3_victim_info.retained  = p3_entry_valid && p3_entry_record.retained;
-  assign o_p3_victim_info.src_set   = p3_entry_record.src_set;
-  assign o_p3_victim_info.part      = p3_entry_part;
-  assign o_p3_entry_tag             = p3_entry_tag;
+  assign o_p3_valid = p3_valid_r;
+  assign o_p3_victim_valid = p3_entry_line_ok;
+  assign o_p3_victim_addr = p3_victim_addr;
+  assign o_p3_victim_info.valid = p3_entry_valid;
+  assign o_p3_victim_info.retained = p3_entry_valid && p3_entry_record.retained;
+  assign o_p3_victim_info.src_set = p3_entry_record.src_set;
+  assign o_p3_victim_info.part = p3_entry_part;
+  assign o_p3_entry_tag = p3_entry_tag;
 
   // Raise one invalidation for a way with a tag error, unless one for this set is already on
   // its way, because passes behind it still read the old entry
@@ -690,14 +686,13 @@ module pt_slice_lookup
   // Describe the erroneous way from the P3 copies that the same pass registered: valid bit
   // and partition from the state RAM, the source from the record, so that a retained line
   // counts its pointer down whichever of its bits the error hit
-  assign o_inval_meta.valid    = p3_r.state.valid[o_inval_way];
+  assign o_inval_meta.valid = p3_r.state.valid[o_inval_way];
   assign o_inval_meta.retained = p3_r.state.valid[o_inval_way] && p3_record_r[o_inval_way].retained;
-  assign o_inval_meta.src_set  = p3_record_r[o_inval_way].src_set;
-  assign o_inval_meta.part     = p3_r.state.part[o_inval_way];
-  assign o_inval_meta_ok       = p3_meta_ok_r[o_inval_way];
+  assign o_inval_meta.src_set = p3_record_r[o_inval_way].src_set;
+  assign o_inval_meta.part = p3_r.state.part[o_inval_way];
 
   // Report the error with the stored tag and the set of the entry
-  assign o_err_valid           = o_inval_valid;
+  assign o_err_valid = o_inval_valid;
   always_comb begin
     o_err          = '0;
     o_err.kind     = ERR_TAG;
@@ -725,8 +720,9 @@ module pt_slice_lookup
 
   // At most one way hits in a set
   a_one_hit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (p2_lookup || p2_probe) |-> $onehot0(p2_hit_ways));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (p2_lookup || p2_probe) |-> $onehot0(
+      p2_hit_ways
+  ));
 
   // An install writes only a way of the mask that is not locked
   a_install_in_mask :
@@ -770,9 +766,9 @@ module pt_slice_lookup
 
   // The entry is the victim of a select pass, the pass's own way otherwise
   a_entry_sel :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      p3_valid_r |-> $onehot(p3_entry_sel_r) &&
-      p3_entry_sel_r[(p3_r.pass.kind == PASS_SELECT) ? p3_r.victim_way : p3_r.pass.way]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p3_valid_r |-> $onehot(
+      p3_entry_sel_r
+  ) && p3_entry_sel_r[(p3_r.pass.kind==PASS_SELECT)?p3_r.victim_way : p3_r.pass.way]);
 
   // The pending update is taken from the pass in P3, whose set it updates
   a_pend_set :

@@ -85,10 +85,10 @@ package pt_slice_pkg;
   // that a tag entry with an uncorrectable meta code is removed exactly), dirty bits and the
   // replacement state
   typedef struct packed {
-    way_mask_t                 valid;
-    part_t [NUM_WAYS-1:0]      part;
-    way_mask_t                 dirty;
-    repl_state_t               repl;
+    way_mask_t            valid;
+    part_t [NUM_WAYS-1:0] part;
+    way_mask_t            dirty;
+    repl_state_t          repl;
   } slice_state_t;
 
   localparam int unsigned SLICE_STATE_W = $bits(slice_state_t);
@@ -99,62 +99,61 @@ package pt_slice_pkg;
   // displaced line of an install, the entry of a walker invalidation, the erroneous entry of a
   // tag-error invalidation.
   typedef struct packed {
-    pass_kind_e          kind;
-    logic                retq;
-    set_t                set;
-    line_addr_t          addr;
-    req_kind_e           req_kind;
-    part_t               part;
-    port_t               port;
-    logic [ROB_W-1:0]    tag;
-    mshr_idx_t           mshr;
-    way_t                way;
-    logic                dirty;
-    logic                from_replay;
-    logic [REPLAY_W-1:0] replay_idx;
-    set_t                sct_set;
-    victim_info_t        victim;
-    logic                meta_ok;
-    logic [PROBE_W-1:0]  probe_idx;
-    logic                probe_first;
-    logic                probe_last;
-    wop_kind_e           wop;
+    pass_kind_e             kind;
+    logic                   retq;
+    set_t                   set;
+    line_addr_t             addr;
+    req_kind_e              req_kind;
+    part_t                  part;
+    port_t                  port;
+    logic [ROB_W-1:0]       tag;
+    mshr_idx_t              mshr;
+    way_t                   way;
+    logic                   dirty;
+    logic                   from_replay;
+    logic [REPLAY_W-1:0]    replay_idx;
+    set_t                   sct_set;
+    victim_info_t           victim;
+    logic [PROBE_W-1:0]     probe_idx;
+    logic                   probe_first;
+    logic                   probe_last;
+    wop_kind_e              wop;
     logic [WALK_HOLD_W-1:0] hold;
-    logic                writeback;
-    word_flags_t         poison;
-    line_mask_t          wmask;
-    line_data_t          data;
+    logic                   writeback;
+    word_flags_t            poison;
+    line_mask_t             wmask;
+    line_data_t             data;
   } pass_t;
 
   // Pass in P3 with its lookup results
   typedef struct packed {
-    pass_t                      pass;
-    logic                       hit;
-    way_t                       hit_way;
-    logic                       victim_found;
-    way_t                       victim_way;
-    repl_state_t                victim_repl;
-    slice_state_t               state;
-    logic                       mshr_hit;
-    mshr_idx_t                  mshr_idx;
-    logic                       mshr_live;
-    logic                       victim_hit;
-    logic                       wbb_hit;
-    logic                       replay_hit;
-    logic                       retq_hit;
-    logic                       hold_hit;
-    logic                       older_p2;
-    logic                       older_p3;
-    logic                       install_ok;
-    logic                       inval_done;
-    logic                       way_resv;
-    logic                       entry_err;
-    logic                       err_logged;
-    logic                       part_empty;
-    logic                       in_car;
-    sct_row_t                   sct;
-    pressure_t                  src_p;
-    pressure_t [SCT_K-1:0]      dest_p;
+    pass_t                 pass;
+    logic                  hit;
+    way_t                  hit_way;
+    logic                  victim_found;
+    way_t                  victim_way;
+    repl_state_t           victim_repl;
+    slice_state_t          state;
+    logic                  mshr_hit;
+    mshr_idx_t             mshr_idx;
+    logic                  mshr_live;
+    logic                  victim_hit;
+    logic                  wbb_hit;
+    logic                  replay_hit;
+    logic                  retq_hit;
+    logic                  hold_hit;
+    logic                  older_p2;
+    logic                  older_p3;
+    logic                  install_ok;
+    logic                  inval_done;
+    logic                  way_resv;
+    logic                  entry_err;
+    logic                  err_logged;
+    logic                  part_empty;
+    logic                  in_car;
+    sct_row_t              sct;
+    pressure_t             src_p;
+    pressure_t [SCT_K-1:0] dest_p;
   } stage3_t;
 
   function automatic line_addr_t addr_line(input logic [ADDR_W-1:0] addr);
@@ -230,10 +229,10 @@ package pt_slice_pkg;
             end
           end
           WOP_PRESET: need.busy = BUSY_W'(DATA_WR_BUSY);
-          default: ;
+          default:    ;
         endcase
       end
-      default: ;
+      default:      ;
     endcase
     return need;
   endfunction
