@@ -134,6 +134,7 @@ module pt_slice_lookup
   way_mask_t                                      p2_meta_err;
   logic         [   NUM_WAYS-1:0][SYNDROME_W-1:0] p2_syndrome;
   tag_record_t  [   NUM_WAYS-1:0]                 p2_record;
+  tag_record_t  [   NUM_WAYS-1:0]                 p2_source;
   way_mask_t                                      p2_line_ok;
   way_mask_t                                      p2_home_ways;
   way_mask_t                                      p2_probe_ways;
@@ -572,9 +573,20 @@ module pt_slice_lookup
     p3_r.part_empty <= p2_alloc_ways_r == '0;
     p3_r.in_car     <= i_cfg.car_live && p2_car_above_r && (p2_pass_r.addr < car_end_r);
     p3_tags_r       <= p2_tag;
-    p3_record_r     <= p2_record;
+    p3_record_r     <= p2_source;
     p3_line_ok_r    <= p2_line_ok;
     p3_entry_sel_r  <= p2_entry_sel;
+  end
+
+  // Take each way's source from its corrected meta code. The record stands in only where the
+  // code is uncorrectable, because the record carries no code of its own.
+  always_comb begin
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      p2_source[w] = p2_meta_err[w] ? p2_record[w] : '{
+          retained: p2_meta[w].retained,
+          src_set: p2_meta[w].src_set
+      };
+    end
   end
 
   // Select the entry for P3 one-hot at P2: the victim way of a select pass, the pass's own
@@ -588,8 +600,8 @@ module pt_slice_lookup
     end
   end
 
-  // The entry's valid bit and partition come from the state RAM and its source from the
-  // record, which a tag error leaves intact
+  // The entry's valid bit and partition come from the state RAM and its source from the meta
+  // code or, where that is uncorrectable, the record, so a tag error leaves both intact
   always_comb begin
     p3_entry_tag     = '0;
     p3_entry_record  = '0;

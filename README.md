@@ -104,9 +104,9 @@ Each line is a target or check not yet met, a test that fails, or a weakness fou
 - Line and branch coverage and formal proofs are not part of CI yet.
 - Mutants are outside CI, because a mutant needs a full rebuild of the top (the whole table took 28 minutes on eight cores). Every row was run on the current design (`dv/mutants/README.rst`): 28 are killed, 4 proved equivalent, and M46 waived, because it is unreachable by reasoning but not proved.
 - The top-level suite runs in Verilator, two-state; the simulator runs it several times slower, so only the slice testbench runs four-state in CI.
-- A clean poisoned line that set cooperation retains in the few cycles between the read that found the word and the hold of its invalidation keeps its poison in its destination, so one more read of it can get SLVERR before it is invalidated.
 - While several poisoned lines of a slice wait for their invalidation, the slice holds its reads until a slot is free, for at most 4,096 cycles (asserted).
-- The set-walker operation contract, the probe queue and the walker's poisoned-line slots with their hold on reads, added in this version, have not had an independent design review.
+- The fixes of the second design review (the retention record beside each tag entry, write-back of a victim forwarded during a walk, the double walk of CAR entry, the retry of a poisoned-line inspection while an MSHR holds its line) have been tested but have not had an independent review of their own.
+- The retention record beside each tag entry carries no code of its own. It is read only where the entry's meta code is uncorrectable, so a flipped record bit matters only together with a meta double-bit error in the same entry, and then counts down the wrong pointer.
 - A read hit behind a miss of another ID takes exactly the 16-cycle limit, with no margin. A multi-line burst that is not the oldest of its port waits until all its lines are in, and a slow burst stops AR acceptance once 31 bursts or 63 line slots are held behind it.
 - An MSHR answer of one target takes 3 cycles, misses take one cycle longer than before the fill buffers moved to RAMs, and allocations and write merges are refused while a forwarded victim is due. Because P3 commands reach the MSHR entries a cycle late, an entry stops taking merges one cycle earlier before its line completes, and streaming misses keep the memory read channel 1.3 points less busy than before (94.1%).
 - A memory read error is logged with syndrome 2 whether the response was SLVERR or DECERR.
@@ -115,8 +115,5 @@ Each line is a target or check not yet met, a test that fails, or a weakness fou
 - FIXED write bursts run at one beat every two cycles.
 - While victim selections keep retrying on a full write-back buffer, MSHR passes can hold off new requests to the same bank.
 - When memory-ready falls, a transfer already offered on the manager port stays offered, as AXI4 requires, so the controller can still take it.
-- The models check the rule that a request replays behind any older pass to its line; the pipeline lets a hit go ahead, which no model checks.
-- The specification does not yet state which rows a partial-write hit reads and rewrites (so which row an armed injection lands on), whether a write of a whole poisoned word counts it as uncorrectable, whether ERR_LOC.SET of a retained line is its home or destination set (the design logs the destination), or how soon after STATUS.IDLE an injection's ARM bit clears (two cycles late after a write into a retained copy). The error tests accept every reading.
-- The specification does not say whether a line displaced from its way while a set/way command walks it is still covered by the done guarantee, or how a miss that ends on the no-allocate path counts as a hit or miss; the stress tests keep clear of both.
 - The state RAM and the SCT take a write on every valid P3 pass (the unchanged word for a pass that changes nothing), which costs RAM write power.
 - The SCT forwarding into P2 selects by set alone, and the destination pressures are read from the SCT word without its capture; both rely on rules that assertions check (`a_sct_unwritten`, `a_state_unwritten`), not on construction.
