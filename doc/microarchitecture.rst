@@ -58,7 +58,7 @@ The reorder buffer has 64 line slots and 32 burst entries per port, both allocat
 #. the oldest complete burst;
 #. the oldest burst not yet started, on the cycle its first half arrives.
 
-The second and third choices take a burst only when every older burst with its ID has started. The oldest burst therefore streams as its beats become due, while a younger burst of several lines waits until all of them are in, so it never holds R while one of its own lines is missing. A beat issues the cycle after its half is written. A slow burst stops AR acceptance once 31 bursts or 63 line slots are held behind it, because entries are freed in order.
+The second and third choices take a burst only when every older burst with its ID has started. The oldest burst therefore streams as its beats become due, while a younger burst of several lines waits until all of them are in, so it never holds R while one of its own lines is missing. A beat issues the cycle after its half is written. The engine keeps the fill bits of its beat's slot in a register, the bit of the half that the beat reads first, so the issue decision does not wait for the beat's address. The fill bits of each of the three load candidates are read apart, and the choice among the candidates, which waits for the started bits, picks one pair of them at that register. A slow burst stops AR acceptance once 31 bursts or 63 line slots are held behind it, because entries are freed in order.
 
 The write tracker keeps one entry per burst in AW order and counts the line requests a burst sends and the acks that come back. A burst is answered when its last W beat is in and the two counts are equal. Answers are picked oldest first among the bursts whose older bursts with the same AWID have been answered, and they leave through a two-entry queue. A WRAP write that starts inside a line sends that line twice, and a FIXED write sends one request per beat. A FIXED read sends one request that every beat reads from.
 
@@ -106,7 +106,7 @@ Tag array
 
 A tag RAM word holds the 46-bit tag entry of the interface specification and, above it, a 10-bit retention record (``tag_record_t``: the retained bit and the source set). The record is written with every entry, repeats the entry's retained bit and source set for a valid line and is zero for an invalid entry. It sits in columns that the 128 x 64 macros leave unused and outside the tag parity and the meta code, so no tag error and no injection reaches it. Like the state RAM it carries no code of its own.
 
-The hit compare uses the entry's corrected meta fields. Every consumer that removes or describes an entry takes the valid bit and partition from the state RAM and the retained bit and source set from the record: the victim of a select pass, the erroneous way of a tag-error invalidation and a walker inspection. A retained line therefore counts its source row down however it leaves, also when its tag parity or meta code is broken, and the pointer count stays exact.
+The hit compare uses the entry's corrected meta fields. Every consumer that removes or describes an entry takes the valid bit and partition from the state RAM and the retained bit and source set from the corrected meta code, or from the record where the meta code is uncorrectable: the victim of a select pass, the erroneous way of a tag-error invalidation and a walker inspection. A retained line therefore counts its source row down however it leaves, also when its tag parity or meta code is broken, and the pointer count stays exact.
 
 A write pass enables its way's RAM from the pass alone: the pass's way, or all 16 ways for the initialization walk. The hazard CAM decides late in P1 whether an invalidation or walker write goes ahead, and that decision gates only the write enables. A skipped write still reads its way, and nothing takes that data. Every way takes the same write data, an installed or preset line where its bit of ``p1_line_ways`` is set and an invalid entry otherwise. An install uses the allocation mask itself as ``p1_line_ways``, so a way outside the mask stores an invalid entry and the mask reaches the data without a way multiplexer. The tag RAMs and the hazard CAM each take the set from a copy of the P1 set register of their own. The copies carry ``keep``, so that the RAM address pins, row decoders and other readers of the set do not load the reservation compares that decide the write enables.
 
@@ -143,7 +143,7 @@ The grant is settled late in P0, so the units around the arbiter take it, and th
 Hazard CAM and older passes
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-At P1 a pass's line address is compared with every valid MSHR (``o_valid``, ``o_addr``), every victim held by an MSHR (``o_victim_valid``, ``o_victim_addr``), every WBB entry not yet handed to the memory port, every replay-queue entry and every retention-queue entry. MSHR and victim registrations become visible the cycle after the P3 that made them, so the pass is also compared with every older pass in P2 and P3 at that moment, by line address and by chosen victim (set and way), and the result is carried with it. A pass that entered P1 just after an older pass left P3 sees that older pass's registration. This closes every gap between the lookup and the registered state: a younger pass that matches an older pass still in flight replays.
+At P1 a pass's line address is compared with every valid MSHR (``o_valid``, ``o_addr``), every victim held by an MSHR (``o_victim_valid``, ``o_victim_addr``), every WBB entry not yet handed to the memory port, every replay-queue entry, every retention-queue entry, and every victim held by a retention-queue entry (``o_victim_valid``, ``o_victim_addr`` of ``pt_retq``). MSHR and victim registrations become visible the cycle after the P3 that made them, so the pass is also compared with every older pass in P2 and P3 at that moment, by line address and by chosen victim (set and way), and the result is carried with it. A pass that entered P1 just after an older pass left P3 sees that older pass's registration. This closes every gap between the lookup and the registered state: a younger pass that matches an older pass still in flight replays.
 
 At P3 a read that matches an MSHR whose ``o_rd_mergeable`` bit is set merges as a target; a write merges its bytes when ``o_wr_mergeable`` is set. Any other match replays. The MSHR file honours a merge command issued in any cycle in which the matching mergeable bit is set.
 
@@ -152,7 +152,9 @@ Replay queue
 
 Eight entries. A request that matches a replay-queue entry joins the queue behind it, so requests to one line are performed in the order the slice accepted them. An entry is re-issued when the resource it waited for changes (an MSHR or WBB entry freed, a victim released, a full queue drained) or after a short fixed back-off, oldest first per line. While the queue is full, ``o_req_ready`` is low; internal operations keep their priority, so MSHRs always drain.
 
-The queue offers one entry a cycle: the oldest entry whose back-off has ended, that is not in the pipeline, and that no older entry of its line blocks. The offer and its resources are registered, as described for the arbiter. An entry pushed or requeued at P3 starts its back-off and an issued entry waits for its outcome, so neither can be the next offer. An entry completed at P3 unblocks the younger entries of its line in the next cycle, as before.
+The queue offers one entry a cycle: the oldest entry whose back-off has ended, that is not in the pipeline, and that no older entry of its line blocks. The offer and its resources are registered, as described for the arbiter. An entry pushed or requeued at P3 starts its back-off and an issued entry waits for its outcome, so neither can be the next offer. An entry completed at P3 unblocks the younger entries of its line in the next cycle. A wake (an MSHR, victim, WBB, retention-queue or walker hold released) ends every back-off and also arrives late, so the queue makes each of its picks both with and without a wake, and the wake selects between them with the grant and the completion. The completion, which comes last, is the final select, so it drives one multiplexer for each bit of the offer.
+
+The P3 outcomes depend on the MSHR file's probe result and arrive late, so they only set or clear the valid and issued bits and the back-off of the entry they name. The free entry that the next push will take loads the request in every cycle, and every free entry loads its age order, its line dependences and a fresh back-off, so a push only sets a valid bit. A completed entry's bits in the age order and dependences of the other entries are cleared in the cycle after its valid bit drops. Every reader masks those vectors with the valid bits, so the stale bits are never seen.
 
 Implementation rules of the pipeline
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -221,7 +223,7 @@ Registered command or outcome           Shown in the cycle after P3
                                         ``o_victim_valid`` with a victim
 ======================================  ====================================================
 
-The addresses behind these bits are written at P3 and need no decision: the entry offered for allocation takes the line of every P3 command, and an entry waiting for its select takes the way and victim of every pass outcome that names it. The file keeps two allocation candidates, the lowest free entry with and without the one offered, and the registered ``MCMD_ALLOC`` picks between them, so ``o_alloc_idx`` and ``o_alloc_ready`` never wait for the P3 decision. Because a merge reaches its entry a cycle late, an entry clears its mergeable bits one cycle before its line can complete, in the cycle before it sees the fill beat that completes the memory data or a forwarded half. A merge decided in the last mergeable cycle arrives together with that beat or half and is applied with it. Merges into one entry are at least three cycles apart, because the compare with older passes replays a request behind a pass to its line in P2 or P3.
+The addresses behind these bits are written at P3 and need no decision: the entry offered for allocation takes the line of every P3 command, and an entry waiting for its select takes the way and victim of every pass outcome that names it. The file keeps two allocation candidates, the lowest free entry with and without the one offered, and the registered ``MCMD_ALLOC`` picks between them, so ``o_alloc_idx`` and ``o_alloc_ready`` never wait for the P3 decision. The registered ``MCMD_ALLOC``, ``MCMD_PROBE_HIT`` and merge bits that build the views in the table are kept in four copies, one for each group of eight entries, because P3 reads these views by index in the same cycle and a single flop driving all 32 entries took a third of the cycle in its buffer tree. Because a merge reaches its entry a cycle late, an entry clears its mergeable bits one cycle before its line can complete, in the cycle before it sees the fill beat that completes the memory data or a forwarded half. A merge decided in the last mergeable cycle arrives together with that beat or half and is applied with it. Merges into one entry are at least three cycles apart, because the compare with older passes replays a request behind a pass to its line in P2 or P3.
 
 Memory reads are issued in two registered stages, a round-robin pick among the entries that wait and then the read register. A picked read still belongs to its entry, so a forward or a probe hit can cancel it. The read of an allocation, or of a probe miss that releases a held read, goes from the command register straight into the read register when no picked read waits, so ``o_mrd_valid`` rises two cycles after the P3 of a miss. An entry learns that its pass or write-back was taken one cycle after the pick, and is left out of the pick in that cycle.
 
@@ -259,7 +261,7 @@ State             Entry
 
 An ``MCMD_ALLOC`` with ``probing`` set enters ``ST_PROBE``. The entry is in the hazard CAM from the next cycle, but both mergeable bits stay low, so matching requests replay, and it requests no pass, answer or write-back. Its memory read is issued at once when ``read_now`` is set and is held otherwise. ``MCMD_PROBE_MISS`` moves the entry to ``ST_FILL``, issues a held read and makes the entry mergeable. ``MCMD_PROBE_HIT`` drops the targets and the written bytes, and ``o_valid`` falls in the next cycle. If a read or forwarded halves are still on their way, the entry waits in ``ST_DISCARD``, still counted in ``o_busy``, and drops them before it is freed.
 
-``MCMD_FWD`` is accepted in ``ST_PROBE`` and ``ST_FILL``, and its two halves must follow on ``i_fwd`` between 3 and 16 cycles later (the victim read-out brings them 4 and 5 cycles later). Each half is merged under the bytes the entry already holds. Its poison flags are kept on words that the entry has not written whole, and a dirty victim makes the entry dirty. From ``MCMD_FWD`` on, the entry ignores memory data: a read not yet issued is never issued, and a read already issued is waited for and dropped. From the second cycle after ``MCMD_FWD`` until one cycle after the last half, ``o_alloc_ready`` and every ``o_wr_mergeable`` bit are low, so that no request bytes reach the fill buffer during a forward. A write accepted in the cycle after ``MCMD_FWD`` has left the fill buffer's read-modify-write before the first half enters it.
+``MCMD_FWD`` is accepted in ``ST_PROBE`` and ``ST_FILL``, and its two halves must follow on ``i_fwd`` between 3 and 16 cycles later (the victim read-out brings them 4 and 5 cycles later). Each half is merged under the bytes the entry already holds. Its poison flags are kept on words that the entry has not written whole, and a dirty victim makes the entry dirty. An entry that is still clean when its line completes with a poisoned word answers its targets and is freed without a select, so a clean line with an uncorrectable word never enters the cache again. With ``noalloc`` set on ``MCMD_FWD`` (a forward during a walk) the entry takes the no-allocate path. From ``MCMD_FWD`` on, the entry ignores memory data: a read not yet issued is never issued, and a read already issued is waited for and dropped. From the second cycle after ``MCMD_FWD`` until one cycle after the last half, ``o_alloc_ready`` and every ``o_wr_mergeable`` bit are low, so that no request bytes reach the fill buffer during a forward. A write accepted in the cycle after ``MCMD_FWD`` has left the fill buffer's read-modify-write before the first half enters it.
 
 The 32 lines are kept in four 1R1W RAMs of 32 x 256 bits: a low and a high RAM for memory data, and a low and a high RAM for request bytes. Each entry's byte mask and eight poison flags are kept in flops. A fill beat is written whole into the memory RAM of its half, and a line read takes each byte from the request RAM where the mask is set and from the memory RAM elsewhere, so fills never merge. A write merge or a forwarded half reads the old row in the cycle after the command and writes the merged row one cycle later; a write merge is refused in the cycle after any write to the same entry. The install and write-back reader and the answer engine share the RAMs' read port and alternate when both wait, and a waiting reader makes write merges refuse for a cycle, which bounds its wait to 8 cycles. Fill beats and forwarded halves reach the entries one cycle after the ports.
 
@@ -326,11 +328,18 @@ A home lookup matches a way that is valid, not retained and has the line's tag. 
 
 Pressure is updated at P3, one update a cycle: an access pass that hits its home set subtracts one, and an allocating access that misses its home set adds one. The pipeline reads p(s) at P1 and the four destination pressures of the row at P2, and later stages take the updates made since, so the decision at P3 sees the update of every older pass. The sweep reads eight counters a cycle and, after its 64th cycle, registers the minimum, the maximum, the four lowest sets by (pressure, set) and the thresholds ``hpt64`` = 64 max - a (max - min) and ``lpt64`` = 64 min + a (max - min). ``o_low_p`` follows every update of those four sets. Set s is a source when 64 p(s) > ``hpt64`` and set d a destination when 64 p(d) < ``lpt64``. Nothing is retained before the first sweep completes.
 
-Retention is decided at P3 of an MSHR select pass whose victim is valid and not retained, with ``CTRL.RET_EN`` set and ``noretain`` clear. If the decision retains, the victim is read out to the retention queue (``DDST_RETQ``, whether clean or dirty), the queue takes the entry at P3, the home row's pointer is created or incremented in the same P3 write, and the MSHR gets ``MRES_SELECTED`` as usual. The queue entry then issues a select pass on its destination, with candidates from the line's own partition mask minus locked, reserved and held ways. That pass never retains its victim. A dirty victim goes to the WBB (``MRES_RETRY`` without a credit). A retained victim whose line has a valid MSHR is forwarded into that MSHR instead. With no candidate the pass answers ``MRES_NO_WAY``, returns the count in the source row (``sct_dec``) and the queue hands a dirty line to the WBB and drops a clean one. Otherwise an install pass writes the tag as retained with the source set and partition, the state with the line's dirty bit and the data with its poison flags, and decrements the row of a retained line it displaces.
+Retention is decided at P3 of an MSHR select pass whose victim is valid and not retained, with ``CTRL.RET_EN`` set and ``noretain`` clear. If the decision retains, the victim is read out to the retention queue (``DDST_RETQ``, whether clean or dirty), the queue takes the entry at P3, the home row's pointer is created or incremented in the same P3 write, and the MSHR gets ``MRES_SELECTED`` as usual. The queue entry then issues a select pass on its destination, with candidates from the line's own partition mask minus locked, reserved and held ways. That pass never retains its victim. A clean line whose read-out found an uncorrectable word is not retained, because DRAM holds a good copy: its select pass chooses no way, answers ``MRES_NO_WAY`` and returns the count, and the queue drops the line. A dirty victim goes to the WBB (``MRES_RETRY`` without a credit). A retained victim whose line has a valid MSHR is forwarded into that MSHR instead. With no candidate the pass answers ``MRES_NO_WAY``, returns the count in the source row (``sct_dec``) and the queue hands a dirty line to the WBB and drops a clean one. Otherwise an install pass writes the tag as retained with the source set and partition, the state with the line's dirty bit and the data with its poison flags, and decrements the row of a retained line it displaces.
 
 After a home miss with valid pointers in any slot, the MSHR is allocated with ``probing`` set and ``read_now`` equal to ``CTRL.PROBE_PAR``, and the slice runs a probe pass on each valid pointer's destination in slot order. A probe that hits serves the request in place (a read from the copy to the requester, a write into the copy, which becomes dirty) and updates the destination's replacement state; its P3 sends ``MCMD_PROBE_HIT`` and the later probes of that request are dropped. After the last probe misses, ``MCMD_PROBE_MISS`` is sent. The write of a probing request is acknowledged at its allocation. Probe passes do not change pressure.
 
-A select pass (MSHR, retention or walker) whose victim is a retained line, or a walker invalidation of one, compares the victim's line address ({tag, source set}) with the valid MSHRs. On a match the pass sends ``MCMD_FWD`` for that MSHR at P3 and reads the victim with ``DDST_FWD`` and the MSHR in ``slot``; the two halves reach the MSHR file through ``i_fwd``. The entry merges them under the bytes it already holds, becomes dirty if the victim was dirty, and from then on ignores its memory data, waiting for a fill already requested before it selects, installs or is freed.
+A select pass (MSHR or retention queue) whose victim is a retained line compares the victim's line address ({tag, source set}) with the valid MSHRs. On a match the pass sends ``MCMD_FWD`` for that MSHR at P3 and reads the victim with ``DDST_FWD`` and the MSHR in ``slot``; the two halves reach the MSHR file through ``i_fwd``. The entry merges them under the bytes it already holds, becomes dirty if the victim was dirty, and from then on ignores its memory data, waiting for a fill already requested before it selects, installs or is freed. A walker clean or invalidation of a line with a valid MSHR answers ``WRES_BUSY`` instead, so the walker never forwards.
+
+While ``noretain`` is set, a forward must not move a line behind the walker: the retained copy may sit in a set the walker has not reached, while the MSHR would install it in a home set the walker has already passed. Such a forward is therefore changed in two ways:
+
+- A dirty victim is also written back. The read-out carries ``writeback``, takes WBB room at P3 like any dirty victim (``MRES_RETRY`` without it, and then no ``MCMD_FWD``), and ``pt_slice_victim`` pushes it when its second half arrives. The halves reach the MSHR as clean.
+- ``MCMD_FWD`` carries ``noalloc``, and the entry takes the no-allocate path: its targets are answered, and the line is written back whole if the request wrote into it and dropped otherwise.
+
+The write-back is covered by the walk's drain. A way whose line a select has chosen is not held by a walk slot at the select, because a hold keeps the way out of victim selection, so the walker inspects that way later and gets ``WRES_BUSY`` until the select's install. The install comes after the read-out has reached the WBB, so the walker's last answer follows the push, and the count it takes 16 cycles later, and then the controller's snapshot of the write table, include the line.
 
 Every pass carries the set it works on beside its line address: a probe works on a destination set for its home line, a retention-queue pass on its destination for a line whose address holds its source set, and a walker pass on the walker's set and way. The SCT (``pt_slice_sct``) is one 512 x 60 RAM. A write to the row being read in the same cycle is captured beside the RAM, and the P2 register takes the write of the pass in P3, so each pass sees the rows of all older passes. The state RAM word holds the valid bit and stored partition of every way beside the dirty bits and the replacement state. Victim selection takes its valid bits from this word, and every tag write that adds or removes a line updates them at P3, so the occupancy events and the line count behind ``o_empty`` stay exact even when a tag's meta code is uncorrectable.
 
@@ -341,7 +350,7 @@ A home miss with a valid pointer takes an entry of a two-entry probe queue (``pt
 Pressure array
 ^^^^^^^^^^^^^^
 
-``pt_sc_pressure`` keeps the 512 counters in flops. An update from P3 comes with its counter's current value. Both steps of that value are formed early, the late direction picks one at the flop, and the update stays pending for a cycle before it reaches its counter. The read ports show the counters as written, and the sweep and ``o_low_p`` take the pending value on the way out, so they see the value before this cycle's update. Whether the pending update hits one of the sweep's next eight sets is registered a cycle ahead. ``o_low_dest`` flags the four lowest sets that are destinations, registered from the next cycle's thresholds and pressures with both steps of an update compared, so the decision reads the flags from flops. The sweep starts at set 0 after reset and reads sets 8b to 8b+7 in cycle b of each sweep. It runs in six registered stages:
+``pt_sc_pressure`` keeps the 512 counters in flops. An update from P3 comes with its counter's current value. Both steps of that value are formed early, the late direction picks one at the flop, and the update stays pending for a cycle before it reaches its counter. The read ports show the counters as written, and the sweep and ``o_low_p`` take the pending value on the way out, so they see the value before this cycle's update. Whether the pending update hits one of the sweep's next eight sets is registered a cycle ahead. ``o_low_dest`` flags the four lowest sets that are destinations under the next cycle's thresholds. Each low set has three registered flags, for its pressure and for both steps of it, and a registered bit that tells whether this cycle's update hits it. The update's registered valid and direction pick one flag behind the flops, because they come too late for logic in front of a flop, so the decision reads the flags one multiplexer after the flops. The sweep starts at set 0 after reset and reads sets 8b to 8b+7 in cycle b of each sweep. It runs in six registered stages:
 
 =========  ==========================================================================
 Stage      Work
@@ -371,7 +380,7 @@ Retention queue
 ==============  =================================================================
 State           Leaves on
 ==============  =================================================================
-select          pass taken
+select          pass taken (a clean line asks only when both halves are in)
 select wait     ``MRES_SELECTED`` to install, ``MRES_RETRY`` to back-off,
                 ``MRES_NO_WAY`` to evict
 back-off        8 cycles, then select
@@ -381,7 +390,7 @@ evict           both halves in, then a dirty line handed whole to the WBB or a c
                 line dropped
 ==============  =================================================================
 
-An entry is never freed while a half of its line is still due. Each entry has at most one pass outstanding, and of two entries asking the older is offered first. The next offer is chosen from the next state and registered, so the pass and write-back multiplexers are driven from flops. The ages used for that choice come from flops, an entry in use being older than one pushed in the same cycle, and a free entry loads every line offered, so the push from P3 steers neither the ages nor the data flops. The kind and destination set of the next offer are registered beside its index, so the arbiter's bank and set checks on a retention pass start from flops.
+An entry is never freed while a half of its line is still due. A clean line asks for its select only when both halves are in, so the select carries the poison flags and a clean line with an uncorrectable word is dropped there. From the ``MRES_SELECTED`` of its select until the result of its install (or a rejection), the entry shows its way as reserved and the victim's address in ``o_victim_addr``, which the hazard CAM compares like an MSHR's victim. A write to the victim that reaches P1 in that time replays, and the compare with the select in P2 and P3 covers the cycles before the result is registered, so no write can hit the way between the select and the install. Each entry has at most one pass outstanding, and of two entries asking the older is offered first. The next offer is chosen from the next state and registered, so the pass and write-back multiplexers are driven from flops. The ages used for that choice come from flops, an entry in use being older than one pushed in the same cycle, and a free entry loads every line offered, so the push from P3 steers neither the ages nor the data flops. The valid bit, kind and destination set of the next offer are registered beside its index, so the arbiter's grant and its bank and set checks on a retention pass start from flops.
 
 Set walker
 ----------
@@ -393,7 +402,10 @@ Operation                 Effect in the pipeline
 ========================  ===============================================================
 ``WOP_INSPECT``           reads the tag entry (meta corrected), the dirty bit and the SCT row
                           of the set; answers ``WRES_BUSY`` if the way is reserved by an
-                          MSHR or the retention queue, else ``WRES_DONE`` with the entry
+                          MSHR or the retention queue, ``WRES_ERROR`` with the entry if the
+                          way's tag parity or meta code fails, ``WRES_RETRY`` to a
+                          poisoned-line slot (hold 4 to 9) while an MSHR holds ``addr``,
+                          else ``WRES_DONE`` with the entry
 ``WOP_CLEAN``             if the way holds a valid dirty line, reads it out to the WBB and
                           clears its dirty bit; ``WRES_RETRY`` without a WBB credit
 ``WOP_INVAL``             writes the way invalid at P1; at P3 reads the line out to the WBB
@@ -405,7 +417,9 @@ Operation                 Effect in the pipeline
                           marks it dirty, writes the data as zeros
 ========================  ===============================================================
 
-``WOP_CLEAN`` and ``WOP_INVAL`` carry the line's address in ``addr``. If it matches a valid MSHR, they answer ``WRES_BUSY`` and do nothing, and the walker retries later. Results come back in issue order and carry the hold index.
+``WOP_CLEAN`` and ``WOP_INVAL`` carry the line's address in ``addr``. If it matches a valid MSHR, they answer ``WRES_BUSY`` and do nothing, and the walker offers them again later. A request of the line in P2 or P3 does not make them busy: it passed P1 after the walker raised the line's address, so it replays, and a probe of the line always has an MSHR. Results come back in issue order and carry the hold index.
+
+An inspection that finds a tag error raises the lookup's invalidation request for its own way, which logs the error, and answers ``WRES_ERROR``. That invalidation is skipped at P1 because the walker holds the way, so the walker invalidates the way itself. If an invalidation of another way of the set is already on its way, the error is not logged by this pass, and the inspection answers ``WRES_BUSY`` instead. Other passes of the set do not report the tag error of a way the walker holds, so the error is logged once.
 
 The slice reports what the walker needs to drain: ``o_mshr_busy`` (entries in use, including those waiting to discard a fill), ``o_mshr_free`` (entries freed this cycle), ``o_retq_empty``, ``o_wbb_count`` and ``o_wbb_pop`` (an entry handed to the memory port). The memory port reports its written lines awaiting B (``o_wr_busy``) and their release (``o_wr_free``). With these, a walker waits at the start of a command for every MSHR that was in use to be freed, and the controller waits at the end for every WBB entry and every write in the table at that moment to complete, so the maintenance guarantee holds without stopping traffic.
 
@@ -414,7 +428,7 @@ The controller drives ``cfg.noretain`` while a command runs, so no new retention
 Set walker implementation
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
-``pt_set_walker`` keeps one way slot for each hold index. A generator gives the next (set, way) of the command to a free slot in every cycle, way by way within a set and then set by set, so up to four ways are in the pipeline at once, and no slot takes a (set, way) that another slot still owns. A slot raises its hold in the cycle after it is filled and offers ``WOP_INSPECT`` no earlier than the next cycle. When the line must be acted on, the slot raises ``o_hold_addr`` one cycle before it offers ``WOP_CLEAN`` or ``WOP_INVAL``; in a CAR entry the same slot then offers ``WOP_PRESET`` with the hold address changed to the window line. The hold drops when the last operation on the way is answered, except after an invalidation that read its line out (``readout`` in the answer): the line is then in neither the tag array nor any other compare of the hazard CAM until it enters the WBB, so the slot keeps the hold address until the slice shows the line's address on ``i_wb_push_valid`` and ``i_wb_push_addr``, and only then drops the hold or goes on to the preset. A request to the line can therefore never read DRAM before the line's write-back is ordered ahead of it. ``WRES_BUSY`` drops the hold and starts the way again from its inspection after 8 cycles, because the line had a miss in flight; ``WRES_RETRY`` keeps the hold and offers the operation again after 8 cycles.
+``pt_set_walker`` keeps one way slot for each hold index. A generator gives the next (set, way) of the command to a free slot in every cycle, way by way within a set and then set by set, so up to four ways are in the pipeline at once, and no slot takes a (set, way) that another slot still owns. A slot raises its hold in the cycle after it is filled and keeps it until the slot is idle again, through every back-off. It offers ``WOP_INSPECT`` no earlier than the next cycle. When the line must be acted on, the slot raises ``o_hold_addr`` one cycle before it offers ``WOP_CLEAN`` or ``WOP_INVAL``; in the preset pass of a CAR entry the same slot then offers ``WOP_PRESET`` with the hold address changed to the window line. A clean or invalidation that read its line out (``readout`` in the answer) keeps the hold address until the slice shows the line's address on ``i_wb_push_valid`` and ``i_wb_push_addr``, because the line is then in no other compare of the hazard CAM, and only then drops the hold or goes on to the preset. A request to the line can therefore never read DRAM before the line's write-back is ordered ahead of it.
 
 ==================  ===========  ================  ===============================================
 Command             Sets         Ways              Action on a valid line
@@ -422,15 +436,22 @@ Command             Sets         Ways              Action on a valid line
 clean               by scope     N to 15 if live   ``WOP_CLEAN`` if in scope and dirty
 invalidate          by scope     N to 15 if live   ``WOP_INVAL`` without write-back if in scope
 clean-invalidate    by scope     N to 15 if live   ``WOP_INVAL`` with write-back if in scope
-CAR entry           all          0 to 15           ``WOP_INVAL`` in ways 0 to N-1 and of window
-                                                   lines anywhere, then ``WOP_PRESET`` of ways
-                                                   0 to N-1
+CAR entry, pass 1   all          0 to 15           ``WOP_INVAL`` in ways 0 to N-1 and of window
+                                                   lines anywhere
+CAR entry, pass 2   all          0 to 15           as pass 1, then ``WOP_PRESET`` of ways 0 to
+                                                   N-1
 CAR flush, discard  all          0 to N-1          ``WOP_INVAL`` with or without write-back
 ==================  ===========  ================  ===============================================
 
-A CAR entry writes dirty lines back only when memory was ready at its start. A set/way command walks one way in the slice named by ``MAINT_SEL.SLICE``, and the other walkers report done after their start-up wait. An address range walks only the home sets it covers, one set per line up to all 512. The first inspection of each covered set returns the set's SCT row, which is kept in a four-entry queue when any pointer is valid, and every destination of such a row that is not itself a covered set is walked in full before the next home set. The window line of chunk k for slice h and set s places k above the slice bits over the base, puts s in the set index, and solves the slice hash for the bits just above the set index (``pt_walk_pkg::car_line``).
+A way whose inspection answers ``WRES_ERROR`` is invalidated without write-back whatever the command, with the entry as inspected, so a retained copy counts its pointer down when its meta code was corrected. A CAR entry writes dirty lines back only when memory was ready at its start. It walks the slice twice, because a window line can have a retained copy in a set that the first pass reaches after the line's home set: the first pass removes every window line and empties the locked ways, and the second walks the same ways again and presets the locked ones, so a window line is preset only when the slice holds no other copy of it. The second pass inspects the unlocked ways as well, so a later inspection of the set can find a tag error that an armed injection put into a preset. A set/way command walks one way in the slice named by ``MAINT_SEL.SLICE``, and the other walkers report done after their start-up wait.
 
-At the start the walker registers the command and a snapshot of the busy MSHRs, and waits 8 cycles for ``noretain`` to reach P3. The range span, its emptiness and the last window line are computed over the first settle cycles, each 34-bit sum in two halves a cycle apart with the carry registered between them. The walker registers the slice's results and the lines entering the WBB before it uses them, both by one cycle, so they stay in order. A slot computes its way's window line while it raises its hold, and the inspected line's address when the inspection is answered, so the decision after the inspection only compares and selects. It walks once every MSHR of the snapshot has been freed and the retention queue is empty. After the last answer it waits 16 cycles, takes ``i_wbb_count``, counts ``i_wbb_pop`` down to zero and pulses ``o_done``.
+An address range walks only the home sets it covers, one set per line up to all 512. The first inspection of each covered set returns the set's SCT row, which is kept in a four-entry queue when any pointer is valid, with a flag for each pointer whose destination is not itself a covered set and still counts lines. Every such destination is walked in full before the next home set. Two covered sets can point to the same destination, which is then walked twice. That is harmless, because a walk only acts on what it finds: the second visit finds the lines of the first already cleaned or removed, and acts only on a line in scope that is still dirty or still there, which the command asks for anyway. It costs time and nothing else. The window line of chunk k for slice h and set s places k above the slice bits over the base, puts s in the set index, and solves the slice hash for the bits just above the set index (``pt_walk_pkg::car_line``).
+
+Each slot keeps its offer in a flop of its own, formed from the cycles before the offer. The walker picks the next operation one-hot from the next cycle's offers, the poisoned-line slots ahead of the walk's, and registers the pick, so the operation multiplexer starts at flops. An issued operation enters a two-entry output register. A slot is told only whether the spare entry is free, so the slice's acceptance (``i_wop_ready``) reaches nothing but the enables of the output register. The slice's results and the lines entering the WBB are registered by one cycle before use, so they stay in order. An inspection's answer is decoded once for the slot it answers: the line's address, its compares with the range bounds (joined from 4-bit groups) and its partition compare are registered with the entry, so the decision only combines flops. A slot computes its way's window line while it raises its hold.
+
+A ``WRES_BUSY`` answer to an inspection means the way is reserved for an install. The slot keeps the hold and inspects again after 8 cycles, and since the hold keeps every later victim selection off the way, the wait ends with that one install. A ``WRES_BUSY`` or ``WRES_RETRY`` answer to a clean, invalidation or preset keeps both holds and offers the operation again after 8 cycles. Busy means an MSHR holds the line, and while the line's address is held every new request of it replays, so no new miss of it can start and the wait ends with the MSHR in flight. Retry means that no WBB credit was free, which the write-back buffer's drain ends. Each slot asserts that it gets fewer than 255 such answers in a row.
+
+At the start the walker registers the command and a snapshot of the busy MSHRs, and waits 8 cycles. The controller raises ``noretain`` in the cycle it starts the walk, the retention decision at P3 reads it in the same cycle, and a line pushed into the retention queue shows in ``i_retq_empty`` one cycle later, so the 8 cycles cover every retention (asserted in the slice and the controller). They also give the range span time to form, in two halves a cycle apart with the borrow registered between them. The window's base is aligned to its size, so its last line is the base ORed with the size less one. The walker runs once every MSHR of the snapshot has been freed and the retention queue is empty. After the last answer it waits 16 cycles, takes ``i_wbb_count``, counts ``i_wbb_pop`` down to zero and pulses ``o_done``. The walk's own write-backs are in the WBB by then, because each slot waits for its line there. The 16 cycles are for a dirty victim that an install took from a way before the walker reached it. Its select read it out at P3 before the walker's inspection of that way reached P1, and the slice asserts that every read-out reaches the WBB within 8 cycles.
 
 Poisoned lines
 ^^^^^^^^^^^^^^
@@ -442,26 +463,24 @@ State           Leaves on
 ==============  ==================================================================================
 wait            no walk slot and no other poisoned-line slot owns the way (a lower slot first)
 hold            next cycle; the way is held from here on
-inspect         ``WOP_INSPECT`` issued
-inspect wait    ``WRES_DONE`` to decide, ``WRES_BUSY`` to idle (the way is reserved for an install,
+inspect         ``WOP_INSPECT`` with the line in ``addr`` issued
+inspect wait    ``WRES_DONE`` or ``WRES_ERROR`` to decide, ``WRES_RETRY`` to back-off (an MSHR
+                holds the line), ``WRES_BUSY`` to idle (the way is reserved for an install,
                 which removes the line)
-decide          next cycle: guard if the entry is valid, holds the reported line and is clean,
-                else idle
-guard           two ``WOP_INSPECT`` issued, whose answers are dropped
-invalidate      ``WOP_INVAL`` with write-back and the inspected entry issued
-inval wait      ``WRES_DONE`` to idle (to wb wait if the line was read out), any other answer
-                to back-off
+decide          next cycle: invalidate if the entry has a tag error, or is valid, holds the
+                reported line and is clean, else idle
+invalidate      ``WOP_INVAL`` without write-back and with the inspected entry issued
+inval wait      ``WRES_DONE`` to idle, any other answer to back-off
 back-off        8 cycles, then inspect again
-wb wait         the line's address entering the WBB
 ==============  ==================================================================================
 
-The invalidation asks for write-back even though the line was clean when inspected. A probe of a request that was allocated before the hold can still write into a retained copy between the inspection and the invalidation, and its MSHR may be freed before the invalidation reaches P1, so the write-back keeps such a write in DRAM instead of losing it. Every other write to the line replays on the hold address.
+The line cannot become dirty between an inspection that found it clean and the invalidation. The inspection of a poisoned-line slot answers ``WRES_RETRY`` while an MSHR holds the line, and the slot inspects again after 8 cycles. A probe, the only pass that can write the line without replaying on the hold address, belongs to such an MSHR. Once an inspection finds no MSHR of the line, none can start before the slot is idle, because every request of the line replays on the hold address. A probe that wrote into a retained copy of the line before that inspection made the line dirty, and the inspection then finds it dirty and leaves it cached and poisoned, as the specification requires. The invalidation therefore needs no write-back and takes no WBB credit. It counts down occupancy, the line count and, for a retained copy, its pointer, like a walker invalidation. A line in P2 or P3 does not make it busy (see the operations above), so requests that replay on the hold cannot keep it waiting.
 
-The two guard inspections are offered right before the invalidation, so the walker's port is offered in every cycle from the first guard to the invalidation's grant, and the passes in P2 and P3 when the invalidation reaches P1 are walker passes or internal passes, never requests. Without them, requests of the line that replay on the hold keep passing through P2 and P3, the invalidation finds an older request of its line there and answers busy, and with the replay queue's back-off the two can stay in step for good. The invalidation counts down occupancy, the line count and, for a retained copy, its pointer, like a walker invalidation.
+A report must always find an idle slot, so every read for a requester takes a place at its grant. The slots keep ``room``, the idle slots less the reads between their grant and their end (``i_read_grant`` up, ``i_read_release`` at P3 or ``i_read_done`` down, a report taking a slot). The slice registers grants and releases before they leave it, and the walker takes a grant off the room as soon as it sees it. While the room left is zero, ``o_read_hold`` makes the slice show the arbiter no return-queue room, which holds reads and read probes and nothing else. Reads are at least two cycles apart and a read counts until the cycle after its data, so at most four are in flight at a grant and the hold never acts in error-free traffic; it acts only while several poisoned lines wait. A slot can only wait on a read probe, which the hold stops, when the line has a probing MSHR, and the probe queue holds two, so four slots always make progress and the hold cannot deadlock. ``o_poison_idle`` is part of ``STATUS.IDLE``.
 
-A report must always find an idle slot, so every read for a requester takes a place at its grant. The slots keep ``room``, the idle slots less the reads between their grant and their end (``i_read_grant`` up, ``i_read_release`` at P3 or ``i_read_done`` down, a report taking a slot). The slice registers grants and releases before they leave it, and the walker takes a grant off the room as soon as it sees it. While the room left is zero, ``o_read_hold`` makes the slice show the arbiter no return-queue room, which holds reads and read probes and nothing else. Reads are at least two cycles apart and a read counts until the cycle after its data, so at most four are in flight at a grant and the hold never acts in error-free traffic; it acts only while several poisoned lines wait. A slot can only wait for long on a line with a probing MSHR, and the probe queue holds two, so four slots always make progress and the hold cannot deadlock. ``o_poison_idle`` is part of ``STATUS.IDLE``.
+The hold on reads lasts at most 4,096 cycles, because every slot is idle again within 4,096 cycles of its report. Both bounds are assertions (``POISON_LIFE_MAX``). The walker offers the poisoned-line slots' operations ahead of its own walk's. A slot can wait for three things, each of which ends: a walk slot that owns the way, whose own retries end as described above; an MSHR of the line, which no new request can renew while the line's address is held; and the walker's port, which the slice's higher passes leave within a few cycles. The longest of these is a memory read under a full read queue, some hundreds of cycles at the longest memory latency of 400 cycles.
 
-If set cooperation chooses the line as a victim and retains it in the cycles between the read and the hold, the inspection finds the way reserved and the retained copy keeps its poison until a read finds it there.
+If set cooperation chooses the line as a victim in the cycles between the read and the hold, the inspection finds the way reserved. The line then never stays in the cache: the retention queue drops a clean line whose read-out shows the uncorrectable word, and an MSHR that takes it as a forwarded victim answers its targets without installing it.
 
 ``pt_maint_ctrl`` runs one walk at a time on every enabled slice. One maintenance command and one CAR command can be held while another walk runs, and a held CAR command starts first. When every started walker is done, the controller waits 2 cycles for the last hand-off to reach the write table, takes the busy write slots, and completes when every one of them has been freed.
 
@@ -482,25 +501,33 @@ Errors and counters
 
 Each slice reports four error sources a cycle (``o_err``): the data array twice (uncorrectable words of the older and of the younger half decoded in the cycle, with ``dop.addr``), the tag lookup (parity or uncorrectable meta code) and the MSHR file (fills with an error). ``o_corrected`` counts the corrected words of both halves decoded in the cycle, 0 to 8. The memory port reports write responses with an error. The register file keeps the log and counts and fills the slice field from the source. ``ERR_INJ`` reaches the slice as ``inj_t``; the slice routes a data injection to the data array and a tag injection to the tag array, and ``o_inj_done`` pulses when the bits were flipped.
 
-Each slice reports its counter events at P3 in ``slice_evt_t``: a home hit or allocating home miss of an access when it is performed, a line installed (``occ_inc``) or removed (``occ_dec``, by displacement or any invalidation) with its stored partition, a retention install and a probe hit. A tag entry whose meta code is uncorrectable is removed without reading its valid bit or partition from the entry, so the slice keeps them in its state RAM as well, which keeps ``STATUS.EMPTY`` and the occupancy exact. Its retained bit and source set come from the retention record beside the entry, which keeps the pointer counts exact.
+Each slice reports its counter events at P3 in ``slice_evt_t``: a home hit or allocating home miss of an access when it is performed, a line installed (``occ_inc``) or removed (``occ_dec``, by displacement or any invalidation) with its stored partition, a retention install and a probe hit. A tag entry whose meta code is uncorrectable is removed without reading its valid bit or partition from the entry, so the slice keeps them in its state RAM as well, which keeps ``STATUS.EMPTY`` and the occupancy exact. Its retained bit and source set then come from the retention record beside the entry, which keeps the pointer counts exact.
 
 Data array errors and injection
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The data array takes the flip mask of an armed ``inj_t`` one cycle after the register file. The first data row written afterwards by any write (either row of a whole-line write or install, or a write-back row of a partial write) is stored with BIT_A, and BIT_B when ``two_bits`` is set, inverted after encoding. When rows of several commands are written in one cycle, the oldest command's row takes the flips. ``o_inj_done`` pulses in the next cycle, and the array ignores the arming until it drops, so one arming corrupts exactly one row.
+The data array takes the flip mask of an armed ``inj_t`` one cycle after the register file. The first data row written afterwards by any write (either row of a whole-line write or install, or a write-back row of a partial write) is stored with BIT_A, and BIT_B when ``two_bits`` is set, inverted after encoding. When rows of several commands are written in one cycle, the oldest command's row takes the flips. ``o_inj_done`` pulses in the next cycle, and the array ignores the arming until it drops, so one arming corrupts exactly one row. The register file clears ARM on that pulse, so ARM reads clear two cycles after the flipped row is written. A partial write writes its low row 4 cycles and its high row 5 cycles after its P3, and a whole-line write or an install writes its rows 1 and 2 cycles after its P3. The slice shows idle no earlier than 2 cycles after the last P3, so ARM clears at most 5 cycles after ``STATUS.IDLE`` rises, well inside the 16 cycles the specification allows.
 
-Each decode lane reports the half it corrects, for reads of every destination and for the merge read of a partial write. A half with an uncorrectable word becomes one report of kind ``ERR_DATA_UE`` with the command's set, way and ``dop.addr`` and the syndrome of the lowest uncorrectable word. Its slice field holds the number of uncorrectable words in the half minus one, which the register file adds to the count before it replaces the field with the source slice. A partial write followed one cycle later by a read on another bank puts two halves in one cycle, so each lane has its own source: the older command's half (lane 1) goes out on the first, the younger's on the second, both registered. No report waits and none is dropped, and the corrected words of both lanes are summed into ``o_corrected`` in the same register stage.
+Each decode lane reports the half it corrects, for reads of every destination and for the merge read of a partial write. A half with an uncorrectable word becomes one report of kind ``ERR_DATA_UE`` with the command's set, way and ``dop.addr`` and the syndrome of the lowest uncorrectable word. For a retained copy the command's set is the destination and ``dop.addr`` the line's own address, whether it is read by a probe or as a victim. The merge read of a partial write is decoded before the merge, so every uncorrectable word it reads is counted and reported, also one that the write covers whole and so clears. Its slice field holds the number of uncorrectable words in the half minus one, which the register file adds to the count before it replaces the field with the source slice. A partial write followed one cycle later by a read on another bank puts two halves in one cycle, so each lane has its own source: the older command's half (lane 1) goes out on the first, the younger's on the second, both registered. No report waits and none is dropped, and the corrected words of both lanes are summed into ``o_corrected`` in the same register stage.
 
 A read for a requester (``DDST_RESP``) raises ``o_read_done`` in the cycle after its second half, and ``o_poison_valid`` with the set, way and line address when either half held an uncorrectable word. The line may be clean or dirty; the set walker finds out.
 
-Tag errors are reported once, when their invalidation is raised: bit 0 of the syndrome is the tag parity mismatch, bits 5:1 the meta Hamming syndrome and bit 6 the overall meta parity mismatch. A walker inspection reports valid and partition from the state RAM and the retained bit and source set from the retention record, whether or not the entry holds a tag error.
+Tag errors are reported once, when their invalidation is raised: bit 0 of the syndrome is the tag parity mismatch, bits 5:1 the meta Hamming syndrome and bit 6 the overall meta parity mismatch. A walker inspection reports valid and partition from the state RAM and the retained bit and source set from the corrected meta code, or from the retention record where that code is uncorrectable.
 
 Memory port, error log and counters
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 A write response with BRESP other than OKAY is reported in the next cycle as ``ERR_MEM_WRITE``, with the slice from BID, the line address and set held in the write's table slot, way 0 and BRESP in the syndrome. ``o_wr_busy`` is the write table's valid vector, and ``o_wr_free`` pulses a slot's bit in the cycle its busy bit drops. The check of a WBB head against the write table is registered: the WBB never offers in the cycle after a pop, so it shows its head's address at least one cycle before it offers the head, and a slot released by a B blocks its line for one extra cycle.
 
-``pt_err_log`` registers the seventeen sources and picks the lowest valid one: slice s source k is numbered 4s + k (older data half, younger data half, tag, fill), and the memory port is 16. A cycle can bring 41 uncorrectable and 32 corrected words, and both counts take them in one addition. The report is logged when ``ERR_STATUS.VALID`` is clear after any write-one-to-clear of the same cycle; every other report of that cycle, and any report while VALID stays set, sets OVERFLOW. The counts lag the reports by two cycles, saturate, and a write to ``ERR_COUNT`` drops the increments still on their way. ``pt_counters`` registers the four slices' events, sums each kind per partition in a second stage and adds the sums in a third. ``CNT_CLEAR`` zeroes the miss, hit and retention counters with the events of those kinds still in its pipeline.
+A read is compared with the write table as it enters the port's input queue (two entries a slice), and each entry keeps its match vector current from then on. A write whose line matches sets its slot in the vector as it enters the table, and a B clears its slot. The vector and the entry's blocked bit are flops, and each cycle they equal a compare of the read's line with the table as it stands, so a read waits for the same writes that a compare at the head of the queue would find, and the slice arbitration, the parking slot and the issue queue start from flops. Three details keep the late signals short:
+
+- The entering and held reads are compared with every slice's offered write (the WBB head address, a flop), and the write path's grant only selects the result.
+- The blocked bit is formed without decoding BID. For each bit of the slot number, the match vector is ORed over the slots whose bit is 0 and over those whose bit is 1, and BID selects, for each bit, the half that cannot hold the released slot. The read stays blocked when any selected half has a match.
+- A copy of each entry's valid bit enables the loads of the free entries, so the valid bits drive only the control logic.
+
+A parked read waits for the writes of its vector at the time it was parked, and writes that enter the table later do not hold it. An assertion compares every held vector with the table in each cycle.
+
+``pt_err_log`` registers the seventeen sources and picks the lowest valid one: slice s source k is numbered 4s + k (older data half, younger data half, tag, fill), and the memory port is 16. A cycle can bring 41 uncorrectable and 32 corrected words, and both counts take them in one addition. The report is logged when ``ERR_STATUS.VALID`` is clear after any write-one-to-clear of the same cycle; every other report of that cycle, and any report while VALID stays set, sets OVERFLOW. The counts lag the reports by two cycles, saturate, and a write to ``ERR_COUNT`` drops the increments still on their way. ``pt_counters`` registers the four slices' events, sums each kind per partition in a second stage and adds the sums in a third. Each 32-bit event counter adds its sum to its low 16 bits, and the carry selects the high half plus one, which a register holds ready, so no carry runs through all 32 bits and the count is exact in every cycle. ``CNT_CLEAR`` zeroes the miss, hit and retention counters with the events of those kinds still in its pipeline.
 
 The register file decodes PADDR in the APB setup phase into one-hot select flops, and takes PWDATA and PSTRB there as well. In the access phase each register is enabled by its own select, full strobes and its own value check, while PSLVERR is still formed from the whole decode, so the access-phase timing seen on APB is unchanged.
 

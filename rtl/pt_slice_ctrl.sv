@@ -134,12 +134,15 @@ module pt_slice_ctrl
 
   logic                           select;
   logic                           install;
+  logic                           drop;
+  logic                           found;
   logic                           vdirty;
   logic                           vret;
   logic        [    NUM_MSHR-1:0] fwd_vec;
   logic                           fwd_any;
   mshr_idx_t                      fwd_idx;
   logic                           fwd;
+  logic                           fwd_go;
   logic                           retain;
   logic                           need_wb;
   logic                           retry;
@@ -149,6 +152,8 @@ module pt_slice_ctrl
   logic                           init;
   logic                           walk;
   logic                           walk_busy;
+  logic                           walk_error;
+  logic                           walk_line_wait;
   logic                           walk_inspect;
   logic                           walk_clean;
   logic                           walk_inval;
@@ -271,13 +276,23 @@ module pt_slice_ctrl
     end
   end
 
+  // Drop a clean queued line with an uncorrectable word instead of retaining it, because DRAM
+  // holds a good copy. Its select finds no way and gives the pointer count back.
+  assign drop = pass.retq && !pass.dirty && (|pass.poison);
+  assign found = i_p3.victim_found && !drop;
+
+  // While a walk runs, a dirty victim forwarded into an MSHR is also written back, and the
+  // MSHR takes it clean and does not install it. The line may have left a set the walker has
+  // not reached for a home set it has already passed.
   assign fwd_any = |fwd_vec;
-  assign fwd = select && i_p3.victim_found && i_victim_valid && vret && fwd_any;
-  assign retain   = select && !pass.retq && i_p3.victim_found && i_victim_valid && !vret &&
+  assign fwd = select && found && i_victim_valid && vret && fwd_any;
+  assign retain   = select && !pass.retq && found && i_victim_valid && !vret &&
       i_decision.retain;
-  assign need_wb = select && i_p3.victim_found && i_victim_valid && vdirty && !fwd && !retain;
+  assign need_wb = select && found && i_victim_valid && vdirty && (!fwd || i_cfg.noretain) &&
+      !retain;
   assign retry = need_wb && !i_wbb_credit;
-  assign selected = select && i_p3.victim_found && !retry;
+  assign fwd_go = fwd && !retry;
+  assign selected = select && found && !retry;
 
   // Other passes
   assign inval = i_valid && pass.kind == PASS_INVAL;
@@ -285,6 +300,11 @@ module pt_slice_ctrl
   assign walk = i_valid && pass.kind == PASS_WALK;
   assign walk_inspect = walk && pass.wop == WOP_INSPECT;
   assign walk_busy = walk_inspect ? i_p3.way_resv : !i_p3.inval_done;
+
+  // An inspection of a way with a tag error answers with the error once it is logged, and as
+  // busy otherwise. An inspection from a poisoned-line slot waits while an MSHR holds its line.
+  assign walk_error = walk_inspect && i_p3.entry_err;
+  assign walk_line_wait = walk_inspect && (pass.hold >= WALK_HOLD_W'(WALK_SLOTS)) && i_p3.mshr_hit;
   assign walk_clean = walk && pass.wop == WOP_CLEAN && !walk_busy;
   assign walk_inval = walk && pass.wop == WOP_INVAL && !walk_busy;
   assign walk_preset = walk && pass.wop == WOP_PRESET && !walk_busy;
@@ -307,6 +327,7 @@ module pt_slice_ctrl
     o_cmd.wmask    = pass.wmask;
     o_cmd.wdata    = pass.data;
     o_cmd.noalloc  = !i_cfg.enable || pass.req_kind == REQ_WRITE_NA || i_p3.part_empty;
+    if (pass.kind == PASS_SELECT) o_cmd.noalloc = i_cfg.noretain;
     o_cmd.mem_err  = mem_err;
     o_cmd.probing  = probe_need;
     o_cmd.read_now = i_cfg.probe_parallel;
@@ -323,7 +344,7 @@ module pt_slice_ctrl
     end else if (probe_hit || probe_miss_last) begin
       o_cmd_valid = 1'b1;
       o_cmd.cmd   = probe_hit ? MCMD_PROBE_HIT : MCMD_PROBE_MISS;
-    end else if (fwd) begin
+    end else if (fwd_go) begin
       o_cmd_valid = 1'b1;
       o_cmd.cmd   = MCMD_FWD;
     end
@@ -342,7 +363,7 @@ module pt_slice_ctrl
     o_mres.victim       = i_victim_info;
     if (install) begin
       o_mres.kind = i_p3.install_ok ? MRES_INSTALLED : MRES_REJECTED;
-    end else if (!i_p3.victim_found) begin
+    end else if (!found) begin
       o_mres.kind = MRES_NO_WAY;
     end else if (retry) begin
       o_mres.kind = MRES_RETRY;
@@ -400,8 +421,10 @@ module pt_slice_ctrl
           dop.dst  = DDST_RETQ;
           dop.slot = ROB_W'(i_retq_push_idx);
         end else if (fwd) begin
-          dop.dst  = DDST_FWD;
-          dop.slot = ROB_W'(fwd_idx);
+          dop.dst       = DDST_FWD;
+          dop.slot      = ROB_W'(fwd_idx);
+          dop.dirty     = vdirty && !i_cfg.noretain;
+          dop.writeback = vdirty && i_cfg.noretain;
         end else begin
           dop.dst = DDST_VICTIM;
         end
@@ -512,7 +535,7 @@ module pt_slice_ctrl
     if (retain) begin
       o_sct_write = 1'b1;
       o_sct_wrow  = sct_inc(i_p3.sct, i_decision.slot, i_decision.new_ptr, i_decision.dest);
-    end else if (select && pass.retq && !i_p3.victim_found) begin
+    end else if (select && pass.retq && !found) begin
       o_sct_write = 1'b1;
       o_sct_wrow  = sct_dec(i_p3.sct, set);
     end else if (install && pass.victim.valid && pass.victim.retained) begin
@@ -562,14 +585,17 @@ module pt_slice_ctrl
   end
 
   // Walker results, in pass order. The entry's valid bit and partition come from the state
-  // RAM and its source from the tag record, so they hold also with an uncorrectable meta code.
+  // RAM and its source from the tag record, so they hold also with an uncorrectable meta code;
+  // a way with a tag or meta error answers an error.
   always_comb begin
     o_wres_valid = walk;
     o_wres       = '0;
     o_wres.hold  = pass.hold;
-    if (walk_busy) begin
+    if (walk_busy || (walk_error && !i_p3.err_logged)) begin
       o_wres.kind = WRES_BUSY;
-    end else if (walk_clean && clean_retry) begin
+    end else if (walk_error) begin
+      o_wres.kind = WRES_ERROR;
+    end else if (walk_line_wait || (walk_clean && clean_retry)) begin
       o_wres.kind = WRES_RETRY;
     end else begin
       o_wres.kind = WRES_DONE;
@@ -664,10 +690,28 @@ module pt_slice_ctrl
   a_retain_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) retain |-> i_retq_room && !vret);
 
+  // A clean reads out exactly the line the walker holds
+  a_walk_clean_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      clean_read |-> i_victim_addr == pass.addr);
+
   // The line count never wraps
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(line_down_r && line_count_r == '0) && !(line_up_r && line_count_r == '1));
+
+  // A pass that writes nothing gives its own view as write data, because the lookup forwards
+  // the write data to a younger pass of the same set or row whether it is written or not
+  a_state_unwritten :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && !o_state_write |-> o_state_wdata == i_p3.state);
+
+  a_sct_unwritten :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && !o_sct_write |-> o_sct_wrow == i_p3.sct);
+
+  a_sct_wset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> o_sct_wset == i_p3.pass.sct_set);
 `endif
 
 endmodule
