@@ -205,9 +205,12 @@ module pt_counters
   a_within_capacity :
   assert property (occupancy_total <= (OCC_W + 3)'(OCC_MAX));
 
-  // Counters change only by their events
+  // Counters change only by their events. The step is checked only after a cycle out of reset,
+  // because a reset of one cycle leaves $past with the values from before it.
   a_ret_inserts_step :
-  assert property (!$past(
+  assert property ($past(
+      i_rst_n
+  ) && !$past(
       i_clear
   ) |-> ret_inserts_r == $past(
       ret_inserts_r
@@ -222,7 +225,9 @@ module pt_counters
   end
 
   a_misses_step :
-  assert property (!$past(
+  assert property ($past(
+      i_rst_n
+  ) && !$past(
       i_clear
   ) |-> misses_r[0] == $past(
       misses_r[0]
