@@ -456,7 +456,7 @@ At the start the walker registers the command and a snapshot of the busy MSHRs, 
 Poisoned lines
 ^^^^^^^^^^^^^^
 
-``pt_walk_poison`` holds the six poisoned-line slots of a walker. They run beside any walk, and they invalidate a clean line in which a read for a requester found an uncorrectable word. A report from the data array (set, way, line) takes the lowest idle slot, unless a slot already has the same set, way and line. The slot raises ``o_hold_addr`` with the line from the next cycle, so every request to the line that reaches P1 from then on replays, and it keeps the address up until the slot is idle again.
+``pt_walk_poison`` holds the six poisoned-line slots of a walker. They run beside any walk, and they invalidate a clean line in which a read for a requester found an uncorrectable word. A report from the data array (set, way, line) takes the lowest idle slot, unless a slot already has the same set, way and line. Every idle slot loads the report's set, way and line, and only the slot's state records the take, because the compare with the other slots is too late for the enables of the data registers. The slot raises ``o_hold_addr`` with the line from the next cycle, so every request to the line that reaches P1 from then on replays, and it keeps the address up until the slot is idle again.
 
 ==============  ==================================================================================
 State           Leaves on

@@ -171,9 +171,11 @@ module pt_walk_poison
       end
     end
 
-    // Load the slot's data, which the state guards, so it takes no reset
+    // Load the slot's data, which the state guards, so it takes no reset. An idle slot loads
+    // every report, not only the one it takes, to keep the duplicate compare off the enables
+    // of the data registers.
     always_ff @(posedge i_clk) begin
-      if (take[i]) begin
+      if (slot_idle[i] && i_poison_valid) begin
         set_r[i]  <= i_poison.set;
         way_r[i]  <= i_poison.way;
         addr_r[i] <= i_poison.addr;
