@@ -525,7 +525,7 @@ A read is compared with the write table as it enters the port's input queue (two
 - The blocked bit is formed without decoding BID. For each bit of the slot number, the match vector is ORed over the slots whose bit is 0 and over those whose bit is 1, and BID selects, for each bit, the half that cannot hold the released slot. The read stays blocked when any selected half has a match.
 - A copy of each entry's valid bit enables the loads of the free entries, so the valid bits drive only the control logic.
 
-A parked read waits for the writes of its vector at the time it was parked, and writes that enter the table later do not hold it. An assertion compares every held vector with the table in each cycle.
+A parked read waits for the writes of its vector at the time it was parked, and writes that enter the table later do not hold it. An empty parking slot copies the head's vector in every cycle, so its valid bit, not the late fill, selects what the vector loads. An assertion compares every held vector with the table in each cycle.
 
 ``pt_err_log`` registers the seventeen sources and picks the lowest valid one: slice s source k is numbered 4s + k (older data half, younger data half, tag, fill), and the memory port is 16. A cycle can bring 41 uncorrectable and 32 corrected words, and both counts take them in one addition. The report is logged when ``ERR_STATUS.VALID`` is clear after any write-one-to-clear of the same cycle; every other report of that cycle, and any report while VALID stays set, sets OVERFLOW. The counts lag the reports by two cycles, saturate, and a write to ``ERR_COUNT`` drops the increments still on their way. ``pt_counters`` registers the four slices' events, sums each kind per partition in a second stage and adds the sums in a third. Each 32-bit event counter adds its sum to its low 16 bits, and the carry selects the high half plus one, which a register holds ready, so no carry runs through all 32 bits and the count is exact in every cycle. ``CNT_CLEAR`` zeroes the miss, hit and retention counters with the events of those kinds still in its pipeline.
 

@@ -242,11 +242,13 @@ module pt_mem_rd_path
           park_valid_r[s] <= 1'b0;
         end
 
-        // Wait only for the writes that blocked the read when it was parked
-        park_wait_r[s] <= (park_fill[s] ? head_match[s] : park_wait_r[s]) & ~release_vec;
-        park_clear_r[s] <= park_fill[s] ? !kept_table[s][in_head_r[s]] : !keeps_match(
+        // Wait only for the writes that blocked the read when it was parked. An empty parking
+        // slot follows the head in every cycle, so the valid bit selects and the late fill does
+        // not reach the vector.
+        park_wait_r[s] <= (park_valid_r[s] ? park_wait_r[s] : head_match[s]) & ~release_vec;
+        park_clear_r[s] <= park_valid_r[s] ? !keeps_match(
             park_wait_r[s], i_table_release, i_table_release_slot
-        );
+        ) : !kept_table[s][in_head_r[s]];
       end
     end
   end
