@@ -447,7 +447,7 @@ A way whose inspection answers ``WRES_ERROR`` is invalidated without write-back 
 
 An address range walks only the home sets it covers, one set per line up to all 512. The first inspection of each covered set returns the set's SCT row, which is kept in a four-entry queue when any pointer is valid, with a flag for each pointer whose destination is not itself a covered set and still counts lines. Every such destination is walked in full before the next home set. Two covered sets can point to the same destination, which is then walked twice. That is harmless, because a walk only acts on what it finds: the second visit finds the lines of the first already cleaned or removed, and acts only on a line in scope that is still dirty or still there, which the command asks for anyway. It costs time and nothing else. The window line of chunk k for slice h and set s places k above the slice bits over the base, puts s in the set index, and solves the slice hash for the bits just above the set index (``pt_walk_pkg::car_line``).
 
-Each slot keeps its offer in a flop of its own, formed from the cycles before the offer. The walker picks the next operation one-hot from the next cycle's offers, the poisoned-line slots ahead of the walk's, and registers the pick, so the operation multiplexer starts at flops. An issued operation enters a two-entry output register. A slot is told only whether the spare entry is free, so the slice's acceptance (``i_wop_ready``) reaches nothing but the enables of the output register. The slice's results and the lines entering the WBB are registered by one cycle before use, so they stay in order. An inspection's answer is decoded once for the slot it answers: the line's address, its compares with the range bounds (joined from 4-bit groups) and its partition compare are registered with the entry, so the decision only combines flops. A slot computes its way's window line while it raises its hold.
+Each slot keeps its offer in a flop of its own, formed from the cycles before the offer. The walker picks the next operation one-hot from the next cycle's offers, the poisoned-line slots ahead of the walk's, and registers the pick, so the operation multiplexer starts at flops. An issued operation enters a two-entry output register. A slot is told only whether the spare entry is free, so the slice's acceptance (``i_wop_ready``) reaches nothing but the enables of the output register. The line address goes to a two-entry queue of its own, whose free entries load in every cycle, so the acceptance moves only that queue's pointer and valid bits and reaches none of the address bits. The slice's results and the lines entering the WBB are registered by one cycle before use, so they stay in order. An inspection's answer is decoded once for the slot it answers: the line's address, its compares with the range bounds (joined from 4-bit groups) and its partition compare are registered with the entry, so the decision only combines flops. A slot computes its way's window line while it raises its hold.
 
 A ``WRES_BUSY`` answer to an inspection means the way is reserved for an install. The slot keeps the hold and inspects again after 8 cycles, and since the hold keeps every later victim selection off the way, the wait ends with that one install. A ``WRES_BUSY`` or ``WRES_RETRY`` answer to a clean, invalidation or preset keeps both holds and offers the operation again after 8 cycles. Busy means an MSHR holds the line, and while the line's address is held every new request of it replays, so no new miss of it can start and the wait ends with the MSHR in flight. Retry means that no WBB credit was free, which the write-back buffer's drain ends. Each slot asserts that it gets fewer than 255 such answers in a row.
 

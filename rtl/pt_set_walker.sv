@@ -59,6 +59,17 @@ module pt_set_walker
   localparam int unsigned SPLIT_HI_W = LINE_ADDR_W - SPLIT_LO_W;
   localparam int unsigned ROW_W = SCT_K * (SET_W + 1);
 
+  // Fields of an operation that the slice arbitrates on, all but the line
+  typedef struct packed {
+    wop_kind_e              kind;
+    logic [WALK_HOLD_W-1:0] hold;
+    set_t                   set;
+    way_t                   way;
+    logic                   writeback;
+    victim_info_t           entry;
+    part_t                  part;
+  } wop_ctrl_t;
+
   // Results of the slice, registered
   logic                             wres_valid_r;
   walk_res_t                        wres_r;
@@ -185,9 +196,14 @@ module pt_set_walker
   logic                             issue;
   logic                             pop;
   logic                             wop_valid_r;
-  walk_op_t                         wop_r;
+  wop_ctrl_t                        wop_r;
   logic                             spare_valid_r;
-  walk_op_t                         spare_r;
+  wop_ctrl_t                        spare_r;
+  wop_ctrl_t                        ctrl_nxt;
+  logic         [              1:0] line_valid_r;
+  line_addr_t   [              1:0] line_r;
+  logic                             line_head_r;
+  logic                             line_tail_r;
   walk_op_t                         wop_nxt;
   logic         [   WALK_SLOTS-1:0] result_hit;
 
@@ -756,11 +772,22 @@ module pt_set_walker
   end
 
   // Issue into a two-entry output register. The slots see only whether the spare entry is
-  // free, so the slice's late acceptance reaches nothing but the register enables.
-  assign issue        = (offer != '0) && !spare_valid_r;
-  assign pop          = wop_valid_r && i_wop_ready;
-  assign poison_issue = issue ? pick[POISON_SLOTS-1:0] : '0;
-  assign walk_issue   = issue ? pick[WALK_HOLDS-1:POISON_SLOTS] : '0;
+  // free, so the slice's late acceptance reaches nothing but the register enables. The line
+  // address goes to a queue of its own, whose free entries load in every cycle, to keep the
+  // acceptance off its enables.
+  assign issue              = (offer != '0) && !spare_valid_r;
+  assign pop                = wop_valid_r && i_wop_ready;
+  assign poison_issue       = issue ? pick[POISON_SLOTS-1:0] : '0;
+  assign walk_issue         = issue ? pick[WALK_HOLDS-1:POISON_SLOTS] : '0;
+
+  // Split off the line address
+  assign ctrl_nxt.kind      = wop_nxt.kind;
+  assign ctrl_nxt.hold      = wop_nxt.hold;
+  assign ctrl_nxt.set       = wop_nxt.set;
+  assign ctrl_nxt.way       = wop_nxt.way;
+  assign ctrl_nxt.writeback = wop_nxt.writeback;
+  assign ctrl_nxt.entry     = wop_nxt.entry;
+  assign ctrl_nxt.part      = wop_nxt.part;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -778,15 +805,46 @@ module pt_set_walker
 
   always_ff @(posedge i_clk) begin
     if (!wop_valid_r || pop) begin
-      wop_r <= spare_valid_r ? spare_r : wop_nxt;
+      wop_r <= spare_valid_r ? spare_r : ctrl_nxt;
     end
     if (!spare_valid_r) begin
-      spare_r <= wop_nxt;
+      spare_r <= ctrl_nxt;
     end
   end
 
-  assign o_wop_valid = wop_valid_r;
-  assign o_wop       = wop_r;
+  // Queue the line address
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_valid_r <= '0;
+      line_head_r  <= 1'b0;
+      line_tail_r  <= 1'b0;
+    end else begin
+      if (pop) begin
+        line_valid_r[line_head_r] <= 1'b0;
+        line_head_r               <= !line_head_r;
+      end
+      if (issue) begin
+        line_valid_r[line_tail_r] <= 1'b1;
+        line_tail_r               <= !line_tail_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < 2; e++) begin
+      if (!line_valid_r[e]) line_r[e] <= wop_nxt.addr;
+    end
+  end
+
+  assign o_wop_valid     = wop_valid_r;
+  assign o_wop.kind      = wop_r.kind;
+  assign o_wop.hold      = wop_r.hold;
+  assign o_wop.set       = wop_r.set;
+  assign o_wop.way       = wop_r.way;
+  assign o_wop.writeback = wop_r.writeback;
+  assign o_wop.entry     = wop_r.entry;
+  assign o_wop.addr      = line_r[line_head_r];
+  assign o_wop.part      = wop_r.part;
 
 `ifndef SYNTHESIS
   a_start_idle :
@@ -800,6 +858,11 @@ module pt_set_walker
 
   a_spare_behind_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) spare_valid_r |-> wop_valid_r);
+
+  a_line_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (line_valid_r != '0) == wop_valid_r && (&line_valid_r) == spare_valid_r &&
+      (!wop_valid_r || line_valid_r[line_head_r]));
 
   a_wop_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
