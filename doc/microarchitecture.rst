@@ -447,7 +447,7 @@ A way whose inspection answers ``WRES_ERROR`` is invalidated without write-back 
 
 An address range walks only the home sets it covers, one set per line up to all 512. The first inspection of each covered set returns the set's SCT row, which is kept in a four-entry queue when any pointer is valid, with a flag for each pointer whose destination is not itself a covered set and still counts lines. Every such destination is walked in full before the next home set. Two covered sets can point to the same destination, which is then walked twice. That is harmless, because a walk only acts on what it finds: the second visit finds the lines of the first already cleaned or removed, and acts only on a line in scope that is still dirty or still there, which the command asks for anyway. It costs time and nothing else. The window line of chunk k for slice h and set s places k above the slice bits over the base, puts s in the set index, and solves the slice hash for the bits just above the set index (``pt_walk_pkg::car_line``).
 
-Each slot keeps its offer in a flop of its own, formed from the cycles before the offer. The walker picks the next operation one-hot from the next cycle's offers, the poisoned-line slots ahead of the walk's, and registers the pick, so the operation multiplexer starts at flops. An issued operation enters a two-entry output register. A slot is told only whether the spare entry is free, so the slice's acceptance (``i_wop_ready``) reaches nothing but the enables of the output register. The slice's results and the lines entering the WBB are registered by one cycle before use, so they stay in order. An inspection's answer is decoded once for the slot it answers: the line's address, its compares with the range bounds (joined from 4-bit groups) and its partition compare are registered with the entry, so the decision only combines flops. A slot computes its way's window line while it raises its hold.
+Each slot keeps its offer in a flop of its own, formed from the cycles before the offer. The walker picks the next operation one-hot from the next cycle's offers, the poisoned-line slots ahead of the walk's, and registers the pick, so the operation multiplexer starts at flops. An issued operation enters a two-entry output register. A slot is told only whether the spare entry is free, so the slice's acceptance (``i_wop_ready``) reaches nothing but the enables of the output register. The line address goes to a two-entry queue of its own, whose free entries load in every cycle, so the acceptance moves only that queue's pointer and valid bits and reaches none of the address bits. The slice's results and the lines entering the WBB are registered by one cycle before use, so they stay in order. An inspection's answer is decoded once for the slot it answers: the line's address, its compares with the range bounds (joined from 4-bit groups) and its partition compare are registered with the entry, so the decision only combines flops. A slot computes its way's window line while it raises its hold.
 
 A ``WRES_BUSY`` answer to an inspection means the way is reserved for an install. The slot keeps the hold and inspects again after 8 cycles, and since the hold keeps every later victim selection off the way, the wait ends with that one install. A ``WRES_BUSY`` or ``WRES_RETRY`` answer to a clean, invalidation or preset keeps both holds and offers the operation again after 8 cycles. Busy means an MSHR holds the line, and while the line's address is held every new request of it replays, so no new miss of it can start and the wait ends with the MSHR in flight. Retry means that no WBB credit was free, which the write-back buffer's drain ends. Each slot asserts that it gets fewer than 255 such answers in a row.
 
@@ -456,7 +456,7 @@ At the start the walker registers the command and a snapshot of the busy MSHRs, 
 Poisoned lines
 ^^^^^^^^^^^^^^
 
-``pt_walk_poison`` holds the six poisoned-line slots of a walker. They run beside any walk, and they invalidate a clean line in which a read for a requester found an uncorrectable word. A report from the data array (set, way, line) takes the lowest idle slot, unless a slot already has the same set, way and line. The slot raises ``o_hold_addr`` with the line from the next cycle, so every request to the line that reaches P1 from then on replays, and it keeps the address up until the slot is idle again.
+``pt_walk_poison`` holds the six poisoned-line slots of a walker. They run beside any walk, and they invalidate a clean line in which a read for a requester found an uncorrectable word. A report from the data array (set, way, line) takes the lowest idle slot, unless a slot already has the same set, way and line. Every idle slot loads the report's set, way and line, and only the slot's state records the take, because the compare with the other slots is too late for the enables of the data registers. The slot raises ``o_hold_addr`` with the line from the next cycle, so every request to the line that reaches P1 from then on replays, and it keeps the address up until the slot is idle again.
 
 ==============  ==================================================================================
 State           Leaves on
@@ -525,7 +525,7 @@ A read is compared with the write table as it enters the port's input queue (two
 - The blocked bit is formed without decoding BID. For each bit of the slot number, the match vector is ORed over the slots whose bit is 0 and over those whose bit is 1, and BID selects, for each bit, the half that cannot hold the released slot. The read stays blocked when any selected half has a match.
 - A copy of each entry's valid bit enables the loads of the free entries, so the valid bits drive only the control logic.
 
-A parked read waits for the writes of its vector at the time it was parked, and writes that enter the table later do not hold it. An assertion compares every held vector with the table in each cycle.
+A parked read waits for the writes of its vector at the time it was parked, and writes that enter the table later do not hold it. An empty parking slot copies the head's vector in every cycle, so its valid bit, not the late fill, selects what the vector loads. An assertion compares every held vector with the table in each cycle.
 
 ``pt_err_log`` registers the seventeen sources and picks the lowest valid one: slice s source k is numbered 4s + k (older data half, younger data half, tag, fill), and the memory port is 16. A cycle can bring 41 uncorrectable and 32 corrected words, and both counts take them in one addition. The report is logged when ``ERR_STATUS.VALID`` is clear after any write-one-to-clear of the same cycle; every other report of that cycle, and any report while VALID stays set, sets OVERFLOW. The counts lag the reports by two cycles, saturate, and a write to ``ERR_COUNT`` drops the increments still on their way. ``pt_counters`` registers the four slices' events, sums each kind per partition in a second stage and adds the sums in a third. Each 32-bit event counter adds its sum to its low 16 bits, and the carry selects the high half plus one, which a register holds ready, so no carry runs through all 32 bits and the count is exact in every cycle. ``CNT_CLEAR`` zeroes the miss, hit and retention counters with the events of those kinds still in its pipeline.
 
