@@ -414,7 +414,7 @@ These tests drive the failing cases of the second design review and the outcomes
      - Covers
    * - ``wr1_walk_forward``
      - 8
-     - A dirty line L of set 0 retained in set 16 (sets 1 to 15 raised to pressure 1 first), a range walk over sets 0 to 31 or a whole-cache walk, then a miss X of set 16, 40 or 56 cycles after the start, and a read of L 6 to 15 cycles after X's fill is due, so that X's select forwards L into the read's probing MSHR behind the walker. Seeds 1 to 3 clean, invalidate and clean-and-invalidate a range with serial probes, 4 to 6 the same with parallel probes, 7 and 8 clean-and-invalidate everything. At ``MAINT_DONE`` DRAM must hold L's data (clean), and no dirty copy of L may stay (invalidate).
+     - A dirty line L of set 0 retained in set 16 (sets 1 to 15 raised to pressure 1 first), a range walk over sets 0 to 31 or a whole-cache walk, then a miss X of set 16, 40 or 56 cycles after the start, and a read of L 6 to 15 cycles after X's fill is due, so that X's select forwards L into the read's probing MSHR during the walk. Seeds 1 to 3 clean, invalidate and clean-and-invalidate a range with serial probes, 4 to 6 the same with parallel probes, 7 and 8 clean-and-invalidate everything. At ``MAINT_DONE`` DRAM must hold L's data (clean), and no dirty copy of L may stay (invalidate). A step hits the window when L's read is accepted during the walk while L is retained and absent from its home set, no retained copy serves it (``CNT_RET_HITS`` unchanged), a serial read fetches nothing from DRAM, and L is cached nowhere after the read.
      - WR1, R2
    * - ``wr2_walk_tag_error``
      - 4

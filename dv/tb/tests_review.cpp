@@ -86,10 +86,11 @@ const char* op_name(int op) {
 }
 
 // WR1: a dirty retained line L in set d of home s < d, while a walk has passed s. A read of L
-// allocates a probing MSHR, and the select of line X in d picks L as victim and forwards it
-// into that MSHR, which installs L in s behind the walker. The test sweeps the read of L from
-// 6 to 15 cycles after X's fill is due, with X 40 or 56 cycles after the start (9 to 12 and 56
-// only for the slower whole-cache walk).
+// misses s and allocates a probing MSHR, and the select of line X in d picks L as victim and
+// forwards it into that MSHR. A forward during a walk must not carry L behind the walker, so L
+// is written back and not installed. The test sweeps the read of L from 6 to 15 cycles after
+// X's fill is due, with X 40 or 56 cycles after the start (9 to 12 and 56 only for the slower
+// whole-cache walk).
 void test_wr1_walk_forward(Env& env) {
   const int variant = static_cast<int>((env.seed - 1) % 8);
   const bool parallel = (variant >= 3 && variant < 6) || variant == 7;
@@ -118,6 +119,7 @@ void test_wr1_walk_forward(Env& env) {
         written[i] = *env.model.legal_now(r.line * kLineBytes + i, env.cycle).begin();
       }
       if (op == kOpInval) env.model.allow_alternative(r.line, env.cycle, kLater, old);
+      const uint32_t ret_hits = env.apb_read(reg::kCntRetHits);
 
       // Start the walk over sets 0 to 31 of L's tag, or the whole cache
       MaintOp m;
@@ -131,14 +133,20 @@ void test_wr1_walk_forward(Env& env) {
       env.run(static_cast<uint64_t>(delay));
       env.read(2, x * kLineBytes, 3, 4, kBurstIncr, 3, kPart);
       env.run(static_cast<uint64_t>(kLatency + offset));
+
+      // Read L, noting where L is held when the read is accepted
       TxnPtr rd = env.read(0, r.line * kLineBytes, 3, 4, kBurstIncr, 1, kPart);
+      while (!rd->accepted && !rd->done && !env.hung && env.cycle - start < 20000) env.step();
+      int set = 0;
+      int w = 0;
+      const bool retained_then = find_retained(0, r.line, &set, &w) && home_way(0, r.line) < 0;
       if (!env.wait_done(rd)) return;
       const bool written_before = writes_of(env, r.line, log_from) > 0;
       env.run(40);
       const bool home_now = home_way(0, r.line) >= 0;
+      const bool retained_now = find_retained(0, r.line, &set, &w);
       const bool fetched = reads_of(env, r.line) != reads;
-      const bool hit = home_now && !written_before && (parallel || !fetched);
-      aimed += hit;
+      const bool probe_hit = env.apb_read(reg::kCntRetHits) != ret_hits;
 
       const uint64_t done = maint_wait(env, "WR1 walk");
       env.model.unpin(start);
@@ -152,16 +160,31 @@ void test_wr1_walk_forward(Env& env) {
         if (way >= 0 && audit_tag(0, r.home, way).dirty) {
           env.fault(std::string(what) + ": L is still cached dirty in its home set");
         }
-        int set = 0;
-        int w = 0;
         if (find_retained(0, r.line, &set, &w) && audit_tag(0, set, w).dirty) {
           env.fault(std::string(what) + ": L is still cached dirty in set " + std::to_string(set));
         }
       }
-      env.note("delay %d offset %d: L %s, %s before its read ended, walk took %llu cycles", delay,
-               offset, home_now ? "back in its home set" : "not in its home set",
-               written_before ? "written back" : "not written back",
-               static_cast<unsigned long long>(done - start));
+
+      // Count the case as aimed when the forward took L: its read missed s while L was retained
+      // and the walk ran, no retained copy served it, no serial probe read memory, and L was
+      // cached nowhere after the read
+      const char* outcome = "forwarded into its read";
+      if (!retained_then) {
+        outcome = "not retained when its read was accepted";
+      } else if (rd->t_accept <= start || rd->t_accept >= done) {
+        outcome = "read outside the walk";
+      } else if (probe_hit) {
+        outcome = "served from its retained copy";
+      } else if (!parallel && fetched) {
+        outcome = "read from DRAM";
+      } else if (home_now || retained_now) {
+        outcome = home_now ? "cached again in its home set" : "still retained";
+      } else {
+        aimed++;
+      }
+      env.note("delay %d offset %d: L %s, %s before its read ended, %s, walk took %llu cycles",
+               delay, offset, outcome, written_before ? "written back" : "not written back",
+               fetched ? "fetched" : "not fetched", static_cast<unsigned long long>(done - start));
       if (!env.drain()) return;
       audit_invariants(env, "after the walk");
       if (op == kOpInval) {
@@ -176,8 +199,8 @@ void test_wr1_walk_forward(Env& env) {
       cases++;
     }
   }
-  env.note("%d of %d cases forwarded L into its read's MSHR behind the walker", aimed, cases);
-  if (aimed == 0 && !env.hung) env.fault("no case forwarded L behind the walker: the test lost its aim");
+  env.note("%d of %d cases forwarded L into its read's MSHR during the walk", aimed, cases);
+  if (aimed == 0 && !env.hung) env.fault("no case forwarded L during the walk: the test lost its aim");
 }
 
 // Arms a tag injection a swept number of cycles after B's read, until the flip lands on L's
