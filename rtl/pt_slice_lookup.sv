@@ -141,6 +141,7 @@ module pt_slice_lookup
   way_mask_t                                     p2_probe_ways;
   way_mask_t                                     p2_hit_ways;
   way_mask_t                                     p2_err_ways;
+  way_mask_t                                     p2_walker_ways;
   way_t                                          p2_hit_way;
   logic                                          p2_hit_any;
   way_t                                          p2_err_way;
@@ -156,6 +157,8 @@ module pt_slice_lookup
   repl_state_t                                   p2_victim_repl;
   logic                                          p2_victim_hit;
   logic                                          p2_inval_blocked;
+  logic                                          p2_own_err;
+  logic                                          p2_own_pending;
   logic                                          p2_state_fwd;
   logic                                          p2_sct_fwd;
   logic                                          p1_prs_hit;
@@ -445,6 +448,16 @@ module pt_slice_lookup
     if (p3_select && p3_r.victim_found && p3_set == p2_set) p2_p3_excl[p3_r.victim_way] = 1'b1;
   end
 
+  // A way the walker holds reports its tag error only to the walker's own inspection, which
+  // logs it once and has the walker invalidate the way. Another pass would log it again, and
+  // its invalidation would be skipped for the hold.
+  always_comb begin
+    p2_walker_ways = cam_resv_ways & ~cam_held_ways;
+    if (p2_valid_r && p2_pass_r.kind == PASS_WALK && p2_pass_r.wop == WOP_INSPECT) begin
+      p2_walker_ways[p2_pass_r.way] = 1'b0;
+    end
+  end
+
   // Home compare on ways that are not retained; a probe compares the retained ways of the
   // destination that hold the home set's lines
   always_comb begin
@@ -455,7 +468,8 @@ module pt_slice_lookup
       p2_probe_ways[w] = p2_line_ok[w] && p2_meta[w].retained &&
           (p2_meta[w].src_set == addr_set(p2_pass_r.addr)) &&
           (p2_tag[w] == addr_tag(p2_pass_r.addr)) && !cam_held_ways[w] && !p2_p3_excl[w];
-      p2_err_ways[w] = (p2_tag_err[w] && p2_meta[w].valid) || p2_meta_err[w];
+      p2_err_ways[w] = ((p2_tag_err[w] && p2_meta[w].valid) || p2_meta_err[w]) &&
+          !p2_walker_ways[w];
     end
     p2_hit_ways = p2_probe ? p2_probe_ways : p2_home_ways;
   end
@@ -556,6 +570,8 @@ module pt_slice_lookup
     p3_r.install_ok   <= p2_install_ok_r;
     p3_r.inval_done   <= p2_write_done_r;
     p3_r.way_resv     <= cam_way_resv;
+    p3_r.entry_err    <= p2_own_err;
+    p3_r.err_logged   <= !p2_inval_blocked || p2_own_pending;
     p3_r.part_empty   <= p2_alloc_ways_r == '0;
     p3_r.in_car       <= i_cfg.car_live && p2_car_above_r && (p2_pass_r.addr < car_end_r);
     p3_tags_r         <= p2_tag;
@@ -656,9 +672,18 @@ module pt_slice_lookup
     end
   end
 
+  // A walker inspection reports the error of its own way ahead of the others, and its answer
+  // says whether that error was logged now or by an invalidation already on its way
+  assign p2_own_err = p2_valid_r && p2_pass_r.kind == PASS_WALK && p2_pass_r.wop == WOP_INSPECT &&
+      p2_err_ways[p2_pass_r.way];
+  assign p2_own_pending =
+      (o_inval_valid && o_inval_set == p2_set && o_inval_way == p2_pass_r.way) ||
+      (p1_valid_r && p1_pass_r.kind == PASS_INVAL && p1_set == p2_set &&
+       p1_pass_r.way == p2_pass_r.way);
+
   always_ff @(posedge i_clk) begin
     o_inval_set      <= p2_set;
-    o_inval_way      <= p2_err_way;
+    o_inval_way      <= p2_own_err ? p2_pass_r.way : p2_err_way;
     inval_syndrome_r <= p2_syndrome;
   end
 
