@@ -1032,10 +1032,13 @@ void test_reset_random(Env& env) {
     const uint64_t when = 20 + env.rng() % 2500;
     env.run(when);
     const bool ready = env.rng() % 4 != 0;
-    env.note("round %d: reset %llu cycles into traffic, memory %s", round,
+    const int hold = 1 + static_cast<int>(env.rng() % 6);
+    env.note("round %d: %d slices, cache %s, reset for %d cycles, %llu cycles into traffic, "
+             "memory %s",
+             round, 1 << slices_log2, enable ? "enabled" : "disabled", hold,
              static_cast<unsigned long long>(when), ready ? "ready" : "not ready");
     env.set_mem_ready(ready);
-    env.reset(1 + static_cast<int>(env.rng() % 6));
+    env.reset(hold);
     for (auto& bfm : env.port) bfm->knobs = PortKnobs{};
 
     // Offered from the first cycle; accepted in the first cycle the ports are ready

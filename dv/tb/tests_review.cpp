@@ -137,6 +137,9 @@ void test_wr1_walk_forward(Env& env) {
       // Read L, noting where L is held when the read is accepted
       TxnPtr rd = env.read(0, r.line * kLineBytes, 3, 4, kBurstIncr, 1, kPart);
       while (!rd->accepted && !rd->done && !env.hung && env.cycle - start < 20000) env.step();
+      env.note("delay %d offset %d: walk started at %llu, read of L accepted %llu cycles later",
+               delay, offset, static_cast<unsigned long long>(start),
+               static_cast<unsigned long long>(rd->t_accept - start));
       int set = 0;
       int w = 0;
       const bool retained_then = find_retained(0, r.line, &set, &w) && home_way(0, r.line) < 0;

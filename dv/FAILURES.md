@@ -2,12 +2,16 @@
 
 Each test that fails on the current design is described here as a short case (stimulus, expected outcome, observed outcome) and listed with a one-line reason in `dv/tests/known_failures.txt`. Run one with `DV_FILTER='^NAME$' ./dv/run_tests.sh`; its log is in the build folder.
 
-These tests fail on the current design. Each case uses one slice, fixed memory latency and the seed given; the test's log names the step that shows it.
+These tests fail on the current design. The review case uses one slice and fixed memory latency, and the test's log names the step that shows each case.
 
-- `wr1_walk_forward` seeds 1 to 6 (range clean, invalidate and clean-and-invalidate, serial and parallel probes): dirty line L of set 0 is retained in set 16, and a range walk over sets 0 to 31 starts. 56 cycles later a read of line X of set 16 misses, and 10 cycles after X's fill is due a read of L misses set 0 and allocates a probing MSHR. X's select picks L as victim and forwards it into that MSHR, which installs L dirty in set 0 behind the walker. Expected: at `MAINT_DONE` DRAM holds L's written data (clean), and no copy of L acknowledged before the start stays dirty (invalidate). Observed before the fix: DRAM still held L's old data at `MAINT_DONE` of the clean and the clean-and-invalidate; for the invalidate, L's written data reached DRAM after the command. A victim forwarded during a walk is now written back and not installed, and every seed passes its DRAM and copy checks, with L cached nowhere after its read (0 retained groups at the audit). The test still fails because it counts a case as aimed only when L is back in its home set without a write-back, which no longer happens, so it reports that it lost its aim.
+- `wr1_walk_forward` seeds 1 to 8 (range clean, invalidate and clean-and-invalidate with serial and with parallel probes; whole-cache clean-and-invalidate): dirty line L of set 0 is retained in set 16, and a walk over sets 0 to 31 (or the whole cache) starts. 40 cycles later (56 for the whole cache) a read of line X of set 16 misses, and 10 cycles after X's fill is due a read of L, accepted 152 cycles after the start (168 for the whole cache), misses set 0 and allocates a probing MSHR, so that X's select forwards L into it during the walk. Expected: the step completes, DRAM holds L's data at `MAINT_DONE` (clean), and no dirty copy of L stays (invalidate). Observed: 18 cycles after the read of L is accepted the slice's assertion `a_victim_in_settle` fails and the simulation stops. The steps before it (L's read served from its retained copy) pass every check.
+- `reset_random` seed 1: `i_rst_n` is held low for one cycle, 321 cycles into random five-port traffic with memory ready (four slices, cache enabled). Expected: every transfer in flight is dropped and every register holds its reset value. Observed: the counters' assertion `a_misses_step` fails in the cycle after the reset and the simulation stops. Seed 2, whose four resets last 2 to 5 cycles, passes.
 
 Cases found earlier and fixed in the design, kept in the list as regressions:
 
+- `wr2_walk_tag_error` seeds 1 to 4: a tag error met first by a walk was counted four times (twice by the range walk) and set OVERFLOW, and in seed 3 the range clean-and-invalidate wrote the retained line whose meta code held the error back to DRAM. The walker now takes the tag error at its own inspection only, and invalidates the way without write-back.
+- `wr4_retained_meta_error` seeds 1 to 4: a retained entry with a meta double error was invalidated without counting its pointer down, so the pointer kept a count of 1 with no line retained. The entry's record now survives the error.
+- `car_retained_copy` seeds 1 to 3: CAR entry preset a window line of set 0 while its retained copy in set 1 was still valid, so the slice held two copies for 28 to 36 cycles. CAR entry now invalidates every window line in a first pass and presets the locked ways in a second.
 - `stress_maint_mix` seeds 1 to 3: during a range clean-and-invalidate under five-port traffic, a read of a dirty line missed between the walker's invalidation of the way and the line's entry into the write-back buffer, so its memory read overtook the write-back and installed DRAM's stale data, which a later clean wrote over the good copy. The walker now holds the line in the hazard compare until its write-back is in the buffer.
 - `stress_retention_churn` seed 3: during a whole-cache clean-and-invalidate with retention on, the decision stage gave a decremented SCT row as write data for the invalidation of a line that was not retained, without writing it, and the SCT forwarding by set could pass that row to a younger pass (assertion `a_sct_unwritten`). The write data now changes only with the write.
 - `err_clean_reread`, `err_burst_counts`, `err_dirty_keep`, `err_retained`, `err_race`: a clean line with an uncorrectable word stayed valid (see `ecc_data`). With the first fix, reads replaying on the held line kept the invalidation busy without end; a walker operation now waits only on an MSHR of its line.
