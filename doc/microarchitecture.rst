@@ -58,7 +58,7 @@ The reorder buffer has 64 line slots and 32 burst entries per port, both allocat
 #. the oldest complete burst;
 #. the oldest burst not yet started, on the cycle its first half arrives.
 
-The second and third choices take a burst only when every older burst with its ID has started. The oldest burst therefore streams as its beats become due, while a younger burst of several lines waits until all of them are in, so it never holds R while one of its own lines is missing. A beat issues the cycle after its half is written. A slow burst stops AR acceptance once 31 bursts or 63 line slots are held behind it, because entries are freed in order.
+The second and third choices take a burst only when every older burst with its ID has started. The oldest burst therefore streams as its beats become due, while a younger burst of several lines waits until all of them are in, so it never holds R while one of its own lines is missing. A beat issues the cycle after its half is written. The engine keeps the fill bits of its beat's slot in a register, the bit of the half that the beat reads first, so the issue decision does not wait for the beat's address. The fill bits of each of the three load candidates are read apart, and the choice among the candidates, which waits for the started bits, picks one pair of them at that register. A slow burst stops AR acceptance once 31 bursts or 63 line slots are held behind it, because entries are freed in order.
 
 The write tracker keeps one entry per burst in AW order and counts the line requests a burst sends and the acks that come back. A burst is answered when its last W beat is in and the two counts are equal. Answers are picked oldest first among the bursts whose older bursts with the same AWID have been answered, and they leave through a two-entry queue. A WRAP write that starts inside a line sends that line twice, and a FIXED write sends one request per beat. A FIXED read sends one request that every beat reads from.
 
@@ -106,7 +106,7 @@ Tag array
 
 A tag RAM word holds the 46-bit tag entry of the interface specification and, above it, a 10-bit retention record (``tag_record_t``: the retained bit and the source set). The record is written with every entry, repeats the entry's retained bit and source set for a valid line and is zero for an invalid entry. It sits in columns that the 128 x 64 macros leave unused and outside the tag parity and the meta code, so no tag error and no injection reaches it. Like the state RAM it carries no code of its own.
 
-The hit compare uses the entry's corrected meta fields. Every consumer that removes or describes an entry takes the valid bit and partition from the state RAM and the retained bit and source set from the record: the victim of a select pass, the erroneous way of a tag-error invalidation and a walker inspection. A retained line therefore counts its source row down however it leaves, also when its tag parity or meta code is broken, and the pointer count stays exact.
+The hit compare uses the entry's corrected meta fields. Every consumer that removes or describes an entry takes the valid bit and partition from the state RAM and the retained bit and source set from the corrected meta code, or from the record where the meta code is uncorrectable: the victim of a select pass, the erroneous way of a tag-error invalidation and a walker inspection. A retained line therefore counts its source row down however it leaves, also when its tag parity or meta code is broken, and the pointer count stays exact.
 
 A write pass enables its way's RAM from the pass alone: the pass's way, or all 16 ways for the initialization walk. The hazard CAM decides late in P1 whether an invalidation or walker write goes ahead, and that decision gates only the write enables. A skipped write still reads its way, and nothing takes that data. Every way takes the same write data, an installed or preset line where its bit of ``p1_line_ways`` is set and an invalid entry otherwise. An install uses the allocation mask itself as ``p1_line_ways``, so a way outside the mask stores an invalid entry and the mask reaches the data without a way multiplexer. The tag RAMs and the hazard CAM each take the set from a copy of the P1 set register of their own. The copies carry ``keep``, so that the RAM address pins, row decoders and other readers of the set do not load the reservation compares that decide the write enables.
 
@@ -223,7 +223,7 @@ Registered command or outcome           Shown in the cycle after P3
                                         ``o_victim_valid`` with a victim
 ======================================  ====================================================
 
-The addresses behind these bits are written at P3 and need no decision: the entry offered for allocation takes the line of every P3 command, and an entry waiting for its select takes the way and victim of every pass outcome that names it. The file keeps two allocation candidates, the lowest free entry with and without the one offered, and the registered ``MCMD_ALLOC`` picks between them, so ``o_alloc_idx`` and ``o_alloc_ready`` never wait for the P3 decision. Because a merge reaches its entry a cycle late, an entry clears its mergeable bits one cycle before its line can complete, in the cycle before it sees the fill beat that completes the memory data or a forwarded half. A merge decided in the last mergeable cycle arrives together with that beat or half and is applied with it. Merges into one entry are at least three cycles apart, because the compare with older passes replays a request behind a pass to its line in P2 or P3.
+The addresses behind these bits are written at P3 and need no decision: the entry offered for allocation takes the line of every P3 command, and an entry waiting for its select takes the way and victim of every pass outcome that names it. The file keeps two allocation candidates, the lowest free entry with and without the one offered, and the registered ``MCMD_ALLOC`` picks between them, so ``o_alloc_idx`` and ``o_alloc_ready`` never wait for the P3 decision. The registered ``MCMD_ALLOC``, ``MCMD_PROBE_HIT`` and merge bits that build the views in the table are kept in four copies, one for each group of eight entries, because P3 reads these views by index in the same cycle and a single flop driving all 32 entries took a third of the cycle in its buffer tree. Because a merge reaches its entry a cycle late, an entry clears its mergeable bits one cycle before its line can complete, in the cycle before it sees the fill beat that completes the memory data or a forwarded half. A merge decided in the last mergeable cycle arrives together with that beat or half and is applied with it. Merges into one entry are at least three cycles apart, because the compare with older passes replays a request behind a pass to its line in P2 or P3.
 
 Memory reads are issued in two registered stages, a round-robin pick among the entries that wait and then the read register. A picked read still belongs to its entry, so a forward or a probe hit can cancel it. The read of an allocation, or of a probe miss that releases a held read, goes from the command register straight into the read register when no picked read waits, so ``o_mrd_valid`` rises two cycles after the P3 of a miss. An entry learns that its pass or write-back was taken one cycle after the pick, and is left out of the pick in that cycle.
 
@@ -350,7 +350,7 @@ A home miss with a valid pointer takes an entry of a two-entry probe queue (``pt
 Pressure array
 ^^^^^^^^^^^^^^
 
-``pt_sc_pressure`` keeps the 512 counters in flops. An update from P3 comes with its counter's current value. Both steps of that value are formed early, the late direction picks one at the flop, and the update stays pending for a cycle before it reaches its counter. The read ports show the counters as written, and the sweep and ``o_low_p`` take the pending value on the way out, so they see the value before this cycle's update. Whether the pending update hits one of the sweep's next eight sets is registered a cycle ahead. ``o_low_dest`` flags the four lowest sets that are destinations, registered from the next cycle's thresholds and pressures with both steps of an update compared, so the decision reads the flags from flops. The sweep starts at set 0 after reset and reads sets 8b to 8b+7 in cycle b of each sweep. It runs in six registered stages:
+``pt_sc_pressure`` keeps the 512 counters in flops. An update from P3 comes with its counter's current value. Both steps of that value are formed early, the late direction picks one at the flop, and the update stays pending for a cycle before it reaches its counter. The read ports show the counters as written, and the sweep and ``o_low_p`` take the pending value on the way out, so they see the value before this cycle's update. Whether the pending update hits one of the sweep's next eight sets is registered a cycle ahead. ``o_low_dest`` flags the four lowest sets that are destinations under the next cycle's thresholds. Each low set has three registered flags, for its pressure and for both steps of it, and a registered bit that tells whether this cycle's update hits it. The update's registered valid and direction pick one flag behind the flops, because they come too late for logic in front of a flop, so the decision reads the flags one multiplexer after the flops. The sweep starts at set 0 after reset and reads sets 8b to 8b+7 in cycle b of each sweep. It runs in six registered stages:
 
 =========  ==========================================================================
 Stage      Work
@@ -501,7 +501,7 @@ Errors and counters
 
 Each slice reports four error sources a cycle (``o_err``): the data array twice (uncorrectable words of the older and of the younger half decoded in the cycle, with ``dop.addr``), the tag lookup (parity or uncorrectable meta code) and the MSHR file (fills with an error). ``o_corrected`` counts the corrected words of both halves decoded in the cycle, 0 to 8. The memory port reports write responses with an error. The register file keeps the log and counts and fills the slice field from the source. ``ERR_INJ`` reaches the slice as ``inj_t``; the slice routes a data injection to the data array and a tag injection to the tag array, and ``o_inj_done`` pulses when the bits were flipped.
 
-Each slice reports its counter events at P3 in ``slice_evt_t``: a home hit or allocating home miss of an access when it is performed, a line installed (``occ_inc``) or removed (``occ_dec``, by displacement or any invalidation) with its stored partition, a retention install and a probe hit. A tag entry whose meta code is uncorrectable is removed without reading its valid bit or partition from the entry, so the slice keeps them in its state RAM as well, which keeps ``STATUS.EMPTY`` and the occupancy exact. Its retained bit and source set come from the retention record beside the entry, which keeps the pointer counts exact.
+Each slice reports its counter events at P3 in ``slice_evt_t``: a home hit or allocating home miss of an access when it is performed, a line installed (``occ_inc``) or removed (``occ_dec``, by displacement or any invalidation) with its stored partition, a retention install and a probe hit. A tag entry whose meta code is uncorrectable is removed without reading its valid bit or partition from the entry, so the slice keeps them in its state RAM as well, which keeps ``STATUS.EMPTY`` and the occupancy exact. Its retained bit and source set then come from the retention record beside the entry, which keeps the pointer counts exact.
 
 Data array errors and injection
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -512,7 +512,7 @@ Each decode lane reports the half it corrects, for reads of every destination an
 
 A read for a requester (``DDST_RESP``) raises ``o_read_done`` in the cycle after its second half, and ``o_poison_valid`` with the set, way and line address when either half held an uncorrectable word. The line may be clean or dirty; the set walker finds out.
 
-Tag errors are reported once, when their invalidation is raised: bit 0 of the syndrome is the tag parity mismatch, bits 5:1 the meta Hamming syndrome and bit 6 the overall meta parity mismatch. A walker inspection reports valid and partition from the state RAM and the retained bit and source set from the retention record, whether or not the entry holds a tag error.
+Tag errors are reported once, when their invalidation is raised: bit 0 of the syndrome is the tag parity mismatch, bits 5:1 the meta Hamming syndrome and bit 6 the overall meta parity mismatch. A walker inspection reports valid and partition from the state RAM and the retained bit and source set from the corrected meta code, or from the retention record where that code is uncorrectable.
 
 Memory port, error log and counters
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
