@@ -11,11 +11,16 @@ EQUIV        ?= eqcheck
 SIM_RUN      := $(SIM) sim
 SIM_VERILATE := $(SIM) verilate
 
+# Extra options of the simulator's Verilator-compatible build, which is two-state like
+# Verilator: the runner's --x-initial unique and +verilator+rand+reset+2 give its random start
+SIM_VERILATE_FLAGS :=
+
 # Synthesis lint: $(ELAB) TOP FILE_LIST MACRO_LIST OUTPUT_DIR
 ELAB         := tools/elab.sh
 
 # Synthesis and timing: $(SYNTH_SCRIPT) TOP FILE_LIST SDC OUTPUT_DIR
 SYNTH_SCRIPT := tools/synth.sh
 
-# Simulator: compile and run a SystemVerilog testbench in one step
+# Simulator: compile and run a SystemVerilog testbench in one step, four-state; SIM_DUT
+# names a module that starts from a random state of the run's seed
 SIM_SV       := tools/sim_sv.sh
