@@ -1,12 +1,13 @@
 #!/usr/bin/env bash
-# MSHR file testbench: build, then run the fixed seeds
-set -uo pipefail
+# MSHR file testbench
 
-root=$(cd "$(dirname "$0")/../.." && pwd)
-build="$root/build/dv_mshr"
-verilator=${VERILATOR:-verilator}
-filelist=${MSHR_FILELIST:-rtl/pt_llc.f}
+unit=mshr
+top=pt_mshr_tb
+sources=(-f "${MSHR_FILELIST:-rtl/pt_llc.f}" dv/mshr/pt_mshr_tb.sv)
+vflags=(-Wno-MULTIDRIVEN)
+seeds=${MSHR_SEEDS:-}
 jobs=${MSHR_JOBS:-2}
+limit=300
 
 # Seed, then the settings of that run
 runs=(
@@ -14,53 +15,21 @@ runs=(
   "2 +ready_pct=70"
   "3 +ready_pct=30"
 )
-if [[ -n "${MSHR_SEEDS:-}" ]]; then
-  selected=()
-  for run in "${runs[@]}"; do
-    for seed in $MSHR_SEEDS; do
-      [[ "${run%% *}" == "$seed" ]] && selected+=("$run")
-    done
-  done
-  runs=("${selected[@]}")
-fi
 
-mkdir -p "$build/logs"
-cd "$root" || exit 2
-echo "mshr: building the testbench"
-if ! "$verilator" --binary --timing --assert -j "$jobs" \
-    -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
-    --top-module pt_mshr_tb --Mdir "$build/obj" -o pt_mshr_tb \
-    -f "$filelist" dv/mshr/pt_mshr_tb.sv > "$build/logs/build.log" 2>&1; then
-  tail -n 40 "$build/logs/build.log"
-  echo "mshr: build failed"
-  echo "0 passed, 1 failed"
-  exit 1
-fi
-
-# Run every seed and count its tests; a seed that stops early counts as one failure
-passed=0
-failed=0
-for run in "${runs[@]}"; do
-  seed=${run%% *}
-  args=${run#* }
-  log="$build/logs/seed$seed.log"
-  echo "mshr: seed $seed $args"
-  timeout 300 "$build/obj/pt_mshr_tb" "+seed=$seed" $args > "$log" 2>&1
-  status=$?
+# Count the tests of a seed; a seed that stops early counts as one more failure
+check_seed() {
+  local seed=$1 log=$2 status=$3
   grep -E "mshr: test .* (passed|FAILED)" "$log" | sed 's/^\[[0-9]*\] /  /'
   seed_passed=$(grep -c "mshr: test .* passed" "$log")
   seed_failed=$(grep -c "mshr: test .* FAILED" "$log")
-  passed=$((passed + seed_passed))
-  failed=$((failed + seed_failed))
   if [[ $status -ne 0 ]] || ! grep -q "^mshr: seed $seed: " "$log"; then
-    failed=$((failed + 1))
+    seed_failed=$((seed_failed + 1))
     grep -m 12 -E "ERROR|%Error|Assertion" "$log" | sed 's/^/  /'
-    echo "mshr: seed $seed stopped early (log $log)"
+    echo "mshr: seed $seed stopped early (log ${log#"$root"/})"
   elif [[ $seed_failed -ne 0 ]]; then
     grep -m 12 -E "ERROR" "$log" | sed 's/^/  /'
-    echo "mshr: seed $seed FAILED (log $log)"
+    echo "mshr: seed $seed FAILED (log ${log#"$root"/})"
   fi
-done
+}
 
-echo "$passed passed, $failed failed"
-[[ $failed -eq 0 ]]
+source "$(dirname "$0")/../run_unit.sh"

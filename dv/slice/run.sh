@@ -1,12 +1,18 @@
 #!/usr/bin/env bash
-# Slice testbench: build, then run the fixed seeds
-set -uo pipefail
+# Slice testbench
 
-root=$(cd "$(dirname "$0")/../.." && pwd)
-build="$root/build/dv_slice"
-verilator=${VERILATOR:-verilator}
+unit=slice
+top=pt_slice_tb
 filelist=${SLICE_FILELIST:-rtl/pt_llc.f}
-jobs=${SLICE_JOBS:-$(nproc)}
+sources=(-f "$filelist" dv/slice/pt_slice_tb.sv)
+vflags=(-Wno-MULTIDRIVEN)
+seeds=${SLICE_SEEDS:-}
+jobs=${SLICE_JOBS:-2}
+
+# Run in SLICE_SIM, a script that compiles and runs in one step, when it is set
+sim=${SLICE_SIM:-}
+sim_list=$filelist
+sim_tb=dv/slice/pt_slice_tb.sv
 
 # Seed, then the settings of that run
 runs=(
@@ -32,55 +38,5 @@ runs=(
   "20 +requests=20000 +retention=1 +sets=2 +tags=40 +narrow=0 +toggle_pct=5 +reset_at=9000"
   "21 +requests=20000 +retention=2 +sets=1 +tags=30 +narrow=0 +same_line_pct=50 +gap_max=2 +min_latency=60 +max_latency=400"
 )
-if [[ -n "${SLICE_SEEDS:-}" ]]; then
-  selected=()
-  for run in "${runs[@]}"; do
-    for seed in $SLICE_SEEDS; do
-      [[ "${run%% *}" == "$seed" ]] && selected+=("$run")
-    done
-  done
-  runs=("${selected[@]}")
-fi
 
-# Build with Verilator, unless SLICE_SIM names a script that compiles and runs in one step
-# (arguments: top, file list, testbench, plusargs)
-mkdir -p "$build/logs"
-cd "$root" || exit 2
-if [[ -n "${SLICE_SIM:-}" ]]; then
-  echo "slice: running in $SLICE_SIM"
-  runner=("$SLICE_SIM" pt_slice_tb "$filelist" dv/slice/pt_slice_tb.sv)
-else
-  echo "slice: building the testbench"
-  if ! "$verilator" --binary --timing --assert -j "$jobs" \
-      -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
-      --top-module pt_slice_tb --Mdir "$build/obj" -o pt_slice_tb \
-      -f "$filelist" dv/slice/pt_slice_tb.sv > "$build/logs/build.log" 2>&1; then
-    tail -n 40 "$build/logs/build.log"
-    echo "slice: build failed"
-    echo "0 passed, ${#runs[@]} failed"
-    exit 1
-  fi
-  runner=("$build/obj/pt_slice_tb")
-fi
-
-# Run
-passed=0
-failed=0
-for run in "${runs[@]}"; do
-  seed=${run%% *}
-  args=${run#* }
-  log="$build/logs/seed$seed.log"
-  echo "slice: seed $seed $args"
-  if timeout 600 "${runner[@]}" "+seed=$seed" $args > "$log" 2>&1 \
-      && grep -q "^PASS seed $seed" "$log"; then
-    passed=$((passed + 1))
-    echo "slice: seed $seed passed ($(grep -c ERROR "$log") errors)"
-  else
-    failed=$((failed + 1))
-    grep -m 12 -E "ERROR|FAIL|no response|  read |  write |%Error" "$log" | sed 's/^/  /'
-    echo "slice: seed $seed FAILED (log $log)"
-  fi
-done
-
-echo "$passed passed, $failed failed"
-[[ $failed -eq 0 ]]
+source "$(dirname "$0")/../run_unit.sh"
