@@ -11,12 +11,13 @@ SLANG        ?= slang
 VERIBLE      ?= verible-verilog-format
 FORMAT_FILES ?= $(wildcard rtl/*.sv rtl/*/*.sv dv/*/*.sv dv/*/*/*.sv)
 
-.PHONY: help lint elab test synth format model mutants clean
+.PHONY: help lint elab test coverage synth format model mutants clean
 
 help:
 	@echo "make lint     Verilator -Wall and slang on the shipped file list"
 	@echo "make elab     synthesis lint: no latch, loop, undriven or multiply driven net"
-	@echo "make test     slice testbench and top-level tests"
+	@echo "make test     unit testbenches, top-level tests and the simulator subset"
+	@echo "make coverage the same runs with line, branch and cover-point coverage, and its report"
 	@echo "make synth    synthesis and timing of the whole block (outside CI)"
 	@echo "make format   reformat the SystemVerilog sources with Verible"
 	@echo "make model    model-check the line protocol and pipeline"
@@ -33,12 +34,39 @@ lint:
 elab:
 	$(ELAB) $(TOP) $(SHIPPED) $(MACROS) $(BUILD)/elab
 
-UNIT_TBS     := $(filter-out dv/slice/run.sh dv/mutants/run.sh,$(wildcard dv/*/run.sh))
+# Test runs: parallel jobs, unit testbenches and the top-level tests run in the simulator
+JOBS         ?= 3
+UNIT_TBS     := dv/slice/run.sh dv/sc/run.sh dv/mshr/run.sh dv/walker/run.sh
+SIM_TESTLIST := dv/tests/sim_subset
 
+# The slice testbench runs in the simulator, and in Verilator only for coverage
+VERILATOR_TBS = $(if $(filter 1,$(COVERAGE)),$(UNIT_TBS),$(filter-out dv/slice/run.sh,$(UNIT_TBS)))
+
+# Run every unit testbench and the top-level suite, then the simulator subset; with
+# COVERAGE=1 the Verilator runs write coverage for the report
 test:
-	SLICE_SIM=$(SIM_SV) ./dv/slice/run.sh
-	for tb in $(UNIT_TBS); do ./$$tb || exit 1; done
-	./dv/run_tests.sh
+	@status=0; \
+	for tb in $(VERILATOR_TBS); do \
+	  unit=$$(basename $$(dirname $$tb) | tr a-z A-Z); \
+	  env $${unit}_JOBS=$(JOBS) UNIT_COVERAGE=$(COVERAGE) ./$$tb || status=1; \
+	done; \
+	DV_JOBS=$(JOBS) DV_COVERAGE=$(COVERAGE) ./dv/run_tests.sh || status=1; \
+	SLICE_SIM=$(SIM_SV) SIM_DUT=pt_slice SLICE_JOBS=$(JOBS) ./dv/slice/run.sh || status=1; \
+	DV_JOBS=$(JOBS) DV_TESTLIST=$(SIM_TESTLIST) DV_VERILATE="$(SIM_VERILATE)" \
+	  DV_VFLAGS="$(SIM_VERILATE_FLAGS)" DV_WORK=$(CURDIR)/$(BUILD)/dv/sim ./dv/run_tests.sh || status=1; \
+	exit $$status
+
+# Coverage: the test runs with coverage, then the merged report against the exclusions and
+# cover points of dv/coverage
+COVERAGE     ?= 0
+COVER_DATA   = $(BUILD)/dv/pt_llc_cov/coverage $(foreach tb,$(UNIT_TBS),$(BUILD)/dv_$(notdir $(patsubst %/,%,$(dir $(tb))))_cov/coverage)
+
+coverage:
+	@status=0; \
+	$(MAKE) --no-print-directory test COVERAGE=1 || status=1; \
+	echo "coverage: merging $(COVER_DATA)"; \
+	python3 dv/coverage/report.py --out $(BUILD)/coverage $(COVER_DATA) || status=1; \
+	exit $$status
 
 synth:
 	$(SYNTH_SCRIPT) $(TOP) $(SHIPPED) syn/pt_llc.sdc $(BUILD)/synth

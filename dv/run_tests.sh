@@ -8,17 +8,26 @@ lists=${DV_TESTLIST:-$(ls "$root"/dv/tests/testlist*)}
 known="$root/dv/tests/known_failures.txt"
 # Settings from the environment: the verilating command, extra options (coverage),
 # parallel tests, a test-name filter, the design's file list, another test list,
-# the work folder and the time limit of one test in seconds
+# the work folder, the time limit of one test in seconds and coverage (DV_COVERAGE=1)
 verilate=${DV_VERILATE:-verilator}
 jobs=${DV_JOBS:-$(nproc)}
 filter=${DV_FILTER:-.}
 filelist=${DV_FILELIST:-rtl/pt_llc.f}
-work=${DV_WORK:-"$build/$(basename "$filelist" .f)"}
+coverage=${DV_COVERAGE:-0}
+suffix=""
+[[ $coverage == 1 ]] && suffix=_cov
+work=${DV_WORK:-"$build/$(basename "$filelist" .f)$suffix"}
 limit=${DV_TIMEOUT:-900}
 objdir="$work/obj"
 binary="$objdir/pt_llc_tb"
 
 mkdir -p "$work/logs"
+cover_flags=()
+if [[ $coverage == 1 ]]; then
+  rm -rf "$work/coverage"
+  mkdir -p "$work/coverage"
+  cover_flags=(--coverage-line --coverage-user)
+fi
 results=$(mktemp -d "$work/results.XXXXXX")
 trap 'rm -rf "$results"' EXIT
 # Join the test lists
@@ -46,7 +55,7 @@ if ! $verilate --cc --exe --build -j "$jobs" \
     --output-groups 0 --output-split-cfuncs 2000 \
     -CFLAGS "-std=c++17 -I$root/dv/tb" \
     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-    ${DV_VFLAGS:-} \
+    "${cover_flags[@]}" ${DV_VFLAGS:-} \
     -f "$filelist" $(ls dv/tb/*.sv 2>/dev/null) dv/tb/*.cpp >"$work/logs/build.log" 2>&1; then
   tail -n 40 "$work/logs/build.log"
   echo "build failed"
@@ -71,8 +80,11 @@ run_one() {
   local log="$work/logs/${name}_${seed}.log"
   local start end status
   start=$(date +%s)
+  # Each run writes its own coverage file, merged by the coverage report
+  local cover_file=()
+  [[ $coverage == 1 ]] && cover_file=("+verilator+coverage+file+$work/coverage/${name}_${seed}.dat")
   timeout "$limit" "$binary" "+test=$name" "+seed=$seed" \
-    +verilator+rand+reset+2 "+verilator+seed+$seed" "$@" >"$log" 2>&1
+    +verilator+rand+reset+2 "+verilator+seed+$seed" "${cover_file[@]}" "$@" >"$log" 2>&1
   status=$?
   end=$(date +%s)
   local verdict=PASS

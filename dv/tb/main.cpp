@@ -11,6 +11,9 @@
 #include "tests.h"
 #include "verilated.h"
 #include "verilated_dut.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -71,6 +74,10 @@ int main(int argc, char** argv) {
   if (!has_flag(argc, argv, "+loopback")) end_of_test_checks(*env);
   env->collect_faults();
   dut->finish();
+#if VM_COVERAGE
+  // Write the coverage counts to the file named by +verilator+coverage+file+
+  context->coveragep()->write();
+#endif
   // A planted fault must be found
   const bool expect_fail = has_flag(argc, argv, "+expect_fail");
   const bool passed = env->faults.empty() != expect_fail;

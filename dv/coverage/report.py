@@ -1,0 +1,308 @@
+#!/usr/bin/env python3
+"""Coverage report: merged line, branch and cover-point figures of the RTL."""
+
+import argparse
+import fnmatch
+import glob
+import os
+import re
+import sys
+from collections import defaultdict
+
+
+def parse_args():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("data", nargs="+", help="coverage files or folders of them")
+    parser.add_argument("--root", default=".", help="project root")
+    parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
+    parser.add_argument("--cover-points", default="dv/coverage/cover_points.txt")
+    parser.add_argument("--out", default="build/coverage")
+    parser.add_argument("--min", type=float, default=90.0, help="required percentage")
+    parser.add_argument("--design", default="rtl/", help="path prefix of the design sources")
+    return parser.parse_args()
+
+
+def read_table(path):
+    """Rows of a tab-separated file, without comments and blank lines."""
+    rows = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.rstrip("\n")
+            if not line.strip() or line.lstrip().startswith("#"):
+                continue
+            fields = [field for field in line.split("\t") if field != ""]
+            rows.append((number, fields))
+    return rows
+
+
+def data_files(paths):
+    files = []
+    for path in paths:
+        if os.path.isdir(path):
+            files += sorted(glob.glob(os.path.join(path, "*.dat")))
+        elif os.path.isfile(path):
+            files.append(path)
+        else:
+            sys.exit(f"coverage: no data at {path}")
+    if not files:
+        sys.exit("coverage: no coverage files found")
+    return files
+
+
+def parse_point(line):
+    """Fields of one 'C' line of a Verilator coverage file, and its count."""
+    match = re.match(r"^C '(.*)' (\d+)$", line)
+    if not match:
+        return None, 0
+    fields = {}
+    for item in match.group(1).split("\x01"):
+        if "\x02" in item:
+            key, value = item.split("\x02", 1)
+            fields[key] = value
+    return fields, int(match.group(2))
+
+
+def merge(files, design):
+    """Sum the counts of each point over files and instances."""
+    points = defaultdict(int)
+    user = defaultdict(int)
+    kinds = {}
+    spans = {}
+    unparsed = 0
+    for path in files:
+        with open(path, errors="replace") as handle:
+            for line in handle:
+                if not line.startswith("C "):
+                    continue
+                fields, count = parse_point(line.rstrip("\n"))
+                if fields is None:
+                    unparsed += 1
+                    continue
+                kind = fields.get("t", "")
+                if kind == "user":
+                    user[fields.get("o", "?")] += count
+                    continue
+                source = os.path.normpath(fields.get("f", ""))
+                if not source.startswith(design):
+                    continue
+                key = (source, int(fields.get("l", "0")), fields.get("n", ""), fields.get("o", ""))
+                points[key] += count
+                kinds[key] = kind
+                spans[key] = span_lines(fields.get("S", ""), key[1])
+    return points, kinds, spans, user, unparsed
+
+
+def span_lines(text, default):
+    """Source lines of a point: its S field ("12", "4-6,9"), or its own line."""
+    lines = set()
+    for part in text.split(","):
+        if "-" in part:
+            first, last = part.split("-", 1)
+            if first.isdigit() and last.isdigit():
+                lines.update(range(int(first), int(last) + 1))
+        elif part.isdigit():
+            lines.add(int(part))
+    return lines or {default}
+
+
+def sim_only_lines(path):
+    """Lines inside `ifndef SYNTHESIS, or in the `else of `ifdef SYNTHESIS."""
+    lines = set()
+    stack = []
+    with open(path, errors="replace") as handle:
+        for number, text in enumerate(handle, 1):
+            stripped = text.strip()
+            directive = re.match(r"`(ifdef|ifndef|elsif|else|endif)\b\s*(\w*)", stripped)
+            if directive:
+                word, name = directive.groups()
+                if word in ("ifdef", "ifndef"):
+                    stack.append((word, name == "SYNTHESIS", False))
+                elif word == "else" and stack:
+                    kind, synth, _ = stack[-1]
+                    stack[-1] = (kind, synth, True)
+                elif word == "elsif" and stack:
+                    stack[-1] = ("ifdef", name == "SYNTHESIS", False)
+                elif word == "endif" and stack:
+                    stack.pop()
+                continue
+            for kind, synth, in_else in stack:
+                if synth and ((kind == "ifndef") != in_else):
+                    lines.add(number)
+                    break
+    return lines
+
+
+class Exclusions:
+    def __init__(self, path, root):
+        self.rules = []
+        self.root = root
+        self.sim_only = {}
+        self.text = {}
+        for number, fields in read_table(path):
+            if len(fields) < 3:
+                sys.exit(f"coverage: {path}:{number}: expected kind, pattern and reason")
+            kind, pattern, reason = fields[0], fields[1], fields[2]
+            if kind not in ("sim_only", "file", "line_text"):
+                sys.exit(f"coverage: {path}:{number}: unknown exclusion kind '{kind}'")
+            self.rules.append({"kind": kind, "pattern": pattern, "reason": reason,
+                               "line": number, "lines": 0, "branches": 0})
+
+    def source_lines(self, source):
+        if source not in self.text:
+            with open(os.path.join(self.root, source), errors="replace") as handle:
+                self.text[source] = handle.read().split("\n")
+        return self.text[source]
+
+    def match(self, source, line):
+        for rule in self.rules:
+            if not fnmatch.fnmatch(source, rule["pattern"]) and rule["kind"] != "line_text":
+                continue
+            if rule["kind"] == "file":
+                return rule
+            if rule["kind"] == "sim_only":
+                if source not in self.sim_only:
+                    self.sim_only[source] = sim_only_lines(os.path.join(self.root, source))
+                if line in self.sim_only[source]:
+                    return rule
+            if rule["kind"] == "line_text":
+                lines = self.source_lines(source)
+                if 0 < line <= len(lines) and re.search(rule["pattern"], lines[line - 1]):
+                    return rule
+        return None
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def main():
+    args = parse_args()
+    os.chdir(args.root)
+    files = data_files(args.data)
+    points, kinds, spans, user, unparsed = merge(files, args.design)
+    failures = []
+    if unparsed:
+        failures.append(f"{unparsed} unparsed lines in the coverage files")
+    if not points:
+        sys.exit("coverage: no design points in the coverage files")
+    exclusions = Exclusions(args.exclusions, ".")
+    os.makedirs(args.out, exist_ok=True)
+
+    # Split each point into a line and, where it is a decision arm, a branch
+    lines = defaultdict(int)
+    branches = {}
+    for key, count in points.items():
+        source, line, column, comment = key
+        rule = exclusions.match(source, line)
+        is_branch = kinds[key] == "branch" or comment != "block"
+        if rule:
+            if kinds[key] == "line":
+                rule["lines"] += 1
+            if is_branch:
+                rule["branches"] += 1
+            continue
+        if kinds[key] == "line":
+            for covered in spans[key]:
+                if exclusions.match(source, covered):
+                    continue
+                lines[(source, covered)] = max(lines[(source, covered)], count)
+        if is_branch:
+            branches[key] = count
+
+    line_hit = sum(1 for count in lines.values() if count > 0)
+    branch_hit = sum(1 for count in branches.values() if count > 0)
+    line_pct = percent(line_hit, len(lines))
+    branch_pct = percent(branch_hit, len(branches))
+
+    # Per-file figures and the holes
+    per_file = defaultdict(lambda: [0, 0, 0, 0])
+    for (source, _), count in lines.items():
+        per_file[source][1] += 1
+        per_file[source][0] += count > 0
+    for (source, _, _, _), count in branches.items():
+        per_file[source][3] += 1
+        per_file[source][2] += count > 0
+    with open(os.path.join(args.out, "holes.txt"), "w") as handle:
+        for (source, line), count in sorted(lines.items()):
+            if count == 0:
+                handle.write(f"line   {source}:{line}\n")
+        for (source, line, column, comment), count in sorted(branches.items()):
+            if count == 0:
+                handle.write(f"branch {source}:{line}:{column} {comment}\n")
+
+    # Cover points
+    cover_rows = read_table(args.cover_points)
+    listed = {}
+    waived = {}
+    for number, fields in cover_rows:
+        if fields[0] == "waive":
+            if len(fields) < 3:
+                sys.exit(f"coverage: {args.cover_points}:{number}: waive needs a name and reason")
+            waived[fields[1]] = fields[2]
+        else:
+            if len(fields) < 2:
+                sys.exit(f"coverage: {args.cover_points}:{number}: expected a name and description")
+            listed[fields[0]] = fields[1]
+
+    report = []
+    report.append(f"coverage: {len(files)} coverage files merged")
+    report.append("")
+    report.append(f"{'file':34} {'lines':>15} {'branches':>15}")
+    for source in sorted(per_file):
+        lh, lt, bh, bt = per_file[source]
+        report.append(f"{source:34} {lh:6}/{lt:<5} {percent(lh, lt):5.1f}% "
+                      f"{bh:6}/{bt:<5} {percent(bh, bt):5.1f}%")
+    report.append("")
+    report.append("exclusions:")
+    for rule in exclusions.rules:
+        report.append(f"  {rule['kind']} {rule['pattern']}: {rule['lines']} line points, "
+                      f"{rule['branches']} branch points ({rule['reason']})")
+    report.append("")
+    report.append("cover points:")
+    hit_count = 0
+    missed = []
+    for name, description in listed.items():
+        if name not in user:
+            state = "ABSENT"
+            failures.append(f"cover point {name} is not in the coverage data")
+        elif user[name] > 0:
+            state = "hit"
+            hit_count += 1
+        elif name in waived:
+            state = "missed, waived"
+            missed.append(name)
+        else:
+            state = "MISSED"
+            missed.append(name)
+            failures.append(f"cover point {name} missed")
+        count = user.get(name, 0)
+        report.append(f"  {state:15} {count:>10}  {name}: {description}")
+        if name in waived and user.get(name, 0) == 0:
+            report.append(f"  {'':15} {'':>10}  reason: {waived[name]}")
+    for name in sorted(user):
+        if name not in listed:
+            failures.append(f"cover point {name} is not listed in {args.cover_points}")
+    for name in waived:
+        if name not in listed:
+            failures.append(f"waiver for unknown cover point {name}")
+    report.append("")
+    report.append(f"cover points: {hit_count} of {len(listed)} hit, {len(missed)} missed "
+                  f"({sum(1 for name in missed if name in waived)} waived)")
+    report.append(f"lines: {line_hit} of {len(lines)} ({line_pct:.1f}%)")
+    report.append(f"branches: {branch_hit} of {len(branches)} ({branch_pct:.1f}%)")
+    if line_pct < args.min:
+        failures.append(f"line coverage {line_pct:.1f}% is below {args.min}%")
+    if branch_pct < args.min:
+        failures.append(f"branch coverage {branch_pct:.1f}% is below {args.min}%")
+    for failure in failures:
+        report.append(f"coverage: FAIL: {failure}")
+    report.append("coverage: " + ("FAILED" if failures else "passed"))
+    text = "\n".join(report) + "\n"
+    with open(os.path.join(args.out, "report.txt"), "w") as handle:
+        handle.write(text)
+    sys.stdout.write(text)
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
