@@ -220,21 +220,8 @@ module pt_cover_slice
   cover property (@(posedge i_clk) disable iff (!i_rst_n) count_zero_pick);
   c_corner_third_set_dirty :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) third_set);
-  c_corner_mask_one_way_32_misses :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      &i_mshr_valid && i_cfg.part_mask != $past(i_cfg.part_mask) &&
-      mask_shrunk_to_one(i_cfg.part_mask, $past(i_cfg.part_mask)));
   c_corner_double_error_retained_dirty :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) |error_retained_dirty);
-
-  // A partition mask that had more than one way and now has exactly one
-  function automatic logic mask_shrunk_to_one(input way_mask_t [NUM_PARTS-1:0] after,
-                                              input way_mask_t [NUM_PARTS-1:0] prior);
-    for (int p = 0; p < NUM_PARTS; p++) begin
-      if ($countones(after[p]) == 1 && $countones(prior[p]) > 1) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
 
 endmodule
 

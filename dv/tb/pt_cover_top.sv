@@ -76,6 +76,19 @@ module pt_cover_top
     end
   end
 
+  // MSHRs valid over every slice
+  logic [$clog2(MAX_SLICES*NUM_MSHR+1)-1:0] misses_open;
+  logic [MAX_SLICES-1:0][NUM_MSHR-1:0]        mshr_valid;
+
+  for (genvar s = 0; s < MAX_SLICES; s++) begin : g_slice_mshr
+    assign mshr_valid[s] = g_slice[s].u_slice.mshr_valid;
+  end
+
+  always_comb begin
+    misses_open = '0;
+    for (int s = 0; s < MAX_SLICES; s++) misses_open += $bits(misses_open)'($countones(mshr_valid[s]));
+  end
+
   // Enabled slices with traffic
   c_slices_1 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -166,6 +179,19 @@ module pt_cover_top
   cover property (@(posedge i_clk) disable iff (!i_rst_n) $fell(i_mem_ready) && |i_awvalid);
   c_mem_ready_fall_w :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) $fell(i_mem_ready) && |i_wvalid);
+
+  c_corner_mask_one_way_32_misses :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      misses_open >= 32 && mask_shrunk_to_one(i_cfg.part_mask, $past(i_cfg.part_mask)));
+
+  // A partition mask that had more than one way and now has exactly one
+  function automatic logic mask_shrunk_to_one(input way_mask_t [NUM_PARTS-1:0] after,
+                                              input way_mask_t [NUM_PARTS-1:0] prior);
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      if ($countones(after[p]) == 1 && $countones(prior[p]) > 1) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   function automatic logic maint(input maint_scope_e scope, input logic [1:0] op);
     return i_maint.maint_start && i_maint.cmd.scope == scope && i_maint.cmd.op == op;
