@@ -36,8 +36,7 @@ module pt_cover_slice
       u_mshr_file.num_targets[u_ctrl.i_p3.mshr_idx] != '0;
   assign replay_older_p2 = u_ctrl.replay && u_ctrl.i_p3.older_p2;
   assign replay_older_p3 = u_ctrl.replay && u_ctrl.i_p3.older_p3;
-  assign victim_match = u_lookup.p2_valid_r && u_lookup.p2_pass_r.kind == PASS_REQ &&
-      u_lookup.p2_victim_hit;
+  assign victim_match = u_ctrl.replay && u_ctrl.i_p3.victim_hit;
 
   // Victim choice at P2 without an invalid candidate
   logic          select_p2;

@@ -1,0 +1,101 @@
+// Tests for cover points that the other tests miss
+
+#include <algorithm>
+#include <cstdint>
+#include <vector>
+
+#include "axi_util.h"
+#include "test_util.h"
+
+namespace {
+
+using namespace tb;
+
+// Reset while the slices still clear their memories, then accesses from the first cycle
+void test_reset_in_init(Env& env) {
+  env.set_mem_ready(true);
+  for (int round = 0; round < 4 && !env.hung; round++) {
+    env.reset();
+    const uint64_t when = 20 + env.rng() % 300;
+    env.run(when);
+    env.note("round %d: reset %llu cycles into initialization", round,
+             static_cast<unsigned long long>(when));
+    env.reset(1 + static_cast<int>(env.rng() % 6));
+
+    // Offered from the first cycle; accepted in the first cycle the ports are ready
+    const uint64_t addr = 0x7000 + 0x40 * round;
+    auto rd = env.read(static_cast<int>(env.rng() % kNumPorts), addr, 3, 4, kBurstIncr);
+    auto wr = env.write(static_cast<int>(env.rng() % kNumPorts), addr, 0, 4, kBurstIncr, -1, 0,
+                        false);
+    if (!env.wait_done(rd) || !env.wait_done(wr)) return;
+    const uint64_t took = std::max(rd->t_accept, wr->t_accept) - env.reset_release;
+    env.note("first accesses accepted %llu and %llu cycles after reset",
+             static_cast<unsigned long long>(rd->t_accept - env.reset_release),
+             static_cast<unsigned long long>(wr->t_accept - env.reset_release));
+    if (took > 600) env.fault("ports not ready within 600 cycles of reset");
+    if (!env.wait_init() || !env.drain()) return;
+
+    // The block must then work as after any reset
+    const int slices_log2 = round % 3;
+    if (!env.configure(true, slices_log2)) return;
+    TrafficShape shape;
+    shape.base = 0x2000000ULL * (round + 1);
+    shape.lines = 120;
+    shape.conflict_sets = 2;
+    shape.random_part = true;
+    push_random(env, 20, shape);
+    if (!env.drain()) return;
+    if (!env.readback()) return;
+  }
+}
+
+// Hinted header and payload writes with the cache disabled go to DRAM and allocate nothing
+void test_stash_disabled(Env& env) {
+  if (!bring_up(env, false, 2)) return;
+  const uint64_t area = 0x50000000ULL;
+  const uint64_t buffer = 2048;
+  const int header_lines = 2;
+  const int buffers = 4;
+
+  // Give every radio a window of four 2 KiB buffers with two header lines
+  for (int r = 0; r < 3; r++) {
+    const uint64_t base = area + static_cast<uint64_t>(r) * 0x100000;
+    const uint16_t offset = static_cast<uint16_t>(reg::kStashStride * r);
+    const uint32_t cfg = (static_cast<uint32_t>(header_lines) << 4) |
+                         (static_cast<uint32_t>(buffers) << 16) | (1u << 28) | (1u << 31);
+    if (!must_write(env, reg::kStashBaseLo + offset, static_cast<uint32_t>(base), "STASHr_BASE_LO") ||
+        !must_write(env, reg::kStashBaseHi + offset, static_cast<uint32_t>(base >> 32),
+                    "STASHr_BASE_HI") ||
+        !must_write(env, reg::kStashCfg + offset, cfg, "STASHr_CFG")) {
+      return;
+    }
+  }
+
+  // Write header and payload lines of every buffer, whole and partial, from each radio
+  const uint64_t reads_before = env.ddr.reads;
+  int sent = 0;
+  for (int r = 0; r < 3; r++) {
+    const uint64_t base = area + static_cast<uint64_t>(r) * 0x100000;
+    for (int b = 0; b < buffers; b++) {
+      for (int line = 0; line < 2 * header_lines; line++) {
+        const uint64_t addr = base + b * buffer + static_cast<uint64_t>(line) * kLineBytes;
+        const uint8_t user = static_cast<uint8_t>(8 | (env.rng() % 8));
+        const bool whole = env.rng() % 2 == 0;
+        env.write(1 + r, addr, 3, 4, kBurstIncr, -1, user, whole);
+        sent++;
+      }
+    }
+  }
+  if (!env.drain()) return;
+  env.note("%d hinted writes done, %llu memory reads", sent,
+           static_cast<unsigned long long>(env.ddr.reads - reads_before));
+  if (env.ddr.reads != reads_before) env.fault("hinted writes read memory with the cache disabled");
+  const uint32_t status = env.apb_read(reg::kStatus);
+  if (!(status & reg::kStatusEmpty)) env.fault("STATUS.EMPTY clear after writes to a disabled cache");
+  if (!env.readback()) return;
+}
+
+TestRegistrar reg_reset_in_init("reset_in_init", test_reset_in_init);
+TestRegistrar reg_stash_disabled("stash_disabled", test_stash_disabled);
+
+}  // namespace
