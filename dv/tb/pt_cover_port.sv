@@ -4,20 +4,20 @@ module pt_cover_port
   import pt_pkg::*;
   import pt_ingress_pkg::*;
 (
-  input logic       i_clk,
-  input logic       i_rst_n,
-  input logic       i_awvalid,
-  input logic       i_awready,
-  input logic       i_wvalid,
-  input logic       i_wready,
-  input logic       i_wlast,
-  input logic       i_bvalid,
-  input logic       i_bready,
-  input logic       i_arvalid,
-  input logic       i_arready,
-  input logic       i_rvalid,
-  input logic       i_rready,
-  input logic       i_rlast
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_awvalid,
+  input logic i_awready,
+  input logic i_wvalid,
+  input logic i_wready,
+  input logic i_wlast,
+  input logic i_bvalid,
+  input logic i_bready,
+  input logic i_arvalid,
+  input logic i_arready,
+  input logic i_rvalid,
+  input logic i_rready,
+  input logic i_rlast
 );
 
   // Count write bursts whose AW was taken and whose last W beat was not, and the read and
@@ -37,7 +37,7 @@ module pt_cover_port
       reads_open_r  <= '0;
       writes_open_r <= '0;
     end else begin
-      open_aw_r     <= open_aw_r + 8'(aw_take) - 8'(wlast_take);
+      open_aw_r <= open_aw_r + 8'(aw_take) - 8'(wlast_take);
       reads_open_r  <= reads_open_r + 8'(i_arvalid && i_arready) - 8'(i_rvalid && i_rready && i_rlast);
       writes_open_r <= writes_open_r + 8'(aw_take) - 8'(i_bvalid && i_bready);
     end

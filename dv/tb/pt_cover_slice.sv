@@ -4,43 +4,40 @@ module pt_cover_slice
   import pt_pkg::*;
   import pt_slice_pkg::*;
 (
-  input logic                          i_clk,
-  input logic                          i_rst_n,
-  input cfg_t                          i_cfg,
-  input logic                          i_req_valid,
-  input logic                          i_req_ready,
-  input logic       [    NUM_MSHR-1:0] i_mshr_valid,
-  input logic                          i_probe_push,
-  input logic       [             1:0] i_data_err_valid,
-  input err_rep_t   [             1:0] i_data_err,
-  input logic                          i_retq_pass_valid,
-  input logic                          i_retq_pass_ready,
-  input retq_pass_t                    i_retq_pass
+  input logic                      i_clk,
+  input logic                      i_rst_n,
+  input cfg_t                      i_cfg,
+  input logic                      i_req_valid,
+  input logic                      i_req_ready,
+  input logic       [NUM_MSHR-1:0] i_mshr_valid,
+  input logic                      i_probe_push,
+  input logic       [         1:0] i_data_err_valid,
+  input err_rep_t   [         1:0] i_data_err,
+  input logic                      i_retq_pass_valid,
+  input logic                      i_retq_pass_ready,
+  input retq_pass_t                i_retq_pass
 );
 
   localparam int unsigned LEVELS = WAY_W;
   localparam int unsigned SEGMENT_W = 2;
 
   // Decision arms of the slice controller at P3
-  logic request;
   logic miss_refused;
   logic merge_wr_reads;
   logic replay_older_p2;
   logic replay_older_p3;
   logic victim_match;
 
-  assign request = u_ctrl.req;
   assign miss_refused = u_ctrl.miss && u_ctrl.mshr_ok && !u_ctrl.write &&
       u_mshr_file.num_targets[u_ctrl.i_p3.mshr_idx] == MSHR_TARGETS;
-  assign merge_wr_reads = u_ctrl.merge_wr &&
-      u_mshr_file.num_targets[u_ctrl.i_p3.mshr_idx] != '0;
+  assign merge_wr_reads = u_ctrl.merge_wr && u_mshr_file.num_targets[u_ctrl.i_p3.mshr_idx] != '0;
   assign replay_older_p2 = u_ctrl.replay && u_ctrl.i_p3.older_p2;
   assign replay_older_p3 = u_ctrl.replay && u_ctrl.i_p3.older_p3;
   assign victim_match = u_ctrl.replay && u_ctrl.i_p3.victim_hit;
 
   // Victim choice at P2 without an invalid candidate
-  logic          select_p2;
-  logic          choose;
+  logic              select_p2;
+  logic              choose;
   logic [LEVELS-1:0] plru_diverted;
 
   assign select_p2 = u_lookup.p2_valid_r && u_lookup.p2_pass_r.kind == PASS_SELECT &&
@@ -120,9 +117,9 @@ module pt_cover_slice
   logic [1:0] error_retained_dirty;
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
-    slice_tag_t   [NUM_WAYS-1:0] entry;
+    slice_tag_t   [      NUM_WAYS-1:0] entry;
     slice_state_t [(1<<SEGMENT_W)-1:0] state;
-    set_t                        set;
+    set_t                              set;
     assign set = i_data_err[lane].set;
     for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way
       assign entry[w] = slice_tag_t'(u_lookup.u_tag_array.g_way[w].u_ram.g_flops.mem_r[set]);
@@ -143,8 +140,7 @@ module pt_cover_slice
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       u_replay_queue.o_count == REPLAY_DEPTH && i_req_valid && !i_req_ready);
   c_wbb_full_retry :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      u_ctrl.retry && u_wbb.count_r == NUM_WBB);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) u_ctrl.retry && u_wbb.count_r == NUM_WBB);
   c_retq_full :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) &u_retq.busy);
 

@@ -3,34 +3,34 @@
 module pt_cover_top
   import pt_pkg::*;
 (
-  input logic                                       i_clk,
-  input logic                                       i_rst_n,
-  input cfg_t                                       i_cfg,
-  input logic                                       i_mem_ready,
-  input logic          [       NUM_PORTS-1:0]       i_arvalid,
-  input logic          [       NUM_PORTS-1:0]       i_awvalid,
-  input logic          [       NUM_PORTS-1:0]       i_wvalid,
-  input logic          [       NUM_PORTS-1:0]       i_port_idle,
-  input logic          [      MAX_SLICES-1:0]       i_req_valid,
-  input logic          [      MAX_SLICES-1:0]       i_init_done,
-  input logic          [      MAX_SLICES-1:0][SLICE_ERR_SRC-1:0] i_err_valid,
-  input err_rep_t      [      MAX_SLICES-1:0][SLICE_ERR_SRC-1:0] i_err,
-  input logic          [      MAX_SLICES-1:0][  CORRECTED_W-1:0] i_corrected,
-  input logic                                       i_mem_err_valid,
-  input err_rep_t                                   i_mem_err,
-  input maint_req_t                                 i_maint,
-  input logic                                       i_m_awvalid,
-  input logic                                       i_m_awready,
-  input logic                                       i_m_wvalid,
-  input logic                                       i_m_wready,
-  input logic                                       i_m_wlast,
-  input logic                                       i_m_bvalid,
-  input logic                                       i_m_bready,
-  input logic                                       i_m_arvalid,
-  input logic                                       i_m_arready,
-  input logic                                       i_m_rvalid,
-  input logic                                       i_m_rready,
-  input logic                                       i_m_rlast
+  input logic                                           i_clk,
+  input logic                                           i_rst_n,
+  input cfg_t                                           i_cfg,
+  input logic                                           i_mem_ready,
+  input logic       [ NUM_PORTS-1:0]                    i_arvalid,
+  input logic       [ NUM_PORTS-1:0]                    i_awvalid,
+  input logic       [ NUM_PORTS-1:0]                    i_wvalid,
+  input logic       [ NUM_PORTS-1:0]                    i_port_idle,
+  input logic       [MAX_SLICES-1:0]                    i_req_valid,
+  input logic       [MAX_SLICES-1:0]                    i_init_done,
+  input logic       [MAX_SLICES-1:0][SLICE_ERR_SRC-1:0] i_err_valid,
+  input err_rep_t   [MAX_SLICES-1:0][SLICE_ERR_SRC-1:0] i_err,
+  input logic       [MAX_SLICES-1:0][  CORRECTED_W-1:0] i_corrected,
+  input logic                                           i_mem_err_valid,
+  input err_rep_t                                       i_mem_err,
+  input maint_req_t                                     i_maint,
+  input logic                                           i_m_awvalid,
+  input logic                                           i_m_awready,
+  input logic                                           i_m_wvalid,
+  input logic                                           i_m_wready,
+  input logic                                           i_m_wlast,
+  input logic                                           i_m_bvalid,
+  input logic                                           i_m_bready,
+  input logic                                           i_m_arvalid,
+  input logic                                           i_m_arready,
+  input logic                                           i_m_rvalid,
+  input logic                                           i_m_rready,
+  input logic                                           i_m_rlast
 );
 
   localparam int unsigned RADIO_FIRST = 1;
@@ -77,8 +77,8 @@ module pt_cover_top
   end
 
   // MSHRs valid over every slice
-  logic [$clog2(MAX_SLICES*NUM_MSHR+1)-1:0] misses_open;
-  logic [MAX_SLICES-1:0][NUM_MSHR-1:0]        mshr_valid;
+  logic [$clog2(MAX_SLICES*NUM_MSHR+1)-1:0]               misses_open;
+  logic [                   MAX_SLICES-1:0][NUM_MSHR-1:0] mshr_valid;
 
   for (genvar s = 0; s < MAX_SLICES; s++) begin : g_slice_mshr
     assign mshr_valid[s] = g_slice[s].u_slice.mshr_valid;
@@ -86,7 +86,8 @@ module pt_cover_top
 
   always_comb begin
     misses_open = '0;
-    for (int s = 0; s < MAX_SLICES; s++) misses_open += $bits(misses_open)'($countones(mshr_valid[s]));
+    for (int s = 0; s < MAX_SLICES; s++)
+    misses_open += $bits(misses_open)'($countones(mshr_valid[s]));
   end
 
   // Enabled slices with traffic
@@ -181,8 +182,9 @@ module pt_cover_top
   cover property (@(posedge i_clk) disable iff (!i_rst_n) $fell(i_mem_ready) && |i_wvalid);
 
   c_corner_mask_one_way_32_misses :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      misses_open >= 32 && mask_shrunk_to_one(i_cfg.part_mask, $past(i_cfg.part_mask)));
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) misses_open >= 32 && mask_shrunk_to_one(
+      i_cfg.part_mask, $past(i_cfg.part_mask)
+  ));
 
   // A partition mask that had more than one way and now has exactly one
   function automatic logic mask_shrunk_to_one(input way_mask_t [NUM_PARTS-1:0] after,
