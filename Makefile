@@ -39,6 +39,9 @@ JOBS         ?= 3
 UNIT_TBS     := dv/slice/run.sh dv/sc/run.sh dv/mshr/run.sh dv/walker/run.sh
 SIM_TESTLIST := dv/tests/sim_subset
 
+# Seconds allowed for one top-level test; the coverage build runs slower
+TEST_TIMEOUT = $(if $(filter 1,$(COVERAGE)),1800,900)
+
 # The slice testbench runs in the simulator, and in Verilator only for coverage
 VERILATOR_TBS = $(if $(filter 1,$(COVERAGE)),$(UNIT_TBS),$(filter-out dv/slice/run.sh,$(UNIT_TBS)))
 
@@ -50,7 +53,7 @@ test:
 	  unit=$$(basename $$(dirname $$tb) | tr a-z A-Z); \
 	  env $${unit}_JOBS=$(JOBS) UNIT_COVERAGE=$(COVERAGE) ./$$tb || status=1; \
 	done; \
-	DV_JOBS=$(JOBS) DV_COVERAGE=$(COVERAGE) ./dv/run_tests.sh || status=1; \
+	DV_JOBS=$(JOBS) DV_COVERAGE=$(COVERAGE) DV_TIMEOUT=$(TEST_TIMEOUT) ./dv/run_tests.sh || status=1; \
 	SLICE_SIM=$(SIM_SV) SIM_DUT=pt_slice SLICE_JOBS=$(JOBS) ./dv/slice/run.sh || status=1; \
 	DV_JOBS=$(JOBS) DV_TESTLIST=$(SIM_TESTLIST) DV_VERILATE="$(SIM_VERILATE)" \
 	  DV_VFLAGS="$(SIM_VERILATE_FLAGS)" DV_WORK=$(CURDIR)/$(BUILD)/dv/sim ./dv/run_tests.sh || status=1; \
