@@ -795,12 +795,14 @@ module pt_slice
   assert property (@(posedge i_clk) disable iff (!i_rst_n) retq_push |-> !i_cfg.noretain);
 
   // A line read out to the write-back buffer at P3 arrives there well within the walker's end
-  // settle, which counts the buffer only after it
+  // settle, which counts the buffer only after it. A victim forwarded during a walk goes to the
+  // buffer as well.
   logic [3:0] victim_due_r;
   logic [5:0] victim_age_r;
   logic       victim_arrive;
 
-  assign victim_arrive = dres_valid && dres.dst == DDST_VICTIM && dres.half;
+  assign victim_arrive = dres_valid && dres.half &&
+      (dres.dst == DDST_VICTIM || (dres.dst == DDST_FWD && dres.writeback));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

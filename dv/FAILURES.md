@@ -2,13 +2,13 @@
 
 Each test that fails on the current design is described here as a short case (stimulus, expected outcome, observed outcome) and listed with a one-line reason in `dv/tests/known_failures.txt`. Run one with `DV_FILTER='^NAME$' ./dv/run_tests.sh`; its log is in the build folder.
 
-These tests fail on the current design. The review case uses one slice and fixed memory latency, and the test's log names the step that shows each case.
+No test fails on the current design.
 
-- `wr1_walk_forward` seeds 1 to 8 (range clean, invalidate and clean-and-invalidate with serial and with parallel probes; whole-cache clean-and-invalidate): dirty line L of set 0 is retained in set 16, and a walk over sets 0 to 31 (or the whole cache) starts. 40 cycles later (56 for the whole cache) a read of line X of set 16 misses, and 10 cycles after X's fill is due a read of L, accepted 152 cycles after the start (168 for the whole cache), misses set 0 and allocates a probing MSHR, so that X's select forwards L into it during the walk. Expected: the step completes, DRAM holds L's data at `MAINT_DONE` (clean), and no dirty copy of L stays (invalidate). Observed: 18 cycles after the read of L is accepted the slice's assertion `a_victim_in_settle` fails and the simulation stops. The steps before it (L's read served from its retained copy) pass every check.
-- `reset_random` seed 1: `i_rst_n` is held low for one cycle, 321 cycles into random five-port traffic with memory ready (four slices, cache enabled). Expected: every transfer in flight is dropped and every register holds its reset value. Observed: the counters' assertion `a_misses_step` fails in the cycle after the reset and the simulation stops. Seed 2, whose four resets last 2 to 5 cycles, passes.
 
 Cases found earlier and fixed in the design, kept in the list as regressions:
 
+- `wr1_walk_forward` seeds 1 to 8: after the fix of the review case (a victim forwarded into a probing miss during a walk is written back and not installed), the slice's assertion `a_victim_in_settle` fired 18 cycles after L's read was accepted. The assertion counted read-outs to the write-back buffer but only arrivals of ordinary victims, not of forwarded ones that go to the buffer as well. It now counts both. Before the fix, DRAM still held L's old data at `MAINT_DONE` of the clean and the clean-and-invalidate, and after the invalidate L was still cached dirty in set 0.
+- `reset_random` seed 1: after a reset of one cycle in mid-traffic, the counters' assertion `a_misses_step` compared the cleared count with the count from before the reset, because `$past` reaches into the cycle before reset. The counter steps are now checked only after a cycle out of reset.
 - `wr2_walk_tag_error` seeds 1 to 4: a tag error met first by a walk was counted four times (twice by the range walk) and set OVERFLOW, and in seed 3 the range clean-and-invalidate wrote the retained line whose meta code held the error back to DRAM. The walker now takes the tag error at its own inspection only, and invalidates the way without write-back.
 - `wr4_retained_meta_error` seeds 1 to 4: a retained entry with a meta double error was invalidated without counting its pointer down, so the pointer kept a count of 1 with no line retained. The entry's record now survives the error.
 - `car_retained_copy` seeds 1 to 3: CAR entry preset a window line of set 0 while its retained copy in set 1 was still valid, so the slice held two copies for 28 to 36 cycles. CAR entry now invalidates every window line in a first pass and presets the locked ways in a second.
