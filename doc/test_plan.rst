@@ -454,7 +454,7 @@ These tests drive the failing cases of the second design review and the outcomes
      - Counters
    * - ``maint_setway_displace``
      - 1
-     - A set/way clean of a way whose dirty line an install displaces, swept from 0 to 32 cycles after the start: when the walker finds the line it is clean and in DRAM at ``MAINT_DONE``; in every case it is written back exactly once.
+     - A set/way clean of a way whose dirty line an install displaces, swept from 0 to 32 cycles after the start: the line is in DRAM at ``MAINT_DONE`` whether the walker cleaned it or the install displaced it first, and it is written back exactly once.
      - Maintenance
 
 The error tests that once accepted either of two readings now check the stated one: ``ecc_data`` counts the corrected word of a partial write hit exactly once, ``err_dirty_keep`` counts the poisoned word for a write into the other half, ``err_burst_counts`` counts every error word of a line for each partial-write hit, ``err_race`` counts the poisoned word exactly when the write hit the cached line, ``err_retained`` expects a retained copy's data error at its destination set and way, and the injection helper of ``ecc_data`` and ``ecc_tag`` allows ``ERR_INJ.ARM`` 16 cycles after ``STATUS.IDLE``.

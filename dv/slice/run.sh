@@ -37,6 +37,9 @@ runs=(
   "19 +requests=20000 +retention=2 +sets=3 +tags=30 +narrow=2 +mask_change_pct=50 +full_pct=60"
   "20 +requests=20000 +retention=1 +sets=2 +tags=40 +narrow=0 +toggle_pct=5 +reset_at=9000"
   "21 +requests=20000 +retention=2 +sets=1 +tags=30 +narrow=0 +same_line_pct=50 +gap_max=2 +min_latency=60 +max_latency=400"
+  "22 +requests=20000 +retention=1 +sets=2 +tags=30 +narrow=0 +read_pct=100 +tag_inj=100"
+  "23 +requests=20000 +retention=2 +sets=1 +tags=30 +narrow=0 +read_pct=100 +tag_inj=50 +mask_change_pct=20"
+  "24 +requests=20000 +retention=1 +sets=3 +tags=30 +narrow=2 +read_pct=100 +tag_inj=30 +reset_at=9000"
 )
 
 source "$(dirname "$0")/../run_unit.sh"

@@ -873,15 +873,14 @@ void test_maint_setway_displace(Env& env) {
     env.model.unpin(start);
     if (!done) return;
 
-    // The walker acted on A if A is still in the way: clean, and in DRAM at MAINT_DONE
+    // A is in DRAM at MAINT_DONE either way: cleaned by the walker if still in the way, or
+    // written back as B's victim if displaced before the inspection
     const AuditTag held = audit_tag(0, set, 3);
     const bool a_held = held.valid && !held.retained && entry_line(held.tag, set) == a;
     char what[120];
     snprintf(what, sizeof(what), "B %d cycles after the start", delay);
-    if (a_held) {
-      if (held.dirty) env.fault(std::string(what) + ": A is still dirty in the way at MAINT_DONE");
-      dram_check_between(env, {a}, start, done, what);
-    }
+    if (a_held && held.dirty) env.fault(std::string(what) + ": A is still dirty in the way at MAINT_DONE");
+    dram_check_between(env, {a}, start, done, what);
     if (!env.drain()) return;
     const bool b_held = home_way(0, b) == 3;
     displaced += b_held && writes_of(env, a, log_from) == 1 && !a_held;
