@@ -237,7 +237,7 @@ Requirements are named by their heading in the customer's requirements. Review f
 Cover points
 ------------
 
-The coverage run must see each of these at least once. Each is read from the design's own signals in the testbench or from a cover property.
+The coverage run must see each of these at least once. Each is a cover property bound into the design (``dv/tb/pt_cover_*.sv``), listed with its name in ``dv/coverage/cover_points.txt``, and ``make coverage`` reports every one as hit or missed (``dv/coverage/README.rst``).
 
 =====================================================  ===================================
 Cover point                                            Expected from
