@@ -3,7 +3,7 @@
 # Usage: dv/mutants/run.sh [ID ...]   (no ID runs every row of dv/mutants/mutants.tsv)
 # A row's test is a top-level test and seed ("rand_s4 1"), a unit testbench and seed
 # ("dv/sc 9") or an equivalence proof ("prove sby", see prove.sh).
-# Settings: MUTANT_JOBS mutants at a time (2), MUTANT_BUILD_JOBS compile jobs each (2),
+# Settings: MUTANT_JOBS mutants at a time (half the cores), MUTANT_BUILD_JOBS compile jobs each (2),
 # MUTANT_TIMEOUT seconds per test run (600), MUTANT_BASELINE=0 skips the unmutated run,
 # MUTANT_KEEP=1 keeps each copy's compiled model, MUTANT_SEARCH=1 runs every test of
 # MUTANT_TESTLIST (dv/tests/testlist) against each mutant and names the tests that kill it.
@@ -16,7 +16,8 @@ testlist="$root/dv/tests/testlist"
 search_list=${MUTANT_TESTLIST:-$testlist}
 runner="$root/dv/run_tests.sh"
 out="$root/build/mutants"
-mutant_jobs=${MUTANT_JOBS:-2}
+cores=$(nproc)
+mutant_jobs=${MUTANT_JOBS:-$((cores > 3 ? cores / 2 : 1))}
 build_jobs=${MUTANT_BUILD_JOBS:-2}
 limit=${MUTANT_TIMEOUT:-600}
 baseline=${MUTANT_BASELINE:-1}
@@ -36,12 +37,20 @@ for setting in DV_TESTLIST DV_WORK DV_TIMEOUT DV_FILELIST DV_JOBS; do
   fi
 done
 
-# Reuse compiled objects between copies where a compiler cache is installed
+# Reuse compiled objects between copies where a compiler cache is installed. Each copy builds
+# from its own folder with relative source paths, so the generated code of an unchanged
+# module is the same in every copy and hits the cache.
 if [[ -z "${OBJCACHE:-}" ]] && command -v ccache >/dev/null; then
   export OBJCACHE=ccache
-  export CCACHE_DIR="$root/build/mutants/ccache"
-  export CCACHE_BASEDIR="$root/build/mutants"
+  export CCACHE_DIR=${MUTANT_CCACHE_DIR:-"$out/ccache"}
+  export CCACHE_BASEDIR="$out"
   export CCACHE_NOHASHDIR=1
+  export CCACHE_MAXSIZE=${CCACHE_MAXSIZE:-4G}
+  mkdir -p "$CCACHE_DIR"
+  ccache --zero-stats >/dev/null 2>&1
+  echo "compiler cache: ccache in ${CCACHE_DIR#"$root"/}"
+else
+  echo "compiler cache: none (install ccache to cut each copy's build to its changed files)"
 fi
 
 # Read the table and the waivers
@@ -87,13 +96,12 @@ test_entry() {
     awk -v name="$1" -v seed="$2" '$1 == name && $2 == seed { print; exit }'
 }
 
-# Copy the RTL snapshot and write a file list for the copy
+# Copy the RTL snapshot
 make_copy() {
   local dir=$1
   rm -rf "$dir"
   mkdir -p "$dir"
   cp -r "$out/snapshot/rtl" "$out/snapshot/dv" "$dir"
-  sed -E "s#(^|[+=])rtl/#\1$dir/rtl/#" "$dir/rtl/pt_llc.f" >"$dir/files.f"
 }
 
 # Replace that line with the new text, keeping its indent
@@ -109,12 +117,12 @@ apply() {
   ' "$file" >"$file.new" && mv "$file.new" "$file"
 }
 
-# Build and run one test list through the project's runner
+# Build and run one test list through the copy's own runner
 run_tests() {
   local dir=$1
-  env DV_JOBS="$build_jobs" DV_FILELIST="$dir/files.f" DV_TESTLIST="$dir/testlist" \
-    DV_WORK="$dir/work" DV_TIMEOUT="$limit" DV_FILTER=. \
-    timeout "$run_limit" "$runner" >"$dir/run.log" 2>&1
+  env DV_JOBS="$build_jobs" DV_FILELIST=rtl/pt_llc.f DV_TESTLIST="$dir/testlist" \
+    DV_WORK="$dir/work" DV_TIMEOUT="$limit" DV_FILTER=. DV_COVERAGE=0 \
+    timeout "$run_limit" "$dir/dv/run_tests.sh" >"$dir/run.log" 2>&1
   local status=$?
   # Note when the model was built, to split build and test time
   stat -c %Y "$dir/work/obj/pt_llc_tb" >"$dir/built_at" 2>/dev/null || date +%s >"$dir/built_at"
@@ -174,7 +182,7 @@ run_unit() {
   local dir=$1 unit=$2 seeds=$3 log=$4
   local name=${unit#dv/}
   local status
-  env "${name^^}_SEEDS=$seeds" "${name^^}_JOBS=$build_jobs" \
+  env "${name^^}_SEEDS=$seeds" "${name^^}_JOBS=$build_jobs" UNIT_COVERAGE=0 \
     timeout "$run_limit" "$dir/$unit/run.sh" >"$log" 2>&1
   status=$?
   stat -c %Y "$dir/build/dv_$name/obj/pt_${name}_tb" >"$dir/built_at" 2>/dev/null ||
@@ -188,17 +196,32 @@ run_unit() {
 judge_unit() {
   local dir=$1 unit=$2 seed=$3 log=$4 status=$5
   local name=${unit#dv/}
-  if ((status == 124)); then
-    echo time-out
-  elif grep -q "^$name: build failed" "$log"; then
+  local seed_log="$dir/build/dv_$name/logs/seed$seed.log"
+  local seed_status
+  seed_status=$(cat "$dir/build/dv_$name/logs/seed$seed.status" 2>/dev/null || echo "")
+  if grep -q "^$name: build failed" "$log"; then
     echo "no build"
-  elif ((status == 0)) && grep -q "^[1-9][0-9]* passed, 0 failed" "$log"; then
+  elif ((status == 124)) || [[ $seed_status == 124 ]]; then
+    echo time-out
+  elif [[ ! -f "$seed_log" ]]; then
+    echo error
+  elif grep -q "^$name: seed $seed passed" "$log"; then
     echo survived
-  elif grep -qE "ERROR|FAIL|%Error|Assertion" "$dir/build/dv_$name/logs/seed$seed.log" 2>/dev/null; then
+  elif grep -qE "ERROR|FAIL|%Error|Assertion" "$seed_log"; then
     echo killed
   else
     echo error
   fi
+}
+
+# Wait until the unmodified copy has built a model, so that a copy's build finds every
+# unchanged object in the compiler cache instead of compiling it again alongside the others
+wait_for_baseline() {
+  local model=$1
+  [[ $baseline == 1 ]] || return 0
+  while [[ ! -e "$out/baseline/$model.done" && ! -e "$out/baseline/result" ]]; do
+    sleep 5
+  done
 }
 
 # Run one mutant and write its result line: id, outcome, line used, build and test seconds
@@ -245,6 +268,8 @@ run_mutant() {
       printf '%s\tno such test\t%s\t0\t0\n' "$id" "$found" >"$dir/result"
       return
     fi
+    wait_for_baseline "${name#dv/}"
+    start=$(date +%s)
     run_unit "$dir" "$name" "$seed" "$dir/run.log"
     outcome=$(judge_unit "$dir" "$name" "$seed" "$dir/run.log" $?)
   else
@@ -252,6 +277,8 @@ run_mutant() {
       printf '%s\tno such test\t%s\t0\t0\n' "$id" "$found" >"$dir/result"
       return
     fi
+    wait_for_baseline top
+    start=$(date +%s)
     run_tests "$dir"
     status=$?
     read -r outcome _ < <(judge "$dir")
@@ -263,11 +290,13 @@ run_mutant() {
     "$((built_at - start))" "$(($(date +%s) - built_at))" >"$dir/result"
 }
 
-# Run the rows' tests on an unmodified copy, so that a kill means the fault. A unit
-# testbench runs once for each of its rows, and its outcome must be survived.
+# Run the rows' tests on an unmodified copy, so that a kill means the fault. The top-level
+# model is built once for every distinct test, and each unit testbench once with the seeds of
+# all its rows. Every seed's outcome must be survived.
 run_baseline() {
   local dir="$out/baseline"
-  local start id
+  local start id unit seed
+  local -A unit_seeds=()
   start=$(date +%s)
   make_copy "$dir"
   if [[ $search == 1 ]]; then
@@ -279,11 +308,20 @@ run_baseline() {
     done | sort -u >"$dir/testlist"
     for id in "${selected[@]}"; do
       [[ ${row_test[$id]} == dv/* ]] || continue
-      run_unit "$dir" "${row_test[$id]}" "${row_seed[$id]}" "$dir/$id.log"
-      judge_unit "$dir" "${row_test[$id]}" "${row_seed[$id]}" "$dir/$id.log" $? >"$dir/$id.outcome"
+      unit_seeds[${row_test[$id]}]+="${row_seed[$id]} "
     done
   fi
   [[ -s "$dir/testlist" ]] && run_tests "$dir"
+  touch "$dir/top.done"
+  for unit in "${!unit_seeds[@]}"; do
+    run_unit "$dir" "$unit" "${unit_seeds[$unit]}" "$dir/${unit#dv/}.log"
+    status=$?
+    for seed in ${unit_seeds[$unit]}; do
+      judge_unit "$dir" "$unit" "$seed" "$dir/${unit#dv/}.log" "$status" \
+        >"$dir/${unit#dv/}_$seed.outcome"
+    done
+    touch "$dir/${unit#dv/}.done"
+  done
   echo "$(($(date +%s) - start))" >"$dir/result"
 }
 
@@ -291,10 +329,10 @@ run_baseline() {
 report() {
   local id=$1 outcome line build_time test_time
   if [[ $id == baseline ]]; then
-    echo "baseline: $(cat "$out"/baseline/{run.log,*.outcome} 2>/dev/null |
-      grep -cE '^(PASS |survived)') passed, $(cat "$out"/baseline/{run.log,*.outcome} \
-      2>/dev/null | grep -cE '^(FAIL |killed|error|time-out|no build)') failed" \
-      "in $(cat "$out/baseline/result") s"
+    echo "baseline: $(cat "$out"/baseline/run.log "$out"/baseline/*.outcome 2>/dev/null |
+      grep -cE '^(PASS |survived)') passed, $(cat "$out"/baseline/run.log \
+      "$out"/baseline/*.outcome 2>/dev/null | grep -cE '^(FAIL |killed|error|time-out|no build)')" \
+      "failed in $(cat "$out/baseline/result") s"
     return
   fi
   IFS=$'\t' read -r _ outcome line build_time test_time <"$out/$id/result"
@@ -312,7 +350,13 @@ cp -r rtl dv "$out/snapshot"
 overall_start=$(date +%s)
 queue=()
 [[ $baseline == 1 ]] && queue+=(baseline)
-queue+=("${selected[@]}")
+# Start the proofs first, because they need no model and take longest
+for id in "${selected[@]}"; do
+  [[ $search == 0 && ${row_test[$id]} == prove ]] && queue+=("$id")
+done
+for id in "${selected[@]}"; do
+  [[ $search == 0 && ${row_test[$id]} == prove ]] || queue+=("$id")
+done
 echo "running ${#selected[@]} mutants, $mutant_jobs at a time with $build_jobs compile jobs each"
 
 # Run the jobs with limited parallelism and report each as it ends
@@ -357,7 +401,7 @@ if [[ $baseline == 1 ]]; then
   done <"$out/baseline/testlist"
   for id in "${selected[@]}"; do
     [[ $search == 0 && ${row_test[$id]} == dv/* ]] || continue
-    if [[ $(cat "$out/baseline/$id.outcome" 2>/dev/null) != survived ]]; then
+    if [[ $(cat "$out/baseline/${row_test[$id]#dv/}_${row_seed[$id]}.outcome" 2>/dev/null) != survived ]]; then
       base_fail["${row_test[$id]} ${row_seed[$id]}"]=1
     fi
   done
@@ -404,5 +448,10 @@ for outcome in killed proved survived waived "not proved" time-out "no build" "l
   ambiguous invalid error "no such test"; do
   [[ -n "${count[$outcome]:-}" ]] && summary+="${count[$outcome]} $outcome, "
 done
+if [[ "${OBJCACHE:-}" == ccache ]]; then
+  echo "compiler cache: $(ccache --print-stats 2>/dev/null |
+    awk -F'\t' '$1 ~ /^(direct_cache_hit|preprocessed_cache_hit)$/ { hit += $2 }
+      $1 == "cache_miss" { miss = $2 } END { printf "%d hits, %d misses", hit, miss }')"
+fi
 echo "mutants: ${#selected[@]} run in $total s: ${summary%, }"
 ((${#failures[@]} == 0))
