@@ -59,8 +59,9 @@ classify() {
   fi
 }
 
-# A nonblocking assignment, also to a struct field or after a case label
-nonblocking="^[[:space:]]*([^:?]*:[[:space:]]+)?[A-Za-z_][A-Za-z0-9_]*(\\[[^]]*\\])*(\\.[A-Za-z_][A-Za-z0-9_]*(\\[[^]]*\\])*)*[[:space:]]*<="
+# A nonblocking assignment, also to a struct field, after a case label or after an if or
+# else on the same line
+nonblocking="^[[:space:]]*([^:?]*:[[:space:]]+)?((end[[:space:]]+)?else[[:space:]]+)?(if[[:space:]]*\\(.*\\)[[:space:]]*)?[A-Za-z_][A-Za-z0-9_]*(\\[[^]]*\\])*(\\.[A-Za-z_][A-Za-z0-9_]*(\\[[^]]*\\])*)*[[:space:]]*<="
 
 quota=$((count / 2))
 controls=0

@@ -2,7 +2,8 @@
 # Find a mutant's line
 # Usage: dv/mutants/locate.sh FILE LINE OLD
 # Prints the number of the line whose text, without its indent, is OLD: LINE itself, else the
-# only such line of the file, with a note on standard error that it moved. Exits 1 when no
+# only such line of the file, with a note on standard error that it moved. Runs of blanks
+# compare as one, so a line that the formatter realigned is still found. Exits 1 when no
 # line holds OLD and 3 when several do but LINE does not.
 set -uo pipefail
 
@@ -12,12 +13,14 @@ old=${3:?usage: locate.sh FILE LINE OLD}
 
 # List the lines that hold the old text
 hits=$(OLD=$old awk '
-  {
-    text = $0
+  function squeeze(text) {
     sub(/^[ \t]+/, "", text)
     sub(/[ \t]+$/, "", text)
+    gsub(/[ \t]+/, " ", text)
+    return text
   }
-  text == ENVIRON["OLD"] { print NR }
+  BEGIN { old = squeeze(ENVIRON["OLD"]) }
+  squeeze($0) == old { print NR }
 ' "$file")
 count=$(grep -c . <<<"$hits")
 

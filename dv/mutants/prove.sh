@@ -30,7 +30,7 @@ rm -rf "$work"
 mkdir -p "$work/gate"
 target=$("$root/dv/mutants/locate.sh" "$root/$file" "$line" "$old") || exit 2
 cp "$root/$file" "$work/gate/$top.sv"
-OLD="$old" NEW="$new" perl -i -pe 'if ($. == '"$target"') { s/\Q$ENV{OLD}\E/$ENV{NEW}/ }' \
+NEW="$new" perl -i -pe 'if ($. == '"$target"') { s/^(\s*).*$/$1$ENV{NEW}/ }' \
   "$work/gate/$top.sv"
 if cmp -s "$root/$file" "$work/gate/$top.sv"; then
   echo "$id: the fault did not apply"

@@ -6,7 +6,8 @@
 # Settings: MUTANT_JOBS mutants at a time (half the cores), MUTANT_BUILD_JOBS compile jobs each (2),
 # MUTANT_TIMEOUT seconds per test run (600), MUTANT_BASELINE=0 skips the unmutated run,
 # MUTANT_KEEP=1 keeps each copy's compiled model, MUTANT_SEARCH=1 runs every test of
-# MUTANT_TESTLIST (dv/tests/testlist) against each mutant and names the tests that kill it.
+# MUTANT_TESTLIST (dv/tests/testlist, or a unit testbench such as dv/mshr) against each
+# mutant and names the tests that kill it.
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -14,6 +15,9 @@ table="$root/dv/mutants/mutants.tsv"
 waivers="$root/dv/mutants/waivers.tsv"
 testlist="$root/dv/tests/testlist"
 search_list=${MUTANT_TESTLIST:-$testlist}
+search_list=${search_list%/}
+search_unit=""
+[[ $search_list == dv/* && -x "$root/$search_list/run.sh" ]] && search_unit=$search_list
 runner="$root/dv/run_tests.sh"
 out="$root/build/mutants"
 cores=$(nproc)
@@ -205,21 +209,41 @@ judge_unit() {
     echo time-out
   elif [[ ! -f "$seed_log" ]]; then
     echo error
-  elif grep -q "^$name: seed $seed passed" "$log"; then
-    echo survived
   elif grep -qE "ERROR|FAIL|%Error|Assertion" "$seed_log"; then
     echo killed
-  else
+  elif grep -qE "^$name: seed $seed (FAILED|stopped)" "$log" ||
+    [[ -n $seed_status && $seed_status != 0 ]]; then
     echo error
+  else
+    echo survived
   fi
 }
 
-# Wait until the unmodified copy has built a model, so that a copy's build finds every
-# unchanged object in the compiler cache instead of compiling it again alongside the others
+# Read the verdict of every seed that a unit testbench ran: seed and outcome, a line each
+judge_unit_seeds() {
+  local dir=$1 unit=$2 log=$3 status=$4
+  local seed
+  for seed in $(sed -nE "s/^${unit#dv/}: seed ([0-9]+) .*/\1/p" "$log" | sort -nu); do
+    echo "$seed $(judge_unit "$dir" "$unit" "$seed" "$log" "$status")"
+  done
+  grep -q "^${unit#dv/}: build failed" "$log" && echo "- no build"
+}
+
+# Wait until the unmodified copy has built the model, so that a copy's build finds every
+# unchanged object in the compiler cache instead of compiling it again alongside the others.
+# The runners print their first test or seed line once the model is built.
 wait_for_baseline() {
-  local model=$1
+  local model=$1 log started
   [[ $baseline == 1 ]] || return 0
-  while [[ ! -e "$out/baseline/$model.done" && ! -e "$out/baseline/result" ]]; do
+  if [[ $model == top ]]; then
+    log="$out/baseline/run.log"
+    started="^running [0-9]+ tests"
+  else
+    log="$out/baseline/$model.log"
+    started="^$model: seed "
+  fi
+  until grep -qE "$started" "$log" 2>/dev/null || [[ -e "$out/baseline/$model.done" ]] ||
+    [[ -e "$out/baseline/result" ]]; do
     sleep 5
   done
 }
@@ -263,7 +287,23 @@ run_mutant() {
   fi
 
   # Run the row's test
-  if [[ $search == 0 && $name == dv/* ]]; then
+  if [[ $search == 1 && -n $search_unit ]]; then
+    wait_for_baseline "${search_unit#dv/}"
+    start=$(date +%s)
+    run_unit "$dir" "$search_unit" "" "$dir/run.log"
+    judge_unit_seeds "$dir" "$search_unit" "$dir/run.log" $? >"$dir/outcomes"
+    : >"$dir/killers"
+    awk '$2 == "killed" { print unit, $1 }' unit="$search_unit" "$dir/outcomes" >"$dir/killers"
+    if grep -q "no build" "$dir/outcomes"; then
+      outcome="no build"
+    elif [[ -s "$dir/killers" ]]; then
+      outcome=killed
+    elif grep -qvE "survived$" "$dir/outcomes"; then
+      outcome=error
+    else
+      outcome=survived
+    fi
+  elif [[ $search == 0 && $name == dv/* ]]; then
     if [[ ! -x "$dir/$name/run.sh" ]]; then
       printf '%s\tno such test\t%s\t0\t0\n' "$id" "$found" >"$dir/result"
       return
@@ -299,7 +339,14 @@ run_baseline() {
   local -A unit_seeds=()
   start=$(date +%s)
   make_copy "$dir"
-  if [[ $search == 1 ]]; then
+  if [[ $search == 1 && -n $search_unit ]]; then
+    run_unit "$dir" "$search_unit" "" "$dir/${search_unit#dv/}.log"
+    judge_unit_seeds "$dir" "$search_unit" "$dir/${search_unit#dv/}.log" $? |
+      while read -r seed outcome; do
+        echo "$outcome" >"$dir/${search_unit#dv/}_$seed.outcome"
+      done
+    touch "$dir/${search_unit#dv/}.done"
+  elif [[ $search == 1 ]]; then
     write_testlist "$dir" - -
   else
     for id in "${selected[@]}"; do
@@ -398,7 +445,14 @@ if [[ $baseline == 1 ]]; then
     if ! grep -qsE "^PASS $name seed $seed " "$out/baseline/run.log"; then
       base_fail["$name $seed"]=1
     fi
-  done <"$out/baseline/testlist"
+  done < <(cat "$out/baseline/testlist" 2>/dev/null)
+  if [[ $search == 1 && -n $search_unit ]]; then
+    for file in "$out/baseline/${search_unit#dv/}"_*.outcome; do
+      seed=${file##*_}
+      seed=${seed%.outcome}
+      [[ $(cat "$file") == survived ]] || base_fail["$search_unit $seed"]=1
+    done
+  fi
   for id in "${selected[@]}"; do
     [[ $search == 0 && ${row_test[$id]} == dv/* ]] || continue
     if [[ $(cat "$out/baseline/${row_test[$id]#dv/}_${row_seed[$id]}.outcome" 2>/dev/null) != survived ]]; then
