@@ -41,6 +41,8 @@ module pt_rob
 
   localparam int unsigned HALVES = 2;
   localparam int unsigned QUARTERS = 4;
+  localparam int unsigned OWN_HALF = 0;
+  localparam int unsigned OTHER_HALF = 1;
   localparam int unsigned BURSTS = MAX_RD_OUT;
   localparam int unsigned R_DEPTH = 4;
   localparam int unsigned R_COUNT_W = $clog2(R_DEPTH + 1);
@@ -166,6 +168,12 @@ module pt_rob
   logic                                              beat_last;
   logic         [      HALVES-1:0]                   present;
   logic         [      HALVES-1:0]                   beat_filled_r;
+  logic         [      HALVES-1:0]                   fill_next;
+  logic         [      HALVES-1:0]                   fill_arr;
+  logic         [      HALVES-1:0]                   fill_old;
+  logic         [      HALVES-1:0]                   fill_pick;
+  logic         [      HALVES-1:0]                   fill_own;
+  logic         [      HALVES-1:0]                   fill_load;
   logic                                              releasing;
   logic                                              data_ready;
   logic                                              credit;
@@ -503,7 +511,7 @@ module pt_rob
   // A beat that releases its line also waits for the half it does not read, because that
   // half may still be on its way and would land in the slot's next use
   assign releasing = beat_last || (cur_r.burst == AXI_BURST_INCR && next_cross);
-  assign data_ready = present[beat_half] && (!releasing || present[!beat_half]);
+  assign data_ready = present[OWN_HALF] && (!releasing || present[OTHER_HALF]);
   assign credit = r_held_r < R_COUNT_W'(R_DEPTH);
   assign issue = cur_valid_r && credit && (cur_r.err || data_ready);
   assign beat_err = err_r[beat_index][{beat_half, beat_quarter}];
@@ -575,12 +583,29 @@ module pt_rob
     return bits;
   endfunction
 
+  // Put the fill bit of the half that a beat reads first, so that the issue decision does not
+  // wait for the beat's address
+  function automatic logic [HALVES-1:0] own_first(input logic [HALVES-1:0] bits, input logic half);
+    return half ? {bits[0], bits[1]} : bits;
+  endfunction
+
+  // Read the fill bits of each load candidate apart and let the late load choice pick one at
+  // the flop, because the choice waits for the started bits. The reads sit in a process,
+  // because a continuous assignment would not follow the fill bits that the function reads.
+  always_comb begin
+    fill_next = own_first(fill_bits(next_slot[ROB_W-1:0]), next_addr[OFFSET_W-1]);
+    fill_arr  = own_first(fill_bits(arr_desc.slot[ROB_W-1:0]), arr_desc.addr[OFFSET_W-1]);
+    fill_old  = own_first(fill_bits(old_desc_r.slot[ROB_W-1:0]), old_desc_r.addr[OFFSET_W-1]);
+    fill_pick = own_first(fill_bits(pick_desc_r.slot[ROB_W-1:0]), pick_desc_r.addr[OFFSET_W-1]);
+    fill_own  = own_first(fill_bits(beat_index), beat_half);
+    fill_load = use_arr ? fill_arr : (use_old ? fill_old : fill_pick);
+  end
+
   always_ff @(posedge i_clk) begin
     if (!cur_valid_r || issue) begin
-      beat_filled_r <= cur_step ? fill_bits(next_slot[ROB_W-1:0]) :
-          fill_bits(load_desc.slot[ROB_W-1:0]);
+      beat_filled_r <= cur_step ? fill_next : fill_load;
     end else begin
-      beat_filled_r <= fill_bits(beat_index);
+      beat_filled_r <= fill_own;
     end
   end
 
@@ -825,7 +850,9 @@ module pt_rob
 
   a_beat_filled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cur_valid_r |-> beat_filled_r == filled_r[beat_index]);
+      cur_valid_r |-> beat_filled_r == own_first(
+      filled_r[beat_index], beat_half
+  ));
 
   a_old_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -840,6 +867,48 @@ module pt_rob
       o_rvalid && !i_rready |=> o_rvalid && $stable(
       {o_rid, o_rdata, o_rresp, o_rlast}
   ));
+
+  // Number each burst among the bursts of its ID; bursts of one ID load in that order, and
+  // each gives exactly len + 1 beats, the last one marked
+  localparam int unsigned SEQ_W = BURST_IDX_W + 2;
+
+  logic [(1<<S_ID_W)-1:0][SEQ_W-1:0] id_allocs_r;
+  logic [(1<<S_ID_W)-1:0][SEQ_W-1:0] id_loads_r;
+  logic [     BURSTS-1:0][SEQ_W-1:0] seq_r;
+  logic [  AXI_LEN_W-1:0]            beats_r;
+  logic [  AXI_LEN_W-1:0]            len_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      id_allocs_r <= '0;
+      id_loads_r  <= '0;
+    end else begin
+      if (i_alloc_valid) begin
+        seq_r[o_alloc_burst]         <= id_allocs_r[i_alloc_desc.id];
+        id_allocs_r[i_alloc_desc.id] <= id_allocs_r[i_alloc_desc.id] + 1'b1;
+      end
+      if (load_take) begin
+        id_loads_r[load_desc.id] <= id_loads_r[load_desc.id] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load_take) begin
+      beats_r <= '0;
+      len_r   <= load_desc.len;
+    end else if (issue) begin
+      beats_r <= beats_r + 1'b1;
+    end
+  end
+
+  a_id_load_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_take |-> id_loads_r[load_desc.id] == seq_r[load_index]);
+
+  a_beat_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue |-> beat_last == (beats_r == len_r));
 `endif
 
 endmodule
