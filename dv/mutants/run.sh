@@ -3,7 +3,7 @@
 # Usage: dv/mutants/run.sh [ID ...]   (no ID runs every row of dv/mutants/mutants.tsv)
 # A row's test is a top-level test and seed ("rand_s4 1"), a unit testbench and seed
 # ("dv/sc 9") or an equivalence proof ("prove sby", see prove.sh).
-# Settings: MUTANT_JOBS mutants at a time (half the cores), MUTANT_BUILD_JOBS compile jobs each (2),
+# Settings: MUTANT_JOBS mutants at a time (the cores), MUTANT_BUILD_JOBS compile jobs each (1),
 # MUTANT_TIMEOUT seconds per test run (600), MUTANT_BASELINE=0 skips the unmutated run,
 # MUTANT_KEEP=1 keeps each copy's compiled model, MUTANT_SEARCH=1 runs every test of
 # MUTANT_TESTLIST (dv/tests/testlist, or a unit testbench such as dv/mshr) against each
@@ -19,10 +19,10 @@ search_list=${search_list%/}
 search_unit=""
 [[ $search_list == dv/* && -x "$root/$search_list/run.sh" ]] && search_unit=$search_list
 runner="$root/dv/run_tests.sh"
-out="$root/build/mutants"
+out=${MUTANT_OUT:-"$root/build/mutants"}
 cores=$(nproc)
-mutant_jobs=${MUTANT_JOBS:-$((cores > 3 ? cores / 2 : 1))}
-build_jobs=${MUTANT_BUILD_JOBS:-2}
+mutant_jobs=${MUTANT_JOBS:-$cores}
+build_jobs=${MUTANT_BUILD_JOBS:-1}
 limit=${MUTANT_TIMEOUT:-600}
 baseline=${MUTANT_BASELINE:-1}
 keep=${MUTANT_KEEP:-0}
@@ -338,6 +338,8 @@ run_baseline() {
   local start id unit seed
   local -A unit_seeds=()
   start=$(date +%s)
+  # Build with every job slot, because the other mutants wait for this build
+  build_jobs=$mutant_jobs
   make_copy "$dir"
   if [[ $search == 1 && -n $search_unit ]]; then
     run_unit "$dir" "$search_unit" "" "$dir/${search_unit#dv/}.log"
@@ -508,4 +510,5 @@ if [[ "${OBJCACHE:-}" == ccache ]]; then
       $1 == "cache_miss" { miss = $2 } END { printf "%d hits, %d misses", hit, miss }')"
 fi
 echo "mutants: ${#selected[@]} run in $total s: ${summary%, }"
+echo "mutants: $((${count[killed]:-0} + ${count[proved]:-0} + ${count[waived]:-0})) passed, ${#failures[@]} failed"
 ((${#failures[@]} == 0))
