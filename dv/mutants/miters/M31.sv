@@ -107,7 +107,11 @@ module M31_miter
       assume (u_gold.sweep_r == u_gate.sweep_r);
       assume (u_gold.sweep_valid_r == u_gate.sweep_valid_r);
       assume (u_gold.low_p_r == u_gate.low_p_r);
-      assume (u_gold.low_dest_r == u_gate.low_dest_r);
+      assume (u_gold.low_hit_r == u_gate.low_hit_r);
+      assume (u_gold.low_keep_r == u_gate.low_keep_r);
+      assume (u_gold.low_inc_r == u_gate.low_inc_r);
+      assume (u_gold.low_dec_r == u_gate.low_dec_r);
+      assume (u_gold.upd_up_r == u_gate.upd_up_r);
     end
   end
 
@@ -128,7 +132,9 @@ module M31_miter
   assign stages_empty = !u_gold.lane_valid_r && !u_gold.batch_valid_r && !u_gold.batch_first_r &&
       !u_gold.batch_last_r && !u_gold.kept_valid_r && !u_gold.kept_last_r &&
       !u_gold.cap_valid_r && !u_gold.mul_valid_r && !u_gold.sweep_valid_r &&
-      u_gold.sweep_r == '0 && u_gold.low_p_r == '0 && u_gold.low_dest_r == '0;
+      u_gold.sweep_r == '0 && u_gold.low_p_r == '0 && u_gold.low_hit_r == '0 &&
+      u_gold.low_keep_r == '0 && u_gold.low_inc_r == '0 && u_gold.low_dec_r == '0 &&
+      !u_gold.upd_up_r;
 
   // Outputs
   a_rd_p :
@@ -162,7 +168,9 @@ module M31_miter
        u_gold.mul_min_r == u_gate.mul_min_r && u_gold.mul_max_r == u_gate.mul_max_r &&
        u_gold.mul_product_r == u_gate.mul_product_r && u_gold.sweep_r == u_gate.sweep_r &&
        u_gold.sweep_valid_r == u_gate.sweep_valid_r && u_gold.low_p_r == u_gate.low_p_r &&
-       u_gold.low_dest_r == u_gate.low_dest_r));
+       u_gold.low_hit_r == u_gate.low_hit_r && u_gold.low_keep_r == u_gate.low_keep_r &&
+       u_gold.low_inc_r == u_gate.low_inc_r && u_gold.low_dec_r == u_gate.low_dec_r &&
+       u_gold.upd_up_r == u_gate.upd_up_r));
   a_swept :
   assert property (@(posedge i_clk) !started_r || (ranked_equal(
       u_gold.batch_r, u_gate.batch_r, u_gold.batch_valid_r
