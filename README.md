@@ -45,7 +45,7 @@ These work and are tested at the top level:
 
 ## Measured results
 
-All figures are with four slices, from `make test` (the test that measured each is named). The timing figures are from `make synth`.
+All figures are with four slices, from `make test` (the test that measured each is named).
 
 | Target | Required | Measured | Test |
 |---|---|---|---|
@@ -57,41 +57,95 @@ All figures are with four slices, from `make test` (the test that measured each 
 
 The miss count of a skewed ring-buffer trace (a few hot sets cycling through more lines than their ways, the rest cold; parameters in `dv/tests/cases/sc_ring_trace.txt`) is a report, not a pass criterion. Of 1,200 accesses, 1,199 miss with retention off and 375 with retention on (32 lines retained, 176 secondary hits), measured by `sc_ring_trace`.
 
-`make synth` synthesizes the whole block at the ASAP7 slow corner (1,009,251 cells, 696 macros). Its estimate of the layout (wires, clock tree, port buffers) meets the 1,667 ps clock with 56 ps to spare. Timed on the netlist with an ideal clock and wires estimated by fan-out, the worst setup slack is -293.5 ps, with 1,148 failing endpoints:
+### Timing
 
-| Unit | Worst slack (ps) | Failing endpoints |
+`make synth` synthesizes the whole block at the ASAP7 slow corner (1,036,367 cells, 696 macros) and times the netlist with an ideal clock and wires estimated by fan-out. At the 1,667 ps clock every endpoint meets setup, with a worst slack of +7.6 ps, and every endpoint meets hold at the fast corner, with a worst slack of +2.2 ps. Its estimate of the layout (wires, clock tree, port buffers) meets the clock with 81 ps to spare. The units with the least setup slack in that run:
+
+| Unit | Worst setup slack (ps) | Path |
 |---|---|---|
-| memory port read path, from the input FIFO's head into the parking and issue registers | -293.5 | 202 |
-| set walker, from the slot states into the operation register | -123.7 | 91 |
-| slice lookup: tag RAM through the tag checks into the hit at P2, and P1 into the tag RAM write data | -43.7 | 842 |
-| counters (hit and miss counts) | -21.1 | 6 |
-| replay queue, from the MSHR file's probe result | -16.5 | 7 |
+| slice lookup | +7.6 | state RAM segment select into the P3 register |
+| reorder buffer | +40.1 | AR FIFO head into the free-slot count |
+| slice lookup | +58.6 | retention queue state into the P3 register and the forwarding registers |
+| registers | +81.5 | PSEL into the stash window registers |
+| retention queue | +86.6 | P3 entry select into the offer register |
+| memory port | +104.5 | BID into the write-response register |
 
-The figures of a single path move by up to about 150 ps between runs of nearly the same netlist, because the fan-out buffering of late signals differs. Of the four whole-block runs made while this version was built, two found no failing path in the memory port's read path and two found it failing (by -311 ps and by the -293.5 ps above).
+Single paths move by up to about 150 ps between synthesis runs of nearly the same netlist, because the buffering of late, wide-fan-out signals differs, so a path with less slack than that can fail in another run.
 
-Every other unit meets the clock on the netlist. Hold is not timed.
+### Place and route
+
+`make pnr` takes each unit of `syn/layouts.txt` through synthesis, the stock OpenROAD flow with the router, a check of the flow's reports (`syn/check_layout.sh`) and an equivalence check of the routed netlist against the RTL. The whole block (about a million cells and 696 macros) and the slice (about 190,000 cells) have no size parameter, so they are laid out as 40 units at full size, and every other module lies inside at least one of them. Slack is in ps at the slow (WC) and fast (BC) corners at 1,667 ps; every layout has every net routed, and every port has separate minimum and maximum delays.
+
+| Unit | Cells | Macros | Area (um2) | Setup WC / BC | Hold WC / BC | DRC | Equivalent |
+|---|---|---|---|---|---|---|---|
+| state array | — | 4 | — | — | — | 13 | not run |
+| SCT | 1,061 | 4 | 1,274.5 | 749.4 / 876.0 | 89.3 / 41.2 | 0 | yes |
+| fill buffer | 19,027 | 24 | 5,085.5 | 241.7 / 464.4 | 71.1 / 31.7 | 0 | yes |
+| data bank | 2,639 | 8 | 27,862.8 | 320.1 / 728.5 | 109.8 / 66.3 | 0 | yes |
+| tag array | 10,434 | 64 | 24,728.0 | 116.2 / 557.6 | 60.4 / 45.2 | 0 | yes |
+| data array | 40,540 | 64 | 225,252.3 | 96.7 / 480.2 | 59.8 / 23.0 | 0 | yes |
+| slice lookup | 35,604 | 76 | 31,245.3 | 177.1 / 670.9 | 46.7 / 15.7 | 11 | yes |
+| MSHR file | 58,662 | 24 | 10,276.7 | 534.6 / 879.9 | 60.9 / 14.1 | 0 | yes |
+| ingress | 36,815 | 8 | 7,018.2 | 245.3 / 573.7 | 57.0 / 31.9 | 0 | yes |
+| reorder buffer | 19,614 | 8 | 4,589.4 | 526.5 / 865.5 | 63.8 / 31.5 | 0 | yes |
+| write-back buffer | 21,871 | 0 | 3,091.8 | 594.4 / 884.9 | 91.6 / 42.1 | 0 | yes |
+| memory port | 35,104 | 0 | 4,350.3 | 258.2 / 475.8 | 79.9 / 36.4 | 0 | yes |
+| memory read path | 14,799 | 0 | 1,764.3 | 351.7 / 777.6 | 73.6 / 29.2 | 0 | yes |
+| memory write path | 17,531 | 0 | 1,933.1 | 214.6 / 440.0 | 89.0 / 41.0 | 0 | yes |
+| write table | 5,087 | 0 | 657.9 | 866.7 / 1,023.3 | 88.7 / 41.2 | 0 | yes |
+| ingress read | 1,919 | 0 | 192.3 | 328.6 / 508.0 | 76.6 / 34.8 | 0 | yes |
+| ingress write | 5,988 | 0 | 826.1 | 101.7 / 399.9 | 77.3 / 34.3 | 0 | yes |
+| ingress window | 947 | 0 | 137.2 | 240.3 / 465.2 | 65.7 / 30.2 | 0 | yes |
+| ingress skid | 82 | 0 | 11.5 | 908.2 / 1,040.2 | 92.4 / 43.0 | 0 | yes |
+| write tracker | 5,191 | 0 | 724.2 | 592.2 / 891.0 | 73.3 / 34.4 | 0 | yes |
+| request crossbar | 27,469 | 0 | 3,772.8 | 175.3 / 428.9 | 88.8 / 37.0 | 0 | yes |
+| response crossbar | 10,043 | 0 | 1,204.5 | 155.4 / 419.1 | 98.7 / 45.2 | 0 | yes |
+| slice arbiter | 7,175 | 0 | 691.0 | 21.5 / 343.0 | 91.3 / 40.3 | 0 | yes |
+| slice FIFO | 385 | 0 | 53.1 | 737.4 / 961.3 | 94.7 / 43.6 | 0 | yes |
+| slice control | 9,968 | 0 | 1,077.7 | 36.5 / 345.1 | 73.1 / 43.2 | 0 | yes |
+| probe queue | 6,655 | 0 | 895.1 | 280.0 / 479.8 | 88.6 / 41.0 | 0 | yes |
+| victim path | 4,165 | 0 | 487.3 | 106.8 / 397.8 | 75.1 / 34.1 | 0 | yes |
+| hazard CAM | 11,611 | 0 | 1,232.7 | 114.0 / 394.7 | 123.0 / 58.4 | 0 | yes |
+| replay queue | 22,065 | 0 | 3,117.3 | 404.3 / 796.0 | 88.5 / 40.8 | 0 | yes |
+| return queue | 17,668 | 0 | 2,688.8 | 329.7 / 758.5 | 88.8 / 40.7 | 0 | yes |
+| MSHR entry | 952 | 0 | 113.7 | 454.1 / 564.9 | 88.8 / 41.1 | 0 | yes |
+| replacement select | 474 | 0 | 44.9 | 86.8 / 388.8 | 175.5 / 126.5 | 0 | yes |
+| SECDED decoder | 518 | 0 | 62.4 | 42.2 / 366.4 | 170.2 / 125.1 | 0 | yes |
+| pressure array | 17,393 | 0 | 2,412.3 | 38.5 / 347.6 | 67.7 / 31.1 | 0 | yes |
+| retention decision | 648 | 0 | 62.5 | 89.7 / 385.8 | 179.5 / 130.1 | 0 | yes |
+| retention queue | 7,112 | 0 | 893.5 | 570.4 / 879.3 | 84.9 / 39.5 | 0 | yes |
+| registers | 12,173 | 0 | 1,732.5 | 144.3 / 412.7 | 70.8 / 34.2 | 0 | yes |
+| maintenance controller | 1,949 | 0 | 267.7 | 622.5 / 908.7 | 81.2 / 36.3 | 0 | yes |
+| set walker | 10,967 | 0 | 1,474.3 | 467.5 / 593.0 | 66.1 / 31.5 | 0 | yes |
+| synchronizer | 11 | 0 | 2.5 | 1,038.5 / 1,107.6 | 90.1 / 41.6 | 0 | yes |
+
+The state array did not route without router DRC violations: three runs on the current port constraints left 13 to 37, all at the edge pins of its register-file macros, and its best run, on earlier port constraints, had none, with +483.8 ps setup and +28.8 / +19.8 ps hold. The slice lookup routes with 11 violations at the same kind of macro pins, meets timing and is equivalent. Cell counts include the buffers the flow adds. The data array and slice lookup rows were measured before the last change to the lookup's source select, and the set walker, memory read path and memory port rows before the last timing changes to the walker, its poisoned-line slots and the memory port's parking; they have not been laid out again since.
+
+`make gate` runs the synthesized netlist of the whole block: from unknown register values it leaves reset with every control output known, and the top-level tests `smoke` and `perf_hit_latency` (15 cycles) pass on it.
 
 ## Running
 
 The test command is:
 
 ```
-make lint elab test
+make lint elab coverage formal mutants
 ```
 
-`lint` runs Verilator `-Wall` and slang on `rtl/pt_llc.f`, with every waiver and its reason in `lint/`. `elab` reads the whole design in synthesis and refuses latches, combinational loops, undriven and multiply driven nets. `test` runs the unit testbenches (`dv/slice` in the simulator, four-state; `dv/sc`, `dv/mshr` and `dv/walker` in Verilator) and the top-level suite (`dv/run_tests.sh`, a C++ testbench under Verilator, which joins the lists `dv/tests/testlist*`). The top-level suite (230 runs) takes about 60 CPU minutes of tests after its build.
+`lint` runs Verilator `-Wall` and slang on `rtl/pt_llc.f`, with every waiver and its reason in `lint/`. `elab` reads the whole design in synthesis and refuses latches, combinational loops, undriven and multiply driven nets. `coverage` runs what `make test` runs, with line, branch and cover-point coverage, and then its report (`dv/coverage/README.rst`): the unit testbenches (`dv/slice`, `dv/sc`, `dv/mshr`, `dv/walker`, through `dv/run_unit.sh`) and the top-level suite (`dv/run_tests.sh`, a C++ testbench that joins the lists `dv/tests/testlist*`) in Verilator, then the slice testbench four-state in the simulator and the tests of `dv/tests/sim_subset` in the simulator. `make test` is the same run without coverage. `formal` runs the proofs of `dv/formal` (`dv/formal/README.rst`), and `mutants` the mutant table (`dv/mutants/README.rst`).
 
-`make model` model-checks the slice protocol with Rumur, `make synth` synthesizes and times the block, and `make mutants` runs the mutant table (`dv/mutants/README.rst`). The EDA tools behind these targets, and their versions, are described in `tools/README.rst`.
+CI_TIMES_PLACEHOLDER
 
-## Layout
+`make model` model-checks the slice protocol and pipeline with Rumur, `make synth` synthesizes and times the block, `make pnr` lays out its units, and `make gate` runs the synthesized netlist. These run outside CI. The EDA tools behind the targets, and their versions, are described in `tools/README.rst`.
+
+## Repository layout
 
 | Folder | Contents |
 |---|---|
 | `rtl/` | the RTL and its file lists (`pt_llc.f`, and `pt_llc_macros.f` for the RAM macro models) |
-| `dv/` | testbenches, test lists, test inputs (`dv/tests/cases`), macro models and mutants |
+| `dv/` | testbenches, test lists, test inputs (`dv/tests/cases`), coverage, formal proofs, macro models and mutants |
 | `doc/` | interface specification, microarchitecture, design review, test plan |
 | `model/` | Murphi models of the slice protocol and pipeline |
-| `syn/` | timing constraints |
+| `syn/` | timing constraints, the layout configuration and its report check |
 | `sw/` | the register header |
 | `tools/` | tool wrappers |
 
@@ -99,11 +153,11 @@ make lint elab test
 
 Each line is a target or check not yet met, a test that fails, or a weakness found by a test, a probe or by reading the design.
 
-- Timing is not met at 600 MHz on the netlist: `make synth` gives a worst setup slack of -293.5 ps with 1,148 failing endpoints (table above), with the layout estimate at +56 ps. The paths of the previous version's table (arbiter and replay queue, return and write-ack queues, set-cooperation decision, MSHR file, victim path, pressure array, retention queue, reorder buffer) were pipelined over two rounds and meet the clock in that run. What is left runs from the memory port's read input FIFO through the write-table compare and the slice arbitration into the parking and issue registers (it failed in two of four runs), from the set walker's slot states into its operation register, through the tag checks into the hit at P2 and from P1 into the tag RAM write data (limited by the RAM wrapper's row-select fan-out), in the hit and miss counters, and from the MSHR file's probe result into the replay queue. Hold is not timed.
-- `make pnr`, equivalence checking of a routed netlist and a gate-level test have not been run.
-- Line and branch coverage and formal proofs are not part of CI yet.
-- Mutants are outside CI, because a mutant needs a full rebuild of the top (the whole table took 28 minutes on eight cores). Every row was run on the current design (`dv/mutants/README.rst`): 28 are killed, 4 proved equivalent, and M46 waived, because it is unreachable by reasoning but not proved.
-- The top-level suite runs in Verilator, two-state; the simulator runs it several times slower, so only the slice testbench runs four-state in CI.
+- Timing meets the clock in the last `make synth` run with little margin: the worst setup slack is +7.6 ps and the worst hold slack at the fast corner +2.2 ps, on a netlist timed with an ideal clock and wires estimated by fan-out. Because single paths move by up to about 150 ps from run to run, the paths with less slack than that (table above: the lookup's P3 register, the reorder buffer's free-slot count, the stash window registers, the retention queue's offer register, and in earlier runs of this round the walker's SCT row queue into its slot states, by +4.1 to +104.1 ps) can fail in another run. Hold on the whole block is timed with an ideal clock only; with a clock tree it is timed only in the unit layouts.
+- `make pnr` does not lay out the whole block or a whole slice, which have no size parameter; it lays out the 40 units of `syn/layouts.txt`. The state array does not route without router DRC violations (13 to 37 at its register-file macros' edge pins, after two attempts), and the slice lookup routes with 11 at the same kind of pins. The data array, slice lookup, set walker, memory read path and memory port layouts predate the last timing changes of this round. Units with many ports are laid out at 2% to 11% utilization so that every pin fits on the die edge, and the slice arbiter and slice control meet setup by only 21.5 and 36.5 ps, mostly on port wires.
+- The formal proofs do not cover exclusive ownership of a line across the MSHR file and the hazard CAM (checked in simulation by assertions only), the lookup's forwarding into P2 (`a_state_view`, `a_sct_view`), or that every accepted burst is eventually answered. The memory-port ordering, replay-queue, write-tracker and reorder-buffer proofs are bounded (depths 9 to 14, `dv/formal/README.rst`).
+- Two mutants are waived survivors (`dv/mutants/waivers.tsv`), both by reasoning, not by proof: M49 (the lookup's P1 valid flag reset to one) and M39 (a walker slot's row request flag), whose equivalence proof did not finish in 25 minutes.
+- The top-level tests run in the simulator's Verilator-compatible mode only for the 16 tests of `dv/tests/sim_subset`, because it ran them 3.4 times slower than Verilator. That mode is two-state like Verilator: its runs start from a random state with assertions on, but only the slice testbench runs four-state. The gate-level test of `make gate` is two-state as well, and the slice audit cannot run on the netlist.
 - While several poisoned lines of a slice wait for their invalidation, the slice holds its reads until a slot is free, for at most 4,096 cycles (asserted).
 - The fixes of the second design review (the retention record beside each tag entry, write-back of a victim forwarded during a walk, the double walk of CAR entry, the retry of a poisoned-line inspection while an MSHR holds its line) have been tested but have not had an independent review of their own.
 - The retention record beside each tag entry carries no code of its own. It is read only where the entry's meta code is uncorrectable, so a flipped record bit matters only together with a meta double-bit error in the same entry, and then counts down the wrong pointer.
