@@ -237,7 +237,7 @@ Requirements are named by their heading in the customer's requirements. Review f
 Cover points
 ------------
 
-The coverage run must see each of these at least once. Each is a cover property bound into the design (``dv/tb/pt_cover_*.sv``), listed with its name in ``dv/coverage/cover_points.txt``, and ``make coverage`` reports every one as hit or missed (``dv/coverage/README.rst``).
+The coverage run must see each of these at least once. Each is a cover property bound into the design (``dv/tb/pt_cover_*.sv``), listed with its name in ``dv/coverage/cover_points.txt``, and ``make coverage`` reports every one as hit or missed (``dv/coverage/README.rst``). The tests of ``dv/tests/testlist_cover`` reach points that the other lists miss: ``reset_in_init`` (a reset during the initialization walk, then accesses from the first cycle), ``stash_disabled`` (hinted writes to a disabled cache) and ``maint_all_inval`` (an invalidate of the whole cache over clean and dirty lines, which must write nothing back and leave ``STATUS.EMPTY`` set).
 
 =====================================================  ===================================
 Cover point                                            Expected from

@@ -95,7 +95,51 @@ void test_stash_disabled(Env& env) {
   if (!env.readback()) return;
 }
 
+// Invalidate of the whole cache: clean lines are dropped, and dirty lines are dropped without
+// write-back, so later reads return DRAM's data
+void test_maint_all_inval(Env& env) {
+  if (!bring_up(env, true, 2)) return;
+  std::vector<uint64_t> lines;
+  for (int i = 0; i < 48; i++) lines.push_back(0x40000 + static_cast<uint64_t>(i) * 37);
+
+  // Fill the lines, write them back, then dirty every other one again
+  for (uint64_t line : lines) env.write(static_cast<int>(line % kNumPorts), line * kLineBytes, 3, 4, kBurstIncr);
+  if (!env.drain()) return;
+  MaintOp clean;
+  clean.op = kOpClean;
+  clean.scope = kScopeAll;
+  if (!maint_run(env, clean, "clean of the whole cache").second) return;
+  for (size_t i = 0; i < lines.size(); i += 2) {
+    env.write(static_cast<int>(i % kNumPorts), lines[i] * kLineBytes, 3, 4, kBurstIncr);
+  }
+  if (!env.drain()) return;
+
+  // The dirty data may be lost: the model takes DRAM's copy as well
+  std::vector<LineData> before;
+  for (uint64_t line : lines) {
+    before.push_back(env.ddr.read_line(line));
+    env.model.allow_alternative(line, env.cycle, ~0ULL, before.back());
+  }
+  const uint64_t writes_before = env.ddr.write_log.size();
+  MaintOp inval;
+  inval.op = kOpInval;
+  inval.scope = kScopeAll;
+  if (!maint_run(env, inval, "invalidate of the whole cache").second) return;
+  if (!env.drain()) return;
+
+  // Nothing written back, nothing left cached, reads fetch DRAM's data
+  if (env.ddr.write_log.size() != writes_before) env.fault("the invalidate wrote lines back");
+  if (!(env.apb_read(reg::kStatus) & reg::kStatusEmpty)) env.fault("STATUS.EMPTY clear after the invalidate");
+  for (size_t i = 0; i < lines.size(); i++) {
+    if (env.ddr.read_line(lines[i]) != before[i]) env.fault("DRAM changed by the invalidate");
+    env.model.set_line(lines[i], before[i]);
+  }
+  env.note("%zu lines invalidated, half of them dirty", lines.size());
+  env.readback();
+}
+
 TestRegistrar reg_reset_in_init("reset_in_init", test_reset_in_init);
 TestRegistrar reg_stash_disabled("stash_disabled", test_stash_disabled);
+TestRegistrar reg_maint_all_inval("maint_all_inval", test_maint_all_inval);
 
 }  // namespace
