@@ -133,7 +133,7 @@ make lint elab coverage formal mutants
 
 `lint` runs Verilator `-Wall` and slang on `rtl/pt_llc.f`, with every waiver and its reason in `lint/`. `elab` reads the whole design in synthesis and refuses latches, combinational loops, undriven and multiply driven nets. `coverage` runs what `make test` runs, with line, branch and cover-point coverage, and then its report (`dv/coverage/README.rst`): the unit testbenches (`dv/slice`, `dv/sc`, `dv/mshr`, `dv/walker`, through `dv/run_unit.sh`) and the top-level suite (`dv/run_tests.sh`, a C++ testbench that joins the lists `dv/tests/testlist*`) in Verilator, then the slice testbench four-state in the simulator and the tests of `dv/tests/sim_subset` in the simulator. `make test` is the same run without coverage. `formal` runs the proofs of `dv/formal` (`dv/formal/README.rst`), and `mutants` the mutant table (`dv/mutants/README.rst`).
 
-CI_TIMES_PLACEHOLDER
+`.ci/run` runs the test command on every core of the machine (`CI_JOBS` sets fewer) and installs what it needs beyond the machine image (ccache for the mutant builds).
 
 `make model` model-checks the slice protocol and pipeline with Rumur, `make synth` synthesizes and times the block, `make pnr` lays out its units, and `make gate` runs the synthesized netlist. These run outside CI. The EDA tools behind the targets, and their versions, are described in `tools/README.rst`.
 
