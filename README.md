@@ -133,7 +133,7 @@ make lint elab coverage formal mutants
 
 `lint` runs Verilator `-Wall` and slang on `rtl/pt_llc.f`, with every waiver and its reason in `lint/`. `elab` reads the whole design in synthesis and refuses latches, combinational loops, undriven and multiply driven nets. `coverage` runs what `make test` runs, with line, branch and cover-point coverage, and then its report (`dv/coverage/README.rst`): the unit testbenches (`dv/slice`, `dv/sc`, `dv/mshr`, `dv/walker`, through `dv/run_unit.sh`) and the top-level suite (`dv/run_tests.sh`, a C++ testbench that joins the lists `dv/tests/testlist*`) in Verilator, then the slice testbench four-state in the simulator and the tests of `dv/tests/sim_subset` in the simulator. `make test` is the same run without coverage. `formal` runs the proofs of `dv/formal` (`dv/formal/README.rst`), and `mutants` the mutant table (`dv/mutants/README.rst`).
 
-`.ci/run` runs the test command on every core of the machine (`CI_JOBS` sets fewer) and installs what it needs beyond the machine image (ccache for the mutant builds).
+`.ci/run` runs the test command on every core of the machine (`CI_JOBS` sets fewer) and installs what it needs beyond the machine image (ccache for the mutant builds). On a clean clone with an empty HOME on eight cores it passed in 25.4 minutes: lint, elab and coverage (every unit testbench, 273 top-level runs, the slice testbench in the simulator and the 16 simulator runs, then the report) in about 16 minutes, the 9 proofs in under a minute and the 37 mutants in 8.9 minutes. The coverage report gave 99.9% of lines (2,149 of 2,152), 99.6% of branches (1,644 of 1,651) and 74 of 74 cover points.
 
 `make model` model-checks the slice protocol and pipeline with Rumur, `make synth` synthesizes and times the block, `make pnr` lays out its units, and `make gate` runs the synthesized netlist. These run outside CI. The EDA tools behind the targets, and their versions, are described in `tools/README.rst`.
 
@@ -157,6 +157,7 @@ Each line is a target or check not yet met, a test that fails, or a weakness fou
 - `make pnr` does not lay out the whole block or a whole slice, which have no size parameter; it lays out the 40 units of `syn/layouts.txt`. The state array does not route without router DRC violations (13 to 37 at its register-file macros' edge pins, after two attempts), and the slice lookup routes with 11 at the same kind of pins. The data array, slice lookup, set walker, memory read path and memory port layouts predate the last timing changes of this round. Units with many ports are laid out at 2% to 11% utilization so that every pin fits on the die edge, and the slice arbiter and slice control meet setup by only 21.5 and 36.5 ps, mostly on port wires.
 - The formal proofs do not cover exclusive ownership of a line across the MSHR file and the hazard CAM (checked in simulation by assertions only), the lookup's forwarding into P2 (`a_state_view`, `a_sct_view`), or that every accepted burst is eventually answered. The memory-port ordering, replay-queue, write-tracker and reorder-buffer proofs are bounded (depths 9 to 14, `dv/formal/README.rst`).
 - Two mutants are waived survivors (`dv/mutants/waivers.tsv`), both by reasoning, not by proof: M49 (the lookup's P1 valid flag reset to one) and M39 (a walker slot's row request flag), whose equivalence proof did not finish in 25 minutes.
+- CI was timed on eight cores only. On two cores it is estimated, from the measured run times of that run (about 85 minutes of tests, 55 of mutant builds and tests, and the builds), at about 90 minutes, within the 120-minute limit but not measured.
 - The top-level tests run in the simulator's Verilator-compatible mode only for the 16 tests of `dv/tests/sim_subset`, because it ran them 3.4 times slower than Verilator. That mode is two-state like Verilator: its runs start from a random state with assertions on, but only the slice testbench runs four-state. The gate-level test of `make gate` is two-state as well, and the slice audit cannot run on the netlist.
 - While several poisoned lines of a slice wait for their invalidation, the slice holds its reads until a slot is free, for at most 4,096 cycles (asserted).
 - The fixes of the second design review (the retention record beside each tag entry, write-back of a victim forwarded during a walk, the double walk of CAR entry, the retry of a poisoned-line inspection while an MSHR holds its line) have been tested but have not had an independent review of their own.
