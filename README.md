@@ -171,4 +171,4 @@ Each line is a target or check not yet met, a test that fails, or a weakness fou
 - While victim selections keep retrying on a full write-back buffer, MSHR passes can hold off new requests to the same bank.
 - When memory-ready falls, a transfer already offered on the manager port stays offered, as AXI4 requires, so the controller can still take it.
 - The state RAM and the SCT take a write on every valid P3 pass (the unchanged word for a pass that changes nothing), which costs RAM write power.
-- The SCT forwarding into P2 selects by set alone, and the destination pressures are read from the SCT word without its capture; both rely on rules that assertions check (`a_sct_unwritten`, `a_state_unwritten`), not on construction.
+- The SCT forwarding into P2 selects by set alone, and the destination pressures are read from the SCT word without its capture; both rely on rules (`a_sct_unwritten`, `a_state_unwritten`) that the decision stage keeps, which `make formal` proves on the decision stage alone and assertions check in simulation, not on construction.
