@@ -198,7 +198,7 @@ A partial write that hits reads both rows of the line and writes both back, the 
 
 A clean line is invalidated after the read that found the uncorrectable word, if the way still holds that line and the line is still clean. A read of the line accepted after an SLVERR beat of that read has been returned misses and fetches the line from DRAM. Reads accepted before that beat may hit the line and get SLVERR again. A write to the line that is performed before the invalidation makes the line dirty, so the line stays in the cache, poisoned. A write accepted after the SLVERR beat is performed after the invalidation. Only a read for a requester invalidates a line: a partial write reads the line too, but makes it dirty. A write that a secondary probe performs on a retained copy counts as such a write. A clean line that holds an uncorrectable word is never retained, because DRAM holds a good copy: when it is chosen as a victim it is dropped like any clean victim, and its pointer count is returned. The same rules apply to a retained copy, so a read of a clean retained copy that finds an uncorrectable word is the last to get SLVERR from it.
 
-Tags carry parity, and their valid, retained, source and partition fields a SECDED code. A tag error makes the way miss, invalidates it without write-back and is logged as uncorrectable. A retained copy that is invalidated this way counts its pointer down like any other, so the count stays exact after every tag error. A maintenance or CAR walk that inspects a way with a tag error handles it in the same way and never writes the line back, because its address cannot be trusted.
+Tags carry parity, and their valid, retained, source and partition fields a SECDED code. A tag error makes the way miss, invalidates it without write-back and is logged as uncorrectable. A retained copy that is invalidated this way counts its pointer down like any other, so the count stays exact after every tag error. A maintenance or CAR walk that inspects a way with a tag error handles it in the same way and never writes the line back, because its address cannot be trusted. A way whose tag check fails is never read out, written back or forwarded to a miss, also when a fill or a retention insert has chosen it as its victim, and the install still counts occupancy and the retained copy's pointer down. One flipped entry is one error: it is counted once and logged at most once, whichever of a lookup, a victim selection or a walk finds it first, and however many of them meet it before it is invalidated.
 
 A memory read with RRESP not OKAY answers every read waiting for that line with SLVERR and installs nothing; written bytes merged into the miss go to DRAM as a strobed write. A write-back with BRESP not OKAY is logged.
 
