@@ -2,8 +2,15 @@
 
 #include "audit.h"
 
-#include "Vpt_llc__Dpi.h"
 #include "svdpi.h"
+
+// Functions of pt_audit, declared here so that any simulator's build can link them
+extern "C" {
+void audit_register(int slice);
+long long audit_sv_tag(int set, int way);
+long long audit_sv_sct(int set);
+int audit_sv_pressure(int set);
+}
 
 namespace {
 

@@ -11,8 +11,8 @@
 
 #include "axi_util.h"
 #include "sc_model.h"
+#include "run_args.h"
 #include "tests.h"
-#include "verilated.h"
 
 namespace {
 
@@ -31,11 +31,7 @@ const char* const kMaskRewriters[] = {
     "mask_churn",          "one_line",            "review_mask_install", "way_alloc",
 };
 
-std::string test_name() {
-  const char* arg = Verilated::threadContextp()->commandArgsPlusMatch("test=");
-  if (!arg || strncmp(arg, "+test=", 6) != 0) return "";
-  return arg + 6;
-}
+std::string test_name() { return run_plusarg("test"); }
 
 class Audit {
  public:

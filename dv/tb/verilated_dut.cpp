@@ -2,9 +2,12 @@
 
 #include "verilated_dut.h"
 
+#include <cstring>
+#include <string>
 #include <type_traits>
 
 #include "Vpt_llc.h"
+#include "run_args.h"
 #include "verilated.h"
 
 namespace {
@@ -180,3 +183,10 @@ void VerilatedDut::tick() {
 void VerilatedDut::finish() { top_->final(); }
 
 bool VerilatedDut::failed() const { return context_->gotError(); }
+
+std::string run_plusarg(const char* name) {
+  const std::string prefix = std::string("+") + name + "=";
+  const char* arg = Verilated::threadContextp()->commandArgsPlusMatch(prefix.c_str() + 1);
+  if (!arg || strncmp(arg, prefix.c_str(), prefix.size()) != 0) return "";
+  return arg + prefix.size();
+}
