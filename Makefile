@@ -48,7 +48,7 @@ TEST_TIMEOUT = $(if $(filter 1,$(COVERAGE)),1800,900)
 # The slice testbench runs in the simulator, and in Verilator only for coverage
 VERILATOR_TBS = $(if $(filter 1,$(COVERAGE)),$(UNIT_TBS),$(filter-out dv/slice/run.sh,$(UNIT_TBS)))
 
-# Run every unit testbench and the top-level suite, then the simulator subset; with
+# Run every unit testbench and the top-level suite, then the simulator subset four-state; with
 # COVERAGE=1 the Verilator runs write coverage for the report
 test:
 	@status=0; \
@@ -58,8 +58,8 @@ test:
 	done; \
 	DV_JOBS=$(JOBS) DV_COVERAGE=$(COVERAGE) DV_TIMEOUT=$(TEST_TIMEOUT) ./dv/run_tests.sh || status=1; \
 	SLICE_SIM=$(SIM_SV) SIM_DUT=pt_slice SLICE_JOBS=$(JOBS) ./dv/slice/run.sh || status=1; \
-	DV_JOBS=$(JOBS) DV_TESTLIST=$(SIM_TESTLIST) DV_VERILATE="$(SIM_VERILATE)" \
-	  DV_VFLAGS="$(SIM_VERILATE_FLAGS)" DV_WORK=$(CURDIR)/$(BUILD)/dv/sim ./dv/run_tests.sh || status=1; \
+	SIM4_SIM=$(SIM_SV) SIM4_JOBS=$(JOBS) SIM4_TESTLIST=$(SIM_TESTLIST) \
+	  SIM4_WORK=$(CURDIR)/$(BUILD)/dv/sim4 ./dv/sim4/run.sh || status=1; \
 	exit $$status
 
 # Coverage: the test runs with coverage, then the merged report against the exclusions and
