@@ -105,7 +105,7 @@ run_one() {
   [[ $status -eq 124 ]] && extra=" (timed out)"
   grep -h '^MEASURE' "$log" | sed 's/^/    /'
   if [[ $verdict == FAIL ]]; then
-    grep -m 8 -E "^X or Z|ERROR|^FAIL| FAULT " "$log" | sed 's/^/    /'
+    grep -m 6 -A 1 -E "^X or Z|ERROR|^FAIL| FAULT " "$log" | grep -v "^--" | sed 's/^/    /'
   fi
   echo "$verdict $name seed $seed in $((end - start)) s$extra"
   echo "$verdict" >"$results/${name}_${seed}"
