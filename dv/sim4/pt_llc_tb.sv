@@ -21,6 +21,7 @@ module pt_llc_tb
     input  longint seed,
     input  int     in_width,
     input  int     out_width,
+    input  int     expect_fail,
     output int     passed
   );
 
@@ -251,6 +252,15 @@ module pt_llc_tb
     return $value$plusargs({name, "=%s"}, value);
   endfunction
 
+  // Plant an unknown interrupt output from cycle N, for the check of the check
+  initial begin
+    int plant_cycle;
+    if ($value$plusargs("plant_x=%d", plant_cycle)) begin
+      #(2 * plant_cycle);
+      force irq_err = 1'bx;
+    end
+  end
+
   // Run the C++ test to its end
   initial begin
     string  test;
@@ -263,7 +273,7 @@ module pt_llc_tb
     seed = 1;
     void'($value$plusargs("test=%s", test));
     void'($value$plusargs("seed=%d", seed));
-    tb_run(test, seed, IN_W, OUT_W, passed);
+    tb_run(test, seed, IN_W, OUT_W, int'($test$plusargs("expect_fail")), passed);
     if (passed == 0) begin
       $error("test %s seed %0d failed", test, seed);
     end

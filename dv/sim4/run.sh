@@ -102,6 +102,11 @@ run_one() {
   end=$(date +%s)
   verdict=FAIL
   [[ $status -eq 0 ]] && grep -q "^PASS $name seed $seed:" "$log" && verdict=PASS
+
+  # A planted unknown output must be the fault that was found
+  if [[ " $* " == *" +plant_x="* ]] && ! grep -q "^X or Z on " "$log"; then
+    verdict=FAIL
+  fi
   [[ $status -eq 124 ]] && extra=" (timed out)"
   grep -h '^MEASURE' "$log" | sed 's/^/    /'
   if [[ $verdict == FAIL ]]; then

@@ -8,7 +8,7 @@
 #include "tests.h"
 
 extern "C" int tb_run(const char* test, long long seed, int in_width, int out_width,
-                      int* passed) {
+                      int expect_fail, int* passed) {
   *passed = 0;
   const auto found = test_registry().find(test ? test : "");
   if (found == test_registry().end()) {
@@ -33,11 +33,12 @@ extern "C" int tb_run(const char* test, long long seed, int in_width, int out_wi
   env.collect_faults();
   dut.finish();
 
-  const bool ok = env.faults.empty();
-  printf("%s %s seed %llu: %llu bytes checked, %zu faults in %llu cycles\n", ok ? "PASS" : "FAIL",
-         test, static_cast<unsigned long long>(run_seed),
+  // A planted fault must be found
+  const bool ok = env.faults.empty() != (expect_fail != 0);
+  printf("%s %s seed %llu: %llu bytes checked, %zu faults in %llu cycles%s\n",
+         ok ? "PASS" : "FAIL", test, static_cast<unsigned long long>(run_seed),
          static_cast<unsigned long long>(env.model.bytes_checked), env.faults.size(),
-         static_cast<unsigned long long>(env.cycle));
+         static_cast<unsigned long long>(env.cycle), expect_fail ? " (faults expected)" : "");
   fflush(stdout);
   *passed = ok ? 1 : 0;
   return 0;
