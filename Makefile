@@ -42,6 +42,10 @@ JOBS         ?= 3
 UNIT_TBS     := dv/slice/run.sh dv/sc/run.sh dv/mshr/run.sh dv/walker/run.sh
 SIM_TESTLIST := dv/tests/sim_subset
 
+# Modules that start from a random state of the seed in four-state runs; every other register
+# starts unknown
+SIM_RANDOM   := pt_ram_1p pt_ram_1r1w
+
 # Seconds allowed for one top-level test; the coverage build runs slower
 TEST_TIMEOUT = $(if $(filter 1,$(COVERAGE)),1800,900)
 
@@ -57,8 +61,8 @@ test:
 	  env $${unit}_JOBS=$(JOBS) UNIT_COVERAGE=$(COVERAGE) ./$$tb || status=1; \
 	done; \
 	DV_JOBS=$(JOBS) DV_COVERAGE=$(COVERAGE) DV_TIMEOUT=$(TEST_TIMEOUT) ./dv/run_tests.sh || status=1; \
-	SLICE_SIM=$(SIM_SV) SIM_DUT=pt_slice SLICE_JOBS=$(JOBS) ./dv/slice/run.sh || status=1; \
-	SIM4_SIM=$(SIM_SV) SIM4_JOBS=$(JOBS) SIM4_TESTLIST=$(SIM_TESTLIST) \
+	SLICE_SIM=$(SIM_SV) SIM_DUT="$(SIM_RANDOM)" SLICE_JOBS=$(JOBS) ./dv/slice/run.sh || status=1; \
+	SIM4_SIM=$(SIM_SV) SIM4_JOBS=$(JOBS) SIM4_TESTLIST=$(SIM_TESTLIST) SIM4_RANDOM="$(SIM_RANDOM)" \
 	  SIM4_WORK=$(CURDIR)/$(BUILD)/dv/sim4 ./dv/sim4/run.sh || status=1; \
 	exit $$status
 

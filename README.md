@@ -158,7 +158,7 @@ Each line is a target or check not yet met, a test that fails, or a weakness fou
 - The formal proofs do not cover exclusive ownership of a line across the MSHR file and the hazard CAM (checked in simulation by assertions only), the lookup's forwarding into P2 (`a_state_view`, `a_sct_view`), or that every accepted burst is eventually answered. The memory-port ordering, replay-queue, write-tracker and reorder-buffer proofs are bounded (depths 9 to 14, `dv/formal/README.rst`).
 - Two mutants are waived survivors (`dv/mutants/waivers.tsv`), both by reasoning, not by proof: M49 (the lookup's P1 valid flag reset to one) and M39 (a walker slot's row request flag), whose equivalence proof did not finish in 25 minutes.
 - CI was timed on eight cores only. On two cores it is estimated, from the measured run times of that run (about 85 minutes of tests, 55 of mutant builds and tests, and the builds), at about 90 minutes, within the 120-minute limit but not measured.
-- Only the 8 top-level tests of `dv/tests/sim_subset` run four-state, in the simulator, because a four-state run took up to about 25 times as long as the same test in Verilator. The rest of the suite runs two-state in Verilator. In the four-state runs the registers start unknown, but the RAMs start from random two-state contents and cannot hold an X, and assertions are off until the first clock edge in reset (`tools/README.rst`). `rand_s4` and `sc_rand` fail there on the assertion `a_park_wait_valid`, which reads the write table through a function that the simulator evaluates after the clock edge (`dv/FAILURES.md`). The slice testbench runs the slice itself two-state. The gate-level test of `make gate` is two-state as well, and the slice audit cannot run on the netlist.
+- Only the 8 top-level tests of `dv/tests/sim_subset` run four-state, in the simulator, because a four-state run took up to about 25 times as long as the same test in Verilator. The rest of the suite runs two-state in Verilator. In the four-state runs the registers start unknown, but the RAMs start from random two-state contents and cannot hold an X, and assertions are off until the first clock edge in reset (`tools/README.rst`). `rand_s4` and `sc_rand` fail there on the assertion `a_park_wait_valid`, which reads the write table through a function that the simulator evaluates after the clock edge (`dv/FAILURES.md`). The slice testbench runs four-state too, but it does not check the slice's outputs for X. The gate-level test of `make gate` is two-state as well, and the slice audit cannot run on the netlist.
 - While several poisoned lines of a slice wait for their invalidation, the slice holds its reads until a slot is free, for at most 4,096 cycles (asserted).
 - The fixes of the second design review (the retention record beside each tag entry, write-back of a victim forwarded during a walk, the double walk of CAR entry, the retry of a poisoned-line inspection while an MSHR holds its line) have been tested but have not had an independent review of their own.
 - The retention record beside each tag entry carries no code of its own. It is read only where the entry's meta code is uncorrectable, so a flipped record bit matters only together with a meta double-bit error in the same entry, and then counts down the wrong pointer.
