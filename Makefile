@@ -62,8 +62,8 @@ test:
 	done; \
 	DV_JOBS=$(JOBS) DV_COVERAGE=$(COVERAGE) DV_TIMEOUT=$(TEST_TIMEOUT) ./dv/run_tests.sh || status=1; \
 	SLICE_SIM=$(SIM_SV) SIM_DUT="$(SIM_RANDOM)" SLICE_JOBS=$(JOBS) ./dv/slice/run.sh || status=1; \
-	SIM4_SIM=$(SIM_SV) SIM4_JOBS=$(JOBS) SIM4_TESTLIST=$(SIM_TESTLIST) SIM4_RANDOM="$(SIM_RANDOM)" \
-	  SIM4_WORK=$(CURDIR)/$(BUILD)/dv/sim4 ./dv/sim4/run.sh || status=1; \
+	FOUR_STATE_SIM=$(SIM_SV) FOUR_STATE_JOBS=$(JOBS) FOUR_STATE_TESTLIST=$(SIM_TESTLIST) FOUR_STATE_RANDOM="$(SIM_RANDOM)" \
+	  FOUR_STATE_WORK=$(CURDIR)/$(BUILD)/dv/four_state ./dv/four_state/run.sh || status=1; \
 	exit $$status
 
 # Coverage: the test runs with coverage, then the merged report against the exclusions and

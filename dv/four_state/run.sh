@@ -6,14 +6,14 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 # Settings from the environment: the script that compiles and runs a SystemVerilog testbench,
 # the test list, parallel tests, a test-name filter, the design's file list, the work folder,
 # the time limit of one test in seconds, and the modules that start from a random state
-sim=${SIM4_SIM:-}
-list=${SIM4_TESTLIST:-$root/dv/tests/sim_subset}
-jobs=${SIM4_JOBS:-2}
-filter=${SIM4_FILTER:-.}
-filelist=${SIM4_FILELIST:-rtl/pt_llc.f}
-work=${SIM4_WORK:-$root/build/dv/sim4}
-limit=${SIM4_TIMEOUT:-900}
-random_modules=${SIM4_RANDOM:-pt_ram_1p pt_ram_1r1w}
+sim=${FOUR_STATE_SIM:-}
+list=${FOUR_STATE_TESTLIST:-$root/dv/tests/sim_subset}
+jobs=${FOUR_STATE_JOBS:-2}
+filter=${FOUR_STATE_FILTER:-.}
+filelist=${FOUR_STATE_FILELIST:-rtl/pt_llc.f}
+work=${FOUR_STATE_WORK:-$root/build/dv/four_state}
+limit=${FOUR_STATE_TIMEOUT:-900}
+random_modules=${FOUR_STATE_RANDOM:-pt_ram_1p pt_ram_1r1w}
 known="$root/dv/tests/known_failures.txt"
 cxx=${CXX:-g++}
 library="$work/pt_llc_tb.so"
@@ -21,7 +21,7 @@ library="$work/pt_llc_tb.so"
 cd "$root" || exit 2
 mkdir -p "$work/logs" "$work/obj"
 if [[ -z "$sim" ]]; then
-  echo "no simulator script given (SIM4_SIM)"
+  echo "no simulator script given (FOUR_STATE_SIM)"
   echo "0 passed, 1 failed"
   exit 1
 fi
@@ -41,16 +41,16 @@ if ! dpi_root=$(verilator --getenv VERILATOR_ROOT 2>/dev/null) \
   exit 1
 fi
 sources=()
-for file in dv/tb/*.cpp dv/sim4/*.cpp; do
+for file in dv/tb/*.cpp dv/four_state/*.cpp; do
   case $(basename "$file") in
     main.cpp | verilated_dut.cpp) ;;
     *) sources+=("$file") ;;
   esac
 done
-cxxflags=(-std=c++17 -O1 -fPIC -Idv/tb -Idv/sim4 "-I$dpi_root/include/vltstd")
+cxxflags=(-std=c++17 -O1 -fPIC -Idv/tb -Idv/four_state "-I$dpi_root/include/vltstd")
 
 # Recompile an object when its source or any header is newer
-newest_header=$(ls -t dv/tb/*.h dv/sim4/*.h | head -n 1)
+newest_header=$(ls -t dv/tb/*.h dv/four_state/*.h | head -n 1)
 compile_one() {
   local source=$1 object
   object="$work/obj/$(basename "${source%.cpp}").o"
@@ -96,7 +96,7 @@ run_one() {
   local start end status verdict extra=""
   start=$(date +%s)
   SIM_DUT="$random_modules" SIM_LIB="$library" timeout "$limit" \
-    "$sim" pt_llc_tb "$filelist" dv/sim4/pt_llc_tb.sv dv/tb/pt_audit.sv \
+    "$sim" pt_llc_tb "$filelist" dv/four_state/pt_llc_tb.sv dv/tb/pt_audit.sv \
     "+test=$name" "+seed=$seed" "$@" >"$log" 2>&1
   status=$?
   end=$(date +%s)

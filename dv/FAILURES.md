@@ -2,7 +2,7 @@
 
 Each test that fails on the current design is described here as a short case (stimulus, expected outcome, observed outcome) and listed with a one-line reason in `dv/tests/known_failures.txt`. Run one with `DV_FILTER='^NAME$' ./dv/run_tests.sh`; its log is in the build folder.
 
-No test fails on the current design in Verilator. Two tests fail in the four-state runs of the simulator (`dv/sim4/run.sh`, run one with `SIM4_SIM=tools/sim_sv.sh SIM4_FILTER='^NAME$' ./dv/sim4/run.sh`), on an assertion and not on their checks:
+No test fails on the current design in Verilator. Two tests fail in the four-state runs of the simulator (`dv/four_state/run.sh`, run one with `FOUR_STATE_SIM=tools/sim_sv.sh FOUR_STATE_FILTER='^NAME$' ./dv/four_state/run.sh`), on an assertion and not on their checks:
 
 - `rand_s4` seed 1: four slices, random bursts of up to 16 beats on all five ports with narrow, unaligned, FIXED and WRAP transfers. Expected: no assertion fires. Observed: the harness checks pass (142,335 bytes checked, no fault in 10,283 cycles), but `a_park_wait_valid` of the memory read path fails 17 times, first for slice 3 in cycle 1,251, so the simulator exits with an error.
 - `sc_rand` seed 1: random traffic with retention on. Expected: no assertion fires. Observed: the harness checks pass (49,303 bytes checked in 17,300 cycles), but `a_park_wait_valid` fails 7 times, first for slice 0 in cycle 3,761.
