@@ -42,13 +42,17 @@ JOBS         ?= 3
 UNIT_TBS     := dv/slice/run.sh dv/sc/run.sh dv/mshr/run.sh dv/walker/run.sh
 SIM_TESTLIST := dv/tests/sim_subset
 
+# Modules that start from a random state of the seed in four-state runs; every other register
+# starts unknown
+SIM_RANDOM   := pt_ram_1p pt_ram_1r1w
+
 # Seconds allowed for one top-level test; the coverage build runs slower
 TEST_TIMEOUT = $(if $(filter 1,$(COVERAGE)),1800,900)
 
 # The slice testbench runs in the simulator, and in Verilator only for coverage
 VERILATOR_TBS = $(if $(filter 1,$(COVERAGE)),$(UNIT_TBS),$(filter-out dv/slice/run.sh,$(UNIT_TBS)))
 
-# Run every unit testbench and the top-level suite, then the simulator subset; with
+# Run every unit testbench and the top-level suite, then the simulator subset four-state; with
 # COVERAGE=1 the Verilator runs write coverage for the report
 test:
 	@status=0; \
@@ -57,9 +61,9 @@ test:
 	  env $${unit}_JOBS=$(JOBS) UNIT_COVERAGE=$(COVERAGE) ./$$tb || status=1; \
 	done; \
 	DV_JOBS=$(JOBS) DV_COVERAGE=$(COVERAGE) DV_TIMEOUT=$(TEST_TIMEOUT) ./dv/run_tests.sh || status=1; \
-	SLICE_SIM=$(SIM_SV) SIM_DUT=pt_slice SLICE_JOBS=$(JOBS) ./dv/slice/run.sh || status=1; \
-	DV_JOBS=$(JOBS) DV_TESTLIST=$(SIM_TESTLIST) DV_VERILATE="$(SIM_VERILATE)" \
-	  DV_VFLAGS="$(SIM_VERILATE_FLAGS)" DV_WORK=$(CURDIR)/$(BUILD)/dv/sim ./dv/run_tests.sh || status=1; \
+	SLICE_SIM=$(SIM_SV) SIM_DUT="$(SIM_RANDOM)" SLICE_JOBS=$(JOBS) ./dv/slice/run.sh || status=1; \
+	FOUR_STATE_SIM=$(SIM_SV) FOUR_STATE_JOBS=$(JOBS) FOUR_STATE_TESTLIST=$(SIM_TESTLIST) FOUR_STATE_RANDOM="$(SIM_RANDOM)" \
+	  FOUR_STATE_WORK=$(CURDIR)/$(BUILD)/dv/four_state ./dv/four_state/run.sh || status=1; \
 	exit $$status
 
 # Coverage: the test runs with coverage, then the merged report against the exclusions and
