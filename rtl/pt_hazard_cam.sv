@@ -213,6 +213,21 @@ module pt_hazard_cam
   // One MSHR per line
   a_mshr_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(mshr_match_r));
+
+  // No two valid MSHRs hold one line
+  logic mshr_shared;
+
+  always_comb begin
+    mshr_shared = 1'b0;
+    for (int m = 0; m < NUM_MSHR; m++) begin
+      for (int n = m + 1; n < NUM_MSHR; n++) begin
+        mshr_shared |= i_mshr_valid[m] && i_mshr_valid[n] && i_mshr_addr[m] == i_mshr_addr[n];
+      end
+    end
+  end
+
+  a_mshr_line_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !mshr_shared);
 `endif
 
 endmodule
