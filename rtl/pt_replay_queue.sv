@@ -286,6 +286,12 @@ module pt_replay_queue
         a_depends_line :
         assert property (@(posedge i_clk) disable iff (!i_rst_n)
             valid_r[r] && valid_r[c] && depends_r[r][c] |-> req_r[r].addr == req_r[c].addr);
+
+        // An entry waits for every older entry of its line
+        a_depends_every :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+            valid_r[r] && valid_r[c] && older_r[r][c] && req_r[r].addr == req_r[c].addr |->
+            depends_r[r][c]);
       end
     end
   end

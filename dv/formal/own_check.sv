@@ -15,128 +15,128 @@ module own_check
   input logic i_rst_n,
 
   // Passes into P1, and what the harness does not model, set freely in every cycle
-  input logic                             i_valid,
-  input pass_t                            i_pass,
-  input stage3_t                          i_p3_free,
-  input cfg_t                             i_cfg,
-  input logic                             i_mem_ready,
-  input logic                             i_victim_valid,
-  input line_addr_t                       i_victim_addr,
-  input victim_info_t                     i_victim_info,
-  input tag_t                             i_entry_tag,
-  input logic         [     NUM_MSHR-1:0] i_rd_mergeable,
-  input logic         [     NUM_MSHR-1:0] i_wr_mergeable,
-  input logic                             i_alloc_ready,
-  input mshr_idx_t                        i_alloc_idx,
-  input logic         [     NUM_MSHR-1:0] i_free,
-  input logic                             i_wbb_credit,
-  input sc_decision_t                     i_decision,
-  input logic                             i_retq_room,
-  input logic         [       RETQ_W-1:0] i_retq_push_idx,
-  input logic                             i_probe_room,
-  input logic         [  PROBE_DEPTH-1:0] i_probe_hit,
-  input set_t                             i_cam_set,
-  input logic         [     NUM_MSHR-1:0] i_resv_valid,
-  input set_t         [     NUM_MSHR-1:0] i_resv_set,
-  input way_t         [     NUM_MSHR-1:0] i_resv_way,
-  input logic         [     NUM_MSHR-1:0] i_mshr_victim_valid,
-  input line_addr_t   [     NUM_MSHR-1:0] i_mshr_victim_addr,
-  input logic         [   RETQ_DEPTH-1:0] i_retq_valid,
-  input line_addr_t   [   RETQ_DEPTH-1:0] i_retq_addr,
-  input logic         [   RETQ_DEPTH-1:0] i_retq_resv_valid,
-  input set_t         [   RETQ_DEPTH-1:0] i_retq_resv_set,
-  input way_t         [   RETQ_DEPTH-1:0] i_retq_resv_way,
-  input logic         [   RETQ_DEPTH-1:0] i_retq_victim_valid,
-  input line_addr_t   [   RETQ_DEPTH-1:0] i_retq_victim_addr,
-  input logic         [   WALK_HOLDS-1:0] i_hold_valid,
-  input set_t         [   WALK_HOLDS-1:0] i_hold_set,
-  input way_t         [   WALK_HOLDS-1:0] i_hold_way,
-  input logic         [   WALK_HOLDS-1:0] i_hold_addr_valid,
-  input line_addr_t   [   WALK_HOLDS-1:0] i_hold_addr,
-  input logic         [      NUM_WBB-1:0] i_wbb_valid,
-  input line_addr_t   [      NUM_WBB-1:0] i_wbb_addr,
-  input logic         [ REPLAY_DEPTH-1:0] i_replay_valid,
-  input line_addr_t   [ REPLAY_DEPTH-1:0] i_replay_addr,
-  input logic                             i_p3_victim,
-  input line_addr_t                       i_p3_victim_addr
+  input logic                            i_valid,
+  input pass_t                           i_pass,
+  input stage3_t                         i_p3_free,
+  input cfg_t                            i_cfg,
+  input logic                            i_mem_ready,
+  input logic                            i_victim_valid,
+  input line_addr_t                      i_victim_addr,
+  input victim_info_t                    i_victim_info,
+  input tag_t                            i_entry_tag,
+  input logic         [    NUM_MSHR-1:0] i_rd_mergeable,
+  input logic         [    NUM_MSHR-1:0] i_wr_mergeable,
+  input logic                            i_alloc_ready,
+  input mshr_idx_t                       i_alloc_idx,
+  input logic         [    NUM_MSHR-1:0] i_free,
+  input logic                            i_wbb_credit,
+  input sc_decision_t                    i_decision,
+  input logic                            i_retq_room,
+  input logic         [      RETQ_W-1:0] i_retq_push_idx,
+  input logic                            i_probe_room,
+  input logic         [ PROBE_DEPTH-1:0] i_probe_hit,
+  input set_t                            i_cam_set,
+  input logic         [    NUM_MSHR-1:0] i_resv_valid,
+  input set_t         [    NUM_MSHR-1:0] i_resv_set,
+  input way_t         [    NUM_MSHR-1:0] i_resv_way,
+  input logic         [    NUM_MSHR-1:0] i_mshr_victim_valid,
+  input line_addr_t   [    NUM_MSHR-1:0] i_mshr_victim_addr,
+  input logic         [  RETQ_DEPTH-1:0] i_retq_valid,
+  input line_addr_t   [  RETQ_DEPTH-1:0] i_retq_addr,
+  input logic         [  RETQ_DEPTH-1:0] i_retq_resv_valid,
+  input set_t         [  RETQ_DEPTH-1:0] i_retq_resv_set,
+  input way_t         [  RETQ_DEPTH-1:0] i_retq_resv_way,
+  input logic         [  RETQ_DEPTH-1:0] i_retq_victim_valid,
+  input line_addr_t   [  RETQ_DEPTH-1:0] i_retq_victim_addr,
+  input logic         [  WALK_HOLDS-1:0] i_hold_valid,
+  input set_t         [  WALK_HOLDS-1:0] i_hold_set,
+  input way_t         [  WALK_HOLDS-1:0] i_hold_way,
+  input logic         [  WALK_HOLDS-1:0] i_hold_addr_valid,
+  input line_addr_t   [  WALK_HOLDS-1:0] i_hold_addr,
+  input logic         [     NUM_WBB-1:0] i_wbb_valid,
+  input line_addr_t   [     NUM_WBB-1:0] i_wbb_addr,
+  input logic         [REPLAY_DEPTH-1:0] i_replay_valid,
+  input line_addr_t   [REPLAY_DEPTH-1:0] i_replay_addr,
+  input logic                            i_p3_victim,
+  input line_addr_t                      i_p3_victim_addr
 );
 
-  logic                        started_r = 1'b0;
+  logic                                          started_r = 1'b0;
 
   // Lookup registers
-  logic                        p1_valid_r;
-  logic                        p2_valid_r;
-  logic                        p3_valid_r;
-  pass_t                       p1_pass_r;
-  pass_t                       p2_pass_r;
-  stage3_t                     p3_r;
-  stage3_t                     p3;
+  logic                                          p1_valid_r;
+  logic                                          p2_valid_r;
+  logic                                          p3_valid_r;
+  pass_t                                         p1_pass_r;
+  pass_t                                         p2_pass_r;
+  stage3_t                                       p3_r;
+  stage3_t                                       p3;
 
   // Hazard CAM results in P2
-  logic                        cam_mshr_hit;
-  mshr_idx_t                   cam_mshr_idx;
-  logic                        cam_victim_hit;
-  logic                        cam_wbb_hit;
-  logic                        cam_replay_hit;
-  logic                        cam_retq_hit;
-  logic                        cam_hold_hit;
-  logic                        cam_older_p2;
-  logic                        cam_older_p3;
-  logic                        cam_way_resv;
-  logic                        cam_way_busy;
-  logic                        cam_way_held;
-  logic                        cam_line_busy;
-  way_mask_t                   cam_resv_ways;
-  way_mask_t                   cam_held_ways;
+  logic                                          cam_mshr_hit;
+  mshr_idx_t                                     cam_mshr_idx;
+  logic                                          cam_victim_hit;
+  logic                                          cam_wbb_hit;
+  logic                                          cam_replay_hit;
+  logic                                          cam_retq_hit;
+  logic                                          cam_hold_hit;
+  logic                                          cam_older_p2;
+  logic                                          cam_older_p3;
+  logic                                          cam_way_resv;
+  logic                                          cam_way_busy;
+  logic                                          cam_way_held;
+  logic                                          cam_line_busy;
+  way_mask_t                                     cam_resv_ways;
+  way_mask_t                                     cam_held_ways;
 
   // MSHR file view, of lines that differ in their lowest LOW_W bits only
-  logic       [NUM_MSHR-1:0]              mshr_valid_r;
-  logic       [NUM_MSHR-1:0][LOW_W-1:0]   mshr_low_r;
-  line_addr_t [NUM_MSHR-1:0]              mshr_addr;
-  logic       [LINE_ADDR_W-1:LOW_W]       chosen_high;
+  logic         [       NUM_MSHR-1:0]            mshr_valid_r;
+  logic         [       NUM_MSHR-1:0][LOW_W-1:0] mshr_low_r;
+  line_addr_t   [       NUM_MSHR-1:0]            mshr_addr;
+  logic         [LINE_ADDR_W-1:LOW_W]            chosen_high;
 
   // Decision stage outputs
-  logic                        retq_push;
-  retq_push_t                  retq_push_data;
-  logic                        probe_push;
-  logic                        probe_done;
-  logic                        probe_served;
-  logic                        cmd_valid;
-  mshr_cmd_t                   cmd;
-  logic                        mres_valid;
-  logic                        rres_valid;
-  mres_t                       mres;
-  logic                        dop_valid;
-  dop_t                        dop;
-  logic                        victim_read;
-  logic                        victim_read_held;
-  logic                        victim_hold_drop;
-  line_addr_t                  victim_read_addr;
-  logic                        state_write;
-  slice_state_t                state_wdata;
-  logic                        sct_write;
-  set_t                        sct_wset;
-  sct_row_t                    sct_wrow;
-  logic                        upd_valid;
-  set_t                        upd_set;
-  logic                        upd_up;
-  logic                        wack_valid;
-  wr_ack_t                     wack;
-  logic                        wack_release;
-  logic                        return_release;
-  logic                        replay_push;
-  line_req_t                   replay_req;
-  logic                        replay_requeue;
-  logic                        replay_done;
-  logic        [REPLAY_W-1:0]  replay_idx;
-  logic                        wres_valid;
-  walk_res_t                   wres;
-  slice_evt_t                  evt;
-  logic                        empty;
+  logic                                          retq_push;
+  retq_push_t                                    retq_push_data;
+  logic                                          probe_push;
+  logic                                          probe_done;
+  logic                                          probe_served;
+  logic                                          cmd_valid;
+  mshr_cmd_t                                     cmd;
+  logic                                          mres_valid;
+  logic                                          rres_valid;
+  mres_t                                         mres;
+  logic                                          dop_valid;
+  dop_t                                          dop;
+  logic                                          victim_read;
+  logic                                          victim_read_held;
+  logic                                          victim_hold_drop;
+  line_addr_t                                    victim_read_addr;
+  logic                                          state_write;
+  slice_state_t                                  state_wdata;
+  logic                                          sct_write;
+  set_t                                          sct_wset;
+  sct_row_t                                      sct_wrow;
+  logic                                          upd_valid;
+  set_t                                          upd_set;
+  logic                                          upd_up;
+  logic                                          wack_valid;
+  wr_ack_t                                       wack;
+  logic                                          wack_release;
+  logic                                          return_release;
+  logic                                          replay_push;
+  line_req_t                                     replay_req;
+  logic                                          replay_requeue;
+  logic                                          replay_done;
+  logic         [       REPLAY_W-1:0]            replay_idx;
+  logic                                          wres_valid;
+  walk_res_t                                     wres;
+  slice_evt_t                                    evt;
+  logic                                          empty;
 
-  logic                        alloc;
-  mshr_idx_t                   first;
-  mshr_idx_t                   second;
+  logic                                          alloc;
+  mshr_idx_t                                     first;
+  mshr_idx_t                                     second;
 
   // Hold two entries and the high line bits, chosen freely at the start
   always_ff @(posedge i_clk) begin

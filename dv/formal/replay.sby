@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 10
+mode prove
+depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang --top pt_replay_queue pt_pkg.sv pt_slice_pkg.sv pt_replay_queue.sv replay_props.sv
