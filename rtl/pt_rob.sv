@@ -909,6 +909,18 @@ module pt_rob
   a_beat_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue |-> beat_last == (beats_r == len_r));
+
+  // Count the cycles with RREADY high in which a beat whose data is in does not issue; the
+  // credit comes back with the first of them
+  logic [1:0] stall_r;
+
+  always_ff @(posedge i_clk) begin
+    stall_r <= (stall_r + 2'(i_rready && stall_r != 2'd3)) &
+        {2{i_rst_n && cur_valid_r && (cur_r.err || data_ready) && !issue}};
+  end
+
+  a_ready_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stall_r <= 2'd1);
 `endif
 
 endmodule

@@ -353,6 +353,27 @@ module pt_wtrk
   a_id_answer_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       b_load |-> id_answers_r[id_r[pick_index_r]] == seq_r[pick_index_r]);
+
+  // Count the cycles with BREADY high in which each burst waits done and unblocked; one older
+  // burst is answered in each of them, or the B queue drains, so the count stays within the
+  // ring and the queue
+  localparam int unsigned ANSWER_BOUND = WTRK_DEPTH + 2;
+  localparam int unsigned WAIT_W = $clog2(ANSWER_BOUND + 2);
+
+  logic [WTRK_DEPTH-1:0][WAIT_W-1:0] ready_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned e = 0; e < WTRK_DEPTH; e++) begin
+      ready_wait_r[e] <= (ready_wait_r[e] + WAIT_W'(i_bready)) &
+          {WAIT_W{i_rst_n && eligible[e] && !taking[e]}};
+    end
+  end
+
+  for (genvar e = 0; e < WTRK_DEPTH; e++) begin : g_answer_bound
+    a_answer_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        ready_wait_r[e] <= WAIT_W'(ANSWER_BOUND));
+  end
 `endif
 
 endmodule

@@ -1,0 +1,20 @@
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top pt_rob pt_pkg.sv pt_ingress_pkg.sv ram_1r1w_watch.sv pt_fifo.sv pt_find_first.sv pt_ingress_pick.sv pt_rob.sv rob_live_props.sv
+prep -top pt_rob
+
+[files]
+../../rtl/pt_pkg.sv
+../../rtl/pt_ingress_pkg.sv
+ram_1r1w_watch.sv
+../../rtl/pt_fifo.sv
+../../rtl/pt_find_first.sv
+../../rtl/pt_ingress_pick.sv
+../../rtl/pt_rob.sv
+rob_live_props.sv
