@@ -5,7 +5,7 @@ bound
 [options]
 mode prove
 ring: depth 2
-bound: depth 3
+bound: depth 2
 
 [engines]
 smtbmc bitwuzla

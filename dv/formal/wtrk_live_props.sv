@@ -9,112 +9,56 @@ module wtrk_live_props
   import pt_pkg::*;
   import pt_ingress_pkg::*;
 (
-  input logic                          i_clk,
-  input logic                          i_rst_n,
-  input logic                          i_alloc_valid,
-  input wtrk_idx_t                     o_alloc_idx,
-  input logic                          o_full,
-  input logic                          i_wdone_valid,
-  input wtrk_idx_t                     i_wdone_idx,
-  input burst_lines_t                  i_wdone_sent,
-  input logic                          i_wack_valid,
-  input wr_ack_t                       i_wack,
-  input logic                          i_bready,
-  input logic                          b_load,
-  input logic                          b_full,
-  input logic                          pick_valid_r,
-  input wtrk_idx_t                     pick_index_r,
-  input logic                          new_valid_r,
-  input wtrk_idx_t                     new_idx_r,
-  input logic                          wdone_valid_r,
-  input wtrk_idx_t                     wdone_idx_r,
-  input burst_lines_t                  wdone_sent_r,
-  input logic         [      WTRK_W:0] alloc_ptr_r,
-  input logic         [      WTRK_W:0] head_ptr_r,
-  input logic         [WTRK_DEPTH-1:0] live_r,
-  input logic         [WTRK_DEPTH-1:0] wdone_r,
-  input logic         [WTRK_DEPTH-1:0] done_r,
-  input logic         [WTRK_DEPTH-1:0] answered_r,
-  input logic         [WTRK_DEPTH-1:0] eligible,
-  input burst_lines_t [WTRK_DEPTH-1:0] sent_r,
-  input burst_lines_t [WTRK_DEPTH-1:0] acked_r
+  input logic                       i_clk,
+  input logic                       i_rst_n,
+  input logic                       i_alloc_valid,
+  input logic                       o_full,
+  input logic                       i_bready,
+  input logic                       b_load,
+  input logic                       pick_valid_r,
+  input wtrk_idx_t                  pick_index_r,
+  input logic                       new_valid_r,
+  input wtrk_idx_t                  new_idx_r,
+  input logic      [      WTRK_W:0] alloc_ptr_r,
+  input logic      [      WTRK_W:0] head_ptr_r,
+  input logic      [WTRK_DEPTH-1:0] live_r,
+  input logic      [WTRK_DEPTH-1:0] answered_r,
+  input logic      [WTRK_DEPTH-1:0] eligible
 );
 
   localparam int unsigned BOUND = WTRK_DEPTH + 2;
   localparam int unsigned WAIT_W = 8;
 
-  logic                                      started_r = 1'b0;
-  logic         [WTRK_DEPTH-1:0]             held_r;
-  logic         [WTRK_DEPTH-1:0]             young_r;
-  logic         [WTRK_DEPTH-1:0]             ended_r;
-  burst_lines_t [WTRK_DEPTH-1:0]             ended_sent_r;
-  burst_lines_t [WTRK_DEPTH-1:0]             commits_r;
-  wtrk_idx_t                                 watch;
-  logic         [    WAIT_W-1:0]             wait_r;
-  logic                                      watch_load;
+  logic                                   started_r = 1'b0;
+  wtrk_idx_t                              watch;
+  logic      [    WAIT_W-1:0]             wait_r;
+  logic                                   watch_load;
 
   // Ring view
-  wtrk_idx_t                                 head_idx;
-  logic         [      WTRK_W:0]             used;
-  logic         [WTRK_DEPTH-1:0]             in_ring;
-  logic         [WTRK_DEPTH-1:0]             pending;
-  logic         [WTRK_DEPTH-1:0][WTRK_W-1:0] age;
-  logic         [WTRK_DEPTH-1:0]             older;
-  logic         [    WAIT_W-1:0]             older_count;
-  logic         [    WAIT_W-1:0]             queue_count;
-  logic                                      pick_older;
-  logic         [    WAIT_W-1:0]             budget;
+  wtrk_idx_t                              head_idx;
+  logic      [      WTRK_W:0]             used;
+  logic      [WTRK_DEPTH-1:0]             in_ring;
+  logic      [WTRK_DEPTH-1:0]             pending;
+  logic      [WTRK_DEPTH-1:0][WTRK_W-1:0] age;
+  logic      [WTRK_DEPTH-1:0]             older;
+  logic      [WTRK_DEPTH-1:0]             older_r;
+  logic      [WTRK_DEPTH-1:0]             taking;
+  logic      [    WAIT_W-1:0]             older_count;
+  logic      [    WAIT_W-1:0]             queue_count;
+  logic                                   pick_older;
+  logic      [    WAIT_W-1:0]             budget;
 
   // Hold an entry, chosen freely at the start
   always_ff @(posedge i_clk) watch <= watch;
 
   always_ff @(posedge i_clk) started_r <= 1'b1;
 
-  // Environment, as for the order proof: reset first; allocate with room; end the W beats of
-  // a held burst once, a cycle after its allocation or later, with at least the lines already
-  // committed; commit only lines sent by a held burst, after its allocation is written
+  // Environment: reset first, and allocate with room. The W ends and commits are left free,
+  // because a burst that stops being ready only restarts its count.
   always_comb begin
     if (!started_r) assume (!i_rst_n);
     if (i_rst_n) begin
       assume (!i_alloc_valid || !o_full);
-      assume (!i_wdone_valid || (held_r[i_wdone_idx] && !ended_r[i_wdone_idx] &&
-          i_wdone_sent >= commits_r[i_wdone_idx] && i_wdone_sent != '0 &&
-          i_wdone_sent <= LINES_W'(2)));
-      assume (!i_wack_valid || (held_r[i_wack.idx] && !young_r[i_wack.idx] &&
-          (!ended_r[i_wack.idx] || commits_r[i_wack.idx] < ended_sent_r[i_wack.idx]) &&
-          commits_r[i_wack.idx] < LINES_W'(2)));
-      assume (!(i_wdone_valid && i_wack_valid && i_wdone_idx == i_wack.idx &&
-          i_wdone_sent == commits_r[i_wdone_idx]));
-    end
-  end
-
-  // Follow every burst from allocation to its answer
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      held_r  <= '0;
-      young_r <= '0;
-      ended_r <= '0;
-    end else begin
-      young_r <= '0;
-      for (int unsigned e = 0; e < WTRK_DEPTH; e++) begin
-        if (i_alloc_valid && o_alloc_idx == WTRK_W'(e)) begin
-          held_r[e]    <= 1'b1;
-          young_r[e]   <= 1'b1;
-          ended_r[e]   <= 1'b0;
-          commits_r[e] <= '0;
-        end else begin
-          if (i_wdone_valid && i_wdone_idx == WTRK_W'(e)) begin
-            ended_r[e]      <= 1'b1;
-            ended_sent_r[e] <= i_wdone_sent;
-          end
-          if (i_wack_valid && i_wack.idx == WTRK_W'(e)) begin
-            commits_r[e] <= commits_r[e] + 1'b1;
-          end
-          if (b_load && pick_index_r == WTRK_W'(e)) begin
-            held_r[e] <= 1'b0;
-          end
-        end
-      end
     end
   end
 
@@ -143,44 +87,51 @@ module wtrk_live_props
     end
     for (int unsigned e = 0; e < WTRK_DEPTH; e++) begin
       older[e]    = in_ring[e] && !pending[e] && !answered_r[e] && age[e] < age[watch];
-      older_count = older_count + WAIT_W'(older[e]);
+      older_count = older_count + WAIT_W'(older_r[e]);
+    end
+  end
+
+  // Keep the unanswered bursts older than the chosen entry, from its allocation on
+  assign taking = b_load ? WTRK_DEPTH'(1) << pick_index_r : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (i_alloc_valid && alloc_ptr_r[WTRK_W-1:0] == watch) begin
+      older_r <= in_ring & (pending | ~answered_r) & ~taking;
+    end else begin
+      older_r <= older_r & ~taking;
     end
   end
 
   assign queue_count = WAIT_W'(u_b_fifo.count_r);
   assign pick_older = pick_valid_r && age[pick_index_r] <= age[watch];
-  assign budget   = wait_r + older_count + queue_count + WAIT_W'(!pick_older) +
+  assign budget = wait_r + older_count + queue_count + WAIT_W'(!pick_older) +
       WAIT_W'(queue_count == '0);
 
-  // Ring invariants: the ring holds exactly the live entries and the one being written, and
-  // the harness follows the entries' W ends and commits
-  logic [WTRK_DEPTH-1:0] ending;
+  // Follow whether the chosen entry waited ready in the previous cycle, after which the pick
+  // is it or an older burst
+  logic was_ready_r;
+
+  always_ff @(posedge i_clk) begin
+    was_ready_r <= i_rst_n && eligible[watch] && !watch_load;
+  end
+
+  // Ring invariants: the ring holds exactly the live entries and the one being written, the
+  // kept set of older bursts is exact, the pick is a live entry, and after a cycle in which
+  // the chosen entry waited ready the pick is no younger than it
   logic [WTRK_DEPTH-1:0] entry_ok;
   logic                  ring_ok;
 
   always_comb begin
     for (int unsigned e = 0; e < WTRK_DEPTH; e++) begin
-      ending[e] = wdone_valid_r && wdone_idx_r == WTRK_W'(e);
       entry_ok[e] = live_r[e] == (in_ring[e] && !pending[e]) &&
-          held_r[e] == (in_ring[e] && (pending[e] || !answered_r[e])) &&
-          (!pending[e] || (!ended_r[e] && commits_r[e] == '0 && young_r[e])) &&
-          (!young_r[e] || pending[e]) &&
-          (!live_r[e] || acked_r[e] == commits_r[e]) &&
-          (!live_r[e] || wdone_r[e] == (ended_r[e] && !ending[e])) &&
-          (!live_r[e] || !wdone_r[e] ||
-           (sent_r[e] == ended_sent_r[e] && acked_r[e] <= sent_r[e])) &&
-          (!live_r[e] || done_r[e] == (wdone_r[e] && acked_r[e] == sent_r[e])) &&
-          (!in_ring[e] || !ended_r[e] || commits_r[e] <= ended_sent_r[e]);
+          (!in_ring[watch] || older_r[e] == older[e]);
     end
     ring_ok = queue_count <= WAIT_W'(2) && used <= (WTRK_W + 1)'(WTRK_DEPTH) &&
         o_full == (used == (WTRK_W + 1)'(WTRK_DEPTH)) &&
         (!new_valid_r ||
          (in_ring[new_idx_r] && WTRK_W'(new_idx_r + 1'b1) == alloc_ptr_r[WTRK_W-1:0])) &&
-        (!pick_valid_r ||
-         (live_r[pick_index_r] && !answered_r[pick_index_r] && done_r[pick_index_r])) &&
-        (!wdone_valid_r ||
-         (live_r[wdone_idx_r] && !answered_r[wdone_idx_r] && !wdone_r[wdone_idx_r] &&
-          ended_r[wdone_idx_r] && wdone_sent_r == ended_sent_r[wdone_idx_r]));
+        (!pick_valid_r || (live_r[pick_index_r] && !answered_r[pick_index_r])) &&
+        (!was_ready_r || pick_older);
   end
 
   // The ring task proves the ring invariants alone; the bound task takes them as proved and
@@ -206,11 +157,13 @@ module wtrk_live_props
   a_answer_bound :
   assert property (@(posedge i_clk) !i_rst_n || wait_r <= WAIT_W'(BOUND));
 
-  // The budget falls or holds while the chosen entry waits
+  // The budget falls or holds while the chosen entry counts
   a_budget :
-  assert property (@(posedge i_clk) !i_rst_n || !eligible[watch] || budget <= WAIT_W'(BOUND));
-  a_idle_wait :
-  assert property (@(posedge i_clk) !i_rst_n || eligible[watch] || wait_r == '0);
+  assert property (@(posedge i_clk) !i_rst_n || (!eligible[watch] && wait_r == '0) ||
+      budget <= WAIT_W'(BOUND));
+  a_wait_live :
+  assert property (@(posedge i_clk) !i_rst_n || wait_r == '0 ||
+      (live_r[watch] && !answered_r[watch]));
 `endif
 
 endmodule
