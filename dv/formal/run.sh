@@ -2,6 +2,7 @@
 # Formal proofs
 # Usage: dv/formal/run.sh [NAME ...]   (no name runs every dv/formal/*.sby)
 # Settings: FORMAL_JOBS proofs at a time (2), FORMAL_TIMEOUT seconds per proof (300).
+# The tasks of one proof run one after another.
 # A proof passes only when SymbiYosys ends with PASS; a failure, an error, an unknown
 # result or a time-out fails the run, and the summary names each proof with its result.
 set -uo pipefail
@@ -37,7 +38,7 @@ run_one() {
   start=$(date +%s)
   rm -f "$work/$name.result"
   rm -rf "$work/$name" "$work/${name}_"*
-  (cd dv/formal && timeout --kill-after=10 "$limit" sby -f --prefix "$work/$name" "$name.sby") \
+  (cd dv/formal && timeout --kill-after=10 "$limit" sby -f --sequential --prefix "$work/$name" "$name.sby") \
     >"$work/$name.log" 2>&1
   status=$?
   # Take the first result that is not a pass, over every task of the file

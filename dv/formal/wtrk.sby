@@ -1,12 +1,20 @@
+[tasks]
+answer
+order
+
 [options]
-mode bmc
-depth 14
+answer: mode prove
+answer: depth 2
+order: mode bmc
+order: depth 14
 
 [engines]
-abc bmc3
+answer: smtbmc bitwuzla
+order: abc bmc3
 
 [script]
-read_slang --top pt_wtrk pt_pkg.sv pt_ingress_pkg.sv pt_fifo.sv pt_find_first.sv pt_ingress_pick.sv pt_wtrk.sv wtrk_props.sv
+answer: read_slang -D WTRK_ANSWER --top pt_wtrk pt_pkg.sv pt_ingress_pkg.sv pt_fifo.sv pt_find_first.sv pt_ingress_pick.sv pt_wtrk.sv wtrk_props.sv
+order: read_slang --top pt_wtrk pt_pkg.sv pt_ingress_pkg.sv pt_fifo.sv pt_find_first.sv pt_ingress_pick.sv pt_wtrk.sv wtrk_props.sv
 prep -top pt_wtrk
 
 [files]

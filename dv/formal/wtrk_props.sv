@@ -18,7 +18,23 @@ module wtrk_props
   input logic                      o_bvalid,
   input logic                      i_bready,
   input logic                      b_load,
-  input wtrk_idx_t                 pick_index_r
+  input wtrk_idx_t                 pick_index_r,
+
+  // Tracker state, for the invariants that make the answer proof inductive
+  input logic                          pick_valid_r,
+  input logic                          new_valid_r,
+  input wtrk_idx_t                     new_idx_r,
+  input logic                          wdone_valid_r,
+  input wtrk_idx_t                     wdone_idx_r,
+  input burst_lines_t                  wdone_sent_r,
+  input logic         [      WTRK_W:0] alloc_ptr_r,
+  input logic         [      WTRK_W:0] head_ptr_r,
+  input logic         [WTRK_DEPTH-1:0] live_r,
+  input logic         [WTRK_DEPTH-1:0] wdone_r,
+  input logic         [WTRK_DEPTH-1:0] done_r,
+  input logic         [WTRK_DEPTH-1:0] answered_r,
+  input burst_lines_t [WTRK_DEPTH-1:0] sent_r,
+  input burst_lines_t [WTRK_DEPTH-1:0] acked_r
 );
 
   localparam int unsigned COUNT_W = WTRK_W + 2;
@@ -26,10 +42,10 @@ module wtrk_props
   logic                                      started_r = 1'b0;
   logic         [WTRK_DEPTH-1:0]             held_r;
   logic         [WTRK_DEPTH-1:0]             young_r;
-  logic         [WTRK_DEPTH-1:0]             wdone_r;
-  burst_lines_t [WTRK_DEPTH-1:0]             sent_r;
-  burst_lines_t [WTRK_DEPTH-1:0]             acked_r;
-  logic         [WTRK_DEPTH-1:0]             answered_r;
+  logic         [WTRK_DEPTH-1:0]             ended_r;
+  burst_lines_t [WTRK_DEPTH-1:0]             ended_sent_r;
+  burst_lines_t [WTRK_DEPTH-1:0]             commits_r;
+  logic         [WTRK_DEPTH-1:0]             gave_r;
   logic         [    S_ID_W-1:0]             chosen_id;
   logic         [   COUNT_W-1:0]             id_allocs_r;
   logic         [   COUNT_W-1:0]             id_answers_r;
@@ -57,44 +73,44 @@ module wtrk_props
     if (i_rst_n) begin
       assume (!i_alloc_valid || !o_full);
       assume (i_alloc_id[S_ID_W-1:1] == '0);
-      assume (!i_wdone_valid || (held_r[i_wdone_idx] && !wdone_r[i_wdone_idx] &&
-          i_wdone_sent >= acked_r[i_wdone_idx] && i_wdone_sent != '0 &&
+      assume (!i_wdone_valid || (held_r[i_wdone_idx] && !ended_r[i_wdone_idx] &&
+          i_wdone_sent >= commits_r[i_wdone_idx] && i_wdone_sent != '0 &&
           i_wdone_sent <= LINES_W'(2)));
       assume (!i_wack_valid || (held_r[i_wack.idx] && !young_r[i_wack.idx] &&
-          (!wdone_r[i_wack.idx] || acked_r[i_wack.idx] < sent_r[i_wack.idx]) &&
-          acked_r[i_wack.idx] < LINES_W'(2)));
+          (!ended_r[i_wack.idx] || commits_r[i_wack.idx] < ended_sent_r[i_wack.idx]) &&
+          commits_r[i_wack.idx] < LINES_W'(2)));
       assume (!(i_wdone_valid && i_wack_valid && i_wdone_idx == i_wack.idx &&
-          i_wdone_sent == acked_r[i_wdone_idx]));
+          i_wdone_sent == commits_r[i_wdone_idx]));
     end
   end
 
   // Follow every burst from allocation to its answer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      held_r     <= '0;
-      young_r    <= '0;
-      wdone_r    <= '0;
-      answered_r <= '0;
+      held_r  <= '0;
+      young_r <= '0;
+      ended_r <= '0;
+      gave_r  <= '0;
     end else begin
       young_r <= '0;
       for (int unsigned e = 0; e < WTRK_DEPTH; e++) begin
         if (i_alloc_valid && o_alloc_idx == WTRK_W'(e)) begin
-          held_r[e]     <= 1'b1;
-          young_r[e]    <= 1'b1;
-          wdone_r[e]    <= 1'b0;
-          answered_r[e] <= 1'b0;
-          acked_r[e]    <= '0;
+          held_r[e]    <= 1'b1;
+          young_r[e]   <= 1'b1;
+          ended_r[e]   <= 1'b0;
+          gave_r[e]    <= 1'b0;
+          commits_r[e] <= '0;
         end else begin
           if (i_wdone_valid && i_wdone_idx == WTRK_W'(e)) begin
-            wdone_r[e] <= 1'b1;
-            sent_r[e]  <= i_wdone_sent;
+            ended_r[e]      <= 1'b1;
+            ended_sent_r[e] <= i_wdone_sent;
           end
           if (i_wack_valid && i_wack.idx == WTRK_W'(e)) begin
-            acked_r[e] <= acked_r[e] + 1'b1;
+            commits_r[e] <= commits_r[e] + 1'b1;
           end
           if (b_load && pick_index_r == WTRK_W'(e)) begin
-            answered_r[e] <= 1'b1;
-            held_r[e]     <= 1'b0;
+            gave_r[e] <= 1'b1;
+            held_r[e] <= 1'b0;
           end
         end
       end
@@ -139,16 +155,75 @@ module wtrk_props
   end
 
   // Every answer is for a held burst whose W beats are in and whose lines are all
-  // committed; the chosen burst is answered once, after every older burst of its ID
+  // committed; the chosen burst is answered once, after every older burst of its ID. The
+  // answer task proves the first three for all depths, with the invariants below, and the
+  // order task checks the same-ID order to its depth.
+`ifdef WTRK_ANSWER
   a_answer_held :
   assert property (@(posedge i_clk) !i_rst_n || !b_load || held_r[pick_index_r]);
   a_answer_complete :
   assert property (@(posedge i_clk) !i_rst_n || !b_load ||
-      (wdone_r[pick_index_r] && acked_r[pick_index_r] == sent_r[pick_index_r]));
+      (ended_r[pick_index_r] && commits_r[pick_index_r] == ended_sent_r[pick_index_r]));
   a_answer_once :
   assert property (@(posedge i_clk) !i_rst_n || !load_chosen || !track_answered_r);
+`else
   a_same_id_order :
   assert property (@(posedge i_clk) !i_rst_n || !load_chosen || id_answers_r == track_seq_r);
+`endif
+
+  // Invariants: the ring holds exactly the live entries and the one being written, the
+  // harness follows each entry's W end and commits, and the chosen burst is answered when
+  // its entry says so
+  wtrk_idx_t                  head_idx;
+  logic      [      WTRK_W:0] used;
+  logic      [WTRK_DEPTH-1:0] in_ring;
+  logic      [WTRK_DEPTH-1:0] pending;
+  logic      [WTRK_DEPTH-1:0] ending;
+  logic      [WTRK_DEPTH-1:0] entry_ok;
+  logic                       ring_ok;
+
+  assign head_idx = head_ptr_r[WTRK_W-1:0];
+  assign used     = alloc_ptr_r - head_ptr_r;
+
+  always_comb begin
+    for (int unsigned e = 0; e < WTRK_DEPTH; e++) begin
+      in_ring[e] = (WTRK_W + 1)'(WTRK_W'(WTRK_W'(e) - head_idx)) < used;
+      pending[e] = new_valid_r && new_idx_r == WTRK_W'(e);
+      ending[e] = wdone_valid_r && wdone_idx_r == WTRK_W'(e);
+      entry_ok[e] = live_r[e] == (in_ring[e] && !pending[e]) &&
+          held_r[e] == (in_ring[e] && (pending[e] || !answered_r[e])) &&
+          (!held_r[e] || !gave_r[e]) &&
+          (!pending[e] || (!ended_r[e] && commits_r[e] == '0 && young_r[e])) &&
+          (!young_r[e] || pending[e]) &&
+          (!live_r[e] || acked_r[e] == commits_r[e]) &&
+          (!live_r[e] || wdone_r[e] == (ended_r[e] && !ending[e])) &&
+          (!live_r[e] || !wdone_r[e] ||
+           (sent_r[e] == ended_sent_r[e] && acked_r[e] <= sent_r[e])) &&
+          (!live_r[e] || done_r[e] == (wdone_r[e] && acked_r[e] == sent_r[e])) &&
+          (!in_ring[e] || !ended_r[e] || commits_r[e] <= ended_sent_r[e]);
+    end
+    ring_ok = used <= (WTRK_W + 1)'(WTRK_DEPTH) &&
+        o_full == (used == (WTRK_W + 1)'(WTRK_DEPTH)) &&
+        (!new_valid_r ||
+         (in_ring[new_idx_r] && WTRK_W'(new_idx_r + 1'b1) == alloc_ptr_r[WTRK_W-1:0])) &&
+        (!pick_valid_r ||
+         (live_r[pick_index_r] && !answered_r[pick_index_r] && done_r[pick_index_r])) &&
+        (!wdone_valid_r ||
+         (live_r[wdone_idx_r] && !answered_r[wdone_idx_r] && !wdone_r[wdone_idx_r] &&
+          ended_r[wdone_idx_r] && wdone_sent_r == ended_sent_r[wdone_idx_r])) &&
+        (track_r || (!track_answered_r && !track_gone_r)) &&
+        (!track_r || track_gone_r || track_answered_r == gave_r[track_idx_r]);
+  end
+
+`ifdef WTRK_ANSWER
+  a_ring :
+  assert property (@(posedge i_clk) !i_rst_n || ring_ok);
+
+  for (genvar e = 0; e < WTRK_DEPTH; e++) begin : g_entry
+    a_entry :
+    assert property (@(posedge i_clk) !i_rst_n || entry_ok[e]);
+  end
+`endif
 
 endmodule
 
