@@ -337,9 +337,7 @@ module own_check
     for (int m = 0; m < NUM_MSHR; m++) mshr_addr[m] = {chosen_high, mshr_low_r[m]};
   end
 
-  // A line has at most one valid MSHR, the CAM matches at most one, and a pass allocates
-  // only while no MSHR holds its line
-  // Passes in P1 to P3 keep the lines the environment gave them
+  // Invariants: passes in P1 to P3 keep the lines the environment gave them
   a_p1_line :
   assert property (@(posedge i_clk) !i_rst_n || !p1_valid_r ||
       p1_pass_r.addr[LINE_ADDR_W-1:LOW_W] == chosen_high);
@@ -350,6 +348,9 @@ module own_check
   assert property (@(posedge i_clk) !i_rst_n || !p3_valid_r ||
       p3_r.pass.addr[LINE_ADDR_W-1:LOW_W] == chosen_high);
 
+  // A line has at most one valid MSHR, the CAM matches at most one, and a request allocates
+  // only while no MSHR holds its line. The two entries are any pair, so the pair properties
+  // hold for every pair.
   a_one_mshr_per_line :
   assert property (@(posedge i_clk) !i_rst_n || !mshr_valid_r[first] || !mshr_valid_r[second] ||
       mshr_addr[first] != mshr_addr[second]);
