@@ -193,7 +193,7 @@ A read produces half 0 exactly ``DATA_RD_LAT`` (3) cycles after its command and 
 RAM wrappers
 ------------
 
-``pt_ram_1p`` and ``pt_ram_1r1w`` return read data the cycle after the read, and it must not be relied on later. A 1R1W read of the address written in the same cycle returns the old word, so the caller forwards. Under synthesis, arrays of 4,096 bits or fewer stay in flops and larger ones are tiled from the ASAP7 platform's single-port and 1R1W macros with the least placed area; every write stores a whole word. Where the macros are stacked in rows, the row read is registered one-hot, with one copy for every 8 output bits, and the output is an AND-OR of the rows. The copies carry the ``keep`` attribute, because synthesis would join equal registers and one select flop would again drive the whole output. The single-port wrapper loads its row select on every access, a write included, so that a late write enable reaches only the macros. A wrapper with a single row has no select. The data banks use eight 2048 x 39 macros each, the tag ways (56-bit words) four 128 x 64, the state array (112 bits a set) eight 1R1W 128 x 64, the SCT (512 x 60) 1R1W macros, each MSHR fill-buffer RAM (32 x 256) 1R1W macros, and each ROB half four 1R1W 64 x 64. The simulation models of those macros are in ``dv/models``.
+``pt_ram_1p`` and ``pt_ram_1r1w`` return read data the cycle after the read, and it must not be relied on later. A 1R1W read of the address written in the same cycle returns the old word, so the caller forwards. Under synthesis, arrays of 4,096 bits or fewer stay in flops and larger ones are tiled from the ASAP7 platform's single-port and 1R1W macros with the least placed area; every write stores a whole word. Where the macros are stacked in rows, the row read is registered one-hot, with one copy for every 8 output bits, and the output is an AND-OR of the rows. Both wrappers take this row select from one module, ``pt_ram_row_sel``. The copies carry the ``keep`` attribute, because synthesis would join equal registers and one select flop would again drive the whole output. The single-port wrapper loads its row select on every access, a write included, so that a late write enable reaches only the macros. A wrapper with a single row has no select. The data banks use eight 2048 x 39 macros each, the tag ways (56-bit words) four 128 x 64, the state array (112 bits a set) eight 1R1W 128 x 64, the SCT (512 x 60) 1R1W macros, each MSHR fill-buffer RAM (32 x 256) 1R1W macros, and each ROB half four 1R1W 64 x 64. The simulation models of those macros are in ``dv/models``.
 
 The (72,64) code is a Hsiao code whose data columns are the 56 weight-3 bytes and the eight rotations of 0x1F, so every check bit covers 26 data bits. A poisoned word with all check bits inverted reads as uncorrectable, but one more bit flip in 16 of its 72 positions makes it decode as a corrected good word.
 

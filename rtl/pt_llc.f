@@ -27,6 +27,7 @@ rtl/pt_mshr_fill_buf.sv
 rtl/pt_find_first.sv
 rtl/pt_ram_1p.sv
 rtl/pt_ram_1r1w.sv
+rtl/pt_ram_row_sel.sv
 rtl/pt_regs.sv
 rtl/pt_regs_stash.sv
 rtl/pt_err_log.sv

@@ -81,18 +81,12 @@ module pt_ram_1p #(
     localparam int unsigned EXT_ADDR_W = ADDR_W + MACRO_ADDR_W;
     localparam int unsigned TILE_W = COLS * MACRO_WIDTH;
 
-    localparam int unsigned SEL_GROUP_W = 8;
-    localparam int unsigned SEL_COPIES = (WIDTH + SEL_GROUP_W - 1) / SEL_GROUP_W;
-
     logic [  EXT_ADDR_W-1:0]             ext_addr;
     logic [MACRO_ADDR_W-1:0]             macro_addr;
     logic [   ROW_SEL_W-1:0]             row_sel;
     logic [        ROWS-1:0]             row_en;
     logic [      TILE_W-1:0]             tile_wdata;
-    // Padding columns of the last macro are never read
-    /* verilator lint_off UNUSEDSIGNAL */
     logic [        ROWS-1:0][TILE_W-1:0] tile_rdata;
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Split the address into macro row and word
     assign ext_addr   = EXT_ADDR_W'(i_addr);
@@ -107,35 +101,20 @@ module pt_ram_1p #(
       tile_wdata[WIDTH-1:0] = i_wdata;
     end
 
-    if (ROWS == 1) begin : g_one_row
-      assign o_rdata = tile_rdata[0][WIDTH-1:0];
-    end else begin : g_rows
-      (* keep *) logic [SEL_COPIES-1:0][ROWS-1:0] row_hot_r;
-
-      // Keep the row accessed one-hot, with one copy for every 8 output bits. A single binary
-      // select drove the whole output mux and set the read path of the tag RAMs. The copies
-      // carry keep, because synthesis joins equal registers. A write loads them too, so that
-      // the late write enable stays off these flops.
-      always_ff @(posedge i_clk) begin
-        if (i_en) begin
-          for (int unsigned c = 0; c < SEL_COPIES; c++) begin
-            for (int unsigned r = 0; r < ROWS; r++) begin
-              row_hot_r[c][r] <= row_sel == ROW_SEL_W'(r);
-            end
-          end
-        end
-      end
-
-      // Select the row read
-      always_comb begin
-        o_rdata = '0;
-        for (int unsigned b = 0; b < WIDTH; b++) begin
-          for (int unsigned r = 0; r < ROWS; r++) begin
-            o_rdata[b] = o_rdata[b] | (row_hot_r[b/SEL_GROUP_W][r] & tile_rdata[r][b]);
-          end
-        end
-      end
-    end
+    // Select the row read. The single-port wrapper loads the select on every access, a write
+    // included, so that the late write enable stays off these flops.
+    pt_ram_row_sel #(
+      .ROWS     (ROWS),
+      .WIDTH    (WIDTH),
+      .TILE_W   (TILE_W),
+      .ROW_SEL_W(ROW_SEL_W)
+    ) u_row_sel (
+      .i_clk       (i_clk),
+      .i_en        (i_en),
+      .i_row_sel   (row_sel),
+      .i_tile_rdata(tile_rdata),
+      .o_rdata     (o_rdata)
+    );
 
     // Tile the macros by depth and width. The macros have no write mask, so the wrapper
     // always writes whole words.

@@ -85,9 +85,6 @@ module pt_ram_1r1w #(
     localparam int unsigned EXT_ADDR_W = ADDR_W + MACRO_ADDR_W;
     localparam int unsigned TILE_W = COLS * MACRO_WIDTH;
 
-    localparam int unsigned SEL_GROUP_W = 8;
-    localparam int unsigned SEL_COPIES = (WIDTH + SEL_GROUP_W - 1) / SEL_GROUP_W;
-
     logic [  EXT_ADDR_W-1:0]             ext_raddr;
     logic [  EXT_ADDR_W-1:0]             ext_waddr;
     logic [MACRO_ADDR_W-1:0]             macro_raddr;
@@ -97,10 +94,7 @@ module pt_ram_1r1w #(
     logic [        ROWS-1:0]             row_re;
     logic [        ROWS-1:0]             row_we;
     logic [      TILE_W-1:0]             tile_wdata;
-    // Padding columns of the last macro are never read
-    /* verilator lint_off UNUSEDSIGNAL */
     logic [        ROWS-1:0][TILE_W-1:0] tile_rdata;
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Split the addresses into macro row and word
     assign ext_raddr   = EXT_ADDR_W'(i_raddr);
@@ -119,34 +113,19 @@ module pt_ram_1r1w #(
       tile_wdata[WIDTH-1:0] = i_wdata;
     end
 
-    if (ROWS == 1) begin : g_one_row
-      assign o_rdata = tile_rdata[0][WIDTH-1:0];
-    end else begin : g_rows
-      (* keep *) logic [SEL_COPIES-1:0][ROWS-1:0] row_hot_r;
-
-      // Keep the row read one-hot, with one copy for every 8 output bits, so that no select
-      // flop drives the whole output mux. The copies carry keep, because synthesis joins
-      // equal registers.
-      always_ff @(posedge i_clk) begin
-        if (i_re) begin
-          for (int unsigned c = 0; c < SEL_COPIES; c++) begin
-            for (int unsigned r = 0; r < ROWS; r++) begin
-              row_hot_r[c][r] <= rrow_sel == ROW_SEL_W'(r);
-            end
-          end
-        end
-      end
-
-      // Select the row read
-      always_comb begin
-        o_rdata = '0;
-        for (int unsigned b = 0; b < WIDTH; b++) begin
-          for (int unsigned r = 0; r < ROWS; r++) begin
-            o_rdata[b] = o_rdata[b] | (row_hot_r[b/SEL_GROUP_W][r] & tile_rdata[r][b]);
-          end
-        end
-      end
-    end
+    // Select the row read
+    pt_ram_row_sel #(
+      .ROWS     (ROWS),
+      .WIDTH    (WIDTH),
+      .TILE_W   (TILE_W),
+      .ROW_SEL_W(ROW_SEL_W)
+    ) u_row_sel (
+      .i_clk       (i_clk),
+      .i_en        (i_re),
+      .i_row_sel   (rrow_sel),
+      .i_tile_rdata(tile_rdata),
+      .o_rdata     (o_rdata)
+    );
 
     // Tile the macros by depth and width. The bit write mask is held high, so the wrapper
     // always writes whole words.
