@@ -529,7 +529,7 @@ A parked read waits for the writes of its vector at the time it was parked, and 
 
 ``pt_err_log`` registers the seventeen sources and picks the lowest valid one: slice s source k is numbered 4s + k (older data half, younger data half, tag, fill), and the memory port is 16. A cycle can bring 41 uncorrectable and 32 corrected words, and both counts take them in one addition. The report is logged when ``ERR_STATUS.VALID`` is clear after any write-one-to-clear of the same cycle; every other report of that cycle, and any report while VALID stays set, sets OVERFLOW. The counts lag the reports by two cycles, saturate, and a write to ``ERR_COUNT`` drops the increments still on their way. ``pt_counters`` registers the four slices' events, sums each kind per partition in a second stage and adds the sums in a third. Each 32-bit event counter adds its sum to its low 16 bits, and the carry selects the high half plus one, which a register holds ready, so no carry runs through all 32 bits and the count is exact in every cycle. ``CNT_CLEAR`` zeroes the miss, hit and retention counters with the events of those kinds still in its pipeline.
 
-The register file decodes PADDR in the APB setup phase into one-hot select flops, and takes PWDATA and PSTRB there as well. In the access phase each register is enabled by its own select, full strobes and its own value check, while PSLVERR is still formed from the whole decode, so the access-phase timing seen on APB is unchanged.
+The register file decodes PADDR in the APB setup phase into one-hot select flops, and takes PWDATA and PSTRB there as well. In the access phase each register is enabled by its own select, full strobes and its own value check, while PSLVERR is still formed from the whole decode, so the access-phase timing seen on APB is unchanged. The decode and the setup-phase copies sit in ``pt_regs_decode``, and the control, CAR, maintenance and injection registers with their command pulses in ``pt_regs_bank``. ``pt_regs`` keeps the value checks, the stash windows, the read multiplexer, the error log, the counters and the interrupts.
 
 A legal write of ``MAINT_CMD.START``, ``CAR_CMD.ENTER`` or ``CAR_CMD.EXIT`` becomes a one-cycle pulse in ``maint_req_t`` in the cycle after the access, with the walk command built from the registers (a keep exit is sent as a flush kind with ``exit_mode`` keep). A command just issued counts as busy for two cycles, so a following write cannot start a second command before the controller shows the first. A maintenance start is also refused while a CAR walk runs.
 

@@ -29,6 +29,8 @@ rtl/pt_ram_1p.sv
 rtl/pt_ram_1r1w.sv
 rtl/pt_ram_row_sel.sv
 rtl/pt_regs.sv
+rtl/pt_regs_decode.sv
+rtl/pt_regs_bank.sv
 rtl/pt_regs_stash.sv
 rtl/pt_err_log.sv
 rtl/pt_counters.sv

@@ -46,255 +46,180 @@ module pt_regs
   output logic o_irq_maint
 );
 
-  // APB setup phase copies
-  logic                          setup;
-  logic       [  APB_ADDR_W-1:0] paddr_r;
-  logic       [  APB_DATA_W-1:0] pwdata_r;
-  logic       [APB_DATA_W/8-1:0] pstrb_r;
-  logic                          pstrb_full_r;
-
-  // APB access phase
-  logic                          access;
-  logic                          write_access;
-  logic                          read_access;
+  // APB access phase and setup phase copies
+  logic                         access;
+  logic                         read_access;
+  logic                         write_en;
+  logic       [ APB_DATA_W-1:0] pwdata_r;
+  logic                         pstrb_full_r;
 
   // Address decode
-  logic                          sel_id;
-  logic                          sel_version;
-  logic                          sel_ctrl;
-  logic                          sel_status;
-  logic                          sel_sc_cfg;
-  logic                          sel_irq_status;
-  logic                          sel_irq_enable;
-  logic       [   NUM_PARTS-1:0] sel_part_mask;
-  logic                          sel_car_ctrl;
-  logic                          sel_car_base_lo;
-  logic                          sel_car_base_hi;
-  logic                          sel_car_cmd;
-  logic                          sel_maint_cmd;
-  logic                          sel_maint_start_lo;
-  logic                          sel_maint_start_hi;
-  logic                          sel_maint_end_lo;
-  logic                          sel_maint_end_hi;
-  logic                          sel_maint_sel;
-  logic       [ STASH_PORTS-1:0] sel_stash_base_lo;
-  logic       [ STASH_PORTS-1:0] sel_stash_base_hi;
-  logic       [ STASH_PORTS-1:0] sel_stash_cfg;
-  logic                          sel_err_status;
-  logic                          sel_err_loc;
-  logic                          sel_err_addr_lo;
-  logic                          sel_err_addr_hi;
-  logic                          sel_err_count;
-  logic                          sel_err_inj;
-  logic                          sel_err_inj_bits;
-  logic       [   NUM_PARTS-1:0] sel_cnt_occupancy;
-  logic       [   NUM_PARTS-1:0] sel_cnt_misses;
-  logic       [   NUM_PARTS-1:0] sel_cnt_hits;
-  logic                          sel_cnt_ret_inserts;
-  logic                          sel_cnt_ret_hits;
-  logic                          sel_cnt_clear;
-  logic                          mapped;
+  logic                         sel_id;
+  logic                         sel_version;
+  logic                         sel_ctrl;
+  logic                         sel_status;
+  logic                         sel_sc_cfg;
+  logic                         sel_irq_status;
+  logic                         sel_irq_enable;
+  logic       [  NUM_PARTS-1:0] sel_part_mask;
+  logic                         sel_car_ctrl;
+  logic                         sel_car_base_lo;
+  logic                         sel_car_base_hi;
+  logic                         sel_car_cmd;
+  logic                         sel_maint_cmd;
+  logic                         sel_maint_start_lo;
+  logic                         sel_maint_start_hi;
+  logic                         sel_maint_end_lo;
+  logic                         sel_maint_end_hi;
+  logic                         sel_maint_sel;
+  logic       [STASH_PORTS-1:0] sel_stash_base_lo;
+  logic       [STASH_PORTS-1:0] sel_stash_base_hi;
+  logic       [STASH_PORTS-1:0] sel_stash_cfg;
+  logic                         sel_err_status;
+  logic                         sel_err_loc;
+  logic                         sel_err_addr_lo;
+  logic                         sel_err_addr_hi;
+  logic                         sel_err_count;
+  logic                         sel_err_inj;
+  logic                         sel_err_inj_bits;
+  logic       [  NUM_PARTS-1:0] sel_cnt_occupancy;
+  logic       [  NUM_PARTS-1:0] sel_cnt_misses;
+  logic       [  NUM_PARTS-1:0] sel_cnt_hits;
+  logic                         sel_cnt_ret_inserts;
+  logic                         sel_cnt_ret_hits;
+  logic                         sel_cnt_clear;
+  logic                         mapped;
 
   // Write checks
-  ctrl_t                         ctrl_wr;
-  logic                          ctrl_legal;
-  logic                          sc_cfg_legal;
-  logic                          part_mask_legal;
-  car_ctrl_t                     car_ctrl_wr;
-  logic                          car_ctrl_legal;
-  logic                          car_cmd_legal;
-  logic                          car_enter_wr;
-  logic                          car_exit_wr;
-  logic       [ CAR_ALIGN_W-1:0] car_align_log2;
-  logic       [ CAR_ALIGN_W-1:0] car_ways_log2;
-  logic                          car_base_aligned_r;
-  logic       [      ADDR_W-1:0] car_align_mask;
-  logic                          maint_start_wr;
-  logic                          maint_cmd_legal;
-  logic                          maint_slice_legal;
-  logic       [ STASH_PORTS-1:0] stash_base_lo_legal;
-  logic       [ STASH_PORTS-1:0] stash_cfg_legal;
-  logic                          value_legal;
-  logic                          write_error;
-  logic                          write_en;
-  logic                          maint_cmd_en;
-  logic                          car_cmd_en;
+  ctrl_t                        ctrl_wr;
+  logic                         ctrl_legal;
+  logic                         sc_cfg_legal;
+  logic                         part_mask_legal;
+  car_ctrl_t                    car_ctrl_wr;
+  logic                         car_ctrl_legal;
+  logic                         car_cmd_legal;
+  logic                         car_enter_wr;
+  logic                         car_exit_wr;
+  logic       [CAR_ALIGN_W-1:0] car_align_log2;
+  logic       [CAR_ALIGN_W-1:0] car_ways_log2;
+  logic                         car_base_aligned_r;
+  logic       [     ADDR_W-1:0] car_align_mask;
+  logic                         maint_start_wr;
+  logic                         maint_cmd_legal;
+  logic                         maint_slice_legal;
+  logic       [STASH_PORTS-1:0] stash_base_lo_legal;
+  logic       [STASH_PORTS-1:0] stash_cfg_legal;
+  logic                         value_legal;
+  logic                         write_error;
+  logic                         maint_cmd_en;
+  logic                         car_cmd_en;
 
   // Registers
-  ctrl_t                         ctrl_r;
-  sc_cfg_t                       sc_cfg_r;
-  logic       [       IRQ_W-1:0] irq_status_r;
-  logic       [       IRQ_W-1:0] irq_status_nxt;
-  logic       [       IRQ_W-1:0] irq_enable_r;
-  logic       [       IRQ_W-1:0] irq_enable_nxt;
-  logic       [       IRQ_W-1:0] irq_set;
-  logic       [       IRQ_W-1:0] irq_clear;
-  logic       [       IRQ_W-1:0] irq_out_r;
-  way_mask_t  [   NUM_PARTS-1:0] part_mask_r;
-  car_ctrl_t                     car_ctrl_r;
-  logic       [      ADDR_W-1:0] car_base_r;
-  maint_cmd_t                    maint_cmd_r;
-  logic       [      ADDR_W-1:0] maint_start_r;
-  logic       [      ADDR_W-1:0] maint_end_r;
-  maint_sel_t                    maint_sel_r;
-  err_inj_t                      err_inj_r;
-  inj_bits_t                     inj_bits_r;
-  logic       [ LAUNCH_HOLD-1:0] inj_quiet_r;
-  logic                          inj_done;
+  ctrl_t                        ctrl_r;
+  sc_cfg_t                      sc_cfg_r;
+  logic       [      IRQ_W-1:0] irq_status_r;
+  logic       [      IRQ_W-1:0] irq_status_nxt;
+  logic       [      IRQ_W-1:0] irq_enable_r;
+  logic       [      IRQ_W-1:0] irq_enable_nxt;
+  logic       [      IRQ_W-1:0] irq_set;
+  logic       [      IRQ_W-1:0] irq_clear;
+  logic       [      IRQ_W-1:0] irq_out_r;
+  way_mask_t  [  NUM_PARTS-1:0] part_mask_r;
+  car_ctrl_t                    car_ctrl_r;
+  logic       [     ADDR_W-1:0] car_base_r;
+  maint_cmd_t                   maint_cmd_r;
+  logic       [     ADDR_W-1:0] maint_start_r;
+  logic       [     ADDR_W-1:0] maint_end_r;
+  maint_sel_t                   maint_sel_r;
+  err_inj_t                     err_inj_r;
+  inj_bits_t                    inj_bits_r;
 
   // Stash windows
-  word_t      [ STASH_PORTS-1:0] stash_base_lo_rd;
-  word_t      [ STASH_PORTS-1:0] stash_base_hi_rd;
-  word_t      [ STASH_PORTS-1:0] stash_cfg_rd;
-  stash_win_t [ STASH_PORTS-1:0] stash_win;
+  word_t      [STASH_PORTS-1:0] stash_base_lo_rd;
+  word_t      [STASH_PORTS-1:0] stash_base_hi_rd;
+  word_t      [STASH_PORTS-1:0] stash_cfg_rd;
+  stash_win_t [STASH_PORTS-1:0] stash_win;
 
   // CAR and maintenance state
-  logic                          car_live;
-  logic                          car_busy;
-  logic                          maint_busy;
-  logic                          maint_go_r;
-  logic                          car_enter_r;
-  logic                          car_exit_r;
-  logic       [ LAUNCH_HOLD-1:0] maint_launch_r;
-  logic       [ LAUNCH_HOLD-1:0] car_launch_r;
-  walk_cmd_t                     walk_cmd;
+  logic                         car_live;
+  logic                         car_busy;
+  logic                         maint_busy;
 
   // Error log and counters
-  logic                          err_clear_valid;
-  logic                          err_clear_overflow;
-  logic                          err_clear_counts;
-  logic                          err_valid;
-  logic                          err_overflow;
-  err_rep_t                      err_entry;
-  logic       [ ERR_COUNT_W-1:0] err_corrected;
-  logic       [ ERR_COUNT_W-1:0] err_uncorrectable;
-  logic                          err_irq;
-  logic                          cnt_clear;
-  occ_count_t [   NUM_PARTS-1:0] cnt_occupancy;
-  evt_count_t [   NUM_PARTS-1:0] cnt_misses;
-  evt_count_t [   NUM_PARTS-1:0] cnt_hits;
-  evt_count_t                    cnt_ret_inserts;
-  evt_count_t                    cnt_ret_hits;
-
-  // Assertion terms
-  logic                          part_masks_nonzero;
+  logic                         err_clear_valid;
+  logic                         err_clear_overflow;
+  logic                         err_clear_counts;
+  logic                         err_valid;
+  logic                         err_overflow;
+  err_rep_t                     err_entry;
+  logic       [ERR_COUNT_W-1:0] err_corrected;
+  logic       [ERR_COUNT_W-1:0] err_uncorrectable;
+  logic                         err_irq;
+  logic                         cnt_clear;
+  occ_count_t [  NUM_PARTS-1:0] cnt_occupancy;
+  evt_count_t [  NUM_PARTS-1:0] cnt_misses;
+  evt_count_t [  NUM_PARTS-1:0] cnt_hits;
+  evt_count_t                   cnt_ret_inserts;
+  evt_count_t                   cnt_ret_hits;
 
   // Read path
-  word_t                         status_word;
-  word_t                         read_word;
+  word_t                        status_word;
+  word_t                        read_word;
 
-  // Capture the transfer in its setup phase. APB holds the address and data through the access
-  // phase, so decoding the copies keeps the input delay off the register enables.
-  assign setup = i_psel && !i_penable;
+  // Decode the transfer and the address
+  pt_regs_decode u_decode (
+    .i_clk                (i_clk),
+    .i_rst_n              (i_rst_n),
+    .i_psel               (i_psel),
+    .i_penable            (i_penable),
+    .i_pwrite             (i_pwrite),
+    .i_paddr              (i_paddr),
+    .i_pwdata             (i_pwdata),
+    .i_pstrb              (i_pstrb),
+    .o_access             (access),
+    .o_read_access        (read_access),
+    .o_write_en           (write_en),
+    .o_wdata              (pwdata_r),
+    .o_strb_full          (pstrb_full_r),
+    .o_mapped             (mapped),
+    .o_sel_id             (sel_id),
+    .o_sel_version        (sel_version),
+    .o_sel_ctrl           (sel_ctrl),
+    .o_sel_status         (sel_status),
+    .o_sel_sc_cfg         (sel_sc_cfg),
+    .o_sel_irq_status     (sel_irq_status),
+    .o_sel_irq_enable     (sel_irq_enable),
+    .o_sel_part_mask      (sel_part_mask),
+    .o_sel_car_ctrl       (sel_car_ctrl),
+    .o_sel_car_base_lo    (sel_car_base_lo),
+    .o_sel_car_base_hi    (sel_car_base_hi),
+    .o_sel_car_cmd        (sel_car_cmd),
+    .o_sel_maint_cmd      (sel_maint_cmd),
+    .o_sel_maint_start_lo (sel_maint_start_lo),
+    .o_sel_maint_start_hi (sel_maint_start_hi),
+    .o_sel_maint_end_lo   (sel_maint_end_lo),
+    .o_sel_maint_end_hi   (sel_maint_end_hi),
+    .o_sel_maint_sel      (sel_maint_sel),
+    .o_sel_stash_base_lo  (sel_stash_base_lo),
+    .o_sel_stash_base_hi  (sel_stash_base_hi),
+    .o_sel_stash_cfg      (sel_stash_cfg),
+    .o_sel_err_status     (sel_err_status),
+    .o_sel_err_loc        (sel_err_loc),
+    .o_sel_err_addr_lo    (sel_err_addr_lo),
+    .o_sel_err_addr_hi    (sel_err_addr_hi),
+    .o_sel_err_count      (sel_err_count),
+    .o_sel_err_inj        (sel_err_inj),
+    .o_sel_err_inj_bits   (sel_err_inj_bits),
+    .o_sel_cnt_occupancy  (sel_cnt_occupancy),
+    .o_sel_cnt_misses     (sel_cnt_misses),
+    .o_sel_cnt_hits       (sel_cnt_hits),
+    .o_sel_cnt_ret_inserts(sel_cnt_ret_inserts),
+    .o_sel_cnt_ret_hits   (sel_cnt_ret_hits),
+    .o_sel_cnt_clear      (sel_cnt_clear)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (setup) begin
-      paddr_r      <= i_paddr;
-      pwdata_r     <= i_pwdata;
-      pstrb_r      <= i_pstrb;
-      pstrb_full_r <= i_pstrb == '1;
-    end
-  end
-
-  // Decode the access phase
-  assign access       = i_psel && i_penable;
-  assign write_access = access && i_pwrite;
-  assign read_access  = access && !i_pwrite;
-
-  // Decode the address in the setup phase, so the access phase starts from one-hot flops
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sel_id              <= '0;
-      sel_version         <= '0;
-      sel_ctrl            <= '0;
-      sel_status          <= '0;
-      sel_sc_cfg          <= '0;
-      sel_irq_status      <= '0;
-      sel_irq_enable      <= '0;
-      sel_car_ctrl        <= '0;
-      sel_car_base_lo     <= '0;
-      sel_car_base_hi     <= '0;
-      sel_car_cmd         <= '0;
-      sel_maint_cmd       <= '0;
-      sel_maint_start_lo  <= '0;
-      sel_maint_start_hi  <= '0;
-      sel_maint_end_lo    <= '0;
-      sel_maint_end_hi    <= '0;
-      sel_maint_sel       <= '0;
-      sel_err_status      <= '0;
-      sel_err_loc         <= '0;
-      sel_err_addr_lo     <= '0;
-      sel_err_addr_hi     <= '0;
-      sel_err_count       <= '0;
-      sel_err_inj         <= '0;
-      sel_err_inj_bits    <= '0;
-      sel_cnt_ret_inserts <= '0;
-      sel_cnt_ret_hits    <= '0;
-      sel_cnt_clear       <= '0;
-      sel_part_mask       <= '0;
-      sel_cnt_occupancy   <= '0;
-      sel_cnt_misses      <= '0;
-      sel_cnt_hits        <= '0;
-      sel_stash_base_lo   <= '0;
-      sel_stash_base_hi   <= '0;
-      sel_stash_cfg       <= '0;
-    end else if (setup) begin
-      sel_id              <= (i_paddr == REG_ID);
-      sel_version         <= (i_paddr == REG_VERSION);
-      sel_ctrl            <= (i_paddr == REG_CTRL);
-      sel_status          <= (i_paddr == REG_STATUS);
-      sel_sc_cfg          <= (i_paddr == REG_SC_CFG);
-      sel_irq_status      <= (i_paddr == REG_IRQ_STATUS);
-      sel_irq_enable      <= (i_paddr == REG_IRQ_ENABLE);
-      sel_car_ctrl        <= (i_paddr == REG_CAR_CTRL);
-      sel_car_base_lo     <= (i_paddr == REG_CAR_BASE_LO);
-      sel_car_base_hi     <= (i_paddr == REG_CAR_BASE_HI);
-      sel_car_cmd         <= (i_paddr == REG_CAR_CMD);
-      sel_maint_cmd       <= (i_paddr == REG_MAINT_CMD);
-      sel_maint_start_lo  <= (i_paddr == REG_MAINT_START_LO);
-      sel_maint_start_hi  <= (i_paddr == REG_MAINT_START_HI);
-      sel_maint_end_lo    <= (i_paddr == REG_MAINT_END_LO);
-      sel_maint_end_hi    <= (i_paddr == REG_MAINT_END_HI);
-      sel_maint_sel       <= (i_paddr == REG_MAINT_SEL);
-      sel_err_status      <= (i_paddr == REG_ERR_STATUS);
-      sel_err_loc         <= (i_paddr == REG_ERR_LOC);
-      sel_err_addr_lo     <= (i_paddr == REG_ERR_ADDR_LO);
-      sel_err_addr_hi     <= (i_paddr == REG_ERR_ADDR_HI);
-      sel_err_count       <= (i_paddr == REG_ERR_COUNT);
-      sel_err_inj         <= (i_paddr == REG_ERR_INJ);
-      sel_err_inj_bits    <= (i_paddr == REG_ERR_INJ_BITS);
-      sel_cnt_ret_inserts <= (i_paddr == REG_CNT_RET_INSERTS);
-      sel_cnt_ret_hits    <= (i_paddr == REG_CNT_RET_HITS);
-      sel_cnt_clear       <= (i_paddr == REG_CNT_CLEAR);
-      for (int n = 0; n < NUM_PARTS; n++) begin
-        sel_part_mask[n] <= (i_paddr == REG_PART_MASK0 + APB_ADDR_W'(PART_MASK_STRIDE * n));
-        sel_cnt_occupancy[n] <= (i_paddr ==
-            REG_CNT_BASE + APB_ADDR_W'(CNT_STRIDE * n + CNT_OCCUPANCY_OFFSET));
-        sel_cnt_misses[n] <= (i_paddr == REG_CNT_BASE + APB_ADDR_W'(CNT_STRIDE * n + CNT_MISSES_OFFSET));
-        sel_cnt_hits[n] <= (i_paddr == REG_CNT_BASE + APB_ADDR_W'(CNT_STRIDE * n + CNT_HITS_OFFSET));
-      end
-      for (int r = 0; r < STASH_PORTS; r++) begin
-        sel_stash_base_lo[r] <= (i_paddr == REG_STASH0_BASE_LO + APB_ADDR_W'(STASH_STRIDE * r));
-        sel_stash_base_hi[r] <= (i_paddr == REG_STASH0_BASE_HI + APB_ADDR_W'(STASH_STRIDE * r));
-        sel_stash_cfg[r]     <= (i_paddr == REG_STASH0_CFG + APB_ADDR_W'(STASH_STRIDE * r));
-      end
-    end
-  end
-
-  assign mapped = sel_id || sel_version || sel_ctrl || sel_status || sel_sc_cfg ||
-      sel_irq_status || sel_irq_enable || (|sel_part_mask) || sel_car_ctrl || sel_car_base_lo ||
-      sel_car_base_hi || sel_car_cmd || sel_maint_cmd || sel_maint_start_lo ||
-      sel_maint_start_hi || sel_maint_end_lo || sel_maint_end_hi || sel_maint_sel ||
-      (|sel_stash_base_lo) || (|sel_stash_base_hi) || (|sel_stash_cfg) || sel_err_status ||
-      sel_err_loc || sel_err_addr_lo || sel_err_addr_hi || sel_err_count || sel_err_inj ||
-      sel_err_inj_bits || (|sel_cnt_occupancy) || (|sel_cnt_misses) || (|sel_cnt_hits) ||
-      sel_cnt_ret_inserts || sel_cnt_ret_hits || sel_cnt_clear;
-
-  // Take CAR and maintenance state from the controller. A command just issued counts as
-  // busy for LAUNCH_HOLD cycles, until the controller's own flag can show it.
+  // Take the CAR state from the controller
   assign car_live = i_maint_status.car_live;
-  assign car_busy = i_maint_status.car_busy || (|car_launch_r);
-  assign maint_busy = i_maint_status.maint_busy || (|maint_launch_r);
 
   // Check CTRL: the slice count changes only on a disabled, empty and idle block
   assign ctrl_wr = ctrl_t'(pwdata_r[$bits(ctrl_t)-1:0]);
@@ -366,102 +291,61 @@ module pt_regs
   // Enable each register from its own select and check only. The selects are one-hot, so
   // this equals a write without error and keeps the wide OR of the decode off the enables.
   assign write_error  = !mapped || !pstrb_full_r || !value_legal;
-  assign write_en     = write_access && pstrb_full_r;
   assign maint_cmd_en = write_en && sel_maint_cmd && maint_cmd_legal;
   assign car_cmd_en   = write_en && sel_car_cmd && car_cmd_legal;
 
-  // Control registers
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ctrl_r.enable         <= 1'b0;
-      ctrl_r.slices_log2    <= SLICES_RESET;
-      ctrl_r.policy_plru    <= 1'b0;
-      ctrl_r.ret_enable     <= 1'b0;
-      ctrl_r.probe_parallel <= 1'b0;
-      sc_cfg_r.alpha        <= ALPHA_RESET;
-      sc_cfg_r.sct_limit    <= SCT_LIMIT_MAX;
-      for (int n = 0; n < NUM_PARTS; n++) begin
-        part_mask_r[n] <= '1;
-      end
-    end else begin
-      if (write_en && sel_ctrl && ctrl_legal) begin
-        ctrl_r <= ctrl_wr;
-      end
-      if (write_en && sel_sc_cfg && sc_cfg_legal) begin
-        sc_cfg_r.alpha     <= pwdata_r[ALPHA_W-1:0];
-        sc_cfg_r.sct_limit <= pwdata_r[SCT_LIMIT_LSB+:SCT_LIMIT_W];
-      end
-      for (int n = 0; n < NUM_PARTS; n++) begin
-        if (write_en && sel_part_mask[n] && part_mask_legal) begin
-          part_mask_r[n] <= pwdata_r[NUM_WAYS-1:0];
-        end
-      end
-    end
-  end
-
-  // CAR registers
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      car_ctrl_r.part      <= '0;
-      car_ctrl_r.exit_mode <= CAR_EXIT_KEEP;
-      car_ctrl_r.ways      <= CAR_WAYS_W'(1);
-      car_base_r           <= '0;
-    end else begin
-      if (write_en && sel_car_ctrl && car_ctrl_legal) begin
-        car_ctrl_r <= car_ctrl_wr;
-      end
-      if (write_en && sel_car_base_lo) begin
-        car_base_r[APB_DATA_W-1:0] <= pwdata_r;
-      end
-      if (write_en && sel_car_base_hi) begin
-        car_base_r[ADDR_W-1:APB_DATA_W] <= pwdata_r[BASE_HI_W-1:0];
-      end
-    end
-  end
-
-  // Maintenance and injection registers
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      maint_cmd_r   <= '0;
-      maint_start_r <= '0;
-      maint_end_r   <= '0;
-      maint_sel_r   <= '0;
-      err_inj_r     <= '0;
-      inj_bits_r    <= '0;
-    end else begin
-      if (maint_cmd_en) begin
-        maint_cmd_r.op    <= pwdata_r[MAINT_OP_LSB+:2];
-        maint_cmd_r.scope <= pwdata_r[MAINT_SCOPE_LSB+:2];
-      end
-      if (write_en && sel_maint_start_lo) begin
-        maint_start_r[APB_DATA_W-1:0] <= pwdata_r;
-      end
-      if (write_en && sel_maint_start_hi) begin
-        maint_start_r[ADDR_W-1:APB_DATA_W] <= pwdata_r[BASE_HI_W-1:0];
-      end
-      if (write_en && sel_maint_end_lo) begin
-        maint_end_r[APB_DATA_W-1:0] <= pwdata_r;
-      end
-      if (write_en && sel_maint_end_hi) begin
-        maint_end_r[ADDR_W-1:APB_DATA_W] <= pwdata_r[BASE_HI_W-1:0];
-      end
-      if (write_en && sel_maint_sel) begin
-        maint_sel_r.part  <= pwdata_r[MAINT_SEL_PART_LSB+:PART_W];
-        maint_sel_r.set   <= pwdata_r[MAINT_SEL_SET_LSB+:SET_W];
-        maint_sel_r.way   <= pwdata_r[MAINT_SEL_WAY_LSB+:WAY_W];
-        maint_sel_r.slice <= pwdata_r[MAINT_SEL_SLICE_LSB+:SLICE_W];
-      end
-      if (write_en && sel_err_inj) begin
-        err_inj_r <= err_inj_t'(pwdata_r[ERR_INJ_W-1:0]);
-      end else if (inj_done) begin
-        err_inj_r.arm <= 1'b0;
-      end
-      if (write_en && sel_err_inj_bits) begin
-        inj_bits_r.bit_a <= pwdata_r[INJ_BIT_A_LSB+:INJ_BIT_W];
-        inj_bits_r.bit_b <= pwdata_r[INJ_BIT_B_LSB+:INJ_BIT_W];
-      end
-    end
-  end
+  // Control, CAR, maintenance and injection registers
+  pt_regs_bank u_bank (
+    .i_clk               (i_clk),
+    .i_rst_n             (i_rst_n),
+    .i_write_en          (write_en),
+    .i_wdata             (pwdata_r),
+    .i_sel_ctrl          (sel_ctrl),
+    .i_sel_sc_cfg        (sel_sc_cfg),
+    .i_sel_part_mask     (sel_part_mask),
+    .i_sel_car_ctrl      (sel_car_ctrl),
+    .i_sel_car_base_lo   (sel_car_base_lo),
+    .i_sel_car_base_hi   (sel_car_base_hi),
+    .i_sel_maint_start_lo(sel_maint_start_lo),
+    .i_sel_maint_start_hi(sel_maint_start_hi),
+    .i_sel_maint_end_lo  (sel_maint_end_lo),
+    .i_sel_maint_end_hi  (sel_maint_end_hi),
+    .i_sel_maint_sel     (sel_maint_sel),
+    .i_sel_err_inj       (sel_err_inj),
+    .i_sel_err_inj_bits  (sel_err_inj_bits),
+    .i_ctrl_wr           (ctrl_wr),
+    .i_ctrl_legal        (ctrl_legal),
+    .i_sc_cfg_legal      (sc_cfg_legal),
+    .i_part_mask_legal   (part_mask_legal),
+    .i_car_ctrl_wr       (car_ctrl_wr),
+    .i_car_ctrl_legal    (car_ctrl_legal),
+    .i_maint_cmd_en      (maint_cmd_en),
+    .i_maint_start_wr    (maint_start_wr),
+    .i_car_cmd_en        (car_cmd_en),
+    .i_car_enter_wr      (car_enter_wr),
+    .i_car_exit_wr       (car_exit_wr),
+    .i_empty             (i_empty),
+    .i_idle              (i_idle),
+    .i_car_live          (i_maint_status.car_live),
+    .i_car_busy          (i_maint_status.car_busy),
+    .i_maint_busy        (i_maint_status.maint_busy),
+    .o_ctrl              (ctrl_r),
+    .o_sc_cfg            (sc_cfg_r),
+    .o_part_mask         (part_mask_r),
+    .o_car_ctrl          (car_ctrl_r),
+    .o_car_base          (car_base_r),
+    .o_maint_cmd         (maint_cmd_r),
+    .o_maint_start       (maint_start_r),
+    .o_maint_end         (maint_end_r),
+    .o_maint_sel         (maint_sel_r),
+    .o_err_inj           (err_inj_r),
+    .o_inj_bits          (inj_bits_r),
+    .o_car_busy          (car_busy),
+    .o_maint_busy        (maint_busy),
+    .o_inj               (o_inj),
+    .i_inj_done          (i_inj_done),
+    .o_maint_req         (o_maint_req)
+  );
 
   // Stash windows of the radio ports
   for (genvar r = 0; r < STASH_PORTS; r++) begin : g_stash
@@ -479,86 +363,6 @@ module pt_regs
       .o_cfg          (stash_cfg_rd[r]),
       .o_win          (stash_win[r])
     );
-  end
-
-  // Injection: only the chosen slice sees the arming. For LAUNCH_HOLD cycles after ERR_INJ
-  // is written the arming is withheld and a done is ignored, so a done of the previous
-  // arming cannot end the new one and the slice sees the arming drop before it starts.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      inj_quiet_r <= '0;
-    end else begin
-      inj_quiet_r <= {inj_quiet_r[LAUNCH_HOLD-2:0], write_en && sel_err_inj};
-    end
-  end
-
-  assign inj_done = i_inj_done[err_inj_r.slice] && !(|inj_quiet_r);
-
-  always_comb begin
-    for (int unsigned s = 0; s < MAX_SLICES; s++) begin
-      o_inj[s] = '0;
-      if (err_inj_r.slice == slice_t'(s)) begin
-        o_inj[s].arm      = err_inj_r.arm && !(|inj_quiet_r);
-        o_inj[s].tag      = err_inj_r.tag;
-        o_inj[s].two_bits = err_inj_r.two_bits;
-        o_inj[s].bit_a    = inj_bits_r.bit_a;
-        o_inj[s].bit_b    = inj_bits_r.bit_b;
-      end
-    end
-  end
-
-  // Issue maintenance and CAR commands as one-cycle pulses after the write
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      maint_go_r     <= 1'b0;
-      car_enter_r    <= 1'b0;
-      car_exit_r     <= 1'b0;
-      maint_launch_r <= '0;
-      car_launch_r   <= '0;
-    end else begin
-      maint_go_r <= maint_cmd_en && maint_start_wr;
-      car_enter_r <= car_cmd_en && car_enter_wr;
-      car_exit_r <= car_cmd_en && car_exit_wr;
-      maint_launch_r <= {maint_launch_r[LAUNCH_HOLD-2:0], maint_cmd_en && maint_start_wr};
-      car_launch_r <= {car_launch_r[LAUNCH_HOLD-2:0], car_cmd_en && (car_enter_wr || car_exit_wr)};
-    end
-  end
-
-  // Fill the walk command from the registers, which already hold the command's write. The
-  // command has no slice field, so a set/way command names its slice in the low bits of start.
-  always_comb begin
-    walk_cmd           = '0;
-    walk_cmd.kind      = WCMD_MAINT;
-    walk_cmd.writeback = maint_cmd_r.op[0];
-    if (car_enter_r) begin
-      walk_cmd.kind      = WCMD_CAR_ENTER;
-      walk_cmd.writeback = 1'b1;
-    end else if (car_exit_r) begin
-      walk_cmd.kind      = (car_ctrl_r.exit_mode == CAR_EXIT_DISCARD) ? WCMD_CAR_DISCARD :
-          WCMD_CAR_FLUSH;
-      walk_cmd.writeback = car_ctrl_r.exit_mode == CAR_EXIT_FLUSH;
-    end
-    walk_cmd.op          = maint_cmd_r.op;
-    walk_cmd.scope       = maint_scope_e'(maint_cmd_r.scope);
-    walk_cmd.start       = maint_start_r[ADDR_W-1:OFFSET_W];
-    walk_cmd.last        = maint_end_r[ADDR_W-1:OFFSET_W];
-    walk_cmd.part        = maint_sel_r.part;
-    walk_cmd.set         = maint_sel_r.set;
-    walk_cmd.way         = maint_sel_r.way;
-    walk_cmd.slice       = maint_sel_r.slice;
-    walk_cmd.car_ways    = car_ctrl_r.ways;
-    walk_cmd.car_base    = car_base_r[ADDR_W-1:OFFSET_W];
-    walk_cmd.car_part    = car_ctrl_r.part;
-    walk_cmd.slices_log2 = ctrl_r.slices_log2;
-  end
-
-  always_comb begin
-    o_maint_req             = '0;
-    o_maint_req.maint_start = maint_go_r;
-    o_maint_req.car_enter   = car_enter_r;
-    o_maint_req.car_exit    = car_exit_r;
-    o_maint_req.cmd         = walk_cmd;
-    o_maint_req.exit_mode   = car_ctrl_r.exit_mode;
   end
 
   // Error log and error counts
@@ -734,30 +538,7 @@ module pt_regs
     o_cfg.stash          = stash_win;
   end
 
-  // APB handshake
-  a_setup_before_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> $past(
-      i_psel
-  ) && $past(
-      !i_penable
-  ) || $past(
-      !i_rst_n
-  ));
-
-  a_access_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) access && !$past(
-      !i_rst_n
-  ) |-> i_paddr == paddr_r && i_pwrite == $past(
-      i_pwrite
-  ) && (!i_pwrite || (i_pwdata == pwdata_r && i_pstrb == pstrb_r)));
-
-  always_comb begin
-    part_masks_nonzero = 1'b1;
-    for (int n = 0; n < NUM_PARTS; n++) begin
-      if (part_mask_r[n] == '0) part_masks_nonzero = 1'b0;
-    end
-  end
-
+  // APB response
   a_pready_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> o_pready);
 
@@ -767,107 +548,10 @@ module pt_regs
   a_prdata_zero_on_error :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (access && o_pslverr) |-> o_prdata == '0);
 
-  // Decode invariants
-  a_select_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {
-        sel_id,
-        sel_version,
-        sel_ctrl,
-        sel_status,
-        sel_sc_cfg,
-        sel_irq_status,
-        sel_irq_enable,
-        sel_part_mask,
-        sel_car_ctrl,
-        sel_car_base_lo,
-        sel_car_base_hi,
-        sel_car_cmd,
-        sel_maint_cmd,
-        sel_maint_start_lo,
-        sel_maint_start_hi,
-        sel_maint_end_lo,
-        sel_maint_end_hi,
-        sel_maint_sel,
-        sel_stash_base_lo,
-        sel_stash_base_hi,
-        sel_stash_cfg,
-        sel_err_status,
-        sel_err_loc,
-        sel_err_addr_lo,
-        sel_err_addr_hi,
-        sel_err_count,
-        sel_err_inj,
-        sel_err_inj_bits,
-        sel_cnt_occupancy,
-        sel_cnt_misses,
-        sel_cnt_hits,
-        sel_cnt_ret_inserts,
-        sel_cnt_ret_hits,
-        sel_cnt_clear
-      }
-  ));
-
-  // Register invariants
-  a_slices_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctrl_r.slices_log2 != SLICES_ILLEGAL);
-
-  a_slices_change_quiet :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (write_en && sel_ctrl && ctrl_legal && (ctrl_wr.slices_log2 != ctrl_r.slices_log2))
-      |-> (!ctrl_r.enable && !ctrl_wr.enable && i_empty && i_idle));
-
-  a_sct_limit_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sc_cfg_r.sct_limit <= SCT_LIMIT_MAX);
-
-  a_part_masks_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) part_masks_nonzero);
-
-  a_car_ways_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (car_ctrl_r.ways != '0) && (car_ctrl_r.ways <= CAR_WAYS_MAX));
-
+  // Interrupt lines follow the registers
   a_irq_err_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_irq_err == (irq_status_r[IRQ_ERR_BIT] && irq_enable_r[IRQ_ERR_BIT]));
-
-  // Commands leave only as legal single pulses
-  a_one_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {maint_go_r, car_enter_r, car_exit_r}
-  ));
-
-  a_maint_start_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      maint_go_r |-> (maint_cmd_r.op != '0) && !$past(
-      i_maint_status.maint_busy
-  ));
-
-  a_car_enter_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) car_enter_r |-> ctrl_r.enable && !$past(
-      i_maint_status.car_live
-  ) && !$past(
-      i_maint_status.car_busy
-  ));
-
-  a_car_exit_legal :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) car_exit_r |-> $past(
-      i_maint_status.car_live
-  ) && !$past(
-      i_maint_status.car_busy
-  ));
-
-  // Only the chosen slice sees an arming
-  logic [MAX_SLICES-1:0] inj_arms;
-
-  always_comb begin
-    for (int unsigned s = 0; s < MAX_SLICES; s++) begin
-      inj_arms[s] = o_inj[s].arm;
-    end
-  end
-
-  a_inj_one_slice :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(inj_arms));
 
   a_irq_maint_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
