@@ -202,6 +202,8 @@ MSHR file
 
 32 entries. An entry holds the line address, partition, kind, up to ``MSHR_TARGETS`` (4) read targets (port, slot), the 64-byte fill buffer with its merge mask, eight poison flags, the no-allocate flag and, after its select pass, the reserved way and victim.
 
+``pt_mshr_file`` holds the entries (``pt_mshr_entry``), the fill buffer, the command and event registers, the allocation and the error report. The memory read issue is in ``pt_mshr_mem_rd``, the pass and write-back reader with its output registers in ``pt_mshr_pass``, and the answer engine in ``pt_mshr_answer``.
+
 Commands from P3 (``mshr_cmd_t``):
 
 - ``MCMD_ALLOC`` takes the entry ``o_alloc_idx`` when ``o_alloc_ready`` is set. A read becomes the first target. A write's bytes go into the fill buffer under the merge mask. A write covering the whole line needs no memory read. ``noalloc`` marks the no-allocate path; ``mem_err`` marks a request that must be answered with SLVERR without memory traffic (memory not ready).

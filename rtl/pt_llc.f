@@ -23,6 +23,9 @@ rtl/pt_mem_wr_table.sv
 rtl/pt_rr_arb.sv
 rtl/pt_mshr_entry.sv
 rtl/pt_mshr_file.sv
+rtl/pt_mshr_mem_rd.sv
+rtl/pt_mshr_pass.sv
+rtl/pt_mshr_answer.sv
 rtl/pt_mshr_fill_buf.sv
 rtl/pt_find_first.sv
 rtl/pt_ram_1p.sv

@@ -67,219 +67,142 @@ module pt_mshr_file
   output logic o_idle
 );
 
-  localparam int unsigned HALF_WORDS = WORDS_PER_LINE / 2;
   localparam int unsigned FWD_COUNT_W = 4;
   localparam int unsigned CMD_GROUPS = 4;
   localparam int unsigned GROUP_W = $clog2(CMD_GROUPS);
   localparam int unsigned GROUP_SIZE = NUM_MSHR / CMD_GROUPS;
 
   // Command decode
-  logic                                              cmd_write;
-  logic                                              cmd_full;
-  logic                                              cmd_alloc;
-  logic                                              cmd_merge_rd;
-  logic                                              cmd_merge_wr;
-  logic                                              cmd_probe_hit;
-  logic                                              cmd_probe_miss;
-  logic                                              cmd_fwd;
-  logic         [    NUM_MSHR-1:0]                   cmd_sel;
-  logic         [    NUM_MSHR-1:0]                   alloc_vec;
-  logic         [    NUM_MSHR-1:0]                   merge_rd_vec;
-  logic         [    NUM_MSHR-1:0]                   merge_wr_vec;
-  logic         [    NUM_MSHR-1:0]                   probe_hit_vec;
-  logic         [    NUM_MSHR-1:0]                   probe_miss_vec;
-  logic         [    NUM_MSHR-1:0]                   fwd_cmd_vec;
-  mshr_target_t                                      cmd_target;
-  logic                                              cmd_alloc_read;
+  logic                                             cmd_write;
+  logic                                             cmd_full;
+  logic                                             cmd_alloc;
+  logic                                             cmd_merge_rd;
+  logic                                             cmd_merge_wr;
+  logic                                             cmd_probe_hit;
+  logic                                             cmd_probe_miss;
+  logic                                             cmd_fwd;
+  logic         [   NUM_MSHR-1:0]                   cmd_sel;
+  logic         [   NUM_MSHR-1:0]                   alloc_vec;
+  logic         [   NUM_MSHR-1:0]                   merge_rd_vec;
+  logic         [   NUM_MSHR-1:0]                   merge_wr_vec;
+  logic         [   NUM_MSHR-1:0]                   probe_hit_vec;
+  logic         [   NUM_MSHR-1:0]                   probe_miss_vec;
+  logic         [   NUM_MSHR-1:0]                   fwd_cmd_vec;
+  mshr_target_t                                     cmd_target;
+  logic                                             cmd_alloc_read;
 
   // Command register
-  logic                                              alloc_q;
-  logic                                              probe_miss_q;
-  logic                                              fwd_cmd_q;
-  logic         [    NUM_MSHR-1:0]                   cmd_sel_q;
-  mshr_idx_t                                         cmd_idx_q;
-  line_addr_t                                        cmd_addr_q;
-  part_t                                             cmd_part_q;
-  mshr_target_t                                      cmd_target_q;
-  logic                                              cmd_write_q;
-  logic                                              cmd_full_q;
-  logic                                              cmd_noalloc_q;
-  logic                                              cmd_mem_err_q;
-  logic                                              cmd_probing_q;
-  logic                                              cmd_read_now_q;
-  logic                                              cmd_alloc_read_q;
-  logic         [  CMD_GROUPS-1:0]                   cmd_group;
-  logic         [  CMD_GROUPS-1:0]                   alloc_group_q;
-  logic         [  CMD_GROUPS-1:0]                   merge_rd_group_q;
-  logic         [  CMD_GROUPS-1:0]                   merge_wr_group_q;
-  logic         [  CMD_GROUPS-1:0]                   probe_hit_group_q;
+  logic                                             alloc_q;
+  logic                                             probe_miss_q;
+  logic                                             fwd_cmd_q;
+  logic         [   NUM_MSHR-1:0]                   cmd_sel_q;
+  mshr_idx_t                                        cmd_idx_q;
+  line_addr_t                                       cmd_addr_q;
+  part_t                                            cmd_part_q;
+  mshr_target_t                                     cmd_target_q;
+  logic                                             cmd_write_q;
+  logic                                             cmd_full_q;
+  logic                                             cmd_noalloc_q;
+  logic                                             cmd_mem_err_q;
+  logic                                             cmd_probing_q;
+  logic                                             cmd_read_now_q;
+  logic                                             cmd_alloc_read_q;
+  logic         [ CMD_GROUPS-1:0]                   cmd_group;
+  logic         [ CMD_GROUPS-1:0]                   alloc_group_q;
+  logic         [ CMD_GROUPS-1:0]                   merge_rd_group_q;
+  logic         [ CMD_GROUPS-1:0]                   merge_wr_group_q;
+  logic         [ CMD_GROUPS-1:0]                   probe_hit_group_q;
 
   // Forward window
-  logic         [ FWD_COUNT_W-1:0]                   fwd_expect_r;
-  logic         [ FWD_COUNT_W-1:0]                   fwd_expect_nxt;
-  logic                                              fwd_block_nxt;
-  logic                                              wr_block_nxt;
-  logic                                              wr_block_r;
-  logic         [    NUM_MSHR-1:0]                   fwd_half_vec;
-  logic         [    NUM_MSHR-1:0]                   fwd_high_q;
-  logic         [    NUM_MSHR-1:0]                   fwd_dirty_q;
-  logic         [    NUM_MSHR-1:0]                   fwd_poison_q;
+  logic         [FWD_COUNT_W-1:0]                   fwd_expect_r;
+  logic         [FWD_COUNT_W-1:0]                   fwd_expect_nxt;
+  logic                                             fwd_block_nxt;
+  logic                                             wr_block_nxt;
+  logic                                             wr_block_r;
+  logic         [   NUM_MSHR-1:0]                   fwd_half_vec;
+  logic         [   NUM_MSHR-1:0]                   fwd_high_q;
+  logic         [   NUM_MSHR-1:0]                   fwd_dirty_q;
+  logic         [   NUM_MSHR-1:0]                   fwd_poison_q;
 
   // Entry outputs
-  logic         [    NUM_MSHR-1:0]                   valid;
-  logic         [    NUM_MSHR-1:0]                   busy;
-  logic         [    NUM_MSHR-1:0]                   busy_view;
-  logic         [    NUM_MSHR-1:0]                   read_held;
-  logic         [    NUM_MSHR-1:0]                   rd_mergeable;
-  logic         [    NUM_MSHR-1:0]                   wr_mergeable;
-  part_t        [    NUM_MSHR-1:0]                   part;
-  victim_info_t [    NUM_MSHR-1:0]                   victim;
-  logic         [    NUM_MSHR-1:0]                   mrd_req;
-  logic         [    NUM_MSHR-1:0]                   pass_req;
-  mop_kind_e    [    NUM_MSHR-1:0]                   pass_kind;
-  logic         [    NUM_MSHR-1:0]                   install_req;
-  logic         [    NUM_MSHR-1:0]                   wb_req;
-  logic         [    NUM_MSHR-1:0]                   ans_req;
-  logic         [    NUM_MSHR-1:0]                   fill_error;
-  logic         [    NUM_MSHR-1:0]                   dirty;
-  logic         [    NUM_MSHR-1:0]                   err;
-  logic         [    NUM_MSHR-1:0]                   line_whole;
-  tcount_t      [    NUM_MSHR-1:0]                   num_targets;
-  mshr_target_t [    NUM_MSHR-1:0][MSHR_TARGETS-1:0] targets;
+  logic         [   NUM_MSHR-1:0]                   valid;
+  logic         [   NUM_MSHR-1:0]                   busy;
+  logic         [   NUM_MSHR-1:0]                   busy_view;
+  logic         [   NUM_MSHR-1:0]                   read_held;
+  logic         [   NUM_MSHR-1:0]                   rd_mergeable;
+  logic         [   NUM_MSHR-1:0]                   wr_mergeable;
+  part_t        [   NUM_MSHR-1:0]                   part;
+  victim_info_t [   NUM_MSHR-1:0]                   victim;
+  logic         [   NUM_MSHR-1:0]                   mrd_req;
+  logic         [   NUM_MSHR-1:0]                   pass_req;
+  mop_kind_e    [   NUM_MSHR-1:0]                   pass_kind;
+  logic         [   NUM_MSHR-1:0]                   install_req;
+  logic         [   NUM_MSHR-1:0]                   wb_req;
+  logic         [   NUM_MSHR-1:0]                   ans_req;
+  logic         [   NUM_MSHR-1:0]                   fill_error;
+  logic         [   NUM_MSHR-1:0]                   dirty;
+  logic         [   NUM_MSHR-1:0]                   err;
+  logic         [   NUM_MSHR-1:0]                   line_whole;
+  tcount_t      [   NUM_MSHR-1:0]                   num_targets;
+  mshr_target_t [   NUM_MSHR-1:0][MSHR_TARGETS-1:0] targets;
 
   // Per-entry events
-  logic         [    NUM_MSHR-1:0]                   fill_high_q;
-  logic         [    NUM_MSHR-1:0]                   fill_err_q;
-  logic         [    NUM_MSHR-1:0]                   fill_vec;
-  logic         [    NUM_MSHR-1:0]                   fill_next_vec;
-  logic         [    NUM_MSHR-1:0]                   fwd_next_vec;
-  logic         [    NUM_MSHR-1:0]                   mres_vec;
-  logic         [    NUM_MSHR-1:0]                   mres_now_vec;
-  logic                                              selected_q;
-  logic                                              selected_victim_q;
-  mres_kind_e                                        mres_kind_q;
-  logic                                              mres_victim_valid_q;
-  logic         [    NUM_MSHR-1:0]                   mres_sel_q;
-  logic         [    NUM_MSHR-1:0]                   selected_vec;
-  logic         [    NUM_MSHR-1:0]                   selected_victim_vec;
-  logic         [    NUM_MSHR-1:0]                   resv_valid;
-  logic         [    NUM_MSHR-1:0]                   victim_valid;
-  logic         [    NUM_MSHR-1:0]                   mrd_taken_vec;
-  logic         [    NUM_MSHR-1:0]                   pass_taken_vec;
-  logic         [    NUM_MSHR-1:0]                   wb_done_vec;
-  logic         [    NUM_MSHR-1:0]                   ans_taken_vec;
-  logic         [    NUM_MSHR-1:0]                   ans_done_vec;
+  logic         [   NUM_MSHR-1:0]                   fill_high_q;
+  logic         [   NUM_MSHR-1:0]                   fill_err_q;
+  logic         [   NUM_MSHR-1:0]                   fill_vec;
+  logic         [   NUM_MSHR-1:0]                   fill_next_vec;
+  logic         [   NUM_MSHR-1:0]                   fwd_next_vec;
+  logic         [   NUM_MSHR-1:0]                   mres_vec;
+  logic         [   NUM_MSHR-1:0]                   mres_now_vec;
+  logic                                             selected_q;
+  logic                                             selected_victim_q;
+  mres_kind_e                                       mres_kind_q;
+  logic                                             mres_victim_valid_q;
+  logic         [   NUM_MSHR-1:0]                   mres_sel_q;
+  logic         [   NUM_MSHR-1:0]                   selected_vec;
+  logic         [   NUM_MSHR-1:0]                   selected_victim_vec;
+  logic         [   NUM_MSHR-1:0]                   resv_valid;
+  logic         [   NUM_MSHR-1:0]                   victim_valid;
+  logic         [   NUM_MSHR-1:0]                   mrd_taken_vec;
+  logic         [   NUM_MSHR-1:0]                   wb_done_vec;
+  logic         [   NUM_MSHR-1:0]                   ans_taken_vec;
+  logic         [   NUM_MSHR-1:0]                   ans_done_vec;
+  logic         [   NUM_MSHR-1:0]                   taken_q;
 
   // Allocation
-  logic         [    NUM_MSHR-1:0]                   free_vec;
-  mshr_idx_t                                         free_idx;
-  logic                                              free_any;
-  logic         [    NUM_MSHR-1:0]                   free_vec_excl;
-  mshr_idx_t                                         free_idx_excl;
-  logic                                              free_any_excl;
-  mshr_idx_t                                         alloc_idx_r;
-  logic                                              alloc_any_r;
-  mshr_idx_t                                         alloc_idx_excl_r;
-  logic                                              alloc_any_excl_r;
-  logic                                              alloc_block_r;
-  mshr_idx_t                                         offer_idx;
-  logic                                              offer_any;
-  logic         [    NUM_MSHR-1:0]                   offer;
+  logic         [   NUM_MSHR-1:0]                   free_vec;
+  mshr_idx_t                                        free_idx;
+  logic                                             free_any;
+  logic         [   NUM_MSHR-1:0]                   free_vec_excl;
+  mshr_idx_t                                        free_idx_excl;
+  logic                                             free_any_excl;
+  mshr_idx_t                                        alloc_idx_r;
+  logic                                             alloc_any_r;
+  mshr_idx_t                                        alloc_idx_excl_r;
+  logic                                             alloc_any_excl_r;
+  logic                                             alloc_block_r;
+  mshr_idx_t                                        offer_idx;
+  logic                                             offer_any;
+  logic         [   NUM_MSHR-1:0]                   offer;
 
   // Memory read issue
-  logic         [    NUM_MSHR-1:0]                   mrd_grant;
-  mshr_idx_t                                         mrd_grant_idx;
-  logic                                              mrd_any;
-  logic                                              mrd_load;
-  logic         [    NUM_MSHR-1:0]                   pick_sel_r;
-  logic                                              pick_live;
-  mshr_idx_t                                         pick_idx_r;
-  logic                                              pick_load;
-  logic                                              pick_to_mrd;
-  logic                                              bypass_want;
-  logic                                              bypass;
-  line_addr_t                                        mrd_addr;
-  logic                                              mrd_valid_r;
-  mem_rd_t                                           mrd_r;
+  logic         [   NUM_MSHR-1:0]                   pick_sel;
 
   // Fill-buffer reads
-  logic         [ NUM_READERS-1:0]                   rd_req;
-  mshr_idx_t    [ NUM_READERS-1:0]                   rd_idx;
-  logic         [ NUM_READERS-1:0]                   rd_grant;
-  logic                                              rd_starved;
-  logic         [ NUM_READERS-1:0]                   line_valid;
-  line_data_t                                        line_data;
-  line_mask_t                                        line_mask;
-  word_flags_t                                       line_poison;
-
-  // Pass and write-back reader
-  logic                                              mop_free;
-  logic                                              line_to_mop;
-  logic                                              line_to_wb;
-  logic                                              wb_open;
-  logic         [    NUM_MSHR-1:0]                   reader_req;
-  logic         [    NUM_MSHR-1:0]                   reader_grant;
-  logic         [    NUM_MSHR-1:0]                   taken_q;
-  mshr_idx_t                                         reader_grant_idx;
-  logic                                              reader_any;
-  logic                                              reader_load;
-  logic                                              reader_advance;
-  logic                                              reader_needs_line;
-  logic                                              reader_dest_free;
-  logic                                              select_load;
-  logic                                              reader_valid_r;
-  logic                                              reader_is_wb_r;
-  logic         [    NUM_MSHR-1:0]                   reader_sel_r;
-  mshr_idx_t                                         reader_idx_r;
-  mop_kind_e                                         reader_kind_r;
-  logic                                              pend_is_wb_r;
-  logic         [    NUM_MSHR-1:0]                   pend_sel_r;
-  mshr_idx_t                                         pend_idx_r;
-  logic         [    NUM_MSHR-1:0]                   attr_sel;
-  line_addr_t                                        attr_addr;
-  part_t                                             attr_part;
-  way_t                                              attr_way;
-  logic                                              attr_dirty;
-  victim_info_t                                      attr_victim;
-  line_addr_t                                        wb_addr;
-  logic                                              wb_whole;
-  logic                                              mop_valid_r;
-  mop_t                                              mop_r;
-  logic                                              wb_valid_r;
-  wb_entry_t                                         wb_r;
-  logic         [    NUM_MSHR-1:0]                   wb_sel_r;
-
-  // Answer engine
-  logic         [    NUM_MSHR-1:0]                   ans_grant;
-  logic                                              ans_any;
-  logic                                              ans_pick_err;
-  logic                                              ret_load;
-  logic                                              ret_step;
-  logic                                              ret_last;
-  logic                                              ret_pick;
-  logic                                              ret_busy_r;
-  logic                                              ret_have_line_r;
-  logic                                              ret_reading_r;
-  logic                                              ret_err_r;
-  logic         [    NUM_MSHR-1:0]                   ret_sel_r;
-  mshr_idx_t                                         ret_idx_r;
-  logic         [    TARGET_W-1:0]                   ret_target_r;
-  logic                                              ret_half_r;
-  tcount_t                                           ret_count_r;
-  tcount_t                                           ans_count;
-  mshr_target_t [MSHR_TARGETS-1:0]                   ret_targets;
-  line_data_t                                        ret_line_r;
-  word_flags_t                                       ret_poison_r;
-  half_data_t                                        half_data;
-  half_flags_t                                       half_poison;
-  logic                                              ret_valid_r;
-  rd_resp_t                                          ret_r;
+  logic         [NUM_READERS-1:0]                   rd_req;
+  mshr_idx_t    [NUM_READERS-1:0]                   rd_idx;
+  logic         [NUM_READERS-1:0]                   rd_grant;
+  logic                                             rd_starved;
+  logic         [NUM_READERS-1:0]                   line_valid;
+  line_data_t                                       line_data;
+  line_mask_t                                       line_mask;
+  word_flags_t                                      line_poison;
 
   // Error reports and drain tracking
-  logic                                              err_valid_r;
-  err_rep_t                                          err_r;
-  line_addr_t                                        err_addr;
-  logic         [    NUM_MSHR-1:0]                   busy_q;
+  logic                                             err_valid_r;
+  err_rep_t                                         err_r;
+  line_addr_t                                       err_addr;
+  logic         [   NUM_MSHR-1:0]                   busy_q;
 
   // Decode the P3 command. A new write marked mem_err has been answered with an error and is
   // dropped, while merges are honoured whatever their mem_err says.
@@ -585,367 +508,83 @@ module pt_mshr_file
     end
   end
 
-  assign offer_idx = alloc_q ? alloc_idx_excl_r : alloc_idx_r;
-  assign offer_any = alloc_q ? alloc_any_excl_r : alloc_any_r;
-  assign offer = offer_any ? index_onehot(offer_idx) : '0;
+  assign offer_idx     = alloc_q ? alloc_idx_excl_r : alloc_idx_r;
+  assign offer_any     = alloc_q ? alloc_any_excl_r : alloc_any_r;
+  assign offer         = offer_any ? index_onehot(offer_idx) : '0;
 
   assign o_alloc_ready = offer_any && !alloc_block_r;
-  assign o_alloc_idx = offer_idx;
+  assign o_alloc_idx   = offer_idx;
 
-  // Issue memory reads in two stages: a round-robin pick of the waiting entries, then the
-  // address. A picked read stays the entry's until it moves on, so a forward or a probe hit
-  // can still cancel it. A read of the command register (an allocation, or a probe miss that
-  // frees a held read) goes straight to the output when no picked read waits, so a miss is
-  // not delayed by the pick.
-  assign mrd_load = !mrd_valid_r || i_mrd_ready;
-  assign pick_live = |(pick_sel_r & mrd_req);
-  assign pick_to_mrd = mrd_load && pick_live;
-  assign pick_load = !pick_live || pick_to_mrd;
-  assign bypass_want = (alloc_q && cmd_alloc_read_q) || (probe_miss_q && |(cmd_sel_q & read_held));
-  assign bypass = mrd_load && !pick_live && bypass_want;
-
-  pt_rr_arb #(
-    .N(NUM_MSHR)
-  ) u_mrd_arb (
-    .i_clk    (i_clk),
-    .i_rst_n  (i_rst_n),
-    .i_req    (mrd_req & ~pick_sel_r),
-    .i_advance(pick_load),
-    .o_grant  (mrd_grant),
-    .o_any    (mrd_any)
+  // Issue memory reads
+  pt_mshr_mem_rd u_mem_rd (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_mrd_req       (mrd_req),
+    .i_read_held     (read_held),
+    .i_addr          (o_addr),
+    .i_cmd_alloc     (alloc_q),
+    .i_cmd_alloc_read(cmd_alloc_read_q),
+    .i_cmd_probe_miss(probe_miss_q),
+    .i_cmd_sel       (cmd_sel_q),
+    .i_cmd_idx       (cmd_idx_q),
+    .i_cmd_addr      (cmd_addr_q),
+    .o_mrd_taken     (mrd_taken_vec),
+    .o_pick_sel      (pick_sel),
+    .o_mrd_valid     (o_mrd_valid),
+    .i_mrd_ready     (i_mrd_ready),
+    .o_mrd           (o_mrd)
   );
 
-  assign mrd_taken_vec = (pick_to_mrd ? pick_sel_r : '0) | (bypass ? cmd_sel_q : '0);
-  assign mrd_grant_idx = onehot_index(mrd_grant);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pick_sel_r <= '0;
-    end else if (pick_load) begin
-      pick_sel_r <= mrd_grant;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (pick_load && mrd_any) pick_idx_r <= mrd_grant_idx;
-  end
-
-  always_comb begin
-    mrd_addr = '0;
-    for (int e = 0; e < NUM_MSHR; e++) begin
-      if (pick_sel_r[e]) mrd_addr |= o_addr[e];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mrd_valid_r <= 1'b0;
-    end else if (mrd_load) begin
-      mrd_valid_r <= pick_live || bypass_want;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (pick_to_mrd) begin
-      mrd_r.idx  <= pick_idx_r;
-      mrd_r.addr <= mrd_addr;
-    end else if (bypass) begin
-      mrd_r.idx  <= cmd_idx_q;
-      mrd_r.addr <= cmd_addr_q;
-    end
-  end
-
-  assign o_mrd_valid = mrd_valid_r;
-  assign o_mrd = mrd_r;
-
-  // Find where the fill buffer's line goes this cycle, and which outputs are free. A line
-  // read is started only into an empty output, so the RAM read never waits for a ready.
-  assign line_to_mop = line_valid[READER_PASS] && !pend_is_wb_r;
-  assign line_to_wb = line_valid[READER_PASS] && pend_is_wb_r;
-  assign mop_free = (!mop_valid_r || i_mop_ready) && !line_to_mop;
-
-  // Pick the next pass or write-back. A write-back is picked only while its output is empty,
-  // so it never waits in the reader for long and never holds up a pass behind it.
-  assign wb_open = !wb_valid_r && !(reader_valid_r && reader_is_wb_r) && !line_to_wb;
-  assign reader_req = (pass_req | (wb_open ? wb_req : '0)) & ~taken_q;
-  assign reader_needs_line = reader_is_wb_r || (reader_kind_r == MOP_INSTALL);
-  assign reader_dest_free = reader_is_wb_r ? (!wb_valid_r && !line_to_wb) :
-                                             (!mop_valid_r && !line_to_mop);
-  assign select_load = reader_valid_r && !reader_needs_line && mop_free;
-  assign reader_advance = reader_valid_r && (reader_needs_line ? rd_grant[READER_PASS] : mop_free);
-  assign reader_load = !reader_valid_r || reader_advance;
-
-  pt_rr_arb #(
-    .N(NUM_MSHR)
-  ) u_reader_arb (
-    .i_clk    (i_clk),
-    .i_rst_n  (i_rst_n),
-    .i_req    (reader_req),
-    .i_advance(reader_load),
-    .o_grant  (reader_grant),
-    .o_any    (reader_any)
+  // Issue passes and write-backs
+  pt_mshr_pass u_pass (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_pass_req   (pass_req),
+    .i_install_req(install_req),
+    .i_wb_req     (wb_req),
+    .i_addr       (o_addr),
+    .i_part       (part),
+    .i_way        (o_resv_way),
+    .i_dirty      (dirty),
+    .i_victim     (victim),
+    .i_line_whole (line_whole),
+    .o_pass_taken (taken_q),
+    .o_wb_done    (wb_done_vec),
+    .o_rd_req     (rd_req[READER_PASS]),
+    .o_rd_idx     (rd_idx[READER_PASS]),
+    .i_rd_grant   (rd_grant[READER_PASS]),
+    .i_line_valid (line_valid[READER_PASS]),
+    .i_line_data  (line_data),
+    .i_line_mask  (line_mask),
+    .i_line_poison(line_poison),
+    .o_mop_valid  (o_mop_valid),
+    .i_mop_ready  (i_mop_ready),
+    .o_mop        (o_mop),
+    .o_wb_valid   (o_wb_valid),
+    .i_wb_ready   (i_wb_ready),
+    .o_wb         (o_wb)
   );
 
-  assign pass_taken_vec   = reader_load ? reader_grant : '0;
-  assign reader_grant_idx = onehot_index(reader_grant);
-
-  // Tell the entry a cycle later that its pass or write-back was taken, and keep it out of the
-  // pick meanwhile. Its result comes back several cycles later.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      taken_q <= '0;
-    end else begin
-      taken_q <= pass_taken_vec;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      reader_valid_r <= 1'b0;
-      reader_sel_r   <= '0;
-    end else if (reader_load) begin
-      reader_valid_r <= reader_any;
-      reader_sel_r   <= reader_grant;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (reader_load && reader_any) begin
-      reader_idx_r   <= reader_grant_idx;
-      reader_is_wb_r <= |(reader_grant & wb_req);
-      reader_kind_r  <= |(reader_grant & install_req) ? MOP_INSTALL : MOP_SELECT;
-    end
-  end
-
-  // Read the line for an install or a write-back
-  assign rd_req[READER_PASS] = reader_valid_r && reader_needs_line && reader_dest_free;
-  assign rd_idx[READER_PASS] = reader_idx_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pend_sel_r <= '0;
-    end else if (rd_grant[READER_PASS]) begin
-      pend_sel_r <= reader_sel_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (rd_grant[READER_PASS]) begin
-      pend_is_wb_r <= reader_is_wb_r;
-      pend_idx_r   <= reader_idx_r;
-    end
-  end
-
-  // Read the attributes of the entry a pass or write-back is loaded for. A select and a
-  // write-back line can load in one cycle, so each has its own view. A select and a line for
-  // the pass register never load together, so the early line valid chooses the entry and the
-  // select, which waits for the pipeline's ready, reaches only the enables.
-  assign attr_sel = line_to_mop ? pend_sel_r : reader_sel_r;
-
-  always_comb begin
-    wb_addr  = '0;
-    wb_whole = 1'b0;
-    for (int e = 0; e < NUM_MSHR; e++) begin
-      if (pend_sel_r[e]) begin
-        wb_addr |= o_addr[e];
-        wb_whole |= line_whole[e];
-      end
-    end
-  end
-
-  always_comb begin
-    attr_addr   = '0;
-    attr_part   = '0;
-    attr_way    = '0;
-    attr_dirty  = 1'b0;
-    attr_victim = '0;
-    for (int e = 0; e < NUM_MSHR; e++) begin
-      if (attr_sel[e]) begin
-        attr_addr |= o_addr[e];
-        attr_part |= part[e];
-        attr_way |= o_resv_way[e];
-        attr_dirty |= dirty[e];
-        attr_victim |= victim[e];
-      end
-    end
-  end
-
-  // Load the pass register: a select from the entry alone, an install with its line
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mop_valid_r <= 1'b0;
-    end else if (select_load || line_to_mop) begin
-      mop_valid_r <= 1'b1;
-    end else if (i_mop_ready) begin
-      mop_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (select_load) begin
-      mop_r.kind   <= MOP_SELECT;
-      mop_r.idx    <= reader_idx_r;
-      mop_r.addr   <= attr_addr;
-      mop_r.part   <= attr_part;
-      mop_r.way    <= attr_way;
-      mop_r.dirty  <= attr_dirty;
-      mop_r.poison <= '0;
-      mop_r.victim <= '0;
-      mop_r.data   <= '0;
-    end else if (line_to_mop) begin
-      mop_r.kind   <= MOP_INSTALL;
-      mop_r.idx    <= pend_idx_r;
-      mop_r.addr   <= attr_addr;
-      mop_r.part   <= attr_part;
-      mop_r.way    <= attr_way;
-      mop_r.dirty  <= attr_dirty;
-      mop_r.poison <= line_poison;
-      mop_r.victim <= attr_victim;
-      mop_r.data   <= line_data;
-    end
-  end
-
-  assign o_mop_valid = mop_valid_r;
-  assign o_mop       = mop_r;
-
-  // Load the write-back register: the whole line once its data is complete, else the
-  // written bytes alone
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wb_valid_r <= 1'b0;
-      wb_sel_r   <= '0;
-    end else if (line_to_wb) begin
-      wb_valid_r <= 1'b1;
-      wb_sel_r   <= pend_sel_r;
-    end else if (i_wb_ready) begin
-      wb_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (line_to_wb) begin
-      wb_r.addr   <= wb_addr;
-      wb_r.mask   <= wb_whole ? '1 : line_mask;
-      wb_r.poison <= line_poison;
-      wb_r.data   <= line_data;
-    end
-  end
-
-  assign wb_done_vec = (wb_valid_r && i_wb_ready) ? wb_sel_r : '0;
-  assign o_wb_valid  = wb_valid_r;
-  assign o_wb        = wb_r;
-
-  // Answer one entry at a time, its targets in order, two halves each, from a copy of its
-  // line. The entry is told it is done once its last half is in the answer register, so it
-  // may be freed with that half still waiting there.
-  assign ret_load    = !ret_valid_r || i_ret_ready;
-  assign ret_step    = ret_busy_r && (ret_have_line_r || line_valid[READER_ANSWER]) && ret_load;
-  assign ret_last    = ret_half_r && (tcount_t'(ret_target_r) == ret_count_r - 1'b1);
-  assign ret_pick    = !ret_busy_r || (ret_step && ret_last);
-
-  pt_rr_arb #(
-    .N(NUM_MSHR)
-  ) u_ans_arb (
-    .i_clk    (i_clk),
-    .i_rst_n  (i_rst_n),
-    .i_req    (ans_req),
-    .i_advance(ret_pick),
-    .o_grant  (ans_grant),
-    .o_any    (ans_any)
+  // Answer the targets
+  pt_mshr_answer u_answer (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_ans_req    (ans_req),
+    .i_err        (err),
+    .i_num_targets(num_targets),
+    .i_targets    (targets),
+    .o_ans_taken  (ans_taken_vec),
+    .o_ans_done   (ans_done_vec),
+    .o_rd_req     (rd_req[READER_ANSWER]),
+    .o_rd_idx     (rd_idx[READER_ANSWER]),
+    .i_rd_grant   (rd_grant[READER_ANSWER]),
+    .i_line_valid (line_valid[READER_ANSWER]),
+    .i_line_data  (line_data),
+    .i_line_poison(line_poison),
+    .o_ret_valid  (o_ret_valid),
+    .i_ret_ready  (i_ret_ready),
+    .o_ret        (o_ret)
   );
-
-  assign ans_taken_vec = ret_pick ? ans_grant : '0;
-  assign ans_done_vec  = (ret_step && ret_last) ? ret_sel_r : '0;
-  assign ans_pick_err  = |(ans_grant & err);
-
-  always_comb begin
-    ans_count = '0;
-    for (int e = 0; e < NUM_MSHR; e++) begin
-      if (ans_grant[e]) ans_count |= num_targets[e];
-    end
-  end
-
-  // An erroneous entry answers with zero data, so it needs no line read
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ret_busy_r      <= 1'b0;
-      ret_have_line_r <= 1'b0;
-      ret_reading_r   <= 1'b0;
-      ret_err_r       <= 1'b0;
-      ret_sel_r       <= '0;
-      ret_idx_r       <= '0;
-      ret_target_r    <= '0;
-      ret_half_r      <= 1'b0;
-      ret_count_r     <= '0;
-    end else if (ret_pick) begin
-      ret_busy_r      <= ans_any;
-      ret_have_line_r <= ans_pick_err;
-      ret_reading_r   <= 1'b0;
-      ret_err_r       <= ans_pick_err;
-      ret_sel_r       <= ans_grant;
-      ret_idx_r       <= onehot_index(ans_grant);
-      ret_target_r    <= '0;
-      ret_half_r      <= 1'b0;
-      ret_count_r     <= ans_count;
-    end else begin
-      if (rd_grant[READER_ANSWER]) ret_reading_r <= 1'b1;
-      if (line_valid[READER_ANSWER]) begin
-        ret_reading_r   <= 1'b0;
-        ret_have_line_r <= 1'b1;
-      end
-      if (ret_step) begin
-        ret_half_r <= !ret_half_r;
-        if (ret_half_r) ret_target_r <= ret_target_r + 1'b1;
-      end
-    end
-  end
-
-  assign rd_req[READER_ANSWER] = ret_busy_r && !ret_have_line_r && !ret_reading_r;
-  assign rd_idx[READER_ANSWER] = ret_idx_r;
-
-  always_ff @(posedge i_clk) begin
-    if (line_valid[READER_ANSWER]) begin
-      ret_line_r   <= line_data;
-      ret_poison_r <= line_poison;
-    end
-  end
-
-  // Read the answering entry's targets
-  always_comb begin
-    ret_targets = '0;
-    for (int e = 0; e < NUM_MSHR; e++) begin
-      if (ret_sel_r[e]) ret_targets |= targets[e];
-    end
-  end
-
-  // Send the first half straight from the fill buffer when the answer register is free
-  assign half_data = ret_have_line_r ? ret_line_r[ret_half_r*HALF_W+:HALF_W] : line_data[0+:HALF_W];
-  assign half_poison = ret_have_line_r ? ret_poison_r[ret_half_r*HALF_WORDS+:HALF_WORDS] :
-                                         line_poison[0+:HALF_WORDS];
-
-  // Load the answer register. An erroneous entry answers with zero data on every beat.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ret_valid_r <= 1'b0;
-    end else if (ret_step) begin
-      ret_valid_r <= 1'b1;
-    end else if (i_ret_ready) begin
-      ret_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ret_step) begin
-      ret_r.port <= ret_targets[ret_target_r].port;
-      ret_r.slot <= ret_targets[ret_target_r].slot;
-      ret_r.half <= ret_half_r;
-      ret_r.err  <= ret_err_r ? 2'b11 : {|half_poison[3:2], |half_poison[1:0]};
-      ret_r.data <= ret_err_r ? '0 : half_data;
-    end
-  end
-
-  assign o_ret_valid = ret_valid_r;
-  assign o_ret       = ret_r;
 
   // Report a memory read that completed with an error. The fill beat carries only an error
   // flag, so the syndrome shows it as SLVERR.
@@ -986,7 +625,7 @@ module pt_mshr_file
   end
 
   assign o_free = busy_q & ~busy_view;
-  assign o_idle = !(|busy_view) && !ret_valid_r && !wb_valid_r && !mop_valid_r;
+  assign o_idle = !(|busy_view) && !o_ret_valid && !o_wb_valid && !o_mop_valid;
 
 `ifndef SYNTHESIS
   logic                     dup_addr;
@@ -1060,8 +699,8 @@ module pt_mshr_file
       cmd_probe_hit || cmd_probe_miss || cmd_fwd |-> o_valid[i_cmd.idx]);
   a_fill_waited :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_fill_valid |-> o_busy[i_fill.idx] && !(mrd_valid_r && (mrd_r.idx == i_fill.idx)) &&
-                       !pick_sel_r[i_fill.idx]);
+      i_fill_valid |-> o_busy[i_fill.idx] && !(o_mrd_valid && (o_mrd.idx == i_fill.idx)) &&
+                       !pick_sel[i_fill.idx]);
   a_mres_valid_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mres_valid |-> o_valid[i_mres.idx]);
   a_fwd_announced :
@@ -1074,32 +713,6 @@ module pt_mshr_file
   a_read_prompt_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rd_wait_r[READER_ANSWER] < WAIT_W'(READ_WAIT_MAX));
-  a_line_one_dest :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(select_load && line_to_mop) && !(line_to_mop && mop_valid_r && !i_mop_ready) &&
-      !(line_to_wb && wb_valid_r && !i_wb_ready));
-
-  // Hold every handshake until taken
-  a_mop_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_mop_valid && !i_mop_ready |=> o_mop_valid && $stable(
-      o_mop
-  ));
-  a_mrd_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_mrd_valid && !i_mrd_ready |=> o_mrd_valid && $stable(
-      o_mrd
-  ));
-  a_ret_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_ret_valid && !i_ret_ready |=> o_ret_valid && $stable(
-      o_ret
-  ));
-  a_wb_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wb_valid && !i_wb_ready |=> o_wb_valid && $stable(
-      o_wb
-  ));
   a_alloc_idx_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_alloc_ready |-> !o_busy[o_alloc_idx]);
 
@@ -1115,22 +728,6 @@ module pt_mshr_file
   a_alloc_line_shown :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       alloc_q |-> o_valid[cmd_idx_q] && (o_addr[cmd_idx_q] == cmd_addr_q));
-
-  // Memory reads: a bypassed read belongs to an entry with no read waiting, and the pick
-  // holds one entry at most
-  a_bypass_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      bypass |-> !(|(cmd_sel_q & (mrd_req | pick_sel_r))));
-  a_pick_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      pick_sel_r
-  ) && ((pick_sel_r == '0) || (pick_sel_r == index_onehot(
-      pick_idx_r
-  ))));
-
-  // A pass or write-back is taken once
-  a_taken_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pass_taken_vec & taken_q) == '0);
 `endif
 
 endmodule
