@@ -193,7 +193,7 @@ A read produces half 0 exactly ``DATA_RD_LAT`` (3) cycles after its command and 
 RAM wrappers
 ------------
 
-``pt_ram_1p`` and ``pt_ram_1r1w`` return read data the cycle after the read, and it must not be relied on later. A 1R1W read of the address written in the same cycle returns the old word, so the caller forwards. Under synthesis, arrays of 4,096 bits or fewer stay in flops and larger ones are tiled from the ASAP7 platform's single-port and 1R1W macros with the least placed area; every write stores a whole word. Where the macros are stacked in rows, the row read is registered one-hot, with one copy for every 8 output bits, and the output is an AND-OR of the rows. The copies carry the ``keep`` attribute, because synthesis would join equal registers and one select flop would again drive the whole output. The single-port wrapper loads its row select on every access, a write included, so that a late write enable reaches only the macros. A wrapper with a single row has no select. The data banks use eight 2048 x 39 macros each, the tag ways (56-bit words) four 128 x 64, the state array (112 bits a set) eight 1R1W 128 x 64, the SCT (512 x 60) 1R1W macros, each MSHR fill-buffer RAM (32 x 256) 1R1W macros, and each ROB half four 1R1W 64 x 64. The simulation models of those macros are in ``dv/models``.
+``pt_ram_1p`` and ``pt_ram_1r1w`` return read data the cycle after the read, and it must not be relied on later. A 1R1W read of the address written in the same cycle returns the old word, so the caller forwards. Under synthesis, arrays of 4,096 bits or fewer stay in flops and larger ones are tiled from the ASAP7 platform's single-port and 1R1W macros with the least placed area; every write stores a whole word. Where the macros are stacked in rows, the row read is registered one-hot, with one copy for every 8 output bits, and the output is an AND-OR of the rows. Both wrappers take this row select from one module, ``pt_ram_row_sel``. The copies carry the ``keep`` attribute, because synthesis would join equal registers and one select flop would again drive the whole output. The single-port wrapper loads its row select on every access, a write included, so that a late write enable reaches only the macros. A wrapper with a single row has no select. The data banks use eight 2048 x 39 macros each, the tag ways (56-bit words) four 128 x 64, the state array (112 bits a set) eight 1R1W 128 x 64, the SCT (512 x 60) 1R1W macros, each MSHR fill-buffer RAM (32 x 256) 1R1W macros, and each ROB half four 1R1W 64 x 64. The simulation models of those macros are in ``dv/models``.
 
 The (72,64) code is a Hsiao code whose data columns are the 56 weight-3 bytes and the eight rotations of 0x1F, so every check bit covers 26 data bits. A poisoned word with all check bits inverted reads as uncorrectable, but one more bit flip in 16 of its 72 positions makes it decode as a corrected good word.
 
@@ -201,6 +201,8 @@ MSHR file
 ---------
 
 32 entries. An entry holds the line address, partition, kind, up to ``MSHR_TARGETS`` (4) read targets (port, slot), the 64-byte fill buffer with its merge mask, eight poison flags, the no-allocate flag and, after its select pass, the reserved way and victim.
+
+``pt_mshr_file`` holds the entries (``pt_mshr_entry``), the fill buffer, the command and event registers, the allocation and the error report. The memory read issue is in ``pt_mshr_mem_rd``, the pass and write-back reader with its output registers in ``pt_mshr_pass``, and the answer engine in ``pt_mshr_answer``.
 
 Commands from P3 (``mshr_cmd_t``):
 
@@ -529,7 +531,7 @@ A parked read waits for the writes of its vector at the time it was parked, and 
 
 ``pt_err_log`` registers the seventeen sources and picks the lowest valid one: slice s source k is numbered 4s + k (older data half, younger data half, tag, fill), and the memory port is 16. A cycle can bring 41 uncorrectable and 32 corrected words, and both counts take them in one addition. The report is logged when ``ERR_STATUS.VALID`` is clear after any write-one-to-clear of the same cycle; every other report of that cycle, and any report while VALID stays set, sets OVERFLOW. The counts lag the reports by two cycles, saturate, and a write to ``ERR_COUNT`` drops the increments still on their way. ``pt_counters`` registers the four slices' events, sums each kind per partition in a second stage and adds the sums in a third. Each 32-bit event counter adds its sum to its low 16 bits, and the carry selects the high half plus one, which a register holds ready, so no carry runs through all 32 bits and the count is exact in every cycle. ``CNT_CLEAR`` zeroes the miss, hit and retention counters with the events of those kinds still in its pipeline.
 
-The register file decodes PADDR in the APB setup phase into one-hot select flops, and takes PWDATA and PSTRB there as well. In the access phase each register is enabled by its own select, full strobes and its own value check, while PSLVERR is still formed from the whole decode, so the access-phase timing seen on APB is unchanged.
+The register file decodes PADDR in the APB setup phase into one-hot select flops, and takes PWDATA and PSTRB there as well. In the access phase each register is enabled by its own select, full strobes and its own value check, while PSLVERR is still formed from the whole decode, so the access-phase timing seen on APB is unchanged. The decode and the setup-phase copies sit in ``pt_regs_decode``, and the control, CAR, maintenance and injection registers with their command pulses in ``pt_regs_bank``. ``pt_regs`` keeps the value checks, the stash windows, the read multiplexer, the error log, the counters and the interrupts.
 
 A legal write of ``MAINT_CMD.START``, ``CAR_CMD.ENTER`` or ``CAR_CMD.EXIT`` becomes a one-cycle pulse in ``maint_req_t`` in the cycle after the access, with the walk command built from the registers (a keep exit is sent as a flush kind with ``exit_mode`` keep). A command just issued counts as busy for two cycles, so a following write cannot start a second command before the controller shows the first. A maintenance start is also refused while a CAR walk runs.
 

@@ -23,11 +23,17 @@ rtl/pt_mem_wr_table.sv
 rtl/pt_rr_arb.sv
 rtl/pt_mshr_entry.sv
 rtl/pt_mshr_file.sv
+rtl/pt_mshr_mem_rd.sv
+rtl/pt_mshr_pass.sv
+rtl/pt_mshr_answer.sv
 rtl/pt_mshr_fill_buf.sv
 rtl/pt_find_first.sv
 rtl/pt_ram_1p.sv
 rtl/pt_ram_1r1w.sv
+rtl/pt_ram_row_sel.sv
 rtl/pt_regs.sv
+rtl/pt_regs_decode.sv
+rtl/pt_regs_bank.sv
 rtl/pt_regs_stash.sv
 rtl/pt_err_log.sv
 rtl/pt_counters.sv
