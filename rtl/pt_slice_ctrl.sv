@@ -301,8 +301,9 @@ module pt_slice_ctrl
   assign walk_inspect = walk && pass.wop == WOP_INSPECT;
   assign walk_busy = walk_inspect ? i_p3.way_resv : !i_p3.inval_done;
 
-  // An inspection of a way with a tag error answers with the error once it is logged, and as
-  // busy otherwise. An inspection from a poisoned-line slot waits while an MSHR holds its line.
+  // An inspection of a way with a tag error answers with the error, and the walker's own
+  // invalidation of the way reports it. An inspection from a poisoned-line slot waits while an
+  // MSHR holds its line.
   assign walk_error = walk_inspect && i_p3.entry_err;
   assign walk_line_wait = walk_inspect && (pass.hold >= WALK_HOLD_W'(WALK_SLOTS)) && i_p3.mshr_hit;
   assign walk_clean = walk && pass.wop == WOP_CLEAN && !walk_busy;
@@ -591,7 +592,7 @@ module pt_slice_ctrl
     o_wres_valid = walk;
     o_wres       = '0;
     o_wres.hold  = pass.hold;
-    if (walk_busy || (walk_error && !i_p3.err_logged)) begin
+    if (walk_busy) begin
       o_wres.kind = WRES_BUSY;
     end else if (walk_error) begin
       o_wres.kind = WRES_ERROR;
@@ -712,6 +713,17 @@ module pt_slice_ctrl
 
   a_sct_wset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> o_sct_wset == i_p3.pass.sct_set);
+
+  // A victim whose tag check failed is never read out, retained or forwarded, but its way is
+  // still taken, and its install counts the line down
+  a_failed_victim_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      select && !i_victim_valid |-> !o_victim_read && !o_retq_push && !fwd &&
+      !(dop_valid && pass.kind == PASS_SELECT));
+
+  a_failed_victim_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      select && found && !i_victim_valid |-> o_mres.kind == MRES_SELECTED && !o_mres.victim_valid);
 `endif
 
 endmodule

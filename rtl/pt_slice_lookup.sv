@@ -104,6 +104,8 @@ module pt_slice_lookup
   tag_t         [   NUM_WAYS-1:0]                 p3_tags_r;
   tag_record_t  [   NUM_WAYS-1:0]                 p3_record_r;
   way_mask_t                                      p3_line_ok_r;
+  way_mask_t                                      p3_fail_r;
+  logic         [   NUM_WAYS-1:0][SYNDROME_W-1:0] p3_syndrome_r;
 
   // P1 signals. The tag RAMs and the hazard CAM take copies of the set of their own, kept
   // apart from p1_pass_r, so that the RAM address pins and row decoders do not load the
@@ -131,6 +133,7 @@ module pt_slice_lookup
   tag_t         [   NUM_WAYS-1:0]                 p2_tag;
   tag_meta_t    [   NUM_WAYS-1:0]                 p2_meta;
   way_mask_t                                      p2_tag_err;
+  way_mask_t                                      p2_fail;
   way_mask_t                                      p2_meta_err;
   logic         [   NUM_WAYS-1:0][SYNDROME_W-1:0] p2_syndrome;
   tag_record_t  [   NUM_WAYS-1:0]                 p2_record;
@@ -140,7 +143,6 @@ module pt_slice_lookup
   way_mask_t                                      p2_probe_ways;
   way_mask_t                                      p2_hit_ways;
   way_mask_t                                      p2_err_ways;
-  way_mask_t                                      p2_walker_ways;
   way_t                                           p2_hit_way;
   logic                                           p2_hit_any;
   way_t                                           p2_err_way;
@@ -157,7 +159,6 @@ module pt_slice_lookup
   logic                                           p2_victim_hit;
   logic                                           p2_inval_blocked;
   logic                                           p2_own_err;
-  logic                                           p2_own_pending;
   logic                                           p2_state_fwd;
   logic                                           p2_sct_fwd;
   logic                                           p1_prs_hit;
@@ -202,6 +203,9 @@ module pt_slice_lookup
   tag_t                                           p3_entry_tag;
   tag_record_t                                    p3_entry_record;
   line_addr_t                                     p3_victim_addr;
+  logic                                           p3_entry_fail;
+  tag_err_t                                       p3_entry_err;
+  logic                                           p3_drop;
 
   // Injection
   logic                                           inj_armed;
@@ -210,8 +214,22 @@ module pt_slice_lookup
   logic         [SLICE_TAG_W-1:0]                 inj_flip;
   way_t                                           inj_way;
 
-  // Invalidation register: the meta of the erroneous way
-  logic         [   NUM_WAYS-1:0][SYNDROME_W-1:0] inval_syndrome_r;
+  // Tag-error reports: the raised invalidation's entry beside its pass in P1 to P3, the entry
+  // each walker hold found failing, and the report of the pass in P3
+  tag_err_t                                       inval_err;
+  tag_err_t                                       inval_err_p1_r;
+  tag_err_t                                       inval_err_p2_r;
+  tag_err_t                                       inval_err_p3_r;
+  logic         [ WALK_HOLDS-1:0]                 hold_err_valid_r;
+  tag_err_t     [ WALK_HOLDS-1:0]                 hold_err_r;
+  logic                                           walk_inspect_p3;
+  logic                                           report_inval;
+  logic                                           report_select;
+  logic                                           report_walk;
+  logic                                           report_valid;
+  err_rep_t                                       report;
+  logic                                           err_valid_r;
+  err_rep_t                                       err_r;
 
   // Advance the stages; nothing stalls after P0
   always_ff @(posedge i_clk) begin
@@ -447,18 +465,10 @@ module pt_slice_lookup
     if (p3_select && p3_r.victim_found && p3_set == p2_set) p2_p3_excl[p3_r.victim_way] = 1'b1;
   end
 
-  // A way the walker holds reports its tag error only to the walker's own inspection, which
-  // logs it once and has the walker invalidate the way. Another pass would log it again, and
-  // its invalidation would be skipped for the hold.
-  always_comb begin
-    p2_walker_ways = cam_resv_ways & ~cam_held_ways;
-    if (p2_valid_r && p2_pass_r.kind == PASS_WALK && p2_pass_r.wop == WOP_INSPECT) begin
-      p2_walker_ways[p2_pass_r.way] = 1'b0;
-    end
-  end
-
   // Home compare on ways that are not retained; a probe compares the retained ways of the
-  // destination that hold the home set's lines
+  // destination that hold the home set's lines. A failing way that is reserved or held is
+  // left to its select or walker, which report it once and remove it, so only the others
+  // raise an invalidation.
   always_comb begin
     for (int w = 0; w < NUM_WAYS; w++) begin
       p2_line_ok[w] = p2_meta[w].valid && !p2_tag_err[w] && !p2_meta_err[w];
@@ -467,8 +477,8 @@ module pt_slice_lookup
       p2_probe_ways[w] = p2_line_ok[w] && p2_meta[w].retained &&
           (p2_meta[w].src_set == addr_set(p2_pass_r.addr)) &&
           (p2_tag[w] == addr_tag(p2_pass_r.addr)) && !cam_held_ways[w] && !p2_p3_excl[w];
-      p2_err_ways[w] = ((p2_tag_err[w] && p2_meta[w].valid) || p2_meta_err[w]) &&
-          !p2_walker_ways[w];
+      p2_fail[w] = (p2_tag_err[w] && p2_meta[w].valid) || p2_meta_err[w];
+      p2_err_ways[w] = p2_fail[w] && !cam_resv_ways[w];
     end
     p2_hit_ways = p2_probe ? p2_probe_ways : p2_home_ways;
   end
@@ -569,12 +579,13 @@ module pt_slice_lookup
     p3_r.inval_done <= p2_write_done_r;
     p3_r.way_resv   <= cam_way_resv;
     p3_r.entry_err  <= p2_own_err;
-    p3_r.err_logged <= !p2_inval_blocked || p2_own_pending;
     p3_r.part_empty <= p2_alloc_ways_r == '0;
     p3_r.in_car     <= i_cfg.car_live && p2_car_above_r && (p2_pass_r.addr < car_end_r);
     p3_tags_r       <= p2_tag;
     p3_record_r     <= p2_source;
     p3_line_ok_r    <= p2_line_ok;
+    p3_fail_r       <= p2_fail;
+    p3_syndrome_r   <= p2_syndrome;
     p3_entry_sel_r  <= p2_entry_sel;
   end
 
@@ -606,6 +617,8 @@ module pt_slice_lookup
     p3_entry_tag     = '0;
     p3_entry_record  = '0;
     p3_entry_line_ok = 1'b0;
+    p3_entry_fail    = 1'b0;
+    p3_entry_err     = '0;
     p3_entry_valid   = 1'b0;
     p3_entry_part    = '0;
     for (int w = 0; w < NUM_WAYS; w++) begin
@@ -613,10 +626,13 @@ module pt_slice_lookup
         p3_entry_tag |= p3_tags_r[w];
         p3_entry_record |= p3_record_r[w];
         p3_entry_line_ok |= p3_line_ok_r[w];
+        p3_entry_fail |= p3_fail_r[w];
+        p3_entry_err.syndrome |= p3_syndrome_r[w];
         p3_entry_valid |= p3_r.state.valid[w];
         p3_entry_part |= p3_r.state.part[w];
       end
     end
+    p3_entry_err.tag = p3_entry_tag;
   end
 
   assign p3_victim_addr = {
@@ -680,19 +696,13 @@ module pt_slice_lookup
     end
   end
 
-  // A walker inspection reports the error of its own way ahead of the others, and its answer
-  // says whether that error was logged now or by an invalidation already on its way
+  // A walker inspection answers for the failing way it holds, which no other pass reports
   assign p2_own_err = p2_valid_r && p2_pass_r.kind == PASS_WALK && p2_pass_r.wop == WOP_INSPECT &&
-      p2_err_ways[p2_pass_r.way];
-  assign p2_own_pending =
-      (o_inval_valid && o_inval_set == p2_set && o_inval_way == p2_pass_r.way) ||
-      (p1_valid_r && p1_pass_r.kind == PASS_INVAL && p1_set == p2_set &&
-       p1_pass_r.way == p2_pass_r.way);
+      p2_fail[p2_pass_r.way];
 
   always_ff @(posedge i_clk) begin
-    o_inval_set      <= p2_set;
-    o_inval_way      <= p2_own_err ? p2_pass_r.way : p2_err_way;
-    inval_syndrome_r <= p2_syndrome;
+    o_inval_set <= p2_set;
+    o_inval_way <= p2_err_way;
   end
 
   // Describe the erroneous way from the P3 copies that the same pass registered: valid bit
@@ -703,16 +713,81 @@ module pt_slice_lookup
   assign o_inval_meta.src_set = p3_record_r[o_inval_way].src_set;
   assign o_inval_meta.part = p3_r.state.part[o_inval_way];
 
-  // Report the error with the stored tag and the set of the entry
-  assign o_err_valid = o_inval_valid;
-  always_comb begin
-    o_err          = '0;
-    o_err.kind     = ERR_TAG;
-    o_err.set      = o_inval_set;
-    o_err.way      = o_inval_way;
-    o_err.addr     = {p3_tags_r[o_inval_way], o_inval_set};
-    o_err.syndrome = inval_syndrome_r[o_inval_way];
+  // Carry the raised entry beside its invalidation pass, which the arbiter takes at once
+  assign inval_err.tag = p3_tags_r[o_inval_way];
+  assign inval_err.syndrome = p3_syndrome_r[o_inval_way];
+
+  always_ff @(posedge i_clk) begin
+    inval_err_p1_r <= inval_err;
+    inval_err_p2_r <= inval_err_p1_r;
+    inval_err_p3_r <= inval_err_p2_r;
   end
+
+  // Keep the failing entry that each walker hold inspected until its own invalidation
+  assign walk_inspect_p3 = p3_valid_r && p3_r.pass.kind == PASS_WALK &&
+      p3_r.pass.wop == WOP_INSPECT;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_err_valid_r <= '0;
+    end else begin
+      for (int h = 0; h < WALK_HOLDS; h++) begin
+        if (!i_hold_valid[h] || (report_walk && p3_r.pass.hold == WALK_HOLD_W'(h))) begin
+          hold_err_valid_r[h] <= 1'b0;
+        end else if (walk_inspect_p3 && p3_r.pass.hold == WALK_HOLD_W'(h)) begin
+          hold_err_valid_r[h] <= p3_r.entry_err && !p3_r.way_resv;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int h = 0; h < WALK_HOLDS; h++) begin
+      if (walk_inspect_p3 && p3_r.pass.hold == WALK_HOLD_W'(h)) hold_err_r[h] <= p3_entry_err;
+    end
+  end
+
+  // Report a tag error once, by the pass in P3 that removes the entry or commits its removal:
+  // an invalidation whose write went ahead, the walker's invalidation of a failing way it
+  // inspected, or a select that took the failing way as its victim. The select's install
+  // overwrites the way, and until then the way is reserved, so no other pass reports it.
+  assign p3_drop = p3_r.pass.retq && !p3_r.pass.dirty && (|p3_r.pass.poison);
+  assign report_inval = p3_valid_r && p3_r.pass.kind == PASS_INVAL && p3_r.inval_done;
+  assign report_walk = p3_valid_r && p3_r.pass.kind == PASS_WALK && p3_r.pass.wop == WOP_INVAL &&
+      p3_r.inval_done && hold_err_valid_r[p3_r.pass.hold];
+  assign report_select = p3_select && p3_r.victim_found && !p3_drop && p3_entry_fail;
+  assign report_valid = report_inval || report_walk || report_select;
+
+  always_comb begin
+    tag_err_t entry;
+    unique case (1'b1)
+      report_inval: entry = inval_err_p3_r;
+      report_walk:  entry = hold_err_r[p3_r.pass.hold];
+      default:      entry = p3_entry_err;
+    endcase
+    report          = '0;
+    report.kind     = ERR_TAG;
+    report.set      = p3_set;
+    report.way      = (p3_r.pass.kind == PASS_SELECT) ? p3_r.victim_way : p3_r.pass.way;
+    report.addr     = {entry.tag, p3_set};
+    report.syndrome = entry.syndrome;
+  end
+
+  // Register the report, so the decision stage's timing stays as it was
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_valid_r <= 1'b0;
+    end else begin
+      err_valid_r <= report_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    err_r <= report;
+  end
+
+  assign o_err_valid = err_valid_r;
+  assign o_err = err_r;
 
   // Pipeline view
   assign o_p1_valid = p1_valid_r;
@@ -722,7 +797,7 @@ module pt_slice_lookup
   assign o_new_in_flight = 2'(p1_valid_r && p1_pass_r.kind == PASS_REQ && !p1_pass_r.from_replay) +
       2'(p2_valid_r && p2_pass_r.kind == PASS_REQ && !p2_pass_r.from_replay) +
       2'(p3_valid_r && p3_r.pass.kind == PASS_REQ && !p3_r.pass.from_replay);
-  assign o_busy = p1_valid_r || p2_valid_r || p3_valid_r || o_inval_valid;
+  assign o_busy = p1_valid_r || p2_valid_r || p3_valid_r || o_inval_valid || err_valid_r;
 
 `ifndef SYNTHESIS
   // The copies of the set follow the pass
@@ -792,6 +867,81 @@ module pt_slice_lookup
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (p3_valid_r && p3_r.pass.kind inside {PASS_REQ, PASS_SELECT, PASS_PROBE}) |->
       ((p3_line_ok_r & ~p3_r.state.valid) == '0));
+
+  // A raised invalidation is in P1 in the next cycle, beside its carried entry
+  a_inval_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_inval_valid |=> p1_valid_r && p1_pass_r.kind == PASS_INVAL &&
+      p1_set == $past(o_inval_set) && p1_pass_r.way == $past(o_inval_way));
+
+  // A victim whose tag check failed is never shown as a line to read out or forward
+  a_failed_victim_hidden :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p3_select && p3_entry_fail |-> !o_p3_victim_valid);
+
+  // Walker passes carry a hold index
+  a_hold_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p3_valid_r && p3_r.pass.kind == PASS_WALK |-> p3_r.pass.hold < WALK_HOLD_W'(WALK_HOLDS));
+
+  // Count the writes of every tag entry. Each report names the generation of the entry that
+  // its pass found failing, and no generation is reported twice.
+  int unsigned entry_gen   [NUM_SETS][NUM_WAYS];
+  int unsigned reported_gen[NUM_SETS][NUM_WAYS];
+  int unsigned p2_gen_r    [NUM_WAYS];
+  int unsigned p3_gen_r    [NUM_WAYS];
+  int unsigned inval_gen_r [3];
+  int unsigned hold_gen_r  [WALK_HOLDS];
+  int unsigned report_gen;
+  int unsigned err_gen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int e = 0; e < NUM_SETS; e++) begin
+        for (int w = 0; w < NUM_WAYS; w++) begin
+          entry_gen[e][w]    <= 0;
+          reported_gen[e][w] <= 0;
+        end
+      end
+    end else begin
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        if (p1_write_ways[w] && p1_write_done) begin
+          entry_gen[p1_tag_set_r][w] <= entry_gen[p1_tag_set_r][w] + 1;
+        end
+      end
+      if (err_valid_r) reported_gen[err_r.set][err_r.way] <= err_gen_r + 1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      p2_gen_r[w] <= entry_gen[p1_tag_set_r][w];
+      p3_gen_r[w] <= p2_gen_r[w];
+    end
+    inval_gen_r[0] <= p3_gen_r[o_inval_way];
+    inval_gen_r[1] <= inval_gen_r[0];
+    inval_gen_r[2] <= inval_gen_r[1];
+    for (int h = 0; h < WALK_HOLDS; h++) begin
+      if (walk_inspect_p3 && p3_r.pass.hold == WALK_HOLD_W'(h)) begin
+        hold_gen_r[h] <= p3_gen_r[p3_r.pass.way];
+      end
+    end
+    err_gen_r <= report_gen;
+  end
+
+  always_comb begin
+    if (report_inval) begin
+      report_gen = inval_gen_r[2];
+    end else if (report_walk) begin
+      report_gen = hold_gen_r[p3_r.pass.hold];
+    end else begin
+      report_gen = p3_gen_r[p3_r.victim_way];
+    end
+  end
+
+  a_report_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      err_valid_r |-> reported_gen[err_r.set][err_r.way] != err_gen_r + 1);
 `endif
 
 endmodule

@@ -65,6 +65,12 @@ package pt_slice_pkg;
     return entry;
   endfunction
 
+  // Stored tag and syndrome of a failing entry, for its error report
+  typedef struct packed {
+    tag_t                  tag;
+    logic [SYNDROME_W-1:0] syndrome;
+  } tag_err_t;
+
   // Pipeline pass kinds. Select and install passes come from an MSHR or, with retq set, from
   // the retention queue.
   typedef enum logic [2:0] {
@@ -148,7 +154,6 @@ package pt_slice_pkg;
     logic                  inval_done;
     logic                  way_resv;
     logic                  entry_err;
-    logic                  err_logged;
     logic                  part_empty;
     logic                  in_car;
     sct_row_t              sct;
