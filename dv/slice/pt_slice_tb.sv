@@ -45,6 +45,7 @@ module pt_slice_tb;
   int unsigned toggle_pct;
   int unsigned retention;
   int unsigned tag_inj;
+  string       directed = "";
 
   logic        clk;
   logic        rst_n = 1'b0;
@@ -74,6 +75,18 @@ module pt_slice_tb;
   inj_t        inj = '0;
   logic        inj_done;
 
+  // Error reports, and the walker port that the directed tests drive in place of a walker
+  logic      [SLICE_ERR_SRC-1:0] err_valid;
+  err_rep_t  [SLICE_ERR_SRC-1:0] err;
+  logic                          wop_valid = 1'b0;
+  logic                          wop_ready;
+  walk_op_t                      wop = '0;
+  logic                          wres_valid;
+  walk_res_t                     wres;
+  logic      [   WALK_HOLDS-1:0] hold_valid = '0;
+  set_t      [   WALK_HOLDS-1:0] hold_set = '0;
+  way_t      [   WALK_HOLDS-1:0] hold_way = '0;
+
   pt_slice #(
     .SLICE_ID(0)
   ) dut (
@@ -98,16 +111,16 @@ module pt_slice_tb;
     .o_wb_valid  (wb_valid),
     .i_wb_ready  (wb_ready),
     .o_wb        (wb),
-    .i_wop_valid      (1'b0),
-    .o_wop_ready      (),
-    .i_wop            ('0),
-    .o_wres_valid     (),
-    .o_wres           (),
+    .i_wop_valid      (wop_valid),
+    .o_wop_ready      (wop_ready),
+    .i_wop            (wop),
+    .o_wres_valid     (wres_valid),
+    .o_wres           (wres),
     .o_wb_push_valid  (),
     .o_wb_push_addr   (),
-    .i_hold_valid     ('0),
-    .i_hold_set       ('0),
-    .i_hold_way       ('0),
+    .i_hold_valid     (hold_valid),
+    .i_hold_set       (hold_set),
+    .i_hold_way       (hold_way),
     .i_hold_addr_valid('0),
     .i_hold_addr      ('0),
     .o_mshr_busy      (),
@@ -115,8 +128,8 @@ module pt_slice_tb;
     .o_retq_empty     (),
     .o_wbb_count      (),
     .o_wbb_pop        (),
-    .o_err_valid      (),
-    .o_err            (),
+    .o_err_valid      (err_valid),
+    .o_err            (err),
     .o_corrected      (),
     .i_inj            (inj),
     .o_inj_done       (inj_done),
@@ -162,6 +175,11 @@ module pt_slice_tb;
   read_rec_t  reads   [ READ_SLOTS];
   write_rec_t writes  [WRITE_SLOTS];
   overlap_t   overlaps[          $];
+
+  // Lines of the directed tests, and memory latencies they set per line
+  line_addr_t  dir_a;
+  line_addr_t  dir_b;
+  int unsigned line_latency[line_addr_t];
 
   // Memory reads in flight, one per MSHR, and the fill beats still to send
   typedef struct {
@@ -443,6 +461,7 @@ module pt_slice_tb;
     mrd_beats_left[request.idx] = 2'd2;
     value                       = dram_line(request.addr);
     due                         = cycle + longint'(rand_range(min_latency, max_latency));
+    if (line_latency.exists(request.addr)) due = cycle + longint'(line_latency[request.addr]);
     beats.push_back('{request.idx, 1'b0, value[HALF_W-1:0], due});
     beats.push_back('{request.idx, 1'b1, value[LINE_W-1:HALF_W], due + longint'(rand_range(0, 4))});
     mem_reads++;
@@ -688,6 +707,7 @@ module pt_slice_tb;
     if (!$value$plusargs("toggle_pct=%d", toggle_pct)) toggle_pct = 0;
     if (!$value$plusargs("retention=%d", retention)) retention = 0;
     if (!$value$plusargs("tag_inj=%d", tag_inj)) tag_inj = 0;
+    if (!$value$plusargs("directed=%s", directed)) directed = "";
     void'($urandom(seed));
     $display("slice testbench: seed %0d, %0d requests over %0d sets x %0d tags, enable %0d", seed,
              num_requests, num_sets_used, num_tags_used, cache_enable);
@@ -701,6 +721,9 @@ module pt_slice_tb;
       end
     end
     last_line = lines[0];
+    dir_a     = lines[0];
+    dir_b     = lines[1];
+    if (directed != "") $display("directed test %s: line A %h, line B %h", directed, dir_a, dir_b);
   end
 
   // Configuration
@@ -770,6 +793,206 @@ module pt_slice_tb;
     $display("[%0d] initialization walk took the injection in way 0 alone", cycle);
   endfunction
 
+
+  // Directed tag-error tests (+directed=NAME) on the lines of one set. A tag bit of the first
+  // line installed is flipped, and each test checks that the slice reports that one flipped
+  // entry exactly once and never writes it back.
+  //   wr8_home_dirty  a read of B misses first, then a full write of A installs A dirty with
+  //                   the flip; B's select takes A's way, and reads of the set follow it
+  //   wr8_home_clean  the same with a read of A, so A is clean
+  //   wr10_walk_hold  a read of A finds the flip, and a walker hold of A's way rises while
+  //                   that read's invalidation is in P1; the testbench then inspects and
+  //                   invalidates the way as the walker does
+  localparam int unsigned TAG_ERR_SRC = 2;
+  localparam int unsigned FLIP_BIT = TAG_META_W + TAG_META_ECC_W + 4;
+  localparam int unsigned DIR_BURST = 12;
+  localparam int unsigned DIR_LONG_LATENCY = 400;
+
+  int unsigned     dir_step = 0;
+  logic            dir_done = 1'b0;
+  longint unsigned dir_wait = 0;
+  int unsigned     dir_burst = 0;
+  int unsigned     tag_reports = 0;
+  logic            dir_select_seen = 1'b0;
+  function automatic logic directed_read(input line_addr_t addr, input int unsigned latency,
+                                         output line_req_t next);
+    int slot_index;
+    next       = '0;
+    slot_index = find_free_read();
+    if (slot_index < 0) return 1'b0;
+    next.kind          = REQ_READ;
+    next.addr          = addr;
+    next.port          = port_t'(slot_index / ROB_LINES);
+    next.tag           = ROB_W'(slot_index % ROB_LINES);
+    next.wmask         = '1;
+    line_latency[addr] = latency;
+    return 1'b1;
+  endfunction
+
+  function automatic logic directed_write(input line_addr_t addr, output line_req_t next);
+    int slot_index;
+    next       = '0;
+    slot_index = find_free_write();
+    if (slot_index < 0) return 1'b0;
+    next.kind  = REQ_WRITE;
+    next.addr  = addr;
+    next.port  = port_t'(slot_index / WTRK_DEPTH);
+    next.tag   = ROB_W'(slot_index % WTRK_DEPTH);
+    next.wmask = '1;
+    next.wdata = random_line();
+    return 1'b1;
+  endfunction
+
+  // Give the next request of the script, or none yet
+  function automatic logic directed_request(output line_req_t next);
+    next = '0;
+    if (dir_done) return 1'b0;
+    if (directed == "wr10_walk_hold") begin
+      unique case (dir_step)
+        0: begin
+          dir_step = 1;
+          return directed_read(dir_a, 8, next);
+        end
+        1: begin
+          if (outstanding != 0 || !idle) return 1'b0;
+          $display("[%0d] %s: reading A again, with its tag flipped", cycle, directed);
+          dir_step = 2;
+          return directed_read(dir_a, 8, next);
+        end
+        default: begin
+          dir_done = 1'b1;
+          return 1'b0;
+        end
+      endcase
+    end
+
+    // The wr8 tests: B first with a long latency, then A, then reads of the set behind B's
+    // select
+    unique case (dir_step)
+      0: begin
+        dir_step = 1;
+        return directed_read(dir_b, 150, next);
+      end
+      1: begin
+        dir_step = 2;
+        if (directed == "wr8_home_dirty") return directed_write(dir_a, next);
+        return directed_read(dir_a, 8, next);
+      end
+      2: begin
+        if (!dir_select_seen) return 1'b0;
+        if (dir_burst == DIR_BURST) begin
+          dir_step = 3;
+          return 1'b0;
+        end
+        dir_burst++;
+        return directed_read(lines[2+(dir_burst-1)%(lines.size()-2)], DIR_LONG_LATENCY, next);
+      end
+      default: begin
+        dir_done = 1'b1;
+        return 1'b0;
+      end
+    endcase
+  endfunction
+
+  // Watch the error reports and the select of B's fill
+  function automatic void directed_watch();
+    if (err_valid[TAG_ERR_SRC]) begin
+      tag_reports++;
+      $display("[%0d] tag error report %0d: set %0d way %0d line %h syndrome %h", cycle,
+               tag_reports, err[TAG_ERR_SRC].set, err[TAG_ERR_SRC].way, err[TAG_ERR_SRC].addr,
+               err[TAG_ERR_SRC].syndrome);
+    end
+    if (dut.u_lookup.p2_valid_r && dut.u_lookup.p2_pass_r.kind == pt_slice_pkg::PASS_SELECT &&
+        dut.u_lookup.p2_pass_r.addr == dir_b && !dir_select_seen) begin
+      $display("[%0d] %s: select of B in P2", cycle, directed);
+      dir_select_seen = 1'b1;
+    end
+  endfunction
+
+  // Check the outcome before the read-back: one report of the flipped entry, no write-back,
+  // and A's written data is gone with its entry
+  function automatic void directed_check();
+    $display("[%0d] %s: %0d tag error reports, %0d write-backs", cycle, directed, tag_reports,
+             mem_writes);
+    if (injections != 1) fail($sformatf("%0d injections done, not 1", injections));
+    if (tag_reports != 1) begin
+      fail($sformatf("%0d tag error reports of one flipped entry", tag_reports));
+    end
+    if (mem_writes != 0) fail($sformatf("%0d write-backs, none expected", mem_writes));
+    if (directed == "wr8_home_dirty") model_line.delete(dir_a);
+  endfunction
+
+  // Stand in for the walker in wr10_walk_hold: hold A's way from the cycle after the read's
+  // invalidation is raised, inspect it, and invalidate it without write-back on an error
+  typedef enum logic [2:0] {
+    WALK_IDLE,
+    WALK_INSPECT,
+    WALK_INSPECT_WAIT,
+    WALK_INVAL,
+    WALK_INVAL_WAIT,
+    WALK_DONE
+  } dir_walk_e;
+
+  dir_walk_e       walk_state = WALK_IDLE;
+  longint unsigned walk_wait = 0;
+  walk_res_t       walk_entry;
+
+  always @(posedge clk) begin
+    if (directed == "wr10_walk_hold" && rst_n) begin
+      if (wop_valid && wop_ready) wop_valid <= 1'b0;
+      unique case (walk_state)
+        WALK_IDLE: begin
+          if (dut.u_lookup.o_inval_valid) begin
+            $display("[%0d] wr10_walk_hold: invalidation of set %0d way %0d raised, holding it",
+                     cycle, dut.u_lookup.o_inval_set, dut.u_lookup.o_inval_way);
+            hold_valid[0] <= 1'b1;
+            hold_set[0]   <= dut.u_lookup.o_inval_set;
+            hold_way[0]   <= dut.u_lookup.o_inval_way;
+            walk_state    <= WALK_INSPECT;
+          end
+        end
+        WALK_INSPECT: begin
+          if (cycle >= walk_wait) begin
+            wop_valid <= 1'b1;
+            wop       <= '{kind: WOP_INSPECT, hold: '0, set: hold_set[0], way: hold_way[0],
+                           writeback: 1'b0, entry: '0, addr: '0, part: '0};
+            walk_state <= WALK_INSPECT_WAIT;
+          end
+        end
+        WALK_INSPECT_WAIT: begin
+          if (wres_valid) begin
+            $display("[%0d] wr10_walk_hold: inspection answered %s", cycle, wres.kind.name());
+            walk_entry = wres;
+            walk_wait  = cycle + 8;
+            walk_state <= (wres.kind == WRES_ERROR) ? WALK_INVAL : WALK_INSPECT;
+          end
+        end
+        WALK_INVAL: begin
+          if (cycle >= walk_wait) begin
+            wop_valid <= 1'b1;
+            wop <= '{kind: WOP_INVAL, hold: '0, set: hold_set[0], way: hold_way[0],
+                     writeback: 1'b0, entry: walk_entry.entry, addr: {walk_entry.tag, hold_set[0]},
+                     part: '0};
+            walk_state <= WALK_INVAL_WAIT;
+          end
+        end
+        WALK_INVAL_WAIT: begin
+          if (wres_valid) begin
+            $display("[%0d] wr10_walk_hold: invalidation answered %s", cycle, wres.kind.name());
+            walk_wait = cycle + 8;
+            if (wres.kind == WRES_DONE) begin
+              hold_valid[0] <= 1'b0;
+              walk_state    <= WALK_DONE;
+            end else begin
+              walk_state <= WALK_INVAL;
+            end
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
   // Clear the slice-side model after a reset: the cache is empty and DRAM keeps its data
   function automatic void reset_model();
     model_line.delete();
@@ -838,6 +1061,9 @@ module pt_slice_tb;
         end
         phase         = PHASE_TRAFFIC;
         last_progress = cycle;
+        if (directed != "") begin
+          inj <= '{arm: 1'b1, tag: 1'b1, two_bits: 1'b0, bit_a: 9'(FLIP_BIT), bit_b: '0};
+        end
       end else if (phase_cycles > INIT_TIMEOUT) begin
         $fatal(1, "FAIL seed %0d: o_init_done did not rise within %0d cycles", seed, INIT_TIMEOUT);
       end
@@ -850,6 +1076,7 @@ module pt_slice_tb;
     end
 
     // Handshakes of this edge, sampled before the design updates
+    if (phase == PHASE_TRAFFIC && directed != "") directed_watch();
     if (phase == PHASE_TRAFFIC) begin
       if (req_valid && req_ready) begin
         accept_request(req);
@@ -888,7 +1115,9 @@ module pt_slice_tb;
     if (phase == PHASE_TRAFFIC) begin
       // Next request: hold the offered one until it is taken
       if (gap != 0) gap--;
-      else if (!have_next && !draining && accepted_requests < num_requests
+      else if (!have_next && !draining && directed != "") begin
+        have_next = directed_request(next_req);
+      end else if (!have_next && !draining && accepted_requests < num_requests
                && outstanding < max_outstanding) begin
         have_next = make_request(next_req);
       end
@@ -949,11 +1178,13 @@ module pt_slice_tb;
       end
 
       // Phases: traffic, drain, read-back of every line, final drain
-      if (!draining && accepted_requests >= num_requests && !have_next) begin
+      if (!draining && (directed != "" ? dir_done : accepted_requests >= num_requests) &&
+          !have_next) begin
         draining = 1'b1;
         $display("[%0d] %0d requests accepted, draining", cycle, accepted_requests);
       end
-      if (draining && !readback && outstanding == 0) begin
+      if (draining && !readback && outstanding == 0 && (directed == "" || idle)) begin
+        if (directed != "") directed_check();
         readback = 1'b1;
         $display("[%0d] drained, reading back %0d lines", cycle, lines.size());
       end
