@@ -171,7 +171,7 @@ The microarchitecture was reviewed before design work by reviewers who had no pa
    * - WR2
      - A tag entry with a parity error, or a meta double-bit error on a dirty retained line, is held by a walker slot before any lookup sees it. The slot forms a wrong address from it, and its clean writes the line over an unrelated DRAM line.
      - high
-     - The inspection checks its way's tag parity and meta code and answers with an error. The walker then invalidates the way without write-back, and the error is logged once, by the inspection, because other passes do not report an error in a way the walker holds.
+     - The inspection checks its way's tag parity and meta code and answers with an error. The walker then invalidates the way without write-back, and the error is logged once, by the walker's invalidation of the way, because other passes do not report an error in a way the walker holds.
      - ``wr2_walk_tag_error``; walker unit testbench (tag-error inspections)
    * - WR3
      - Between a retention-queue select on set d, which picks line V in way w, and its install, a write to V hits w and is acknowledged. The install overwrites w and the write is lost.

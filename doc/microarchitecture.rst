@@ -159,7 +159,7 @@ The P3 outcomes depend on the MSHR file's probe result and arrive late, so they 
 Implementation rules of the pipeline
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-- A tag-error invalidation has the highest priority at P0, so it is taken the cycle after the error is seen and cannot race an install. It skips a way that is reserved or was just installed.
+- A tag-error invalidation has the highest priority at P0, so it is taken the cycle after the error is seen and cannot race an install. It skips a way that is reserved, held by the walker or was just installed, and then reports nothing, because the pass that owns the way removes the entry and reports it.
 - A select pass waits at P0 while a pass on its set is in P1 or P2, so no state write reaches its set between its state read and its victim choice.
 - A waiting MSHR pass keeps its bank and the return path from lower sources. A select needs both at once, and lower sources taking one at a time could otherwise starve it while every MSHR waits for its select.
 - A younger request that matches an older pass to the same line in P2 or P3 replays if it misses or if the older pass replayed; a hit goes ahead. The victim check compares line addresses.
@@ -270,7 +270,7 @@ A memory read whose two beats have arrived, one of them with an error, is report
 Victims
 ^^^^^^^
 
-The select pass chooses the victim at P2 with ``pt_repl_select`` from the candidates: the partition's mask as it was when the pass was at P1, minus locked ways, minus ways reserved by other MSHRs in the same set. Invalid candidates are taken first, lowest way first. At P3, if the victim is valid and dirty, the pass reads it out of the data array (``DDST_VICTIM``) into the WBB; it reserves a WBB entry for this first, or answers ``MRES_RETRY``. A valid victim stays hittable until its install pass writes the tag, but its address is held in the hazard CAM from P3 on, so requests to it replay.
+The select pass chooses the victim at P2 with ``pt_repl_select`` from the candidates: the partition's mask as it was when the pass was at P1, minus locked ways, minus ways reserved by other MSHRs in the same set. Invalid candidates are taken first, lowest way first. At P3, if the victim is valid and dirty, the pass reads it out of the data array (``DDST_VICTIM``) into the WBB; it reserves a WBB entry for this first, or answers ``MRES_RETRY``. A victim whose tag check fails is neither read out, retained nor forwarded, but the pass still answers ``MRES_SELECTED`` with the victim's state RAM valid bit, partition and source, so that its install counts occupancy and the pointer down, and the pass reports the tag error itself. A valid victim stays hittable until its install pass writes the tag, but its address is held in the hazard CAM from P3 on, so requests to it replay.
 
 The install pass re-checks its reserved way at P1 against the current mask and lock state. If the way has left the mask or is now locked, the pass writes the way invalid (so a victim already read out leaves no second copy) and answers ``MRES_REJECTED``.
 
@@ -419,7 +419,7 @@ Operation                 Effect in the pipeline
 
 ``WOP_CLEAN`` and ``WOP_INVAL`` carry the line's address in ``addr``. If it matches a valid MSHR, they answer ``WRES_BUSY`` and do nothing, and the walker offers them again later. A request of the line in P2 or P3 does not make them busy: it passed P1 after the walker raised the line's address, so it replays, and a probe of the line always has an MSHR. Results come back in issue order and carry the hold index.
 
-An inspection that finds a tag error raises the lookup's invalidation request for its own way, which logs the error, and answers ``WRES_ERROR``. That invalidation is skipped at P1 because the walker holds the way, so the walker invalidates the way itself. If an invalidation of another way of the set is already on its way, the error is not logged by this pass, and the inspection answers ``WRES_BUSY`` instead. Other passes of the set do not report the tag error of a way the walker holds, so the error is logged once.
+An inspection that finds a tag error in its own way answers ``WRES_ERROR`` and does not report it. The lookup keeps the entry's stored tag and syndrome for the hold index, and the walker's ``WOP_INVAL`` of the way reports the error when its write goes ahead. A ``WRES_BUSY`` answer to that invalidation leaves the kept entry in place, and a second inspection replaces it, so the error is reported once however often the way is inspected. The kept entry is dropped when its hold drops.
 
 The slice reports what the walker needs to drain: ``o_mshr_busy`` (entries in use, including those waiting to discard a fill), ``o_mshr_free`` (entries freed this cycle), ``o_retq_empty``, ``o_wbb_count`` and ``o_wbb_pop`` (an entry handed to the memory port). The memory port reports its written lines awaiting B (``o_wr_busy``) and their release (``o_wr_free``). With these, a walker waits at the start of a command for every MSHR that was in use to be freed, and the controller waits at the end for every WBB entry and every write in the table at that moment to complete, so the maintenance guarantee holds without stopping traffic.
 
@@ -512,7 +512,7 @@ Each decode lane reports the half it corrects, for reads of every destination an
 
 A read for a requester (``DDST_RESP``) raises ``o_read_done`` in the cycle after its second half, and ``o_poison_valid`` with the set, way and line address when either half held an uncorrectable word. The line may be clean or dirty; the set walker finds out.
 
-Tag errors are reported once, when their invalidation is raised: bit 0 of the syndrome is the tag parity mismatch, bits 5:1 the meta Hamming syndrome and bit 6 the overall meta parity mismatch. A walker inspection reports valid and partition from the state RAM and the retained bit and source set from the corrected meta code, or from the retention record where that code is uncorrectable.
+A tag error is reported by the pass that removes its entry, from P3 through a register, so it reaches the log one cycle after that pass's P3. The pass is a tag-error invalidation whose write went ahead at P1, the walker's invalidation of a way whose inspection failed, or a select pass that takes a failing way as its victim, whose install then overwrites the way. A lookup raises no invalidation for a failing way that is reserved or held, because its select or its walker reports it. Because the raised invalidation is taken at P0 at once, the lookup carries the entry's stored tag and syndrome beside it through P1 to P3. Bit 0 of the syndrome is the tag parity mismatch, bits 5:1 the meta Hamming syndrome and bit 6 the overall meta parity mismatch. A walker inspection reports valid and partition from the state RAM and the retained bit and source set from the corrected meta code, or from the retention record where that code is uncorrectable.
 
 Memory port, error log and counters
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
