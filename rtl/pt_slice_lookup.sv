@@ -203,8 +203,6 @@ module pt_slice_lookup
   tag_t                                           p3_entry_tag;
   tag_record_t                                    p3_entry_record;
   line_addr_t                                     p3_victim_addr;
-  logic                                           p3_entry_fail;
-  tag_err_t                                       p3_entry_err;
   logic                                           p3_drop;
 
   // Injection
@@ -215,7 +213,7 @@ module pt_slice_lookup
   way_t                                           inj_way;
 
   // Tag-error reports: the raised invalidation's entry beside its pass in P1 to P3, the entry
-  // each walker hold found failing, and the report of the pass in P3
+  // each walker hold found failing, and the pass of P3 again in P4, where it reports
   tag_err_t                                       inval_err;
   tag_err_t                                       inval_err_p1_r;
   tag_err_t                                       inval_err_p2_r;
@@ -224,12 +222,21 @@ module pt_slice_lookup
   tag_err_t     [ WALK_HOLDS-1:0]                 hold_err_r;
   logic                                           walk_inspect_p3;
   logic                                           report_inval;
-  logic                                           report_select;
   logic                                           report_walk;
-  logic                                           report_valid;
-  err_rep_t                                       report;
-  logic                                           err_valid_r;
-  err_rep_t                                       err_r;
+  logic                                           p4_report_r;
+  logic                                           p4_select_r;
+  logic                                           p4_inspect_r;
+  logic                                           p4_inspect_fail_r;
+  logic         [WALK_HOLD_W-1:0]                 p4_hold_r;
+  set_t                                           p4_set_r;
+  way_t                                           p4_way_r;
+  tag_err_t                                       p4_entry_r;
+  way_mask_t                                      p4_entry_sel_r;
+  way_mask_t                                      p4_fail_r;
+  logic         [   NUM_WAYS-1:0][SYNDROME_W-1:0] p4_syndrome_r;
+  tag_t                                           p4_tag_r;
+  logic                                           p4_entry_fail;
+  tag_err_t                                       p4_entry_err;
 
   // Advance the stages; nothing stalls after P0
   always_ff @(posedge i_clk) begin
@@ -617,8 +624,6 @@ module pt_slice_lookup
     p3_entry_tag     = '0;
     p3_entry_record  = '0;
     p3_entry_line_ok = 1'b0;
-    p3_entry_fail    = 1'b0;
-    p3_entry_err     = '0;
     p3_entry_valid   = 1'b0;
     p3_entry_part    = '0;
     for (int w = 0; w < NUM_WAYS; w++) begin
@@ -626,13 +631,10 @@ module pt_slice_lookup
         p3_entry_tag |= p3_tags_r[w];
         p3_entry_record |= p3_record_r[w];
         p3_entry_line_ok |= p3_line_ok_r[w];
-        p3_entry_fail |= p3_fail_r[w];
-        p3_entry_err.syndrome |= p3_syndrome_r[w];
         p3_entry_valid |= p3_r.state.valid[w];
         p3_entry_part |= p3_r.state.part[w];
       end
     end
-    p3_entry_err.tag = p3_entry_tag;
   end
 
   assign p3_victim_addr = {
@@ -734,8 +736,8 @@ module pt_slice_lookup
       for (int h = 0; h < WALK_HOLDS; h++) begin
         if (!i_hold_valid[h] || (report_walk && p3_r.pass.hold == WALK_HOLD_W'(h))) begin
           hold_err_valid_r[h] <= 1'b0;
-        end else if (walk_inspect_p3 && p3_r.pass.hold == WALK_HOLD_W'(h)) begin
-          hold_err_valid_r[h] <= p3_r.entry_err && !p3_r.way_resv;
+        end else if (p4_inspect_r && p4_hold_r == WALK_HOLD_W'(h)) begin
+          hold_err_valid_r[h] <= p4_inspect_fail_r;
         end
       end
     end
@@ -743,51 +745,71 @@ module pt_slice_lookup
 
   always_ff @(posedge i_clk) begin
     for (int h = 0; h < WALK_HOLDS; h++) begin
-      if (walk_inspect_p3 && p3_r.pass.hold == WALK_HOLD_W'(h)) hold_err_r[h] <= p3_entry_err;
+      if (p4_inspect_r && p4_hold_r == WALK_HOLD_W'(h)) hold_err_r[h] <= p4_entry_err;
     end
   end
 
-  // Report a tag error once, by the pass in P3 that removes the entry or commits its removal:
-  // an invalidation whose write went ahead, the walker's invalidation of a failing way it
+  // Report a tag error once, by the pass that removes the entry or commits its removal: an
+  // invalidation whose write went ahead, the walker's invalidation of a failing way it
   // inspected, or a select that took the failing way as its victim. The select's install
   // overwrites the way, and until then the way is reserved, so no other pass reports it.
   assign p3_drop = p3_r.pass.retq && !p3_r.pass.dirty && (|p3_r.pass.poison);
   assign report_inval = p3_valid_r && p3_r.pass.kind == PASS_INVAL && p3_r.inval_done;
   assign report_walk = p3_valid_r && p3_r.pass.kind == PASS_WALK && p3_r.pass.wop == WOP_INVAL &&
       p3_r.inval_done && hold_err_valid_r[p3_r.pass.hold];
-  assign report_select = p3_select && p3_r.victim_found && !p3_drop && p3_entry_fail;
-  assign report_valid = report_inval || report_walk || report_select;
 
-  always_comb begin
-    tag_err_t entry;
-    unique case (1'b1)
-      report_inval: entry = inval_err_p3_r;
-      report_walk:  entry = hold_err_r[p3_r.pass.hold];
-      default:      entry = p3_entry_err;
-    endcase
-    report          = '0;
-    report.kind     = ERR_TAG;
-    report.set      = p3_set;
-    report.way      = (p3_r.pass.kind == PASS_SELECT) ? p3_r.victim_way : p3_r.pass.way;
-    report.addr     = {entry.tag, p3_set};
-    report.syndrome = entry.syndrome;
-  end
-
-  // Register the report, so the decision stage's timing stays as it was
+  // Take the pass on to P4, which picks the entry of a select or an inspection from its own
+  // copy of the one-hot entry select. The P3 entry select drives the decision stage and the
+  // retention queue's offer, so it takes no more load than these flops.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      err_valid_r <= 1'b0;
+      p4_report_r  <= 1'b0;
+      p4_select_r  <= 1'b0;
+      p4_inspect_r <= 1'b0;
     end else begin
-      err_valid_r <= report_valid;
+      p4_report_r  <= report_inval || report_walk;
+      p4_select_r  <= p3_select && p3_r.victim_found && !p3_drop;
+      p4_inspect_r <= walk_inspect_p3;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    err_r <= report;
+    p4_inspect_fail_r <= p3_r.entry_err && !p3_r.way_resv;
+    p4_hold_r         <= p3_r.pass.hold;
+    p4_set_r          <= p3_set;
+    p4_way_r          <= (p3_r.pass.kind == PASS_SELECT) ? p3_r.victim_way : p3_r.pass.way;
+    p4_entry_r        <= report_inval ? inval_err_p3_r : hold_err_r[p3_r.pass.hold];
+    p4_entry_sel_r    <= p3_entry_sel_r;
+    p4_fail_r         <= p3_fail_r;
+    p4_syndrome_r     <= p3_syndrome_r;
+    p4_tag_r          <= p3_entry_tag;
   end
 
-  assign o_err_valid = err_valid_r;
-  assign o_err = err_r;
+  always_comb begin
+    p4_entry_fail         = 1'b0;
+    p4_entry_err.tag      = p4_tag_r;
+    p4_entry_err.syndrome = '0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (p4_entry_sel_r[w]) begin
+        p4_entry_fail |= p4_fail_r[w];
+        p4_entry_err.syndrome |= p4_syndrome_r[w];
+      end
+    end
+  end
+
+  // Report with the stored tag and the set of the entry
+  assign o_err_valid = p4_report_r || (p4_select_r && p4_entry_fail);
+
+  always_comb begin
+    tag_err_t entry;
+    entry          = p4_select_r ? p4_entry_err : p4_entry_r;
+    o_err          = '0;
+    o_err.kind     = ERR_TAG;
+    o_err.set      = p4_set_r;
+    o_err.way      = p4_way_r;
+    o_err.addr     = {entry.tag, p4_set_r};
+    o_err.syndrome = entry.syndrome;
+  end
 
   // Pipeline view
   assign o_p1_valid = p1_valid_r;
@@ -797,7 +819,8 @@ module pt_slice_lookup
   assign o_new_in_flight = 2'(p1_valid_r && p1_pass_r.kind == PASS_REQ && !p1_pass_r.from_replay) +
       2'(p2_valid_r && p2_pass_r.kind == PASS_REQ && !p2_pass_r.from_replay) +
       2'(p3_valid_r && p3_r.pass.kind == PASS_REQ && !p3_r.pass.from_replay);
-  assign o_busy = p1_valid_r || p2_valid_r || p3_valid_r || o_inval_valid || err_valid_r;
+  assign o_busy = p1_valid_r || p2_valid_r || p3_valid_r || o_inval_valid || p4_report_r ||
+      p4_select_r;
 
 `ifndef SYNTHESIS
   // The copies of the set follow the pass
@@ -877,7 +900,7 @@ module pt_slice_lookup
   // A victim whose tag check failed is never shown as a line to read out or forward
   a_failed_victim_hidden :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      p3_select && p3_entry_fail |-> !o_p3_victim_valid);
+      p3_select && p3_fail_r[p3_r.victim_way] |-> !o_p3_victim_valid);
 
   // Walker passes carry a hold index
   a_hold_index :
@@ -893,7 +916,7 @@ module pt_slice_lookup
   int unsigned inval_gen_r [3];
   int unsigned hold_gen_r  [WALK_HOLDS];
   int unsigned report_gen;
-  int unsigned err_gen_r;
+  int unsigned p4_gen_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -909,7 +932,7 @@ module pt_slice_lookup
           entry_gen[p1_tag_set_r][w] <= entry_gen[p1_tag_set_r][w] + 1;
         end
       end
-      if (err_valid_r) reported_gen[err_r.set][err_r.way] <= err_gen_r + 1;
+      if (o_err_valid) reported_gen[o_err.set][o_err.way] <= p4_gen_r + 1;
     end
   end
 
@@ -926,7 +949,7 @@ module pt_slice_lookup
         hold_gen_r[h] <= p3_gen_r[p3_r.pass.way];
       end
     end
-    err_gen_r <= report_gen;
+    p4_gen_r <= report_gen;
   end
 
   always_comb begin
@@ -941,7 +964,7 @@ module pt_slice_lookup
 
   a_report_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      err_valid_r |-> reported_gen[err_r.set][err_r.way] != err_gen_r + 1);
+      o_err_valid |-> reported_gen[o_err.set][o_err.way] != p4_gen_r + 1);
 `endif
 
 endmodule
