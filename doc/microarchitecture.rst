@@ -512,7 +512,7 @@ Each decode lane reports the half it corrects, for reads of every destination an
 
 A read for a requester (``DDST_RESP``) raises ``o_read_done`` in the cycle after its second half, and ``o_poison_valid`` with the set, way and line address when either half held an uncorrectable word. The line may be clean or dirty; the set walker finds out.
 
-A tag error is reported by the pass that removes its entry, from P3 through a register, so it reaches the log one cycle after that pass's P3. The pass is a tag-error invalidation whose write went ahead at P1, the walker's invalidation of a way whose inspection failed, or a select pass that takes a failing way as its victim, whose install then overwrites the way. A lookup raises no invalidation for a failing way that is reserved or held, because its select or its walker reports it. Because the raised invalidation is taken at P0 at once, the lookup carries the entry's stored tag and syndrome beside it through P1 to P3. Bit 0 of the syndrome is the tag parity mismatch, bits 5:1 the meta Hamming syndrome and bit 6 the overall meta parity mismatch. A walker inspection reports valid and partition from the state RAM and the retained bit and source set from the corrected meta code, or from the retention record where that code is uncorrectable.
+A tag error is reported by the pass that removes its entry, in the cycle after that pass's P3. That stage picks the failing entry of a select or an inspection from its own copy of the P3 entry select, which keeps the load of the P3 entry select at one flop per bit. The pass is a tag-error invalidation whose write went ahead at P1, the walker's invalidation of a way whose inspection failed, or a select pass that takes a failing way as its victim, whose install then overwrites the way. A lookup raises no invalidation for a failing way that is reserved or held, because its select or its walker reports it. Because the raised invalidation is taken at P0 at once, the lookup carries the entry's stored tag and syndrome beside it through P1 to P3. Bit 0 of the syndrome is the tag parity mismatch, bits 5:1 the meta Hamming syndrome and bit 6 the overall meta parity mismatch. A walker inspection reports valid and partition from the state RAM and the retained bit and source set from the corrected meta code, or from the retention record where that code is uncorrectable.
 
 Memory port, error log and counters
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
