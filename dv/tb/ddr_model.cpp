@@ -163,6 +163,20 @@ void DdrModel::sample(const MgrPins& pins, uint64_t cycle) {
     fault(cycle, "AR, AW or W issued while memory-ready is low");
   }
   if (pins.rvalid && !pins.rready) fault(cycle, "RREADY low with R valid");
+
+  // Check the ordering rules when a transfer is first offered: no read and no second write
+  // of a line while a write of it awaits B. A read offered before the write's AW was taken
+  // is ordered ahead of it, so its acceptance is not checked.
+  if (ar_new && line_writing(pins.araddr >> 6)) {
+    snprintf(buf, sizeof(buf), "AR of line %09llx offered while its write awaits B",
+             static_cast<unsigned long long>(pins.araddr >> 6));
+    fault(cycle, buf);
+  }
+  if (aw_new && line_writing(pins.awaddr >> 6)) {
+    snprintf(buf, sizeof(buf), "AW of line %09llx offered while another write of it awaits B",
+             static_cast<unsigned long long>(pins.awaddr >> 6));
+    fault(cycle, buf);
+  }
   last_ = pins;
   have_last_ = true;
 
@@ -174,11 +188,6 @@ void DdrModel::sample(const MgrPins& pins, uint64_t cycle) {
       snprintf(buf, sizeof(buf), "AR addr %010llx len %d size %d burst %d is not one line",
                static_cast<unsigned long long>(pins.araddr), pins.arlen, pins.arsize,
                pins.arburst);
-      fault(cycle, buf);
-    }
-    if (line_writing(line)) {
-      snprintf(buf, sizeof(buf), "AR of line %09llx while its write awaits B",
-               static_cast<unsigned long long>(line));
       fault(cycle, buf);
     }
     for (const Read& r : reads_) {
@@ -200,6 +209,7 @@ void DdrModel::sample(const MgrPins& pins, uint64_t cycle) {
     r.beat = 0;
     reads_.push_back(r);
     reads++;
+    if (log_events) events.push_back({cycle, line, 'R'});
     line_reads[line]++;
     if (reads_.size() > max_reads_open) max_reads_open = reads_.size();
     uint64_t same_slice = 0;
@@ -216,11 +226,6 @@ void DdrModel::sample(const MgrPins& pins, uint64_t cycle) {
       snprintf(buf, sizeof(buf), "AW addr %010llx len %d size %d burst %d is not one line",
                static_cast<unsigned long long>(pins.awaddr), pins.awlen, pins.awsize,
                pins.awburst);
-      fault(cycle, buf);
-    }
-    if (line_writing(line)) {
-      snprintf(buf, sizeof(buf), "AW of line %09llx while another write of it awaits B",
-               static_cast<unsigned long long>(line));
       fault(cycle, buf);
     }
     if (pins.awuser && !poison_ok.count(line)) {
@@ -253,6 +258,7 @@ void DdrModel::sample(const MgrPins& pins, uint64_t cycle) {
       w_order_.push_back(writes_.size() - 1);
     }
     writes++;
+    if (log_events) events.push_back({cycle, line, 'W'});
     if (writes_.size() > max_writes_open) max_writes_open = writes_.size();
   }
 
@@ -324,6 +330,7 @@ void DdrModel::sample(const MgrPins& pins, uint64_t cycle) {
       mem_[w.line] = w.data;
     }
     write_log.emplace_back(w.line, w.strobes);
+    if (log_events) events.push_back({cycle, w.line, 'B'});
     if (w.poison) poison_log.emplace_back(w.line, w.data);
     current_b_ = -1;
   }

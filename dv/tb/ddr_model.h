@@ -82,6 +82,15 @@ class DdrModel {
   // Line and strobes of every write, in the order they were applied
   std::vector<std::pair<uint64_t, uint64_t>> write_log;
 
+  // Handshakes of every line, kept while log_events is set: 'R' an AR, 'W' an AW, 'B' a B
+  struct Event {
+    uint64_t cycle;
+    uint64_t line;
+    char kind;
+  };
+  bool log_events = false;
+  std::vector<Event> events;
+
  private:
   struct Read {
     uint64_t line;

@@ -1,5 +1,7 @@
-// Tests of the second design review
+// Tests of the design review cases
 
+#include <algorithm>
+#include <array>
 #include <cstdio>
 #include <string>
 #include <vector>
@@ -968,6 +970,661 @@ void test_bypass_install_hit(Env& env) {
   clean_invalidate_all(env);
 }
 
+// Third review cases
+
+// CNT_OCCUPANCYp must equal the valid lines of partition p that the backdoor finds
+void expect_occupancy(Env& env, int slices_log2, const char* what) {
+  if (!env.drain()) return;
+  std::array<uint32_t, 8> held{};
+  for (const HeldLine& h : held_lines(slices_log2)) held[h.part & 7]++;
+  for (int part = 0; part < 8; part++) {
+    const uint32_t counted = env.apb_read(static_cast<uint16_t>(reg::kCntOccupancy0 + reg::kCntStride * part));
+    if (counted == held[part]) continue;
+    char buf[200];
+    snprintf(buf, sizeof(buf), "%s: CNT_OCCUPANCY%d reads %u, %u valid lines of the partition are held",
+             what, part, counted, held[part]);
+    env.fault(buf);
+  }
+}
+
+// Writes every register of a maintenance command except MAINT_CMD itself
+void maint_prepare(Env& env, const MaintOp& op) {
+  if (op.scope == kScopeRange) {
+    write_addr(env, reg::kMaintStartLo, op.first, "MAINT_START");
+    write_addr(env, reg::kMaintEndLo, op.last, "MAINT_END");
+  }
+  const uint32_t sel = static_cast<uint32_t>(op.part) | (static_cast<uint32_t>(op.set) << 4) |
+                       (static_cast<uint32_t>(op.way) << 16) |
+                       (static_cast<uint32_t>(op.slice) << 20);
+  must_write(env, reg::kMaintSel, sel, "MAINT_SEL");
+}
+
+// Starts the prepared command and pins the model; returns the start cycle
+uint64_t maint_start(Env& env, const MaintOp& op) {
+  const uint64_t start = env.cycle;
+  env.model.pin(start);
+  const uint32_t value =
+      static_cast<uint32_t>(op.op) | (static_cast<uint32_t>(op.scope) << 4) | reg::kMaintStart;
+  if (!must_write(env, reg::kMaintCmd, value, "MAINT_CMD start")) env.hung = true;
+  return start;
+}
+
+// First handshake of a kind on the line at or after `from` in the DDR model's event log, or 0
+uint64_t first_event(const Env& env, uint64_t line, char kind, uint64_t from, int nth = 0) {
+  for (const DdrModel::Event& e : env.ddr.events) {
+    if (e.line != line || e.kind != kind || e.cycle < from) continue;
+    if (nth-- == 0) return e.cycle;
+  }
+  return 0;
+}
+
+// WR9: read R of line X behind write W0 of X, which waits hundreds of cycles for its B, and a
+// later write W1 of X that may reach the memory port while R waits. The DDR model faults any
+// AR or AW of X offered while a write of X awaits B. Variants 0 to 2 run with the cache
+// disabled (W1 from another port, from W0's port and ID, and narrow writes), variant 3 with
+// no-allocate stash payload writes, variants 4 and 5 make W0 the write-back of a dirty victim
+// while a read miss of X waits (four slices and one), and variants 6 and 7 make W1 a dirty
+// retained victim forwarded into R's miss during a walk (whole cache and range).
+void wr9_forwarded_victim(Env& env, bool all);
+
+void test_wr9_parked_read(Env& env) {
+  const int variant = static_cast<int>((env.seed - 1) % 8);
+  if (variant >= 6) {
+    wr9_forwarded_victim(env, variant == 6);
+    return;
+  }
+  const bool victim = variant >= 4;
+  const bool enabled = variant >= 3;
+  const int slices_log2 = variant == 5 ? 0 : 2;
+  static const char* const kNames[] = {
+      "cache disabled, W1 from another port",   "cache disabled, W1 from W0's port and ID",
+      "cache disabled, narrow writes",          "stash payload writes, cache enabled",
+      "dirty victim written back, four slices", "dirty victim written back, one slice"};
+  env.note("%s", kNames[variant]);
+  if (!bring_up(env, enabled, slices_log2)) return;
+  env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = kLatency;
+  env.ddr.knobs.b_lat_min = env.ddr.knobs.b_lat_max = 300;
+  env.ddr.log_events = true;
+
+  // Radio 0's window: eight 2 KiB buffers of one header line each, the rest payload
+  const uint64_t window = 0x4000000ULL;
+  if (variant == 3) {
+    write_addr(env, reg::kStashBaseLo, window, "STASH0_BASE");
+    must_write(env, reg::kStashCfg, (1u << 4) | (8u << 16) | (1u << 31), "STASH0_CFG");
+  }
+  if (victim) set_mask(env, kPart, 0x0001);
+
+  std::vector<uint64_t> lines;
+  int cases = 0;
+  int parked = 0;
+  int both = 0;
+  int broken = 0;
+  const std::vector<int> read_at = victim ? std::vector<int>{kLatency - 4, kLatency + 4, kLatency + 12, kLatency + 24}
+                                          : std::vector<int>{4, 24};
+  for (int a : read_at) {
+    for (int b = -4; b <= 40 && !env.hung; b += 2) {
+      const int index = cases;
+      uint64_t x = 0x100000 + static_cast<uint64_t>(index) * 9;
+      uint64_t pusher = 0;
+      if (variant == 3) x = window / kLineBytes + static_cast<uint64_t>(index / 31) * 32 + 1 + index % 31;
+      if (victim) {
+        const int set = 10 + index % 400;
+        x = line_in(slices_log2, 0, set, 0x400 + static_cast<uint64_t>(index));
+        pusher = line_in(slices_log2, 0, set, (x >> 9) + 1);
+        env.write(0, x * kLineBytes, 3, 4, kBurstIncr, -1, kPart);
+        if (!env.drain()) return;
+      }
+      lines.push_back(x);
+      const size_t faults = env.ddr.faults.size();
+      const uint64_t mark = env.cycle;
+
+      // W0: the pusher's miss evicts dirty X, or a write of X
+      if (victim) {
+        env.read(2, pusher * kLineBytes, 3, 4, kBurstIncr, -1, kPart);
+      } else if (variant == 2) {
+        env.write(0, x * kLineBytes + 8 * (env.rng() % 8), 0, 3, kBurstIncr, 3, 0);
+      } else {
+        env.write(variant == 3 ? 1 : 0, x * kLineBytes, 3, 4, kBurstIncr, 3, variant == 3 ? 8 : 0);
+      }
+
+      // R at a, W1 at a + b, in time order
+      TxnPtr rd;
+      TxnPtr w1;
+      auto issue_read = [&] { rd = env.read(victim ? 1 : 4, x * kLineBytes, 3, 4, kBurstIncr, -1, victim ? kPart : 0); };
+      auto issue_w1 = [&] {
+        if (variant == 1) {
+          w1 = env.write(0, x * kLineBytes, 3, 4, kBurstIncr, 3, 0);
+        } else if (variant == 2 || victim) {
+          w1 = env.write(3, x * kLineBytes + 8 * (env.rng() % 8), 0, 3, kBurstIncr, -1, 0);
+        } else if (variant == 3) {
+          w1 = env.write(1, x * kLineBytes, 3, 4, kBurstIncr, 5, 8);
+        } else {
+          w1 = env.write(2, x * kLineBytes, 3, 4, kBurstIncr, -1, 0);
+        }
+      };
+      const int first = std::min(a, a + b);
+      env.run(static_cast<uint64_t>(std::max(first, 0)));
+      if (b < 0) {
+        issue_w1();
+        env.run(static_cast<uint64_t>(-b));
+        issue_read();
+      } else {
+        issue_read();
+        env.run(static_cast<uint64_t>(b));
+        issue_w1();
+      }
+      if (!env.drain()) return;
+
+      // R parked when it was issued before W0's B and read memory after it; W1 reached the
+      // memory port as a write of its own when X has a second AW
+      const uint64_t w0_aw = first_event(env, x, 'W', mark);
+      const uint64_t w0_b = first_event(env, x, 'B', mark);
+      const uint64_t r_ar = first_event(env, x, 'R', mark);
+      const uint64_t w1_aw = first_event(env, x, 'W', mark, 1);
+      const bool waited = w0_b && r_ar > w0_b && rd->t_issue < w0_b;
+      const bool w1_out = waited && w1_aw && w1->t_issue < w0_b;
+      parked += waited;
+      both += w1_out;
+      const int new_faults = static_cast<int>(env.ddr.faults.size() - faults);
+      broken += new_faults > 0;
+      env.note("read at %d, W1 at %+d: W0 AW %lld B %lld, R AR %lld, W1 AW %lld (cycles from W0)%s%s%s", a, b,
+               w0_aw ? static_cast<long long>(w0_aw - mark) : -1LL, w0_b ? static_cast<long long>(w0_b - mark) : -1LL,
+               r_ar ? static_cast<long long>(r_ar - mark) : -1LL, w1_aw ? static_cast<long long>(w1_aw - mark) : -1LL,
+               waited ? ", R parked behind W0" : "", w1_out ? ", W1 a write of its own" : "",
+               new_faults ? ", ordering rule broken" : "");
+      cases++;
+    }
+  }
+  env.note("%d of %d cases parked R behind W0, %d of them with W1 a memory write of its own; %d broke the "
+           "ordering rule", parked, cases, both, broken);
+  if (parked == 0 && !env.hung) env.fault("no case parked the read behind W0: the test lost its aim");
+  if (!enabled) {
+    if (!env.drain()) return;
+    dram_check_now(env, lines, "DRAM after the writes");
+    return;
+  }
+  env.readback();
+  clean_invalidate_all(env);
+}
+
+// Dirty L retained in d. A clean walk writes L back (W0, B after 300 cycles), and a partial
+// write through a probe makes L dirty again. L's read R then misses its home set and issues
+// its memory read at once (parallel probes), which parks behind W0, while X's fill in d picks
+// L as victim, forwards it into R's miss and writes it back (W1). R is swept as in WR1.
+void wr9_forwarded_victim(Env& env, bool all) {
+  env.note("dirty retained victim forwarded during a %s clean, parallel probes", all ? "whole-cache" : "range");
+  int cases = 0;
+  int aimed = 0;
+  int broken = 0;
+  for (int offset = 6; offset <= 15 && !env.hung; offset++) {
+    if (!review_bring_up(env, true, 0x0001)) return;
+    raise_sets(env, 1, 15);
+    Retained r;
+    if (!retain(env, 0, 0x100 + static_cast<uint64_t>(cases) * 4, true, &r)) return;
+    const uint64_t x = line_in(0, 0, r.dest, 0x2000 + static_cast<uint64_t>(cases));
+    env.ddr.knobs.b_lat_min = env.ddr.knobs.b_lat_max = 300;
+    env.ddr.log_events = true;
+    const size_t faults = env.ddr.faults.size();
+    const uint64_t mark = env.cycle;
+
+    // Wait for the walk's write-back of L
+    MaintOp m;
+    m.op = kOpClean;
+    m.scope = all ? kScopeAll : kScopeRange;
+    m.first = r.line * kLineBytes;
+    m.last = (r.line + 31) * kLineBytes;
+    const uint64_t start = maint_begin(env, m);
+    while (!first_event(env, r.line, 'W', mark) && env.cycle - start < 20000 && !env.hung) env.step();
+    const uint64_t w0_aw = first_event(env, r.line, 'W', mark);
+    if (!w0_aw) {
+      env.fault("setup: the walk did not write L back");
+      return;
+    }
+
+    // Dirty L again through its retained copy, then X's miss in d and L's read
+    env.write(3, r.line * kLineBytes + 8 * (env.rng() % 8), 0, 3, kBurstIncr, -1, kPart);
+    if (!env.drain()) return;
+    int set = 0;
+    int way = 0;
+    const bool dirty_again = find_retained(0, r.line, &set, &way) && audit_tag(0, set, way).dirty;
+    env.read(2, x * kLineBytes, 3, 4, kBurstIncr, 3, kPart);
+    env.run(static_cast<uint64_t>(kLatency + offset));
+    TxnPtr rd = env.read(0, r.line * kLineBytes, 3, 4, kBurstIncr, 1, kPart);
+    const uint64_t done = maint_wait(env, "clean during the forward");
+    env.model.unpin(start);
+    if (!done || !env.drain()) return;
+
+    const uint64_t w0_b = first_event(env, r.line, 'B', mark);
+    const uint64_t r_ar = first_event(env, r.line, 'R', mark);
+    const uint64_t w1_aw = first_event(env, r.line, 'W', mark, 1);
+    const bool waited = w0_b && r_ar > w0_b && rd->t_issue < w0_b && w1_aw && w1_aw > w0_aw;
+    aimed += waited;
+    const int new_faults = static_cast<int>(env.ddr.faults.size() - faults);
+    broken += new_faults > 0;
+    env.note("offset %d: L %s, W0 AW %llu B %llu, R issued %llu AR %lld, W1 AW %lld (cycles from the start)%s%s",
+             offset, dirty_again ? "dirty again in its retained copy" : "not dirty in a retained copy",
+             static_cast<unsigned long long>(w0_aw - start), static_cast<unsigned long long>(w0_b - start),
+             static_cast<unsigned long long>(rd->t_issue - start),
+             r_ar ? static_cast<long long>(r_ar - start) : -1LL, w1_aw ? static_cast<long long>(w1_aw - start) : -1LL,
+             waited ? ", R parked behind W0 and W1 written" : "", new_faults ? ", ordering rule broken" : "");
+    audit_invariants(env, "after the walk");
+    env.readback();
+    clean_invalidate_all(env);
+    cases++;
+  }
+  env.note("%d of %d cases parked R behind W0 with L written back again; %d broke the ordering rule", aimed,
+           cases, broken);
+  if (aimed == 0 && !env.hung) env.fault("no case parked R behind W0 with a second write-back of L: the test lost its aim");
+}
+
+// WR10: a tag error in (s, w) met by a read of set s and a walk over (s, w) around the same
+// cycle. MAINT_CMD is written from 16 cycles before to 30 cycles after the read. The flipped
+// entry must count once, be logged once and leave the way invalid without a write-back.
+void test_wr10_walk_meets_lookup(Env& env) {
+  const int variant = static_cast<int>((env.seed - 1) % 8);
+  const bool miss = variant >= 4;
+  MaintOp m;
+  m.op = (variant % 4 == 1) ? kOpCleanInval : (variant % 4 == 3) ? kOpInval : kOpClean;
+  m.scope = variant % 4 < 2 ? kScopeSetWay : kScopeRange;
+  env.note("%s by %s, met by a read %s", op_name(m.op), m.scope == kScopeSetWay ? "set and way" : "range",
+           miss ? "miss" : "hit");
+  if (!bring_up(env, true, 0)) return;
+  env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = kLatency;
+  must_write(env, reg::kIrqEnable, reg::kIrqErr, "IRQ_ENABLE");
+  int cases = 0;
+  for (int offset = -16; offset <= 30 && !env.hung; offset++) {
+    const int set = 64 + cases;
+    const uint64_t held = line_in(0, 0, set, 0x500 + 4 * static_cast<uint64_t>(cases));
+    const uint64_t a = line_in(0, 0, set, 0x580 + 4 * static_cast<uint64_t>(cases));
+    const uint64_t wrong = a ^ (1ULL << 9);
+    const uint64_t fresh = line_in(0, 0, set, 0x5C0 + 4 * static_cast<uint64_t>(cases));
+
+    // A clean line in way 0, then A dirty in way 1 with its tag flipped to name `wrong`
+    env.read(0, held * kLineBytes, 3, 4, kBurstIncr);
+    if (!env.drain()) return;
+    arm_injection(env, 0, true, kTagBit0, 0, false);
+    env.write(0, a * kLineBytes, 3, 4, kBurstIncr);
+    if (!env.drain()) return;
+    if (!injection_done(env)) {
+      env.fault("ERR_INJ.ARM still set after A's install");
+      disarm_injection(env);
+      return;
+    }
+    const int way = 1;
+    const AuditTag entry = audit_tag(0, set, way);
+    if (!entry.valid || entry.tag != static_cast<uint32_t>(wrong >> 9)) {
+      env.fault("setup: the flip did not land on A's tag in way 1");
+      return;
+    }
+    env.model.set_line(a, env.ddr.read_line(a));
+    clear_err_log(env);
+
+    m.set = set;
+    m.way = way;
+    m.first = m.last = a * kLineBytes;
+    maint_prepare(env, m);
+    const size_t log_from = env.ddr.write_log.size();
+    const uint64_t target = miss ? fresh : held;
+    TxnPtr rd;
+    uint64_t start = 0;
+    if (offset >= 0) {
+      rd = env.read(1, target * kLineBytes, 3, 4, kBurstIncr);
+      env.run(static_cast<uint64_t>(offset));
+      start = maint_start(env, m);
+    } else {
+      start = maint_start(env, m);
+      env.run(static_cast<uint64_t>(-offset));
+      rd = env.read(1, target * kLineBytes, 3, 4, kBurstIncr);
+    }
+    rd->expect_resp = kRespOkay;
+    const uint64_t done = maint_wait(env, "walk over the flipped entry");
+    env.model.unpin(start);
+    if (!done || !env.drain()) return;
+
+    char what[120];
+    snprintf(what, sizeof(what), "MAINT_CMD %+d cycles from the read (read accepted %+lld from the start)", offset,
+             static_cast<long long>(rd->t_accept) - static_cast<long long>(start));
+    env.note("%s: walk took %llu cycles", what, static_cast<unsigned long long>(done - start));
+    const ErrLog log = read_err_log(env);
+    if (!log.valid() || log.overflow() || log.kind() != kKindTag || log.set() != set || log.way() != way ||
+        log.addr != wrong * kLineBytes || log.uncorrectable() != 1) {
+      char buf[320];
+      snprintf(buf, sizeof(buf), "%s: log holds %s with %u uncorrectable; expected one tag error at set %d way %d",
+               what, describe(log).c_str(), log.uncorrectable(), set, way);
+      env.fault(buf);
+    }
+    const AuditTag after = audit_tag(0, set, way);
+    if (after.valid && after.tag == static_cast<uint32_t>(wrong >> 9)) {
+      env.fault(std::string(what) + ": the way still holds the entry with the tag error");
+    }
+    for (uint64_t line : {a, wrong}) {
+      if (writes_of(env, line, log_from) != 0) {
+        char buf[200];
+        snprintf(buf, sizeof(buf), "%s: line %09llx was written to DRAM", what, static_cast<unsigned long long>(line));
+        env.fault(buf);
+      }
+    }
+    dram_check_now(env, {a, wrong}, what);
+    expect_occupancy(env, 0, what);
+    clear_err_log(env);
+    cases++;
+  }
+  env.note("%d offsets", cases);
+  audit_invariants(env, "after the sweep");
+  env.readback();
+  clean_invalidate_all(env);
+}
+
+// WR7: while a clean walk runs over dirty lines with SCT pointers valid, six clean lines with
+// an uncorrectable word are read back to back, which fills every poisoned-line slot and raises
+// the read hold, and a read miss of a set with a pointer offers its probe. The miss is swept
+// from 0 to 14 cycles after the six reads, once per attempt, while the walk runs. Seed bits:
+// parallel probes, R of the reading port stalled during the attempt, clean-and-invalidate.
+void test_wr7_poison_hold_walk(Env& env) {
+  const int variant = static_cast<int>((env.seed - 1) % 8);
+  const bool parallel = variant & 1;
+  const bool stall = variant & 2;
+  const int op = (variant & 4) ? kOpCleanInval : kOpClean;
+  constexpr int kAttempts = 15;
+  constexpr int kReads = 6;
+  env.note("range %s, %s probes%s", op_name(op), parallel ? "parallel" : "serial",
+           stall ? ", R of the reading port stalled" : "");
+  if (!review_bring_up(env, parallel, 0x0001)) return;
+
+  // A dirty line of set 20 retained elsewhere, so a miss of set 20 probes
+  Retained r;
+  if (!retain(env, 20, 0x180, true, &r)) return;
+  env.note("L retained from set %d in set %d way %d", r.home, r.dest, r.way);
+
+  // Two dirty lines in range in every set
+  std::vector<uint64_t> range;
+  for (uint64_t tag : {0x100ULL, 0x101ULL}) {
+    for (uint64_t set = 0; set < 512; set++) range.push_back((tag << 9) | set);
+  }
+  for (size_t i = 0; i < range.size(); i++) {
+    env.write(static_cast<int>(i % kNumPorts), range[i] * kLineBytes, 3, 4, kBurstIncr);
+  }
+  if (!env.drain()) return;
+
+  // Clean lines with an uncorrectable word 0, planted by a double flip in its check byte
+  env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = 60;
+  std::vector<uint64_t> poisoned;
+  for (int i = 0; i < kAttempts * kReads && !env.hung; i++) {
+    const uint64_t line = line_in(0, 0, 300 + i % 150, 0x3000 + static_cast<uint64_t>(i));
+    arm_injection(env, 0, false, row_bit(0, 66), row_bit(0, 69), true);
+    env.read(0, line * kLineBytes + 32, 1, 4, kBurstIncr);
+    if (!env.drain()) return;
+    if (!injection_done(env)) {
+      env.fault("setup: ERR_INJ.ARM still set after a poisoned line's install");
+      disarm_injection(env);
+      return;
+    }
+    poisoned.push_back(line);
+  }
+  env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = kLatency;
+  clear_err_log(env);
+
+  // Clean the range while the attempts run
+  MaintOp m;
+  m.op = op;
+  m.scope = kScopeRange;
+  m.first = range.front() * kLineBytes;
+  m.last = range.back() * kLineBytes;
+  const uint64_t start = maint_begin(env, m);
+  env.run(40);
+  int attempts = 0;
+  for (int k = 0; k < kAttempts && !env.hung; k++) {
+    if (!(env.apb_read(reg::kStatus) & reg::kStatusMaintBusy)) {
+      env.note("the walk ended before attempt %d", k);
+      break;
+    }
+    if (stall) env.port[0]->knobs.r_stall = 100;
+    std::vector<TxnPtr> reads;
+    for (int i = 0; i < kReads; i++) {
+      TxnPtr t = env.read(0, poisoned[static_cast<size_t>(k * kReads + i)] * kLineBytes, 3, 4, kBurstIncr, i);
+      t->expect_beats = {kRespSlverr, kRespOkay, kRespOkay, kRespOkay};
+      reads.push_back(t);
+    }
+    env.run(static_cast<uint64_t>(k));
+    TxnPtr miss = env.read(1, line_in(0, 0, r.home, 0x200 + static_cast<uint64_t>(k)) * kLineBytes, 3, 4,
+                           kBurstIncr, -1, kPart);
+    miss->expect_resp = kRespOkay;
+    if (stall) {
+      env.run(150);
+      env.port[0]->knobs.r_stall = 0;
+    }
+    reads.push_back(miss);
+    for (const TxnPtr& t : reads) {
+      if (!env.wait_done(t)) break;
+    }
+    if (env.hung) {
+      env.note("attempt %d: miss %d cycles after the six reads, stuck since cycle %llu", k, k,
+               static_cast<unsigned long long>(miss->t_issue));
+      break;
+    }
+    env.note("attempt %d: miss %d cycles after the six reads answered in %llu cycles", k, k,
+             static_cast<unsigned long long>(miss->t_done - miss->t_accept));
+    env.run(60);
+    attempts++;
+  }
+  if (env.hung) return;
+  const uint64_t done = maint_wait(env, "range clean under the read hold", 100000);
+  env.model.unpin(start);
+  if (!done) return;
+  env.note("%d attempts during a walk of %llu cycles", attempts, static_cast<unsigned long long>(done - start));
+  if (attempts == 0) env.fault("no attempt ran during the walk: the test lost its aim");
+  dram_check_between(env, range, start, done, "range at MAINT_DONE");
+  if (!env.drain()) return;
+
+  // Every poisoned line read is counted and dropped
+  const ErrLog log = read_err_log(env);
+  const uint32_t want = static_cast<uint32_t>(attempts * kReads);
+  if (!log.valid() || log.kind() != kKindData || log.uncorrectable() != want || (want > 1 && !log.overflow())) {
+    char buf[320];
+    snprintf(buf, sizeof(buf), "log holds %s with %u uncorrectable; expected a data error first and %u in all",
+             describe(log).c_str(), log.uncorrectable(), want);
+    env.fault(buf);
+  }
+  for (int i = 0; i < attempts * kReads; i++) {
+    if (home_way(0, poisoned[static_cast<size_t>(i)]) < 0) continue;
+    char buf[160];
+    snprintf(buf, sizeof(buf), "clean line %09llx is still cached after its read found an uncorrectable word",
+             static_cast<unsigned long long>(poisoned[static_cast<size_t>(i)]));
+    env.fault(buf);
+  }
+  clear_err_log(env);
+  audit_invariants(env, "after the walk");
+  clean_invalidate_all(env);
+}
+
+// Waits for a memory read of the line to be accepted; false on a time-out
+bool wait_memory_read(Env& env, uint64_t line, uint64_t before) {
+  const uint64_t from = env.cycle;
+  while (reads_of(env, line) == before && env.cycle - from < 2000 && !env.hung) env.step();
+  if (reads_of(env, line) != before) return true;
+  char buf[120];
+  snprintf(buf, sizeof(buf), "setup: no memory read of line %09llx", static_cast<unsigned long long>(line));
+  env.fault(buf);
+  return false;
+}
+
+// Checks after a select took the way of flipped line A, whose stored tag names C: nothing of A
+// reached DRAM, C is as the model has it, one tag error was counted and logged
+void expect_flip_contained(Env& env, const char* what, uint64_t a, uint64_t c, int set, size_t log_from) {
+  for (uint64_t line : {a, c}) {
+    if (writes_of(env, line, log_from) == 0) continue;
+    char buf[200];
+    snprintf(buf, sizeof(buf), "%s: line %09llx was written to DRAM after the flip", what,
+             static_cast<unsigned long long>(line));
+    env.fault(buf);
+  }
+  dram_check_now(env, {c}, what);
+  const ErrLog log = read_err_log(env);
+  if (!log.valid() || log.overflow() || log.kind() != kKindTag || log.set() != set || log.way() != 0 ||
+      log.addr != c * kLineBytes || log.uncorrectable() != 1) {
+    char buf[320];
+    snprintf(buf, sizeof(buf), "%s: log holds %s with %u uncorrectable; expected one tag error at set %d way 0",
+             what, describe(log).c_str(), log.uncorrectable(), set);
+    env.fault(buf);
+  }
+  expect_occupancy(env, 0, what);
+  audit_invariants(env, what);
+}
+
+// WR8: a tag flip lands on the install of line A, and the first lookup of A's set after it is
+// a select that picks A's way. The flipped tag names line C = A ^ (1 << 9), so A must never be
+// read out, written back or forwarded: C's DRAM stays as it was and a pending miss of C gets
+// C's own data. Seed bits: clean A, A retained, a miss of C pending at the select.
+void test_wr8_victim_tag_error(Env& env) {
+  const int variant = static_cast<int>((env.seed - 1) % 8);
+  const bool clean = variant & 1;
+  const bool retained = variant & 2;
+  const bool forward = variant & 4;
+  env.note("%s %s line A%s", clean ? "clean" : "dirty", retained ? "retained" : "home",
+           forward ? ", a miss of the flipped tag's line pending" : "");
+  int cases = 0;
+  int aimed = 0;
+
+  // Home victim: B's miss looks up the set before A's install, and B's fill selects A's way
+  if (!retained) {
+    for (int k : clean ? std::vector<int>{16, 24, 40} : std::vector<int>{2, 20, 50}) {
+      if (!review_bring_up(env, false, 0x0001)) return;
+      must_write(env, reg::kIrqEnable, reg::kIrqErr, "IRQ_ENABLE");
+      const int set = 200;
+      const uint64_t a = line_in(0, 0, set, 0x600 + 4 * static_cast<uint64_t>(cases));
+      const uint64_t c = a ^ (1ULL << 9);
+      const uint64_t b = line_in(0, 0, set, 0x602 + 4 * static_cast<uint64_t>(cases));
+      const size_t log_from = env.ddr.write_log.size();
+      clear_err_log(env);
+      TxnPtr c_read;
+      if (forward) {
+        env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = 300;
+        c_read = env.read(3, c * kLineBytes, 3, 4, kBurstIncr, -1, kPart);
+        c_read->expect_resp = kRespOkay;
+        if (!wait_memory_read(env, c, 0)) return;
+        env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = kLatency;
+      }
+      TxnPtr b_read;
+      if (clean) {
+        arm_injection(env, 0, true, kTagBit0, 0, false);
+        env.read(0, a * kLineBytes, 3, 4, kBurstIncr, -1, kPart);
+        env.run(static_cast<uint64_t>(k));
+        b_read = env.read(2, b * kLineBytes, 3, 4, kBurstIncr, -1, kPart);
+      } else {
+        b_read = env.read(2, b * kLineBytes, 3, 4, kBurstIncr, -1, kPart);
+        if (!wait_memory_read(env, b, 0)) return;
+        env.run(static_cast<uint64_t>(k));
+        arm_injection(env, 0, true, kTagBit0, 0, false);
+        env.write(0, a * kLineBytes, 3, 4, kBurstIncr, -1, kPart);
+      }
+
+      // Watch way 0 for A's flipped install
+      bool flipped = false;
+      while (!b_read->done && !env.hung) {
+        env.step();
+        const AuditTag t = audit_tag(0, set, 0);
+        flipped = flipped || (t.valid && !t.retained && t.tag == static_cast<uint32_t>(c >> 9));
+      }
+      if (!env.drain()) return;
+      if (!injection_done(env)) {
+        env.fault("setup: ERR_INJ.ARM still set after A's install");
+        disarm_injection(env);
+      }
+      const bool took = home_way(0, b) == 0 && flipped;
+      aimed += took;
+      char what[120];
+      snprintf(what, sizeof(what), "A %s %d cycles %s B", clean ? "read" : "written", k, clean ? "before" : "after");
+      env.note("%s: A's flipped entry %s, B %s", what, flipped ? "seen in way 0" : "not seen",
+               home_way(0, b) == 0 ? "installed in way 0" : "elsewhere");
+      expect_flip_contained(env, what, a, c, set, log_from);
+
+      // A's acknowledged data is lost with its entry; both lines now read DRAM's data
+      env.model.set_line(a, env.ddr.read_line(a));
+      clear_err_log(env);
+      env.read(1, a * kLineBytes, 3, 4, kBurstIncr, -1, kPart)->expect_resp = kRespOkay;
+      env.read(4, c * kLineBytes, 3, 4, kBurstIncr, -1, 2)->expect_resp = kRespOkay;
+      if (!env.drain()) return;
+      expect_err_counts(env, "reads after the flip", 0, 0);
+      clean_invalidate_all(env);
+      cases++;
+    }
+  } else {
+    // Retained victim: X's miss in set 0 looks up the set before L is retained there, and X's
+    // fill selects L's way. The arming delay is swept until the flip lands on L's retained
+    // entry, as in the WR4 setup.
+    const int home = 60;
+    const int dest = 0;
+    const uint64_t l = line_in(0, 0, home, 0x182);
+    const uint64_t c = l ^ (1ULL << 9);
+    const uint64_t p = line_in(0, 0, home, 0x185);
+    const uint64_t y = line_in(0, 0, dest, 0x700);
+    const uint64_t x = line_in(0, 0, dest, 0x702);
+    bool landed = false;
+    for (int delay = kLatency - 4; delay <= kLatency + 40 && !env.hung && !landed; delay++) {
+      if (!review_bring_up(env, false, 0x0001)) return;
+      must_write(env, reg::kIrqEnable, reg::kIrqErr, "IRQ_ENABLE");
+      if (!(clean ? read_line(env, l) : write_line(env, l))) return;
+
+      // Y in way 0 of set 0, missed then hit, so the set's pressure is back at zero
+      env.read(0, y * kLineBytes, 3, 4, kBurstIncr);
+      if (!env.drain()) return;
+      env.read(0, y * kLineBytes, 3, 4, kBurstIncr);
+      if (!env.drain()) return;
+
+      // X and C miss with a long memory latency
+      env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = 500;
+      TxnPtr x_read = env.read(3, x * kLineBytes, 3, 4, kBurstIncr, -1, kPart);
+      if (!wait_memory_read(env, x, 0)) return;
+      TxnPtr c_read;
+      if (forward) {
+        c_read = env.read(4, c * kLineBytes, 3, 4, kBurstIncr, -1, kPart);
+        c_read->expect_resp = kRespOkay;
+        if (!wait_memory_read(env, c, 0)) return;
+      }
+      env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = kLatency;
+      env.read(0, y * kLineBytes, 3, 4, kBurstIncr);
+      env.run(kIdle);
+      clear_err_log(env);
+      const size_t log_from = env.ddr.write_log.size();
+
+      // P's fill evicts L from its home set into set 0, where the flip must land
+      const uint64_t issued = env.cycle;
+      env.read(1, p * kLineBytes, 3, 4, kBurstIncr, -1, kPart);
+      env.run(static_cast<uint64_t>(delay));
+      arm_injection(env, 0, true, kTagBit0, 0, false);
+      env.run(issued + 220 - env.cycle);
+      const AuditTag t = audit_tag(0, dest, 0);
+      landed = t.valid && t.retained && t.src_set == static_cast<uint32_t>(home) &&
+               t.tag == static_cast<uint32_t>(c >> 9);
+      if (!landed) {
+        if (!injection_done(env, 1)) disarm_injection(env);
+        continue;
+      }
+      env.note("the flip landed on L's retained entry in set %d way 0 with the arming %d cycles after P's read",
+               dest, delay);
+      if (x_read->done) env.fault("setup: X finished before L was retained in its set");
+
+      // X's fill selects way 0
+      if (!env.wait_done(x_read) || !env.drain()) return;
+      const bool took = home_way(0, x) == 0;
+      aimed += took;
+      env.note("X %s", took ? "installed in way 0" : "installed elsewhere");
+      expect_flip_contained(env, "X's select of L's way", l, c, dest, log_from);
+      env.model.set_line(l, env.ddr.read_line(l));
+      clear_err_log(env);
+      env.read(1, l * kLineBytes, 3, 4, kBurstIncr, -1, kPart)->expect_resp = kRespOkay;
+      env.read(2, c * kLineBytes, 3, 4, kBurstIncr, -1, 2)->expect_resp = kRespOkay;
+      if (!env.drain()) return;
+      expect_err_counts(env, "reads after the flip", 0, 0);
+      clean_invalidate_all(env);
+      cases++;
+    }
+    if (!landed && !env.hung) env.fault("no arming delay flipped L's retained entry: the test lost its aim");
+  }
+  env.note("%d of %d cases had the select take the flipped way", aimed, cases);
+  if (aimed == 0 && !env.hung) env.fault("no select took the flipped way: the test lost its aim");
+}
+
 TestRegistrar reg_wr1("wr1_walk_forward", test_wr1_walk_forward);
 TestRegistrar reg_wr2("wr2_walk_tag_error", test_wr2_walk_tag_error);
 TestRegistrar reg_wr3("wr3_retq_victim_write", test_wr3_retq_victim_write);
@@ -980,5 +1637,9 @@ TestRegistrar reg_cnt_no_allocate("cnt_no_allocate", test_cnt_no_allocate);
 TestRegistrar reg_maint_setway_displace("maint_setway_displace", test_maint_setway_displace);
 TestRegistrar reg_bypass_victim_write("bypass_victim_write", test_bypass_victim_write);
 TestRegistrar reg_bypass_install_hit("bypass_install_hit", test_bypass_install_hit);
+TestRegistrar reg_wr7("wr7_poison_hold_walk", test_wr7_poison_hold_walk);
+TestRegistrar reg_wr8("wr8_victim_tag_error", test_wr8_victim_tag_error);
+TestRegistrar reg_wr9("wr9_parked_read", test_wr9_parked_read);
+TestRegistrar reg_wr10("wr10_walk_meets_lookup", test_wr10_walk_meets_lookup);
 
 }  // namespace
