@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <array>
 #include <cstdio>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -1148,9 +1149,9 @@ void test_wr9_parked_read(Env& env) {
 }
 
 // Dirty L retained in d. A clean walk writes L back (W0, B after 300 cycles), and a partial
-// write through a probe makes L dirty again. L's read R then misses its home set and issues
-// its memory read at once (parallel probes), which parks behind W0, while X's fill in d picks
-// L as victim, forwards it into R's miss and writes it back (W1). R is swept as in WR1.
+// write through a probe makes L dirty again. That write and L's read R miss L's home set and
+// issue their memory reads at once (parallel probes), which park behind W0, while X's fill in
+// d picks L as victim, forwards it into the miss and writes it back (W1). R is swept as in WR1.
 void wr9_forwarded_victim(Env& env, bool all) {
   env.note("dirty retained victim forwarded during a %s clean, parallel probes", all ? "whole-cache" : "range");
   int cases = 0;
@@ -1182,8 +1183,8 @@ void wr9_forwarded_victim(Env& env, bool all) {
     }
 
     // Dirty L again through its retained copy, then X's miss in d and L's read
-    env.write(3, r.line * kLineBytes + 8 * (env.rng() % 8), 0, 3, kBurstIncr, -1, kPart);
-    if (!env.drain()) return;
+    TxnPtr again = env.write(3, r.line * kLineBytes + 8 * (env.rng() % 8), 0, 3, kBurstIncr, -1, kPart);
+    if (!env.wait_done(again)) return;
     int set = 0;
     int way = 0;
     const bool dirty_again = find_retained(0, r.line, &set, &way) && audit_tag(0, set, way).dirty;
@@ -1197,7 +1198,7 @@ void wr9_forwarded_victim(Env& env, bool all) {
     const uint64_t w0_b = first_event(env, r.line, 'B', mark);
     const uint64_t r_ar = first_event(env, r.line, 'R', mark);
     const uint64_t w1_aw = first_event(env, r.line, 'W', mark, 1);
-    const bool waited = w0_b && r_ar > w0_b && rd->t_issue < w0_b && w1_aw && w1_aw > w0_aw;
+    const bool waited = w0_b && r_ar > w0_b && again->t_issue < w0_b && w1_aw && w1_aw > w0_aw;
     aimed += waited;
     const int new_faults = static_cast<int>(env.ddr.faults.size() - faults);
     broken += new_faults > 0;
@@ -1208,8 +1209,8 @@ void wr9_forwarded_victim(Env& env, bool all) {
              r_ar ? static_cast<long long>(r_ar - start) : -1LL, w1_aw ? static_cast<long long>(w1_aw - start) : -1LL,
              waited ? ", R parked behind W0 and W1 written" : "", new_faults ? ", ordering rule broken" : "");
     audit_invariants(env, "after the walk");
-    env.readback();
-    clean_invalidate_all(env);
+    env.read(4, r.line * kLineBytes, 3, 4, kBurstIncr, -1, kPart);
+    flush_lines(env, {r.line, r.pusher, x}, "after the walk");
     cases++;
   }
   env.note("%d of %d cases parked R behind W0 with L written back again; %d broke the ordering rule", aimed,
@@ -1317,40 +1318,64 @@ void test_wr10_walk_meets_lookup(Env& env) {
 
 // WR7: while a clean walk runs over dirty lines with SCT pointers valid, six clean lines with
 // an uncorrectable word are read back to back, which fills every poisoned-line slot and raises
-// the read hold, and a read miss of a set with a pointer offers its probe. The miss is swept
-// from 0 to 14 cycles after the six reads, once per attempt, while the walk runs. Seed bits:
-// parallel probes, R of the reading port stalled during the attempt, clean-and-invalidate.
+// the read hold, and a read miss of a set with three pointers offers its probes. Thirteen of
+// the sixteen ways of every set hold a dirty line of the range, so the walker's output is
+// mostly cleans. Each attempt draws its shape: the six reads 0 to 3 cycles apart, the miss
+// after 0 to 6 of them, and read hits of other lines beside them, one of which waiting far
+// longer than a hit shows that the hold acted. Seed bits: parallel probes, R of the reading
+// port stalled during the attempt, clean-and-invalidate.
 void test_wr7_poison_hold_walk(Env& env) {
   const int variant = static_cast<int>((env.seed - 1) % 8);
   const bool parallel = variant & 1;
   const bool stall = variant & 2;
   const int op = (variant & 4) ? kOpCleanInval : kOpClean;
-  constexpr int kAttempts = 15;
+  constexpr int kAttempts = 40;
   constexpr int kReads = 6;
+  constexpr int kHome = 20;
+  constexpr uint64_t kSlowHit = 60;
   env.note("range %s, %s probes%s", op_name(op), parallel ? "parallel" : "serial",
            stall ? ", R of the reading port stalled" : "");
   if (!review_bring_up(env, parallel, 0x0001)) return;
 
-  // A dirty line of set 20 retained elsewhere, so a miss of set 20 probes
-  Retained r;
-  if (!retain(env, 20, 0x180, true, &r)) return;
-  env.note("L retained from set %d in set %d way %d", r.home, r.dest, r.way);
+  // Lines of set 20 evicted one after another and retained in three sets, each destination
+  // raised by two misses so the next retention takes a new pointer
+  std::set<int> raised;
+  for (int j = 0; j < 4 && !env.hung; j++) {
+    if (!read_line(env, line_in(0, 0, kHome, 0x180 + static_cast<uint64_t>(j)))) return;
+    for (const AuditSlot& slot : audit_sct(0, kHome)) {
+      if (!slot.valid || raised.count(static_cast<int>(slot.dest))) continue;
+      raised.insert(static_cast<int>(slot.dest));
+      for (int i = 0; i < 2; i++) {
+        env.read(2, line_in(0, 0, static_cast<int>(slot.dest), 0x4000 + static_cast<uint64_t>(i)) * kLineBytes, 3, 4,
+                 kBurstIncr, -1, 2);
+      }
+      if (!env.drain()) return;
+    }
+    env.run(kIdle);
+  }
+  const int pointers = live_pointers(0, kHome);
+  env.note("set %d has %d live pointers", kHome, pointers);
+  if (pointers < 2) env.fault("setup: set 20 has fewer than two live pointers");
 
-  // Two dirty lines in range in every set
+  // Dirty lines of the range in 13 ways of every set, and clean lines outside it for the hits
   std::vector<uint64_t> range;
-  for (uint64_t tag : {0x100ULL, 0x101ULL}) {
+  for (uint64_t tag = 0x100; tag < 0x10D; tag++) {
     for (uint64_t set = 0; set < 512; set++) range.push_back((tag << 9) | set);
   }
   for (size_t i = 0; i < range.size(); i++) {
     env.write(static_cast<int>(i % kNumPorts), range[i] * kLineBytes, 3, 4, kBurstIncr);
+    if (i % 512 == 511 && !env.drain()) return;
   }
+  std::vector<uint64_t> hits;
+  for (int i = 0; i < 8; i++) hits.push_back(line_in(0, 0, 460 + i, 0x5000));
+  warm(env, 2, hits);
   if (!env.drain()) return;
 
   // Clean lines with an uncorrectable word 0, planted by a double flip in its check byte
   env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = 60;
   std::vector<uint64_t> poisoned;
   for (int i = 0; i < kAttempts * kReads && !env.hung; i++) {
-    const uint64_t line = line_in(0, 0, 300 + i % 150, 0x3000 + static_cast<uint64_t>(i));
+    const uint64_t line = line_in(0, 0, 200 + i % 250, 0x3000 + static_cast<uint64_t>(i));
     arm_injection(env, 0, false, row_bit(0, 66), row_bit(0, 69), true);
     env.read(0, line * kLineBytes + 32, 1, 4, kBurstIncr);
     if (!env.drain()) return;
@@ -1373,40 +1398,67 @@ void test_wr7_poison_hold_walk(Env& env) {
   const uint64_t start = maint_begin(env, m);
   env.run(40);
   int attempts = 0;
+  int held = 0;
   for (int k = 0; k < kAttempts && !env.hung; k++) {
     if (!(env.apb_read(reg::kStatus) & reg::kStatusMaintBusy)) {
       env.note("the walk ended before attempt %d", k);
       break;
     }
     if (stall) env.port[0]->knobs.r_stall = 100;
+    const int position = static_cast<int>(env.rng() % (kReads + 1));
+    std::array<int, kReads> spacing{};
+    for (int& gap : spacing) gap = static_cast<int>(env.rng() % 4);
+    const int hit_every = 2 + static_cast<int>(env.rng() % 4);
+    char shape[96];
+    snprintf(shape, sizeof(shape), "gaps %d%d%d%d%d%d, miss after %d reads, a hit every %d cycles", spacing[0],
+             spacing[1], spacing[2], spacing[3], spacing[4], spacing[5], position, hit_every);
+
+    // The six reads and the miss, with read hits beside them
     std::vector<TxnPtr> reads;
-    for (int i = 0; i < kReads; i++) {
+    std::vector<TxnPtr> probes;
+    TxnPtr miss;
+    const uint64_t line_m = line_in(0, 0, kHome, 0x200 + static_cast<uint64_t>(k));
+    const uint64_t first = env.cycle;
+    auto tick = [&] {
+      if ((env.cycle - first) % static_cast<uint64_t>(hit_every) == 0) {
+        probes.push_back(env.read(2 + static_cast<int>(probes.size() % 3), hits[probes.size() % hits.size()] * kLineBytes,
+                                  3, 4, kBurstIncr));
+      }
+      env.step();
+    };
+    for (int i = 0; i <= kReads; i++) {
+      if (i == position) {
+        miss = env.read(1, line_m * kLineBytes, 3, 4, kBurstIncr, -1, kPart);
+        miss->expect_resp = kRespOkay;
+      }
+      if (i == kReads) break;
       TxnPtr t = env.read(0, poisoned[static_cast<size_t>(k * kReads + i)] * kLineBytes, 3, 4, kBurstIncr, i);
       t->expect_beats = {kRespSlverr, kRespOkay, kRespOkay, kRespOkay};
       reads.push_back(t);
-    }
-    env.run(static_cast<uint64_t>(k));
-    TxnPtr miss = env.read(1, line_in(0, 0, r.home, 0x200 + static_cast<uint64_t>(k)) * kLineBytes, 3, 4,
-                           kBurstIncr, -1, kPart);
-    miss->expect_resp = kRespOkay;
-    if (stall) {
-      env.run(150);
-      env.port[0]->knobs.r_stall = 0;
+      for (int c = 0; c < spacing[static_cast<size_t>(i)]; c++) tick();
     }
     reads.push_back(miss);
+    while (env.cycle - first < (stall ? 150u : 40u) && !env.hung) tick();
+    if (stall) env.port[0]->knobs.r_stall = 0;
     for (const TxnPtr& t : reads) {
       if (!env.wait_done(t)) break;
     }
     if (env.hung) {
-      env.note("attempt %d: miss %d cycles after the six reads, stuck since cycle %llu", k, k,
-               static_cast<unsigned long long>(miss->t_issue));
+      env.note("attempt %d, %s: stuck since cycle %llu", k, shape, static_cast<unsigned long long>(first));
       break;
     }
-    env.note("attempt %d: miss %d cycles after the six reads answered in %llu cycles", k, k,
-             static_cast<unsigned long long>(miss->t_done - miss->t_accept));
-    env.run(60);
+    for (const TxnPtr& t : probes) {
+      if (!env.wait_done(t)) return;
+    }
+    uint64_t slowest = 0;
+    for (const TxnPtr& t : probes) slowest = std::max(slowest, t->t_done - t->t_accept);
+    held += slowest > kSlowHit;
+    env.note("attempt %d, %s: miss answered in %llu cycles, slowest hit %llu cycles", k, shape,
+             static_cast<unsigned long long>(miss->t_done - miss->t_accept), static_cast<unsigned long long>(slowest));
+    env.run(40);
     attempts++;
   }
+  if (!env.hung) env.note("%d of %d attempts held a read hit for more than %llu cycles", held, attempts, static_cast<unsigned long long>(kSlowHit));
   if (env.hung) return;
   const uint64_t done = maint_wait(env, "range clean under the read hold", 100000);
   env.model.unpin(start);
@@ -1448,20 +1500,37 @@ bool wait_memory_read(Env& env, uint64_t line, uint64_t before) {
   return false;
 }
 
-// Checks after a select took the way of flipped line A, whose stored tag names C: nothing of A
-// reached DRAM, C is as the model has it, one tag error was counted and logged
-void expect_flip_contained(Env& env, const char* what, uint64_t a, uint64_t c, int set, size_t log_from) {
-  for (uint64_t line : {a, c}) {
-    if (writes_of(env, line, log_from) == 0) continue;
+// Steps until the access ends and 40 cycles more, watching way 0 of the set: true when the
+// access's own line was installed there after the entry whose tag names `flipped_line`
+bool watch_way(Env& env, const TxnPtr& access, int set, uint64_t flipped_line, uint64_t line, bool* flipped) {
+  bool took = false;
+  uint64_t after = 0;
+  while (!env.hung && (!access->done || env.cycle < after)) {
+    env.step();
+    if (access->done && !after) after = env.cycle + 40;
+    const AuditTag t = audit_tag(0, set, 0);
+    if (!t.valid) continue;
+    if (t.tag == static_cast<uint32_t>(flipped_line >> 9)) *flipped = true;
+    if (*flipped && !t.retained && t.tag == static_cast<uint32_t>(line >> 9)) took = true;
+  }
+  return took;
+}
+
+// Checks after a select took the way of flipped line A, whose stored tag names C: no line at
+// all reached DRAM, since every other line of the case is clean, C is as the model has it, and
+// one tag error was counted and logged, with the stored tag and the entry's set as its address
+void expect_flip_contained(Env& env, const char* what, uint64_t c, int set, size_t log_from) {
+  for (size_t i = log_from; i < env.ddr.write_log.size(); i++) {
     char buf[200];
     snprintf(buf, sizeof(buf), "%s: line %09llx was written to DRAM after the flip", what,
-             static_cast<unsigned long long>(line));
+             static_cast<unsigned long long>(env.ddr.write_log[i].first));
     env.fault(buf);
   }
   dram_check_now(env, {c}, what);
+  const uint64_t logged = ((c >> 9) << 9) | static_cast<uint64_t>(set);
   const ErrLog log = read_err_log(env);
   if (!log.valid() || log.overflow() || log.kind() != kKindTag || log.set() != set || log.way() != 0 ||
-      log.addr != c * kLineBytes || log.uncorrectable() != 1) {
+      log.addr != logged * kLineBytes || log.uncorrectable() != 1) {
     char buf[320];
     snprintf(buf, sizeof(buf), "%s: log holds %s with %u uncorrectable; expected one tag error at set %d way 0",
              what, describe(log).c_str(), log.uncorrectable(), set);
@@ -1499,9 +1568,10 @@ void test_wr8_victim_tag_error(Env& env) {
       TxnPtr c_read;
       if (forward) {
         env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = 300;
+        const uint64_t before = reads_of(env, c);
         c_read = env.read(3, c * kLineBytes, 3, 4, kBurstIncr, -1, kPart);
         c_read->expect_resp = kRespOkay;
-        if (!wait_memory_read(env, c, 0)) return;
+        if (!wait_memory_read(env, c, before)) return;
         env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = kLatency;
       }
       TxnPtr b_read;
@@ -1511,32 +1581,28 @@ void test_wr8_victim_tag_error(Env& env) {
         env.run(static_cast<uint64_t>(k));
         b_read = env.read(2, b * kLineBytes, 3, 4, kBurstIncr, -1, kPart);
       } else {
+        const uint64_t before = reads_of(env, b);
         b_read = env.read(2, b * kLineBytes, 3, 4, kBurstIncr, -1, kPart);
-        if (!wait_memory_read(env, b, 0)) return;
+        if (!wait_memory_read(env, b, before)) return;
         env.run(static_cast<uint64_t>(k));
         arm_injection(env, 0, true, kTagBit0, 0, false);
         env.write(0, a * kLineBytes, 3, 4, kBurstIncr, -1, kPart);
       }
 
-      // Watch way 0 for A's flipped install
+      // Watch way 0 for A's flipped install and then B's
       bool flipped = false;
-      while (!b_read->done && !env.hung) {
-        env.step();
-        const AuditTag t = audit_tag(0, set, 0);
-        flipped = flipped || (t.valid && !t.retained && t.tag == static_cast<uint32_t>(c >> 9));
-      }
+      const bool took = watch_way(env, b_read, set, c, b, &flipped);
       if (!env.drain()) return;
       if (!injection_done(env)) {
         env.fault("setup: ERR_INJ.ARM still set after A's install");
         disarm_injection(env);
       }
-      const bool took = home_way(0, b) == 0 && flipped;
       aimed += took;
       char what[120];
       snprintf(what, sizeof(what), "A %s %d cycles %s B", clean ? "read" : "written", k, clean ? "before" : "after");
       env.note("%s: A's flipped entry %s, B %s", what, flipped ? "seen in way 0" : "not seen",
-               home_way(0, b) == 0 ? "installed in way 0" : "elsewhere");
-      expect_flip_contained(env, what, a, c, set, log_from);
+               took ? "installed over it" : "not installed over it");
+      expect_flip_contained(env, what, c, set, log_from);
 
       // A's acknowledged data is lost with its entry; both lines now read DRAM's data
       env.model.set_line(a, env.ddr.read_line(a));
@@ -1560,7 +1626,7 @@ void test_wr8_victim_tag_error(Env& env) {
     const uint64_t y = line_in(0, 0, dest, 0x700);
     const uint64_t x = line_in(0, 0, dest, 0x702);
     bool landed = false;
-    for (int delay = kLatency - 4; delay <= kLatency + 40 && !env.hung && !landed; delay++) {
+    for (int delay = kLatency - 4; delay <= kLatency + 50 && !env.hung && !landed; delay++) {
       if (!review_bring_up(env, false, 0x0001)) return;
       must_write(env, reg::kIrqEnable, reg::kIrqErr, "IRQ_ENABLE");
       if (!(clean ? read_line(env, l) : write_line(env, l))) return;
@@ -1572,14 +1638,16 @@ void test_wr8_victim_tag_error(Env& env) {
       if (!env.drain()) return;
 
       // X and C miss with a long memory latency
-      env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = 500;
+      env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = 900;
+      const uint64_t x_before = reads_of(env, x);
       TxnPtr x_read = env.read(3, x * kLineBytes, 3, 4, kBurstIncr, -1, kPart);
-      if (!wait_memory_read(env, x, 0)) return;
+      if (!wait_memory_read(env, x, x_before)) return;
       TxnPtr c_read;
       if (forward) {
+        const uint64_t c_before = reads_of(env, c);
         c_read = env.read(4, c * kLineBytes, 3, 4, kBurstIncr, -1, kPart);
         c_read->expect_resp = kRespOkay;
-        if (!wait_memory_read(env, c, 0)) return;
+        if (!wait_memory_read(env, c, c_before)) return;
       }
       env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = kLatency;
       env.read(0, y * kLineBytes, 3, 4, kBurstIncr);
@@ -1605,11 +1673,12 @@ void test_wr8_victim_tag_error(Env& env) {
       if (x_read->done) env.fault("setup: X finished before L was retained in its set");
 
       // X's fill selects way 0
-      if (!env.wait_done(x_read) || !env.drain()) return;
-      const bool took = home_way(0, x) == 0;
+      bool flipped = true;
+      const bool took = watch_way(env, x_read, dest, c, x, &flipped);
+      if (!env.drain()) return;
       aimed += took;
-      env.note("X %s", took ? "installed in way 0" : "installed elsewhere");
-      expect_flip_contained(env, "X's select of L's way", l, c, dest, log_from);
+      env.note("X %s", took ? "installed over L's entry" : "not installed over L's entry");
+      expect_flip_contained(env, "X's select of L's way", c, dest, log_from);
       env.model.set_line(l, env.ddr.read_line(l));
       clear_err_log(env);
       env.read(1, l * kLineBytes, 3, 4, kBurstIncr, -1, kPart)->expect_resp = kRespOkay;
