@@ -164,9 +164,8 @@ void DdrModel::sample(const MgrPins& pins, uint64_t cycle) {
   }
   if (pins.rvalid && !pins.rready) fault(cycle, "RREADY low with R valid");
 
-  // Check the ordering rules when a transfer is first offered: no read and no second write
-  // of a line while a write of it awaits B. A read offered before the write's AW was taken
-  // is ordered ahead of it, so its acceptance is not checked.
+  // Check the ordering rules when a transfer is first offered and when it is taken: no read
+  // and no second write of a line while a write of it awaits B
   if (ar_new && line_writing(pins.araddr >> 6)) {
     snprintf(buf, sizeof(buf), "AR of line %09llx offered while its write awaits B",
              static_cast<unsigned long long>(pins.araddr >> 6));
@@ -188,6 +187,11 @@ void DdrModel::sample(const MgrPins& pins, uint64_t cycle) {
       snprintf(buf, sizeof(buf), "AR addr %010llx len %d size %d burst %d is not one line",
                static_cast<unsigned long long>(pins.araddr), pins.arlen, pins.arsize,
                pins.arburst);
+      fault(cycle, buf);
+    }
+    if (!ar_new && line_writing(line)) {
+      snprintf(buf, sizeof(buf), "AR of line %09llx taken while its write awaits B",
+               static_cast<unsigned long long>(line));
       fault(cycle, buf);
     }
     for (const Read& r : reads_) {
@@ -226,6 +230,11 @@ void DdrModel::sample(const MgrPins& pins, uint64_t cycle) {
       snprintf(buf, sizeof(buf), "AW addr %010llx len %d size %d burst %d is not one line",
                static_cast<unsigned long long>(pins.awaddr), pins.awlen, pins.awsize,
                pins.awburst);
+      fault(cycle, buf);
+    }
+    if (!aw_new && line_writing(line)) {
+      snprintf(buf, sizeof(buf), "AW of line %09llx taken while another write of it awaits B",
+               static_cast<unsigned long long>(line));
       fault(cycle, buf);
     }
     if (pins.awuser && !poison_ok.count(line)) {

@@ -1157,13 +1157,16 @@ void wr9_forwarded_victim(Env& env, bool all) {
   int cases = 0;
   int aimed = 0;
   int broken = 0;
-  for (int offset = 6; offset <= 15 && !env.hung; offset++) {
+  // A whole-cache walk takes about 20,000 cycles, so it runs every fourth offset only
+  for (int offset = 6; offset <= 15 && !env.hung; offset += all ? 4 : 1) {
     if (!review_bring_up(env, true, 0x0001)) return;
     raise_sets(env, 1, 15);
     Retained r;
     if (!retain(env, 0, 0x100 + static_cast<uint64_t>(cases) * 4, true, &r)) return;
     const uint64_t x = line_in(0, 0, r.dest, 0x2000 + static_cast<uint64_t>(cases));
     env.ddr.knobs.b_lat_min = env.ddr.knobs.b_lat_max = 300;
+    // Stall AR now and then, so a read let go at W0's B can still be waiting for AR
+    env.ddr.knobs.ar_stall = 20 + 5 * (offset % 8);
     env.ddr.log_events = true;
     const size_t faults = env.ddr.faults.size();
     const uint64_t mark = env.cycle;

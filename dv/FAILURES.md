@@ -2,7 +2,10 @@
 
 Each test that fails on the current design is described here as a short case (stimulus, expected outcome, observed outcome) and listed with a one-line reason in `dv/tests/known_failures.txt`. Run one with `DV_FILTER='^NAME$' ./dv/run_tests.sh`; its log is in the build folder.
 
-No test fails on the current design.
+- `wr10_walk_meets_lookup` seeds 1 to 8: a tag error met by a read lookup and a walker hold in consecutive cycles is counted and logged twice.
+  - Stimulus: one slice. A clean line is read into way 0 of set s, then a full-line write installs line A in way 1 with ERR_INJ.TAG armed (BIT_A 21), so the stored tag names A ^ 0x8000. A walk over (s, 1) is started (set/way or range, clean, clean-and-invalidate or invalidate) and a read of set s (a hit of way 0, or a miss) is issued from 16 cycles before to 30 cycles after the write of MAINT_CMD. In seed 1 (set/way clean, read hit), the read is accepted 11 cycles after the command's start in set 71 at cycle 2912.
+  - Expected: ERR_COUNT.UNCORRECTABLE 1, one log entry (KIND 1, set s, way 1), OVERFLOW clear, the way invalid and nothing written to DRAM.
+  - Observed: at three offsets in every seed (the read accepted 9 to 11 cycles after the start for set/way commands, 10 to 12 for range commands), ERR_COUNT.UNCORRECTABLE reads 2 and ERR_STATUS.OVERFLOW is set, for example ERR_STATUS VALID 1 OVERFLOW 1 KIND 1, ERR_LOC set 71 way 1 syndrome 0x01, ERR_ADDR 0x2ce91c0 in seed 1. The way is invalidated and nothing is written back.
 
 
 Cases found earlier and fixed in the design, kept in the list as regressions:
