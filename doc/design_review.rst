@@ -1,7 +1,7 @@
 Design review
 =============
 
-The microarchitecture was reviewed before design work by reviewers who had no part in it. They worked concrete cases through the plan and reported only faults they could show. A second review of the plan added the cases R1 to R6. The Murphi models then found the cases M1 to M5, each a rule the plan did not state. C1 to C5 are the corner cases of the requirements, which the reviewers worked without finding a fault. The set walker, the poisoned-line slots, the probe queue and the retention queue were added later and reviewed the same way, by a reviewer who read only the requirements, the microarchitecture and the interface specification; that review found WR1 to WR6. M6 and M7 come from the pipeline model once it let a hit go ahead of an older pass to its line. Each row gives the failing case, its severity, the fix that was made to the plan (or the reason for none), and the test or run that covers it. Tests are named as in ``dv/tests/testlist``; models are in ``model/``.
+The microarchitecture was reviewed before design work by reviewers who had no part in it. They worked concrete cases through the plan and reported only faults they could show. A second review of the plan added the cases R1 to R6. The Murphi models then found the cases M1 to M5, each a rule the plan did not state. C1 to C5 are the corner cases of the requirements, which the reviewers worked without finding a fault. The set walker, the poisoned-line slots, the probe queue and the retention queue were added later and reviewed the same way, by a reviewer who read only the requirements, the microarchitecture and the interface specification; that review found WR1 to WR6. M6 and M7 come from the pipeline model once it let a hit go ahead of an older pass to its line. A third review of the same units, working cases through the interface specification and the microarchitecture, found WR7 to WR10. Each row gives the failing case, its severity, the fix that was made to the plan (or the reason for none), and the test or run that covers it. Tests are named as in ``dv/tests/testlist``; models are in ``model/``.
 
 
 .. list-table::
@@ -203,3 +203,23 @@ The microarchitecture was reviewed before design work by reviewers who had no pa
      - medium
      - None needed in the design, which already replays a request whose matched MSHR is freed before its P3. The model now states that rule.
      - ``bypass_install_hit``; pipeline model
+   * - WR7
+     - A clean or flush walk runs while SCT pointers are valid. Reads of six clean lines with uncorrectable words fill every poisoned-line slot, so the read hold rises. A read miss offers its probe, finds no return-queue room and keeps the read-return path from every lower source. The walker's next operation is a clean of a dirty line, which needs that path and is never granted. The slots' inspections wait behind it, so no slot frees, and the probe's MSHR, every read of the slice and ``MAINT_DONE`` hang.
+     - high
+     - The specification requires every read to be answered and ``MAINT_DONE`` to be raised. A read probe stopped only by the read hold keeps no bank or return path, and the poisoned-line slots send their operations through a lane of their own, ahead of the walk's.
+     - ``wr7_poison_hold_walk`` (range clean and clean-and-invalidate over 13 dirty ways of every set, a home set with three pointers, 40 attempts a seed of six poisoned reads and a miss in drawn shapes, serial and parallel probes, R stalled or not)
+   * - WR8
+     - A dirty line A takes a tag flip at its install, and the first lookup of its set is a fill's select, which picks A's way. The tag-error invalidation is skipped because the way is now reserved. A select that read A out would write it over an unrelated DRAM line at the corrupt address, and a retained victim with a corrupt tag or source could be forwarded into the wrong MSHR.
+     - high
+     - The specification now says that a way whose tag check fails is never read out, written back or forwarded, also when a fill or a retention insert has chosen it as its victim. The install still counts occupancy and the retained copy's pointer down, and one flipped entry is counted once and logged at most once.
+     - ``wr8_victim_tag_error`` (dirty and clean, home and retained victims, with and without a pending miss of the line that the flipped tag names)
+   * - WR9
+     - A read parked in the memory port behind write W0 of its line waits only for the writes that blocked it when it parked. A later write-back W1 of the line enters the write table while the read is parked, and the read is issued while W1 awaits its B.
+     - medium
+     - The specification says that the block never has two writes of one line outstanding and never reads a line while a write of it awaits its B. A parked read follows every write of its line that enters the table, and a write of a granted read's line waits for the read's AR.
+     - ``wr9_parked_read`` (cache disabled, stash payload writes, dirty victims, and a dirty retained victim written back during a walk while a read of its line waits). The DDR model checks both rules at every AR and AW, when it is offered and when it is taken.
+   * - WR10
+     - A tag error sits in (s, w). A read of s raises its invalidation one cycle before a walker slot holds (s, w). The invalidation is skipped for the hold, and the slot's own inspection reports the same error again, so ``ERR_COUNT.UNCORRECTABLE`` goes up by 2 and OVERFLOW is set for one flip.
+     - medium
+     - One flipped entry is counted once and logged at most once, whichever pass finds it first. A tag error is reported by the pass that removes its entry.
+     - ``wr10_walk_meets_lookup`` (set/way and range walks, read hits and misses, ``MAINT_CMD`` written from 16 cycles before to 30 cycles after the read)
