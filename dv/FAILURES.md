@@ -2,6 +2,10 @@
 
 Each test that fails on the current design is described here as a short case (stimulus, expected outcome, observed outcome) and listed with a one-line reason in `dv/tests/known_failures.txt`. Run one with `DV_FILTER='^NAME$' ./dv/run_tests.sh`; its log is in the build folder.
 
+- `wr9_parked_read` seeds 7 and 8: a read of line L is let go at the B of the write it parked behind while a later write of L awaits its B.
+  - Stimulus: one slice, retention on, parallel probes, partition 1 allocating in way 0 only. A dirty line L of set 0 is retained in set 16. A clean of the whole cache (seed 7) or of L's 32 lines (seed 8) writes L back (W0, AW 613 to 616 cycles after the start); the DDR model answers every B 300 cycles after the last W beat and stalls AR on 20 to 55 percent of cycles. A partial write of L then misses set 0, hits the retained copy through a probe and makes it dirty again, and its memory read, issued at the home miss, parks behind W0. A read of line X of set 16 and, 106 to 115 cycles later, a read of L follow; X's fill evicts L during the walk, which writes it back again (W1).
+  - Expected: no AR of L is offered or taken while a write of L awaits B.
+  - Observed: W1's AW is taken 3 cycles after W0's B (cycle 918 or 921 after the start), and in 2 of 3 cases (seed 7) and 6 of 10 (seed 8) an AR of L is offered or taken while W1 awaits B, for example at cycles 2411 and 2412 for line 0x20000 in seed 8 (DDR model: "AR of line 000020000 offered while its write awaits B"). The reads still return the data the model allows.
 - `wr10_walk_meets_lookup` seeds 1 to 8: a tag error met by a read lookup and a walker hold in consecutive cycles is counted and logged twice.
   - Stimulus: one slice. A clean line is read into way 0 of set s, then a full-line write installs line A in way 1 with ERR_INJ.TAG armed (BIT_A 21), so the stored tag names A ^ 0x8000. A walk over (s, 1) is started (set/way or range, clean, clean-and-invalidate or invalidate) and a read of set s (a hit of way 0, or a miss) is issued from 16 cycles before to 30 cycles after the write of MAINT_CMD. In seed 1 (set/way clean, read hit), the read is accepted 11 cycles after the command's start in set 71 at cycle 2912.
   - Expected: ERR_COUNT.UNCORRECTABLE 1, one log entry (KIND 1, set s, way 1), OVERFLOW clear, the way invalid and nothing written to DRAM.
