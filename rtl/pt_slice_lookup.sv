@@ -221,6 +221,8 @@ module pt_slice_lookup
   logic         [ WALK_HOLDS-1:0]                 hold_err_valid_r;
   tag_err_t     [ WALK_HOLDS-1:0]                 hold_err_r;
   logic                                           walk_inspect_p3;
+  logic                                           hold_err_found;
+  tag_err_t                                       hold_err;
   logic                                           report_inval;
   logic                                           report_walk;
   logic                                           p4_report_r;
@@ -749,6 +751,19 @@ module pt_slice_lookup
     end
   end
 
+  // Read the kept entry of the hold in P3. The hold index has unused codes, so the read
+  // compares each index and gives nothing for the others.
+  always_comb begin
+    hold_err_found = 1'b0;
+    hold_err       = '0;
+    for (int h = 0; h < WALK_HOLDS; h++) begin
+      if (p3_r.pass.hold == WALK_HOLD_W'(h)) begin
+        hold_err_found = hold_err_valid_r[h];
+        hold_err       = hold_err_r[h];
+      end
+    end
+  end
+
   // Report a tag error once, by the pass that removes the entry or commits its removal: an
   // invalidation whose write went ahead, the walker's invalidation of a failing way it
   // inspected, or a select that took the failing way as its victim. The select's install
@@ -756,7 +771,7 @@ module pt_slice_lookup
   assign p3_drop = p3_r.pass.retq && !p3_r.pass.dirty && (|p3_r.pass.poison);
   assign report_inval = p3_valid_r && p3_r.pass.kind == PASS_INVAL && p3_r.inval_done;
   assign report_walk = p3_valid_r && p3_r.pass.kind == PASS_WALK && p3_r.pass.wop == WOP_INVAL &&
-      p3_r.inval_done && hold_err_valid_r[p3_r.pass.hold];
+      p3_r.inval_done && hold_err_found;
 
   // Take the pass on to P4, which picks the entry of a select or an inspection from its own
   // copy of the one-hot entry select. The P3 entry select drives the decision stage and the
@@ -778,7 +793,7 @@ module pt_slice_lookup
     p4_hold_r         <= p3_r.pass.hold;
     p4_set_r          <= p3_set;
     p4_way_r          <= (p3_r.pass.kind == PASS_SELECT) ? p3_r.victim_way : p3_r.pass.way;
-    p4_entry_r        <= report_inval ? inval_err_p3_r : hold_err_r[p3_r.pass.hold];
+    p4_entry_r        <= report_inval ? inval_err_p3_r : hold_err;
     p4_entry_sel_r    <= p3_entry_sel_r;
     p4_fail_r         <= p3_fail_r;
     p4_syndrome_r     <= p3_syndrome_r;
