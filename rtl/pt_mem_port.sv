@@ -92,6 +92,7 @@ module pt_mem_port
   err_rep_t                      bresp_rep_r;
   logic       [ TABLE_DEPTH-1:0] wr_free_r;
   line_addr_t [  MAX_SLICES-1:0] wb_addr;
+  logic       [  MAX_SLICES-1:0] wr_hold;
 
   // Written lines awaiting B
   pt_mem_wr_table #(
@@ -128,11 +129,13 @@ module pt_mem_port
     .i_rd                (i_rd),
     .i_table_valid       (table_valid),
     .i_table_addr        (table_addr),
+    .i_wr_valid          (i_wb_valid),
     .i_wr_take           (o_wb_ready),
     .i_wr_addr           (wb_addr),
     .i_table_alloc_slot  (table_free_slot),
     .i_table_release     (table_release),
     .i_table_release_slot(b_slot),
+    .o_wr_hold           (wr_hold),
     .o_ar_valid          (o_m_arvalid),
     .i_ar_ready          (i_m_arready),
     .o_ar_id             (o_m_arid),
@@ -156,6 +159,7 @@ module pt_mem_port
     .i_wb_valid        (i_wb_valid),
     .o_wb_ready        (o_wb_ready),
     .i_wb              (i_wb),
+    .i_rd_hold         (wr_hold),
     .i_table_valid     (table_valid),
     .i_table_addr      (table_addr),
     .i_table_free_avail(table_free_avail),
@@ -357,43 +361,20 @@ module pt_mem_port
   a_wr_free_clears :
   assert property ((o_wr_free & o_wr_busy) == '0);
 
-  // Keep, for each read ID, the table slots that held its line at its hand-off. Its AR waits
-  // for their B, and a line enters the table only while no slot holds it.
-  logic [(1<<M_ID_W)-1:0][TABLE_DEPTH-1:0] rd_after_r;
-  logic [ MAX_SLICES-1:0][TABLE_DEPTH-1:0] rd_match;
-  logic [TABLE_DEPTH-1:0]                  released;
-  logic [TABLE_DEPTH-1:0]                  alloc_match;
-
-  assign released = table_release ? ({{(TABLE_DEPTH - 1) {1'b0}}, 1'b1} << b_slot) : '0;
+  // Never read a line while a write of it is in the table, from its hand-off to its B, and
+  // never take a second write of a line
+  logic [TABLE_DEPTH-1:0] ar_match;
+  logic [TABLE_DEPTH-1:0] alloc_match;
 
   always_comb begin
     for (int unsigned t = 0; t < TABLE_DEPTH; t++) begin
+      ar_match[t]    = table_valid[t] && table_addr[t] == ar_addr;
       alloc_match[t] = table_valid[t] && table_addr[t] == table_alloc_addr;
-      for (int unsigned s = 0; s < MAX_SLICES; s++) begin
-        rd_match[s][t] = (table_valid[t] && !released[t] && table_addr[t] == i_rd[s].addr) ||
-            (table_alloc && table_free_slot == TABLE_SLOT_W'(t) &&
-             table_alloc_addr == i_rd[s].addr);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rd_after_r <= '0;
-    end else begin
-      for (int unsigned id = 0; id < (1 << M_ID_W); id++) begin
-        rd_after_r[id] <= rd_after_r[id] & ~released;
-      end
-      for (int unsigned s = 0; s < MAX_SLICES; s++) begin
-        if (i_rd_valid[s] && o_rd_ready[s]) begin
-          rd_after_r[{slice_t'(s), i_rd[s].idx}] <= rd_match[s];
-        end
-      end
     end
   end
 
   a_read_after_write :
-  assert property (ar_fire |-> rd_after_r[o_m_arid] == '0);
+  assert property (ar_fire |-> ar_match == '0);
 
   a_write_after_write :
   assert property (table_alloc |-> alloc_match == '0);

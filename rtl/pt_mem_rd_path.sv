@@ -19,11 +19,15 @@ module pt_mem_rd_path
   // takes a slice's offered line (one-hot), and a B releases its slot.
   input logic       [TABLE_DEPTH-1:0] i_table_valid,
   input line_addr_t [TABLE_DEPTH-1:0] i_table_addr,
+  input logic       [ MAX_SLICES-1:0] i_wr_valid,
   input logic       [ MAX_SLICES-1:0] i_wr_take,
   input line_addr_t [ MAX_SLICES-1:0] i_wr_addr,
   input logic       [     SLOT_W-1:0] i_table_alloc_slot,
   input logic                         i_table_release,
   input logic       [     SLOT_W-1:0] i_table_release_slot,
+
+  // Slices whose offered write must wait, because a read of its line waits for AR
+  output logic [MAX_SLICES-1:0] o_wr_hold,
 
   // AR channel
   output logic                    o_ar_valid,
@@ -43,55 +47,72 @@ module pt_mem_rd_path
     line_addr_t addr;
   } ar_entry_t;
 
-  localparam int unsigned AR_W = $bits(ar_entry_t);
+  localparam int unsigned ISSUE_PTR_W = $clog2(ISSUE_DEPTH);
 
   typedef logic [TABLE_DEPTH-1:0] table_vec_t;
 
-  table_vec_t                                   alloc_slot_vec;
-  table_vec_t                                   release_vec;
+  table_vec_t                                    alloc_slot_vec;
+  table_vec_t                                    release_vec;
 
   // Input queue of each slice: entries with their table match vectors
-  logic       [MAX_SLICES-1:0][INPUT_DEPTH-1:0] in_valid_r;
-  logic       [MAX_SLICES-1:0][INPUT_DEPTH-1:0] in_free_r;
-  mem_rd_t    [MAX_SLICES-1:0][INPUT_DEPTH-1:0] in_r;
-  table_vec_t [MAX_SLICES-1:0][INPUT_DEPTH-1:0] in_match_r;
-  logic       [MAX_SLICES-1:0][INPUT_DEPTH-1:0] in_blocked_r;
-  logic       [MAX_SLICES-1:0]                  in_head_r;
-  logic       [MAX_SLICES-1:0]                  in_tail_r;
-  table_vec_t [MAX_SLICES-1:0]                  new_table;
-  table_vec_t [MAX_SLICES-1:0]                  new_match;
-  logic       [MAX_SLICES-1:0]                  new_alloc;
-  table_vec_t [MAX_SLICES-1:0][INPUT_DEPTH-1:0] kept_match;
-  logic       [MAX_SLICES-1:0][INPUT_DEPTH-1:0] kept_alloc;
-  logic       [MAX_SLICES-1:0][INPUT_DEPTH-1:0] kept_table;
-  logic       [MAX_SLICES-1:0]                  input_full;
-  logic       [MAX_SLICES-1:0]                  in_push;
+  logic       [ MAX_SLICES-1:0][INPUT_DEPTH-1:0] in_valid_r;
+  logic       [ MAX_SLICES-1:0][INPUT_DEPTH-1:0] in_free_r;
+  mem_rd_t    [ MAX_SLICES-1:0][INPUT_DEPTH-1:0] in_r;
+  table_vec_t [ MAX_SLICES-1:0][INPUT_DEPTH-1:0] in_match_r;
+  logic       [ MAX_SLICES-1:0][INPUT_DEPTH-1:0] in_blocked_r;
+  logic       [ MAX_SLICES-1:0]                  in_head_r;
+  logic       [ MAX_SLICES-1:0]                  in_tail_r;
+  table_vec_t [ MAX_SLICES-1:0]                  new_table;
+  table_vec_t [ MAX_SLICES-1:0]                  new_match;
+  logic       [ MAX_SLICES-1:0]                  new_alloc;
+  table_vec_t [ MAX_SLICES-1:0][INPUT_DEPTH-1:0] kept_match;
+  logic       [ MAX_SLICES-1:0][INPUT_DEPTH-1:0] kept_alloc;
+  logic       [ MAX_SLICES-1:0][INPUT_DEPTH-1:0] kept_table;
+  logic       [ MAX_SLICES-1:0]                  input_full;
+  logic       [ MAX_SLICES-1:0]                  in_push;
 
-  logic       [MAX_SLICES-1:0]                  head_valid;
-  mem_rd_t    [MAX_SLICES-1:0]                  head;
-  table_vec_t [MAX_SLICES-1:0]                  head_match;
-  logic       [MAX_SLICES-1:0]                  head_pop;
-  logic       [MAX_SLICES-1:0]                  head_blocked_r;
-  logic       [MAX_SLICES-1:0][INPUT_DEPTH-1:0] in_blocked_nxt;
+  logic       [ MAX_SLICES-1:0]                  head_valid;
+  mem_rd_t    [ MAX_SLICES-1:0]                  head;
+  table_vec_t [ MAX_SLICES-1:0]                  head_match;
+  logic       [ MAX_SLICES-1:0]                  head_pop;
+  logic       [ MAX_SLICES-1:0]                  head_blocked_r;
+  logic       [ MAX_SLICES-1:0][INPUT_DEPTH-1:0] in_blocked_nxt;
 
-  logic       [MAX_SLICES-1:0]                  park_valid_r;
-  mem_rd_t    [MAX_SLICES-1:0]                  park_r;
-  table_vec_t [MAX_SLICES-1:0]                  park_wait_r;
-  logic       [MAX_SLICES-1:0]                  park_clear_r;
-  logic       [MAX_SLICES-1:0]                  park_free;
-  logic       [MAX_SLICES-1:0]                  park_take;
-  logic       [MAX_SLICES-1:0]                  park_fill;
+  logic       [ MAX_SLICES-1:0]                  park_valid_r;
+  mem_rd_t    [ MAX_SLICES-1:0]                  park_r;
+  table_vec_t [ MAX_SLICES-1:0]                  park_wait_r;
+  logic       [ MAX_SLICES-1:0]                  park_clear_r;
+  logic       [ MAX_SLICES-1:0]                  park_alloc;
+  logic       [ MAX_SLICES-1:0]                  park_free;
+  logic       [ MAX_SLICES-1:0]                  park_take;
+  logic       [ MAX_SLICES-1:0]                  park_fill;
 
-  logic       [MAX_SLICES-1:0]                  candidate;
-  logic       [MAX_SLICES-1:0]                  grant;
-  logic                                         issue_room;
-  logic                                         issue_push;
-  ar_entry_t                                    issue_in;
-  logic       [      AR_W-1:0]                  issue_out_bits;
-  ar_entry_t                                    issue_out;
-  logic                                         issue_valid;
-  logic                                         ar_hold_r;
-  logic                                         issue_full;
+  // Compares with the slice's own offered write
+  logic       [ MAX_SLICES-1:0][INPUT_DEPTH-1:0] entry_wr_same;
+  logic       [ MAX_SLICES-1:0][INPUT_DEPTH-1:0] entry_wr_same_nxt;
+  logic       [ MAX_SLICES-1:0]                  park_wr_same;
+  logic       [ MAX_SLICES-1:0]                  head_wr_same;
+  logic       [ MAX_SLICES-1:0]                  park_wr_same_r;
+  logic       [ MAX_SLICES-1:0]                  head_wr_same_r;
+  logic       [ MAX_SLICES-1:0]                  park_yield;
+  logic       [ MAX_SLICES-1:0]                  head_yield;
+  logic       [ MAX_SLICES-1:0]                  issue_wr_same;
+  logic       [ MAX_SLICES-1:0]                  wr_hold_r;
+
+  logic       [ MAX_SLICES-1:0]                  candidate;
+  logic       [ MAX_SLICES-1:0]                  grant;
+  logic                                          issue_room;
+  logic                                          issue_push;
+  logic                                          issue_pop;
+  ar_entry_t                                     issue_in;
+  ar_entry_t                                     issue_out;
+  logic                                          issue_valid;
+  logic                                          ar_hold_r;
+  logic                                          issue_full;
+  ar_entry_t  [ISSUE_DEPTH-1:0]                  issue_r;
+  logic       [ISSUE_DEPTH-1:0]                  issue_valid_r;
+  logic       [ISSUE_PTR_W-1:0]                  issue_head_r;
+  logic       [ISSUE_PTR_W-1:0]                  issue_tail_r;
 
   // Decode the slots allocated and released in this cycle
   assign alloc_slot_vec = table_vec_t'(1) << i_table_alloc_slot;
@@ -158,14 +179,34 @@ module pt_mem_rd_path
     assign head[s]       = in_r[s][in_head_r[s]];
     assign head_match[s] = in_match_r[s][in_head_r[s]];
 
-    // Release a parked read once every write it waited for has its B
+    // Follow the table for the parked read
+    assign park_alloc[s] = takes_line(park_r[s].addr, i_wr_take, i_wr_addr);
+
+    // Release a parked read once every write of its line has its B
     assign park_free[s]  = park_valid_r[s] && park_clear_r[s];
     assign park_fill[s]  = head_valid[s] && head_blocked_r[s] && !park_valid_r[s];
 
+    // Compare the held reads with the slice's own offered write, as a line lives in one slice
+    for (genvar e = 0; e < INPUT_DEPTH; e++) begin : g_same
+      assign entry_wr_same[s][e] = in_r[s][e].addr == i_wr_addr[s];
+      assign entry_wr_same_nxt[s][e] = in_free_r[s][e] ? (i_rd[s].addr == i_wr_addr[s]) :
+          entry_wr_same[s][e];
+    end
+    assign park_wr_same[s] = park_r[s].addr == i_wr_addr[s];
+    assign head_wr_same[s] = entry_wr_same[s][in_head_r[s]];
+
+    // Let a read that is free to go wait while its slice offers a write of the same line. The
+    // write may be taken in this very cycle, and the read then waits for its B. The compare
+    // is a cycle old, which holds because the WBB shows its head's line a cycle before it
+    // offers it.
+    assign park_yield[s] = i_wr_valid[s] && park_wr_same_r[s];
+    assign head_yield[s] = i_wr_valid[s] && head_wr_same_r[s];
+
     // Parked read first, because it is older than the head
-    assign candidate[s]  = park_free[s] || (head_valid[s] && !head_blocked_r[s]);
-    assign park_take[s]  = grant[s] && park_free[s];
-    assign head_pop[s]   = park_fill[s] || (grant[s] && !park_free[s]);
+    assign candidate[s]  = park_free[s] ? !park_yield[s] :
+        (head_valid[s] && !head_blocked_r[s] && !head_yield[s]);
+    assign park_take[s] = grant[s] && park_free[s];
+    assign head_pop[s] = park_fill[s] || (grant[s] && !park_free[s]);
   end
 
   // Register each slice's requests. A free entry loads the request and its compare in every
@@ -206,6 +247,19 @@ module pt_mem_rd_path
     end
   end
 
+  // Register the compares with the offered write for the next cycle's head and parked read
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_wr_same_r <= '0;
+      park_wr_same_r <= '0;
+    end else begin
+      for (int unsigned s = 0; s < MAX_SLICES; s++) begin
+        head_wr_same_r[s] <= entry_wr_same_nxt[s][in_head_r[s]^head_pop[s]];
+        park_wr_same_r[s] <= park_valid_r[s] ? park_wr_same[s] : head_wr_same[s];
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_valid_r <= '0;
@@ -242,13 +296,15 @@ module pt_mem_rd_path
           park_valid_r[s] <= 1'b0;
         end
 
-        // Wait only for the writes that blocked the read when it was parked. An empty parking
-        // slot follows the head in every cycle, so the valid bit selects and the late fill does
-        // not reach the vector.
-        park_wait_r[s] <= (park_valid_r[s] ? park_wait_r[s] : head_match[s]) & ~release_vec;
-        park_clear_r[s] <= park_valid_r[s] ? !keeps_match(
+        // Keep the parked vector current as the input queue does, so a write of the line that
+        // enters while the read is parked holds it too. An empty parking slot follows the head
+        // in every cycle, so the valid bit selects and the late fill does not reach the vector.
+        park_wait_r[s] <= park_valid_r[s] ?
+            ((park_wait_r[s] & ~release_vec) | (park_alloc[s] ? alloc_slot_vec : '0)) :
+            kept_match[s][in_head_r[s]];
+        park_clear_r[s] <= park_valid_r[s] ? !(keeps_match(
             park_wait_r[s], i_table_release, i_table_release_slot
-        ) : !kept_table[s][in_head_r[s]];
+        ) || park_alloc[s]) : !in_blocked_nxt[s][in_head_r[s]];
       end
     end
   end
@@ -287,20 +343,63 @@ module pt_mem_rd_path
     end
   end
 
-  // Queue reads for AR
-  pt_fifo #(
-    .DEPTH(ISSUE_DEPTH),
-    .WIDTH(AR_W)
-  ) u_issue (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_push (issue_push),
-    .i_data (issue_in),
-    .i_pop  (o_ar_valid && i_ar_ready),
-    .o_data (issue_out_bits),
-    .o_valid(issue_valid),
-    .o_full (issue_full)
-  );
+  // Queue reads for AR. The free tail entry loads in every cycle, so the late push reaches
+  // only the valid bits and pointers.
+  assign issue_pop   = o_ar_valid && i_ar_ready;
+  assign issue_valid = issue_valid_r != '0;
+  assign issue_full  = &issue_valid_r;
+  assign issue_out   = issue_r[issue_head_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!issue_valid_r[issue_tail_r]) begin
+      issue_r[issue_tail_r] <= issue_in;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_valid_r <= '0;
+      issue_head_r  <= '0;
+      issue_tail_r  <= '0;
+    end else begin
+      if (issue_pop) begin
+        issue_valid_r[issue_head_r] <= 1'b0;
+        issue_head_r                <= issue_head_r + 1'b1;
+      end
+      if (issue_push) begin
+        issue_valid_r[issue_tail_r] <= 1'b1;
+        issue_tail_r                <= issue_tail_r + 1'b1;
+      end
+    end
+  end
+
+  // Hold a slice's offered write while a read of its line waits for AR, because that read can
+  // no longer wait for the write's B. The read granted in this cycle counts, and a popped
+  // read holds for one cycle more.
+  always_comb begin
+    issue_wr_same = '0;
+    for (int unsigned s = 0; s < MAX_SLICES; s++) begin
+      for (int unsigned e = 0; e < ISSUE_DEPTH; e++) begin
+        if (issue_valid_r[e] && issue_r[e].slice == slice_t'(s) &&
+            issue_r[e].addr == i_wr_addr[s]) begin
+          issue_wr_same[s] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_hold_r <= '0;
+    end else begin
+      for (int unsigned s = 0; s < MAX_SLICES; s++) begin
+        wr_hold_r[s] <= issue_wr_same[s] ||
+            (grant[s] && (park_free[s] ? park_wr_same[s] : head_wr_same[s]));
+      end
+    end
+  end
+
+  assign o_wr_hold = wr_hold_r;
 
   // Keep an offered AR valid until it is taken, also when memory-ready falls
   always_ff @(posedge i_clk) begin
@@ -312,7 +411,6 @@ module pt_mem_rd_path
   end
 
   // Drive AR with ID {slice, MSHR}
-  assign issue_out  = ar_entry_t'(issue_out_bits);
   assign o_ar_valid = issue_valid && (i_mem_ready || ar_hold_r);
   assign o_ar_id    = {issue_out.slice, issue_out.idx};
   assign o_ar_addr  = issue_out.addr;
@@ -369,12 +467,23 @@ module pt_mem_rd_path
       ) && in_blocked_r[s][e] == (in_match_r[s][e] != '0));
     end
 
-    // A parked read waits for a subset of the writes that blocked it, and no other
-    a_park_wait_valid :
-    assert property (park_valid_r[s] |-> (park_wait_r[s] & ~i_table_valid) == '0 &&
-        (park_wait_r[s] & ~table_match(
+    // The parked read's vector is also the compare with the table as it stands
+    a_park_match_current :
+    assert property (park_valid_r[s] |-> park_wait_r[s] == table_match(
         park_r[s].addr
-    )) == '0 && park_clear_r[s] == (park_wait_r[s] == '0));
+    ) && park_clear_r[s] == (park_wait_r[s] == '0));
+
+    // The registered compares with the offered write hold whenever the write is offered
+    a_head_wr_same :
+    assert property (head_valid[s] && i_wr_valid[s] |-> head_wr_same_r[s] == head_wr_same[s]);
+
+    a_park_wr_same :
+    assert property (park_valid_r[s] && i_wr_valid[s] |-> park_wr_same_r[s] == park_wr_same[s]);
+
+    // A read that is granted leaves no offered write of its line behind
+    a_grant_no_wr_same :
+    assert property (grant[s] && i_wr_valid[s] |->
+        !(park_free[s] ? park_wr_same[s] : head_wr_same[s]));
 
     // Only a read that a write blocks is parked, and only an unblocked read is granted
     a_park_fill_blocked :
@@ -382,6 +491,27 @@ module pt_mem_rd_path
 
     a_grant_unblocked :
     assert property (grant[s] && !park_free[s] |-> head_valid[s] && head_match[s] == '0);
+  end
+
+  // Issue queue: in order, pushed into a free entry, popped from the head
+  a_issue_push_free :
+  assert property (issue_push |-> !issue_valid_r[issue_tail_r]);
+
+  a_issue_pop_valid :
+  assert property (issue_pop |-> issue_valid_r[issue_head_r]);
+
+  a_issue_head_oldest :
+  assert property (issue_valid |-> issue_valid_r[issue_head_r]);
+
+  // A read waiting for AR has no write of its line in the table, and its slice's write of
+  // that line is held
+  for (genvar e = 0; e < ISSUE_DEPTH; e++) begin : g_issue_check
+    a_issue_unwritten :
+    assert property (issue_valid_r[e] |-> table_match(issue_r[e].addr) == '0);
+
+    a_issue_holds_write :
+    assert property (issue_valid_r[e] && i_wr_valid[issue_r[e].slice] &&
+        i_wr_addr[issue_r[e].slice] == issue_r[e].addr |-> wr_hold_r[issue_r[e].slice]);
   end
 
   initial begin

@@ -15,6 +15,9 @@ module pt_mem_wr_path
   output logic      [MAX_SLICES-1:0] o_wb_ready,
   input  wb_entry_t [MAX_SLICES-1:0] i_wb,
 
+  // Slices whose write waits for a read of its line to reach AR
+  input logic [MAX_SLICES-1:0] i_rd_hold,
+
   // Outstanding-write table
   input  logic       [TABLE_DEPTH-1:0] i_table_valid,
   input  line_addr_t [TABLE_DEPTH-1:0] i_table_addr,
@@ -107,7 +110,7 @@ module pt_mem_wr_path
   ) u_arb (
     .i_clk    (i_clk),
     .i_rst_n  (i_rst_n),
-    .i_req    (i_wb_valid & ~wb_blocked_r & {MAX_SLICES{accept_room}}),
+    .i_req    (i_wb_valid & ~wb_blocked_r & ~i_rd_hold & {MAX_SLICES{accept_room}}),
     .i_advance(accept_room),
     .o_grant  (grant),
     .o_any    (accept)
@@ -243,6 +246,9 @@ module pt_mem_wr_path
   // A line enters the table only once, checked against the table as it is now
   a_accept_line_not_in_table :
   assert property (accept |-> (grant & wb_blocked) == '0);
+
+  a_accept_not_held :
+  assert property (accept |-> (grant & i_rd_hold) == '0);
 
   for (genvar s = 0; s < MAX_SLICES; s++) begin : g_check
     a_wb_stable :
