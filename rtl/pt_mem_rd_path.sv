@@ -304,7 +304,7 @@ module pt_mem_rd_path
             kept_match[s][in_head_r[s]];
         park_clear_r[s] <= park_valid_r[s] ? !(keeps_match(
             park_wait_r[s], i_table_release, i_table_release_slot
-        ) || park_alloc[s]) : !in_blocked_nxt[s][in_head_r[s]];
+        ) || park_alloc[s]) : !(kept_table[s][in_head_r[s]] || kept_alloc[s][in_head_r[s]]);
       end
     end
   end
