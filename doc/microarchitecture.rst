@@ -301,7 +301,7 @@ Write-back buffer and memory port
 
 ``pt_slice_victim`` keeps the addresses of up to four read-outs in read-out order until their data returns. A read-out started at P3 is registered with its address and enters the address FIFO and the WBB reservation count one cycle later, well before its data. The WBB credit of the next P3 adds the read-out still in that register, so no room is promised twice.
 
-``pt_mem_port`` arbitrates round-robin among the slices. Reads use ID {slice, MSHR} and a two-beat INCR burst of 32 bytes. A read that matches the write table waits in its slice's parking slot, so the slice's later reads and the other slices keep flowing. Writes use ID {slice, table slot}, with the slot of a 32-entry table of written lines. A line enters the table when the port takes it from the WBB, before its AW, and leaves at its B, so no gap opens between the hand-off and the AW. Any read or write of a line in the table waits for that B; only the matching slice's request waits. W beats may be issued before their AW, which AXI4 allows, so a subordinate that waits for write data before it takes the address cannot deadlock the port. AWUSER is set when any word is poisoned. Nothing new is offered on AR, AW or W while memory-ready is low; a transfer already offered stays valid until it is taken, and a W burst already started runs to its last beat, because AXI4 forbids withdrawing a valid. R is always accepted (the slice always takes fill beats), and the beat number comes from RLAST.
+``pt_mem_port`` arbitrates round-robin among the slices. Reads use ID {slice, MSHR} and a two-beat INCR burst of 32 bytes. A read that matches the write table waits in its slice's parking slot, so the slice's later reads and the other slices keep flowing. Writes use ID {slice, table slot}, with the slot of a 32-entry table of written lines. A line enters the table when the port takes it from the WBB, before its AW, and leaves at its B, so no gap opens between the hand-off and the AW. Any read or write of a line in the table waits for that B, and a write also waits while a read of its line has been granted and waits for AR. Only the matching slice's request waits. W beats may be issued before their AW, which AXI4 allows, so a subordinate that waits for write data before it takes the address cannot deadlock the port. AWUSER is set when any word is poisoned. Nothing new is offered on AR, AW or W while memory-ready is low; a transfer already offered stays valid until it is taken, and a W burst already started runs to its last beat, because AXI4 forbids withdrawing a valid. R is always accepted (the slice always takes fill beats), and the beat number comes from RLAST.
 
 Each WBB hands off at most one entry every other cycle, which matches the W rate, and frees the entry at the hand-off.
 
@@ -525,7 +525,16 @@ A read is compared with the write table as it enters the port's input queue (two
 - The blocked bit is formed without decoding BID. For each bit of the slot number, the match vector is ORed over the slots whose bit is 0 and over those whose bit is 1, and BID selects, for each bit, the half that cannot hold the released slot. The read stays blocked when any selected half has a match.
 - A copy of each entry's valid bit enables the loads of the free entries, so the valid bits drive only the control logic.
 
-A parked read waits for the writes of its vector at the time it was parked, and writes that enter the table later do not hold it. An empty parking slot copies the head's vector in every cycle, so its valid bit, not the late fill, selects what the vector loads. An assertion compares every held vector with the table in each cycle.
+The parking slot keeps its read's vector current in the same way, so a write of the line that enters the table while the read is parked holds the read until that write's B too. An empty parking slot copies the head's vector, with the slot of a write entering in that cycle, so its valid bit, not the late fill, selects what the vector loads. Assertions compare every held vector with the table in each cycle.
+
+A later write of a parked read's line comes from the read's own slice, because a line lives in one slice. This happens when the MSHR that sent the read has let go of the line, as in parallel probe mode, where a probe hit drops the entry while its read may still wait behind an earlier write. The retained copy can then be evicted or cleaned, or a no-allocate write of the line can follow once the copy has gone. Such a write enters only after the B of the earlier write, so it meets the read when the read is free to go but has not yet been granted, or has been granted and waits for AR.
+
+A granted read can no longer wait, because AXI4 does not let the port withdraw an AR. Two rules keep a write of its line out of the table from the grant to the AR handshake:
+
+- A read that is free to go is not granted while its slice offers a write of the same line. The write can then be taken in the same cycle, and the read waits for its B. The compare with the offered line is a flop, which is safe because the WBB shows its head's line a cycle before it offers it.
+- The read path flags, in a flop, each slice whose offered write matches a read of that slice in the issue queue or granted in the cycle, and the write path leaves that slice out of its arbitration. A read taken by AR holds the write for one cycle more.
+
+With these, no AR leaves while a write of its line is in the table, which ``a_read_after_write`` in ``pt_mem_port`` checks at every AR. The issue queue is kept in ``pt_mem_rd_path`` itself (two entries), because the hold compares every entry.
 
 ``pt_err_log`` registers the seventeen sources and picks the lowest valid one: slice s source k is numbered 4s + k (older data half, younger data half, tag, fill), and the memory port is 16. A cycle can bring 41 uncorrectable and 32 corrected words, and both counts take them in one addition. The report is logged when ``ERR_STATUS.VALID`` is clear after any write-one-to-clear of the same cycle; every other report of that cycle, and any report while VALID stays set, sets OVERFLOW. The counts lag the reports by two cycles, saturate, and a write to ``ERR_COUNT`` drops the increments still on their way. ``pt_counters`` registers the four slices' events, sums each kind per partition in a second stage and adds the sums in a third. Each 32-bit event counter adds its sum to its low 16 bits, and the carry selects the high half plus one, which a register holds ready, so no carry runs through all 32 bits and the count is exact in every cycle. ``CNT_CLEAR`` zeroes the miss, hit and retention counters with the events of those kinds still in its pipeline.
 
