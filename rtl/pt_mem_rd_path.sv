@@ -423,11 +423,15 @@ module pt_mem_rd_path
 
   default disable iff (!i_rst_n);
 
-  // The table compare of an address, made now
-  function automatic table_vec_t table_match(input line_addr_t addr);
+  // Compare an address with the table. The table comes in as arguments, because an assertion
+  // samples only the arguments of a function it calls, and a simulator may read anything else
+  // after the clock edge.
+  function automatic table_vec_t table_match(input line_addr_t addr,
+                                             input logic [TABLE_DEPTH-1:0] valid,
+                                             input line_addr_t [TABLE_DEPTH-1:0] table_addr);
     table_vec_t match;
     for (int unsigned t = 0; t < TABLE_DEPTH; t++) begin
-      match[t] = i_table_valid[t] && (i_table_addr[t] == addr);
+      match[t] = valid[t] && (table_addr[t] == addr);
     end
     return match;
   endfunction
@@ -463,14 +467,14 @@ module pt_mem_rd_path
     for (genvar e = 0; e < INPUT_DEPTH; e++) begin : g_entry
       a_in_match_current :
       assert property (in_valid_r[s][e] |-> in_match_r[s][e] == table_match(
-          in_r[s][e].addr
+          in_r[s][e].addr, i_table_valid, i_table_addr
       ) && in_blocked_r[s][e] == (in_match_r[s][e] != '0));
     end
 
     // The parked read's vector is also the compare with the table as it stands
     a_park_match_current :
     assert property (park_valid_r[s] |-> park_wait_r[s] == table_match(
-        park_r[s].addr
+        park_r[s].addr, i_table_valid, i_table_addr
     ) && park_clear_r[s] == (park_wait_r[s] == '0));
 
     // The registered compares with the offered write hold whenever the write is offered
@@ -507,7 +511,9 @@ module pt_mem_rd_path
   // that line is held
   for (genvar e = 0; e < ISSUE_DEPTH; e++) begin : g_issue_check
     a_issue_unwritten :
-    assert property (issue_valid_r[e] |-> table_match(issue_r[e].addr) == '0);
+    assert property (issue_valid_r[e] |-> table_match(
+        issue_r[e].addr, i_table_valid, i_table_addr
+    ) == '0);
 
     a_issue_holds_write :
     assert property (issue_valid_r[e] && i_wr_valid[issue_r[e].slice] &&

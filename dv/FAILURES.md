@@ -2,12 +2,7 @@
 
 Each test that fails on the current design is described here as a short case (stimulus, expected outcome, observed outcome) and listed with a one-line reason in `dv/tests/known_failures.txt`. Run one with `DV_FILTER='^NAME$' ./dv/run_tests.sh`; its log is in the build folder.
 
-No test fails on the current design in Verilator. Two tests fail in the four-state runs of the simulator (`dv/four_state/run.sh`, run one with `FOUR_STATE_SIM=tools/sim_sv.sh FOUR_STATE_FILTER='^NAME$' ./dv/four_state/run.sh`), on an assertion and not on their checks:
-
-- `rand_s4` seed 1: four slices, random bursts of up to 16 beats on all five ports with narrow, unaligned, FIXED and WRAP transfers. Expected: no assertion fires. Observed: the harness checks pass (142,335 bytes checked, no fault in 10,283 cycles), but `a_park_wait_valid` of the memory read path fails 17 times, first for slice 3 in cycle 1,251, so the simulator exits with an error.
-- `sc_rand` seed 1: random traffic with retention on. Expected: no assertion fires. Observed: the harness checks pass (49,303 bytes checked in 17,300 cycles), but `a_park_wait_valid` fails 7 times, first for slice 0 in cycle 3,761.
-
-The property compares the sampled `park_wait_r` with `table_match()`, a function that reads `i_table_valid` and `i_table_addr` from the module rather than through its arguments. The standard samples only the arguments, so the simulator evaluates the table after the clock edge, and the property fails whenever a write-table slot of a parked read is allocated or released in that edge. Verilator samples the whole expression before the edge, which is why the tests pass there. The same expression, checked in an always block at the clock edge where every value is read before the edge, held in every cycle of `rand_s4`, so the read path itself is not shown to be wrong.
+The following tests fail on the current design:
 
 - `wr9_parked_read` seeds 7 and 8: a read of line L is let go at the B of the write it parked behind while a later write of L awaits its B.
   - Stimulus: one slice, retention on, parallel probes, partition 1 allocating in way 0 only. A dirty line L of set 0 is retained in set 16. A clean of the whole cache (seed 7) or of L's 32 lines (seed 8) writes L back (W0, AW 613 to 616 cycles after the start); the DDR model answers every B 300 cycles after the last W beat and stalls AR on 20 to 55 percent of cycles. A partial write of L then misses set 0, hits the retained copy through a probe and makes it dirty again, and its memory read, issued at the home miss, parks behind W0. A read of line X of set 16 and, 106 to 115 cycles later, a read of L follow; X's fill evicts L during the walk, which writes it back again (W1).
@@ -16,6 +11,7 @@ The property compares the sampled `park_wait_r` with `table_match()`, a function
 
 Cases found earlier and fixed in the design, kept in the list as regressions:
 
+- `rand_s4` and `sc_rand` seed 1, four-state in the simulator: the harness checks passed, but `a_park_wait_valid` of the memory read path fired 17 and 7 times. The property called a function that read the write table from the module, not through its arguments, and the simulator reads such values after the clock edge, as the standard allows. The table is now passed to the function, so the assertions sample it, and both tests pass.
 - `wr10_walk_meets_lookup` seeds 1 to 8: a tag error met by a read lookup and, one cycle later, by a walker hold of its way was counted twice and set OVERFLOW, because the read's invalidation was skipped for the hold and reported all the same, and the walker's inspection reported the error again. A tag error is now reported by the pass that removes its entry: an invalidation only when its write goes ahead, and the walker's own invalidation of the way.
 - `wr1_walk_forward` seeds 1 to 8: after the fix of the review case (a victim forwarded into a probing miss during a walk is written back and not installed), the slice's assertion `a_victim_in_settle` fired 18 cycles after L's read was accepted. The assertion counted read-outs to the write-back buffer but only arrivals of ordinary victims, not of forwarded ones that go to the buffer as well. It now counts both. Before the fix, DRAM still held L's old data at `MAINT_DONE` of the clean and the clean-and-invalidate, and after the invalidate L was still cached dirty in set 0.
 - `reset_random` seed 1: after a reset of one cycle in mid-traffic, the counters' assertion `a_misses_step` compared the cleared count with the count from before the reset, because `$past` reaches into the cycle before reset. The counter steps are now checked only after a cycle out of reset.
