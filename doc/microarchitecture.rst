@@ -85,7 +85,7 @@ The window bounds are registered from the configuration in two stages, and the c
 Slice pipeline
 --------------
 
-One operation enters per cycle at P0. Sources, highest priority first: tag-error invalidations, MSHR passes (``mop_t``), retention-queue passes, set-cooperation probes, set-walker operations, the initialization walk, the replay queue, new requests. A waiting MSHR, retention, probe or walker pass keeps its bank and the return path from every lower source.
+One operation enters per cycle at P0. Sources, highest priority first: tag-error invalidations, MSHR passes (``mop_t``), retention-queue passes, set-cooperation probes, set-walker operations, the initialization walk, the replay queue, new requests. A waiting MSHR, retention, probe or walker pass keeps its bank and the return path from every lower source. A read probe that waits only for the read hold of the poisoned-line slots (``i_read_hold``) keeps nothing, because the slots that end the hold may wait for a walker operation that needs that bank or return path.
 
 ========  =====================================================================
 Stage     Work
@@ -161,7 +161,7 @@ Implementation rules of the pipeline
 
 - A tag-error invalidation has the highest priority at P0, so it is taken the cycle after the error is seen and cannot race an install. It skips a way that is reserved or was just installed.
 - A select pass waits at P0 while a pass on its set is in P1 or P2, so no state write reaches its set between its state read and its victim choice.
-- A waiting MSHR pass keeps its bank and the return path from lower sources. A select needs both at once, and lower sources taking one at a time could otherwise starve it while every MSHR waits for its select.
+- A waiting MSHR pass keeps its bank and the return path from lower sources. A select needs both at once, and lower sources taking one at a time could otherwise starve it while every MSHR waits for its select. The read hold stops reads and read probes at the grant but never makes a pass keep a resource.
 - A younger request that matches an older pass to the same line in P2 or P3 replays if it misses or if the older pass replayed; a hit goes ahead. The victim check compares line addresses.
 - A matched MSHR must still be valid at P2 and P3, or the request replays.
 - Passes re-issued from the replay queue ignore replay-queue matches; only new requests join the queue behind an entry for their line.
@@ -447,7 +447,7 @@ A way whose inspection answers ``WRES_ERROR`` is invalidated without write-back 
 
 An address range walks only the home sets it covers, one set per line up to all 512. The first inspection of each covered set returns the set's SCT row, which is kept in a four-entry queue when any pointer is valid, with a flag for each pointer whose destination is not itself a covered set and still counts lines. Every such destination is walked in full before the next home set. Two covered sets can point to the same destination, which is then walked twice. That is harmless, because a walk only acts on what it finds: the second visit finds the lines of the first already cleaned or removed, and acts only on a line in scope that is still dirty or still there, which the command asks for anyway. It costs time and nothing else. The window line of chunk k for slice h and set s places k above the slice bits over the base, puts s in the set index, and solves the slice hash for the bits just above the set index (``pt_walk_pkg::car_line``).
 
-Each slot keeps its offer in a flop of its own, formed from the cycles before the offer. The walker picks the next operation one-hot from the next cycle's offers, the poisoned-line slots ahead of the walk's, and registers the pick, so the operation multiplexer starts at flops. An issued operation enters a two-entry output register. A slot is told only whether the spare entry is free, so the slice's acceptance (``i_wop_ready``) reaches nothing but the enables of the output register. The line address goes to a two-entry queue of its own, whose free entries load in every cycle, so the acceptance moves only that queue's pointer and valid bits and reaches none of the address bits. The slice's results and the lines entering the WBB are registered by one cycle before use, so they stay in order. An inspection's answer is decoded once for the slot it answers: the line's address, its compares with the range bounds (joined from 4-bit groups) and its partition compare are registered with the entry, so the decision only combines flops. A slot computes its way's window line while it raises its hold.
+Each slot keeps its offer in a flop of its own, formed from the cycles before the offer. The operations leave through two lanes, one for the poisoned-line slots and one for the walk's slots. Each lane picks its next operation one-hot from the next cycle's offers and registers the pick, so its operation multiplexer starts at flops. An issued operation enters its lane's two-entry output register. A slot is told only whether its lane's spare entry is free, so the slice's acceptance (``i_wop_ready``) reaches nothing but the enables of the output registers. The line address goes to a two-entry queue of the lane, whose free entries load in every cycle, so the acceptance moves only that queue's pointer and valid bits and reaches none of the address bits. The walker offers the poisoned-line lane whenever it holds an operation, so a poisoned-line operation can take the port from a walk operation that the slice has not taken yet. A walk operation can wait for a WBB credit, or for a bank or return path, and the poisoned-line operations never wait behind it. The port has one 2:1 multiplexer after the lane registers, selected by the poisoned-line lane's valid flop. The slice's results and the lines entering the WBB are registered by one cycle before use, so they stay in order. An inspection's answer is decoded once for the slot it answers: the line's address, its compares with the range bounds (joined from 4-bit groups) and its partition compare are registered with the entry, so the decision only combines flops. A slot computes its way's window line while it raises its hold.
 
 A ``WRES_BUSY`` answer to an inspection means the way is reserved for an install. The slot keeps the hold and inspects again after 8 cycles, and since the hold keeps every later victim selection off the way, the wait ends with that one install. A ``WRES_BUSY`` or ``WRES_RETRY`` answer to a clean, invalidation or preset keeps both holds and offers the operation again after 8 cycles. Busy means an MSHR holds the line, and while the line's address is held every new request of it replays, so no new miss of it can start and the wait ends with the MSHR in flight. Retry means that no WBB credit was free, which the write-back buffer's drain ends. Each slot asserts that it gets fewer than 255 such answers in a row.
 
@@ -476,9 +476,9 @@ back-off        8 cycles, then inspect again
 
 The line cannot become dirty between an inspection that found it clean and the invalidation. The inspection of a poisoned-line slot answers ``WRES_RETRY`` while an MSHR holds the line, and the slot inspects again after 8 cycles. A probe, the only pass that can write the line without replaying on the hold address, belongs to such an MSHR. Once an inspection finds no MSHR of the line, none can start before the slot is idle, because every request of the line replays on the hold address. A probe that wrote into a retained copy of the line before that inspection made the line dirty, and the inspection then finds it dirty and leaves it cached and poisoned, as the specification requires. The invalidation therefore needs no write-back and takes no WBB credit. It counts down occupancy, the line count and, for a retained copy, its pointer, like a walker invalidation. A line in P2 or P3 does not make it busy (see the operations above), so requests that replay on the hold cannot keep it waiting.
 
-A report must always find an idle slot, so every read for a requester takes a place at its grant. The slots keep ``room``, the idle slots less the reads between their grant and their end (``i_read_grant`` up, ``i_read_release`` at P3 or ``i_read_done`` down, a report taking a slot). The slice registers grants and releases before they leave it, and the walker takes a grant off the room as soon as it sees it. While the room left is zero, ``o_read_hold`` makes the slice show the arbiter no return-queue room, which holds reads and read probes and nothing else. Reads are at least two cycles apart and a read counts until the cycle after its data, so at most four are in flight at a grant and the hold never acts in error-free traffic; it acts only while several poisoned lines wait. A slot can only wait on a read probe, which the hold stops, when the line has a probing MSHR, and the probe queue holds two, so four slots always make progress and the hold cannot deadlock. ``o_poison_idle`` is part of ``STATUS.IDLE``.
+A report must always find an idle slot, so every read for a requester takes a place at its grant. The slots keep ``room``, the idle slots less the reads between their grant and their end (``i_read_grant`` up, ``i_read_release`` at P3 or ``i_read_done`` down, a report taking a slot). The slice registers grants and releases before they leave it, and the walker takes a grant off the room as soon as it sees it. While the room left is zero, ``o_read_hold`` stops the grant of reads and read probes in the slice's arbiter and nothing else. Reads are at least two cycles apart and a read counts until the cycle after its data, so at most four are in flight at a grant and the hold never acts in error-free traffic; it acts only while several poisoned lines wait. A slot can only wait on a read probe, which the hold stops, when the line has a probing MSHR, and the probe queue holds two, so four slots always make progress. Their operations need no bank, return path or credit and go ahead of every walk operation. A probe stopped by the hold keeps no resource from them or from the walk, so the hold cannot deadlock. ``o_poison_idle`` is part of ``STATUS.IDLE``.
 
-The hold on reads lasts at most 4,096 cycles, because every slot is idle again within 4,096 cycles of its report. Both bounds are assertions (``POISON_LIFE_MAX``). The walker offers the poisoned-line slots' operations ahead of its own walk's. A slot can wait for three things, each of which ends: a walk slot that owns the way, whose own retries end as described above; an MSHR of the line, which no new request can renew while the line's address is held; and the walker's port, which the slice's higher passes leave within a few cycles. The longest of these is a memory read under a full read queue, some hundreds of cycles at the longest memory latency of 400 cycles.
+The hold on reads lasts at most 4,096 cycles, because every slot is idle again within 4,096 cycles of its report. Both bounds are assertions (``POISON_LIFE_MAX``). A slot can wait for three things, each of which ends: a walk slot that owns the way, whose own retries end as described above; an MSHR of the line, which no new request can renew while the line's address is held; and the walker's port, which the slice's higher passes leave within a few cycles. The longest of these is a memory read under a full read queue, some hundreds of cycles at the longest memory latency of 400 cycles.
 
 If set cooperation chooses the line as a victim in the cycles between the read and the hold, the inspection finds the way reserved. The line then never stays in the cache: the retention queue drops a clean line whose read-out shows the uncorrectable word, and an MSHR that takes it as a forwarded victim answers its targets without installing it.
 

@@ -58,6 +58,9 @@ module pt_set_walker
   localparam int unsigned SPLIT_LO_W = LINE_ADDR_W / 2;
   localparam int unsigned SPLIT_HI_W = LINE_ADDR_W - SPLIT_LO_W;
   localparam int unsigned ROW_W = SCT_K * (SET_W + 1);
+  localparam int unsigned LANES = 2;
+  localparam int unsigned LANE_POISON = 0;
+  localparam int unsigned LANE_WALK = 1;
 
   // Fields of an operation that the slice arbitrates on, all but the line
   typedef struct packed {
@@ -69,6 +72,10 @@ module pt_set_walker
     victim_info_t           entry;
     part_t                  part;
   } wop_ctrl_t;
+
+  // Line queue of one lane
+  typedef logic [1:0] pair_bits_t;
+  typedef line_addr_t [1:0] line_pair_t;
 
   // Results of the slice, registered
   logic                             wres_valid_r;
@@ -183,28 +190,29 @@ module pt_set_walker
   logic         [   WALK_SLOTS-1:0] walk_owned;
   logic                             walk_result;
 
-  // Issue and results: poisoned-line slots first, then the walk's slots
+  // Issue and results: a lane for the poisoned-line slots ahead of a lane for the walk's slots
   logic         [   WALK_SLOTS-1:0] walk_ready;
   logic         [   WALK_SLOTS-1:0] walk_ready_nxt;
   walk_op_t     [   WALK_SLOTS-1:0] walk_op;
-  logic         [   WALK_HOLDS-1:0] offer;
-  walk_op_t     [   WALK_HOLDS-1:0] offer_op;
   logic         [   WALK_HOLDS-1:0] offer_nxt;
   logic         [   WALK_HOLDS-1:0] pick;
-  logic         [   WALK_HOLDS-1:0] pick_nxt;
+  logic         [ POISON_SLOTS-1:0] pick_nxt;
+  logic         [   WALK_SLOTS-1:0] walk_pick_nxt;
   logic         [   WALK_SLOTS-1:0] walk_issue;
-  logic                             issue;
-  logic                             pop;
-  logic                             wop_valid_r;
-  wop_ctrl_t                        wop_r;
-  logic                             spare_valid_r;
-  wop_ctrl_t                        spare_r;
-  wop_ctrl_t                        ctrl_nxt;
-  logic         [              1:0] line_valid_r;
-  line_addr_t   [              1:0] line_r;
-  logic                             line_head_r;
-  logic                             line_tail_r;
-  walk_op_t                         wop_nxt;
+  logic         [        LANES-1:0] lane_offer;
+  logic         [        LANES-1:0] issue;
+  logic         [        LANES-1:0] pop;
+  logic         [        LANES-1:0] wop_valid_r;
+  wop_ctrl_t    [        LANES-1:0] wop_r;
+  logic         [        LANES-1:0] spare_valid_r;
+  wop_ctrl_t    [        LANES-1:0] spare_r;
+  wop_ctrl_t    [        LANES-1:0] ctrl_nxt;
+  pair_bits_t   [        LANES-1:0] line_valid_r;
+  line_pair_t   [        LANES-1:0] line_r;
+  logic         [        LANES-1:0] line_head_r;
+  logic         [        LANES-1:0] line_tail_r;
+  walk_op_t     [        LANES-1:0] wop_nxt;
+  logic                             port_poison;
   logic         [   WALK_SLOTS-1:0] result_hit;
 
   // Register the results, which the slice decides late in P3, and the lines entering the
@@ -743,16 +751,16 @@ module pt_set_walker
     .o_idle           (o_poison_idle)
   );
 
-  // Pick the next operation one-hot, poisoned-line slots first, so that the hold on reads they
-  // may cause is short. The pick is made from the next cycle's offers and registered, so the
-  // operation multiplexer starts at a flop.
-  assign offer     = {walk_ready, poison_ready};
+  // Pick the next operation of each lane one-hot, from the next cycle's offers, and register
+  // the picks so the operation multiplexers start at flops
   assign offer_nxt = {walk_ready_nxt, poison_ready_nxt};
-  assign offer_op  = {walk_op, poison_op};
 
   always_comb begin
-    for (int k = 0; k < WALK_HOLDS; k++) begin
+    for (int k = 0; k < POISON_SLOTS; k++) begin
       pick_nxt[k] = offer_nxt[k] && !(|(offer_nxt & ((WALK_HOLDS'(1) << k) - 1'b1)));
+    end
+    for (int k = 0; k < WALK_SLOTS; k++) begin
+      walk_pick_nxt[k] = walk_ready_nxt[k] && !(|(walk_ready_nxt & ((WALK_SLOTS'(1) << k) - 1'b1)));
     end
   end
 
@@ -760,109 +768,176 @@ module pt_set_walker
     if (!i_rst_n) begin
       pick <= '0;
     end else begin
-      pick <= pick_nxt;
+      pick <= {walk_pick_nxt, pick_nxt};
     end
   end
 
   always_comb begin
     wop_nxt = '0;
-    for (int k = 0; k < WALK_HOLDS; k++) begin
-      if (pick[k]) wop_nxt |= offer_op[k];
+    for (int k = 0; k < POISON_SLOTS; k++) begin
+      if (pick[k]) wop_nxt[LANE_POISON] |= poison_op[k];
+    end
+    for (int k = 0; k < WALK_SLOTS; k++) begin
+      if (pick[POISON_SLOTS+k]) wop_nxt[LANE_WALK] |= walk_op[k];
     end
   end
 
-  // Issue into a two-entry output register. The slots see only whether the spare entry is
-  // free, so the slice's late acceptance reaches nothing but the register enables. The line
-  // address goes to a queue of its own, whose free entries load in every cycle, to keep the
-  // acceptance off its enables.
-  assign issue              = (offer != '0) && !spare_valid_r;
-  assign pop                = wop_valid_r && i_wop_ready;
-  assign poison_issue       = issue ? pick[POISON_SLOTS-1:0] : '0;
-  assign walk_issue         = issue ? pick[WALK_HOLDS-1:POISON_SLOTS] : '0;
+  // Issue each lane into a two-entry output register of its own. The slots see only whether
+  // their lane's spare entry is free, so the slice's late acceptance reaches nothing but the
+  // register enables. The line address goes to a queue of its own, whose free entries load in
+  // every cycle, to keep the acceptance off its enables.
+  assign lane_offer[LANE_POISON] = |poison_ready;
+  assign lane_offer[LANE_WALK]   = |walk_ready;
+  assign issue                   = lane_offer & ~spare_valid_r;
+  assign poison_issue            = issue[LANE_POISON] ? pick[POISON_SLOTS-1:0] : '0;
+  assign walk_issue              = issue[LANE_WALK] ? pick[WALK_HOLDS-1:POISON_SLOTS] : '0;
+
+  // Offer the poisoned-line lane whenever it holds an operation. A walk operation may wait for
+  // a write-back credit or for a pass that the read hold stops, and the poisoned-line slots
+  // behind it would then keep the read hold up.
+  assign port_poison             = wop_valid_r[LANE_POISON];
+  assign pop[LANE_POISON]        = port_poison && i_wop_ready;
+  assign pop[LANE_WALK]          = !port_poison && wop_valid_r[LANE_WALK] && i_wop_ready;
 
   // Split off the line address
-  assign ctrl_nxt.kind      = wop_nxt.kind;
-  assign ctrl_nxt.hold      = wop_nxt.hold;
-  assign ctrl_nxt.set       = wop_nxt.set;
-  assign ctrl_nxt.way       = wop_nxt.way;
-  assign ctrl_nxt.writeback = wop_nxt.writeback;
-  assign ctrl_nxt.entry     = wop_nxt.entry;
-  assign ctrl_nxt.part      = wop_nxt.part;
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      ctrl_nxt[l].kind      = wop_nxt[l].kind;
+      ctrl_nxt[l].hold      = wop_nxt[l].hold;
+      ctrl_nxt[l].set       = wop_nxt[l].set;
+      ctrl_nxt[l].way       = wop_nxt[l].way;
+      ctrl_nxt[l].writeback = wop_nxt[l].writeback;
+      ctrl_nxt[l].entry     = wop_nxt[l].entry;
+      ctrl_nxt[l].part      = wop_nxt[l].part;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wop_valid_r   <= 1'b0;
-      spare_valid_r <= 1'b0;
+      wop_valid_r   <= '0;
+      spare_valid_r <= '0;
     end else begin
-      if (!wop_valid_r || pop) begin
-        wop_valid_r   <= spare_valid_r || issue;
-        spare_valid_r <= 1'b0;
-      end else if (issue) begin
-        spare_valid_r <= 1'b1;
+      for (int l = 0; l < LANES; l++) begin
+        if (!wop_valid_r[l] || pop[l]) begin
+          wop_valid_r[l]   <= spare_valid_r[l] || issue[l];
+          spare_valid_r[l] <= 1'b0;
+        end else if (issue[l]) begin
+          spare_valid_r[l] <= 1'b1;
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!wop_valid_r || pop) begin
-      wop_r <= spare_valid_r ? spare_r : ctrl_nxt;
-    end
-    if (!spare_valid_r) begin
-      spare_r <= ctrl_nxt;
+    for (int l = 0; l < LANES; l++) begin
+      if (!wop_valid_r[l] || pop[l]) begin
+        wop_r[l] <= spare_valid_r[l] ? spare_r[l] : ctrl_nxt[l];
+      end
+      if (!spare_valid_r[l]) begin
+        spare_r[l] <= ctrl_nxt[l];
+      end
     end
   end
 
-  // Queue the line address
+  // Queue the line addresses
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       line_valid_r <= '0;
-      line_head_r  <= 1'b0;
-      line_tail_r  <= 1'b0;
+      line_head_r  <= '0;
+      line_tail_r  <= '0;
     end else begin
-      if (pop) begin
-        line_valid_r[line_head_r] <= 1'b0;
-        line_head_r               <= !line_head_r;
-      end
-      if (issue) begin
-        line_valid_r[line_tail_r] <= 1'b1;
-        line_tail_r               <= !line_tail_r;
+      for (int l = 0; l < LANES; l++) begin
+        if (pop[l]) begin
+          line_valid_r[l][line_head_r[l]] <= 1'b0;
+          line_head_r[l]                  <= !line_head_r[l];
+        end
+        if (issue[l]) begin
+          line_valid_r[l][line_tail_r[l]] <= 1'b1;
+          line_tail_r[l]                  <= !line_tail_r[l];
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int e = 0; e < 2; e++) begin
-      if (!line_valid_r[e]) line_r[e] <= wop_nxt.addr;
+    for (int l = 0; l < LANES; l++) begin
+      for (int e = 0; e < 2; e++) begin
+        if (!line_valid_r[l][e]) line_r[l][e] <= wop_nxt[l].addr;
+      end
     end
   end
 
-  assign o_wop_valid     = wop_valid_r;
-  assign o_wop.kind      = wop_r.kind;
-  assign o_wop.hold      = wop_r.hold;
-  assign o_wop.set       = wop_r.set;
-  assign o_wop.way       = wop_r.way;
-  assign o_wop.writeback = wop_r.writeback;
-  assign o_wop.entry     = wop_r.entry;
-  assign o_wop.addr      = line_r[line_head_r];
-  assign o_wop.part      = wop_r.part;
+  // Drive the port from the offered lane's head
+  always_comb begin
+    wop_ctrl_t  head;
+    line_addr_t head_line;
+    head = port_poison ? wop_r[LANE_POISON] : wop_r[LANE_WALK];
+    head_line       = port_poison ? line_r[LANE_POISON][line_head_r[LANE_POISON]] :
+        line_r[LANE_WALK][line_head_r[LANE_WALK]];
+    o_wop.kind = head.kind;
+    o_wop.hold = head.hold;
+    o_wop.set = head.set;
+    o_wop.way = head.way;
+    o_wop.writeback = head.writeback;
+    o_wop.entry = head.entry;
+    o_wop.addr = head_line;
+    o_wop.part = head.part;
+  end
+
+  assign o_wop_valid = |wop_valid_r;
 
 `ifndef SYNTHESIS
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> phase_r == WALK_IDLE);
 
+  // An offered operation stays until taken, except that a poisoned-line operation may take
+  // the port from a waiting walk operation
   a_wop_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wop_valid && !i_wop_ready |=> o_wop_valid && $stable(
+      o_wop_valid && !i_wop_ready |=> o_wop_valid && ($stable(
       o_wop
-  ));
+  ) || (port_poison && !$past(
+      port_poison
+  ))));
 
-  a_spare_behind_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) spare_valid_r |-> wop_valid_r);
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_check
+    a_spare_behind_head :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) spare_valid_r[l] |-> wop_valid_r[l]);
 
-  a_line_queue :
+    a_line_queue :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (line_valid_r[l] != '0) == wop_valid_r[l] && (&line_valid_r[l]) == spare_valid_r[l] &&
+        (!wop_valid_r[l] || line_valid_r[l][line_head_r[l]]));
+  end
+
+  // Each lane holds only its own slots' operations
+  a_lane_poison :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (line_valid_r != '0) == wop_valid_r && (&line_valid_r) == spare_valid_r &&
-      (!wop_valid_r || line_valid_r[line_head_r]));
+      wop_valid_r[LANE_POISON] |-> wop_r[LANE_POISON].hold >= WALK_HOLD_W'(WALK_SLOTS));
+  a_lane_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wop_valid_r[LANE_WALK] |-> wop_r[LANE_WALK].hold < WALK_HOLD_W'(WALK_SLOTS));
+
+  // A poisoned-line operation never waits behind a walk operation: an offer enters its lane at
+  // once unless two poisoned-line operations wait, and the port shows that lane first. The
+  // cycles in which a walk operation is offered while a poisoned-line slot offers and its lane
+  // is empty are counted, and at most one passes before the lane takes the offer.
+  a_poison_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lane_offer[LANE_POISON] && !spare_valid_r[LANE_POISON] |-> poison_issue != '0);
+
+  logic [2:0] poison_behind_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !(lane_offer[LANE_POISON] && o_wop_valid && !port_poison)) begin
+      poison_behind_r <= '0;
+    end else if (poison_behind_r != '1) begin
+      poison_behind_r <= poison_behind_r + 1'b1;
+    end
+  end
+
+  a_poison_not_behind_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) poison_behind_r <= 3'd1);
 
   a_wop_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -874,11 +949,20 @@ module pt_set_walker
       o_wop_valid && o_wop.kind != WOP_INSPECT |->
       o_hold_addr_valid[o_wop.hold] && o_hold_addr[o_wop.hold] == o_wop.addr);
 
-  a_pick_first :
+  a_pick_first_poison :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      pick
-  ) && (pick & offer) == pick && ((offer != '0) == (pick != '0)) &&
-      ((pick - 1'b1) & offer & ~pick) == '0);
+      pick[POISON_SLOTS-1:0]
+  ) && (pick[POISON_SLOTS-1:0] & poison_ready) == pick[POISON_SLOTS-1:0] &&
+      ((poison_ready != '0) == (pick[POISON_SLOTS-1:0] != '0)) &&
+      ((pick[POISON_SLOTS-1:0] - 1'b1) & poison_ready & ~pick[POISON_SLOTS-1:0]) == '0);
+
+  a_pick_first_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      pick[WALK_HOLDS-1:POISON_SLOTS]
+  ) && (pick[WALK_HOLDS-1:POISON_SLOTS] & walk_ready) == pick[WALK_HOLDS-1:POISON_SLOTS] &&
+      ((walk_ready != '0) == (pick[WALK_HOLDS-1:POISON_SLOTS] != '0)) &&
+      ((pick[WALK_HOLDS-1:POISON_SLOTS] - 1'b1) & walk_ready & ~pick[WALK_HOLDS-1:POISON_SLOTS]) ==
+      '0);
 
   a_result_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -928,9 +1012,7 @@ module pt_set_walker
 
   a_walk_quiet_outside_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      phase_r != WALK_RUN |-> slots_idle &&
-      !(o_wop_valid && o_wop.hold < WALK_HOLD_W'(WALK_SLOTS)) &&
-      !(spare_valid_r && spare_r.hold < WALK_HOLD_W'(WALK_SLOTS)));
+      phase_r != WALK_RUN |-> slots_idle && !wop_valid_r[LANE_WALK]);
 
   for (genvar i = 0; i < WALK_HOLDS; i++) begin : g_unique_hold
     for (genvar j = i + 1; j < WALK_HOLDS; j++) begin : g_other

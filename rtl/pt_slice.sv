@@ -240,7 +240,6 @@ module pt_slice
   logic                            dres_valid;
   dres_t                           dres;
   logic                            return_room;
-  logic                            return_credit;
   logic                            return_empty;
   logic                            wack_room;
   logic                            wack_empty;
@@ -294,7 +293,8 @@ module pt_slice
     .i_req            (i_req),
     .i_replay_count   (replay_count),
     .i_new_in_flight  (new_in_flight),
-    .i_return_room    (return_credit),
+    .i_return_room    (return_room),
+    .i_read_hold      (i_read_hold),
     .i_wack_room      (wack_room),
     .i_wbb_hold_credit(wbb_hold_credit),
     .i_p1_valid       (p1_valid),
@@ -632,10 +632,6 @@ module pt_slice
     .o_poison_valid(o_poison_valid),
     .o_poison      (o_poison)
   );
-
-  // Hold reads for requesters while the walker has no room for the invalidation that each
-  // of them may need, by showing the arbiter no return-queue room
-  assign return_credit = return_room && !i_read_hold;
 
   // Register the grants and releases, which come late in their cycles
   always_ff @(posedge i_clk) begin

@@ -48,6 +48,7 @@ module pt_slice_arb
   input logic [REPLAY_W:0] i_replay_count,
   input logic [       1:0] i_new_in_flight,
   input logic              i_return_room,
+  input logic              i_read_hold,
   input logic              i_wack_room,
   input logic              i_wbb_hold_credit,
   input logic              i_p1_valid,
@@ -95,6 +96,7 @@ module pt_slice_arb
   logic       [NUM_SOURCES-1:0]                uses_bank;
   logic       [NUM_SOURCES-1:0][   BUSY_W-1:0] busy_left;
   logic       [NUM_SOURCES-1:0][NUM_BANKS-1:0] bank_hit;
+  logic       [NUM_SOURCES-1:0]                cand_clear;
   logic       [NUM_SOURCES-1:0]                cand_free;
   logic       [NUM_SOURCES-1:0]                cand_ok;
   logic       [NUM_SOURCES-1:0]                set_in_flight;
@@ -156,24 +158,33 @@ module pt_slice_arb
           bank_probe_r[need[s].bank] && bank_probe_idx_r[need[s].bank] == cand[s].probe_idx;
       own_return = cand[s].kind == PASS_PROBE && !cand[s].probe_first && return_probe_r &&
           return_probe_idx_r == cand[s].probe_idx;
-      cand_free[s] = cand_valid[s];
-      if (uses_bank[s] && bank_busy_r[need[s].bank] != '0 && !own_bank) cand_free[s] = 1'b0;
-      if (need[s].reads && return_busy_r != '0 && !own_return) cand_free[s] = 1'b0;
-      if (need[s].slots && !i_return_room) cand_free[s] = 1'b0;
-      if (need[s].wack && !i_wack_room) cand_free[s] = 1'b0;
-      if (need[s].wbb && !i_wbb_hold_credit) cand_free[s] = 1'b0;
+      cand_clear[s] = cand_valid[s];
+      if (uses_bank[s] && bank_busy_r[need[s].bank] != '0 && !own_bank) cand_clear[s] = 1'b0;
+      if (need[s].reads && return_busy_r != '0 && !own_return) cand_clear[s] = 1'b0;
+      if (need[s].slots && !i_return_room) cand_clear[s] = 1'b0;
+      if (need[s].wack && !i_wack_room) cand_clear[s] = 1'b0;
+      if (need[s].wbb && !i_wbb_hold_credit) cand_clear[s] = 1'b0;
       // Hold a select pass while a pass on its set is in P1 or P2, so that no state write
       // reaches its set between its state read and its victim choice
-      if (cand[s].kind == PASS_SELECT && set_in_flight[s]) cand_free[s] = 1'b0;
+      if (cand[s].kind == PASS_SELECT && set_in_flight[s]) cand_clear[s] = 1'b0;
+    end
+  end
+
+  // Stop reads and read probes while the walker's poisoned-line slots have no room
+  always_comb begin
+    for (int s = 0; s < NUM_SOURCES; s++) begin
+      cand_free[s] = cand_clear[s] && !(need[s].slots && i_read_hold);
     end
   end
 
   // Keep the bank and the return path of a waiting internal pass from lower sources. A select
   // needs both at once, and lower sources taking one at a time can starve it for good while
   // every MSHR waits for its select. The hold comes from registered inputs only.
+  // A probe stopped by the read hold alone keeps nothing, because the slots that would end the
+  // hold may wait for a walker operation that needs its bank or return path.
   always_comb begin
     for (int s = 0; s < NUM_SOURCES; s++) begin
-      cand_wait[s] = HOLDERS[s] && cand_valid[s] && !cand_free[s];
+      cand_wait[s] = HOLDERS[s] && cand_valid[s] && !cand_clear[s];
     end
     for (int s = 0; s < NUM_SOURCES; s++) begin
       cand_ok[s] = cand_free[s];
@@ -435,6 +446,21 @@ module pt_slice_arb
       i_replay_valid |-> i_replay_need == pass_need(
       cand[SRC_REPLAY]
   ));
+
+  // No read or read probe is granted under the read hold
+  a_read_hold_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read_hold |-> !o_return_reserve);
+
+  // A pass stopped only by the read hold keeps no bank or return path from lower sources, so
+  // a lower candidate whose own resources are free is refused only for a pass stopped otherwise
+  for (genvar g = 0; g < NUM_SOURCES; g++) begin : g_hold_check
+    a_read_hold_keeps_nothing :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) cand_clear[g] |-> !cand_wait[g]);
+
+    a_refused_by_waiter :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        cand_free[g] && !cand_ok[g] |-> (cand_wait & ((NUM_SOURCES'(1) << g) - 1'b1)) != '0);
+  end
 
   // An invalidation is taken at once, which closes its race with installs
   a_inval_at_once :

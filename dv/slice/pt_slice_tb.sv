@@ -45,6 +45,7 @@ module pt_slice_tb;
   int unsigned toggle_pct;
   int unsigned retention;
   int unsigned tag_inj;
+  int unsigned hold_walk;
 
   logic        clk;
   logic        rst_n = 1'b0;
@@ -74,6 +75,21 @@ module pt_slice_tb;
   inj_t        inj = '0;
   logic        inj_done;
 
+  // Set-walker side, driven only by the directed read-hold case
+  logic                          wop_valid = 1'b0;
+  logic                          wop_ready;
+  walk_op_t                      wop = '0;
+  logic                          wres_valid;
+  walk_res_t                     wres;
+  logic                          wb_push_valid;
+  line_addr_t                    wb_push_addr;
+  logic       [WALK_HOLDS-1:0]   hold_valid = '0;
+  set_t       [WALK_HOLDS-1:0]   hold_set = '0;
+  way_t       [WALK_HOLDS-1:0]   hold_way = '0;
+  logic       [WALK_HOLDS-1:0]   hold_addr_valid = '0;
+  line_addr_t [WALK_HOLDS-1:0]   hold_addr = '0;
+  logic                          read_hold = 1'b0;
+
   pt_slice #(
     .SLICE_ID(0)
   ) dut (
@@ -98,18 +114,18 @@ module pt_slice_tb;
     .o_wb_valid  (wb_valid),
     .i_wb_ready  (wb_ready),
     .o_wb        (wb),
-    .i_wop_valid      (1'b0),
-    .o_wop_ready      (),
-    .i_wop            ('0),
-    .o_wres_valid     (),
-    .o_wres           (),
-    .o_wb_push_valid  (),
-    .o_wb_push_addr   (),
-    .i_hold_valid     ('0),
-    .i_hold_set       ('0),
-    .i_hold_way       ('0),
-    .i_hold_addr_valid('0),
-    .i_hold_addr      ('0),
+    .i_wop_valid      (wop_valid),
+    .o_wop_ready      (wop_ready),
+    .i_wop            (wop),
+    .o_wres_valid     (wres_valid),
+    .o_wres           (wres),
+    .o_wb_push_valid  (wb_push_valid),
+    .o_wb_push_addr   (wb_push_addr),
+    .i_hold_valid     (hold_valid),
+    .i_hold_set       (hold_set),
+    .i_hold_way       (hold_way),
+    .i_hold_addr_valid(hold_addr_valid),
+    .i_hold_addr      (hold_addr),
     .o_mshr_busy      (),
     .o_mshr_free      (),
     .o_retq_empty     (),
@@ -126,7 +142,7 @@ module pt_slice_tb;
     .o_read_done      (),
     .o_poison_valid   (),
     .o_poison         (),
-    .i_read_hold      (1'b0),
+    .i_read_hold      (read_hold),
     .o_init_done (init_done),
     .o_idle      (idle),
     .o_empty     (empty)
@@ -688,6 +704,7 @@ module pt_slice_tb;
     if (!$value$plusargs("toggle_pct=%d", toggle_pct)) toggle_pct = 0;
     if (!$value$plusargs("retention=%d", retention)) retention = 0;
     if (!$value$plusargs("tag_inj=%d", tag_inj)) tag_inj = 0;
+    if (!$value$plusargs("hold_walk=%d", hold_walk)) hold_walk = 0;
     void'($urandom(seed));
     $display("slice testbench: seed %0d, %0d requests over %0d sets x %0d tags, enable %0d", seed,
              num_requests, num_sets_used, num_tags_used, cache_enable);
@@ -782,6 +799,78 @@ module pt_slice_tb;
     outstanding = 0;
   endfunction
 
+  // Directed case after the read-back, with the testbench standing in for the set walker. A
+  // read miss whose set has a valid pointer is accepted, and the read hold rises before its
+  // probe reaches the arbiter, as when the poisoned-line slots fill. A walk clean of a dirty
+  // line is then offered. The hold stays up until the clean is taken, as it would with the
+  // slots' operations queued behind it, so the clean must be taken while the probe waits.
+  localparam int unsigned HOLD_TAKE_LIMIT = 200;
+  localparam int unsigned HOLD_STEP_LIMIT = 2000;
+
+  typedef enum logic [3:0] {
+    HOLD_OFF,
+    HOLD_WRITE,
+    HOLD_WRITE_WAIT,
+    HOLD_FIND,
+    HOLD_READ,
+    HOLD_PROBE,
+    HOLD_OFFER,
+    HOLD_RESULT,
+    HOLD_PUSH,
+    HOLD_DRAIN,
+    HOLD_DONE
+  } hold_step_e;
+
+  hold_step_e  hold_step = HOLD_OFF;
+  int unsigned hold_cycles = 0;
+  line_addr_t  hold_line = '0;
+  set_t        hold_line_set = '0;
+  way_t        hold_line_way = '0;
+  line_addr_t  hold_miss = '0;
+  logic        hold_miss_taken = 1'b0;
+
+  function automatic tag_t fresh_tag();
+    tag_t tag;
+    logic used;
+    do begin
+      tag  = tag_t'($urandom);
+      used = 1'b0;
+      foreach (lines[i]) if (lines[i][LINE_ADDR_W-1:SET_W] == tag) used = 1'b1;
+    end while (used);
+    return tag;
+  endfunction
+
+  // Way that holds a line valid and not retained in its home set, or -1
+  function automatic int find_way(input line_addr_t line);
+    set_t set_idx;
+    set_idx = line[SET_W-1:0];
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      pt_slice_pkg::slice_tag_t entry;
+      tag_meta_t meta;
+      entry = audit_entry(w, set_idx);
+      if (!tag_error(entry, meta) && meta.valid && !meta.retained &&
+          entry.tag == line[LINE_ADDR_W-1:SET_W]) begin
+        return w;
+      end
+    end
+    return -1;
+  endfunction
+
+  // First set whose SCT row has a valid pointer, or -1
+  function automatic int find_pointer_set();
+    for (int s = 0; s < NUM_SETS; s++) begin
+      sct_row_t row;
+      row = sct_row_t'(dut.u_lookup.u_sct.u_ram.g_flops.mem_r[s]);
+      for (int k = 0; k < SCT_K; k++) if (row[k].valid) return s;
+    end
+    return -1;
+  endfunction
+
+  function automatic void hold_fail(input string msg);
+    fail(msg);
+    $fatal(1, "FAIL seed %0d: read-hold case: %s", seed, msg);
+  endfunction
+
   // Main sequence
   typedef enum logic [1:0] {
     PHASE_RESET,
@@ -853,6 +942,7 @@ module pt_slice_tb;
     if (phase == PHASE_TRAFFIC) begin
       if (req_valid && req_ready) begin
         accept_request(req);
+        if (hold_step == HOLD_READ && req.addr == hold_miss) hold_miss_taken = 1'b1;
         accepted_requests++;
         gap       = gap_max == 0 ? 0 : $urandom % (gap_max + 1);
         have_next = 1'b0;
@@ -907,6 +997,139 @@ module pt_slice_tb;
           readback_index++;
         end
       end
+      // Directed read-hold case, once the read-back has drained
+      if (hold_walk != 0 && hold_step == HOLD_OFF && readback && readback_index >= lines.size()
+          && outstanding == 0 && !have_next && beats.size() == 0) begin
+        $display("[%0d] read-hold case: starting", cycle);
+        hold_step   = HOLD_WRITE;
+        hold_cycles = 0;
+        cfg.noretain <= 1'b1;
+      end
+      if (hold_step != HOLD_OFF && hold_step != HOLD_DONE) begin
+        hold_cycles++;
+        if (hold_cycles > HOLD_STEP_LIMIT) hold_fail($sformatf("stuck in step %s", hold_step.name()));
+        unique case (hold_step)
+          // Write a new line whole, so it is cached dirty
+          HOLD_WRITE: begin
+            int slot_index;
+            slot_index = find_free_write();
+            if (slot_index >= 0) begin
+              hold_line      = {fresh_tag(), lines[0][SET_W-1:0]};
+              next_req       = '0;
+              next_req.kind  = REQ_WRITE;
+              next_req.addr  = hold_line;
+              next_req.port  = port_t'(slot_index / WTRK_DEPTH);
+              next_req.tag   = ROB_W'(slot_index % WTRK_DEPTH);
+              next_req.wmask = '1;
+              next_req.wdata = random_line();
+              have_next      = 1'b1;
+              hold_step      = HOLD_WRITE_WAIT;
+            end
+          end
+          HOLD_WRITE_WAIT: begin
+            if (!have_next && outstanding == 0 && beats.size() == 0 && idle) hold_step = HOLD_FIND;
+          end
+          // Hold the dirty line's way and address, and pick a miss in a set with a pointer
+          HOLD_FIND: begin
+            int way;
+            int pointer_set;
+            way         = find_way(hold_line);
+            pointer_set = find_pointer_set();
+            if (way < 0) hold_fail($sformatf("line %h was not cached by its write", hold_line));
+            if (pointer_set < 0) hold_fail("no set has a valid pointer to probe");
+            hold_line_set      = hold_line[SET_W-1:0];
+            hold_line_way      = way_t'(way);
+            hold_miss          = {fresh_tag(), set_t'(pointer_set)};
+            hold_valid[0]      <= 1'b1;
+            hold_set[0]        <= hold_line_set;
+            hold_way[0]        <= hold_line_way;
+            hold_addr_valid[0] <= 1'b1;
+            hold_addr[0]       <= hold_line;
+            $display("[%0d] read-hold case: dirty line %h in set %0d way %0d, miss %h", cycle,
+                     hold_line, hold_line_set, way, hold_miss);
+            hold_step = HOLD_READ;
+          end
+          // Raise the read hold in the cycle after the miss is taken, before its P3
+          HOLD_READ: begin
+            if (hold_miss_taken) begin
+              read_hold <= 1'b1;
+              hold_cycles = 0;
+              hold_step   = HOLD_PROBE;
+            end else if (!have_next) begin
+              int slot_index;
+              slot_index = find_free_read();
+              if (slot_index >= 0) begin
+                next_req       = '0;
+                next_req.kind  = REQ_READ;
+                next_req.addr  = hold_miss;
+                next_req.port  = port_t'(slot_index / ROB_LINES);
+                next_req.tag   = ROB_W'(slot_index % ROB_LINES);
+                next_req.wmask = '1;
+                have_next      = 1'b1;
+              end
+            end
+          end
+          // Offer the clean once the probe waits at the arbiter
+          HOLD_PROBE: begin
+            if (hold_cycles >= 8) begin
+              walk_op_t clean;
+              if (!dut.probe_valid) hold_fail("the miss has no probe waiting under the read hold");
+              clean      = '0;
+              clean.kind = WOP_CLEAN;
+              clean.set  = hold_line_set;
+              clean.way  = hold_line_way;
+              clean.addr = hold_line;
+              wop       <= clean;
+              wop_valid <= 1'b1;
+              hold_cycles = 0;
+              hold_step   = HOLD_OFFER;
+            end
+          end
+          HOLD_OFFER: begin
+            if (wop_valid && wop_ready) begin
+              $display("[%0d] read-hold case: clean taken after %0d cycles", cycle, hold_cycles);
+              wop_valid <= 1'b0;
+              hold_cycles = 0;
+              hold_step   = HOLD_RESULT;
+            end else if (hold_cycles > HOLD_TAKE_LIMIT) begin
+              hold_fail($sformatf(
+                        "walk clean not taken in %0d cycles while a probe waits on the read hold",
+                        HOLD_TAKE_LIMIT));
+            end
+          end
+          // The slots behind the clean would now drain, which ends the hold
+          HOLD_RESULT: begin
+            if (wres_valid && wres.hold == '0) begin
+              if (wres.kind != WRES_DONE || !wres.readout) begin
+                hold_fail($sformatf("clean of dirty line %h answered %s, read-out %0d", hold_line,
+                                    wres.kind.name(), wres.readout));
+              end
+              read_hold <= 1'b0;
+              hold_step = HOLD_PUSH;
+            end
+          end
+          HOLD_PUSH: begin
+            if (wb_push_valid && wb_push_addr == hold_line) begin
+              hold_valid      <= '0;
+              hold_addr_valid <= '0;
+              hold_step = HOLD_DRAIN;
+            end
+          end
+          // The miss is answered once the hold drops, and the clean wrote the line back
+          HOLD_DRAIN: begin
+            if (outstanding == 0 && beats.size() == 0 && idle) begin
+              if (dram_line(hold_line) != model_value(hold_line)) begin
+                fail($sformatf("line %h in DRAM differs from the model after its clean", hold_line));
+              end
+              cfg.noretain <= 1'b0;
+              $display("[%0d] read-hold case: done", cycle);
+              hold_step = HOLD_DONE;
+            end
+          end
+          default: ;
+        endcase
+      end
+
       req_valid <= have_next;
       if (have_next) req <= next_req;
 
@@ -958,7 +1181,7 @@ module pt_slice_tb;
         $display("[%0d] drained, reading back %0d lines", cycle, lines.size());
       end
       if (readback && readback_index >= lines.size() && outstanding == 0 && !have_next
-          && beats.size() == 0) begin
+          && beats.size() == 0 && (hold_walk == 0 || hold_step == HOLD_DONE)) begin
         if (!idle) begin
           if (cycle - last_progress > 200) fail("o_idle stays low with nothing in flight");
         end else begin

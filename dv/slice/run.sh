@@ -40,6 +40,7 @@ runs=(
   "22 +requests=20000 +retention=1 +sets=2 +tags=30 +narrow=0 +read_pct=100 +tag_inj=100"
   "23 +requests=20000 +retention=2 +sets=1 +tags=30 +narrow=0 +read_pct=100 +tag_inj=50 +mask_change_pct=20"
   "24 +requests=20000 +retention=1 +sets=3 +tags=30 +narrow=2 +read_pct=100 +tag_inj=30 +reset_at=9000"
+  "25 +requests=6000 +retention=1 +sets=2 +tags=30 +narrow=0 +hold_walk=1"
 )
 
 source "$(dirname "$0")/../run_unit.sh"
