@@ -96,6 +96,7 @@ module pt_slice_arb
   logic       [NUM_SOURCES-1:0]                uses_bank;
   logic       [NUM_SOURCES-1:0][   BUSY_W-1:0] busy_left;
   logic       [NUM_SOURCES-1:0][NUM_BANKS-1:0] bank_hit;
+  logic                                        return_credit;
   logic       [NUM_SOURCES-1:0]                cand_clear;
   logic       [NUM_SOURCES-1:0]                cand_free;
   logic       [NUM_SOURCES-1:0]                cand_ok;
@@ -147,6 +148,8 @@ module pt_slice_arb
     end
   end
 
+  assign return_credit = i_return_room && !i_read_hold;
+
   // Check a candidate's bank, return path, queue credits and set interlock. A probe may take
   // a bank or the return path that a probe of its own request holds, because at most one
   // probe of a request uses the data array.
@@ -154,26 +157,23 @@ module pt_slice_arb
     for (int s = 0; s < NUM_SOURCES; s++) begin
       logic own_bank;
       logic own_return;
+      logic others_free;
       own_bank = cand[s].kind == PASS_PROBE && !cand[s].probe_first &&
           bank_probe_r[need[s].bank] && bank_probe_idx_r[need[s].bank] == cand[s].probe_idx;
       own_return = cand[s].kind == PASS_PROBE && !cand[s].probe_first && return_probe_r &&
           return_probe_idx_r == cand[s].probe_idx;
-      cand_clear[s] = cand_valid[s];
-      if (uses_bank[s] && bank_busy_r[need[s].bank] != '0 && !own_bank) cand_clear[s] = 1'b0;
-      if (need[s].reads && return_busy_r != '0 && !own_return) cand_clear[s] = 1'b0;
-      if (need[s].slots && !i_return_room) cand_clear[s] = 1'b0;
-      if (need[s].wack && !i_wack_room) cand_clear[s] = 1'b0;
-      if (need[s].wbb && !i_wbb_hold_credit) cand_clear[s] = 1'b0;
+      others_free = cand_valid[s];
+      if (uses_bank[s] && bank_busy_r[need[s].bank] != '0 && !own_bank) others_free = 1'b0;
+      if (need[s].reads && return_busy_r != '0 && !own_return) others_free = 1'b0;
+      if (need[s].wack && !i_wack_room) others_free = 1'b0;
+      if (need[s].wbb && !i_wbb_hold_credit) others_free = 1'b0;
       // Hold a select pass while a pass on its set is in P1 or P2, so that no state write
       // reaches its set between its state read and its victim choice
-      if (cand[s].kind == PASS_SELECT && set_in_flight[s]) cand_clear[s] = 1'b0;
-    end
-  end
+      if (cand[s].kind == PASS_SELECT && set_in_flight[s]) others_free = 1'b0;
 
-  // Stop reads and read probes while the walker's poisoned-line slots have no room
-  always_comb begin
-    for (int s = 0; s < NUM_SOURCES; s++) begin
-      cand_free[s] = cand_clear[s] && !(need[s].slots && i_read_hold);
+      // Stop reads and read probes while the walker's poisoned-line slots have no room
+      cand_clear[s] = others_free && !(need[s].slots && !i_return_room);
+      cand_free[s]  = others_free && !(need[s].slots && !return_credit);
     end
   end
 
