@@ -148,6 +148,7 @@ module pt_slice_arb
     end
   end
 
+  // Stop reads and read probes while the walker's poisoned-line slots have no room
   assign return_credit = i_return_room && !i_read_hold;
 
   // Check a candidate's bank, return path, queue credits and set interlock. A probe may take
@@ -171,7 +172,7 @@ module pt_slice_arb
       // reaches its set between its state read and its victim choice
       if (cand[s].kind == PASS_SELECT && set_in_flight[s]) others_free = 1'b0;
 
-      // Stop reads and read probes while the walker's poisoned-line slots have no room
+      // Check the return-queue room, and the read hold for the grant alone
       cand_clear[s] = others_free && !(need[s].slots && !i_return_room);
       cand_free[s]  = others_free && !(need[s].slots && !return_credit);
     end
@@ -179,9 +180,9 @@ module pt_slice_arb
 
   // Keep the bank and the return path of a waiting internal pass from lower sources. A select
   // needs both at once, and lower sources taking one at a time can starve it for good while
-  // every MSHR waits for its select. The hold comes from registered inputs only.
-  // A probe stopped by the read hold alone keeps nothing, because the slots that would end the
-  // hold may wait for a walker operation that needs its bank or return path.
+  // every MSHR waits for its select. The hold comes from registered inputs only. A probe
+  // stopped by the read hold alone keeps nothing, because the slots that would end the hold may
+  // wait for a walker operation that needs its bank or return path.
   always_comb begin
     for (int s = 0; s < NUM_SOURCES; s++) begin
       cand_wait[s] = HOLDERS[s] && cand_valid[s] && !cand_clear[s];
