@@ -43,6 +43,7 @@ runs=(
   "25 +directed=wr8_home_dirty +sets=1 +tags=16 +narrow=2"
   "26 +directed=wr8_home_clean +sets=1 +tags=16 +narrow=2"
   "27 +directed=wr10_walk_hold +sets=1 +tags=16 +narrow=2"
+  "28 +requests=6000 +retention=1 +sets=2 +tags=30 +narrow=0 +hold_walk=1"
 )
 
 source "$(dirname "$0")/../run_unit.sh"
