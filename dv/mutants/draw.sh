@@ -2,7 +2,8 @@
 # Draw mutant lines from the RTL and pick a fault for each from a fixed operator list.
 # Usage: dv/mutants/draw.sh COUNT SEED [FILE ...] >> dv/mutants/mutants.tsv
 # With FILE arguments the lines are drawn from those files only (the units added since the
-# last draw); without, from every RTL file.
+# last draw); without, from every RTL file. With DRAW_SINCE=REV only lines added or changed
+# since REV, other than in white space, are drawn.
 # Half of the rows are control lines and half data lines, in draw order.
 # Columns of the output: file, line, class, old text, new text (tab separated).
 set -euo pipefail
@@ -34,13 +35,16 @@ operators=(
   '!'    ''
 )
 
-# List candidate lines: logic statements only, no comments, assertions or declarations
+# List candidate lines: logic statements only, no comments, assertions, checking code outside
+# synthesis or declarations
 candidates() {
   local file
   for file in "${files[@]}"; do
     [[ $file == rtl/pt_pkg.sv ]] && continue
     awk -v f="$file" '
       /^\s*\/\// { next }
+      /^\s*`ifndef SYNTHESIS/ { in_check = 1; next }
+      in_check { if ($0 ~ /^\s*`endif/) in_check = 0; next }
       in_assert { if ($0 ~ /;\s*$/) in_assert = 0; next }
       /assert|assume|cover/ { if ($0 !~ /;\s*$/) in_assert = 1; next }
       /assert|assume|cover|\|->|\|=>|\$error|\$fatal|i_rst_n|localparam|parameter|^\s*(input|output|logic|typedef|import)/ { next }
@@ -63,10 +67,29 @@ classify() {
 # else on the same line
 nonblocking="^[[:space:]]*([^:?]*:[[:space:]]+)?((end[[:space:]]+)?else[[:space:]]+)?(if[[:space:]]*\\(.*\\)[[:space:]]*)?[A-Za-z_][A-Za-z0-9_]*(\\[[^]]*\\])*(\\.[A-Za-z_][A-Za-z0-9_]*(\\[[^]]*\\])*)*[[:space:]]*<="
 
+# Keep the lines added or changed since DRAW_SINCE, when it is set
+changed_only() {
+  if [[ -z ${DRAW_SINCE:-} ]]; then
+    cat
+    return
+  fi
+  awk -F'\t' -v list=<(git diff -U0 -w "$DRAW_SINCE" -- "${files[@]}" | awk '
+      /^\+\+\+ / { file = substr($2, 3) }
+      /^@@/ {
+        split($3, range, ",")
+        start = substr(range[1], 2)
+        length_ = (2 in range) ? range[2] : 1
+        for (i = 0; i < length_; i++) print file "\t" start + i
+      }') '
+    BEGIN { while ((getline entry < list) > 0) changed[entry] = 1 }
+    ($1 "\t" $2) in changed
+  '
+}
+
 quota=$((count / 2))
 controls=0
 datas=0
-candidates | shuf --random-source=<(yes "$seed") |
+candidates | changed_only | shuf --random-source=<(yes "$seed") |
 while IFS=$'\t' read -r file line; do
   ((controls >= quota && datas >= count - quota)) && break
   text=$(sed -n "${line}p" "$file")
