@@ -760,7 +760,6 @@ module pt_slice
     o_err[0]       = data_err[0];
     o_err[1]       = data_err[1];
     o_err[2]       = tag_err;
-    o_err[2].slice = slice_t'(SLICE_ID);
     o_err[3]       = fill_err;
   end
 
