@@ -2,18 +2,20 @@
 
 Each test that fails on the current design is described here as a short case (stimulus, expected outcome, observed outcome) and listed with a one-line reason in `dv/tests/known_failures.txt`. Run one with `DV_FILTER='^NAME$' ./dv/run_tests.sh`; its log is in the build folder.
 
+No test fails on the current design.
+
+Cases found earlier and fixed in the design, kept in the list as regressions:
+
 - `wr9_parked_read` seeds 7 and 8: a read of line L is let go at the B of the write it parked behind while a later write of L awaits its B.
   - Stimulus: one slice, retention on, parallel probes, partition 1 allocating in way 0 only. A dirty line L of set 0 is retained in set 16. A clean of the whole cache (seed 7) or of L's 32 lines (seed 8) writes L back (W0, AW 613 to 616 cycles after the start); the DDR model answers every B 300 cycles after the last W beat and stalls AR on 20 to 55 percent of cycles. A partial write of L then misses set 0, hits the retained copy through a probe and makes it dirty again, and its memory read, issued at the home miss, parks behind W0. A read of line X of set 16 and, 106 to 115 cycles later, a read of L follow; X's fill evicts L during the walk, which writes it back again (W1).
   - Expected: no AR of L is offered or taken while a write of L awaits B.
   - Observed: W1's AW is taken 3 cycles after W0's B (cycle 918 or 921 after the start), and in 2 of 3 cases (seed 7) and 6 of 10 (seed 8) an AR of L is offered or taken while W1 awaits B, for example at cycles 2411 and 2412 for line 0x20000 in seed 8 (DDR model: "AR of line 000020000 offered while its write awaits B"). The reads still return the data the model allows.
+  - Fixed: a parked read now follows every write of its line that enters the write table, and a write of a granted read's line waits for the read's AR. The test passes on the merge of the fixes, all eight seeds, with no ordering fault.
 - `wr10_walk_meets_lookup` seeds 1 to 8: a tag error met by a read lookup and a walker hold in consecutive cycles is counted and logged twice.
   - Stimulus: one slice. A clean line is read into way 0 of set s, then a full-line write installs line A in way 1 with ERR_INJ.TAG armed (BIT_A 21), so the stored tag names A ^ 0x8000. A walk over (s, 1) is started (set/way or range, clean, clean-and-invalidate or invalidate) and a read of set s (a hit of way 0, or a miss) is issued from 16 cycles before to 30 cycles after the write of MAINT_CMD. In seed 1 (set/way clean, read hit), the read is accepted 11 cycles after the command's start in set 71 at cycle 2912.
   - Expected: ERR_COUNT.UNCORRECTABLE 1, one log entry (KIND 1, set s, way 1), OVERFLOW clear, the way invalid and nothing written to DRAM.
   - Observed: at three offsets in every seed (the read accepted 9 to 11 cycles after the start for set/way commands, 10 to 12 for range commands), ERR_COUNT.UNCORRECTABLE reads 2 and ERR_STATUS.OVERFLOW is set, for example ERR_STATUS VALID 1 OVERFLOW 1 KIND 1, ERR_LOC set 71 way 1 syndrome 0x01, ERR_ADDR 0x2ce91c0 in seed 1. The way is invalidated and nothing is written back.
-
-
-Cases found earlier and fixed in the design, kept in the list as regressions:
-
+  - Fixed: a tag error is now reported by the pass that removes its entry, so a lookup raises no report for a way the walker holds. The test passes on the merge of the fixes, all eight seeds.
 - `wr1_walk_forward` seeds 1 to 8: after the fix of the review case (a victim forwarded into a probing miss during a walk is written back and not installed), the slice's assertion `a_victim_in_settle` fired 18 cycles after L's read was accepted. The assertion counted read-outs to the write-back buffer but only arrivals of ordinary victims, not of forwarded ones that go to the buffer as well. It now counts both. Before the fix, DRAM still held L's old data at `MAINT_DONE` of the clean and the clean-and-invalidate, and after the invalidate L was still cached dirty in set 0.
 - `reset_random` seed 1: after a reset of one cycle in mid-traffic, the counters' assertion `a_misses_step` compared the cleared count with the count from before the reset, because `$past` reaches into the cycle before reset. The counter steps are now checked only after a cycle out of reset.
 - `wr2_walk_tag_error` seeds 1 to 4: a tag error met first by a walk was counted four times (twice by the range walk) and set OVERFLOW, and in seed 3 the range clean-and-invalidate wrote the retained line whose meta code held the error back to DRAM. The walker now takes the tag error at its own inspection only, and invalidates the way without write-back.
