@@ -207,7 +207,7 @@ The microarchitecture was reviewed before design work by reviewers who had no pa
      - A clean or flush walk runs while SCT pointers are valid. Reads of six clean lines with uncorrectable words fill every poisoned-line slot, so the read hold rises. A read miss offers its probe, finds no return-queue room and keeps the read-return path from every lower source. The walker's next operation is a clean of a dirty line, which needs that path and is never granted. The slots' inspections wait behind it, so no slot frees, and the probe's MSHR, every read of the slice and ``MAINT_DONE`` hang.
      - high
      - The specification requires every read to be answered and ``MAINT_DONE`` to be raised. A read probe stopped only by the read hold keeps no bank or return path, and the poisoned-line slots send their operations through a lane of their own, ahead of the walk's.
-     - ``wr7_poison_hold_walk`` (range clean and clean-and-invalidate over 13 dirty ways of every set, a home set with three pointers, 40 attempts a seed of six poisoned reads and a miss in drawn shapes, serial and parallel probes, R stalled or not). It passed before the fix as well. The read hold is not visible at the ports, so the test cannot show that the hold acted; read hits issued beside the attempts waited more than 60 cycles in 13 to 23 of the 40 attempts of a seed. The slice testbench forces the hold in its read-hold case.
+     - ``wr7_poison_hold_walk`` (range clean and clean-and-invalidate over 13 dirty ways of every set, a home set with three pointers, 40 attempts a seed of six poisoned reads and a miss in drawn shapes, serial and parallel probes, R stalled or not). It passed before the fix as well. The read hold is not visible at the ports, so the test cannot show that the hold acted; read hits issued beside the attempts waited more than 60 cycles in 13 to 24 of the 40 attempts of a seed, before and after the fix. The slice testbench forces the hold in its read-hold case.
    * - WR8
      - A dirty line A takes a tag flip at its install, and the first lookup of its set is a fill's select, which picks A's way. The tag-error invalidation is skipped because the way is now reserved. A select that read A out would write it over an unrelated DRAM line at the corrupt address, and a retained victim with a corrupt tag or source could be forwarded into the wrong MSHR.
      - high
