@@ -207,17 +207,17 @@ The microarchitecture was reviewed before design work by reviewers who had no pa
      - A clean or flush walk runs while SCT pointers are valid. Reads of six clean lines with uncorrectable words fill every poisoned-line slot, so the read hold rises. A read miss offers its probe, finds no return-queue room and keeps the read-return path from every lower source. The walker's next operation is a clean of a dirty line, which needs that path and is never granted. The slots' inspections wait behind it, so no slot frees, and the probe's MSHR, every read of the slice and ``MAINT_DONE`` hang.
      - high
      - The specification requires every read to be answered and ``MAINT_DONE`` to be raised. A read probe stopped only by the read hold keeps no bank or return path, and the poisoned-line slots send their operations through a lane of their own, ahead of the walk's.
-     - ``wr7_poison_hold_walk`` (range clean and clean-and-invalidate over 13 dirty ways of every set, a home set with three pointers, 40 attempts a seed of six poisoned reads and a miss in drawn shapes, serial and parallel probes, R stalled or not). It passed before the fix as well. The read hold is not visible at the ports, so the test cannot show that the hold acted; read hits issued beside the attempts waited more than 60 cycles in 13 to 24 of the 40 attempts of a seed, before and after the fix. The slice testbench forces the hold in its read-hold case.
+     - ``wr7_poison_hold_walk`` (range clean and clean-and-invalidate over 13 dirty ways of every set, a home set with three pointers, 40 attempts a seed of six poisoned reads and a miss in drawn shapes, serial and parallel probes, R stalled or not). It passed before the fix as well. The read hold is not visible at the ports, so the test cannot show that the hold acted; read hits issued beside the attempts waited more than 60 cycles in 13 to 24 of the 40 attempts of a seed, before and after the fix. The slice testbench forces the hold in its read-hold case (seed 28), which failed before the fix, with the clean never taken, and passes after it. Mutant rows M55 and M56 cover the walker's lanes.
    * - WR8
      - A dirty line A takes a tag flip at its install, and the first lookup of its set is a fill's select, which picks A's way. The tag-error invalidation is skipped because the way is now reserved. A select that read A out would write it over an unrelated DRAM line at the corrupt address, and a retained victim with a corrupt tag or source could be forwarded into the wrong MSHR.
      - high
      - The specification now says that a way whose tag check fails is never read out, written back or forwarded, also when a fill or a retention insert has chosen it as its victim. The install still counts occupancy and the retained copy's pointer down, and one flipped entry is counted once and logged at most once.
-     - ``wr8_victim_tag_error`` (dirty and clean, home and retained victims, with and without a pending miss of the line that the flipped tag names). The design already met this case before the fix: no line reached DRAM, the pending miss got its own data, occupancy and pointer counts stayed exact, and the error was counted once. The slice testbench has directed cases for the home victims.
+     - ``wr8_victim_tag_error`` (dirty and clean, home and retained victims, with and without a pending miss of the line that the flipped tag names). The design already met this case before the fix: no line reached DRAM, the pending miss got its own data, occupancy and pointer counts stayed exact, and the error was counted once. The slice testbench's directed cases for the home victims and for the walker hold (seeds 25 to 27) saw the flipped entry reported twice before the fix and once after it. Mutant rows M57 and M58 cover the report path.
    * - WR9
      - A read parked in the memory port behind write W0 of its line waits only for the writes that blocked it when it parked. A later write-back W1 of the line enters the write table while the read is parked, and the read is issued while W1 awaits its B.
      - medium
      - The specification says that the block never has two writes of one line outstanding and never reads a line while a write of it awaits its B. A parked read follows every write of its line that enters the table, and a write of a granted read's line waits for the read's AR.
-     - ``wr9_parked_read`` (cache disabled, stash payload writes, dirty victims, and a dirty retained victim written back during a walk while a read of its line waits). The DDR model checks both rules at every AR and AW, when it is offered and when it is taken. Before the fix, the last stimulus broke the read rule in 8 of 13 cases. In the others the later write merges into the read's miss in the slice and never reaches the memory port while the read waits, and they passed before the fix too.
+     - ``wr9_parked_read`` (cache disabled, stash payload writes, dirty victims, and a dirty retained victim written back during a walk while a read of its line waits). The DDR model checks both rules at every AR and AW, when it is offered and when it is taken. Before the fix, the last stimulus broke the read rule in 8 of 13 cases. In the others the later write merges into the read's miss in the slice and never reaches the memory port while the read waits, and they passed before the fix too. ``mem_order`` of ``make formal`` proves the read rule without bound on the memory port, with writes entering while a read is queued or parked; it failed on the design before the fix. Mutant rows M59 and M60 cover the parking slot.
    * - WR10
      - A tag error sits in (s, w). A read of s raises its invalidation one cycle before a walker slot holds (s, w). The invalidation is skipped for the hold, and the slot's own inspection reports the same error again, so ``ERR_COUNT.UNCORRECTABLE`` goes up by 2 and OVERFLOW is set for one flip.
      - medium
