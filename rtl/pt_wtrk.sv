@@ -328,6 +328,58 @@ module pt_wtrk
       {o_bid, o_bresp}
   ));
 
+  // Chain of each ID: among its live bursts only the newest is the tail, an answered burst has
+  // every older one answered, a burst is blocked while an older one is unanswered, and a blocked
+  // burst's predecessor is the newest older one, live and unanswered until the cycle after its
+  // answer
+  wtrk_idx_t [WTRK_DEPTH-1:0] chain_age;
+  logic      [WTRK_DEPTH-1:0] chain_ok;
+  logic      [WTRK_DEPTH-1:0] has_younger;
+  logic      [WTRK_DEPTH-1:0] pred_ok;
+
+  always_comb begin
+    for (int unsigned e = 0; e < WTRK_DEPTH; e++) begin
+      chain_age[e] = WTRK_W'(WTRK_W'(e) - head_idx);
+    end
+    has_younger = '0;
+    for (int unsigned e = 0; e < WTRK_DEPTH; e++) begin
+      chain_ok[e] = 1'b1;
+      pred_ok[e] = live_r[pred_r[e]] && id_r[pred_r[e]] == id_r[e] &&
+          chain_age[pred_r[e]] < chain_age[e] &&
+          (!answered_r[pred_r[e]] || (ld_valid_r && ld_index_r == pred_r[e]));
+      for (int unsigned f = 0; f < WTRK_DEPTH; f++) begin
+        if (f != e && live_r[e] && live_r[f] && id_r[f] == id_r[e] &&
+            chain_age[f] < chain_age[e]) begin
+          chain_ok[e] = chain_ok[e] && !tail_r[f] && (!answered_r[e] || answered_r[f]) &&
+              (answered_r[f] || blocked_r[e]) &&
+              (!blocked_r[e] || chain_age[pred_r[e]] >= chain_age[f]);
+          has_younger[f] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar e = 0; e < WTRK_DEPTH; e++) begin : g_chain
+    a_chain_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) chain_ok[e]);
+
+    a_tail_newest :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        live_r[e] && !has_younger[e] |-> tail_r[e]);
+
+    a_pred_waits :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        live_r[e] && blocked_r[e] |-> pred_ok[e]);
+  end
+
+  a_pick_unblocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_valid_r |-> !blocked_r[pick_index_r]);
+
+  a_unblock_answered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ld_valid_r |-> live_r[ld_index_r] && answered_r[ld_index_r]);
+
   // Number each burst among the bursts of its ID; bursts of one ID are answered in that order
   localparam int unsigned SEQ_W = WTRK_W + 2;
 
