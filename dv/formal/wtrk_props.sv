@@ -34,7 +34,16 @@ module wtrk_props
   input logic         [WTRK_DEPTH-1:0] done_r,
   input logic         [WTRK_DEPTH-1:0] answered_r,
   input burst_lines_t [WTRK_DEPTH-1:0] sent_r,
-  input burst_lines_t [WTRK_DEPTH-1:0] acked_r
+  input burst_lines_t [WTRK_DEPTH-1:0] acked_r,
+
+  // Predecessor chains, for the chain invariants
+  input logic         [WTRK_DEPTH-1:0][S_ID_W-1:0] id_r,
+  input logic         [WTRK_DEPTH-1:0]             blocked_r,
+  input logic         [WTRK_DEPTH-1:0]             tail_r,
+  input wtrk_idx_t    [WTRK_DEPTH-1:0]             pred_r,
+  input logic         [    S_ID_W-1:0]             new_id_r,
+  input logic                                      ld_valid_r,
+  input wtrk_idx_t                                 ld_index_r
 );
 
   localparam int unsigned COUNT_W = WTRK_W + 2;
@@ -156,8 +165,9 @@ module wtrk_props
 
   // Every answer is for a held burst whose W beats are in and whose lines are all
   // committed; the chosen burst is answered once, after every older burst of its ID. The
-  // answer task proves the first three for all depths, with the invariants below, and the
-  // order task checks the same-ID order to its depth.
+  // answer task proves the first three for all depths, with the invariants below, the order
+  // task checks the same-ID order to its depth, and the chain task checks the chain
+  // invariants to its depth.
 `ifdef WTRK_ANSWER
   a_answer_held :
   assert property (@(posedge i_clk) !i_rst_n || !b_load || held_r[pick_index_r]);
@@ -166,6 +176,7 @@ module wtrk_props
       (ended_r[pick_index_r] && commits_r[pick_index_r] == ended_sent_r[pick_index_r]));
   a_answer_once :
   assert property (@(posedge i_clk) !i_rst_n || !load_chosen || !track_answered_r);
+`elsif WTRK_CHAIN
 `else
   a_same_id_order :
   assert property (@(posedge i_clk) !i_rst_n || !load_chosen || id_answers_r == track_seq_r);
@@ -215,6 +226,43 @@ module wtrk_props
         (!track_r || track_gone_r || track_answered_r == gave_r[track_idx_r]);
   end
 
+  // Chain invariants: a live entry keeps its burst's ID; of the live entries of one ID only
+  // the newest is a tail, an answered entry has every older one answered, an entry waits on
+  // every older unanswered one, and a waiting entry's predecessor is the newest older entry
+  // of its ID, live and unanswered until the cycle after its answer. The pick and the answer
+  // that unblocks are never blocked.
+  wtrk_idx_t [WTRK_DEPTH-1:0] age;
+  logic      [WTRK_DEPTH-1:0] chain_ok;
+  logic      [WTRK_DEPTH-1:0] has_younger;
+  logic                       order_ok;
+
+  always_comb begin
+    for (int unsigned e = 0; e < WTRK_DEPTH; e++) begin
+      age[e] = WTRK_W'(WTRK_W'(e) - head_idx);
+    end
+    has_younger = '0;
+    for (int unsigned e = 0; e < WTRK_DEPTH; e++) begin
+      chain_ok[e] = (!live_r[e] || id_r[e] == id_of_r[e]) &&
+          (!pending[e] || new_id_r == id_of_r[e]) &&
+          (!live_r[e] || !blocked_r[e] ||
+           (live_r[pred_r[e]] && id_r[pred_r[e]] == id_r[e] && age[pred_r[e]] < age[e] &&
+            (!answered_r[pred_r[e]] || (ld_valid_r && ld_index_r == pred_r[e]))));
+      for (int unsigned f = 0; f < WTRK_DEPTH; f++) begin
+        if (f != e && live_r[e] && live_r[f] && id_r[f] == id_r[e] && age[f] < age[e]) begin
+          chain_ok[e] = chain_ok[e] && !tail_r[f] && (!answered_r[e] || answered_r[f]) &&
+              (answered_r[f] || blocked_r[e]) &&
+              (!blocked_r[e] || age[pred_r[e]] >= age[f]);
+          has_younger[f] = 1'b1;
+        end
+      end
+    end
+    for (int unsigned e = 0; e < WTRK_DEPTH; e++) begin
+      chain_ok[e] = chain_ok[e] && (!live_r[e] || tail_r[e] || has_younger[e]);
+    end
+    order_ok = (!pick_valid_r || !blocked_r[pick_index_r]) &&
+        (!ld_valid_r || (live_r[ld_index_r] && answered_r[ld_index_r]));
+  end
+
 `ifdef WTRK_ANSWER
   a_ring :
   assert property (@(posedge i_clk) !i_rst_n || ring_ok);
@@ -222,6 +270,17 @@ module wtrk_props
   for (genvar e = 0; e < WTRK_DEPTH; e++) begin : g_entry
     a_entry :
     assert property (@(posedge i_clk) !i_rst_n || entry_ok[e]);
+  end
+`elsif WTRK_CHAIN
+  // Assume the ring invariants, which the answer task proves, and check the chains in the
+  // cycle they describe
+  always_comb begin
+    if (i_rst_n) begin
+      assume (ring_ok);
+      assume (&entry_ok);
+      a_order : assert (order_ok);
+      a_chain : assert (&chain_ok);
+    end
   end
 `endif
 
