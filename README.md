@@ -155,7 +155,7 @@ Each line is a target or check not yet met, a test that fails, or a weakness fou
 
 - Timing meets the clock in the last `make synth` run with little margin: the worst setup slack is +7.6 ps and the worst hold slack at the fast corner +2.2 ps, on a netlist timed with an ideal clock and wires estimated by fan-out. Because single paths move by up to about 150 ps from run to run, the paths with less slack than that (table above: the lookup's P3 register, the reorder buffer's free-slot count, the stash window registers, the retention queue's offer register, and in earlier runs of this round the walker's SCT row queue into its slot states, by +4.1 to +104.1 ps) can fail in another run. Hold on the whole block is timed with an ideal clock only; with a clock tree it is timed only in the unit layouts.
 - `make pnr` does not lay out the whole block or a whole slice, which have no size parameter; it lays out the 40 units of `syn/layouts.txt`. The state array does not route without router DRC violations (13 to 37 at its register-file macros' edge pins, after two attempts), and the slice lookup routes with 11 at the same kind of pins. The data array, slice lookup, set walker, memory read path and memory port layouts predate the last timing changes of this round. Units with many ports are laid out at 2% to 11% utilization so that every pin fits on the die edge, and the slice arbiter and slice control meet setup by only 21.5 and 36.5 ps, mostly on port wires.
-- Exclusive ownership (one MSHR per line) is proved on the hazard CAM and the decision stage with the lookup's registers copied into the harness and the MSHR file replaced by a model of what it shows, not on the whole slice. The lookup's forwarding into P2 (`a_state_view`, `a_sct_view`) is not proved. That an accepted burst is answered is proved only from the cycle the write tracker holds it done and unblocked (within 34 cycles with BREADY high) and for the reorder buffer's beat credit; that it becomes done, or that a read burst's data arrives, is not. The memory-port ordering proof, the write tracker's same-ID order and the reorder-buffer proof are bounded (depths 9, 14 and 13, `dv/formal/README.rst`).
+- Exclusive ownership (one MSHR per line) is proved on the hazard CAM and the decision stage with the lookup's registers copied into the harness and the MSHR file replaced by a model of what it shows, not on the whole slice. The lookup's forwarding into P2 (`a_state_view`, `a_sct_view`) is not proved. That an accepted burst is answered is proved only from the cycle the write tracker holds it done and unblocked (within 34 cycles with BREADY high) and for the reorder buffer's beat credit; that it becomes done, or that a read burst's data arrives, is not. The memory-port ordering proof, the write tracker's same-ID order and the invariants of its predecessor chains, and the reorder-buffer proof are bounded (depths 9, 14, 10 and 13, `dv/formal/README.rst`).
 - Two mutants are waived survivors (`dv/mutants/waivers.tsv`), both by reasoning, not by proof: M49 (the lookup's P1 valid flag reset to one) and M39 (a walker slot's row request flag), whose equivalence proof did not finish in 25 minutes.
 - CI was timed on eight cores only. On two cores it is estimated, from the measured run times of that run (about 85 minutes of tests, 55 of mutant builds and tests, and the builds), at about 90 minutes, within the 120-minute limit but not measured.
 - Only the 8 top-level tests of `dv/tests/sim_subset` run four-state, in the simulator, because a four-state run took up to about 25 times as long as the same test in Verilator. The rest of the suite runs two-state in Verilator. In the four-state runs the registers start unknown, but the RAMs start from random two-state contents and cannot hold an X, and assertions are off until the first clock edge in reset (`tools/README.rst`). `rand_s4` and `sc_rand` fail there on the assertion `a_park_wait_valid`, which reads the write table through a function that the simulator evaluates after the clock edge (`dv/FAILURES.md`). The slice testbench runs four-state too, but it does not check the slice's outputs for X. The gate-level test of `make gate` is two-state as well, and the slice audit cannot run on the netlist.
