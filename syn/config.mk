@@ -20,8 +20,15 @@ MACRO_NAMES                = fakeram7_2048x39 fakeram7_256x32 fakeram7_128x64 \
                              fakeregfile_32x46
 export ADDITIONAL_LEFS     = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS     = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export GDS_ALLOW_EMPTY     = fake.*
 export MACRO_PLACE_HALO    = 10 10
+
+# Hard blocks of a hierarchical layout, by the stem of their abstracts. Their
+# cells stay empty in the GDS, which holds the block's own layout apart.
+LAYOUT_BLOCKS             ?=
+export ADDITIONAL_LEFS    += $(addsuffix .lef,$(LAYOUT_BLOCKS))
+export WC_LIB_FILES       += $(addsuffix _WC.lib,$(LAYOUT_BLOCKS))
+export BC_LIB_FILES       += $(addsuffix _BC.lib,$(LAYOUT_BLOCKS))
+export GDS_ALLOW_EMPTY     = fake.*$(foreach block,$(LAYOUT_BLOCKS),|$(notdir $(block)))
 
 # Floorplan and placement
 export CORE_UTILIZATION    ?= $(LAYOUT_UTILIZATION)
@@ -39,5 +46,6 @@ export TNS_END_PERCENT     = 100
 # Sign-off figures after the final report
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff.tcl
 
-# Keep macro pins off the vertical tracks after macro placement
-export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_pins.tcl
+# Turn macro pin edges toward the core, keep their pins off the M5 tracks and
+# block M5 along them after macro placement
+export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_edges.tcl
