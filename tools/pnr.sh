@@ -2,6 +2,7 @@
 # Layout of the units of a layout list
 # Usage: tools/pnr.sh LAYOUT_LIST OUTPUT_DIR [NAME..]
 # PNR_JOBS layouts run at once (1 by default), each on NUM_CORES cores (3).
+# A layout that names blocks takes their finished layouts as hard macros.
 
 set -euo pipefail
 
@@ -20,18 +21,68 @@ fi
 # Run one layout: synthesis, the stock flow under laypnr, report check, equivalence
 run_one() {
   set -o pipefail
-  local name=$1 top=$2 parameters=$3 utilization=$4
+  local name=$1 top=$2 parameters=$3 utilization=$4 blocks=${5:--}
   local dir=$root/$out/$name
   local start=$SECONDS
   mkdir -p "$dir"
   rm -f "$dir/check.txt" "$dir/equiv.txt"
   echo "pnr: $name ($top, $parameters) started, log in $out/$name/flow.log"
 
-  if ! tools/unit_synth.sh "$top" "$parameters" rtl/pt_llc.f syn/pt_llc.sdc "$dir/synth" \
-    >"$dir/synth.out" 2>&1; then
+  # Write the abstracts of the hard blocks from their finished layouts
+  local block block_top block_utilization block_flow block_results
+  local box_modules=()
+  local block_dirs=()
+  if [ "$blocks" != "-" ]; then
+    for block in ${blocks//,/ }; do
+      read -r block_top block_utilization < <(awk -v n="$block" '$1 == n { print $2, $4 }' "$list")
+      block_flow=$root/$out/$block/flow
+      block_results=$block_flow/results/asap7/$block/base
+      if [ -z "$block_top" ] || [ ! -f "$block_results/6_final.odb" ]; then
+        echo "pnr: $name FAILED, block $block has no finished layout in $out/$block"
+        return 1
+      fi
+      if [ ! -f "$block_results/$block_top.lef" ]; then
+        echo "pnr: $name writes the abstract of $block"
+        if ! (cd "$block_flow" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+          OPENROAD_EXE="$(command -v laypnr)" LAYOUT_TOP="$block_top" LAYOUT_NAME="$block" \
+          LAYOUT_UTILIZATION="$block_utilization" \
+          LAYOUT_NETLIST="$root/$out/$block/synth/$block_top.v" do-generate_abstract) \
+          >"$dir/abstract_$block.log" 2>&1 || [ ! -f "$block_results/$block_top.lef" ]; then
+          tail -5 "$dir/abstract_$block.log"
+          echo "pnr: $name FAILED, no abstract of $block"
+          return 1
+        fi
+      fi
+      box_modules+=("$block_top")
+      block_dirs+=("$block_results")
+    done
+  fi
+
+  if ! UNIT_BLACKBOXES="${box_modules[*]}" tools/unit_synth.sh "$top" "$parameters" rtl/pt_llc.f \
+    syn/pt_llc.sdc "$dir/synth" >"$dir/synth.out" 2>&1; then
     tail -5 "$dir/synth.out"
     echo "pnr: $name FAILED in synthesis"
     return 1
+  fi
+
+  # Give each box of the netlist a copy of its block's abstract under the box's name
+  local stems=() box module index
+  if [ ${#box_modules[@]} -gt 0 ]; then
+    rm -rf "$dir/blocks"
+    mkdir -p "$dir/blocks"
+    for box in $(grep -o -E '^\s*module\s+[A-Za-z0-9_$]+' "$dir/synth/ref.v.boxes" | awk '{ print $2 }'); do
+      for index in "${!box_modules[@]}"; do
+        module=${box_modules[$index]}
+        if [ "$box" = "$module" ] || [[ $box == "${module}__"* ]]; then
+          syn/block_abstract.sh "${block_dirs[$index]}" "$module" "$box" "$dir/blocks/$box"
+          stems+=("$dir/blocks/$box")
+        fi
+      done
+    done
+    if [ ${#stems[@]} -eq 0 ]; then
+      echo "pnr: $name FAILED, the netlist has no box of ${box_modules[*]}"
+      return 1
+    fi
   fi
 
   rm -rf "$dir/flow"
@@ -39,7 +90,7 @@ run_one() {
   local status=0
   (cd "$dir/flow" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
     OPENROAD_EXE="$(command -v laypnr)" LAYOUT_TOP="$top" LAYOUT_NAME="$name" LAYOUT_UTILIZATION="$utilization" \
-    LAYOUT_NETLIST="$dir/synth/$top.v") >"$dir/flow.log" 2>&1 || status=$?
+    LAYOUT_NETLIST="$dir/synth/$top.v" LAYOUT_BLOCKS="${stems[*]}") >"$dir/flow.log" 2>&1 || status=$?
   echo "pnr: $name flow ended with exit code $status after $(((SECONDS - start) / 60)) min"
   if [ "$status" -ne 0 ]; then
     grep -e '^\[ERROR' -e '^Error' "$dir/flow.log" | head -5 || tail -5 "$dir/flow.log"
@@ -55,10 +106,10 @@ run_one() {
 
 # Pick the named layouts, or all
 selected=()
-while read -r name top parameters utilization; do
+while read -r name top parameters utilization blocks; do
   case $name in '#'* | '') continue ;; esac
   if [ $# -eq 0 ] || [[ " $* " == *" $name "* ]]; then
-    selected+=("$name $top $parameters $utilization")
+    selected+=("$name $top $parameters $utilization ${blocks:--}")
   fi
 done <"$list"
 if [ ${#selected[@]} -eq 0 ]; then
@@ -68,7 +119,7 @@ fi
 
 # Run them, PNR_JOBS at a time
 export -f run_one
-export root out
+export root out list
 failed=0
 printf '%s\n' "${selected[@]}" |
   xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ || failed=1

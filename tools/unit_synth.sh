@@ -2,6 +2,7 @@
 # Synthesis of one layout unit
 # Usage: tools/unit_synth.sh TOP PARAMETERS FILE_LIST SDC OUTPUT_DIR
 # PARAMETERS is a comma-separated list of NAME=VALUE, or '-' for none.
+# UNIT_BLACKBOXES names modules that stay boxes, one for each set of parameters.
 
 set -euo pipefail
 
@@ -33,12 +34,20 @@ if [ "$parameters" != "-" ]; then
   done
 fi
 
+boxes=()
+for module in ${UNIT_BLACKBOXES:-}; do
+  boxes+=(--blackbox "$module")
+done
+if [ ${#boxes[@]} -gt 0 ]; then
+  boxes+=(--boxes-by-parameters)
+fi
+
 # Build the netlist with the stages that guide the equivalence checker
 rm -rf "$out"
 mkdir -p "$out"
 echo "unit_synth: gatesyn on $top ($parameters), log in $out/synth.log"
 status=0
-gatesyn --run-record "$out/synth.run.json" --top "$top" "${overrides[@]}" "${libs[@]}" \
+gatesyn --run-record "$out/synth.run.json" --top "$top" "${overrides[@]}" "${boxes[@]}" "${libs[@]}" \
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
   --sdc "$sdc" --same-polarity --threads "$threads" --stages "$out/stages" \
   --stat "$out/cells.txt" -o "$out/$top.v" -f "$list" >"$out/synth.log" 2>&1 || status=$?
@@ -50,7 +59,7 @@ fi
 
 # Write the RTL reference for the equivalence check
 status=0
-gatesyn ref --top "$top" "${overrides[@]}" "${libs[@]}" --findings "$out/ref.findings" \
+gatesyn ref --top "$top" "${overrides[@]}" "${boxes[@]}" "${libs[@]}" --findings "$out/ref.findings" \
   -o "$out/ref.v" -f "$list" >"$out/ref.log" 2>&1 || status=$?
 if [ "$status" -ne 0 ] || [ ! -s "$out/ref.v" ]; then
   tail -20 "$out/ref.log"
