@@ -74,52 +74,91 @@ Single paths move by up to about 150 ps between synthesis runs of nearly the sam
 
 ### Place and route
 
-`make pnr` takes each unit of `syn/layouts.txt` through synthesis, the stock OpenROAD flow with the router, a check of the flow's reports (`syn/check_layout.sh`) and an equivalence check of the routed netlist against the RTL. The whole block (about a million cells and 696 macros) and the slice (about 190,000 cells) have no size parameter, so they are laid out as 40 units at full size, and every other module lies inside at least one of them. Slack is in ps at the slow (WC) and fast (BC) corners at 1,667 ps; every layout has every net routed, and every port has separate minimum and maximum delays.
+`make pnr` takes each layout of `syn/layouts.txt` through synthesis, the stock OpenROAD flow with the router, a check of the flow's reports (`syn/check_layout.sh`) and an equivalence check of the routed netlist against the RTL, all from `syn/config.mk` and `syn/pt_llc.sdc`. The slice (about 190,000 cells and 164 macros) is laid out whole, and its row below is the slice's sign-off figure, measured by `make pnr LAYOUTS=slice`. The whole block is laid out by `make pnr LAYOUTS=top` once the slice has finished: the slice's layout is written out as an abstract (LEF, and Liberty timing models at both corners) and placed as a hard block in each of the four slices, and the logic outside the slices is laid out flat around them. The other rows are units at full size, and every module lies inside at least one of them. Slack is in ps at the slow (WC) and fast (BC) corners at 1,667 ps, and run time is the wall time of `make pnr` for the row (synthesis, layout and equivalence) on a shared machine with 3 layout threads for the slice and 1 for the data and state arrays. Every layout has every net routed, and every port has separate minimum and maximum delays.
 
-| Unit | Cells | Macros | Area (um2) | Setup WC / BC | Hold WC / BC | DRC | Equivalent |
-|---|---|---|---|---|---|---|---|
-| state array | — | 4 | — | — | — | 13 | not run |
-| SCT | 1,061 | 4 | 1,274.5 | 749.4 / 876.0 | 89.3 / 41.2 | 0 | yes |
-| fill buffer | 19,027 | 24 | 5,085.5 | 241.7 / 464.4 | 71.1 / 31.7 | 0 | yes |
-| data bank | 2,639 | 8 | 27,862.8 | 320.1 / 728.5 | 109.8 / 66.3 | 0 | yes |
-| tag array | 10,434 | 64 | 24,728.0 | 116.2 / 557.6 | 60.4 / 45.2 | 0 | yes |
-| data array | 40,540 | 64 | 225,252.3 | 96.7 / 480.2 | 59.8 / 23.0 | 0 | yes |
-| slice lookup | 35,604 | 76 | 31,245.3 | 177.1 / 670.9 | 46.7 / 15.7 | 11 | yes |
-| MSHR file | 58,662 | 24 | 10,276.7 | 534.6 / 879.9 | 60.9 / 14.1 | 0 | yes |
-| ingress | 36,815 | 8 | 7,018.2 | 245.3 / 573.7 | 57.0 / 31.9 | 0 | yes |
-| reorder buffer | 19,614 | 8 | 4,589.4 | 526.5 / 865.5 | 63.8 / 31.5 | 0 | yes |
-| write-back buffer | 21,871 | 0 | 3,091.8 | 594.4 / 884.9 | 91.6 / 42.1 | 0 | yes |
-| memory port | 35,104 | 0 | 4,350.3 | 258.2 / 475.8 | 79.9 / 36.4 | 0 | yes |
-| memory read path | 14,799 | 0 | 1,764.3 | 351.7 / 777.6 | 73.6 / 29.2 | 0 | yes |
-| memory write path | 17,531 | 0 | 1,933.1 | 214.6 / 440.0 | 89.0 / 41.0 | 0 | yes |
-| write table | 5,087 | 0 | 657.9 | 866.7 / 1,023.3 | 88.7 / 41.2 | 0 | yes |
-| ingress read | 1,919 | 0 | 192.3 | 328.6 / 508.0 | 76.6 / 34.8 | 0 | yes |
-| ingress write | 5,988 | 0 | 826.1 | 101.7 / 399.9 | 77.3 / 34.3 | 0 | yes |
-| ingress window | 947 | 0 | 137.2 | 240.3 / 465.2 | 65.7 / 30.2 | 0 | yes |
-| ingress skid | 82 | 0 | 11.5 | 908.2 / 1,040.2 | 92.4 / 43.0 | 0 | yes |
-| write tracker | 5,191 | 0 | 724.2 | 592.2 / 891.0 | 73.3 / 34.4 | 0 | yes |
-| request crossbar | 27,469 | 0 | 3,772.8 | 175.3 / 428.9 | 88.8 / 37.0 | 0 | yes |
-| response crossbar | 10,043 | 0 | 1,204.5 | 155.4 / 419.1 | 98.7 / 45.2 | 0 | yes |
-| slice arbiter | 7,175 | 0 | 691.0 | 21.5 / 343.0 | 91.3 / 40.3 | 0 | yes |
-| slice FIFO | 385 | 0 | 53.1 | 737.4 / 961.3 | 94.7 / 43.6 | 0 | yes |
-| slice control | 9,968 | 0 | 1,077.7 | 36.5 / 345.1 | 73.1 / 43.2 | 0 | yes |
-| probe queue | 6,655 | 0 | 895.1 | 280.0 / 479.8 | 88.6 / 41.0 | 0 | yes |
-| victim path | 4,165 | 0 | 487.3 | 106.8 / 397.8 | 75.1 / 34.1 | 0 | yes |
-| hazard CAM | 11,611 | 0 | 1,232.7 | 114.0 / 394.7 | 123.0 / 58.4 | 0 | yes |
-| replay queue | 22,065 | 0 | 3,117.3 | 404.3 / 796.0 | 88.5 / 40.8 | 0 | yes |
-| return queue | 17,668 | 0 | 2,688.8 | 329.7 / 758.5 | 88.8 / 40.7 | 0 | yes |
-| MSHR entry | 952 | 0 | 113.7 | 454.1 / 564.9 | 88.8 / 41.1 | 0 | yes |
-| replacement select | 474 | 0 | 44.9 | 86.8 / 388.8 | 175.5 / 126.5 | 0 | yes |
-| SECDED decoder | 518 | 0 | 62.4 | 42.2 / 366.4 | 170.2 / 125.1 | 0 | yes |
-| pressure array | 17,393 | 0 | 2,412.3 | 38.5 / 347.6 | 67.7 / 31.1 | 0 | yes |
-| retention decision | 648 | 0 | 62.5 | 89.7 / 385.8 | 179.5 / 130.1 | 0 | yes |
-| retention queue | 7,112 | 0 | 893.5 | 570.4 / 879.3 | 84.9 / 39.5 | 0 | yes |
-| registers | 12,173 | 0 | 1,732.5 | 144.3 / 412.7 | 70.8 / 34.2 | 0 | yes |
-| maintenance controller | 1,949 | 0 | 267.7 | 622.5 / 908.7 | 81.2 / 36.3 | 0 | yes |
-| set walker | 10,967 | 0 | 1,474.3 | 467.5 / 593.0 | 66.1 / 31.5 | 0 | yes |
-| synchronizer | 11 | 0 | 2.5 | 1,038.5 / 1,107.6 | 90.1 / 41.6 | 0 | yes |
+| Layout | Cells | Macros | Area (um2) | Setup WC / BC | Hold WC / BC | DRC | Equivalent | Run time |
+|---|---|---|---|---|---|---|---|---|
+| slice (sign-off of the slice) | 241,916 | 164 | 280,834.5 | **−135.3** / 303.3 | 38.6 / 16.8 | 0 | yes | 68 min |
+| whole block, slices as hard blocks | not finished | 4 slices, 16 RAMs | — | — | — | — | not run | — |
+| data array | 49,181 | 64 | 226,192.3 | **−133.3** / 390.8 | 52.9 / 23.4 | 0 | yes | 70 min |
+| state array | 1,851 | 8 | 2,499.2 | 683.1 / 853.8 | 88.9 / 40.9 | 0 | yes | 5 min |
+| SCT | 1,061 | 4 | 1,274.5 | 749.4 / 876.0 | 89.3 / 41.2 | 0 | yes | — |
+| fill buffer | 19,027 | 24 | 5,085.5 | 241.7 / 464.4 | 71.1 / 31.7 | 0 | yes | — |
+| data bank | 2,639 | 8 | 27,862.8 | 320.1 / 728.5 | 109.8 / 66.3 | 0 | yes | — |
+| tag array | 10,434 | 64 | 24,728.0 | 116.2 / 557.6 | 60.4 / 45.2 | 0 | yes | — |
+| slice lookup | 35,604 | 76 | 31,245.3 | 177.1 / 670.9 | 46.7 / 15.7 | 11 | yes | — |
+| MSHR file | 58,662 | 24 | 10,276.7 | 534.6 / 879.9 | 60.9 / 14.1 | 0 | yes | — |
+| ingress | 36,815 | 8 | 7,018.2 | 245.3 / 573.7 | 57.0 / 31.9 | 0 | yes | — |
+| reorder buffer | 19,614 | 8 | 4,589.4 | 526.5 / 865.5 | 63.8 / 31.5 | 0 | yes | — |
+| write-back buffer | 21,871 | 0 | 3,091.8 | 594.4 / 884.9 | 91.6 / 42.1 | 0 | yes | — |
+| memory port | 35,104 | 0 | 4,350.3 | 258.2 / 475.8 | 79.9 / 36.4 | 0 | yes | — |
+| memory read path | 14,799 | 0 | 1,764.3 | 351.7 / 777.6 | 73.6 / 29.2 | 0 | yes | — |
+| memory write path | 17,531 | 0 | 1,933.1 | 214.6 / 440.0 | 89.0 / 41.0 | 0 | yes | — |
+| write table | 5,087 | 0 | 657.9 | 866.7 / 1,023.3 | 88.7 / 41.2 | 0 | yes | — |
+| ingress read | 1,919 | 0 | 192.3 | 328.6 / 508.0 | 76.6 / 34.8 | 0 | yes | — |
+| ingress write | 5,988 | 0 | 826.1 | 101.7 / 399.9 | 77.3 / 34.3 | 0 | yes | — |
+| ingress window | 947 | 0 | 137.2 | 240.3 / 465.2 | 65.7 / 30.2 | 0 | yes | — |
+| ingress skid | 82 | 0 | 11.5 | 908.2 / 1,040.2 | 92.4 / 43.0 | 0 | yes | — |
+| write tracker | 5,191 | 0 | 724.2 | 592.2 / 891.0 | 73.3 / 34.4 | 0 | yes | — |
+| request crossbar | 27,469 | 0 | 3,772.8 | 175.3 / 428.9 | 88.8 / 37.0 | 0 | yes | — |
+| response crossbar | 10,043 | 0 | 1,204.5 | 155.4 / 419.1 | 98.7 / 45.2 | 0 | yes | — |
+| slice arbiter | 7,175 | 0 | 691.0 | 21.5 / 343.0 | 91.3 / 40.3 | 0 | yes | — |
+| slice FIFO | 385 | 0 | 53.1 | 737.4 / 961.3 | 94.7 / 43.6 | 0 | yes | — |
+| slice control | 9,968 | 0 | 1,077.7 | 36.5 / 345.1 | 73.1 / 43.2 | 0 | yes | — |
+| probe queue | 6,655 | 0 | 895.1 | 280.0 / 479.8 | 88.6 / 41.0 | 0 | yes | — |
+| victim path | 4,165 | 0 | 487.3 | 106.8 / 397.8 | 75.1 / 34.1 | 0 | yes | — |
+| hazard CAM | 11,611 | 0 | 1,232.7 | 114.0 / 394.7 | 123.0 / 58.4 | 0 | yes | — |
+| replay queue | 22,065 | 0 | 3,117.3 | 404.3 / 796.0 | 88.5 / 40.8 | 0 | yes | — |
+| return queue | 17,668 | 0 | 2,688.8 | 329.7 / 758.5 | 88.8 / 40.7 | 0 | yes | — |
+| MSHR entry | 952 | 0 | 113.7 | 454.1 / 564.9 | 88.8 / 41.1 | 0 | yes | — |
+| replacement select | 474 | 0 | 44.9 | 86.8 / 388.8 | 175.5 / 126.5 | 0 | yes | — |
+| SECDED decoder | 518 | 0 | 62.4 | 42.2 / 366.4 | 170.2 / 125.1 | 0 | yes | — |
+| pressure array | 17,393 | 0 | 2,412.3 | 38.5 / 347.6 | 67.7 / 31.1 | 0 | yes | — |
+| retention decision | 648 | 0 | 62.5 | 89.7 / 385.8 | 179.5 / 130.1 | 0 | yes | — |
+| retention queue | 7,112 | 0 | 893.5 | 570.4 / 879.3 | 84.9 / 39.5 | 0 | yes | — |
+| registers | 12,173 | 0 | 1,732.5 | 144.3 / 412.7 | 70.8 / 34.2 | 0 | yes | — |
+| maintenance controller | 1,949 | 0 | 267.7 | 622.5 / 908.7 | 81.2 / 36.3 | 0 | yes | — |
+| set walker | 10,967 | 0 | 1,474.3 | 467.5 / 593.0 | 66.1 / 31.5 | 0 | yes | — |
+| synchronizer | 11 | 0 | 2.5 | 1,038.5 / 1,107.6 | 90.1 / 41.6 | 0 | yes | — |
 
-The state array did not route without router DRC violations: three runs on the current port constraints left 13 to 37, all at the edge pins of its register-file macros, and its best run, on earlier port constraints, had none, with +483.8 ps setup and +28.8 / +19.8 ps hold. The slice lookup routes with 11 violations at the same kind of macro pins, meets timing and is equivalent. Cell counts include the buffers the flow adds. The data array and slice lookup rows were measured before the last change to the lookup's source select, and the set walker, memory read path and memory port rows before the last timing changes to the walker, its poisoned-line slots and the memory port's parking; they have not been laid out again since.
+Cell counts include the buffers the flow adds. The slice, data array and state array rows were laid out on the current RTL with the pin-edge blockages described below. The slice lookup row, laid out before them, has 11 router violations at the pins of its register-file macros. That row and the set walker, memory read path and memory port rows predate the last changes to the lookup's source select, the walker, its poisoned-line slots and the memory port's parking, and have not been laid out again since. The run time of the older rows was not recorded.
+
+#### Slice
+
+The slice fails setup at the slow corner and meets everything else. Its layouts:
+
+| Run | Core utilization | Run time | Peak memory | Cells | DRC | Setup WC / BC | Failing endpoints WC | Hold WC / BC | Equivalent |
+|---|---|---|---|---|---|---|---|---|---|
+| 1 | 35% | 68 min | 5.2 GB | 241,916 | 0 | −135.3 / 303.3 | 2,760 | 38.6 / 16.8 | yes, in one run of 4 min |
+| 2 | 50% | not finished | — | — | — | — | — | — | — |
+
+The paths that fail in run 1, grouped by their start and end, are listed below for the RTL. Slack is the worst of the group at the slow corner. Logic, buffers and wire are the shares of the path's delay, and skew is the capture clock's lead on the launch clock, whose root for a port is the register that the SDC counts port delays from.
+
+| Start | End | Endpoints | Slack | Logic / buffers / wire (ps) | Skew (ps) | On the path |
+|---|---|---|---|---|---|---|
+| `i_cfg[249]` | lookup `car_end_r` | 4 | −135.3 | 1,197 / 31 / 23 | −32 | 28 gates over 24 um, after the 500 ps input budget: the CAR window end is computed from the configuration in one cycle |
+| `i_inj` | tag RAM `wd_in` (all 16 ways) | 2,674 | −122.3 | 277 / 531 / 172 | −246 | 6 gates and 27 buffers over 1,150 um: the injection mask reaches the write data of every tag macro unregistered |
+| return queue `head_r` | `o_rd` | 18 | −115.8 | 271 / 620 / 238 | −44 | 7 gates and 9 buffers over 700 um: the read response leaves through the head select, not from a register |
+| data array `line_r` | data RAM `wd_in` | 10 | −78.8 | 715 / 653 / 202 | −12 | 10 gates and 11 buffers over 820 um |
+| control `o_dop` | data RAM `wd_in` | 4 | −71.5 | 629 / 727 / 240 | −15 | 8 gates and 13 buffers over 850 um |
+| `i_req_valid` | `o_req_ready` | 1 | −67.3 | 325 / 292 / 80 | −31 | a combinational path between two ports, 7 gates, with both 500 ps port budgets on it |
+| lookup `p3_entry_sel_r` | state RAM `wdata_in` | 38 | −42.1 | 866 / 325 / 162 | −222 | 23 gates and 10 buffers over 590 um |
+| `i_hold_way` | tag RAM `we_in` | 3 | −38.8 | 443 / 309 / 188 | −213 | 10 gates and 8 buffers over 560 um |
+| tag RAM `row_hot_r` | lookup `p3_r` | 1 | −25.2 | 1,144 / 201 / 219 | −43 | 23 gates over 360 um |
+| `i_hold_set` | tag RAM `we_in` | 4 | −18.6 | 458 / 281 / 187 | −205 | 11 gates and 9 buffers over 600 um |
+| `i_cfg[414]` | SCT RAM `wdata_in` | 1 | −10.9 | 584 / 175 / 119 | −241 | 12 gates over 220 um |
+| lookup `p3_r` | lookup `p1_pass_r` | 1 | −5.7 | 808 / 529 / 250 | −6 | 20 gates and 10 buffers over 720 um |
+| write-back buffer `head_r` | `o_wb` | 1 | −3.6 | 299 / 530 / 231 | −26 | 7 gates and 14 buffers over 1,160 um |
+
+The clock tree of the slice has a latency of 604 to 920 ps and 316 ps of skew, and the RAM macros' clock pins sit at its short end, so paths into the macros lose about 200 to 250 ps to skew. Run 1 at 35% utilization gives a die of 883 um on a side, and run 2 at 50% one of about 750 um, to shorten the wires and the clock tree.
+
+#### Macro pin edges
+
+The RAM macros have every signal pin on one vertical edge, on every other M4 track, and their own M4 supply rails end 0.1 um inside that edge. `syn/macro_edges.tcl` runs after macro placement: it flips a macro whose pin edge faces another macro or the core edge across less than 4 um (none did in these runs, as the placer already turns each pin edge to its halo), shifts each macro so that its pins lie midway between M5 tracks (`syn/macro_pins.tcl`), and puts an M5 routing blockage 1 um deep along every pin edge, so that the router leaves each pin on M4 and drops its via outside the blockage instead of onto the pin next to the rail ends. The state array, which had 13 to 37 violations at these pins with the placement alone, now routes with none, and so does the slice with its 164 macros. The final DEF leaves the blockages out.
+
+#### Whole block
+
+The first layout of the whole block had not finished when these figures were taken: it needs the slice's abstract, whose two timing models took about 6 minutes each to write, and ran on one layout thread.
 
 `make gate` runs the synthesized netlist of the whole block: from unknown register values it leaves reset with every control output known, and the top-level tests `smoke` and `perf_hit_latency` (15 cycles) pass on it.
 
@@ -153,8 +192,12 @@ make lint elab coverage formal mutants
 
 Each line is a target or check not yet met, a test that fails, or a weakness found by a test, a probe or by reading the design.
 
-- Timing meets the clock in the last `make synth` run with little margin: the worst setup slack is +7.6 ps and the worst hold slack at the fast corner +2.2 ps, on a netlist timed with an ideal clock and wires estimated by fan-out. Because single paths move by up to about 150 ps from run to run, the paths with less slack than that (table above: the lookup's P3 register, the reorder buffer's free-slot count, the stash window registers, the retention queue's offer register, and in earlier runs of this round the walker's SCT row queue into its slot states, by +4.1 to +104.1 ps) can fail in another run. Hold on the whole block is timed with an ideal clock only; with a clock tree it is timed only in the unit layouts.
-- `make pnr` does not lay out the whole block or a whole slice, which have no size parameter; it lays out the 40 units of `syn/layouts.txt`. The state array does not route without router DRC violations (13 to 37 at its register-file macros' edge pins, after two attempts), and the slice lookup routes with 11 at the same kind of pins. The data array, slice lookup, set walker, memory read path and memory port layouts predate the last timing changes of this round. Units with many ports are laid out at 2% to 11% utilization so that every pin fits on the die edge, and the slice arbiter and slice control meet setup by only 21.5 and 36.5 ps, mostly on port wires.
+- Timing meets the clock in the last `make synth` run with little margin: the worst setup slack is +7.6 ps and the worst hold slack at the fast corner +2.2 ps, on a netlist timed with an ideal clock and wires estimated by fan-out. Because single paths move by up to about 150 ps from run to run, the paths with less slack than that (table above: the lookup's P3 register, the reorder buffer's free-slot count, the stash window registers, the retention queue's offer register, and in earlier runs of this round the walker's SCT row queue into its slot states, by +4.1 to +104.1 ps) can fail in another run. Hold on the whole block is timed with an ideal clock only; with a clock tree it is timed only in the unit layouts and the whole-slice layout.
+- The whole slice (`make pnr LAYOUTS=slice`) misses setup at the slow corner after two layouts: its best figure is −135.3 ps with 2,760 failing endpoints (run 1 at 35% utilization; run 2 had not finished). The failing paths, listed in the slice section of Place and route for the RTL, are port inputs (`i_inj`, `i_hold_set`, `i_hold_way`, `i_cfg`) reaching the RAM macros unregistered, the unregistered `o_rd` and `o_wb` outputs, the combinational `i_req_valid` to `o_req_ready` path, the data RAM write data from `line_r` and `o_dop`, and long paths into the lookup's P3 and P1 registers and the state RAM. About 200 to 250 ps of the misses into the macros is clock skew, because the slice's clock tree reaches the macros first (604 to 920 ps latency, 316 ps skew).
+- The data array, laid out alone on the current RTL, misses setup at the slow corner by 133.3 ps (312 endpoints, from `stage_r` into the data RAM write data); it routes cleanly and is equivalent.
+- The whole block with its slices as hard blocks (`make pnr LAYOUTS=top`) has not finished a layout.
+- The hard slice of the whole-block layout is built with slice number 0. The slice takes its number as a parameter (`SLICE_ID`, used only for the slice field of its tag error reports), so synthesis makes one box for each of the four values and each box gets a copy of the one abstract: in that layout slices 1 to 3 would report slice 0 in that field, which the equivalence check does not see because it compares the boxes at their pins. The number must become an input port of the slice before one layout can serve all four.
+- The units with many ports are laid out at 2% to 11% utilization so that every pin fits on the die edge, and the slice arbiter and slice control meet setup by only 21.5 and 36.5 ps, mostly on port wires. The set walker, slice lookup, memory read path and memory port layouts predate the last timing changes of this round.
 - The formal proofs do not cover exclusive ownership of a line across the MSHR file and the hazard CAM (checked in simulation by assertions only), the lookup's forwarding into P2 (`a_state_view`, `a_sct_view`), or that every accepted burst is eventually answered. The memory-port ordering, replay-queue, write-tracker and reorder-buffer proofs are bounded (depths 9 to 14, `dv/formal/README.rst`).
 - Two mutants are waived survivors (`dv/mutants/waivers.tsv`), both by reasoning, not by proof: M49 (the lookup's P1 valid flag reset to one) and M39 (a walker slot's row request flag), whose equivalence proof did not finish in 25 minutes.
 - CI was timed on eight cores only. On two cores it is estimated, from the measured run times of that run (about 85 minutes of tests, 55 of mutant builds and tests, and the builds), at about 90 minutes, within the 120-minute limit but not measured.
