@@ -79,7 +79,7 @@ Single paths move by up to about 150 ps between synthesis runs of nearly the sam
 | Layout | Cells | Macros | Area (um2) | Setup WC / BC | Hold WC / BC | DRC | Equivalent | Run time |
 |---|---|---|---|---|---|---|---|---|
 | slice (sign-off of the slice) | 241,916 | 164 | 280,834.5 | **−135.3** / 303.3 | 38.6 / 16.8 | 0 | yes | 68 min |
-| whole block, slices as hard blocks | not finished | 4 slices, 16 RAMs | — | — | — | — | not run | — |
+| whole block, slices as hard blocks | 272,884 outside the slices, after synthesis | 4 slices, 40 RAMs | — | — | — | — | not run | stopped at the power grid after 21 min |
 | data array | 49,181 | 64 | 226,192.3 | **−133.3** / 390.8 | 52.9 / 23.4 | 0 | yes | 70 min |
 | state array | 1,851 | 8 | 2,499.2 | 683.1 / 853.8 | 88.9 / 40.9 | 0 | yes | 5 min |
 | SCT | 1,061 | 4 | 1,274.5 | 749.4 / 876.0 | 89.3 / 41.2 | 0 | yes | — |
@@ -158,7 +158,7 @@ The RAM macros have every signal pin on one vertical edge, on every other M4 tra
 
 #### Whole block
 
-The first layout of the whole block had not finished when these figures were taken: it needs the slice's abstract, whose two timing models took about 6 minutes each to write, and ran on one layout thread.
+The first layout of the whole block, on the slice of run 1, stopped at the power grid. Writing the slice's abstract took about 12 minutes (two timing models of about 6 minutes each), synthesis of the logic outside the slices gave 272,884 cells and 40 register-file macros, and the four slices (887 um square) and the register files were placed in a core of 4.9 mm2. The power grid then failed (PDN-0006): the slice routes signals up to M7, so its abstract obstructs M1 to M7 over the whole slice, and the grid of the whole block cannot drop from M7 onto the slice's M6 supply pins. The slice must be laid out with signals kept below the layer on which the grid of the whole block lands (for example MAX_ROUTING_LAYER = M6 in the slice, with its supply pins on M6 reached from M7) before the whole block can be laid out this way. That needs another layout of the slice, which was not run.
 
 `make gate` runs the synthesized netlist of the whole block: from unknown register values it leaves reset with every control output known, and the top-level tests `smoke` and `perf_hit_latency` (15 cycles) pass on it.
 
@@ -195,7 +195,7 @@ Each line is a target or check not yet met, a test that fails, or a weakness fou
 - Timing meets the clock in the last `make synth` run with little margin: the worst setup slack is +7.6 ps and the worst hold slack at the fast corner +2.2 ps, on a netlist timed with an ideal clock and wires estimated by fan-out. Because single paths move by up to about 150 ps from run to run, the paths with less slack than that (table above: the lookup's P3 register, the reorder buffer's free-slot count, the stash window registers, the retention queue's offer register, and in earlier runs of this round the walker's SCT row queue into its slot states, by +4.1 to +104.1 ps) can fail in another run. Hold on the whole block is timed with an ideal clock only; with a clock tree it is timed only in the unit layouts and the whole-slice layout.
 - The whole slice (`make pnr LAYOUTS=slice`) misses setup at the slow corner after two layouts: its best figure is −135.3 ps with 2,760 failing endpoints (run 1 at 35% utilization; run 2 had not finished). The failing paths, listed in the slice section of Place and route for the RTL, are port inputs (`i_inj`, `i_hold_set`, `i_hold_way`, `i_cfg`) reaching the RAM macros unregistered, the unregistered `o_rd` and `o_wb` outputs, the combinational `i_req_valid` to `o_req_ready` path, the data RAM write data from `line_r` and `o_dop`, and long paths into the lookup's P3 and P1 registers and the state RAM. About 200 to 250 ps of the misses into the macros is clock skew, because the slice's clock tree reaches the macros first (604 to 920 ps latency, 316 ps skew).
 - The data array, laid out alone on the current RTL, misses setup at the slow corner by 133.3 ps (312 endpoints, from `stage_r` into the data RAM write data); it routes cleanly and is equivalent.
-- The whole block with its slices as hard blocks (`make pnr LAYOUTS=top`) has not finished a layout.
+- The whole block with its slices as hard blocks (`make pnr LAYOUTS=top`) has not been laid out: its one attempt stopped at the power grid, because the slice's abstract obstructs M7, where the grid of the whole block must reach the slice's M6 supply pins. The slice needs a layout with its signals kept off M7 first.
 - The hard slice of the whole-block layout is built with slice number 0. The slice takes its number as a parameter (`SLICE_ID`, used only for the slice field of its tag error reports), so synthesis makes one box for each of the four values and each box gets a copy of the one abstract: in that layout slices 1 to 3 would report slice 0 in that field, which the equivalence check does not see because it compares the boxes at their pins. The number must become an input port of the slice before one layout can serve all four.
 - The units with many ports are laid out at 2% to 11% utilization so that every pin fits on the die edge, and the slice arbiter and slice control meet setup by only 21.5 and 36.5 ps, mostly on port wires. The set walker, slice lookup, memory read path and memory port layouts predate the last timing changes of this round.
 - The formal proofs do not cover exclusive ownership of a line across the MSHR file and the hazard CAM (checked in simulation by assertions only), the lookup's forwarding into P2 (`a_state_view`, `a_sct_view`), or that every accepted burst is eventually answered. The memory-port ordering, replay-queue, write-tracker and reorder-buffer proofs are bounded (depths 9 to 14, `dv/formal/README.rst`).
