@@ -152,6 +152,22 @@ The paths that fail in run 1, grouped by their start and end, are listed below f
 
 The clock tree of the slice has a latency of 604 to 920 ps and 316 ps of skew, and the RAM macros' clock pins sit at its short end, so paths into the macros lose about 200 to 250 ps to skew. Run 1 at 35% utilization gives a die of 883 um on a side, and run 2 at 50% one of about 750 um, to shorten the wires and the clock tree.
 
+#### Data array
+
+The data array, laid out alone, fails setup at the slow corner by 133.3 ps on 312 endpoints, all into its RAM macros or out of its ports. The paths are mostly buffers on wires of 500 to 1,100 um across the 64 macros:
+
+| Start | End | Endpoints | Slack | Logic / buffers / wire (ps) | Skew (ps) |
+|---|---|---|---|---|---|
+| `stage_r` | data RAM `wd_in` | 31 | −133.3 | 294 / 1,079 / 278 | −17 |
+| `i_dop` | data RAM `wd_in` | 198 | −120.2 | 168 / 769 / 272 | −19 |
+| `dec_r` | data RAM `wd_in` | 10 | −101.0 | 521 / 509 / 362 | −226 |
+| `i_dop` | data RAM `addr_in` | 62 | −85.4 | 122 / 821 / 246 | −5 |
+| `stage_r` | `o_dres` | 3 | −57.4 | 164 / 679 / 277 | −12 |
+| `i_dop` | data RAM `ce_in` | 4 | −54.8 | 180 / 540 / 221 | −222 |
+| `raw_r` | `dec_r` | 1 | −33.5 | 836 / 445 / 247 | −67 |
+| `inj_taken_r` | data RAM `wd_in` | 2 | −22.3 | 303 / 700 / 346 | −207 |
+| `i_dop` | data RAM `we_in` | 1 | −15.4 | 87 / 656 / 146 | −234 |
+
 #### Macro pin edges
 
 The RAM macros have every signal pin on one vertical edge, on every other M4 track, and their own M4 supply rails end 0.1 um inside that edge. `syn/macro_edges.tcl` runs after macro placement: it flips a macro whose pin edge faces another macro or the core edge across less than 4 um (none did in these runs, as the placer already turns each pin edge to its halo), shifts each macro so that its pins lie midway between M5 tracks (`syn/macro_pins.tcl`), and puts an M5 routing blockage 1 um deep along every pin edge, so that the router leaves each pin on M4 and drops its via outside the blockage instead of onto the pin next to the rail ends. The state array, which had 13 to 37 violations at these pins with the placement alone, now routes with none, and so does the slice with its 164 macros. The final DEF leaves the blockages out.
@@ -194,7 +210,7 @@ Each line is a target or check not yet met, a test that fails, or a weakness fou
 
 - Timing meets the clock in the last `make synth` run with little margin: the worst setup slack is +7.6 ps and the worst hold slack at the fast corner +2.2 ps, on a netlist timed with an ideal clock and wires estimated by fan-out. Because single paths move by up to about 150 ps from run to run, the paths with less slack than that (table above: the lookup's P3 register, the reorder buffer's free-slot count, the stash window registers, the retention queue's offer register, and in earlier runs of this round the walker's SCT row queue into its slot states, by +4.1 to +104.1 ps) can fail in another run. Hold on the whole block is timed with an ideal clock only; with a clock tree it is timed only in the unit layouts and the whole-slice layout.
 - The whole slice (`make pnr LAYOUTS=slice`) misses setup at the slow corner after two layouts: its best figure is −135.3 ps with 2,760 failing endpoints (run 1 at 35% utilization; run 2 had not finished). The failing paths, listed in the slice section of Place and route for the RTL, are port inputs (`i_inj`, `i_hold_set`, `i_hold_way`, `i_cfg`) reaching the RAM macros unregistered, the unregistered `o_rd` and `o_wb` outputs, the combinational `i_req_valid` to `o_req_ready` path, the data RAM write data from `line_r` and `o_dop`, and long paths into the lookup's P3 and P1 registers and the state RAM. About 200 to 250 ps of the misses into the macros is clock skew, because the slice's clock tree reaches the macros first (604 to 920 ps latency, 316 ps skew).
-- The data array, laid out alone on the current RTL, misses setup at the slow corner by 133.3 ps (312 endpoints, from `stage_r` into the data RAM write data); it routes cleanly and is equivalent.
+- The data array, laid out alone on the current RTL, misses setup at the slow corner by 133.3 ps (312 endpoints, mostly long wires from `stage_r`, `dec_r` and the `i_dop` port into the data RAM pins, listed in the data array section of Place and route); it routes cleanly and is equivalent.
 - The whole block with its slices as hard blocks (`make pnr LAYOUTS=top`) has not been laid out: its one attempt stopped at the power grid, because the slice's abstract obstructs M7, where the grid of the whole block must reach the slice's M6 supply pins. The slice needs a layout with its signals kept off M7 first.
 - The hard slice of the whole-block layout is built with slice number 0. The slice takes its number as a parameter (`SLICE_ID`, used only for the slice field of its tag error reports), so synthesis makes one box for each of the four values and each box gets a copy of the one abstract: in that layout slices 1 to 3 would report slice 0 in that field, which the equivalence check does not see because it compares the boxes at their pins. The number must become an input port of the slice before one layout can serve all four.
 - The units with many ports are laid out at 2% to 11% utilization so that every pin fits on the die edge, and the slice arbiter and slice control meet setup by only 21.5 and 36.5 ps, mostly on port wires. The set walker, slice lookup, memory read path and memory port layouts predate the last timing changes of this round.
