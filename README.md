@@ -78,7 +78,7 @@ Single paths move by up to about 150 ps between synthesis runs of nearly the sam
 
 | Layout | Cells | Macros | Area (um2) | Setup WC / BC | Hold WC / BC | DRC | Equivalent | Run time |
 |---|---|---|---|---|---|---|---|---|
-| slice (sign-off of the slice) | 241,916 | 164 | 280,834.5 | **−135.3** / 303.3 | 38.6 / 16.8 | 0 | yes | 68 min |
+| slice (sign-off of the slice) | 235,419 | 164 | 279,869.2 | 31.0 / 358.1 | 35.3 / 19.1 | 0 | yes | 52 min |
 | whole block, slices as hard blocks | 272,884 outside the slices, after synthesis | 4 slices, 40 RAMs | — | — | — | — | not run | stopped at the power grid after 21 min |
 | data array | 49,181 | 64 | 226,192.3 | **−133.3** / 390.8 | 52.9 / 23.4 | 0 | yes | 70 min |
 | state array | 1,851 | 8 | 2,499.2 | 683.1 / 853.8 | 88.9 / 40.9 | 0 | yes | 5 min |
@@ -125,14 +125,14 @@ Cell counts include the buffers the flow adds. The slice, data array and state a
 
 #### Slice
 
-The slice fails setup at the slow corner and meets everything else. Its layouts:
+The slice was laid out twice. The first layout failed setup at the slow corner, and the second, at a higher utilization, meets every check and is the sign-off figure:
 
 | Run | Core utilization | Run time | Peak memory | Cells | DRC | Setup WC / BC | Failing endpoints WC | Hold WC / BC | Equivalent |
 |---|---|---|---|---|---|---|---|---|---|
 | 1 | 35% | 68 min | 5.2 GB | 241,916 | 0 | −135.3 / 303.3 | 2,760 | 38.6 / 16.8 | yes, in one run of 4 min |
-| 2 | 50% | not finished | — | — | — | — | — | — | — |
+| 2 | 50% | 52 min | 5.0 GB | 235,419 | 0 | 31.0 / 358.1 | 0 | 35.3 / 19.1 | yes, in one run of 4 min |
 
-The paths that fail in run 1, grouped by their start and end, are listed below for the RTL. Slack is the worst of the group at the slow corner. Logic, buffers and wire are the shares of the path's delay, and skew is the capture clock's lead on the launch clock, whose root for a port is the register that the SDC counts port delays from.
+Run 2 meets the clock by only 31.0 ps. The paths that failed in run 1, grouped by their start and end, are where the margin is thinnest, and are listed below for the RTL. Slack is the worst of the group at the slow corner. Logic, buffers and wire are the shares of the path's delay, and skew is the capture clock's lead on the launch clock, whose root for a port is the register that the SDC counts port delays from.
 
 | Start | End | Endpoints | Slack | Logic / buffers / wire (ps) | Skew (ps) | On the path |
 |---|---|---|---|---|---|---|
@@ -150,7 +150,7 @@ The paths that fail in run 1, grouped by their start and end, are listed below f
 | lookup `p3_r` | lookup `p1_pass_r` | 1 | −5.7 | 808 / 529 / 250 | −6 | 20 gates and 10 buffers over 720 um |
 | write-back buffer `head_r` | `o_wb` | 1 | −3.6 | 299 / 530 / 231 | −26 | 7 gates and 14 buffers over 1,160 um |
 
-The clock tree of the slice has a latency of 604 to 920 ps and 316 ps of skew, and the RAM macros' clock pins sit at its short end, so paths into the macros lose about 200 to 250 ps to skew. Run 1 at 35% utilization gives a die of 883 um on a side, and run 2 at 50% one of about 750 um, to shorten the wires and the clock tree.
+The clock tree of the slice has a latency of 604 to 920 ps and 316 ps of skew, and the RAM macros' clock pins sit at its short end, so paths into the macros lose about 200 to 250 ps to skew. Run 1 at 35% utilization gives a die of 887 um on a side, and run 2 at 50% one of 743 um, which shortens the wires and the clock tree (545 to 831 ps latency, 286 ps skew) enough to meet the clock.
 
 #### Data array
 
@@ -209,7 +209,7 @@ make lint elab coverage formal mutants
 Each line is a target or check not yet met, a test that fails, or a weakness found by a test, a probe or by reading the design.
 
 - Timing meets the clock in the last `make synth` run with little margin: the worst setup slack is +7.6 ps and the worst hold slack at the fast corner +2.2 ps, on a netlist timed with an ideal clock and wires estimated by fan-out. Because single paths move by up to about 150 ps from run to run, the paths with less slack than that (table above: the lookup's P3 register, the reorder buffer's free-slot count, the stash window registers, the retention queue's offer register, and in earlier runs of this round the walker's SCT row queue into its slot states, by +4.1 to +104.1 ps) can fail in another run. Hold on the whole block is timed with an ideal clock only; with a clock tree it is timed only in the unit layouts and the whole-slice layout.
-- The whole slice (`make pnr LAYOUTS=slice`) misses setup at the slow corner after two layouts: its best figure is −135.3 ps with 2,760 failing endpoints (run 1 at 35% utilization; run 2 had not finished). The failing paths, listed in the slice section of Place and route for the RTL, are port inputs (`i_inj`, `i_hold_set`, `i_hold_way`, `i_cfg`) reaching the RAM macros unregistered, the unregistered `o_rd` and `o_wb` outputs, the combinational `i_req_valid` to `o_req_ready` path, the data RAM write data from `line_r` and `o_dop`, and long paths into the lookup's P3 and P1 registers and the state RAM. About 200 to 250 ps of the misses into the macros is clock skew, because the slice's clock tree reaches the macros first (604 to 920 ps latency, 316 ps skew).
+- The whole slice (`make pnr LAYOUTS=slice`) meets every check on its second layout, but setup at the slow corner only by 31.0 ps; its first layout, at 35% utilization, failed by 135.3 ps. The paths that failed then, listed in the slice section of Place and route for the RTL, are port inputs (`i_inj`, `i_hold_set`, `i_hold_way`, `i_cfg`) reaching the RAM macros unregistered, the unregistered `o_rd` and `o_wb` outputs, the combinational `i_req_valid` to `o_req_ready` path, the data RAM write data from `line_r` and `o_dop`, and long paths into the lookup's P3 and P1 registers and the state RAM. About 200 to 250 ps of those misses into the macros was clock skew, because the slice's clock tree reaches the macros first.
 - The data array, laid out alone on the current RTL, misses setup at the slow corner by 133.3 ps (312 endpoints, mostly long wires from `stage_r`, `dec_r` and the `i_dop` port into the data RAM pins, listed in the data array section of Place and route); it routes cleanly and is equivalent.
 - The whole block with its slices as hard blocks (`make pnr LAYOUTS=top`) has not been laid out: its one attempt stopped at the power grid, because the slice's abstract obstructs M7, where the grid of the whole block must reach the slice's M6 supply pins. The slice needs a layout with its signals kept off M7 first.
 - The hard slice of the whole-block layout is built with slice number 0. The slice takes its number as a parameter (`SLICE_ID`, used only for the slice field of its tag error reports), so synthesis makes one box for each of the four values and each box gets a copy of the one abstract: in that layout slices 1 to 3 would report slice 0 in that field, which the equivalence check does not see because it compares the boxes at their pins. The number must become an input port of the slice before one layout can serve all four.
