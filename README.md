@@ -150,7 +150,7 @@ Run 2 meets the clock by only 31.0 ps. The paths that failed in run 1, grouped b
 | lookup `p3_r` | lookup `p1_pass_r` | 1 | −5.7 | 808 / 529 / 250 | −6 | 20 gates and 10 buffers over 720 um |
 | write-back buffer `head_r` | `o_wb` | 1 | −3.6 | 299 / 530 / 231 | −26 | 7 gates and 14 buffers over 1,160 um |
 
-The clock tree of the slice has a latency of 604 to 920 ps and 316 ps of skew, and the RAM macros' clock pins sit at its short end, so paths into the macros lose about 200 to 250 ps to skew. Run 1 at 35% utilization gives a die of 887 um on a side, and run 2 at 50% one of 743 um, which shortens the wires and the clock tree (545 to 831 ps latency, 286 ps skew) enough to meet the clock.
+In run 1 the clock tree of the slice has a latency of 604 to 920 ps and 316 ps of skew, and the RAM macros' clock pins sit at its short end, so paths into the macros lose about 200 to 250 ps to skew. Run 1 at 35% utilization gives a die of 887 um on a side, and run 2 at 50% one of 743 um, which shortens the wires and the clock tree (545 to 831 ps latency, 286 ps skew) enough to meet the clock.
 
 #### Data array
 
