@@ -174,7 +174,7 @@ The RAM macros have every signal pin on one vertical edge, on every other M4 tra
 
 #### Whole block
 
-The first layout of the whole block, on the slice of run 1, stopped at the power grid. Writing the slice's abstract took about 12 minutes (two timing models of about 6 minutes each), synthesis of the logic outside the slices gave 272,884 cells and 40 register-file macros, and the four slices (887 um square) and the register files were placed in a core of 4.9 mm2. The power grid then failed (PDN-0006): the slice routes signals up to M7, so its abstract obstructs M1 to M7 over the whole slice, and the grid of the whole block cannot drop from M7 onto the slice's M6 supply pins. The slice must be laid out with signals kept below the layer on which the grid of the whole block lands (for example MAX_ROUTING_LAYER = M6 in the slice, with its supply pins on M6 reached from M7) before the whole block can be laid out this way. That needs another layout of the slice, which was not run.
+The first layout of the whole block, on the slice of run 1, stopped at the power grid. Writing the slice's abstract took about 12 minutes (two timing models of about 6 minutes each), synthesis of the logic outside the slices gave 272,884 cells and 40 register-file macros, and the four slices (887 um square) and the register files were placed in a core of 4.9 mm2. The power grid then failed: the slice routes signals up to M7, so its abstract obstructs M1 to M7 over the whole slice, and the grid of the whole block cannot drop from M7 onto the slice's M6 supply pins. The slice must be laid out with signals kept below the layer on which the grid of the whole block lands (for example MAX_ROUTING_LAYER = M6 in the slice, with its supply pins on M6 reached from M7) before the whole block can be laid out this way. That needs another layout of the slice, which was not run.
 
 `make gate` runs the synthesized netlist of the whole block: from unknown register values it leaves reset with every control output known, and the top-level tests `smoke` and `perf_hit_latency` (15 cycles) pass on it.
 
