@@ -780,6 +780,10 @@ module pt_slice
       o_wb
   )));
 
+  // A pass keeps the slice busy while it is in the lookup's three stages
+  a_busy_after_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p0_valid |=> !o_idle [* 4]);
+
   // Nothing is accepted before the initialization walk ends
   a_init_gate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_ready |-> o_init_done);

@@ -59,16 +59,15 @@ The miss count of a skewed ring-buffer trace (a few hot sets cycling through mor
 
 ### Timing
 
-`make synth` synthesizes the whole block at the ASAP7 slow corner (1,036,367 cells, 696 macros) and times the netlist with an ideal clock and wires estimated by fan-out. At the 1,667 ps clock every endpoint meets setup, with a worst slack of +7.6 ps, and every endpoint meets hold at the fast corner, with a worst slack of +2.2 ps. Its estimate of the layout (wires, clock tree, port buffers) meets the clock with 81 ps to spare. The units with the least setup slack in that run:
+`make synth` synthesizes the whole block at the ASAP7 slow corner (1,045,128 cells, 696 macros) and times the netlist with an ideal clock and wires estimated by fan-out. At the 1,667 ps clock every endpoint meets setup, with a worst slack of +12.2 ps, and every endpoint meets hold at the fast corner, with a worst slack of +10.1 ps. Its estimate of the layout (wires, clock tree, port buffers) meets the clock with 39 ps to spare. The units with the least setup slack in that run:
 
 | Unit | Worst setup slack (ps) | Path |
 |---|---|---|
-| slice lookup | +7.6 | state RAM segment select into the P3 register |
-| reorder buffer | +40.1 | AR FIFO head into the free-slot count |
-| slice lookup | +58.6 | retention queue state into the P3 register and the forwarding registers |
-| registers | +81.5 | PSEL into the stash window registers |
-| retention queue | +86.6 | P3 entry select into the offer register |
-| memory port | +104.5 | BID into the write-response register |
+| retention queue | +12.2 | the lookup's P3 entry select into the offer register |
+| slice lookup | +18.3 | P3 entry select into the P3 register |
+| MSHR file | +40.7 | the lookup's P3 entry select into the command select register |
+| reorder buffer | +66.5 | AR FIFO head into the new descriptor register |
+| set walker | +67.0 | SCT row queue head into the slot states |
 
 Single paths move by up to about 150 ps between synthesis runs of nearly the same netlist, because the buffering of late, wide-fan-out signals differs, so a path with less slack than that can fail in another run.
 
