@@ -85,13 +85,13 @@ Single paths move by up to about 150 ps between synthesis runs of nearly the sam
 | fill buffer | 19,027 | 24 | 5,085.5 | 241.7 / 464.4 | 71.1 / 31.7 | 0 | yes | — |
 | data bank | 2,639 | 8 | 27,862.8 | 320.1 / 728.5 | 109.8 / 66.3 | 0 | yes | — |
 | tag array | 10,434 | 64 | 24,728.0 | 116.2 / 557.6 | 60.4 / 45.2 | 0 | yes | — |
-| slice lookup | 35,604 | 76 | 31,245.3 | 177.1 / 670.9 | 46.7 / 15.7 | 11 | yes | — |
+| slice lookup | 37,472 | 76 | 31,596.2 | 273.4 / 700.9 | 46.6 / 15.2 | 0 | yes | 8 min |
 | MSHR file | 58,662 | 24 | 10,276.7 | 534.6 / 879.9 | 60.9 / 14.1 | 0 | yes | — |
 | ingress | 36,815 | 8 | 7,018.2 | 245.3 / 573.7 | 57.0 / 31.9 | 0 | yes | — |
 | reorder buffer | 19,614 | 8 | 4,589.4 | 526.5 / 865.5 | 63.8 / 31.5 | 0 | yes | — |
 | write-back buffer | 21,871 | 0 | 3,091.8 | 594.4 / 884.9 | 91.6 / 42.1 | 0 | yes | — |
 | memory port | 35,104 | 0 | 4,350.3 | 258.2 / 475.8 | 79.9 / 36.4 | 0 | yes | — |
-| memory read path | 14,799 | 0 | 1,764.3 | 351.7 / 777.6 | 73.6 / 29.2 | 0 | yes | — |
+| memory read path | 16,652 | 0 | 1,938.0 | 393.3 / 796.5 | 75.3 / 34.3 | 0 | yes | 3 min |
 | memory write path | 17,531 | 0 | 1,933.1 | 214.6 / 440.0 | 89.0 / 41.0 | 0 | yes | — |
 | write table | 5,087 | 0 | 657.9 | 866.7 / 1,023.3 | 88.7 / 41.2 | 0 | yes | — |
 | ingress read | 1,919 | 0 | 192.3 | 328.6 / 508.0 | 76.6 / 34.8 | 0 | yes | — |
@@ -101,7 +101,7 @@ Single paths move by up to about 150 ps between synthesis runs of nearly the sam
 | write tracker | 5,191 | 0 | 724.2 | 592.2 / 891.0 | 73.3 / 34.4 | 0 | yes | — |
 | request crossbar | 27,469 | 0 | 3,772.8 | 175.3 / 428.9 | 88.8 / 37.0 | 0 | yes | — |
 | response crossbar | 10,043 | 0 | 1,204.5 | 155.4 / 419.1 | 98.7 / 45.2 | 0 | yes | — |
-| slice arbiter | 7,175 | 0 | 691.0 | 21.5 / 343.0 | 91.3 / 40.3 | 0 | yes | — |
+| slice arbiter | 6,546 | 0 | 658.7 | 25.0 / 346.4 | 89.8 / 39.7 | 0 | yes | 2 min |
 | slice FIFO | 385 | 0 | 53.1 | 737.4 / 961.3 | 94.7 / 43.6 | 0 | yes | — |
 | slice control | 9,968 | 0 | 1,077.7 | 36.5 / 345.1 | 73.1 / 43.2 | 0 | yes | — |
 | probe queue | 6,655 | 0 | 895.1 | 280.0 / 479.8 | 88.6 / 41.0 | 0 | yes | — |
@@ -117,10 +117,10 @@ Single paths move by up to about 150 ps between synthesis runs of nearly the sam
 | retention queue | 7,112 | 0 | 893.5 | 570.4 / 879.3 | 84.9 / 39.5 | 0 | yes | — |
 | registers | 12,173 | 0 | 1,732.5 | 144.3 / 412.7 | 70.8 / 34.2 | 0 | yes | — |
 | maintenance controller | 1,949 | 0 | 267.7 | 622.5 / 908.7 | 81.2 / 36.3 | 0 | yes | — |
-| set walker | 10,967 | 0 | 1,474.3 | 467.5 / 593.0 | 66.1 / 31.5 | 0 | yes | — |
+| set walker | 11,380 | 0 | 1,548.4 | 471.1 / 591.0 | 66.7 / 27.4 | 0 | yes | 2 min |
 | synchronizer | 11 | 0 | 2.5 | 1,038.5 / 1,107.6 | 90.1 / 41.6 | 0 | yes | — |
 
-Cell counts include the buffers the flow adds. The slice, data array and state array rows were laid out on the current RTL with the pin-edge blockages described below. The slice lookup row, laid out before them, has 11 router violations at the pins of its register-file macros. That row and the set walker, memory read path and memory port rows predate the last changes to the lookup's source select, the walker, its poisoned-line slots and the memory port's parking, and have not been laid out again since. The run time of the older rows was not recorded.
+Cell counts include the buffers the flow adds. The slice lookup, set walker, memory read path and slice arbiter rows were laid out on the current RTL with the pin-edge blockages described below, with four layouts at once on one thread each (run time is the flow's). The slice, data array and state array rows were laid out with the same blockages on the RTL before the fixes of the last design review, which changed the lookup's tag-error reports, the arbiter's read-hold credit, the set walker's operation lanes and the memory port's parking. The other rows are older, and their run time was not recorded. The slice lookup, which had 11 router violations at the pins of its register-file macros before the blockages, now routes with none.
 
 #### Slice
 
@@ -205,28 +205,30 @@ make lint elab coverage formal mutants
 
 ## Known issues
 
-Each line is a target or check not yet met, a test that fails, or a weakness found by a test, a probe or by reading the design.
+Each line is a miss (a target, check or feature not yet met), a weakness found by a test, a probe or by reading the design, or a limit of the specification. No test is known to fail.
 
-- Timing meets the clock in the last `make synth` run with little margin: the worst setup slack is +7.6 ps and the worst hold slack at the fast corner +2.2 ps, on a netlist timed with an ideal clock and wires estimated by fan-out. Because single paths move by up to about 150 ps from run to run, the paths with less slack than that (table above: the lookup's P3 register, the reorder buffer's free-slot count, the stash window registers, the retention queue's offer register, and in earlier runs of this round the walker's SCT row queue into its slot states, by +4.1 to +104.1 ps) can fail in another run. Hold on the whole block is timed with an ideal clock only; with a clock tree it is timed only in the unit layouts and the whole-slice layout.
-- The whole slice (`make pnr LAYOUTS=slice`) meets every check on its second layout, but setup at the slow corner only by 31.0 ps; its first layout, at 35% utilization, failed by 135.3 ps. The paths that failed then, listed in the slice section of Place and route for the RTL, are port inputs (`i_inj`, `i_hold_set`, `i_hold_way`, `i_cfg`) reaching the RAM macros unregistered, the unregistered `o_rd` and `o_wb` outputs, the combinational `i_req_valid` to `o_req_ready` path, the data RAM write data from `line_r` and `o_dop`, and long paths into the lookup's P3 and P1 registers and the state RAM. About 200 to 250 ps of those misses into the macros was clock skew, because the slice's clock tree reaches the macros first.
-- The data array, laid out alone on the current RTL, misses setup at the slow corner by 133.3 ps (312 endpoints, mostly long wires from `stage_r`, `dec_r` and the `i_dop` port into the data RAM pins, listed in the data array section of Place and route); it routes cleanly and is equivalent.
-- The whole block with its slices as hard blocks (`make pnr LAYOUTS=top`) has not been laid out: its one attempt stopped at the power grid, because the slice's abstract obstructs M7, where the grid of the whole block must reach the slice's M6 supply pins. The slice needs a layout with its signals kept off M7 first.
-- The hard slice of the whole-block layout is built with slice number 0. The slice takes its number as a parameter (`SLICE_ID`, used only for the slice field of its tag error reports), so synthesis makes one box for each of the four values and each box gets a copy of the one abstract: in that layout slices 1 to 3 would report slice 0 in that field, which the equivalence check does not see because it compares the boxes at their pins. The number must become an input port of the slice before one layout can serve all four.
-- The units with many ports are laid out at 2% to 11% utilization so that every pin fits on the die edge, and the slice arbiter and slice control meet setup by only 21.5 and 36.5 ps, mostly on port wires. The set walker, slice lookup, memory read path and memory port layouts predate the last timing changes of this round.
-- Exclusive ownership (one MSHR per line) is proved on the hazard CAM and the decision stage with the lookup's registers copied into the harness and the MSHR file replaced by a model of what it shows, not on the whole slice. The lookup's forwarding into P2 (`a_state_view`, `a_sct_view`) is not proved. That an accepted burst is answered is proved only from the cycle the write tracker holds it done and unblocked (within 34 cycles with BREADY high) and for the reorder buffer's beat credit; that it becomes done, or that a read burst's data arrives, is not. The memory-port ordering proof, the write tracker's same-ID order and the invariants of its predecessor chains, and the reorder-buffer proof are bounded (depths 9, 14, 10 and 13, `dv/formal/README.rst`).
-- Two mutants are waived survivors (`dv/mutants/waivers.tsv`), both by reasoning, not by proof: M49 (the lookup's P1 valid flag reset to one) and M39 (a walker slot's row request flag), whose equivalence proof did not finish in 25 minutes.
-- CI was timed on eight cores only. On two cores it is estimated, from the measured run times of that run (about 85 minutes of tests, 55 of mutant builds and tests, and the builds), at about 90 minutes, within the 120-minute limit but not measured.
-- Only the 8 top-level tests of `dv/tests/sim_subset` run four-state, in the simulator, because a four-state run took up to about 25 times as long as the same test in Verilator. The rest of the suite runs two-state in Verilator. In the four-state runs the registers start unknown, but the RAMs start from random two-state contents and cannot hold an X, and assertions are off until the first clock edge in reset (`tools/README.rst`). `rand_s4` and `sc_rand` fail there on the assertion `a_park_wait_valid`, which reads the write table through a function that the simulator evaluates after the clock edge (`dv/FAILURES.md`). The slice testbench runs four-state too, but it does not check the slice's outputs for X. The gate-level test of `make gate` is two-state as well, and the slice audit cannot run on the netlist.
-- While several poisoned lines of a slice wait for their invalidation, the slice holds its reads until a slot is free, for at most 4,096 cycles (asserted).
-- The fixes of the second design review (the retention record beside each tag entry, write-back of a victim forwarded during a walk, the double walk of CAR entry, the retry of a poisoned-line inspection while an MSHR holds its line) have been tested but have not had an independent review of their own.
-- The retention record beside each tag entry carries no code of its own. It is read only where the entry's meta code is uncorrectable, so a flipped record bit matters only together with a meta double-bit error in the same entry, and then counts down the wrong pointer.
-- A read hit behind a miss of another ID takes exactly the 16-cycle limit, with no margin. A multi-line burst that is not the oldest of its port waits until all its lines are in, and a slow burst stops AR acceptance once 31 bursts or 63 line slots are held behind it.
-- An MSHR answer of one target takes 3 cycles, misses take one cycle longer than before the fill buffers moved to RAMs, and allocations and write merges are refused while a forwarded victim is due. Because P3 commands reach the MSHR entries a cycle late, an entry stops taking merges one cycle earlier before its line completes, and streaming misses keep the memory read channel 1.3 points less busy than before (94.1%).
-- A memory read error is logged with syndrome 2 whether the response was SLVERR or DECERR.
-- A poisoned word (check bits inverted) that takes one more bit flip decodes as a corrected good word for 16 of its 72 bit positions.
-- Illegal bursts (INCR crossing 4 KiB, FIXED over 16 beats, burst type 3) are caught only by assertions; an INCR that needs more than 64 lines stalls its port.
-- FIXED write bursts run at one beat every two cycles.
-- While victim selections keep retrying on a full write-back buffer, MSHR passes can hold off new requests to the same bank.
-- When memory-ready falls, a transfer already offered on the manager port stays offered, as AXI4 requires, so the controller can still take it.
-- The state RAM and the SCT take a write on every valid P3 pass (the unchanged word for a pass that changes nothing), which costs RAM write power.
-- The SCT forwarding into P2 selects by set alone, and the destination pressures are read from the SCT word without its capture; both rely on rules (`a_sct_unwritten`, `a_state_unwritten`) that the decision stage keeps, which `make formal` proves on the decision stage alone and assertions check in simulation, not on construction.
+- Miss: the whole block has not been laid out. Its first layout with the slices as hard blocks (`make pnr LAYOUTS=top`) stopped at the power grid after 21 minutes, because the slice's abstract obstructs M1 to M7 over the whole slice and the grid of the whole block cannot reach the slice's M6 supply pins.
+- Miss: the whole-slice layout (`make pnr LAYOUTS=slice`, +31.0 ps setup at the slow corner) was made on the RTL before the fixes of the last design review, which changed the lookup's tag-error reports and the arbiter's read-hold credit, and has not been made again. The lookup and the arbiter, laid out alone on the current RTL, meet every check.
+- Miss: the data array, laid out alone, misses setup at the slow corner by 133.3 ps (312 endpoints, mostly long wires from `stage_r`, `dec_r` and the `i_dop` port into the data RAM pins). Inside the whole-slice layout it meets the clock.
+- Miss: CI has not been shown to finish within 120 minutes on two cores. A run of `.ci/run` with two jobs on two cores, while the other six cores carried layouts and builds at a load average of 15 to 29, had finished lint, elab, the unit testbenches and 257 of the top-level runs with coverage after 140 minutes and was stopped there.
+- Miss: the formal proofs leave out the lookup's forwarding into P2 (`a_state_view`, `a_sct_view`, checked in simulation only) and prove exclusive ownership on the hazard CAM and the decision stage with the MSHR file replaced by a model, not on the whole slice. The reorder-buffer proof and the write tracker's same-ID order and predecessor-chain invariants are bounded (depths 13, 14 and 10). That a write burst becomes done or that a read burst's data arrives is not proved. The unbounded memory-order proof starts the registers without reset at zero (`dv/formal/README.rst`).
+- Weakness: two mutants are waived survivors (`dv/mutants/waivers.tsv`), by reasoning, not by proof: M49 (the lookup's P1 valid flag reset to one) and M39 (a walker slot's row request flag), whose equivalence proof did not finish in 25 minutes.
+- Weakness: timing meets the clock in the last `make synth` run with little margin, +12.2 ps setup and +10.1 ps hold at the fast corner, on a netlist timed with an ideal clock and wires estimated by fan-out. Single paths move by up to about 150 ps between runs, so the paths of the timing table can fail in another run. Hold with a clock tree is timed only in the layouts. The whole slice meets setup by only 31.0 ps, and its first layout failed by 135.3 ps on the paths listed under Place and route.
+- Weakness: units with many ports are laid out alone at 2% to 11% utilization so that every pin fits on the die edge, and the slice arbiter and slice control meet setup by only 25.0 and 36.5 ps, mostly on port wires.
+- Weakness: the slice takes its number as a parameter that no logic reads, so synthesis of the whole block makes one box for each of the four values, and the hard-block flow gives each box a copy of the one slice abstract.
+- Weakness: only the 8 top-level tests of `dv/tests/sim_subset` run four-state, in the simulator, because a four-state run took up to about 25 times as long as the same test in Verilator. The rest of the suite runs two-state in Verilator. In the four-state runs the registers start unknown, but the RAMs start from random two-state contents, and assertions are off until the first clock edge in reset (`tools/README.rst`). The slice testbench does not check the slice's outputs for X. The gate-level test of `make gate` is two-state, and the slice audit cannot run on the netlist.
+- Weakness: `wr7_poison_hold_walk` cannot show that the slice's read hold acted, because the hold is not visible at the ports, and it passed on the design before the fix too. The hang is reproduced only by the slice testbench, which raises the hold itself (seed 28).
+- Weakness: while several poisoned lines of a slice wait for their invalidation, the slice holds its reads until a slot is free, for at most 4,096 cycles (asserted).
+- Weakness: the fixes of the second and third design reviews have been tested but have not had an independent review of their own.
+- Weakness: the retention record beside each tag entry carries no code of its own. It is read only where the entry's meta code is uncorrectable, so a flipped record bit matters only together with a meta double-bit error in the same entry, and then counts down the wrong pointer.
+- Weakness: a read hit behind a miss of another ID takes exactly the 16-cycle limit, with no margin. A multi-line burst that is not the oldest of its port waits until all its lines are in, and a slow burst stops AR acceptance once 31 bursts or 63 line slots are held behind it.
+- Weakness: an MSHR answer of one target takes 3 cycles, misses take one cycle longer than before the fill buffers moved to RAMs, and allocations and write merges are refused while a forwarded victim is due. Because P3 commands reach the MSHR entries a cycle late, an entry stops taking merges one cycle earlier before its line completes (streaming misses keep the memory read channel 94.1% busy).
+- Weakness: a poisoned word (check bits inverted) that takes one more bit flip decodes as a corrected good word for 16 of its 72 bit positions.
+- Weakness: illegal bursts (INCR crossing 4 KiB, FIXED over 16 beats, burst type 3) are caught only by assertions, and an INCR that needs more than 64 lines stalls its port.
+- Weakness: FIXED write bursts run at one beat every two cycles.
+- Weakness: while victim selections keep retrying on a full write-back buffer, MSHR passes can hold off new requests to the same bank.
+- Weakness: the state RAM and the SCT take a write on every valid P3 pass (the unchanged word for a pass that changes nothing), which costs RAM write power.
+- Weakness: the SCT forwarding into P2 selects by set alone, and the destination pressures are read from the SCT word without its capture. Both rely on rules (`a_sct_unwritten`, `a_state_unwritten`) that the decision stage keeps, which `make formal` proves on the decision stage alone and assertions check in simulation.
+- Limit of the specification: a memory read error is logged with syndrome 2 whether the response was SLVERR or DECERR.
+- Limit of the specification: when memory-ready falls, a transfer already offered on the manager port stays offered, as AXI4 requires, so the controller can still take it.
+- Limit of the specification: the logged address of a tag error in a retained copy is formed from the stored tag and the entry's own (destination) set, as the design and the tests do, though the specification does not say which set. Whether an AR offered before a write's AW but taken after it breaks the manager port's read rule is not stated either; the DDR model checks both moments.
