@@ -86,11 +86,11 @@ Single paths move by up to about 150 ps between synthesis runs of nearly the sam
 | data bank | 2,639 | 8 | 27,862.8 | 320.1 / 728.5 | 109.8 / 66.3 | 0 | yes | — |
 | tag array | 10,434 | 64 | 24,728.0 | 116.2 / 557.6 | 60.4 / 45.2 | 0 | yes | — |
 | slice lookup | 37,472 | 76 | 31,596.2 | 273.4 / 700.9 | 46.6 / 15.2 | 0 | yes | 8 min |
-| MSHR file | 58,662 | 24 | 10,276.7 | 534.6 / 879.9 | 60.9 / 14.1 | 0 | yes | — |
+| MSHR file | 59,409 | 24 | 10,328.5 | 516.1 / 869.9 | 65.2 / 12.2 | 0 | yes | 7 min |
 | ingress | 36,815 | 8 | 7,018.2 | 245.3 / 573.7 | 57.0 / 31.9 | 0 | yes | — |
 | reorder buffer | 19,614 | 8 | 4,589.4 | 526.5 / 865.5 | 63.8 / 31.5 | 0 | yes | — |
 | write-back buffer | 21,871 | 0 | 3,091.8 | 594.4 / 884.9 | 91.6 / 42.1 | 0 | yes | — |
-| memory port | 35,104 | 0 | 4,350.3 | 258.2 / 475.8 | 79.9 / 36.4 | 0 | yes | — |
+| memory port | 36,787 | 0 | 4,519.4 | 244.2 / 450.0 | 79.9 / 36.1 | 0 | yes | 5 min |
 | memory read path | 16,652 | 0 | 1,938.0 | 393.3 / 796.5 | 75.3 / 34.3 | 0 | yes | 3 min |
 | memory write path | 17,531 | 0 | 1,933.1 | 214.6 / 440.0 | 89.0 / 41.0 | 0 | yes | — |
 | write table | 5,087 | 0 | 657.9 | 866.7 / 1,023.3 | 88.7 / 41.2 | 0 | yes | — |
@@ -103,7 +103,7 @@ Single paths move by up to about 150 ps between synthesis runs of nearly the sam
 | response crossbar | 10,043 | 0 | 1,204.5 | 155.4 / 419.1 | 98.7 / 45.2 | 0 | yes | — |
 | slice arbiter | 6,546 | 0 | 658.7 | 25.0 / 346.4 | 89.8 / 39.7 | 0 | yes | 2 min |
 | slice FIFO | 385 | 0 | 53.1 | 737.4 / 961.3 | 94.7 / 43.6 | 0 | yes | — |
-| slice control | 9,968 | 0 | 1,077.7 | 36.5 / 345.1 | 73.1 / 43.2 | 0 | yes | — |
+| slice control | 9,766 | 0 | 1,049.5 | 36.6 / 349.4 | 78.3 / 44.6 | 0 | yes | 2 min |
 | probe queue | 6,655 | 0 | 895.1 | 280.0 / 479.8 | 88.6 / 41.0 | 0 | yes | — |
 | victim path | 4,165 | 0 | 487.3 | 106.8 / 397.8 | 75.1 / 34.1 | 0 | yes | — |
 | hazard CAM | 11,611 | 0 | 1,232.7 | 114.0 / 394.7 | 123.0 / 58.4 | 0 | yes | — |
@@ -114,13 +114,13 @@ Single paths move by up to about 150 ps between synthesis runs of nearly the sam
 | SECDED decoder | 518 | 0 | 62.4 | 42.2 / 366.4 | 170.2 / 125.1 | 0 | yes | — |
 | pressure array | 17,393 | 0 | 2,412.3 | 38.5 / 347.6 | 67.7 / 31.1 | 0 | yes | — |
 | retention decision | 648 | 0 | 62.5 | 89.7 / 385.8 | 179.5 / 130.1 | 0 | yes | — |
-| retention queue | 7,112 | 0 | 893.5 | 570.4 / 879.3 | 84.9 / 39.5 | 0 | yes | — |
-| registers | 12,173 | 0 | 1,732.5 | 144.3 / 412.7 | 70.8 / 34.2 | 0 | yes | — |
+| retention queue | 7,112 | 0 | 893.5 | 570.4 / 879.3 | 84.9 / 39.5 | 0 | yes | 1 min |
+| registers | 12,159 | 0 | 1,730.1 | 151.9 / 418.1 | 71.3 / 35.6 | 0 | yes | 2 min |
 | maintenance controller | 1,949 | 0 | 267.7 | 622.5 / 908.7 | 81.2 / 36.3 | 0 | yes | — |
 | set walker | 11,380 | 0 | 1,548.4 | 471.1 / 591.0 | 66.7 / 27.4 | 0 | yes | 2 min |
 | synchronizer | 11 | 0 | 2.5 | 1,038.5 / 1,107.6 | 90.1 / 41.6 | 0 | yes | — |
 
-Cell counts include the buffers the flow adds. The slice lookup, set walker, memory read path and slice arbiter rows were laid out on the current RTL with the pin-edge blockages described below, with four layouts at once on one thread each (run time is the flow's). The slice, data array and state array rows were laid out with the same blockages on the RTL before the fixes of the last design review, which changed the lookup's tag-error reports, the arbiter's read-hold credit, the set walker's operation lanes and the memory port's parking. The other rows are older, and their run time was not recorded. The slice lookup, which had 11 router violations at the pins of its register-file macros before the blockages, now routes with none.
+Cell counts include the buffers the flow adds. The slice lookup, set walker, memory read path, slice arbiter, memory port, slice control, MSHR file, registers and retention queue rows were laid out on the current RTL with the pin-edge blockages described below, three or four layouts at once on one thread each (run time is the flow's). The slice, data array and state array rows were laid out with the same blockages on the RTL before the fixes of the last design review, which changed the lookup's tag-error reports, the arbiter's read-hold credit, the set walker's operation lanes and the memory port's parking. The other rows are older, and their run time was not recorded. The slice lookup, which had 11 router violations at the pins of its register-file macros before the blockages, now routes with none.
 
 #### Slice
 
@@ -214,7 +214,7 @@ Each line is a miss (a target, check or feature not yet met), a weakness found b
 - Miss: the formal proofs leave out the lookup's forwarding into P2 (`a_state_view`, `a_sct_view`, checked in simulation only) and prove exclusive ownership on the hazard CAM and the decision stage with the MSHR file replaced by a model, not on the whole slice. The reorder-buffer proof and the write tracker's same-ID order and predecessor-chain invariants are bounded (depths 13, 14 and 10). That a write burst becomes done or that a read burst's data arrives is not proved. The unbounded memory-order proof starts the registers without reset at zero (`dv/formal/README.rst`).
 - Weakness: two mutants are waived survivors (`dv/mutants/waivers.tsv`), by reasoning, not by proof: M49 (the lookup's P1 valid flag reset to one) and M39 (a walker slot's row request flag), whose equivalence proof did not finish in 25 minutes.
 - Weakness: timing meets the clock in the last `make synth` run with little margin, +12.2 ps setup and +10.1 ps hold at the fast corner, on a netlist timed with an ideal clock and wires estimated by fan-out. Single paths move by up to about 150 ps between runs, so the paths of the timing table can fail in another run. Hold with a clock tree is timed only in the layouts. The whole slice meets setup by only 31.0 ps, and its first layout failed by 135.3 ps on the paths listed under Place and route.
-- Weakness: units with many ports are laid out alone at 2% to 11% utilization so that every pin fits on the die edge, and the slice arbiter and slice control meet setup by only 25.0 and 36.5 ps, mostly on port wires.
+- Weakness: units with many ports are laid out alone at 2% to 11% utilization so that every pin fits on the die edge, and the slice arbiter and slice control meet setup by only 25.0 and 36.6 ps, mostly on port wires.
 - Weakness: the slice takes its number as a parameter that no logic reads, so synthesis of the whole block makes one box for each of the four values, and the hard-block flow gives each box a copy of the one slice abstract.
 - Weakness: only the 8 top-level tests of `dv/tests/sim_subset` run four-state, in the simulator, because a four-state run took up to about 25 times as long as the same test in Verilator. The rest of the suite runs two-state in Verilator. In the four-state runs the registers start unknown, but the RAMs start from random two-state contents, and assertions are off until the first clock edge in reset (`tools/README.rst`). The slice testbench does not check the slice's outputs for X. The gate-level test of `make gate` is two-state, and the slice audit cannot run on the netlist.
 - Weakness: `wr7_poison_hold_walk` cannot show that the slice's read hold acted, because the hold is not visible at the ports, and it passed on the design before the fix too. The hang is reproduced only by the slice testbench, which raises the hold itself (seed 28).
