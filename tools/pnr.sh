@@ -31,6 +31,7 @@ run_one() {
   # Write the abstracts of the hard blocks from their finished layouts
   local block block_top block_utilization block_flow block_results
   local box_modules=()
+  local obs_jobs=()
   local block_dirs=()
   if [ "$blocks" != "-" ]; then
     for block in ${blocks//,/ }; do
@@ -53,6 +54,14 @@ run_one() {
           return 1
         fi
       fi
+      # Write the block's obstructions shape by shape while synthesis runs
+      if [ ! -s "$block_results/${block_top}_detail.lef" ]; then
+        echo "pnr: $name writes the detailed obstructions of $block"
+        BLOCK_ODB="$block_results/6_final.odb" BLOCK_LEF="$block_results/${block_top}_detail.lef" \
+          laypnr -exit -no_init -threads "$NUM_CORES" "$root/syn/block_obs.tcl" \
+          >"$dir/obs_$block.log" 2>&1 &
+        obs_jobs+=($!)
+      fi
       box_modules+=("$block_top")
       block_dirs+=("$block_results")
     done
@@ -64,6 +73,15 @@ run_one() {
     echo "pnr: $name FAILED in synthesis"
     return 1
   fi
+
+  # Wait for the detailed obstructions
+  local job
+  for job in "${obs_jobs[@]}"; do
+    if ! wait "$job"; then
+      echo "pnr: $name FAILED, the detailed obstructions of a block were not written"
+      return 1
+    fi
+  done
 
   # Give each box of the netlist a copy of its block's abstract under the box's name
   local stems=() box module index
