@@ -3,6 +3,8 @@
 # Usage: syn/block_abstract.sh BLOCK_RESULTS MODULE BOX OUTPUT_STEM
 # Writes OUTPUT_STEM.lef, OUTPUT_STEM_WC.lib and OUTPUT_STEM_BC.lib from the
 # abstract of the block's layout, with the macro and cell renamed to BOX.
+# BLOCK_OPEN_LAYERS (M7 by default) take their obstructions shape by shape from
+# MODULE_detail.lef, and the other layers keep one obstruction over the block.
 
 set -euo pipefail
 
@@ -10,17 +12,38 @@ results=$1
 module=$2
 box=$3
 stem=$4
+open_layers=${BLOCK_OPEN_LAYERS:-M7}
 
 # Check that the layout has its abstract for both corners
-for file in "$results/$module.lef" "$results/${module}_WC.lib" "$results/${module}_BC.lib"; do
+for file in "$results/$module.lef" "$results/${module}_detail.lef" \
+  "$results/${module}_WC.lib" "$results/${module}_BC.lib"; do
   if [ ! -s "$file" ]; then
     echo "block_abstract: FAILED, missing $file"
     exit 1
   fi
 done
 
-# Rename the macro and the cell
-sed -E "s/\\b$module\\b/$box/g" "$results/$module.lef" >"$stem.lef"
+# Take the open layers' obstructions from the detailed abstract
+awk -v open_layers="$open_layers" -v detail="$results/${module}_detail.lef" '
+  function is_open(name) { return (" " open_layers " ") ~ (" " name " ") }
+  BEGIN {
+    while ((getline line < detail) > 0) {
+      if (line ~ /^  OBS/) { in_obs = 1; continue }
+      if (in_obs && line ~ /^  END/) { in_obs = 0; continue }
+      if (!in_obs) continue
+      if (line ~ /^ *LAYER /) { split(line, field, /[ ;]+/); layer = field[3]; keep = is_open(layer) }
+      if (keep) { kept = kept line "\n"; shapes += (line ~ /RECT|POLYGON/) }
+    }
+  }
+  /^  OBS/ { in_obs = 1; print; printf "%s", kept; next }
+  in_obs && /^  END/ { in_obs = 0; print; next }
+  in_obs && /^ *LAYER / { split($0, field, /[ ;]+/); skip = is_open(field[3]) }
+  in_obs && skip { next }
+  { print }
+  END { printf "block_abstract: %d shapes on %s\n", shapes, open_layers > "/dev/stderr" }
+' "$results/$module.lef" | sed -E "s/\\b$module\\b/$box/g" >"$stem.lef"
+
+# Rename the cell of the timing models
 for corner in WC BC; do
   sed -E "s/\\b$module\\b/$box/g" "$results/${module}_$corner.lib" >"${stem}_$corner.lib"
 done

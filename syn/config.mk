@@ -30,6 +30,11 @@ export WC_LIB_FILES       += $(addsuffix _WC.lib,$(LAYOUT_BLOCKS))
 export BC_LIB_FILES       += $(addsuffix _BC.lib,$(LAYOUT_BLOCKS))
 export GDS_ALLOW_EMPTY     = fake.*$(foreach block,$(LAYOUT_BLOCKS),|$(notdir $(block)))
 
+# Reach the blocks' M6 supply straps from M7 straps over them
+ifneq ($(strip $(LAYOUT_BLOCKS)),)
+export PDN_TCL             = $(dir $(DESIGN_CONFIG))pdn_blocks.tcl
+endif
+
 # Floorplan and placement
 export CORE_UTILIZATION    ?= $(LAYOUT_UTILIZATION)
 export CORE_ASPECT_RATIO   = 1
