@@ -74,12 +74,12 @@ Single paths move by up to about 150 ps between synthesis runs of nearly the sam
 
 ### Place and route
 
-`make pnr` takes each layout of `syn/layouts.txt` through synthesis, the stock OpenROAD flow with the router, a check of the flow's reports (`syn/check_layout.sh`) and an equivalence check of the routed netlist against the RTL, all from `syn/config.mk` and `syn/pt_llc.sdc`. The slice (about 190,000 cells and 164 macros) is laid out whole, and its row below is the slice's sign-off figure, measured by `make pnr LAYOUTS=slice`. The whole block is laid out by `make pnr LAYOUTS=top` once the slice has finished: the slice's layout is written out as an abstract (LEF, and Liberty timing models at both corners) and placed as a hard block in each of the four slices, and the logic outside the slices is laid out flat around them. The other rows are units at full size, and every module lies inside at least one of them. Slack is in ps at the slow (WC) and fast (BC) corners at 1,667 ps, and run time is the wall time of `make pnr` for the row (synthesis, layout and equivalence) on a shared machine with 3 layout threads for the slice and 1 for the data and state arrays. Every layout has every net routed, and every port has separate minimum and maximum delays.
+`make pnr` takes each layout of `syn/layouts.txt` through synthesis, the stock OpenROAD flow with the router, a check of the flow's reports (`syn/check_layout.sh`) and an equivalence check of the routed netlist against the RTL, all from `syn/config.mk` and `syn/pt_llc.sdc`. The slice (about 190,000 cells and 164 macros) is laid out whole, and its row below is the slice's sign-off figure, measured by `make pnr LAYOUTS=slice`. The whole block is laid out by `make pnr LAYOUTS=top` once the slice has finished: the slice's layout is written out as an abstract (LEF, with M7 obstructed only by the slice's own M7 wires, and Liberty timing models at both corners) and placed as a hard block in each of the four slices, and the logic outside the slices is laid out flat around them. The other rows are units at full size, and every module lies inside at least one of them. Slack is in ps at the slow (WC) and fast (BC) corners at 1,667 ps, and run time is the wall time of `make pnr` for the row (synthesis, layout and equivalence) on a shared machine with 3 layout threads for the slice, 6 for the whole block and 1 for the data and state arrays. Every layout has every net routed, and every port has separate minimum and maximum delays.
 
 | Layout | Cells | Macros | Area (um2) | Setup WC / BC | Hold WC / BC | DRC | Equivalent | Run time |
 |---|---|---|---|---|---|---|---|---|
 | slice (sign-off of the slice) | 235,419 | 164 | 279,869.2 | 31.0 / 358.1 | 35.3 / 19.1 | 0 | yes | 52 min |
-| whole block, slices as hard blocks | 272,884 outside the slices, after synthesis | 4 slices, 40 RAMs | — | — | — | — | not run | stopped at the power grid after 21 min |
+| whole block, slices as hard blocks | 862,175 after the clock tree | 4 slices, 40 RAMs | 3,243,539 with the slices | **−3,441.5** / — after the clock tree | — / 11.0 after the clock tree | not routed | not run | stopped in global routing after 45 min |
 | data array | 49,181 | 64 | 226,192.3 | **−133.3** / 390.8 | 52.9 / 23.4 | 0 | yes | 70 min |
 | state array | 1,851 | 8 | 2,499.2 | 683.1 / 853.8 | 88.9 / 40.9 | 0 | yes | 5 min |
 | SCT | 1,061 | 4 | 1,274.5 | 749.4 / 876.0 | 89.3 / 41.2 | 0 | yes | — |
@@ -174,7 +174,23 @@ The RAM macros have every signal pin on one vertical edge, on every other M4 tra
 
 #### Whole block
 
-The first layout of the whole block, on the slice of run 1, stopped at the power grid. Writing the slice's abstract took about 12 minutes (two timing models of about 6 minutes each), synthesis of the logic outside the slices gave 272,884 cells and 40 register-file macros, and the four slices (887 um square) and the register files were placed in a core of 4.9 mm2. The power grid then failed: the slice routes signals up to M7, so its abstract obstructs M1 to M7 over the whole slice, and the grid of the whole block cannot drop from M7 onto the slice's M6 supply pins. The slice must be laid out with signals kept below the layer on which the grid of the whole block lands (for example MAX_ROUTING_LAYER = M6 in the slice, with its supply pins on M6 reached from M7) before the whole block can be laid out this way. That needs another layout of the slice, which was not run.
+The whole block was laid out twice, both times with run 1 of the slice as the hard block in all four slices. That layout was made from the RTL before the last changes to the lookup and to the slice number in the tag report, so the hard slice is not the current slice. The equivalence check of the whole block does not see this, because it compares the slices at their pins.
+
+The first attempt stopped at the power grid. The flow's abstract of the slice obstructs M1 to M7 over the whole slice, so the grid of the whole block could not reach the slice's M6 supply straps. In the second attempt the abstract keeps one obstruction over the slice on M1 to M6 but takes its M7 obstructions shape by shape from the slice's own M7 wires (32,218 shapes). `syn/block_obs.tcl` writes them from the slice's routed database while the whole block is synthesized, and `syn/block_abstract.sh` splices them into the abstract. The grid of the whole block (`syn/pdn_blocks.tcl`) adds M7 straps every 10.8 um that run over the slices, and each slice's M6 straps get 3,068 to 3,665 vias for each supply from them. 3.1% of the length of those straps lies under the slice's M7 wires.
+
+The second attempt ran with 6 layout threads and reached these stages:
+
+| Stage | Result | Wall time at its end |
+|---|---|---|
+| synthesis, with the slice's M7 obstructions written alongside | 276,165 cells and 40 register files outside the slices | 6 min |
+| floorplan, macro placement and power grid | core of 4.9 mm2, 65% of it taken by the slices and RAMs | 8 min |
+| placement | 858,896 cells (122,347 of them tap cells), standard-cell density 4.7%, setup −3,605.7 ps at WC on 21,735 endpoints (TNS −23,923 ns), hold +1.3 ps at BC with an ideal clock | 15 min |
+| clock tree | 60,974 sinks, 3,312 buffers in 75 levels, latency 1,884 to 2,617 ps and skew 733 ps, setup −3,441.5 ps at WC on 22,011 endpoints (TNS −24,318 ns), hold +11.0 ps at BC | 21 min |
+| global route | 17,639,034 um of wire, with 40 gcell edges over capacity after 30 rounds. The repair after it added 204,600 buffers on 112,155 long wires, and the run was stopped while the global route was redone from the start | stopped after 45 min |
+
+Peak memory was 12.1 GB, in the timing repair after the clock tree.
+
+Setup fails on paths between the slices' ports and the logic around them. The slices leave only M7 open over them, so these wires run round the slices, and the placer buffers them every 40 to 60 ps. After placement the worst path runs from `o_rd_valid` of slice 3 through the response path back to its own `i_rd_ready`: the slice's timing model puts the output 1,075 ps after its clock pin, and the path then has 9 gates (286 ps) and 94 buffers (4,399 ps). After the clock tree the worst path runs from `o_err` of slice 1 to the error log's `src_words_r`, with 4.7 ns of buffered wire after the slice's output, and the tree reaches the slices' clock pins about 700 ps before the registers around them. These paths must be cut by registers in the RTL, at the slice ports in the logic of the whole block and behind the slice's outputs, before the whole block can meet the clock with the slices as hard blocks.
 
 `make gate` runs the synthesized netlist of the whole block: from unknown register values it leaves reset with every control output known, and the top-level tests `smoke` and `perf_hit_latency` (15 cycles) pass on it.
 
@@ -211,8 +227,7 @@ Each line is a target or check not yet met, a test that fails, or a weakness fou
 - Timing meets the clock in the last `make synth` run with little margin: the worst setup slack is +7.6 ps and the worst hold slack at the fast corner +2.2 ps, on a netlist timed with an ideal clock and wires estimated by fan-out. Because single paths move by up to about 150 ps from run to run, the paths with less slack than that (table above: the lookup's P3 register, the reorder buffer's free-slot count, the stash window registers, the retention queue's offer register, and in earlier runs of this round the walker's SCT row queue into its slot states, by +4.1 to +104.1 ps) can fail in another run. Hold on the whole block is timed with an ideal clock only; with a clock tree it is timed only in the unit layouts and the whole-slice layout.
 - The whole slice (`make pnr LAYOUTS=slice`) meets every check on its second layout, but setup at the slow corner only by 31.0 ps; its first layout, at 35% utilization, failed by 135.3 ps. The paths that failed then, listed in the slice section of Place and route for the RTL, are port inputs (`i_inj`, `i_hold_set`, `i_hold_way`, `i_cfg`) reaching the RAM macros unregistered, the unregistered `o_rd` and `o_wb` outputs, the combinational `i_req_valid` to `o_req_ready` path, the data RAM write data from `line_r` and `o_dop`, and long paths into the lookup's P3 and P1 registers and the state RAM. About 200 to 250 ps of those misses into the macros was clock skew, because the slice's clock tree reaches the macros first.
 - The data array, laid out alone on the current RTL, misses setup at the slow corner by 133.3 ps (312 endpoints, mostly long wires from `stage_r`, `dec_r` and the `i_dop` port into the data RAM pins, listed in the data array section of Place and route); it routes cleanly and is equivalent.
-- The whole block with its slices as hard blocks (`make pnr LAYOUTS=top`) has not been laid out: its one attempt stopped at the power grid, because the slice's abstract obstructs M7, where the grid of the whole block must reach the slice's M6 supply pins. The slice needs a layout with its signals kept off M7 first.
-- The hard slice of the whole-block layout is built with slice number 0. The slice takes its number as a parameter (`SLICE_ID`, used only for the slice field of its tag error reports), so synthesis makes one box for each of the four values and each box gets a copy of the one abstract: in that layout slices 1 to 3 would report slice 0 in that field, which the equivalence check does not see because it compares the boxes at their pins. The number must become an input port of the slice before one layout can serve all four.
+- The whole block with its slices as hard blocks (`make pnr LAYOUTS=top`) is not laid out after its two attempts. The second, with M7 open over the slices so that the power grid reaches them, was stopped at the time limit in global routing after 45 min. Its best figure is setup −3,441.5 ps at WC on 22,011 endpoints after the clock tree, with hold +11.0 ps at BC and 40 gcell edges over capacity in the first global route. The failing paths run between the slices' ports and the logic around them, with up to about 4.7 ns of buffered wire round the slices, and need registers at the slice ports in the RTL. That layout used run 1 of the slice, which predates the last slice changes, and was neither routed nor checked for equivalence.
 - The units with many ports are laid out at 2% to 11% utilization so that every pin fits on the die edge, and the slice arbiter and slice control meet setup by only 21.5 and 36.5 ps, mostly on port wires. The set walker, slice lookup, memory read path and memory port layouts predate the last timing changes of this round.
 - Exclusive ownership (one MSHR per line) is proved on the hazard CAM and the decision stage with the lookup's registers copied into the harness and the MSHR file replaced by a model of what it shows, not on the whole slice. The lookup's forwarding into P2 (`a_state_view`, `a_sct_view`) is not proved. That an accepted burst is answered is proved only from the cycle the write tracker holds it done and unblocked (within 34 cycles with BREADY high) and for the reorder buffer's beat credit; that it becomes done, or that a read burst's data arrives, is not. The memory-port ordering proof, the write tracker's same-ID order and the invariants of its predecessor chains, and the reorder-buffer proof are bounded (depths 9, 14, 10 and 13, `dv/formal/README.rst`).
 - Two mutants are waived survivors (`dv/mutants/waivers.tsv`), both by reasoning, not by proof: M49 (the lookup's P1 valid flag reset to one) and M39 (a walker slot's row request flag), whose equivalence proof did not finish in 25 minutes.
