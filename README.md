@@ -73,7 +73,7 @@ Single paths move by up to about 150 ps between synthesis runs of nearly the sam
 
 ### Place and route
 
-`make pnr` takes each layout of `syn/layouts.txt` through synthesis, the stock OpenROAD flow with the router, a check of the flow's reports (`syn/check_layout.sh`) and an equivalence check of the routed netlist against the RTL, all from `syn/config.mk` and `syn/pt_llc.sdc`. The slice (about 190,000 cells and 164 macros) is laid out whole, and its row below is the slice's sign-off figure, measured by `make pnr LAYOUTS=slice`. The whole block is laid out by `make pnr LAYOUTS=top` once the slice has finished: the slice's layout is written out as an abstract (LEF, with M7 obstructed only by the slice's own M7 wires, and Liberty timing models at both corners) and placed as a hard block in each of the four slices, and the logic outside the slices is laid out flat around them. The other rows are units at full size, and every module lies inside at least one of them. Slack is in ps at the slow (WC) and fast (BC) corners at 1,667 ps, and run time is the wall time of `make pnr` for the row (synthesis, layout and equivalence) on a shared machine with 3 layout threads for the slice, 6 for the whole block and 1 for the data and state arrays. Every layout has every net routed, and every port has separate minimum and maximum delays.
+`make pnr` takes each layout of `syn/layouts.txt` through synthesis, the stock OpenROAD flow with the router, a check of the flow's reports (`syn/check_layout.sh`) and an equivalence check of the routed netlist against the RTL, all from `syn/config.mk` and `syn/pt_llc.sdc`. The slice (about 190,000 cells and 164 macros) is laid out whole, and its row below is the slice's sign-off figure, measured by `make pnr LAYOUTS=slice` on the RTL before the last design review's fixes. The block has no layout sign-off yet, because the whole block has not been routed (its row below and Known issues), so the block's timing figure is that of `make synth` above. The whole block is laid out by `make pnr LAYOUTS=top` once the slice has finished: the slice's layout is written out as an abstract (LEF, with M7 obstructed only by the slice's own M7 wires, and Liberty timing models at both corners) and placed as a hard block in each of the four slices, and the logic outside the slices is laid out flat around them. The other rows are units at full size, and every module lies inside at least one of them. Slack is in ps at the slow (WC) and fast (BC) corners at 1,667 ps, and run time is the wall time of `make pnr` for the row (synthesis, layout and equivalence) on a shared machine with 3 layout threads for the slice, 6 for the whole block and 1 for the data and state arrays. Every finished layout has every net routed, and every port has separate minimum and maximum delays.
 
 | Layout | Cells | Macros | Area (um2) | Setup WC / BC | Hold WC / BC | DRC | Equivalent | Run time |
 |---|---|---|---|---|---|---|---|---|
@@ -201,11 +201,11 @@ The test command is:
 make lint elab coverage formal mutants
 ```
 
-`lint` runs Verilator `-Wall` and slang on `rtl/pt_llc.f`, with every waiver and its reason in `lint/`. `elab` reads the whole design in synthesis and refuses latches, combinational loops, undriven and multiply driven nets. `coverage` runs what `make test` runs, with line, branch and cover-point coverage, and then its report (`dv/coverage/README.rst`): the unit testbenches (`dv/slice`, `dv/sc`, `dv/mshr`, `dv/walker`, through `dv/run_unit.sh`) and the top-level suite (`dv/run_tests.sh`, a C++ testbench that joins the lists `dv/tests/testlist*`) in Verilator, then the slice testbench four-state in the simulator and the tests of `dv/tests/sim_subset` in the simulator. `make test` is the same run without coverage. `formal` runs the proofs of `dv/formal` (`dv/formal/README.rst`), and `mutants` the mutant table (`dv/mutants/README.rst`).
+`lint` runs Verilator `-Wall` and slang on `rtl/pt_llc.f`, with every waiver and its reason in `lint/`. `elab` reads the whole design in synthesis and refuses latches, combinational loops, undriven and multiply driven nets. `coverage` runs what `make test` runs, with line, branch and cover-point coverage, and then its report (`dv/coverage/README.rst`): the unit testbenches (`dv/slice`, `dv/sc`, `dv/mshr`, `dv/walker`, through `dv/run_unit.sh`) and the top-level suite (`dv/run_tests.sh`, a C++ testbench that joins the lists `dv/tests/testlist*`) in Verilator, then the slice testbench four-state in the simulator and the tests of `dv/tests/sim_subset` four-state in the simulator, where the same C++ harness drives the design through DPI-C (`dv/four_state`). `make test` is the same run without coverage. `formal` runs the proofs of `dv/formal` (`dv/formal/README.rst`), and `mutants` the mutant table (`dv/mutants/README.rst`).
 
 `.ci/run` runs the test command on every core of the machine (`CI_JOBS` sets fewer) and installs what it needs beyond the machine image (ccache for the mutant builds). On a clean clone with an empty HOME on eight cores it passed in 25.4 minutes: lint, elab and coverage (every unit testbench, 273 top-level runs, the slice testbench in the simulator and the 16 simulator runs, then the report) in about 16 minutes, the 9 proofs in under a minute and the 37 mutants in 8.9 minutes. The coverage report gave 99.9% of lines (2,149 of 2,152), 99.6% of branches (1,644 of 1,651) and 74 of 74 cover points.
 
-`make model` model-checks the slice protocol and pipeline with Rumur, `make synth` synthesizes and times the block, `make pnr` lays out its units, and `make gate` runs the synthesized netlist. These run outside CI. The EDA tools behind the targets, and their versions, are described in `tools/README.rst`.
+`make model` model-checks the slice protocol and pipeline with Rumur, `make synth` synthesizes and times the block, `make pnr` lays out the slice, the whole block and the units, and `make gate` runs the synthesized netlist. These run outside CI. The EDA tools behind the targets, and their versions, are described in `tools/README.rst`.
 
 ## Repository layout
 
