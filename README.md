@@ -203,7 +203,7 @@ make lint elab coverage formal mutants
 
 `lint` runs Verilator `-Wall` and slang on `rtl/pt_llc.f`, with every waiver and its reason in `lint/`. `elab` reads the whole design in synthesis and refuses latches, combinational loops, undriven and multiply driven nets. `coverage` runs what `make test` runs, with line, branch and cover-point coverage, and then its report (`dv/coverage/README.rst`): the unit testbenches (`dv/slice`, `dv/sc`, `dv/mshr`, `dv/walker`, through `dv/run_unit.sh`) and the top-level suite (`dv/run_tests.sh`, a C++ testbench that joins the lists `dv/tests/testlist*`) in Verilator, then the slice testbench four-state in the simulator and the tests of `dv/tests/sim_subset` four-state in the simulator, where the same C++ harness drives the design through DPI-C (`dv/four_state`). `make test` is the same run without coverage. `formal` runs the proofs of `dv/formal` (`dv/formal/README.rst`), and `mutants` the mutant table (`dv/mutants/README.rst`).
 
-`.ci/run` runs the test command on every core of the machine (`CI_JOBS` sets fewer) and installs what it needs beyond the machine image (ccache for the mutant builds). On a clean clone with an empty HOME on eight cores it passed in 25.4 minutes: lint, elab and coverage (every unit testbench, 273 top-level runs, the slice testbench in the simulator and the 16 simulator runs, then the report) in about 16 minutes, the 9 proofs in under a minute and the 37 mutants in 8.9 minutes. The coverage report gave 99.9% of lines (2,149 of 2,152), 99.6% of branches (1,644 of 1,651) and 74 of 74 cover points.
+`.ci/run` runs the test command on every core of the machine (`CI_JOBS` sets fewer) and installs what it needs beyond the machine image (ccache for the mutant builds). On a clean clone with an empty HOME on eight cores, while layouts ran on the same machine, it passed in 71 minutes: lint, elab and coverage (every unit testbench, 305 top-level runs, the slice testbench's 28 seeds four-state and the 9 four-state top-level runs in the simulator, then the report), the 12 proofs of `make formal` and the 43 mutants in 24 minutes (38 killed, 3 proved, 2 waived). The coverage report gave 99.9% of lines (2,226 of 2,229), 99.6% of branches (1,685 of 1,692) and 74 of 74 cover points. On two cores CI has not been measured to the end (Known issues).
 
 `make model` model-checks the slice protocol and pipeline with Rumur, `make synth` synthesizes and times the block, `make pnr` lays out the slice, the whole block and the units, and `make gate` runs the synthesized netlist. These run outside CI. The EDA tools behind the targets, and their versions, are described in `tools/README.rst`.
 
