@@ -1,0 +1,855 @@
+// Release requirement tests
+
+#include <algorithm>
+#include <array>
+#include <cstdio>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "axi_util.h"
+#include "test_util.h"
+
+namespace {
+
+using namespace tb;
+
+constexpr int kParts = 8;
+constexpr int kSets = 512;
+constexpr uint64_t kAddrTop = 1ULL << 40;
+// PA[32] as a bit of the line address
+constexpr int kLineHiShift = 26;
+
+struct Counters {
+  std::array<int64_t, kParts> occupancy{};
+  std::array<int64_t, kParts> misses{};
+  std::array<int64_t, kParts> hits{};
+};
+
+Counters read_counters(Env& env) {
+  Counters c;
+  for (int p = 0; p < kParts; p++) {
+    c.occupancy[p] = env.apb_read(reg::kCntOccupancy0 + reg::kCntStride * p);
+    c.misses[p] = env.apb_read(reg::kCntMisses0 + reg::kCntStride * p);
+    c.hits[p] = env.apb_read(reg::kCntHits0 + reg::kCntStride * p);
+  }
+  return c;
+}
+
+bool check_counters(Env& env, const Counters& want, const std::string& when) {
+  const Counters got = read_counters(env);
+  bool ok = true;
+  static const char* const kNames[] = {"CNT_OCCUPANCY", "CNT_MISSES", "CNT_HITS"};
+  for (int p = 0; p < kParts; p++) {
+    const int64_t pairs[3][2] = {{got.occupancy[p], want.occupancy[p]},
+                                 {got.misses[p], want.misses[p]},
+                                 {got.hits[p], want.hits[p]}};
+    for (int k = 0; k < 3; k++) {
+      if (pairs[k][0] == pairs[k][1]) continue;
+      char buf[240];
+      snprintf(buf, sizeof(buf), "%s: %s%d reads %lld, expected %lld", when.c_str(), kNames[k], p,
+               static_cast<long long>(pairs[k][0]), static_cast<long long>(pairs[k][1]));
+      env.fault(buf);
+      ok = false;
+    }
+  }
+  return ok;
+}
+
+// Memory reads and writes of one line since a mark
+struct Traffic {
+  uint64_t reads = 0;
+  size_t log = 0;
+};
+
+Traffic mark(const Env& env, uint64_t line) {
+  Traffic t;
+  t.reads = reads_of(env, line);
+  t.log = env.ddr.write_log.size();
+  return t;
+}
+
+void expect_traffic(Env& env, uint64_t line, const Traffic& from, uint64_t reads, int writes,
+                    const std::string& what) {
+  const uint64_t got_reads = reads_of(env, line) - from.reads;
+  const int got_writes = writes_of(env, line, from.log);
+  if (got_reads == reads && got_writes == writes) return;
+  char buf[300];
+  snprintf(buf, sizeof(buf), "%s: line %09llx had %llu memory reads and %d writes, expected %llu and %d",
+           what.c_str(), static_cast<unsigned long long>(line),
+           static_cast<unsigned long long>(got_reads), got_writes,
+           static_cast<unsigned long long>(reads), writes);
+  env.fault(buf);
+}
+
+// One 16-byte beat with every strobe set: a partial write of its line
+TxnPtr beat_write(Env& env, int port, uint64_t line, int beat, uint8_t user) {
+  return env.write(port, line * kLineBytes + 16ULL * static_cast<uint64_t>(beat), 0, 4, kBurstIncr,
+                   -1, user, true);
+}
+
+bool alone(Env& env, const TxnPtr& t) { return env.wait_done(t) && env.drain(); }
+
+std::string hex(uint64_t value) {
+  char buf[24];
+  snprintf(buf, sizeof(buf), "%010llx", static_cast<unsigned long long>(value));
+  return buf;
+}
+
+// Addresses with PA[39:32] set: hits, misses, hashing, maintenance ranges and the error log
+void test_high_address(Env& env) {
+  const int slices_log2 = 2;
+  if (!bring_up(env, true, slices_log2)) return;
+  const uint64_t prefixes[] = {0x01, 0x80, 0xFF, 0x5A};
+
+  // Pick eight low lines, each with four aliases that differ only in PA[39:32]
+  std::vector<uint64_t> lines;
+  for (int i = 0; i < 8; i++) {
+    const uint64_t low = line_in(slices_log2, i % 4, 37 * i + 5, 0x100 + static_cast<uint64_t>(i));
+    lines.push_back(low);
+    for (uint64_t prefix : prefixes) lines.push_back(low | (prefix << kLineHiShift));
+  }
+  const int count = static_cast<int>(lines.size());
+  env.note("%d lines: 8 below 4 GiB and 4 aliases of each above it", count);
+
+  // Write every line whole: each allocates without a memory read
+  std::vector<Traffic> before;
+  for (uint64_t line : lines) before.push_back(mark(env, line));
+  for (int i = 0; i < count; i++) env.write(i % kNumPorts, lines[i] * kLineBytes, 3, 4, kBurstIncr);
+  if (!env.drain()) return;
+  for (int i = 0; i < count; i++) expect_traffic(env, lines[i], before[i], 0, 0, "full-line write");
+
+  // Read every line back: all hit
+  for (int i = 0; i < count; i++) env.read((i + 2) % kNumPorts, lines[i] * kLineBytes, 3, 4, kBurstIncr);
+  if (!env.drain()) return;
+  for (int i = 0; i < count; i++) expect_traffic(env, lines[i], before[i], 0, 0, "read after write");
+  Counters want;
+  want.occupancy[0] = count;
+  want.misses[0] = count;
+  want.hits[0] = count;
+  if (!check_counters(env, want, "after the writes and reads")) return;
+
+  // Clean and invalidate the 4 GiB at PA[39:32] = 0x80 only
+  env.note("range clean-and-invalidate of 0x80_0000_0000 to 0x80_ffff_ffff");
+  for (int i = 0; i < count; i++) before[i] = mark(env, lines[i]);
+  MaintOp range;
+  range.op = kOpCleanInval;
+  range.scope = kScopeRange;
+  range.first = 0x80ULL << 32;
+  range.last = (0x81ULL << 32) - 1;
+  if (!maint_run(env, range, "high range clean-and-invalidate").second) return;
+  int in_range = 0;
+  for (int i = 0; i < count; i++) {
+    const bool inside = (lines[i] >> kLineHiShift) == 0x80;
+    in_range += inside;
+    expect_traffic(env, lines[i], before[i], 0, inside ? 1 : 0, "high range clean-and-invalidate");
+  }
+  want.occupancy[0] = count - in_range;
+  if (!check_counters(env, want, "after the high range clean-and-invalidate")) return;
+  std::vector<uint64_t> cleaned;
+  for (uint64_t line : lines) {
+    if ((line >> kLineHiShift) == 0x80) cleaned.push_back(line);
+  }
+  dram_check_now(env, cleaned, "line above 4 GiB after its range clean-and-invalidate");
+
+  // Read everything again: only the cleaned lines miss
+  for (int i = 0; i < count; i++) before[i] = mark(env, lines[i]);
+  for (int i = 0; i < count; i++) env.read(i % kNumPorts, lines[i] * kLineBytes, 3, 4, kBurstIncr);
+  if (!env.drain()) return;
+  for (int i = 0; i < count; i++) {
+    const bool inside = (lines[i] >> kLineHiShift) == 0x80;
+    expect_traffic(env, lines[i], before[i], inside ? 1 : 0, 0, "read after the range command");
+  }
+  want.occupancy[0] = count;
+  want.misses[0] += in_range;
+  want.hits[0] += count - in_range;
+  if (!check_counters(env, want, "after reading every line again")) return;
+
+  // Fail a fill at the top of the address space; the log holds PA[39:32]
+  const uint64_t bad = line_in(slices_log2, 3, 301, 0x1FFFF00ULL);
+  env.note("memory read error on line %09llx", static_cast<unsigned long long>(bad));
+  env.ddr.set_error(bad, true, env.cycle);
+  TxnPtr t = env.read(1, bad * kLineBytes, 3, 4, kBurstIncr);
+  t->expect_resp = kRespSlverr;
+  if (!env.drain()) return;
+  env.ddr.set_error(bad, false, env.cycle);
+  const ErrLog log = read_err_log(env);
+  if (!log.valid() || log.overflow() || log.kind() != kKindMemRead ||
+      log.slice() != slice_of(bad, slices_log2) || log.set() != static_cast<int>(bad % kSets) ||
+      log.way() != 0 || log.syndrome() != 2 || log.addr != bad * kLineBytes) {
+    env.fault("memory read error above 4 GiB logged as " + describe(log) + ", expected line " +
+              hex(bad * kLineBytes));
+  }
+  clear_err_log(env);
+
+  // Random bursts in the last 64 KiB below 2^40
+  TrafficShape top;
+  top.base = kAddrTop - 0x10000;
+  top.lines = 1024;
+  top.conflict_sets = 0;
+  push_random(env, 30, top);
+  if (!env.drain()) return;
+  env.readback();
+}
+
+// Reset values of every register, as the register table gives them
+struct ResetValue {
+  uint16_t addr;
+  uint32_t value;
+  const char* name;
+};
+
+std::vector<ResetValue> reset_values() {
+  std::vector<ResetValue> list = {
+      {reg::kId, 0x50544C43, "ID"},
+      {reg::kVersion, 0x00010000, "VERSION"},
+      {reg::kCtrl, 2u << 1, "CTRL"},
+      {reg::kScCfg, 13u | (4u << 8), "SC_CFG"},
+      {reg::kIrqStatus, 0, "IRQ_STATUS"},
+      {reg::kIrqEnable, 0, "IRQ_ENABLE"},
+      {reg::kCarCtrl, 1, "CAR_CTRL"},
+      {reg::kCarBaseLo, 0, "CAR_BASE_LO"},
+      {reg::kCarBaseHi, 0, "CAR_BASE_HI"},
+      {reg::kCarCmd, 0, "CAR_CMD"},
+      {reg::kMaintCmd, 0, "MAINT_CMD"},
+      {reg::kMaintStartLo, 0, "MAINT_START_LO"},
+      {reg::kMaintStartHi, 0, "MAINT_START_HI"},
+      {reg::kMaintEndLo, 0, "MAINT_END_LO"},
+      {reg::kMaintEndHi, 0, "MAINT_END_HI"},
+      {reg::kMaintSel, 0, "MAINT_SEL"},
+      {reg::kErrStatus, 0, "ERR_STATUS"},
+      {reg::kErrLoc, 0, "ERR_LOC"},
+      {reg::kErrAddrLo, 0, "ERR_ADDR_LO"},
+      {reg::kErrAddrHi, 0, "ERR_ADDR_HI"},
+      {reg::kErrCount, 0, "ERR_COUNT"},
+      {reg::kErrInj, 0, "ERR_INJ"},
+      {reg::kErrInjBits, 0, "ERR_INJ_BITS"},
+      {reg::kCntRetInserts, 0, "CNT_RET_INSERTS"},
+      {reg::kCntRetHits, 0, "CNT_RET_HITS"},
+  };
+  static const char* const kMaskNames[] = {"PART_MASK0", "PART_MASK1", "PART_MASK2", "PART_MASK3",
+                                           "PART_MASK4", "PART_MASK5", "PART_MASK6", "PART_MASK7"};
+  for (int n = 0; n < kParts; n++) {
+    list.push_back({static_cast<uint16_t>(reg::kPartMask0 + 4 * n), 0xFFFF, kMaskNames[n]});
+  }
+  static const char* const kStashNames[3][3] = {
+      {"STASH0_BASE_LO", "STASH0_BASE_HI", "STASH0_CFG"},
+      {"STASH1_BASE_LO", "STASH1_BASE_HI", "STASH1_CFG"},
+      {"STASH2_BASE_LO", "STASH2_BASE_HI", "STASH2_CFG"}};
+  for (int r = 0; r < 3; r++) {
+    const uint16_t offset = static_cast<uint16_t>(reg::kStashStride * r);
+    list.push_back({static_cast<uint16_t>(reg::kStashBaseLo + offset), 0, kStashNames[r][0]});
+    list.push_back({static_cast<uint16_t>(reg::kStashBaseHi + offset), 0, kStashNames[r][1]});
+    list.push_back({static_cast<uint16_t>(reg::kStashCfg + offset), (1u << 4) | (1u << 16),
+                    kStashNames[r][2]});
+  }
+  static const char* const kCntNames[kParts][3] = {
+      {"CNT_OCCUPANCY0", "CNT_MISSES0", "CNT_HITS0"}, {"CNT_OCCUPANCY1", "CNT_MISSES1", "CNT_HITS1"},
+      {"CNT_OCCUPANCY2", "CNT_MISSES2", "CNT_HITS2"}, {"CNT_OCCUPANCY3", "CNT_MISSES3", "CNT_HITS3"},
+      {"CNT_OCCUPANCY4", "CNT_MISSES4", "CNT_HITS4"}, {"CNT_OCCUPANCY5", "CNT_MISSES5", "CNT_HITS5"},
+      {"CNT_OCCUPANCY6", "CNT_MISSES6", "CNT_HITS6"}, {"CNT_OCCUPANCY7", "CNT_MISSES7", "CNT_HITS7"}};
+  for (int p = 0; p < kParts; p++) {
+    const uint16_t offset = static_cast<uint16_t>(reg::kCntStride * p);
+    list.push_back({static_cast<uint16_t>(reg::kCntOccupancy0 + offset), 0, kCntNames[p][0]});
+    list.push_back({static_cast<uint16_t>(reg::kCntMisses0 + offset), 0, kCntNames[p][1]});
+    list.push_back({static_cast<uint16_t>(reg::kCntHits0 + offset), 0, kCntNames[p][2]});
+  }
+  return list;
+}
+
+// Every register moved off its reset value, CAR live, an error logged, both interrupt bits
+// set and a command running, then a reset under five-port traffic. Every register must read
+// its reset value from the first cycle after the reset, the cache must be empty and disabled,
+// and the block must work again.
+void test_reset_registers(Env& env) {
+  const bool mem_ready_after = env.seed % 2 == 1;
+  const bool car = env.seed % 2 == 0;
+  if (!bring_up(env, true, 1)) return;
+  const uint64_t car_base = 0x310000000ULL;
+  const uint64_t car_bytes = 2ULL * 2 * kWay;
+
+  // Move the plain registers off their reset values
+  must_write(env, reg::kScCfg, 40u | (2u << 8), "SC_CFG");
+  must_write(env, reg::kIrqEnable, reg::kIrqErr | reg::kIrqMaintDone, "IRQ_ENABLE");
+  for (int n = 0; n < kParts; n++) set_mask(env, n, 0x8001u ^ (static_cast<uint32_t>(n + 1) << 4));
+  write_addr(env, reg::kMaintStartLo, 0x1234567840ULL, "MAINT_START");
+  write_addr(env, reg::kMaintEndLo, 0x23456789C0ULL, "MAINT_END");
+  must_write(env, reg::kMaintSel, 5u | (77u << 4) | (9u << 16) | (1u << 20), "MAINT_SEL");
+  for (int r = 0; r < 3; r++) {
+    const uint16_t offset = static_cast<uint16_t>(reg::kStashStride * r);
+    write_addr(env, reg::kStashBaseLo + offset, 0x240000000ULL + 0x100000ULL * static_cast<uint64_t>(r),
+               "STASHr_BASE");
+    must_write(env, reg::kStashCfg + offset,
+               3u | (4u << 4) | (8u << 16) | (static_cast<uint32_t>(r + 1) << 28) | (1u << 31),
+               "STASHr_CFG");
+  }
+  must_write(env, reg::kErrInjBits, 5u | (9u << 16), "ERR_INJ_BITS");
+
+  // Enter CAR with the ports quiet (odd seeds)
+  must_write(env, reg::kCarCtrl, 2u | (1u << 8) | (5u << 12), "CAR_CTRL");
+  write_addr(env, reg::kCarBaseLo, car_base, "CAR_BASE");
+  std::vector<uint64_t> window;
+  for (uint64_t a = car_base; a < car_base + car_bytes; a += kLineBytes) window.push_back(a / kLineBytes);
+  if (car) {
+    const uint64_t enter = env.cycle;
+    env.model.pin(enter);
+    if (!must_write(env, reg::kCarCmd, reg::kCarEnter, "CAR_CMD.ENTER")) return;
+    if (!maint_wait(env, "CAR entry")) return;
+    env.model.unpin(enter);
+    const LineData zero{};
+    for (uint64_t line : window) env.model.set_line(line, zero);
+    env.model.car_live(car_base, car_bytes, env.cycle);
+  }
+
+  // Log a memory read error and leave IRQ_STATUS.ERR set
+  const uint64_t bad = 0x1357900ULL;
+  env.ddr.set_error(bad, true, env.cycle);
+  TxnPtr failed = env.read(0, bad * kLineBytes, 3, 4, kBurstIncr);
+  failed->expect_resp = kRespSlverr;
+  if (!env.drain()) return;
+  env.ddr.set_error(bad, false, env.cycle);
+
+  // Run a clean of one line to its end, so MAINT_DONE is set, then the policy and
+  // retention bits
+  MaintOp clean;
+  clean.op = kOpClean;
+  clean.scope = kScopeRange;
+  clean.first = clean.last = bad * kLineBytes;
+  const uint64_t clean_start = maint_begin(env, clean);
+  while (!env.hung && !(env.apb_read(reg::kIrqStatus) & reg::kIrqMaintDone)) env.run(32);
+  env.model.unpin(clean_start);
+  must_write(env, reg::kCtrl, 0x3Bu, "CTRL with policy, retention and parallel probes");
+
+  // Arm an injection into a slice that is not enabled, so it stays armed
+  if (!env.apb_write(reg::kErrInj, kInjArm | kInjDouble | (3u << 2))) {
+    env.note("ERR_INJ armed for a disabled slice was refused; its reset is checked at zero anyway");
+  }
+  env.note("registers set: CTRL %08x, ERR_STATUS %08x, IRQ_STATUS %08x, STATUS %08x, ERR_INJ %08x",
+           env.apb_read(reg::kCtrl), env.apb_read(reg::kErrStatus), env.apb_read(reg::kIrqStatus),
+           env.apb_read(reg::kStatus), env.apb_read(reg::kErrInj));
+
+  // Traffic inside and outside the window, a command started, then the reset
+  TrafficShape outside;
+  outside.base = 0x40000000;
+  outside.lines = 512;
+  outside.conflict_sets = 8;
+  TrafficShape inside;
+  inside.pool = window;
+  push_random(env, 20, outside);
+  push_random(env, 10, inside);
+  env.run(400);
+  MaintOp invalidate;
+  invalidate.op = kOpCleanInval;
+  maint_begin(env, invalidate);
+  env.run(150 + env.rng() % 200);
+  env.set_mem_ready(mem_ready_after);
+  env.note("reset under traffic, memory %s afterwards", mem_ready_after ? "ready" : "not ready");
+  env.reset(3);
+
+  // Every register at its reset value from the first cycle after the reset
+  const uint64_t release = env.cycle;
+  bool err = false;
+  const uint32_t id = env.apb_read(reg::kId, &err);
+  if (id != 0x50544C43 || err) {
+    char buf[120];
+    snprintf(buf, sizeof(buf), "ID read in the first cycle after reset: %08x, PSLVERR %d", id, err);
+    env.fault(buf);
+  }
+  for (const ResetValue& r : reset_values()) {
+    const uint32_t got = env.apb_read(r.addr, &err);
+    if (got == r.value && !err) continue;
+    char buf[200];
+    snprintf(buf, sizeof(buf), "%s reads %08x (PSLVERR %d) %llu cycles after a mid-traffic reset, expected %08x",
+             r.name, got, err, static_cast<unsigned long long>(env.cycle - release), r.value);
+    env.fault(buf);
+  }
+  const uint32_t early = env.apb_read(reg::kStatus);
+  const uint32_t busy = reg::kStatusInitDone | reg::kStatusCarLive | reg::kStatusCarBusy |
+                        reg::kStatusMaintBusy;
+  if (early & busy) {
+    char buf[120];
+    snprintf(buf, sizeof(buf), "STATUS reads %08x %llu cycles after reset", early,
+             static_cast<unsigned long long>(env.cycle - release));
+    env.fault(buf);
+  }
+  if (env.pins.irq_err || env.pins.irq_maint) env.fault("an interrupt output is high after reset");
+
+  // A register written before initialization ends keeps the value
+  must_write(env, static_cast<uint16_t>(reg::kPartMask0 + 28), 0x0003, "PART_MASK7 during initialization");
+  expect_reg(env, static_cast<uint16_t>(reg::kPartMask0 + 28), 0xFFFFFFFF, 0x0003, "PART_MASK7");
+  set_mask(env, 7, 0xFFFF);
+  env.note("%llu register reads done %llu cycles after reset",
+           static_cast<unsigned long long>(reset_values().size() + 2),
+           static_cast<unsigned long long>(env.cycle - release));
+  if (!env.wait_init()) return;
+  const uint32_t want = reg::kStatusInitDone | (mem_ready_after ? reg::kStatusMemReady : 0) |
+                        reg::kStatusIdle | reg::kStatusEmpty;
+  expect_reg(env, reg::kStatus, 0x7F, want, "STATUS after initialization");
+
+  // The old window is plain memory now: refused before memory-ready, fetched after it
+  std::set<uint64_t> picked;
+  while (picked.size() < 16) picked.insert(window[env.rng() % window.size()]);
+  const std::vector<uint64_t> sample(picked.begin(), picked.end());
+  if (!mem_ready_after) {
+    for (uint64_t line : sample) {
+      TxnPtr t = env.read(static_cast<int>(line % kNumPorts), line * kLineBytes, 3, 4, kBurstIncr);
+      t->expect_resp = kRespSlverr;
+    }
+    if (!env.drain()) return;
+    env.set_mem_ready(true);
+    env.run(10);
+  }
+  std::vector<uint64_t> before;
+  for (uint64_t line : sample) before.push_back(reads_of(env, line));
+  for (size_t i = 0; i < sample.size(); i++) {
+    env.read(static_cast<int>(i % kNumPorts), sample[i] * kLineBytes, 3, 4, kBurstIncr);
+    if (!env.drain()) return;
+  }
+  for (size_t i = 0; i < sample.size(); i++) {
+    if (reads_of(env, sample[i]) - before[i] == 1) continue;
+    env.fault("line " + hex(sample[i] * kLineBytes) +
+              " of the old CAR window was not fetched from memory after reset");
+  }
+  Counters empty;
+  check_counters(env, empty, "after reads with the cache disabled after reset");
+
+  // The block works again
+  env.configure(true, 2);
+  push_random(env, 20, outside);
+  env.drain();
+}
+
+// CAR window
+
+struct CarSpan {
+  uint64_t base = 0;
+  uint64_t size = 0;
+  uint64_t align = 0;
+  uint64_t first() const { return base / kLineBytes; }
+  uint64_t end() const { return (base + size) / kLineBytes; }
+};
+
+// A CAR window of 3 ways in four slices (its base aligned to 512 KiB, not to its size) or of
+// all 16 ways in one slice: the alignment rule, the window's first and last lines against
+// the lines just outside, no memory traffic before memory-ready, the no-allocate path when a
+// mask holds only locked ways, and a keep exit that unlocks the ways at once
+void test_car_edges(Env& env) {
+  const bool all_ways = env.seed % 2 == 0;
+  const int slices_log2 = all_ways ? 0 : 2;
+  const int ways = all_ways ? 16 : 3;
+  const int part = 4;
+  if (!bring_up(env, true, slices_log2, false)) return;
+  CarSpan w;
+  w.size = static_cast<uint64_t>(ways) * (1ULL << slices_log2) * kWay;
+  w.align = 1;
+  while (w.align < w.size) w.align <<= 1;
+  w.base = 0x40000000ULL + w.align;
+  const uint64_t lines = w.size / kLineBytes;
+  env.note("%d ways in %d slices: window %s of %llu KiB, aligned to %llu KiB", ways, 1 << slices_log2,
+           hex(w.base).c_str(), static_cast<unsigned long long>(w.size / 1024),
+           static_cast<unsigned long long>(w.align / 1024));
+
+  // Half the alignment is refused, the full alignment taken
+  must_write(env, reg::kCarCtrl, static_cast<uint32_t>(ways) | (static_cast<uint32_t>(part) << 12),
+             "CAR_CTRL");
+  write_addr(env, reg::kCarBaseLo, w.base + w.align / 2, "CAR_BASE at half the alignment");
+  must_refuse(env, reg::kCarCmd, reg::kCarEnter, "CAR_CMD.ENTER with the base at half the alignment");
+  write_addr(env, reg::kCarBaseLo, w.base, "CAR_BASE");
+  const uint64_t enter = env.cycle;
+  env.model.pin(enter);
+  if (!must_write(env, reg::kCarCmd, reg::kCarEnter, "CAR_CMD.ENTER")) return;
+  const uint64_t live = maint_wait(env, "CAR entry");
+  env.model.unpin(enter);
+  if (!live) return;
+  env.note("window live %llu cycles after CAR_CMD.ENTER", static_cast<unsigned long long>(live - enter));
+  const LineData zero{};
+  for (uint64_t line = w.first(); line < w.end(); line++) env.model.set_line(line, zero);
+  env.model.car_live(w.base, w.size, env.cycle);
+  expect_reg(env, reg::kStatus, reg::kStatusCarLive | reg::kStatusCarBusy, reg::kStatusCarLive,
+             "STATUS after CAR entry");
+  Counters want;
+  want.occupancy[part] = static_cast<int64_t>(lines);
+  if (!check_counters(env, want, "after CAR entry")) return;
+
+  // Lines at the edges, memory not ready
+  struct Edge {
+    uint64_t line;
+    bool inside;
+    const char* name;
+  };
+  std::vector<Edge> edges = {{w.first(), true, "first window line"},
+                             {w.end() - 1, true, "last window line"},
+                             {w.first() - 1, false, "line below the window"},
+                             {w.end(), false, "line past the window"}};
+  if (w.size != w.align) {
+    edges.push_back({(w.base + w.align) / kLineBytes - 1, false, "last line of the aligned block"});
+  }
+  for (const Edge& e : edges) {
+    for (int write = 0; write < 2; write++) {
+      TxnPtr t = write ? beat_write(env, 1 + write, e.line, 3, 0)
+                       : env.read(write, e.line * kLineBytes, 3, 4, kBurstIncr);
+      t->expect_resp = e.inside ? kRespOkay : kRespSlverr;
+      if (!alone(env, t)) return;
+    }
+  }
+
+  // Random bursts over the whole window
+  TrafficShape inside;
+  for (int i = 0; i < 256; i++) inside.pool.push_back(w.first() + env.rng() % lines);
+  inside.pool.push_back(w.first());
+  inside.pool.push_back(w.end() - 1);
+  inside.random_part = true;
+  push_random(env, 20, inside);
+  if (!env.drain()) return;
+  if (env.ddr.reads || env.ddr.writes) {
+    env.fault("memory traffic before memory-ready: " + std::to_string(env.ddr.reads) + " reads, " +
+              std::to_string(env.ddr.writes) + " writes");
+  }
+  Counters held = read_counters(env);
+  if (held.occupancy[part] != static_cast<int64_t>(lines)) {
+    env.fault("CNT_OCCUPANCY of the CAR partition changed under window traffic: " +
+              std::to_string(held.occupancy[part]));
+  }
+
+  // Memory ready: outside lines through a mask of locked ways only take the no-allocate path
+  env.set_mem_ready(true);
+  env.run(10);
+  must_write(env, reg::kCntClear, 1, "CNT_CLEAR");
+  const int locked_part = 6;
+  set_mask(env, locked_part, (1u << ways) - 1);
+  const uint64_t fresh = line_in(slices_log2, 0, 77, 0x9000);
+  const uint64_t fresh_write = line_in(slices_log2, 0, 78, 0x9000);
+  const Traffic read_mark = mark(env, fresh);
+  const Traffic write_mark = mark(env, fresh_write);
+  for (int i = 0; i < 2; i++) {
+    if (!alone(env, env.read(i, fresh * kLineBytes, 3, 4, kBurstIncr, -1, locked_part))) return;
+  }
+  if (!alone(env, beat_write(env, 2, fresh_write, 1, locked_part))) return;
+  expect_traffic(env, fresh, read_mark, 2, 0, "two reads through a mask of locked ways");
+  expect_traffic(env, fresh_write, write_mark, 0, 1, "a partial write through a mask of locked ways");
+  Counters after_na = read_counters(env);
+  if (after_na.misses[locked_part] != 0 || after_na.hits[locked_part] != 0 ||
+      after_na.occupancy[locked_part] != 0) {
+    env.fault("accesses through a mask of locked ways were counted or allocated");
+  }
+
+  // An ordinary partition allocates outside the locked ways
+  const uint64_t normal = line_in(slices_log2, 0, 79, 0x9000);
+  const Traffic normal_mark = mark(env, normal);
+  for (int i = 0; i < 2; i++) {
+    if (!alone(env, env.read(3, normal * kLineBytes, 3, 4, kBurstIncr, -1, 0))) return;
+  }
+  expect_traffic(env, normal, normal_mark, all_ways ? 2 : 1, 0, "two reads of partition 0");
+
+  // Keep exit: the locks go at once, so a line of partition 6 (locked ways only) issued
+  // right after the EXIT write allocates in a way the exit unlocked
+  env.note("CAR exit in keep mode");
+  const uint64_t exit_start = env.cycle;
+  if (!must_write(env, reg::kCarCmd, reg::kCarExit, "CAR_CMD.EXIT")) return;
+  env.model.car_end(env.cycle);
+  const uint64_t unlocked = line_in(slices_log2, 0, 80, 0x9000);
+  const Traffic unlocked_mark = mark(env, unlocked);
+  env.read(4, unlocked * kLineBytes, 3, 4, kBurstIncr, -1, locked_part);
+  const uint32_t first = env.apb_read(reg::kStatus);
+  if (first & reg::kStatusCarLive) env.fault("STATUS.CAR_LIVE still set after a keep exit");
+  uint64_t busy_until = (first & reg::kStatusCarBusy) ? env.cycle : 0;
+  while ((env.apb_read(reg::kStatus) & reg::kStatusCarBusy) && env.cycle - exit_start < 100000) {
+    busy_until = env.cycle;
+  }
+
+  // The specification does not say whether a keep exit shows CAR_BUSY, so report it only
+  printf("MEASURE keep exit: STATUS.CAR_BUSY seen until %llu cycles after the EXIT write started\n",
+         static_cast<unsigned long long>(busy_until ? busy_until - exit_start : 0));
+  if (!env.drain()) return;
+  if (!alone(env, env.read(4, unlocked * kLineBytes, 3, 4, kBurstIncr, -1, locked_part))) return;
+  expect_traffic(env, unlocked, unlocked_mark, 1, 0, "two reads through ways the keep exit unlocked");
+  const Counters kept = read_counters(env);
+  if (kept.occupancy[part] != static_cast<int64_t>(lines) - 1 || kept.occupancy[locked_part] != 1) {
+    env.fault("after the keep exit and one install in an unlocked way, CNT_OCCUPANCY" + std::to_string(part) +
+              " reads " + std::to_string(kept.occupancy[part]) + " and CNT_OCCUPANCY" +
+              std::to_string(locked_part) + " " + std::to_string(kept.occupancy[locked_part]) + ", expected " +
+              std::to_string(lines - 1) + " and 1");
+  }
+
+  // Kept lines hit without memory traffic
+  const uint64_t reads_before = env.ddr.reads;
+  for (int i = 0; i < 20; i++) env.read(i % kNumPorts, inside.pool[env.rng() % inside.pool.size()] * kLineBytes);
+  if (!env.drain()) return;
+  if (env.ddr.reads != reads_before) env.fault("window lines kept by the exit were read from memory");
+  set_mask(env, locked_part, 0xFFFF);
+}
+
+// Stash windows
+
+struct Window {
+  uint64_t base = 0;
+  uint64_t buf = 0;
+  int size_code = 0;
+  int hdr = 1;
+  int bufs = 1;
+  int part = 0;
+  bool enabled = false;
+  uint64_t first() const { return base / kLineBytes; }
+  uint64_t buffer(int b) const { return (base + buf * static_cast<uint64_t>(b)) / kLineBytes; }
+  uint64_t end() const { return buffer(bufs); }
+};
+
+void program_window(Env& env, int r, const Window& w) {
+  const uint16_t offset = static_cast<uint16_t>(reg::kStashStride * r);
+  must_write(env, reg::kStashCfg + offset, (1u << 4) | (1u << 16), "STASHr_CFG off");
+  write_addr(env, reg::kStashBaseLo + offset, w.base, "STASHr_BASE");
+  const uint32_t cfg = static_cast<uint32_t>(w.size_code) | (static_cast<uint32_t>(w.hdr) << 4) |
+                       (static_cast<uint32_t>(w.bufs) << 16) | (static_cast<uint32_t>(w.part) << 28) |
+                       (w.enabled ? 1u << 31 : 0);
+  must_write(env, reg::kStashCfg + offset, cfg, "STASHr_CFG");
+  env.note("radio %d window %s: %d buffers of %llu bytes, %d header lines, partition %d%s", r,
+           hex(w.base).c_str(), w.bufs, static_cast<unsigned long long>(w.buf), w.hdr, w.part,
+           w.enabled ? "" : ", disabled");
+}
+
+enum class Kind { kHeader, kPayload, kOrdinary };
+
+// Hinted writes at the edges of the windows: buffer and header boundaries, the last buffer
+// of a window of 2,047 buffers above 4 GiB, the lines just outside each window, a disabled
+// window, unhinted writes and hints on the ports without a window
+void test_stash_edges(Env& env) {
+  const int slices_log2 = 2;
+  if (!bring_up(env, true, slices_log2)) return;
+  const uint8_t user_part = 2;
+  std::array<Window, 3> win;
+  win[0].base = 0xA500000000ULL;
+  win[0].size_code = 3;
+  win[0].hdr = 8;
+  win[0].bufs = 2047;
+  win[0].part = 6;
+  win[0].enabled = true;
+  win[1].base = 0x20000800ULL;
+  win[1].size_code = 0;
+  win[1].hdr = 1;
+  win[1].bufs = 1000;
+  win[1].part = 5;
+  win[1].enabled = true;
+  win[2].base = 0x30000000ULL;
+  win[2].size_code = 1;
+  win[2].hdr = 2;
+  win[2].bufs = 4;
+  win[2].part = 7;
+  win[2].enabled = false;
+  for (int r = 0; r < 3; r++) {
+    win[r].buf = 2048ULL << win[r].size_code;
+    program_window(env, r, win[r]);
+  }
+
+  struct Case {
+    int port;
+    uint64_t line;
+    bool hint;
+    Kind kind;
+    int part;
+    std::string name;
+  };
+  std::vector<Case> cases;
+  for (int r = 0; r < 2; r++) {
+    const Window& w = win[r];
+    const int p = 1 + r;
+    const std::string radio = "radio " + std::to_string(r) + ": ";
+    cases.push_back({p, w.first(), true, Kind::kHeader, w.part, radio + "first header line"});
+    cases.push_back({p, w.first() + w.hdr - 1, true, Kind::kHeader, w.part, radio + "last header line of buffer 0"});
+    cases.push_back({p, w.first() + w.hdr, true, Kind::kPayload, 0, radio + "first payload line of buffer 0"});
+    cases.push_back({p, w.buffer(1) - 1, true, Kind::kPayload, 0, radio + "last line of buffer 0"});
+    cases.push_back({p, w.buffer(1), true, Kind::kHeader, w.part, radio + "first line of buffer 1"});
+    cases.push_back({p, w.buffer(w.bufs / 2) + w.hdr - 1, true, Kind::kHeader, w.part, radio + "last header line of a middle buffer"});
+    cases.push_back({p, w.buffer(w.bufs - 1), true, Kind::kHeader, w.part, radio + "first line of the last buffer"});
+    cases.push_back({p, w.buffer(w.bufs - 1) + w.hdr, true, Kind::kPayload, 0, radio + "first payload line of the last buffer"});
+    cases.push_back({p, w.end() - 1, true, Kind::kPayload, 0, radio + "last line of the window"});
+    cases.push_back({p, w.end(), true, Kind::kOrdinary, user_part, radio + "first line past the window"});
+    cases.push_back({p, w.first() - 1, true, Kind::kOrdinary, user_part, radio + "line below the window"});
+    cases.push_back({p, w.buffer(2), false, Kind::kOrdinary, user_part, radio + "header line without the hint"});
+    cases.push_back({p, w.buffer(2) + w.hdr, false, Kind::kOrdinary, user_part, radio + "payload line without the hint"});
+    cases.push_back({0, w.buffer(3), true, Kind::kOrdinary, user_part, radio + "header line hinted on port 0"});
+    cases.push_back({4, w.buffer(3) + w.hdr, true, Kind::kOrdinary, user_part, radio + "payload line hinted on port 4"});
+    cases.push_back({2 - r, w.buffer(4), true, Kind::kOrdinary, user_part, radio + "header line hinted on the other radio's port"});
+  }
+  cases.push_back({3, win[2].first(), true, Kind::kOrdinary, user_part, "radio 2: header line of a disabled window"});
+  cases.push_back({3, win[2].first() + win[2].hdr, true, Kind::kOrdinary, user_part, "radio 2: payload line of a disabled window"});
+
+  // One partial write at a time, against the memory traffic and counters it must cause
+  Counters want;
+  std::set<uint64_t> done;
+  for (const Case& c : cases) {
+    if (!done.insert(c.line).second) continue;
+    const Traffic before = mark(env, c.line);
+    const uint8_t user = static_cast<uint8_t>(user_part | (c.hint ? 8 : 0));
+    if (!alone(env, beat_write(env, c.port, c.line, static_cast<int>(env.rng() % 4), user))) return;
+    const std::string what = c.name + " (" + hex(c.line * kLineBytes) + ", port " + std::to_string(c.port) + ")";
+    if (c.kind == Kind::kPayload) {
+      expect_traffic(env, c.line, before, 0, 1, what + ", payload miss");
+      dram_check_now(env, {c.line}, (what + ", payload in DRAM").c_str());
+    } else {
+      expect_traffic(env, c.line, before, 1, 0, what + (c.kind == Kind::kHeader ? ", header miss" : ", ordinary miss"));
+      want.occupancy[c.part]++;
+      want.misses[c.part]++;
+    }
+    if (!check_counters(env, want, what)) return;
+  }
+
+  // A whole header line allocates without a memory read
+  const uint64_t whole = win[0].buffer(5) + 3;
+  Traffic before = mark(env, whole);
+  if (!alone(env, env.write(1, whole * kLineBytes, 3, 4, kBurstIncr, -1, 8 | user_part))) return;
+  expect_traffic(env, whole, before, 0, 0, "whole header line");
+  want.occupancy[win[0].part]++;
+  want.misses[win[0].part]++;
+  if (!check_counters(env, want, "whole header line")) return;
+
+  // Cached payload and header lines are updated in place and count as hits
+  for (int r = 0; r < 2; r++) {
+    const uint64_t payload = win[r].buffer(6) + win[r].hdr;
+    const uint64_t header = win[r].buffer(7);
+    for (uint64_t line : {payload, header}) {
+      if (!alone(env, env.read(0, line * kLineBytes, 3, 4, kBurstIncr, -1, 0))) return;
+      want.occupancy[0]++;
+      want.misses[0]++;
+    }
+    const Traffic payload_mark = mark(env, payload);
+    const Traffic header_mark = mark(env, header);
+    if (!alone(env, beat_write(env, 1 + r, payload, 2, 8 | user_part))) return;
+    if (!alone(env, beat_write(env, 1 + r, header, 2, 8 | user_part))) return;
+    expect_traffic(env, payload, payload_mark, 0, 0, "payload write hit");
+    expect_traffic(env, header, header_mark, 0, 0, "header write hit");
+    want.hits[user_part]++;
+    want.hits[win[r].part]++;
+    if (!check_counters(env, want, "radio " + std::to_string(r) + " payload and header write hits")) return;
+  }
+
+  for (int r = 0; r < 3; r++) {
+    must_write(env, reg::kStashCfg + reg::kStashStride * r, (1u << 4) | (1u << 16), "STASHr_CFG off");
+  }
+  env.readback();
+}
+
+// Lines cached before the cache is disabled still hit and are written back by maintenance,
+// while misses allocate nothing; MAINT_DONE drives o_irq_maint only when enabled
+void test_disabled_hits(Env& env) {
+  const int slices_log2 = 2;
+  if (!bring_up(env, true, slices_log2)) return;
+  must_write(env, reg::kIrqEnable, reg::kIrqErr, "IRQ_ENABLE");
+  std::vector<uint64_t> dirty;
+  std::vector<uint64_t> clean;
+  std::vector<uint64_t> fresh;
+  for (int i = 0; i < 8; i++) {
+    dirty.push_back(line_in(slices_log2, i % 4, 11 * i + 3, 0x200 + static_cast<uint64_t>(i)));
+    clean.push_back(line_in(slices_log2, i % 4, 11 * i + 100, 0x200 + static_cast<uint64_t>(i)));
+    fresh.push_back(line_in(slices_log2, i % 4, 11 * i + 3, 0x900 + static_cast<uint64_t>(i)));
+  }
+
+  // Cache dirty and clean lines
+  for (int i = 0; i < 8; i++) {
+    env.write(i % kNumPorts, dirty[i] * kLineBytes, 3, 4, kBurstIncr);
+    env.read((i + 1) % kNumPorts, clean[i] * kLineBytes, 3, 4, kBurstIncr);
+  }
+  if (!env.drain()) return;
+  must_write(env, reg::kCntClear, 1, "CNT_CLEAR");
+  must_write(env, reg::kCtrl, static_cast<uint32_t>(slices_log2) << reg::kCtrlSlicesShift, "CTRL disable");
+  env.note("cache disabled with 8 dirty and 8 clean lines");
+
+  // Cached lines hit
+  std::vector<uint64_t> cached = dirty;
+  cached.insert(cached.end(), clean.begin(), clean.end());
+  std::vector<Traffic> marks;
+  for (uint64_t line : cached) marks.push_back(mark(env, line));
+  for (size_t i = 0; i < cached.size(); i++) {
+    if (!alone(env, env.read(static_cast<int>(i % kNumPorts), cached[i] * kLineBytes, 3, 4, kBurstIncr))) return;
+  }
+  for (size_t i = 0; i < cached.size(); i++) expect_traffic(env, cached[i], marks[i], 0, 0, "read of a cached line, cache disabled");
+  Counters want;
+  want.occupancy[0] = 16;
+  want.hits[0] = 16;
+  check_counters(env, want, "after reading the cached lines with the cache disabled");
+
+  // Misses allocate nothing: each read of a fresh line goes to memory
+  for (uint64_t line : fresh) {
+    const Traffic m = mark(env, line);
+    for (int i = 0; i < 2; i++) {
+      if (!alone(env, env.read(i, line * kLineBytes, 3, 4, kBurstIncr))) return;
+    }
+    if (!alone(env, beat_write(env, 2, line, 1, 0))) return;
+    expect_traffic(env, line, m, 2, 1, "two reads and a partial write of an absent line, cache disabled");
+  }
+  check_counters(env, want, "after misses with the cache disabled");
+
+  // Partial writes to cached lines; in place or through to DRAM, the data must stay right
+  std::vector<int> through(cached.size(), 0);
+  for (size_t i = 0; i < cached.size(); i += 2) {
+    const Traffic m = mark(env, cached[i]);
+    if (!alone(env, beat_write(env, 3, cached[i], 0, 0))) return;
+    through[i] = writes_of(env, cached[i], m.log);
+    if (reads_of(env, cached[i]) != m.reads) env.fault("a write to a cached line read memory, cache disabled");
+  }
+  int written_through = 0;
+  for (int t : through) written_through += t;
+  env.note("%d of 8 writes to cached lines went to DRAM with the cache disabled", written_through);
+  for (size_t i = 0; i < cached.size(); i++) env.read(static_cast<int>(i % kNumPorts), cached[i] * kLineBytes);
+  if (!env.drain()) return;
+
+  // Clean and invalidate each line by a one-line range: dirty lines are written back once
+  for (size_t i = 0; i < cached.size(); i++) marks[i] = mark(env, cached[i]);
+  for (size_t i = 0; i < cached.size(); i++) {
+    MaintOp op;
+    op.op = kOpCleanInval;
+    op.scope = kScopeRange;
+    op.first = op.last = cached[i] * kLineBytes;
+    const uint64_t start = maint_begin(env, op);
+    uint64_t done = 0;
+    while (!env.hung && env.cycle - start < 100000) {
+      if (env.apb_read(reg::kIrqStatus) & reg::kIrqMaintDone) {
+        done = env.cycle;
+        break;
+      }
+      env.run(4);
+    }
+    env.model.unpin(start);
+    if (!done) {
+      env.fault("MAINT_DONE not raised by a clean-and-invalidate with the cache disabled");
+      return;
+    }
+    dram_check_between(env, {cached[i]}, start, done, "clean-and-invalidate with the cache disabled");
+
+    // Check the first done against the interrupt mask
+    if (i == 0) {
+      env.run(2);
+      if (env.pins.irq_maint) env.fault("o_irq_maint high with IRQ_ENABLE.MAINT_DONE clear");
+      must_write(env, reg::kIrqEnable, reg::kIrqErr | reg::kIrqMaintDone, "IRQ_ENABLE");
+      env.run(2);
+      if (!env.pins.irq_maint) env.fault("o_irq_maint low with MAINT_DONE set and enabled");
+    }
+    must_write(env, reg::kIrqStatus, reg::kIrqMaintDone, "IRQ_STATUS clear");
+    env.run(2);
+    if (env.pins.irq_maint) env.fault("o_irq_maint high after MAINT_DONE was cleared");
+  }
+  for (size_t i = 0; i < cached.size(); i++) {
+    const bool was_dirty = i < dirty.size() || (i % 2 == 0 && through[i] == 0);
+    expect_traffic(env, cached[i], marks[i], 0, was_dirty ? 1 : 0, "clean-and-invalidate with the cache disabled");
+  }
+
+  // Nothing stays cached
+  expect_reg(env, reg::kStatus, reg::kStatusEmpty, reg::kStatusEmpty, "STATUS.EMPTY after the invalidate");
+  for (size_t i = 0; i < cached.size(); i++) marks[i] = mark(env, cached[i]);
+  for (size_t i = 0; i < cached.size(); i++) env.read(static_cast<int>(i % kNumPorts), cached[i] * kLineBytes);
+  if (!env.drain()) return;
+  for (size_t i = 0; i < cached.size(); i++) expect_traffic(env, cached[i], marks[i], 1, 0, "read after the invalidate");
+
+  // Enabled again, the lines allocate
+  env.configure(true, slices_log2);
+  for (size_t i = 0; i < cached.size(); i++) env.read(static_cast<int>(i % kNumPorts), cached[i] * kLineBytes);
+  if (!env.drain()) return;
+  env.readback();
+}
+
+TestRegistrar reg_high_address("release_high_address", test_high_address);
+TestRegistrar reg_stash_edges("release_stash_edges", test_stash_edges);
+TestRegistrar reg_disabled_hits("release_disabled_hits", test_disabled_hits);
+TestRegistrar reg_reset_registers("release_reset_registers", test_reset_registers);
+TestRegistrar reg_car_edges("release_car_edges", test_car_edges);
+
+}  // namespace
