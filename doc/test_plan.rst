@@ -497,3 +497,184 @@ Unit testbenches
 ----------------
 
 Four units have testbenches of their own, run by ``make test`` through ``dv/*/run.sh``: the slice pipeline (``dv/slice``, four-state in the simulator), the set-cooperation modules (``dv/sc``, against an independent model of the sweep, thresholds, the decision steps and a scoreboard of the queue's passes), the MSHR file (``dv/mshr``: probing, probe results, forwarding with and without a read outstanding, fill errors) and the set walker with its controller (``dv/walker``, against a behavioural stand-in of the slice that checks the scope, holds, preset addresses, drains and status). Each folder's README describes its stimulus and checks.
+
+Requirements trace
+------------------
+
+Each feature, figure and rule of the customer's requirements that a user of the block relies on is listed below with the test (and its seeds) or the make target that checks it. Tests named ``release_*`` are in ``dv/tests/testlist_release`` and were written for rules that no test checked, or checked only through the data. The end-of-test audit, the port and DDR models and the reference model run in every top-level test, so a rule that they check is traced to them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 26 46
+
+   * - Requirement
+     - Test or target
+     - What it checks
+   * - 2 MiB, four slices of 512 sets by 16 ways, 64-byte lines
+     - ``slice_capacity``, end-of-test audit
+     - 16 lines of one slice and set stay and a 17th evicts, with 1, 2 and 4 slices; every valid line sits in the slice the hash gives
+   * - Memory-side cache, one memory image for every port
+     - reference model, ``rand_s4``, ``b_then_read``
+     - every read's bytes against the legal values of the ordering rules; reads in the cycle after a B see the write
+   * - Enabled slices 1, 2 or 4, set while disabled, empty and idle
+     - ``rand_s1``, ``rand_s2``, ``slice_change``, ``status_idle``
+     - traffic with each slice count; a slice-count change is refused unless disabled, empty and idle
+   * - Eight partition masks of 1 to 16 ways, overlapping, changed under traffic
+     - ``way_alloc``, ``masks_under_traffic``, ``mask_churn``, ``review_mask_install``, ``regs``
+     - victims per access against the set model; a zero mask is refused; a mask change applies to installs whose tag write follows it
+   * - Lines in ways removed from a mask stay hittable until replaced
+     - ``stress_mask_shrink``, ``sc_mask_shrink``
+     - lines left outside a shrunk mask hit; new lines use the one remaining way
+   * - Five AXI4 ports, 128-bit data, 6-bit ID
+     - port model, ``rand_s4``, ``directed_enabled``
+     - handshake stability, RLAST, per-ID matching of R and B, every burst kind one at a time
+   * - 40-bit addresses
+     - ``release_high_address`` seed 1
+     - lines that differ only in PA[39:32] are distinct lines in the slice the hash gives; a range clean-and-invalidate of PA[39:32] = 0x80 writes back and drops only those lines; a fill error above 4 GiB logs PA[39:32]; random bursts in the last 64 KiB below 2^40
+   * - INCR 1 to 256 beats, WRAP 2 to 16, FIXED 1 to 16, sizes of 1 to 16 bytes, unaligned
+     - ``rand_long``, ``big_bursts``, ``id_order_hot``, ``dr1_fixed_writes``
+     - data of every beat through the reference model
+   * - 32 reads and 32 writes outstanding per port
+     - ``mshr_exhaust``
+     - 32 one-line reads accepted per port; the write tracker holds 32 bursts
+   * - Same-ID order across slices; bursts never interleave
+     - ``same_id_order``, ``id_order_hot``, ``resp_order``, port model
+     - R and B order per ID against the AR and AW order
+   * - Partition on AxUSER[2:0]
+     - ``way_alloc``, ``counters``
+     - allocation and counters by partition; hits never depend on the partition
+   * - Stash hint on AWUSER[3], radio ports only
+     - ``stash_classify``, ``release_stash_edges`` seed 1
+     - hinted writes on ports 0 and 4 and unhinted writes on radio ports are ordinary
+   * - Manager port: one-line transfers, 128 reads outstanding
+     - DDR model, ``all_slices_full``
+     - AxLEN 1, AxSIZE 5, aligned lines, ID reuse; 128 reads open at once
+   * - Manager port: no read of a line whose write awaits B, one write per line
+     - DDR model, ``wbb_pressure``, ``wr9_parked_read``
+     - checked at every offer and handshake
+   * - APB4: PREADY in the first access cycle, PSLVERR rules, PSTRB
+     - APB model, ``regs``, ``regs_rules``, ``regs_commands``
+     - unmapped, illegal and partial-strobe writes refused and changing nothing
+   * - Error and maintenance-done interrupts, level, enabled per bit
+     - ``irq_sticky``, ``release_disabled_hits`` seed 1
+     - both outputs follow status and enable; clearing one bit leaves the other; ``o_irq_maint`` stays low while ``IRQ_ENABLE.MAINT_DONE`` is clear
+   * - Memory-ready input
+     - ``mem_not_ready``, ``mem_ready_fall``, ``mem_ready_toggle``, ``mem_ready_pending``, ``release_not_ready`` seed 1
+     - SLVERR and no memory traffic while low; accepted bursts wait when it falls; offered transfers stay offered; refused hits, misses and writes change no line and no counter; a burst accepted while low stays refused after it rises
+   * - DDR latency from 60 to 400 cycles
+     - ``rand_stress_s4``, ``all_full``, ``wbb_pressure``
+     - random latency over the whole range
+   * - Pressure counters 0 to 15, +1 on a miss, -1 on a hit
+     - ``sc_one_slice``, ``dv/sc``
+     - pressure of every touched set through the backdoor against the state model
+   * - Thresholds from ALPHA in 1/64 steps; scanner of 8 counters a cycle
+     - ``sc_one_slice``, ``sc_cfg_traffic``, ``dv/sc``
+     - retention decisions against the model; sweep timing and registered values in the unit testbench
+   * - SCT of up to 4 pointers, limit 0 to 4, five-step decision
+     - ``sc_one_slice``, ``sc_limit_drain``, ``sc_dest_full``, ``dv/sc``
+     - slot, destination and way of each retention; slots above the limit drain
+   * - Burst splitting, slice hash for 1, 2 and 4 slices
+     - end-of-test audit, ``slice_capacity``, ``release_high_address`` seed 1
+     - the slice of every valid line against the testbench's own hash, PA[39:32] included
+   * - Hazard CAM and replay queue
+     - ``one_line``, ``rd_wr_same_line``, ``review_rd_wr``, ``stress_replay_storm``
+     - requests meeting on one line; one memory read per line; no lost write
+   * - 32 MSHRs per slice, merges of reads and partial writes
+     - ``mshr_exhaust``, ``all_full``
+     - 32 misses open in a slice, never more; merges beyond the target limit
+   * - SRRIP or tree-PLRU at run time
+     - ``way_alloc``, ``rand_plru``
+     - victim of every access against the set model, with policy switches
+   * - Per-partition occupancy, hit and miss counters
+     - ``counters``, ``cnt_no_allocate``, ``release_stash_edges`` seed 1
+     - every counter after each wave against a model of cached lines
+   * - Pointer counts, freed at zero; count zero as a retention picks it (C1)
+     - ``sc_count_zero``, end-of-test audit
+     - counts equal the retained lines of each pointer
+   * - Two-entry retention queue, no cascading; dirty retained line of a third set displaced (C2)
+     - ``sc_dr11``, ``sc_third_set``, ``stress_retention_churn``, ``dv/sc``
+     - the displaced line is evicted and written back, never retained
+   * - Serial or parallel probes
+     - ``sc_rand``, ``sc_one_slice``, ``sc_perf_probe``
+     - both modes; memory reads per access
+   * - Retained lines keep source and partition, stay in the mask, never in locked ways
+     - end-of-test audit, ``stress_maint_mix``, ``car_retained_copy``
+     - tag fields through the backdoor; locked ways hold only window lines while CAR is live
+   * - (72,64) SECDED, tag parity, poisoning, error log
+     - ``ecc_data``, ``ecc_tag``, ``err_burst_counts``, ``err_dirty_keep``, ``err_clean_reread``, ``err_same_cycle``
+     - SLVERR beats, log fields, counts, poisoned write-backs
+   * - Double-bit error in a dirty retained line (C5)
+     - ``sc_poison``, ``err_retained``
+     - the line stays, answers SLVERR and is written back poisoned
+   * - Write-back buffer of 8, read-after-write-back order
+     - ``wbb_pressure``, ``all_full``, DDR model
+     - dirty evictions faster than memory takes them; DRAM after eviction
+   * - Stash windows: buffers of 2 to 16 KiB, headers of 64 to 512 bytes, up to 2,047 buffers
+     - ``stash_classify``, ``release_stash_edges`` seed 1
+     - header and payload lines at every buffer and header boundary, the last buffer, the lines just outside, a base above 4 GiB, a disabled window
+   * - Header lines allocate in the window's partition, payload bypasses, partial headers merge with the fill
+     - ``stash_classify``, ``release_stash_edges`` seed 1
+     - memory reads and writes and counters per write; payload in DRAM; payload and header write hits in place
+   * - CAR: 1 to 16 locked ways, aligned window, zeroed preset
+     - ``car_boot``, ``car_retained_copy``, ``release_car_edges`` seeds 1 and 2
+     - windows of 1, 2, 3, 4 and 16 ways; a base aligned to half the next power of two is refused; occupancy of the window
+   * - CAR: SLVERR and no memory traffic outside the window before memory-ready
+     - ``car_boot``, ``car_lost_line``, ``release_car_edges`` seeds 1 and 2
+     - the first and last window lines answer, the lines just below, just past and at the end of the aligned block get SLVERR; window traffic never reaches memory, before or after memory-ready
+   * - CAR: no allocation when a mask holds only locked ways
+     - ``cnt_no_allocate``, ``release_car_edges`` seeds 1 and 2
+     - reads and writes take the no-allocate path and count nothing
+   * - CAR exit keep, flush or discard under traffic; keep while the radios stream (C3)
+     - ``car_boot``, ``car_exit_keep_stream``, ``stress_maint_mix``, ``release_car_edges`` seed 1
+     - DRAM after flush; either copy during discard; a keep exit unlocks the ways for the next burst
+   * - Clean and invalidate by range, partition, set/way and all
+     - ``maint_directed``, ``maint_scopes``, ``stress_maint_mix``, ``maint_setway_displace``
+     - DRAM and absent lines at ``MAINT_DONE`` against the done guarantee
+   * - Disabled cache: no allocation, cached lines still hit and are written back by maintenance
+     - ``directed_disabled``, ``hot_set``, ``release_disabled_hits`` seed 1
+     - no memory read for a cached line, two for two reads of an absent one, counters, one write-back per dirty line
+   * - Registers and reset values
+     - ``regs``, ``regs_rules``, ``release_reset_registers`` seeds 1 and 2
+     - every register at its reset value after power-up, and after a reset under traffic with every register changed, CAR live (seed 2), an error logged and both interrupt bits set
+   * - Unloaded read hit at most 16 cycles
+     - ``perf_hit_latency``, ``sc_perf_hit_latency``, ``resp_order``
+     - AR accepted to first R beat
+   * - Each serial probe at most 3 cycles
+     - ``sc_perf_probe``
+     - misses and secondary hits through 0 to 4 probes
+   * - Five ports of read hits receive 90% of their R beats
+     - ``perf_hit_bandwidth``, ``sc_perf_hit_bandwidth``
+     - worst port over 4,000 cycles
+   * - Two ports of streaming misses keep memory R 85% busy at 150 cycles
+     - ``perf_miss_stream``, ``sc_perf_miss_stream``
+     - memory R channel over 6,000 cycles
+   * - Miss count of a skewed ring-buffer trace, retention on and off
+     - ``sc_ring_trace``
+     - a report, not a pass criterion
+   * - Invariant: one copy per slice, retained copies reachable with exact counts
+     - end-of-test audit, ``car_retained_copy``
+     - every idle block at the end of every test; every cycle of a CAR entry
+   * - Invariant: every request answered once, same-ID order
+     - port model, hang check, ``stress_replay_storm``
+     - an open transaction after 20,000 cycles is a hang
+   * - Invariant: no allocation outside the mask or in a locked way; no memory traffic while memory-ready is low
+     - end-of-test audit, DDR model
+     - every test
+   * - Mask shrinks to one way with 32 misses pending (C4)
+     - ``mask_shrink_pending``, ``sc_mask_shrink``, ``stress_mask_shrink``
+     - every write survives; later lines use the one way
+   * - Reset under traffic, access in the first cycle after reset
+     - ``reset_mid_traffic``, ``reset_random``, ``reset_in_init``, ``sc_reset_traffic``, ``release_reset_registers``
+     - accepted in the first ready cycle; APB read and written in the first cycle after reset
+   * - Zero-strobe lines; writes to a line whose fill failed
+     - ``zero_strobe``, ``mem_error_fill``, ``mem_error_many``
+     - no traffic for zero strobes; failed fills answer SLVERR and the written bytes reach DRAM
+
+Two rules have no top-level test. Event counters wrap at 32 bits, and a test would need more than 4 x 10^9 counted accesses. ``PPROT`` is ignored, but the APB model always drives it to zero, so a test needs a change of the model.
+
+Limits of the specification found by the trace:
+
+- A keep exit sets ``STATUS.CAR_BUSY`` for a few cycles (``release_car_edges`` reports 4 cycles after the start of the EXIT write) and raises no ``MAINT_DONE``. ``CAR_CTRL`` writes are illegal while CAR_BUSY is set. The specification says that the locks are released at once, but not whether a keep exit shows CAR_BUSY, so you should poll it before you rewrite ``CAR_CTRL``.
+- ``ERR_INJ`` takes an arming for a slice that is not enabled, which then never fires. The specification gives no rule for it.
+- With the cache disabled, a write to a cached line is covered both by "every write goes to DRAM" and by "lines already cached still hit". ``release_disabled_hits`` accepts either and checks the data. In the last run every such write was performed in the cache.
+- A burst accepted while memory is not ready that straddles the edge of the live CAR window is not covered by the specification, and the reference model accepts either response.

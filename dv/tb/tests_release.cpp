@@ -511,9 +511,22 @@ void test_car_edges(Env& env) {
               std::to_string(held.occupancy[part]));
   }
 
-  // Memory ready: outside lines through a mask of locked ways only take the no-allocate path
+  // Memory ready: window traffic still causes no memory traffic
   env.set_mem_ready(true);
   env.run(10);
+  std::vector<Traffic> window_marks;
+  for (uint64_t line : inside.pool) window_marks.push_back(mark(env, line));
+  push_random(env, 10, inside);
+  if (!env.drain()) return;
+  for (size_t i = 0; i < inside.pool.size(); i++) {
+    if (reads_of(env, inside.pool[i]) != window_marks[i].reads ||
+        writes_of(env, inside.pool[i], window_marks[i].log) != 0) {
+      env.fault("window line " + hex(inside.pool[i] * kLineBytes) + " caused memory traffic with memory ready");
+      break;
+    }
+  }
+
+  // Outside lines through a mask of locked ways only take the no-allocate path
   must_write(env, reg::kCntClear, 1, "CNT_CLEAR");
   const int locked_part = 6;
   set_mask(env, locked_part, (1u << ways) - 1);
@@ -557,9 +570,12 @@ void test_car_edges(Env& env) {
     busy_until = env.cycle;
   }
 
-  // The specification does not say whether a keep exit shows CAR_BUSY, so report it only
-  printf("MEASURE keep exit: STATUS.CAR_BUSY seen until %llu cycles after the EXIT write started\n",
-         static_cast<unsigned long long>(busy_until ? busy_until - exit_start : 0));
+  // The specification says neither whether a keep exit shows CAR_BUSY nor whether it raises
+  // MAINT_DONE, so report both only
+  printf("MEASURE keep exit: STATUS.CAR_BUSY seen until %llu cycles after the EXIT write started, "
+         "IRQ_STATUS.MAINT_DONE %u\n",
+         static_cast<unsigned long long>(busy_until ? busy_until - exit_start : 0),
+         (env.apb_read(reg::kIrqStatus) & reg::kIrqMaintDone) ? 1u : 0u);
   if (!env.drain()) return;
   if (!alone(env, env.read(4, unlocked * kLineBytes, 3, 4, kBurstIncr, -1, locked_part))) return;
   expect_traffic(env, unlocked, unlocked_mark, 1, 0, "two reads through ways the keep exit unlocked");
@@ -846,7 +862,82 @@ void test_disabled_hits(Env& env) {
   env.readback();
 }
 
+// Memory-ready low after it rose: hits, misses and writes outside a window are refused with
+// SLVERR, change no line and no counter and cause no memory traffic; a long burst accepted
+// while memory is not ready stays refused on every beat after memory becomes ready
+void test_not_ready(Env& env) {
+  const int slices_log2 = 2;
+  if (!bring_up(env, true, slices_log2)) return;
+  std::vector<uint64_t> dirty;
+  std::vector<uint64_t> clean;
+  std::vector<uint64_t> fresh;
+  for (int i = 0; i < 4; i++) {
+    dirty.push_back(line_in(slices_log2, i, 40 + i, 0x300));
+    clean.push_back(line_in(slices_log2, i, 50 + i, 0x300));
+    fresh.push_back(line_in(slices_log2, i, 60 + i, 0x300));
+  }
+  for (int i = 0; i < 4; i++) {
+    env.write(i, dirty[i] * kLineBytes, 3, 4, kBurstIncr);
+    env.read(i + 1, clean[i] * kLineBytes, 3, 4, kBurstIncr);
+  }
+  if (!env.drain()) return;
+  must_write(env, reg::kCntClear, 1, "CNT_CLEAR");
+  const Counters before = read_counters(env);
+
+  // Memory-ready falls with the block idle
+  env.set_mem_ready(false);
+  env.run(10);
+  expect_reg(env, reg::kStatus, reg::kStatusMemReady, 0, "STATUS.MEM_READY after memory-ready fell");
+  const uint64_t reads = env.ddr.reads;
+  const uint64_t writes = env.ddr.writes;
+  for (int i = 0; i < 4; i++) {
+    const TxnPtr txns[] = {env.read(i, dirty[i] * kLineBytes, 3, 4, kBurstIncr),
+                           env.read(i + 1, clean[i] * kLineBytes, 1, 4, kBurstIncr),
+                           beat_write(env, (i + 2) % kNumPorts, dirty[i], 1, 0),
+                           beat_write(env, (i + 3) % kNumPorts, clean[i], 2, 0),
+                           env.read(i, fresh[i] * kLineBytes + 8, 0, 3, kBurstIncr),
+                           env.write(i + 1, fresh[i] * kLineBytes, 3, 4, kBurstIncr)};
+    for (const TxnPtr& t : txns) t->expect_resp = kRespSlverr;
+  }
+  if (!env.drain()) return;
+  if (env.ddr.reads != reads || env.ddr.writes != writes) env.fault("memory traffic while memory-ready was low");
+  const Counters after = read_counters(env);
+  for (int p = 0; p < kParts; p++) {
+    if (after.hits[p] != before.hits[p] || after.misses[p] != before.misses[p] ||
+        after.occupancy[p] != before.occupancy[p]) {
+      env.fault("refused accesses changed the counters of partition " + std::to_string(p));
+    }
+  }
+
+  // A 256-beat read accepted now is refused on every beat, though memory becomes ready
+  // while its beats are still returned
+  env.port[2]->knobs.r_stall = 90;
+  TxnPtr long_read = env.read(2, 0x7000000ULL, 255, 4, kBurstIncr);
+  long_read->expect_resp = kRespSlverr;
+  while (!long_read->accepted && !env.hung) env.step();
+  env.run(4);
+  env.set_mem_ready(true);
+  if (!env.wait_done(long_read)) return;
+  env.note("256-beat read accepted at %llu with memory not ready, memory ready at %llu, last beat at %llu",
+           static_cast<unsigned long long>(long_read->t_accept),
+           static_cast<unsigned long long>(long_read->t_accept + 4),
+           static_cast<unsigned long long>(long_read->t_done));
+  env.port[2]->knobs.r_stall = 0;
+  env.run(10);
+
+  // Memory ready again: the cached lines still hold their data and hit
+  std::vector<uint64_t> cached = dirty;
+  cached.insert(cached.end(), clean.begin(), clean.end());
+  std::vector<Traffic> marks;
+  for (uint64_t line : cached) marks.push_back(mark(env, line));
+  for (size_t i = 0; i < cached.size(); i++) env.read(static_cast<int>(i % kNumPorts), cached[i] * kLineBytes);
+  if (!env.drain()) return;
+  for (size_t i = 0; i < cached.size(); i++) expect_traffic(env, cached[i], marks[i], 0, 0, "read after memory-ready rose again");
+  env.readback();
+}
+
 TestRegistrar reg_high_address("release_high_address", test_high_address);
+TestRegistrar reg_not_ready("release_not_ready", test_not_ready);
 TestRegistrar reg_stash_edges("release_stash_edges", test_stash_edges);
 TestRegistrar reg_disabled_hits("release_disabled_hits", test_disabled_hits);
 TestRegistrar reg_reset_registers("release_reset_registers", test_reset_registers);
