@@ -534,6 +534,9 @@ Each feature, figure and rule of the customer's requirements that a user of the 
    * - INCR 1 to 256 beats, WRAP 2 to 16, FIXED 1 to 16, sizes of 1 to 16 bytes, unaligned
      - ``rand_long``, ``big_bursts``, ``id_order_hot``, ``dr1_fixed_writes``
      - data of every beat through the reference model
+   * - A write covering a whole line allocates without a memory read
+     - ``directed_enabled``, ``release_full_lines`` seed 1
+     - narrow, unaligned, WRAP and multi-line writes that cover whole lines read nothing; one clear strobe, a FIXED burst or half a line reads once; one home miss per line touched
    * - 32 reads and 32 writes outstanding per port
      - ``mshr_exhaust``
      - 32 one-line reads accepted per port; the write tracker holds 32 bursts
@@ -675,6 +678,7 @@ Two rules have no top-level test. Event counters wrap at 32 bits, and a test wou
 Limits of the specification found by the trace:
 
 - A keep exit sets ``STATUS.CAR_BUSY`` for a few cycles (``release_car_edges`` reports 4 cycles after the start of the EXIT write) and raises no ``MAINT_DONE``. ``CAR_CTRL`` writes are illegal while CAR_BUSY is set. The specification says that the locks are released at once, but not whether a keep exit shows CAR_BUSY, so you should poll it before you rewrite ``CAR_CTRL``.
+- How many line requests a FIXED burst makes, and a WRAP burst that visits its first line twice, is not specified, and the hit and miss counters count line requests. ``release_full_lines`` reports a FIXED write of 4 beats to one absent line as 4 home misses, and a WRAP write of 16 beats that writes every byte of its first line in two visits as 5 home misses for 4 lines, with one memory read of that first line.
 - ``ERR_INJ`` takes an arming for a slice that is not enabled, which then never fires. The specification gives no rule for it.
 - With the cache disabled, a write to a cached line is covered both by "every write goes to DRAM" and by "lines already cached still hit". ``release_disabled_hits`` accepts either and checks the data. In the last run every such write was performed in the cache.
 - A burst accepted while memory is not ready that straddles the edge of the live CAR window is not covered by the specification, and the reference model accepts either response.

@@ -936,7 +936,91 @@ void test_not_ready(Env& env) {
   env.readback();
 }
 
+// Writes that cover whole lines with narrow, unaligned, WRAP and multi-line bursts allocate
+// without a memory read; writes that leave any byte of a line out read it once. Each burst
+// goes to fresh lines, and every line it touches is one home miss of partition 0.
+void test_full_lines(Env& env) {
+  const int slices_log2 = 2;
+  if (!bring_up(env, true, slices_log2)) return;
+  struct Case {
+    const char* name;
+    uint64_t offset;
+    int len;
+    int size;
+    int burst;
+    // Memory reads of each line the burst touches, in address order
+    std::vector<int> reads;
+    // Strobe bit cleared in beat 0, or -1
+    int hole;
+  };
+  const std::vector<Case> cases = {
+      {"INCR 8 x 8 bytes", 0, 7, 3, kBurstIncr, {0}, -1},
+      {"INCR 64 x 1 byte", 0, 63, 0, kBurstIncr, {0}, -1},
+      {"INCR 16 x 4 bytes", 0, 15, 2, kBurstIncr, {0}, -1},
+      {"INCR 32 x 2 bytes", 0, 31, 1, kBurstIncr, {0}, -1},
+      {"INCR 12 x 16 bytes over three lines", 0, 11, 4, kBurstIncr, {0, 0, 0}, -1},
+      {"INCR 5 x 16 bytes from offset 48", 48, 4, 4, kBurstIncr, {1, 0}, -1},
+      {"INCR 5 x 16 bytes from offset 3", 3, 4, 4, kBurstIncr, {1, 1}, -1},
+      {"INCR 9 x 8 bytes from offset 56", 56, 8, 3, kBurstIncr, {1, 0}, -1},
+      {"WRAP 16 x 4 bytes from offset 20", 20, 15, 2, kBurstWrap, {0}, -1},
+      {"WRAP 4 x 16 bytes from offset 48", 48, 3, 4, kBurstWrap, {0}, -1},
+      {"WRAP 2 x 16 bytes", 16, 1, 4, kBurstWrap, {1}, -1},
+      {"INCR 4 x 16 bytes with one strobe clear", 0, 3, 4, kBurstIncr, {1}, 5},
+      {"FIXED 4 x 16 bytes", 0, 3, 4, kBurstFixed, {1}, -1},
+      {"INCR 64 x 16 bytes over sixteen lines", 0, 63, 4, kBurstIncr,
+       std::vector<int>(16, 0), -1},
+  };
+  Counters want;
+  uint64_t area = 0x20000000ULL;
+  for (const Case& c : cases) {
+    const uint64_t first = area / kLineBytes;
+    area += 0x2000;
+    std::vector<Traffic> marks;
+    for (size_t i = 0; i < c.reads.size(); i++) marks.push_back(mark(env, first + i));
+    TxnPtr t = env.write(static_cast<int>(env.rng() % kNumPorts), first * kLineBytes + c.offset, c.len,
+                         c.size, c.burst, -1, 0, true);
+    if (c.hole >= 0) t->wstrb[0] &= static_cast<uint16_t>(~(1u << c.hole));
+    if (!alone(env, t)) return;
+    for (size_t i = 0; i < c.reads.size(); i++) {
+      expect_traffic(env, first + i, marks[i], static_cast<uint64_t>(c.reads[i]), 0, c.name);
+    }
+    want.occupancy[0] += static_cast<int64_t>(c.reads.size());
+    want.misses[0] += static_cast<int64_t>(c.reads.size());
+
+    // The specification does not say how many line requests a FIXED burst makes, so report
+    // its miss count and check only its occupancy
+    if (c.burst == kBurstFixed) {
+      const Counters got = read_counters(env);
+      printf("MEASURE %s to one absent line: %lld home misses, %lld hits\n", c.name,
+             static_cast<long long>(got.misses[0] - want.misses[0] + 1),
+             static_cast<long long>(got.hits[0] - want.hits[0]));
+      want.misses[0] = got.misses[0];
+      want.hits[0] = got.hits[0];
+    }
+    if (!check_counters(env, want, c.name)) return;
+  }
+
+  // A WRAP burst that visits its first line twice; the specification does not say whether
+  // that is one line request or two, so that line's reads and the counts are reported only
+  const uint64_t first = area / kLineBytes;
+  std::vector<Traffic> marks;
+  for (int i = 0; i < 4; i++) marks.push_back(mark(env, first + static_cast<uint64_t>(i)));
+  if (!alone(env, env.write(1, first * kLineBytes + 0x20, 15, 4, kBurstWrap, -1, 0, true))) return;
+  for (int i = 1; i < 4; i++) {
+    expect_traffic(env, first + static_cast<uint64_t>(i), marks[static_cast<size_t>(i)], 0, 0,
+                   "WRAP 16 x 16 bytes from offset 32 of a 256-byte block");
+  }
+  const Counters wrap = read_counters(env);
+  printf("MEASURE WRAP write visiting its first line twice: %llu memory reads of that line, "
+         "%lld home misses and %lld hits for 4 lines\n",
+         static_cast<unsigned long long>(reads_of(env, first) - marks[0].reads),
+         static_cast<long long>(wrap.misses[0] - want.misses[0]),
+         static_cast<long long>(wrap.hits[0] - want.hits[0]));
+  env.readback();
+}
+
 TestRegistrar reg_high_address("release_high_address", test_high_address);
+TestRegistrar reg_full_lines("release_full_lines", test_full_lines);
 TestRegistrar reg_not_ready("release_not_ready", test_not_ready);
 TestRegistrar reg_stash_edges("release_stash_edges", test_stash_edges);
 TestRegistrar reg_disabled_hits("release_disabled_hits", test_disabled_hits);
