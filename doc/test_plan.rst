@@ -633,6 +633,12 @@ Each feature, figure and rule of the customer's requirements that a user of the 
    * - Clean and invalidate by range, partition, set/way and all
      - ``maint_directed``, ``maint_scopes``, ``stress_maint_mix``, ``maint_setway_displace``
      - DRAM and absent lines at ``MAINT_DONE`` against the done guarantee
+   * - Partition maintenance reaches retained copies, which keep their partition
+     - ``release_part_maint_retained`` seeds 1 and 2
+     - a clean-and-invalidate or invalidate of one partition removes its home and retained copies, frees their pointers, writes back exactly its dirty lines, and leaves another partition's retained copies in place
+   * - Maintenance skips the locked ways while CAR is live
+     - ``regs_commands``, ``stress_maint_mix``, ``release_car_maint`` seed 1
+     - a whole-cache clean-and-invalidate and a range clean with memory ready; a set/way invalidate of a locked way, range invalidates inside the window and an invalidate of the CAR partition before memory-ready, and a clean-and-invalidate of the window's range after it, each leaving every written window line with its data and no memory traffic
    * - Disabled cache: no allocation, cached lines still hit and are written back by maintenance
      - ``directed_disabled``, ``hot_set``, ``release_disabled_hits`` seed 1
      - no memory read for a cached line, two for two reads of an absent one, counters, one write-back per dirty line

@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "axi_util.h"
+#include "sc_model.h"
 #include "test_util.h"
 
 namespace {
@@ -1019,7 +1020,249 @@ void test_full_lines(Env& env) {
   env.readback();
 }
 
+// Partition maintenance over retained copies
+
+// Idle cycles after an access, so that the next sweep sees its pressure change
+constexpr int kSweepIdle = 140;
+
+bool one_access(Env& env, const TxnPtr& t) {
+  if (!alone(env, t)) return false;
+  env.run(kSweepIdle);
+  return true;
+}
+
+struct Held {
+  uint64_t line = 0;
+  uint64_t pusher = 0;
+  int part = 0;
+  bool dirty = false;
+  int dest = -1;
+};
+
+// One slice with retention on. Lines of partitions 1 and 2 are retained in other sets, dirty
+// or clean, and a clean-and-invalidate (odd seeds) or an invalidate (even seeds) of
+// partition 1 must remove its home and retained copies and free their pointers, write back
+// exactly the dirty ones when it cleans, and leave partition 2 as it was.
+void test_part_maint_retained(Env& env) {
+  const bool clean = env.seed % 2 == 1;
+  end_check_options().audit_required = true;
+  if (!bring_up(env, true, 0)) return;
+  if (!backdoor_present()) {
+    env.fault("the test reads the slice through the backdoor, which this build lacks");
+    return;
+  }
+  must_write(env, reg::kCtrl, ctrl_word(0, false, true, false), "CTRL with retention");
+  set_mask(env, 1, 0x0001);
+  set_mask(env, 2, 0x0002);
+  set_mask(env, 7, 0x8000);
+  env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = 100;
+  env.run(kSweepIdle);
+
+  // Retain L of each home by a pusher of its set, then press the destination
+  const struct {
+    int home;
+    int part;
+    bool dirty;
+  } plan[] = {{0, 1, true}, {2, 1, false}, {4, 1, true}, {6, 2, true}, {8, 2, false}};
+  std::vector<Held> held;
+  for (const auto& step : plan) {
+    Held h;
+    h.part = step.part;
+    h.dirty = step.dirty;
+    h.line = line_in(0, 0, step.home, 0x100);
+    h.pusher = line_in(0, 0, step.home, 0x101);
+    const uint8_t user = static_cast<uint8_t>(step.part);
+    const TxnPtr first = step.dirty ? env.write(0, h.line * kLineBytes, 3, 4, kBurstIncr, -1, user)
+                                    : env.read(0, h.line * kLineBytes, 3, 4, kBurstIncr, -1, user);
+    if (!one_access(env, first)) return;
+    if (!one_access(env, env.read(1, h.pusher * kLineBytes, 3, 4, kBurstIncr, -1, user))) return;
+    int way = -1;
+    if (!find_retained(0, h.line, &h.dest, &way)) {
+      env.fault("setup: line " + hex(h.line * kLineBytes) + " of set " + std::to_string(step.home) +
+                " was not retained");
+      return;
+    }
+    env.note("partition %d line %s (%s) retained in set %d way %d", h.part, hex(h.line * kLineBytes).c_str(),
+             h.dirty ? "dirty" : "clean", h.dest, way);
+    if (!one_access(env, env.read(2, line_in(0, 0, h.dest, 0x200) * kLineBytes, 3, 4, kBurstIncr, -1, 7))) return;
+    held.push_back(h);
+  }
+  std::vector<int> dests;
+  for (const Held& h : held) dests.push_back(h.dest);
+
+  // Run the command on partition 1
+  std::vector<Traffic> marks;
+  for (const Held& h : held) {
+    marks.push_back(mark(env, h.line));
+    marks.push_back(mark(env, h.pusher));
+  }
+  const uint32_t ret_hits = env.apb_read(reg::kCntRetHits);
+  MaintOp op;
+  op.op = clean ? kOpCleanInval : kOpInval;
+  op.scope = kScopePart;
+  op.part = 1;
+  env.note("%s of partition 1", clean ? "clean-and-invalidate" : "invalidate");
+  if (!maint_run(env, op, "partition command").second) return;
+  if (!env.drain()) return;
+
+  // Partition 1 is gone, partition 2 stays
+  for (size_t i = 0; i < held.size(); i++) {
+    const Held& h = held[i];
+    const bool target = h.part == 1;
+    const std::string what = "partition " + std::to_string(h.part) + " line " + hex(h.line * kLineBytes);
+    const int copies = copies_of(0, h.line, dests);
+    int dest = -1;
+    int way = -1;
+    const bool retained = find_retained(0, h.line, &dest, &way);
+    if (target && copies != 0) env.fault(what + ": " + std::to_string(copies) + " copies left by the command");
+    if (!target && !retained) env.fault(what + ": retained copy lost by a command on another partition");
+    if (target && live_pointers(0, static_cast<int>(h.line % kSets)) != 0) {
+      env.fault(what + ": its home set keeps a live pointer");
+    }
+    if (target != (home_way(0, h.pusher) < 0)) {
+      env.fault(what + ": its set's other line is " + (target ? "still cached" : "gone"));
+    }
+    expect_traffic(env, h.line, marks[2 * i], 0, target && clean && h.dirty ? 1 : 0, what + ", the command");
+    expect_traffic(env, h.pusher, marks[2 * i + 1], 0, 0, what + ", its set's other line, the command");
+  }
+  const Counters after = read_counters(env);
+  if (after.occupancy[1] != 0 || after.occupancy[2] != 4 || after.occupancy[7] != 5) {
+    env.fault("CNT_OCCUPANCY of partitions 1, 2 and 7 reads " + std::to_string(after.occupancy[1]) + ", " +
+              std::to_string(after.occupancy[2]) + " and " + std::to_string(after.occupancy[7]) +
+              ", expected 0, 4 and 5");
+  }
+
+  // An invalidated dirty line reads as DRAM holds it
+  if (!clean) {
+    for (const Held& h : held) {
+      if (h.part == 1 && h.dirty) env.model.set_line(h.line, env.ddr.read_line(h.line));
+    }
+  }
+  for (size_t i = 0; i < held.size(); i++) marks[2 * i] = mark(env, held[i].line);
+  for (const Held& h : held) {
+    if (!one_access(env, env.read(3, h.line * kLineBytes, 3, 4, kBurstIncr, -1, static_cast<uint8_t>(h.part)))) return;
+  }
+  for (size_t i = 0; i < held.size(); i++) {
+    const bool target = held[i].part == 1;
+    expect_traffic(env, held[i].line, marks[2 * i], target ? 1 : 0, 0, "read after the partition command");
+  }
+  const uint32_t ret_hits_after = env.apb_read(reg::kCntRetHits);
+  if (ret_hits_after - ret_hits != 2) {
+    env.fault("CNT_RET_HITS grew by " + std::to_string(ret_hits_after - ret_hits) +
+              " for the reads after the command, expected 2 (partition 2 only)");
+  }
+}
+
+// Maintenance while CAR is live skips the locked ways, whatever the scope: a set/way
+// invalidate of a locked way, range invalidates inside the window, an invalidate of the CAR
+// partition before memory-ready, and a clean-and-invalidate of the window's range after it.
+// Every window line must keep its data, with no memory traffic.
+void test_car_maint(Env& env) {
+  const int slices_log2 = 0;
+  const int ways = 2;
+  const int part = 3;
+  if (!bring_up(env, true, slices_log2, false)) return;
+  const uint64_t base = 0x10000000ULL;
+  const uint64_t size = static_cast<uint64_t>(ways) * kWay;
+  must_write(env, reg::kCarCtrl, static_cast<uint32_t>(ways) | (static_cast<uint32_t>(part) << 12), "CAR_CTRL");
+  write_addr(env, reg::kCarBaseLo, base, "CAR_BASE");
+  const uint64_t enter = env.cycle;
+  env.model.pin(enter);
+  if (!must_write(env, reg::kCarCmd, reg::kCarEnter, "CAR_CMD.ENTER")) return;
+  if (!maint_wait(env, "CAR entry")) return;
+  env.model.unpin(enter);
+  const LineData zero{};
+  std::vector<uint64_t> window;
+  for (uint64_t a = base; a < base + size; a += kLineBytes) {
+    window.push_back(a / kLineBytes);
+    env.model.set_line(a / kLineBytes, zero);
+  }
+  env.model.car_live(base, size, env.cycle);
+  const int64_t lines = static_cast<int64_t>(window.size());
+
+  // Write a sample of the window
+  std::vector<uint64_t> sample = {window.front(), window.back()};
+  for (int i = 0; i < 16; i++) sample.push_back(window[static_cast<size_t>(i)]);
+  for (int i = 0; i < 30; i++) sample.push_back(window[env.rng() % window.size()]);
+  std::sort(sample.begin(), sample.end());
+  sample.erase(std::unique(sample.begin(), sample.end()), sample.end());
+  for (size_t i = 0; i < sample.size(); i++) {
+    env.write(static_cast<int>(i % kNumPorts), sample[i] * kLineBytes, 3, 4, kBurstIncr, -1, 0, i % 3 != 0);
+  }
+  if (!env.drain()) return;
+
+  // Reads every written line, which must answer OKAY with its data, and checks occupancy
+  auto check_window = [&](const std::string& what) {
+    const uint64_t reads = env.ddr.reads;
+    const uint64_t writes = env.ddr.writes;
+    for (size_t i = 0; i < sample.size(); i++) {
+      TxnPtr t = env.read(static_cast<int>(i % kNumPorts), sample[i] * kLineBytes, 3, 4, kBurstIncr);
+      t->expect_resp = kRespOkay;
+    }
+    if (!env.drain()) return false;
+    if (env.ddr.reads != reads || env.ddr.writes != writes) env.fault(what + ": memory traffic");
+    const int64_t held = read_counters(env).occupancy[part];
+    if (held != lines) {
+      env.fault(what + ": CNT_OCCUPANCY" + std::to_string(part) + " reads " + std::to_string(held) +
+                ", expected " + std::to_string(lines));
+    }
+    return true;
+  };
+
+  // Set/way invalidate of a locked way that holds a written line
+  const uint64_t target = sample[sample.size() / 2];
+  const int target_way = home_way(0, target);
+  if (target_way < 0 || target_way >= ways) {
+    env.fault("setup: window line " + hex(target * kLineBytes) + " is not in a locked way");
+    return;
+  }
+  MaintOp op;
+  op.op = kOpInval;
+  op.scope = kScopeSetWay;
+  op.set = static_cast<int>(target % kSets);
+  op.way = target_way;
+  env.note("set/way invalidate of set %d way %d with CAR live", op.set, op.way);
+  if (!maint_run(env, op, "set/way invalidate of a locked way").second) return;
+  if (!check_window("set/way invalidate of a locked way")) return;
+
+  // Range invalidates of the first 16 lines and of one line
+  op = MaintOp();
+  op.op = kOpInval;
+  op.scope = kScopeRange;
+  op.first = base;
+  op.last = base + 16 * kLineBytes - 1;
+  env.note("range invalidate of the first 16 window lines");
+  if (!maint_run(env, op, "range invalidate inside the window").second) return;
+  if (!check_window("range invalidate inside the window")) return;
+  op.first = op.last = target * kLineBytes;
+  if (!maint_run(env, op, "one-line range invalidate inside the window").second) return;
+  if (!check_window("one-line range invalidate inside the window")) return;
+
+  // Invalidate of the CAR partition
+  op = MaintOp();
+  op.op = kOpInval;
+  op.scope = kScopePart;
+  op.part = part;
+  env.note("invalidate of partition %d, the CAR partition", part);
+  if (!maint_run(env, op, "invalidate of the CAR partition").second) return;
+  if (!check_window("invalidate of the CAR partition")) return;
+
+  // Memory ready: a clean-and-invalidate of the window's range writes nothing back
+  env.set_mem_ready(true);
+  env.run(10);
+  op = MaintOp();
+  op.op = kOpCleanInval;
+  op.scope = kScopeRange;
+  op.first = base;
+  op.last = base + size - 1;
+  env.note("clean-and-invalidate of the window's range with memory ready");
+  if (!maint_run(env, op, "clean-and-invalidate of the window's range").second) return;
+  check_window("clean-and-invalidate of the window's range");
+}
+
 TestRegistrar reg_high_address("release_high_address", test_high_address);
+TestRegistrar reg_car_maint("release_car_maint", test_car_maint);
+TestRegistrar reg_part_maint_retained("release_part_maint_retained", test_part_maint_retained);
 TestRegistrar reg_full_lines("release_full_lines", test_full_lines);
 TestRegistrar reg_not_ready("release_not_ready", test_not_ready);
 TestRegistrar reg_stash_edges("release_stash_edges", test_stash_edges);
