@@ -646,8 +646,8 @@ Each feature, figure and rule of the customer's requirements that a user of the 
      - ``regs``, ``regs_rules``, ``release_reset_registers`` seeds 1 and 2
      - every register at its reset value after power-up, and after a reset under traffic with every register changed, CAR live (seed 2), an error logged and both interrupt bits set
    * - Unloaded read hit at most 16 cycles
-     - ``perf_hit_latency``, ``sc_perf_hit_latency``, ``resp_order``
-     - AR accepted to first R beat
+     - ``perf_hit_latency``, ``sc_perf_hit_latency``, ``resp_order``, ``release_hit_latency_kinds`` seed 1
+     - AR accepted to first R beat, for one-line reads on port 0, and for narrow, unaligned, WRAP, FIXED and two-line reads on every port. Fails: see ``dv/FAILURES.md``
    * - Each serial probe at most 3 cycles
      - ``sc_perf_probe``
      - misses and secondary hits through 0 to 4 probes

@@ -1260,7 +1260,68 @@ void test_car_maint(Env& env) {
   check_window("clean-and-invalidate of the window's range");
 }
 
+// Unloaded read hits of every kind on every port, four slices: at most 16 cycles from AR
+// accepted to the first R beat
+void test_hit_latency_kinds(Env& env) {
+  const int slices_log2 = 2;
+  if (!bring_up(env, true, slices_log2)) return;
+  struct Kind {
+    const char* name;
+    uint64_t offset;
+    int len;
+    int size;
+    int burst;
+  };
+  const Kind kinds[] = {
+      {"INCR 4 x 16 bytes", 0, 3, 4, kBurstIncr},
+      {"one byte at offset 37", 37, 0, 0, kBurstIncr},
+      {"INCR 3 x 4 bytes from offset 52", 52, 2, 2, kBurstIncr},
+      {"WRAP 4 x 16 bytes from offset 48", 48, 3, 4, kBurstWrap},
+      {"WRAP 8 x 8 bytes from offset 24", 24, 7, 3, kBurstWrap},
+      {"FIXED 2 x 16 bytes", 16, 1, 4, kBurstFixed},
+      {"INCR 8 x 16 bytes over two lines", 0, 7, 4, kBurstIncr},
+      {"INCR 2 x 16 bytes from offset 48, two lines", 48, 1, 4, kBurstIncr},
+      {"INCR 2 x 16 bytes from offset 32", 32, 1, 4, kBurstIncr},
+      {"INCR 4 x 16 bytes from offset 32, two lines", 32, 3, 4, kBurstIncr},
+      {"INCR 5 x 16 bytes from offset 16, two lines", 16, 4, 4, kBurstIncr},
+      {"INCR 2 x 8 bytes from offset 56, two lines", 56, 1, 3, kBurstIncr},
+  };
+  std::vector<uint64_t> lines;
+  for (int i = 0; i < 2 * kNumPorts * 12; i++) lines.push_back(0x90000 + static_cast<uint64_t>(i) * 5);
+  for (size_t i = 0; i < lines.size(); i++) {
+    env.read(static_cast<int>(i % kNumPorts), lines[i] * kLineBytes, 3, 4, kBurstIncr);
+    env.read(static_cast<int>(i % kNumPorts), (lines[i] + 1) * kLineBytes, 3, 4, kBurstIncr);
+  }
+  if (!env.drain()) return;
+  const uint64_t reads = env.ddr.reads;
+  uint64_t worst = 0;
+  size_t next = 0;
+  for (int p = 0; p < kNumPorts; p++) {
+    for (const Kind& k : kinds) {
+      env.run(40);
+      TxnPtr t = env.read(p, lines[next++] * kLineBytes + k.offset, k.len, k.size, k.burst, p + 1);
+      if (!env.wait_done(t)) return;
+      const uint64_t latency = t->t_first - t->t_accept;
+      worst = std::max(worst, latency);
+      if (p == 0) env.note("%s: %llu cycles", k.name, static_cast<unsigned long long>(latency));
+      if (latency > 16) {
+        char buf[200];
+        snprintf(buf, sizeof(buf),
+                 "port %d, %s at %s: read hit took %llu cycles from AR accepted (cycle %llu) to the first R beat "
+                 "(cycle %llu)",
+                 p, k.name, hex(t->addr).c_str(), static_cast<unsigned long long>(latency),
+                 static_cast<unsigned long long>(t->t_accept), static_cast<unsigned long long>(t->t_first));
+        env.fault(buf);
+      }
+    }
+  }
+  if (env.ddr.reads != reads) env.fault("a read of a cached line reached memory");
+  printf("MEASURE read hits of every kind on every port: worst %llu cycles (target at most 16)\n",
+         static_cast<unsigned long long>(worst));
+}
+
 TestRegistrar reg_high_address("release_high_address", test_high_address);
+TestRegistrar reg_hit_latency_kinds("release_hit_latency_kinds", test_hit_latency_kinds);
 TestRegistrar reg_car_maint("release_car_maint", test_car_maint);
 TestRegistrar reg_part_maint_retained("release_part_maint_retained", test_part_maint_retained);
 TestRegistrar reg_full_lines("release_full_lines", test_full_lines);

@@ -2,7 +2,10 @@
 
 Each test that fails on the current design is described here as a short case (stimulus, expected outcome, observed outcome) and listed with a one-line reason in `dv/tests/known_failures.txt`. Run one with `DV_FILTER='^NAME$' ./dv/run_tests.sh`; its log is in the build folder.
 
-No test fails on the current design.
+- `release_hit_latency_kinds` seed 1: an unloaded read hit of two lines whose first beat lies in the upper 32 bytes of its first line takes 17 cycles.
+  - Stimulus: four slices, 240 lines warmed by reads, then one read hit at a time with 40 idle cycles between, each kind on each of the five ports (ARID = port + 1). The failing kinds are INCR 2 x 16 bytes from offset 48 (0x24008f0 on port 0), INCR 4 x 16 bytes from offset 32 (0x2400b60) and INCR 2 x 8 bytes from offset 56 (0x2400df8), each touching two cached lines.
+  - Expected: at most 16 cycles from AR accepted to the first R beat (the customer's requirements, Targets), with no memory read.
+  - Observed: 17 cycles on every port, for example AR accepted at cycle 1614 and the first R beat at cycle 1631 on port 0. No memory read is made and the data is right. Single-line hits take 15 cycles when the first beat lies in the low 32 bytes of the line and 16 when it lies in the high 32 bytes, and two-line bursts from offset 0 or 16 take 15.
 
 Cases found earlier and fixed in the design, kept in the list as regressions:
 
