@@ -543,6 +543,9 @@ Each feature, figure and rule of the customer's requirements that a user of the 
    * - Same-ID order across slices; bursts never interleave
      - ``same_id_order``, ``id_order_hot``, ``resp_order``, port model
      - R and B order per ID against the AR and AW order
+   * - Same-ID order of bursts refused for memory-ready
+     - ``release_refused_order`` seeds 1 and 2
+     - refused reads and writes of one ID behind a miss that waits for memory-ready to rise again, and between hits of a live CAR window before memory-ready
    * - Partition on AxUSER[2:0]
      - ``way_alloc``, ``counters``
      - allocation and counters by partition; hits never depend on the partition

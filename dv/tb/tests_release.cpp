@@ -1320,7 +1320,97 @@ void test_hit_latency_kinds(Env& env) {
          static_cast<unsigned long long>(worst));
 }
 
+// Same-ID order between bursts refused for memory-ready and bursts the cache serves: refused
+// reads and writes queue behind older bursts of their ID, both while a miss waits for
+// memory-ready to rise again and, before memory-ready, around hits of a live CAR window
+void test_refused_order(Env& env) {
+  const int slices_log2 = 2;
+  const bool car = env.seed % 2 == 0;
+  if (!bring_up(env, true, slices_log2, !car)) return;
+  std::vector<TxnPtr> txns;
+  if (!car) {
+    // A miss and a hit of one ID accepted, memory-ready falls, then refused bursts of the ID
+    const uint64_t cached = 0x123400;
+    if (!alone(env, env.read(0, cached * kLineBytes, 3, 4, kBurstIncr))) return;
+    env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = 300;
+    for (int p = 0; p < kNumPorts; p++) {
+      const uint64_t fresh = 0x200000 + static_cast<uint64_t>(p) * 0x100;
+      txns.push_back(env.read(p, fresh * kLineBytes, 3, 4, kBurstIncr, 7));
+      txns.push_back(env.read(p, cached * kLineBytes, 3, 4, kBurstIncr, 7));
+      txns.push_back(env.write(p, (fresh + 1) * kLineBytes + 16, 0, 4, kBurstIncr, 9, 0, true));
+    }
+    while (!env.hung && !std::all_of(txns.begin(), txns.end(), [](const TxnPtr& t) { return t->accepted; })) {
+      env.step();
+    }
+    env.set_mem_ready(false);
+    env.run(10);
+    std::vector<TxnPtr> misses;
+    for (int p = 0; p < kNumPorts; p++) misses.push_back(txns[static_cast<size_t>(3 * p)]);
+    for (int p = 0; p < kNumPorts; p++) {
+      const uint64_t fresh = 0x300000 + static_cast<uint64_t>(p) * 0x100;
+      for (const TxnPtr& t : {env.read(p, cached * kLineBytes, 3, 4, kBurstIncr, 7),
+                              env.read(p, fresh * kLineBytes, 1, 4, kBurstIncr, 7),
+                              env.write(p, fresh * kLineBytes, 3, 4, kBurstIncr, 9),
+                              env.read(p, cached * kLineBytes + 32, 0, 4, kBurstIncr, 7)}) {
+        t->expect_resp = kRespSlverr;
+        txns.push_back(t);
+      }
+    }
+    env.run(400);
+    env.note("memory-ready rises again with %zu bursts open",
+             static_cast<size_t>(std::count_if(txns.begin(), txns.end(), [](const TxnPtr& t) { return !t->done; })));
+    env.set_mem_ready(true);
+    if (!env.drain()) return;
+
+    // Aim: refused bursts were accepted while the older miss of their ID was open
+    int behind = 0;
+    for (size_t i = 3 * kNumPorts; i < txns.size(); i++) {
+      const TxnPtr& t = txns[i];
+      behind += !t->write && t->t_accept < misses[static_cast<size_t>(t->port)]->t_done;
+    }
+    env.note("%d refused reads accepted while the older miss of their ID was open", behind);
+    if (behind == 0) env.fault("no refused read met an open miss of its ID: the test lost its aim");
+  } else {
+    // Before memory-ready: window hits and refused bursts of one ID, interleaved
+    const uint64_t base = 0x8000000ULL;
+    const uint64_t size = 4ULL * kWay;
+    must_write(env, reg::kCarCtrl, 1u | (2u << 12), "CAR_CTRL");
+    write_addr(env, reg::kCarBaseLo, base, "CAR_BASE");
+    const uint64_t enter = env.cycle;
+    env.model.pin(enter);
+    if (!must_write(env, reg::kCarCmd, reg::kCarEnter, "CAR_CMD.ENTER")) return;
+    if (!maint_wait(env, "CAR entry")) return;
+    env.model.unpin(enter);
+    const LineData zero{};
+    for (uint64_t a = base; a < base + size; a += kLineBytes) env.model.set_line(a / kLineBytes, zero);
+    env.model.car_live(base, size, env.cycle);
+    for (int p = 0; p < kNumPorts; p++) {
+      for (int i = 0; i < 6; i++) {
+        const uint64_t inside = base / kLineBytes + static_cast<uint64_t>(p * 64 + i * 7);
+        const uint64_t outside = (base + 2 * size) / kLineBytes + static_cast<uint64_t>(p * 64 + i);
+        txns.push_back(env.read(p, inside * kLineBytes, 7, 4, kBurstIncr, 7));
+        TxnPtr refused = env.read(p, outside * kLineBytes, 3, 4, kBurstIncr, 7);
+        refused->expect_resp = kRespSlverr;
+        txns.push_back(refused);
+        txns.push_back(env.write(p, inside * kLineBytes, 3, 4, kBurstIncr, 9));
+        TxnPtr refused_write = env.write(p, outside * kLineBytes, 0, 4, kBurstIncr, 9);
+        refused_write->expect_resp = kRespSlverr;
+        txns.push_back(refused_write);
+      }
+    }
+  }
+  if (!env.drain()) return;
+  int refused = 0;
+  for (const TxnPtr& t : txns) {
+    bool error = t->write && t->bresp != kRespOkay;
+    for (uint8_t resp : t->rresp) error = error || resp != kRespOkay;
+    refused += error;
+  }
+  env.note("%zu bursts with IDs 7 and 9 done, %d refused, order checked by the port models", txns.size(), refused);
+}
+
 TestRegistrar reg_high_address("release_high_address", test_high_address);
+TestRegistrar reg_refused_order("release_refused_order", test_refused_order);
 TestRegistrar reg_hit_latency_kinds("release_hit_latency_kinds", test_hit_latency_kinds);
 TestRegistrar reg_car_maint("release_car_maint", test_car_maint);
 TestRegistrar reg_part_maint_retained("release_part_maint_retained", test_part_maint_retained);
