@@ -621,6 +621,9 @@ Each feature, figure and rule of the customer's requirements that a user of the 
    * - Header lines allocate in the window's partition, payload bypasses, partial headers merge with the fill
      - ``stash_classify``, ``release_stash_edges`` seed 1
      - memory reads and writes and counters per write; payload in DRAM; payload and header write hits in place
+   * - Payload writes racing a fill or a write-back of their line; a header line whose fill fails
+     - ``sc_na_probe``, ``release_payload_races`` seed 1
+     - a payload write from 6 cycles before to 30 after a read miss of its line, and from 40 to 100 cycles after the read whose fill evicts its dirty line; later reads and DRAM hold the payload; a partial header line whose fill fails answers OKAY, reaches DRAM and installs nothing
    * - CAR: 1 to 16 locked ways, aligned window, zeroed preset
      - ``car_boot``, ``car_retained_copy``, ``release_car_edges`` seeds 1 and 2
      - windows of 1, 2, 3, 4 and 16 ways; a base aligned to half the next power of two is refused; occupancy of the window

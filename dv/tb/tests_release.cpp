@@ -1409,7 +1409,99 @@ void test_refused_order(Env& env) {
   env.note("%zu bursts with IDs 7 and 9 done, %d refused, order checked by the port models", txns.size(), refused);
 }
 
+// Stash payload writes, which bypass the cache on a miss, swept around a fill of their line
+// and around the write-back of their line's dirty copy; and a partial header line whose
+// fill fails. Later reads and DRAM must hold the payload bytes.
+void test_payload_races(Env& env) {
+  const int slices_log2 = 2;
+  if (!bring_up(env, true, slices_log2)) return;
+  Window w;
+  w.base = 0x50000000ULL;
+  w.size_code = 0;
+  w.buf = 2048;
+  w.hdr = 1;
+  w.bufs = 512;
+  w.part = 5;
+  w.enabled = true;
+  program_window(env, 0, w);
+  const uint8_t hint = 8;
+  int buffer = 0;
+  auto payload_line = [&]() { return w.buffer(buffer++) + 1 + env.rng() % 30; };
+
+  // A payload write from 6 cycles before to 30 after a read miss of its line
+  env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = 200;
+  int merged = 0;
+  for (int offset = -6; offset <= 30; offset += 2) {
+    const uint64_t line = payload_line();
+    const Traffic m = mark(env, line);
+    if (offset < 0) {
+      beat_write(env, 1, line, static_cast<int>(env.rng() % 4), hint);
+      env.run(static_cast<uint64_t>(-offset));
+      env.read(0, line * kLineBytes, 3, 4, kBurstIncr);
+    } else {
+      env.read(0, line * kLineBytes, 3, 4, kBurstIncr);
+      env.run(static_cast<uint64_t>(offset));
+      beat_write(env, 1, line, static_cast<int>(env.rng() % 4), hint);
+    }
+    if (!env.drain()) return;
+    merged += writes_of(env, line, m.log) == 0;
+    if (!alone(env, env.read(2, line * kLineBytes, 3, 4, kBurstIncr))) return;
+  }
+  env.note("payload writes around a fill: %d of 19 updated the cached line instead of DRAM", merged);
+
+  // A payload write swept around the eviction of its line's dirty copy by a fill of
+  // partition 6, which allocates in way 0 only
+  set_mask(env, 6, 0x0001);
+  env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = 60;
+  int evicted_first = 0;
+  for (int offset = 40; offset <= 100; offset += 3) {
+    const uint64_t line = payload_line();
+    const uint64_t set = line % kSets;
+    const uint64_t pusher = line_in(slices_log2, slice_of(line, slices_log2), static_cast<int>(set), 0x3000);
+    if (!alone(env, env.write(3, line * kLineBytes, 3, 4, kBurstIncr, -1, 6))) return;
+    const size_t log = env.ddr.write_log.size();
+    env.read(4, pusher * kLineBytes, 3, 4, kBurstIncr, -1, 6);
+    env.run(static_cast<uint64_t>(offset));
+    beat_write(env, 1, line, static_cast<int>(env.rng() % 4), hint);
+    if (!env.drain()) return;
+    const int writes = writes_of(env, line, log);
+    evicted_first += writes == 2;
+    if (writes < 1 || writes > 2) {
+      env.fault("line " + hex(line * kLineBytes) + ": " + std::to_string(writes) +
+                " memory writes for a write-back and a payload write");
+    }
+    if (home_way(slice_of(line, slices_log2), line) >= 0) {
+      env.fault("line " + hex(line * kLineBytes) + " still cached after its eviction");
+    }
+    dram_check_now(env, {line}, ("payload write " + std::to_string(offset) + " cycles after the evicting read").c_str());
+  }
+  env.note("payload writes around a write-back: %d of 21 reached DRAM after the write-back", evicted_first);
+  set_mask(env, 6, 0xFFFF);
+
+  // A partial header line whose fill fails: OKAY, the bytes reach DRAM, nothing is installed
+  const uint64_t header = w.buffer(buffer++);
+  const Counters before = read_counters(env);
+  env.ddr.set_error(header, true, env.cycle);
+  const Traffic m = mark(env, header);
+  TxnPtr t = beat_write(env, 1, header, 2, hint);
+  t->expect_resp = kRespOkay;
+  if (!alone(env, t)) return;
+  env.ddr.set_error(header, false, env.cycle);
+  expect_traffic(env, header, m, 1, 1, "partial header line whose fill fails");
+  dram_check_now(env, {header}, "partial header line whose fill fails");
+  const Counters after = read_counters(env);
+  if (after.occupancy[w.part] != before.occupancy[w.part]) env.fault("a header line whose fill failed was installed");
+  const ErrLog log = read_err_log(env);
+  if (!log.valid() || log.kind() != kKindMemRead || log.addr != header * kLineBytes) {
+    env.fault("fill error of a header line logged as " + describe(log));
+  }
+  clear_err_log(env);
+  must_write(env, reg::kStashCfg, (1u << 4) | (1u << 16), "STASH0_CFG off");
+  env.readback();
+}
+
 TestRegistrar reg_high_address("release_high_address", test_high_address);
+TestRegistrar reg_payload_races("release_payload_races", test_payload_races);
 TestRegistrar reg_refused_order("release_refused_order", test_refused_order);
 TestRegistrar reg_hit_latency_kinds("release_hit_latency_kinds", test_hit_latency_kinds);
 TestRegistrar reg_car_maint("release_car_maint", test_car_maint);
