@@ -649,8 +649,8 @@ Each feature, figure and rule of the customer's requirements that a user of the 
      - ``directed_disabled``, ``hot_set``, ``release_disabled_hits`` seed 1
      - no memory read for a cached line, two for two reads of an absent one, counters, one write-back per dirty line
    * - Registers and reset values
-     - ``regs``, ``regs_rules``, ``release_reset_registers`` seeds 1 and 2
-     - every register at its reset value after power-up, and after a reset under traffic with every register changed, CAR live (seed 2), an error logged and both interrupt bits set
+     - ``regs``, ``regs_rules``, ``release_reset_registers`` seeds 1 to 3
+     - every register at its reset value after power-up, and after a reset under traffic with every register changed, CAR live (seed 2) or a CAR entry running (seed 3), an error logged and both interrupt bits set; afterwards way 0 is unlocked and the old window is plain memory
    * - Unloaded read hit at most 16 cycles
      - ``perf_hit_latency``, ``sc_perf_hit_latency``, ``resp_order``, ``release_hit_latency_kinds`` seed 1
      - AR accepted to first R beat, for one-line reads on port 0, and for narrow, unaligned, WRAP, FIXED and two-line reads on every port. Fails: see ``dv/FAILURES.md``

@@ -258,13 +258,14 @@ std::vector<ResetValue> reset_values() {
   return list;
 }
 
-// Every register moved off its reset value, CAR live, an error logged, both interrupt bits
-// set and a command running, then a reset under five-port traffic. Every register must read
-// its reset value from the first cycle after the reset, the cache must be empty and disabled,
-// and the block must work again.
+// Every register moved off its reset value, CAR live (seed 2), an error logged, both
+// interrupt bits set and a command running, then a reset under five-port traffic, or during
+// a CAR entry (seed 3). Every register must read its reset value from the first cycle after
+// the reset, the cache must be empty, disabled and unlocked, and the block must work again.
 void test_reset_registers(Env& env) {
-  const bool mem_ready_after = env.seed % 2 == 1;
-  const bool car = env.seed % 2 == 0;
+  const bool mem_ready_after = env.seed != 2;
+  const bool car = env.seed == 2;
+  const bool reset_in_entry = env.seed == 3;
   if (!bring_up(env, true, 1)) return;
   const uint64_t car_base = 0x310000000ULL;
   const uint64_t car_bytes = 2ULL * 2 * kWay;
@@ -339,10 +340,17 @@ void test_reset_registers(Env& env) {
   push_random(env, 20, outside);
   push_random(env, 10, inside);
   env.run(400);
-  MaintOp invalidate;
-  invalidate.op = kOpCleanInval;
-  maint_begin(env, invalidate);
-  env.run(150 + env.rng() % 200);
+  if (reset_in_entry) {
+    if (!env.drain()) return;
+    if (!must_write(env, reg::kCarCmd, reg::kCarEnter, "CAR_CMD.ENTER")) return;
+    env.run(1000 + env.rng() % 2000);
+    expect_reg(env, reg::kStatus, reg::kStatusCarBusy, reg::kStatusCarBusy, "STATUS.CAR_BUSY before the reset");
+  } else {
+    MaintOp invalidate;
+    invalidate.op = kOpCleanInval;
+    maint_begin(env, invalidate);
+    env.run(150 + env.rng() % 200);
+  }
   env.set_mem_ready(mem_ready_after);
   env.note("reset under traffic, memory %s afterwards", mem_ready_after ? "ready" : "not ready");
   env.reset(3);
@@ -414,8 +422,16 @@ void test_reset_registers(Env& env) {
   Counters empty;
   check_counters(env, empty, "after reads with the cache disabled after reset");
 
-  // The block works again
+  // The block works again, with way 0 unlocked
   env.configure(true, 2);
+  set_mask(env, 1, 0x0001);
+  const uint64_t way0 = 0x4567800;
+  const Traffic way0_mark = mark(env, way0);
+  for (int i = 0; i < 2; i++) {
+    if (!alone(env, env.read(i, way0 * kLineBytes, 3, 4, kBurstIncr, -1, 1))) return;
+  }
+  expect_traffic(env, way0, way0_mark, 1, 0, "two reads through a mask of way 0 after reset");
+  set_mask(env, 1, 0xFFFF);
   push_random(env, 20, outside);
   env.drain();
 }
