@@ -604,8 +604,8 @@ Each feature, figure and rule of the customer's requirements that a user of the 
      - ``sc_rand``, ``sc_one_slice``, ``sc_perf_probe``
      - both modes; memory reads per access
    * - Retained lines keep source and partition, stay in the mask, never in locked ways
-     - end-of-test audit, ``stress_maint_mix``, ``car_retained_copy``
-     - tag fields through the backdoor; locked ways hold only window lines while CAR is live
+     - end-of-test audit, ``stress_maint_mix``, ``car_retained_copy``, ``release_car_retention`` seed 1
+     - tag fields through the backdoor; locked ways hold only window lines while CAR is live; a line of a mask of ways 0 to 2 with ways 0 and 1 locked is retained in way 2; a dirty victim whose mask holds only locked ways is written back, not retained, and its pointer is freed
    * - (72,64) SECDED, tag parity, poisoning, error log
      - ``ecc_data``, ``ecc_tag``, ``err_burst_counts``, ``err_dirty_keep``, ``err_clean_reread``, ``err_same_cycle``
      - SLVERR beats, log fields, counts, poisoned write-backs

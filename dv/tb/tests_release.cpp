@@ -1516,7 +1516,90 @@ void test_payload_races(Env& env) {
   env.readback();
 }
 
+// Retention while CAR is live, one slice with ways 0 and 1 locked. A line of a partition
+// whose mask holds ways 0 to 2 is retained in way 2 only. A dirty line of a partition whose
+// mask was narrowed to the locked ways after it was installed is chosen as a victim by
+// another partition: no way qualifies at its destination, so it is evicted and written
+// back, and its pointer count is returned.
+void test_car_retention(Env& env) {
+  const int ways = 2;
+  end_check_options().audit_required = true;
+  if (!bring_up(env, true, 0)) return;
+  if (!backdoor_present()) {
+    env.fault("the test reads the slice through the backdoor, which this build lacks");
+    return;
+  }
+  const uint64_t base = 0x10000000ULL;
+  const uint64_t size = static_cast<uint64_t>(ways) * kWay;
+  must_write(env, reg::kCarCtrl, static_cast<uint32_t>(ways) | (3u << 12), "CAR_CTRL");
+  write_addr(env, reg::kCarBaseLo, base, "CAR_BASE");
+  const uint64_t enter = env.cycle;
+  env.model.pin(enter);
+  if (!must_write(env, reg::kCarCmd, reg::kCarEnter, "CAR_CMD.ENTER")) return;
+  if (!maint_wait(env, "CAR entry")) return;
+  env.model.unpin(enter);
+  const LineData zero{};
+  for (uint64_t a = base; a < base + size; a += kLineBytes) env.model.set_line(a / kLineBytes, zero);
+  env.model.car_live(base, size, env.cycle);
+  must_write(env, reg::kCtrl, ctrl_word(0, false, true, false), "CTRL with retention");
+  set_mask(env, 1, 0x0007);
+  set_mask(env, 2, 0x0008);
+  set_mask(env, 4, 0x0008);
+  env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = 100;
+  env.run(kSweepIdle);
+
+  // Partition 1: ways 0 and 1 locked, so L is installed and retained in way 2
+  const int home1 = 40;
+  const uint64_t line1 = line_in(0, 0, home1, 0x100);
+  if (!one_access(env, env.write(0, line1 * kLineBytes, 3, 4, kBurstIncr, -1, 1))) return;
+  if (!one_access(env, env.read(1, line_in(0, 0, home1, 0x101) * kLineBytes, 3, 4, kBurstIncr, -1, 1))) return;
+  int dest = -1;
+  int way = -1;
+  if (!find_retained(0, line1, &dest, &way)) {
+    env.fault("setup: line " + hex(line1 * kLineBytes) + " was not retained");
+    return;
+  }
+  env.note("partition 1 line %s retained in set %d way %d", hex(line1 * kLineBytes).c_str(), dest, way);
+  if (way != 2) env.fault("a retained line of a mask of ways 0 to 2 went to way " + std::to_string(way) + ", not way 2");
+
+  // Control: the same steps with the mask left alone retain the line
+  set_mask(env, 5, 0x0010);
+  set_mask(env, 6, 0x0010);
+  const int home3 = 80;
+  const uint64_t line3 = line_in(0, 0, home3, 0x100);
+  if (!one_access(env, env.write(2, line3 * kLineBytes, 3, 4, kBurstIncr, -1, 5))) return;
+  if (!one_access(env, env.read(4, line_in(0, 0, home3, 0x101) * kLineBytes, 3, 4, kBurstIncr, -1, 6))) return;
+  if (!find_retained(0, line3, &dest, &way)) {
+    env.fault("setup: the control line " + hex(line3 * kLineBytes) + " was not retained");
+    return;
+  }
+  env.note("control: partition 5 line %s retained in set %d way %d", hex(line3 * kLineBytes).c_str(), dest, way);
+
+  // Partition 2: L installed in way 3, its mask narrowed to the locked ways, then evicted
+  const int home2 = 60;
+  const uint64_t line2 = line_in(0, 0, home2, 0x100);
+  if (!one_access(env, env.write(2, line2 * kLineBytes, 3, 4, kBurstIncr, -1, 2))) return;
+  set_mask(env, 2, 0x0003);
+  const uint32_t inserts = env.apb_read(reg::kCntRetInserts);
+  const Traffic m = mark(env, line2);
+  if (!one_access(env, env.read(4, line_in(0, 0, home2, 0x101) * kLineBytes, 3, 4, kBurstIncr, -1, 4))) return;
+  expect_traffic(env, line2, m, 0, 1, "dirty victim with no qualifying way at its destination");
+  if (copies_of(0, line2, {}) != 0 || find_retained(0, line2, &dest, &way)) {
+    env.fault("line " + hex(line2 * kLineBytes) + " kept a copy though no way of its mask is unlocked");
+  }
+  if (live_pointers(0, home2) != 0) env.fault("set " + std::to_string(home2) + " keeps a pointer with no line retained");
+  if (env.apb_read(reg::kCntRetInserts) != inserts) env.fault("CNT_RET_INSERTS counted a retention that found no way");
+  dram_check_now(env, {line2}, "dirty victim with no qualifying way at its destination");
+
+  // Every line read back; the window is untouched
+  for (uint64_t a = base; a < base + size; a += 37 * kLineBytes) env.read(static_cast<int>((a >> 6) % kNumPorts), a);
+  if (!env.drain()) return;
+  for (int part : {2, 5, 6}) set_mask(env, part, 0xFFFF);
+  env.readback();
+}
+
 TestRegistrar reg_high_address("release_high_address", test_high_address);
+TestRegistrar reg_car_retention("release_car_retention", test_car_retention);
 TestRegistrar reg_payload_races("release_payload_races", test_payload_races);
 TestRegistrar reg_refused_order("release_refused_order", test_refused_order);
 TestRegistrar reg_hit_latency_kinds("release_hit_latency_kinds", test_hit_latency_kinds);
