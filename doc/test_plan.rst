@@ -512,180 +512,180 @@ Each feature, figure and rule of the customer's requirements that a user of the 
      - What it checks
    * - 2 MiB, four slices of 512 sets by 16 ways, 64-byte lines
      - ``slice_capacity``, end-of-test audit
-     - 16 lines of one slice and set stay and a 17th evicts, with 1, 2 and 4 slices; every valid line sits in the slice the hash gives
+     - 16 lines of one slice and set stay and a 17th evicts, with 1, 2 and 4 slices. Every valid line sits in the slice the hash gives.
    * - Memory-side cache, one memory image for every port
      - reference model, ``rand_s4``, ``b_then_read``
-     - every read's bytes against the legal values of the ordering rules; reads in the cycle after a B see the write
+     - Every read's bytes against the legal values of the ordering rules. Reads in the cycle after a B see the write.
    * - Enabled slices 1, 2 or 4, set while disabled, empty and idle
      - ``rand_s1``, ``rand_s2``, ``slice_change``, ``status_idle``
-     - traffic with each slice count; a slice-count change is refused unless disabled, empty and idle
+     - Traffic with each slice count. A slice-count change is refused unless disabled, empty and idle.
    * - Eight partition masks of 1 to 16 ways, overlapping, changed under traffic
      - ``way_alloc``, ``masks_under_traffic``, ``mask_churn``, ``review_mask_install``, ``regs``
-     - victims per access against the set model; a zero mask is refused; a mask change applies to installs whose tag write follows it
+     - Victims per access against the set model. A zero mask is refused. A mask change applies to installs whose tag write follows it.
    * - Lines in ways removed from a mask stay hittable until replaced
      - ``stress_mask_shrink``, ``sc_mask_shrink``
-     - lines left outside a shrunk mask hit; new lines use the one remaining way
+     - Lines left outside a shrunk mask hit. New lines use the one remaining way.
    * - Five AXI4 ports, 128-bit data, 6-bit ID
      - port model, ``rand_s4``, ``directed_enabled``
-     - handshake stability, RLAST, per-ID matching of R and B, every burst kind one at a time
+     - Handshake stability, RLAST, per-ID matching of R and B, every burst kind one at a time.
    * - 40-bit addresses
      - ``release_high_address`` seed 1
-     - lines that differ only in PA[39:32] are distinct lines in the slice the hash gives; a range clean-and-invalidate of PA[39:32] = 0x80 writes back and drops only those lines; a fill error above 4 GiB logs PA[39:32]; random bursts in the last 64 KiB below 2^40
+     - Lines that differ only in PA[39:32] are distinct lines in the slice the hash gives. A range clean-and-invalidate of a 64 KiB block at PA[39:32] = 0x80 writes back and drops only the lines of that block. A fill error above 4 GiB logs PA[39:32]. Random bursts in the last 64 KiB below 2^40.
    * - INCR 1 to 256 beats, WRAP 2 to 16, FIXED 1 to 16, sizes of 1 to 16 bytes, unaligned
      - ``rand_long``, ``big_bursts``, ``id_order_hot``, ``dr1_fixed_writes``
-     - data of every beat through the reference model
+     - Data of every beat through the reference model.
    * - A write covering a whole line allocates without a memory read
      - ``directed_enabled``, ``release_full_lines`` seed 1
-     - narrow, unaligned, WRAP and multi-line writes that cover whole lines read nothing; one clear strobe, a FIXED burst or half a line reads once; one home miss per line touched
+     - Narrow, unaligned, WRAP and multi-line writes that cover whole lines read nothing. One clear strobe, a FIXED burst or half a line reads once. One home miss per line touched.
    * - 32 reads and 32 writes outstanding per port
      - ``mshr_exhaust``
-     - 32 one-line reads accepted per port; the write tracker holds 32 bursts
-   * - Same-ID order across slices; bursts never interleave
+     - 32 one-line reads accepted per port. The write tracker holds 32 bursts.
+   * - Same-ID order across slices, bursts never interleave
      - ``same_id_order``, ``id_order_hot``, ``resp_order``, port model
-     - R and B order per ID against the AR and AW order
+     - R and B order per ID against the AR and AW order.
    * - Same-ID order of bursts refused for memory-ready
      - ``release_refused_order`` seeds 1 and 2
-     - refused reads and writes of one ID behind a miss that waits for memory-ready to rise again, and between hits of a live CAR window before memory-ready
+     - Refused reads and writes of one ID behind a miss that waits for memory-ready to rise again, and between hits of a live CAR window before memory-ready.
    * - Partition on AxUSER[2:0]
      - ``way_alloc``, ``counters``
-     - allocation and counters by partition; hits never depend on the partition
+     - Allocation and counters by partition. Hits never depend on the partition.
    * - Stash hint on AWUSER[3], radio ports only
      - ``stash_classify``, ``release_stash_edges`` seed 1
-     - hinted writes on ports 0 and 4 and unhinted writes on radio ports are ordinary
+     - Hinted writes on ports 0 and 4 and unhinted writes on radio ports are ordinary.
    * - Manager port: one-line transfers, 128 reads outstanding
      - DDR model, ``all_slices_full``
-     - AxLEN 1, AxSIZE 5, aligned lines, ID reuse; 128 reads open at once
+     - AxLEN 1, AxSIZE 5, aligned lines, ID reuse. 128 reads open at once.
    * - Manager port: no read of a line whose write awaits B, one write per line
      - DDR model, ``wbb_pressure``, ``wr9_parked_read``
-     - checked at every offer and handshake
+     - Checked at every offer and handshake.
    * - APB4: PREADY in the first access cycle, PSLVERR rules, PSTRB
      - APB model, ``regs``, ``regs_rules``, ``regs_commands``
-     - unmapped, illegal and partial-strobe writes refused and changing nothing
+     - Unmapped, illegal and partial-strobe writes refused and changing nothing.
    * - Error and maintenance-done interrupts, level, enabled per bit
      - ``irq_sticky``, ``release_disabled_hits`` seed 1
-     - both outputs follow status and enable; clearing one bit leaves the other; ``o_irq_maint`` stays low while ``IRQ_ENABLE.MAINT_DONE`` is clear
+     - Both outputs follow status and enable. Clearing one bit leaves the other. ``o_irq_maint`` stays low while ``IRQ_ENABLE.MAINT_DONE`` is clear.
    * - Memory-ready input
      - ``mem_not_ready``, ``mem_ready_fall``, ``mem_ready_toggle``, ``mem_ready_pending``, ``release_not_ready`` seed 1
-     - SLVERR and no memory traffic while low; accepted bursts wait when it falls; offered transfers stay offered; refused hits, misses and writes change no line and no counter; a burst accepted while low stays refused after it rises
+     - SLVERR and no memory traffic while low. Accepted bursts wait when it falls. Offered transfers stay offered. Refused hits, misses and writes change no line and no counter. A burst accepted while low stays refused after it rises.
    * - DDR latency from 60 to 400 cycles
      - ``rand_stress_s4``, ``all_full``, ``wbb_pressure``
-     - random latency over the whole range
+     - Random latency over the whole range.
    * - Pressure counters 0 to 15, +1 on a miss, -1 on a hit
      - ``sc_one_slice``, ``dv/sc``
-     - pressure of every touched set through the backdoor against the state model
-   * - Thresholds from ALPHA in 1/64 steps; scanner of 8 counters a cycle
+     - Pressure of every touched set through the backdoor against the state model.
+   * - Thresholds from ALPHA in 1/64 steps, scanner of 8 counters a cycle
      - ``sc_one_slice``, ``sc_cfg_traffic``, ``dv/sc``
-     - retention decisions against the model; sweep timing and registered values in the unit testbench
+     - Retention decisions against the model. Sweep timing and registered values in the unit testbench.
    * - SCT of up to 4 pointers, limit 0 to 4, five-step decision
      - ``sc_one_slice``, ``sc_limit_drain``, ``sc_dest_full``, ``dv/sc``
-     - slot, destination and way of each retention; slots above the limit drain
+     - Slot, destination and way of each retention. Slots above the limit drain.
    * - Burst splitting, slice hash for 1, 2 and 4 slices
      - end-of-test audit, ``slice_capacity``, ``release_high_address`` seed 1
-     - the slice of every valid line against the testbench's own hash, PA[39:32] included
+     - The slice of every valid line against the testbench's own hash, PA[39:32] included.
    * - Hazard CAM and replay queue
      - ``one_line``, ``rd_wr_same_line``, ``review_rd_wr``, ``stress_replay_storm``
-     - requests meeting on one line; one memory read per line; no lost write
+     - Requests meeting on one line. One memory read per line. No lost write.
    * - 32 MSHRs per slice, merges of reads and partial writes
      - ``mshr_exhaust``, ``all_full``
-     - 32 misses open in a slice, never more; merges beyond the target limit
+     - 32 misses open in a slice, never more. Merges beyond the target limit.
    * - SRRIP or tree-PLRU at run time
      - ``way_alloc``, ``rand_plru``
-     - victim of every access against the set model, with policy switches
+     - Victim of every access against the set model, with policy switches.
    * - Per-partition occupancy, hit and miss counters
      - ``counters``, ``cnt_no_allocate``, ``release_stash_edges`` seed 1
-     - every counter after each wave against a model of cached lines
-   * - Pointer counts, freed at zero; count zero as a retention picks it (C1)
+     - Every counter after each wave against a model of cached lines.
+   * - Pointer counts, freed at zero, count zero as a retention picks it (C1)
      - ``sc_count_zero``, end-of-test audit
-     - counts equal the retained lines of each pointer
-   * - Two-entry retention queue, no cascading; dirty retained line of a third set displaced (C2)
+     - Counts equal the retained lines of each pointer.
+   * - Two-entry retention queue, no cascading, dirty retained line of a third set displaced (C2)
      - ``sc_dr11``, ``sc_third_set``, ``stress_retention_churn``, ``dv/sc``
-     - the displaced line is evicted and written back, never retained
+     - The displaced line is evicted and written back, never retained.
    * - Serial or parallel probes
      - ``sc_rand``, ``sc_one_slice``, ``sc_perf_probe``
-     - both modes; memory reads per access
+     - Both modes. Memory reads per access.
    * - Retained lines keep source and partition, stay in the mask, never in locked ways
      - end-of-test audit, ``stress_maint_mix``, ``car_retained_copy``, ``release_car_retention`` seed 1
-     - tag fields through the backdoor; locked ways hold only window lines while CAR is live; a line of a mask of ways 0 to 2 with ways 0 and 1 locked is retained in way 2; a dirty victim whose mask holds only locked ways is written back, not retained, and its pointer is freed
+     - Tag fields through the backdoor. Locked ways hold only window lines while CAR is live. A line of a mask of ways 0 to 2 with ways 0 and 1 locked is retained in way 2. A dirty victim whose mask holds only locked ways is written back, not retained, and its pointer is freed.
    * - (72,64) SECDED, tag parity, poisoning, error log
      - ``ecc_data``, ``ecc_tag``, ``err_burst_counts``, ``err_dirty_keep``, ``err_clean_reread``, ``err_same_cycle``
-     - SLVERR beats, log fields, counts, poisoned write-backs
+     - SLVERR beats, log fields, counts, poisoned write-backs.
    * - Double-bit error in a dirty retained line (C5)
      - ``sc_poison``, ``err_retained``
-     - the line stays, answers SLVERR and is written back poisoned
+     - The line stays, answers SLVERR and is written back poisoned.
    * - Write-back buffer of 8, read-after-write-back order
      - ``wbb_pressure``, ``all_full``, DDR model
-     - dirty evictions faster than memory takes them; DRAM after eviction
+     - Dirty evictions faster than memory takes them. DRAM after eviction.
    * - Stash windows: buffers of 2 to 16 KiB, headers of 64 to 512 bytes, up to 2,047 buffers
      - ``stash_classify``, ``release_stash_edges`` seed 1
-     - header and payload lines at every buffer and header boundary, the last buffer, the lines just outside, a base above 4 GiB, a disabled window
+     - Header and payload lines at every buffer and header boundary, the last buffer, the lines just outside, a base above 4 GiB, a disabled window.
    * - Header lines allocate in the window's partition, payload bypasses, partial headers merge with the fill
      - ``stash_classify``, ``release_stash_edges`` seed 1
-     - memory reads and writes and counters per write; payload in DRAM; payload and header write hits in place
-   * - Payload writes racing a fill or a write-back of their line; a header line whose fill fails
+     - Memory reads and writes and counters per write. Payload in DRAM. Payload and header write hits in place.
+   * - Payload writes racing a fill or a write-back of their line, a header line whose fill fails
      - ``sc_na_probe``, ``release_payload_races`` seed 1
-     - a payload write from 6 cycles before to 30 after a read miss of its line, and from 40 to 100 cycles after the read whose fill evicts its dirty line; later reads and DRAM hold the payload; a partial header line whose fill fails answers OKAY, reaches DRAM and installs nothing
+     - A payload write from 6 cycles before to 30 after a read miss of its line, and from 40 to 100 cycles after the read whose fill evicts its dirty line. Later reads and DRAM hold the payload. A partial header line whose fill fails answers OKAY, reaches DRAM and installs nothing.
    * - CAR: 1 to 16 locked ways, aligned window, zeroed preset
      - ``car_boot``, ``car_retained_copy``, ``release_car_edges`` seeds 1 and 2
-     - windows of 1, 2, 3, 4 and 16 ways; a base aligned to half the next power of two is refused; occupancy of the window
+     - Windows of 1, 2, 3, 4 and 16 ways. A base aligned to half the next power of two is refused. Occupancy of the window.
    * - CAR: SLVERR and no memory traffic outside the window before memory-ready
      - ``car_boot``, ``car_lost_line``, ``release_car_edges`` seeds 1 and 2
-     - the first and last window lines answer, the lines just below, just past and at the end of the aligned block get SLVERR; window traffic never reaches memory, before or after memory-ready
+     - The first and last window lines answer, the lines just below, just past and at the end of the aligned block get SLVERR. Window traffic never reaches memory, before or after memory-ready.
    * - CAR: no allocation when a mask holds only locked ways
      - ``cnt_no_allocate``, ``release_car_edges`` seeds 1 and 2
-     - reads and writes take the no-allocate path and count nothing
-   * - CAR exit keep, flush or discard under traffic; keep while the radios stream (C3)
+     - Reads and writes take the no-allocate path and count nothing.
+   * - CAR exit keep, flush or discard under traffic, keep while the radios stream (C3)
      - ``car_boot``, ``car_exit_keep_stream``, ``stress_maint_mix``, ``release_car_edges`` seed 1
-     - DRAM after flush; either copy during discard; a keep exit unlocks the ways for the next burst
+     - DRAM after flush. Either copy during discard. A keep exit unlocks the ways for the next burst.
    * - Clean and invalidate by range, partition, set/way and all
      - ``maint_directed``, ``maint_scopes``, ``stress_maint_mix``, ``maint_setway_displace``
-     - DRAM and absent lines at ``MAINT_DONE`` against the done guarantee
+     - DRAM and absent lines at ``MAINT_DONE`` against the done guarantee.
    * - Partition maintenance reaches retained copies, which keep their partition
      - ``release_part_maint_retained`` seeds 1 and 2
-     - a clean-and-invalidate or invalidate of one partition removes its home and retained copies, frees their pointers, writes back exactly its dirty lines, and leaves another partition's retained copies in place
+     - A clean-and-invalidate or invalidate of one partition removes its home and retained copies, frees their pointers, writes back exactly its dirty lines, and leaves another partition's retained copies in place.
    * - Maintenance skips the locked ways while CAR is live
      - ``regs_commands``, ``stress_maint_mix``, ``release_car_maint`` seed 1
-     - a whole-cache clean-and-invalidate and a range clean with memory ready; a set/way invalidate of a locked way, range invalidates inside the window and an invalidate of the CAR partition before memory-ready, and a clean-and-invalidate of the window's range after it, each leaving every written window line with its data and no memory traffic
+     - A whole-cache clean-and-invalidate and a range clean with memory ready. A set/way invalidate of a locked way, range invalidates inside the window and an invalidate of the CAR partition before memory-ready, and a range clean-and-invalidate inside the window after it, each leaving every written window line with its data and no memory traffic.
    * - Disabled cache: no allocation, cached lines still hit and are written back by maintenance
      - ``directed_disabled``, ``hot_set``, ``release_disabled_hits`` seed 1
-     - no memory read for a cached line, two for two reads of an absent one, counters, one write-back per dirty line
+     - No memory read for a cached line, two for two reads of an absent one, counters, one write-back per dirty line.
    * - Registers and reset values
      - ``regs``, ``regs_rules``, ``release_reset_registers`` seeds 1 to 3
-     - every register at its reset value after power-up, and after a reset under traffic with every register changed, CAR live (seed 2) or a CAR entry running (seed 3), an error logged and both interrupt bits set; afterwards way 0 is unlocked and the old window is plain memory
+     - Every register at its reset value after power-up, and after a reset under traffic with every register changed, CAR live (seed 2) or a CAR entry running (seed 3), an error logged and both interrupt bits set. Afterwards way 0 is unlocked and the old window is plain memory.
    * - Unloaded read hit at most 16 cycles
      - ``perf_hit_latency``, ``sc_perf_hit_latency``, ``resp_order``, ``release_hit_latency_kinds`` seed 1
-     - AR accepted to first R beat, for one-line reads on port 0, and for narrow, unaligned, WRAP, FIXED and two-line reads on every port. Fails: see ``dv/FAILURES.md``
+     - AR accepted to first R beat, for one-line reads on port 0, and for narrow, unaligned, WRAP, FIXED and two-line reads on every port. Fails: see ``dv/FAILURES.md``.
    * - Each serial probe at most 3 cycles
      - ``sc_perf_probe``
-     - misses and secondary hits through 0 to 4 probes
+     - Misses and secondary hits through 0 to 4 probes.
    * - Five ports of read hits receive 90% of their R beats
      - ``perf_hit_bandwidth``, ``sc_perf_hit_bandwidth``
-     - worst port over 4,000 cycles
+     - Worst port over 4,000 cycles.
    * - Two ports of streaming misses keep memory R 85% busy at 150 cycles
      - ``perf_miss_stream``, ``sc_perf_miss_stream``
-     - memory R channel over 6,000 cycles
+     - Memory R channel over 6,000 cycles.
    * - Miss count of a skewed ring-buffer trace, retention on and off
      - ``sc_ring_trace``
-     - a report, not a pass criterion
+     - A report, not a pass criterion.
    * - Invariant: one copy per slice, retained copies reachable with exact counts
      - end-of-test audit, ``car_retained_copy``
-     - every idle block at the end of every test; every cycle of a CAR entry
+     - Every idle block at the end of every test. Every cycle of a CAR entry.
    * - Invariant: every request answered once, same-ID order
      - port model, hang check, ``stress_replay_storm``
-     - an open transaction after 20,000 cycles is a hang
-   * - Invariant: no allocation outside the mask or in a locked way; no memory traffic while memory-ready is low
+     - An open transaction after 20,000 cycles is a hang.
+   * - Invariant: no allocation outside the mask or in a locked way, no memory traffic while memory-ready is low
      - end-of-test audit, DDR model
-     - every test
+     - Every test.
    * - Mask shrinks to one way with 32 misses pending (C4)
      - ``mask_shrink_pending``, ``sc_mask_shrink``, ``stress_mask_shrink``
-     - every write survives; later lines use the one way
+     - Every write survives. Later lines use the one way.
    * - Reset under traffic, access in the first cycle after reset
      - ``reset_mid_traffic``, ``reset_random``, ``reset_in_init``, ``sc_reset_traffic``, ``release_reset_registers``
-     - accepted in the first ready cycle; APB read and written in the first cycle after reset
-   * - Zero-strobe lines; writes to a line whose fill failed
+     - Accepted in the first ready cycle. APB read and written in the first cycle after reset.
+   * - Zero-strobe lines, writes to a line whose fill failed
      - ``zero_strobe``, ``mem_error_fill``, ``mem_error_many``
-     - no traffic for zero strobes; failed fills answer SLVERR and the written bytes reach DRAM
+     - No traffic for zero strobes. Failed fills answer SLVERR and the written bytes reach DRAM.
 
-Two rules have no top-level test. Event counters wrap at 32 bits, and a test would need more than 4 x 10^9 counted accesses. ``PPROT`` is ignored, but the APB model always drives it to zero, so a test needs a change of the model.
+Two rules have no top-level test. Event counters wrap at 32 bits, and a test would need more than 4 x 10^9 counted accesses. ``PPROT`` is ignored, but the APB model always drives it to zero, so a test needs a change of the model. Some requirements describe structure or timing that the ports do not show. The 600 MHz clock is checked by ``make synth`` and ``make pnr``, and the two-cycle tag lookup, the scanner of 8 counters a cycle and the two-entry retention queue are checked by the unit testbenches (``dv/slice``, ``dv/sc``). At the top level they show only through the latency targets and the retention decisions.
 
 Limits of the specification found by the trace:
 

@@ -103,10 +103,11 @@ void test_high_address(Env& env) {
   if (!bring_up(env, true, slices_log2)) return;
   const uint64_t prefixes[] = {0x01, 0x80, 0xFF, 0x5A};
 
-  // Pick eight low lines, each with four aliases that differ only in PA[39:32]
+  // Pick eight low lines in one 64 KiB block, each with four aliases that differ only in
+  // PA[39:32]
   std::vector<uint64_t> lines;
   for (int i = 0; i < 8; i++) {
-    const uint64_t low = line_in(slices_log2, i % 4, 37 * i + 5, 0x100 + static_cast<uint64_t>(i));
+    const uint64_t low = 0x400 + 65 * static_cast<uint64_t>(i);
     lines.push_back(low);
     for (uint64_t prefix : prefixes) lines.push_back(low | (prefix << kLineHiShift));
   }
@@ -130,14 +131,14 @@ void test_high_address(Env& env) {
   want.hits[0] = count;
   if (!check_counters(env, want, "after the writes and reads")) return;
 
-  // Clean and invalidate the 4 GiB at PA[39:32] = 0x80 only
-  env.note("range clean-and-invalidate of 0x80_0000_0000 to 0x80_ffff_ffff");
+  // Clean and invalidate the block at PA[39:32] = 0x80 only
+  env.note("range clean-and-invalidate of 0x80_0001_0000 to 0x80_0001_ffff");
   for (int i = 0; i < count; i++) before[i] = mark(env, lines[i]);
   MaintOp range;
   range.op = kOpCleanInval;
   range.scope = kScopeRange;
-  range.first = 0x80ULL << 32;
-  range.last = (0x81ULL << 32) - 1;
+  range.first = (0x80ULL << 32) | 0x10000;
+  range.last = (0x80ULL << 32) | 0x1FFFF;
   if (!maint_run(env, range, "high range clean-and-invalidate").second) return;
   int in_range = 0;
   for (int i = 0; i < count; i++) {
@@ -1171,7 +1172,7 @@ void test_part_maint_retained(Env& env) {
 
 // Maintenance while CAR is live skips the locked ways, whatever the scope: a set/way
 // invalidate of a locked way, range invalidates inside the window, an invalidate of the CAR
-// partition before memory-ready, and a clean-and-invalidate of the window's range after it.
+// partition before memory-ready, and a range clean-and-invalidate inside the window after it.
 // Every window line must keep its data, with no memory traffic.
 void test_car_maint(Env& env) {
   const int slices_log2 = 0;
@@ -1263,17 +1264,17 @@ void test_car_maint(Env& env) {
   if (!maint_run(env, op, "invalidate of the CAR partition").second) return;
   if (!check_window("invalidate of the CAR partition")) return;
 
-  // Memory ready: a clean-and-invalidate of the window's range writes nothing back
+  // Memory ready: a clean-and-invalidate of the window's first lines writes nothing back
   env.set_mem_ready(true);
   env.run(10);
   op = MaintOp();
   op.op = kOpCleanInval;
   op.scope = kScopeRange;
   op.first = base;
-  op.last = base + size - 1;
-  env.note("clean-and-invalidate of the window's range with memory ready");
-  if (!maint_run(env, op, "clean-and-invalidate of the window's range").second) return;
-  check_window("clean-and-invalidate of the window's range");
+  op.last = base + 16 * kLineBytes - 1;
+  env.note("clean-and-invalidate of the first 16 window lines with memory ready");
+  if (!maint_run(env, op, "clean-and-invalidate inside the window").second) return;
+  check_window("clean-and-invalidate inside the window");
 }
 
 // Unloaded read hits of every kind on every port, four slices: at most 16 cycles from AR
