@@ -658,8 +658,8 @@ Each feature, figure and rule of the customer's requirements that a user of the 
      - ``sc_perf_probe``
      - Misses and secondary hits through 0 to 4 probes.
    * - Five ports of read hits receive 90% of their R beats
-     - ``perf_hit_bandwidth``, ``sc_perf_hit_bandwidth``
-     - Worst port over 4,000 cycles.
+     - ``perf_hit_bandwidth``, ``sc_perf_hit_bandwidth``, ``release_hit_bandwidth_unaligned`` seed 1
+     - Worst port over 4,000 cycles, for line reads. The same reads at 16-byte aligned addresses are reported only.
    * - Two ports of streaming misses keep memory R 85% busy at 150 cycles
      - ``perf_miss_stream``, ``sc_perf_miss_stream``
      - Memory R channel over 6,000 cycles.
@@ -691,6 +691,7 @@ Limits of the specification found by the trace:
 
 - A keep exit sets ``STATUS.CAR_BUSY`` for a few cycles (``release_car_edges`` reports 4 cycles after the start of the EXIT write) and raises no ``MAINT_DONE``. ``CAR_CTRL`` writes are illegal while CAR_BUSY is set. The specification says that the locks are released at once, but not whether a keep exit shows CAR_BUSY, so you should poll it before you rewrite ``CAR_CTRL``.
 - How many line requests a FIXED burst makes, and a WRAP burst that visits its first line twice, is not specified, and the hit and miss counters count line requests. ``release_full_lines`` reports a FIXED write of 4 beats to one absent line as 4 home misses, and a WRAP write of 16 beats that writes every byte of its first line in two visits as 5 home misses for 4 lines, with one memory read of that first line.
+- The bandwidth target names random 64-byte read hits but not their alignment. Line-aligned reads meet it (``perf_hit_bandwidth``), but when each read starts at a random 16-byte offset, so that three in four span two lines, the worst port receives 54.8% of its R beats (``release_hit_bandwidth_unaligned``).
 - ``ERR_INJ`` takes an arming for a slice that is not enabled, which then never fires. The specification gives no rule for it.
 - With the cache disabled, a write to a cached line is covered both by "every write goes to DRAM" and by "lines already cached still hit". ``release_disabled_hits`` accepts either and checks the data. In the last run every such write was performed in the cache.
 - A burst accepted while memory is not ready that straddles the edge of the live CAR window is not covered by the specification, and the reference model accepts either response.

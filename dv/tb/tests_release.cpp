@@ -1599,7 +1599,41 @@ void test_car_retention(Env& env) {
   env.readback();
 }
 
+// Five ports of random 64-byte read hits at 16-byte aligned addresses, so that three in four
+// span two lines. The target's "64-byte read hits" may mean line reads only, so the share of
+// R beats is reported, not checked.
+void test_hit_bandwidth_unaligned(Env& env) {
+  if (!bring_up(env, true, 2)) return;
+  std::vector<uint64_t> lines;
+  for (int i = 0; i < 2049; i++) lines.push_back(0x60000 + static_cast<uint64_t>(i));
+  warm(env, 0, lines);
+  const uint64_t reads = env.ddr.reads;
+  for (int i = 0; i < 1600; i++) {
+    for (int p = 0; p < kNumPorts; p++) {
+      const uint64_t line = lines[env.rng() % (lines.size() - 1)];
+      // Stay inside the 4 KiB page
+      const uint64_t offset = (line * kLineBytes) % 4096 == 4096 - kLineBytes ? 0 : 16 * (env.rng() % 4);
+      env.read(p, line * kLineBytes + offset, 3, 4, kBurstIncr);
+    }
+  }
+  env.run(500);
+  std::vector<uint64_t> start;
+  for (auto& bfm : env.port) start.push_back(bfm->r_beats());
+  const uint64_t window = 4000;
+  env.run(window);
+  double worst = 1.0;
+  for (int p = 0; p < kNumPorts; p++) {
+    worst = std::min(worst, static_cast<double>(env.port[p]->r_beats() - start[p]) / window);
+  }
+  printf("MEASURE five ports of 64-byte read hits at 16-byte aligned addresses: worst port %.1f%% of R beats "
+         "(line reads must reach 90%%)\n",
+         100.0 * worst);
+  if (!env.drain()) return;
+  if (env.ddr.reads != reads) env.fault("a read of a cached line reached memory");
+}
+
 TestRegistrar reg_high_address("release_high_address", test_high_address);
+TestRegistrar reg_hit_bandwidth_unaligned("release_hit_bandwidth_unaligned", test_hit_bandwidth_unaligned);
 TestRegistrar reg_car_retention("release_car_retention", test_car_retention);
 TestRegistrar reg_payload_races("release_payload_races", test_payload_races);
 TestRegistrar reg_refused_order("release_refused_order", test_refused_order);
