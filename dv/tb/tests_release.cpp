@@ -103,8 +103,7 @@ void test_high_address(Env& env) {
   if (!bring_up(env, true, slices_log2)) return;
   const uint64_t prefixes[] = {0x01, 0x80, 0xFF, 0x5A};
 
-  // Pick eight low lines in one 64 KiB block, each with four aliases that differ only in
-  // PA[39:32]
+  // Pick eight low lines and four high aliases of each
   std::vector<uint64_t> lines;
   for (int i = 0; i < 8; i++) {
     const uint64_t low = 0x400 + 65 * static_cast<uint64_t>(i);
@@ -114,14 +113,14 @@ void test_high_address(Env& env) {
   const int count = static_cast<int>(lines.size());
   env.note("%d lines: 8 below 4 GiB and 4 aliases of each above it", count);
 
-  // Write every line whole: each allocates without a memory read
+  // Write every line whole
   std::vector<Traffic> before;
   for (uint64_t line : lines) before.push_back(mark(env, line));
   for (int i = 0; i < count; i++) env.write(i % kNumPorts, lines[i] * kLineBytes, 3, 4, kBurstIncr);
   if (!env.drain()) return;
   for (int i = 0; i < count; i++) expect_traffic(env, lines[i], before[i], 0, 0, "full-line write");
 
-  // Read every line back: all hit
+  // Read every line back
   for (int i = 0; i < count; i++) env.read((i + 2) % kNumPorts, lines[i] * kLineBytes, 3, 4, kBurstIncr);
   if (!env.drain()) return;
   for (int i = 0; i < count; i++) expect_traffic(env, lines[i], before[i], 0, 0, "read after write");
@@ -131,7 +130,7 @@ void test_high_address(Env& env) {
   want.hits[0] = count;
   if (!check_counters(env, want, "after the writes and reads")) return;
 
-  // Clean and invalidate the block at PA[39:32] = 0x80 only
+  // Clean and invalidate the 0x80 block
   env.note("range clean-and-invalidate of 0x80_0001_0000 to 0x80_0001_ffff");
   for (int i = 0; i < count; i++) before[i] = mark(env, lines[i]);
   MaintOp range;
@@ -154,7 +153,7 @@ void test_high_address(Env& env) {
   }
   dram_check_now(env, cleaned, "line above 4 GiB after its range clean-and-invalidate");
 
-  // Read everything again: only the cleaned lines miss
+  // Read everything again
   for (int i = 0; i < count; i++) before[i] = mark(env, lines[i]);
   for (int i = 0; i < count; i++) env.read(i % kNumPorts, lines[i] * kLineBytes, 3, 4, kBurstIncr);
   if (!env.drain()) return;
@@ -167,7 +166,7 @@ void test_high_address(Env& env) {
   want.hits[0] += count - in_range;
   if (!check_counters(env, want, "after reading every line again")) return;
 
-  // Fail a fill at the top of the address space; the log holds PA[39:32]
+  // Fail a fill near the top
   const uint64_t bad = line_in(slices_log2, 3, 301, 0x1FFFF00ULL);
   env.note("memory read error on line %09llx", static_cast<unsigned long long>(bad));
   env.ddr.set_error(bad, true, env.cycle);
@@ -184,7 +183,7 @@ void test_high_address(Env& env) {
   }
   clear_err_log(env);
 
-  // Random bursts in the last 64 KiB below 2^40
+  // Run bursts below 2^40
   TrafficShape top;
   top.base = kAddrTop - 0x10000;
   top.lines = 1024;
@@ -271,7 +270,7 @@ void test_reset_registers(Env& env) {
   const uint64_t car_base = 0x310000000ULL;
   const uint64_t car_bytes = 2ULL * 2 * kWay;
 
-  // Move the plain registers off their reset values
+  // Change the plain registers
   must_write(env, reg::kScCfg, 40u | (2u << 8), "SC_CFG");
   must_write(env, reg::kIrqEnable, reg::kIrqErr | reg::kIrqMaintDone, "IRQ_ENABLE");
   for (int n = 0; n < kParts; n++) set_mask(env, n, 0x8001u ^ (static_cast<uint32_t>(n + 1) << 4));
@@ -288,7 +287,7 @@ void test_reset_registers(Env& env) {
   }
   must_write(env, reg::kErrInjBits, 5u | (9u << 16), "ERR_INJ_BITS");
 
-  // Enter CAR with the ports quiet (odd seeds)
+  // Enter CAR (seed 2)
   must_write(env, reg::kCarCtrl, 2u | (1u << 8) | (5u << 12), "CAR_CTRL");
   write_addr(env, reg::kCarBaseLo, car_base, "CAR_BASE");
   std::vector<uint64_t> window;
@@ -304,7 +303,7 @@ void test_reset_registers(Env& env) {
     env.model.car_live(car_base, car_bytes, env.cycle);
   }
 
-  // Log a memory read error and leave IRQ_STATUS.ERR set
+  // Log a memory read error
   const uint64_t bad = 0x1357900ULL;
   env.ddr.set_error(bad, true, env.cycle);
   TxnPtr failed = env.read(0, bad * kLineBytes, 3, 4, kBurstIncr);
@@ -312,8 +311,7 @@ void test_reset_registers(Env& env) {
   if (!env.drain()) return;
   env.ddr.set_error(bad, false, env.cycle);
 
-  // Run a clean of one line to its end, so MAINT_DONE is set, then the policy and
-  // retention bits
+  // Set MAINT_DONE by a one-line clean
   MaintOp clean;
   clean.op = kOpClean;
   clean.scope = kScopeRange;
@@ -323,7 +321,7 @@ void test_reset_registers(Env& env) {
   env.model.unpin(clean_start);
   must_write(env, reg::kCtrl, 0x3Bu, "CTRL with policy, retention and parallel probes");
 
-  // Arm an injection into a slice that is not enabled, so it stays armed
+  // Arm an injection that never fires
   if (!env.apb_write(reg::kErrInj, kInjArm | kInjDouble | (3u << 2))) {
     env.note("ERR_INJ armed for a disabled slice was refused; its reset is checked at zero anyway");
   }
@@ -331,7 +329,7 @@ void test_reset_registers(Env& env) {
            env.apb_read(reg::kCtrl), env.apb_read(reg::kErrStatus), env.apb_read(reg::kIrqStatus),
            env.apb_read(reg::kStatus), env.apb_read(reg::kErrInj));
 
-  // Traffic inside and outside the window, a command started, then the reset
+  // Reset under traffic
   TrafficShape outside;
   outside.base = 0x40000000;
   outside.lines = 512;
@@ -356,7 +354,7 @@ void test_reset_registers(Env& env) {
   env.note("reset under traffic, memory %s afterwards", mem_ready_after ? "ready" : "not ready");
   env.reset(3);
 
-  // Every register at its reset value from the first cycle after the reset
+  // Read every register at once
   const uint64_t release = env.cycle;
   bool err = false;
   const uint32_t id = env.apb_read(reg::kId, &err);
@@ -384,7 +382,7 @@ void test_reset_registers(Env& env) {
   }
   if (env.pins.irq_err || env.pins.irq_maint) env.fault("an interrupt output is high after reset");
 
-  // A register written before initialization ends keeps the value
+  // Write a register during initialization
   must_write(env, static_cast<uint16_t>(reg::kPartMask0 + 28), 0x0003, "PART_MASK7 during initialization");
   expect_reg(env, static_cast<uint16_t>(reg::kPartMask0 + 28), 0xFFFFFFFF, 0x0003, "PART_MASK7");
   set_mask(env, 7, 0xFFFF);
@@ -396,7 +394,7 @@ void test_reset_registers(Env& env) {
                         reg::kStatusIdle | reg::kStatusEmpty;
   expect_reg(env, reg::kStatus, 0x7F, want, "STATUS after initialization");
 
-  // The old window is plain memory now: refused before memory-ready, fetched after it
+  // Read the old window
   std::set<uint64_t> picked;
   while (picked.size() < 16) picked.insert(window[env.rng() % window.size()]);
   const std::vector<uint64_t> sample(picked.begin(), picked.end());
@@ -423,7 +421,7 @@ void test_reset_registers(Env& env) {
   Counters empty;
   check_counters(env, empty, "after reads with the cache disabled after reset");
 
-  // The block works again, with way 0 unlocked
+  // Check way 0 is unlocked
   env.configure(true, 2);
   set_mask(env, 1, 0x0001);
   const uint64_t way0 = 0x4567800;
@@ -467,7 +465,7 @@ void test_car_edges(Env& env) {
            hex(w.base).c_str(), static_cast<unsigned long long>(w.size / 1024),
            static_cast<unsigned long long>(w.align / 1024));
 
-  // Half the alignment is refused, the full alignment taken
+  // Try half the alignment
   must_write(env, reg::kCarCtrl, static_cast<uint32_t>(ways) | (static_cast<uint32_t>(part) << 12),
              "CAR_CTRL");
   write_addr(env, reg::kCarBaseLo, w.base + w.align / 2, "CAR_BASE at half the alignment");
@@ -489,7 +487,7 @@ void test_car_edges(Env& env) {
   want.occupancy[part] = static_cast<int64_t>(lines);
   if (!check_counters(env, want, "after CAR entry")) return;
 
-  // Lines at the edges, memory not ready
+  // Access the edge lines
   struct Edge {
     uint64_t line;
     bool inside;
@@ -511,7 +509,7 @@ void test_car_edges(Env& env) {
     }
   }
 
-  // Random bursts over the whole window
+  // Run bursts over the window
   TrafficShape inside;
   for (int i = 0; i < 256; i++) inside.pool.push_back(w.first() + env.rng() % lines);
   inside.pool.push_back(w.first());
@@ -529,7 +527,7 @@ void test_car_edges(Env& env) {
               std::to_string(held.occupancy[part]));
   }
 
-  // Memory ready: window traffic still causes no memory traffic
+  // Raise memory-ready
   env.set_mem_ready(true);
   env.run(10);
   std::vector<Traffic> window_marks;
@@ -544,7 +542,7 @@ void test_car_edges(Env& env) {
     }
   }
 
-  // Outside lines through a mask of locked ways only take the no-allocate path
+  // Read through locked ways only
   must_write(env, reg::kCntClear, 1, "CNT_CLEAR");
   const int locked_part = 6;
   set_mask(env, locked_part, (1u << ways) - 1);
@@ -564,7 +562,7 @@ void test_car_edges(Env& env) {
     env.fault("accesses through a mask of locked ways were counted or allocated");
   }
 
-  // An ordinary partition allocates outside the locked ways
+  // Allocate outside the locked ways
   const uint64_t normal = line_in(slices_log2, 0, 79, 0x9000);
   const Traffic normal_mark = mark(env, normal);
   for (int i = 0; i < 2; i++) {
@@ -572,8 +570,8 @@ void test_car_edges(Env& env) {
   }
   expect_traffic(env, normal, normal_mark, all_ways ? 2 : 1, 0, "two reads of partition 0");
 
-  // Keep exit: the locks go at once, so a line of partition 6 (locked ways only) issued
-  // right after the EXIT write allocates in a way the exit unlocked
+  // Exit in keep mode. The locks go at once, so a line of partition 6 issued right after the
+  // EXIT write must allocate in a way the exit unlocked.
   env.note("CAR exit in keep mode");
   const uint64_t exit_start = env.cycle;
   if (!must_write(env, reg::kCarCmd, reg::kCarExit, "CAR_CMD.EXIT")) return;
@@ -605,7 +603,7 @@ void test_car_edges(Env& env) {
               std::to_string(lines - 1) + " and 1");
   }
 
-  // Kept lines hit without memory traffic
+  // Read kept lines
   const uint64_t reads_before = env.ddr.reads;
   for (int i = 0; i < 20; i++) env.read(i % kNumPorts, inside.pool[env.rng() % inside.pool.size()] * kLineBytes);
   if (!env.drain()) return;
@@ -707,7 +705,7 @@ void test_stash_edges(Env& env) {
   cases.push_back({3, win[2].first(), true, Kind::kOrdinary, user_part, "radio 2: header line of a disabled window"});
   cases.push_back({3, win[2].first() + win[2].hdr, true, Kind::kOrdinary, user_part, "radio 2: payload line of a disabled window"});
 
-  // One partial write at a time, against the memory traffic and counters it must cause
+  // Write each case alone
   Counters want;
   std::set<uint64_t> done;
   for (const Case& c : cases) {
@@ -727,7 +725,7 @@ void test_stash_edges(Env& env) {
     if (!check_counters(env, want, what)) return;
   }
 
-  // A whole header line allocates without a memory read
+  // Write a whole header line
   const uint64_t whole = win[0].buffer(5) + 3;
   Traffic before = mark(env, whole);
   if (!alone(env, env.write(1, whole * kLineBytes, 3, 4, kBurstIncr, -1, 8 | user_part))) return;
@@ -736,7 +734,7 @@ void test_stash_edges(Env& env) {
   want.misses[win[0].part]++;
   if (!check_counters(env, want, "whole header line")) return;
 
-  // Cached payload and header lines are updated in place and count as hits
+  // Write cached payload and header lines
   for (int r = 0; r < 2; r++) {
     const uint64_t payload = win[r].buffer(6) + win[r].hdr;
     const uint64_t header = win[r].buffer(7);
@@ -787,7 +785,7 @@ void test_disabled_hits(Env& env) {
   must_write(env, reg::kCtrl, static_cast<uint32_t>(slices_log2) << reg::kCtrlSlicesShift, "CTRL disable");
   env.note("cache disabled with 8 dirty and 8 clean lines");
 
-  // Cached lines hit
+  // Read the cached lines
   std::vector<uint64_t> cached = dirty;
   cached.insert(cached.end(), clean.begin(), clean.end());
   std::vector<Traffic> marks;
@@ -801,7 +799,7 @@ void test_disabled_hits(Env& env) {
   want.hits[0] = 16;
   check_counters(env, want, "after reading the cached lines with the cache disabled");
 
-  // Misses allocate nothing: each read of a fresh line goes to memory
+  // Miss without allocating
   for (uint64_t line : fresh) {
     const Traffic m = mark(env, line);
     for (int i = 0; i < 2; i++) {
@@ -812,7 +810,7 @@ void test_disabled_hits(Env& env) {
   }
   check_counters(env, want, "after misses with the cache disabled");
 
-  // Partial writes to cached lines; in place or through to DRAM, the data must stay right
+  // Write to cached lines
   std::vector<int> through(cached.size(), 0);
   for (size_t i = 0; i < cached.size(); i += 2) {
     const Traffic m = mark(env, cached[i]);
@@ -826,7 +824,7 @@ void test_disabled_hits(Env& env) {
   for (size_t i = 0; i < cached.size(); i++) env.read(static_cast<int>(i % kNumPorts), cached[i] * kLineBytes);
   if (!env.drain()) return;
 
-  // Clean and invalidate each line by a one-line range: dirty lines are written back once
+  // Clean and invalidate each line
   for (size_t i = 0; i < cached.size(); i++) marks[i] = mark(env, cached[i]);
   for (size_t i = 0; i < cached.size(); i++) {
     MaintOp op;
@@ -849,7 +847,7 @@ void test_disabled_hits(Env& env) {
     }
     dram_check_between(env, {cached[i]}, start, done, "clean-and-invalidate with the cache disabled");
 
-    // Check the first done against the interrupt mask
+    // Check the interrupt mask once
     if (i == 0) {
       env.run(2);
       if (env.pins.irq_maint) env.fault("o_irq_maint high with IRQ_ENABLE.MAINT_DONE clear");
@@ -866,14 +864,14 @@ void test_disabled_hits(Env& env) {
     expect_traffic(env, cached[i], marks[i], 0, was_dirty ? 1 : 0, "clean-and-invalidate with the cache disabled");
   }
 
-  // Nothing stays cached
+  // Check nothing stays
   expect_reg(env, reg::kStatus, reg::kStatusEmpty, reg::kStatusEmpty, "STATUS.EMPTY after the invalidate");
   for (size_t i = 0; i < cached.size(); i++) marks[i] = mark(env, cached[i]);
   for (size_t i = 0; i < cached.size(); i++) env.read(static_cast<int>(i % kNumPorts), cached[i] * kLineBytes);
   if (!env.drain()) return;
   for (size_t i = 0; i < cached.size(); i++) expect_traffic(env, cached[i], marks[i], 1, 0, "read after the invalidate");
 
-  // Enabled again, the lines allocate
+  // Enable again
   env.configure(true, slices_log2);
   for (size_t i = 0; i < cached.size(); i++) env.read(static_cast<int>(i % kNumPorts), cached[i] * kLineBytes);
   if (!env.drain()) return;
@@ -902,7 +900,7 @@ void test_not_ready(Env& env) {
   must_write(env, reg::kCntClear, 1, "CNT_CLEAR");
   const Counters before = read_counters(env);
 
-  // Memory-ready falls with the block idle
+  // Drop memory-ready
   env.set_mem_ready(false);
   env.run(10);
   expect_reg(env, reg::kStatus, reg::kStatusMemReady, 0, "STATUS.MEM_READY after memory-ready fell");
@@ -927,8 +925,7 @@ void test_not_ready(Env& env) {
     }
   }
 
-  // A 256-beat read accepted now is refused on every beat, though memory becomes ready
-  // while its beats are still returned
+  // Raise memory-ready under a refused burst
   env.port[2]->knobs.r_stall = 90;
   TxnPtr long_read = env.read(2, 0x7000000ULL, 255, 4, kBurstIncr);
   long_read->expect_resp = kRespSlverr;
@@ -943,7 +940,7 @@ void test_not_ready(Env& env) {
   env.port[2]->knobs.r_stall = 0;
   env.run(10);
 
-  // Memory ready again: the cached lines still hold their data and hit
+  // Read the cached lines again
   std::vector<uint64_t> cached = dirty;
   cached.insert(cached.end(), clean.begin(), clean.end());
   std::vector<Traffic> marks;
@@ -1075,7 +1072,7 @@ void test_part_maint_retained(Env& env) {
   env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = 100;
   env.run(kSweepIdle);
 
-  // Retain L of each home by a pusher of its set, then press the destination
+  // Retain one line per home
   const struct {
     int home;
     int part;
@@ -1107,7 +1104,7 @@ void test_part_maint_retained(Env& env) {
   std::vector<int> dests;
   for (const Held& h : held) dests.push_back(h.dest);
 
-  // Run the command on partition 1
+  // Run the partition command
   std::vector<Traffic> marks;
   for (const Held& h : held) {
     marks.push_back(mark(env, h.line));
@@ -1122,7 +1119,7 @@ void test_part_maint_retained(Env& env) {
   if (!maint_run(env, op, "partition command").second) return;
   if (!env.drain()) return;
 
-  // Partition 1 is gone, partition 2 stays
+  // Check both partitions
   for (size_t i = 0; i < held.size(); i++) {
     const Held& h = held[i];
     const bool target = h.part == 1;
@@ -1149,7 +1146,7 @@ void test_part_maint_retained(Env& env) {
               ", expected 0, 4 and 5");
   }
 
-  // An invalidated dirty line reads as DRAM holds it
+  // Read every line again
   if (!clean) {
     for (const Held& h : held) {
       if (h.part == 1 && h.dirty) env.model.set_line(h.line, env.ddr.read_line(h.line));
@@ -1208,7 +1205,7 @@ void test_car_maint(Env& env) {
   }
   if (!env.drain()) return;
 
-  // Reads every written line, which must answer OKAY with its data, and checks occupancy
+  // Read back the sample
   auto check_window = [&](const std::string& what) {
     const uint64_t reads = env.ddr.reads;
     const uint64_t writes = env.ddr.writes;
@@ -1226,7 +1223,7 @@ void test_car_maint(Env& env) {
     return true;
   };
 
-  // Set/way invalidate of a locked way that holds a written line
+  // Invalidate a locked way
   const uint64_t target = sample[sample.size() / 2];
   const int target_way = home_way(0, target);
   if (target_way < 0 || target_way >= ways) {
@@ -1242,7 +1239,7 @@ void test_car_maint(Env& env) {
   if (!maint_run(env, op, "set/way invalidate of a locked way").second) return;
   if (!check_window("set/way invalidate of a locked way")) return;
 
-  // Range invalidates of the first 16 lines and of one line
+  // Invalidate ranges in the window
   op = MaintOp();
   op.op = kOpInval;
   op.scope = kScopeRange;
@@ -1255,7 +1252,7 @@ void test_car_maint(Env& env) {
   if (!maint_run(env, op, "one-line range invalidate inside the window").second) return;
   if (!check_window("one-line range invalidate inside the window")) return;
 
-  // Invalidate of the CAR partition
+  // Invalidate the CAR partition
   op = MaintOp();
   op.op = kOpInval;
   op.scope = kScopePart;
@@ -1264,7 +1261,7 @@ void test_car_maint(Env& env) {
   if (!maint_run(env, op, "invalidate of the CAR partition").second) return;
   if (!check_window("invalidate of the CAR partition")) return;
 
-  // Memory ready: a clean-and-invalidate of the window's first lines writes nothing back
+  // Clean a range with memory ready
   env.set_mem_ready(true);
   env.run(10);
   op = MaintOp();
@@ -1346,7 +1343,7 @@ void test_refused_order(Env& env) {
   if (!bring_up(env, true, slices_log2, !car)) return;
   std::vector<TxnPtr> txns;
   if (!car) {
-    // A miss and a hit of one ID accepted, memory-ready falls, then refused bursts of the ID
+    // Queue refused bursts behind a miss
     const uint64_t cached = 0x123400;
     if (!alone(env, env.read(0, cached * kLineBytes, 3, 4, kBurstIncr))) return;
     env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = 300;
@@ -1379,7 +1376,7 @@ void test_refused_order(Env& env) {
     env.set_mem_ready(true);
     if (!env.drain()) return;
 
-    // Aim: refused bursts were accepted while the older miss of their ID was open
+    // Check the aim
     int behind = 0;
     for (size_t i = 3 * kNumPorts; i < txns.size(); i++) {
       const TxnPtr& t = txns[i];
@@ -1388,7 +1385,7 @@ void test_refused_order(Env& env) {
     env.note("%d refused reads accepted while the older miss of their ID was open", behind);
     if (behind == 0) env.fault("no refused read met an open miss of its ID: the test lost its aim");
   } else {
-    // Before memory-ready: window hits and refused bursts of one ID, interleaved
+    // Mix window hits and refused bursts
     const uint64_t base = 0x8000000ULL;
     const uint64_t size = 4ULL * kWay;
     must_write(env, reg::kCarCtrl, 1u | (2u << 12), "CAR_CTRL");
@@ -1445,7 +1442,7 @@ void test_payload_races(Env& env) {
   int buffer = 0;
   auto payload_line = [&]() { return w.buffer(buffer++) + 1 + env.rng() % 30; };
 
-  // A payload write from 6 cycles before to 30 after a read miss of its line
+  // Sweep payload writes around a fill
   env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = 200;
   int merged = 0;
   for (int offset = -6; offset <= 30; offset += 2) {
@@ -1466,8 +1463,7 @@ void test_payload_races(Env& env) {
   }
   env.note("payload writes around a fill: %d of 19 updated the cached line instead of DRAM", merged);
 
-  // A payload write swept around the eviction of its line's dirty copy by a fill of
-  // partition 6, which allocates in way 0 only
+  // Sweep payload writes around a write-back
   set_mask(env, 6, 0x0001);
   env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = 60;
   int evicted_first = 0;
@@ -1495,7 +1491,7 @@ void test_payload_races(Env& env) {
   env.note("payload writes around a write-back: %d of 21 reached DRAM after the write-back", evicted_first);
   set_mask(env, 6, 0xFFFF);
 
-  // A partial header line whose fill fails: OKAY, the bytes reach DRAM, nothing is installed
+  // Fail a header line's fill
   const uint64_t header = w.buffer(buffer++);
   const Counters before = read_counters(env);
   env.ddr.set_error(header, true, env.cycle);
@@ -1549,7 +1545,7 @@ void test_car_retention(Env& env) {
   env.ddr.knobs.lat_min = env.ddr.knobs.lat_max = 100;
   env.run(kSweepIdle);
 
-  // Partition 1: ways 0 and 1 locked, so L is installed and retained in way 2
+  // Retain a line past the locks
   const int home1 = 40;
   const uint64_t line1 = line_in(0, 0, home1, 0x100);
   if (!one_access(env, env.write(0, line1 * kLineBytes, 3, 4, kBurstIncr, -1, 1))) return;
@@ -1563,7 +1559,7 @@ void test_car_retention(Env& env) {
   env.note("partition 1 line %s retained in set %d way %d", hex(line1 * kLineBytes).c_str(), dest, way);
   if (way != 2) env.fault("a retained line of a mask of ways 0 to 2 went to way " + std::to_string(way) + ", not way 2");
 
-  // Control: the same steps with the mask left alone retain the line
+  // Retain a control line
   set_mask(env, 5, 0x0010);
   set_mask(env, 6, 0x0010);
   const int home3 = 80;
@@ -1576,7 +1572,7 @@ void test_car_retention(Env& env) {
   }
   env.note("control: partition 5 line %s retained in set %d way %d", hex(line3 * kLineBytes).c_str(), dest, way);
 
-  // Partition 2: L installed in way 3, its mask narrowed to the locked ways, then evicted
+  // Evict a line with no way left
   const int home2 = 60;
   const uint64_t line2 = line_in(0, 0, home2, 0x100);
   if (!one_access(env, env.write(2, line2 * kLineBytes, 3, 4, kBurstIncr, -1, 2))) return;
@@ -1592,7 +1588,7 @@ void test_car_retention(Env& env) {
   if (env.apb_read(reg::kCntRetInserts) != inserts) env.fault("CNT_RET_INSERTS counted a retention that found no way");
   dram_check_now(env, {line2}, "dirty victim with no qualifying way at its destination");
 
-  // Every line read back; the window is untouched
+  // Read back every line
   for (uint64_t a = base; a < base + size; a += 37 * kLineBytes) env.read(static_cast<int>((a >> 6) % kNumPorts), a);
   if (!env.drain()) return;
   for (int part : {2, 5, 6}) set_mask(env, part, 0xFFFF);
