@@ -625,13 +625,13 @@ Each feature, figure and rule of the customer's requirements that a user of the 
      - ``sc_na_probe``, ``release_payload_races`` seed 1
      - A payload write from 6 cycles before to 30 after a read miss of its line, and from 40 to 100 cycles after the read whose fill evicts its dirty line. Later reads and DRAM hold the payload. A partial header line whose fill fails answers OKAY, reaches DRAM and installs nothing.
    * - CAR: 1 to 16 locked ways, aligned window, zeroed preset
-     - ``car_boot``, ``car_retained_copy``, ``release_car_edges`` seeds 1 and 2
-     - Windows of 1, 2, 3, 4 and 16 ways. A base aligned to half the next power of two is refused. Occupancy of the window.
+     - ``car_boot``, ``car_retained_copy``, ``release_car_edges`` seeds 1 to 3
+     - Windows of 1, 2, 3, 4, 5 and 16 ways, 5 of them in two slices. A base aligned to half the next power of two is refused. Occupancy of the window.
    * - CAR: SLVERR and no memory traffic outside the window before memory-ready
-     - ``car_boot``, ``car_lost_line``, ``release_car_edges`` seeds 1 and 2
+     - ``car_boot``, ``car_lost_line``, ``release_car_edges`` seeds 1 to 3
      - The first and last window lines answer, the lines just below, just past and at the end of the aligned block get SLVERR. Window traffic never reaches memory, before or after memory-ready.
    * - CAR: no allocation when a mask holds only locked ways
-     - ``cnt_no_allocate``, ``release_car_edges`` seeds 1 and 2
+     - ``cnt_no_allocate``, ``release_car_edges`` seeds 1 to 3
      - Reads and writes take the no-allocate path and count nothing.
    * - CAR exit keep, flush or discard under traffic, keep while the radios stream (C3)
      - ``car_boot``, ``car_exit_keep_stream``, ``stress_maint_mix``, ``release_car_edges`` seed 1
@@ -696,6 +696,7 @@ Test                                 Seed  Result                      Cycles  W
 ``release_reset_registers``          3     pass                        6,935   10
 ``release_car_edges``                1     pass                        41,521  47
 ``release_car_edges``                2     pass                        53,460  57
+``release_car_edges``                3     pass                        43,489  39
 ``release_stash_edges``              1     pass                        5,804   6
 ``release_disabled_hits``            1     pass                        5,089   6
 ``release_not_ready``                1     pass                        3,540   4

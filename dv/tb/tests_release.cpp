@@ -445,14 +445,14 @@ struct CarSpan {
   uint64_t end() const { return (base + size) / kLineBytes; }
 };
 
-// A CAR window of 3 ways in four slices (its base aligned to 512 KiB, not to its size) or of
-// all 16 ways in one slice: the alignment rule, the window's first and last lines against
+// A CAR window of 3 ways in four slices or 5 ways in two slices (each base aligned to
+// 512 KiB, not to its size), or of all 16 ways in one slice: the alignment rule, the window's first and last lines against
 // the lines just outside, no memory traffic before memory-ready, the no-allocate path when a
 // mask holds only locked ways, and a keep exit that unlocks the ways at once
 void test_car_edges(Env& env) {
-  const bool all_ways = env.seed % 2 == 0;
-  const int slices_log2 = all_ways ? 0 : 2;
-  const int ways = all_ways ? 16 : 3;
+  const bool all_ways = env.seed == 2;
+  const int slices_log2 = all_ways ? 0 : env.seed == 3 ? 1 : 2;
+  const int ways = all_ways ? 16 : env.seed == 3 ? 5 : 3;
   const int part = 4;
   if (!bring_up(env, true, slices_log2, false)) return;
   CarSpan w;
