@@ -634,7 +634,7 @@ Each feature, figure and rule of the customer's requirements that a user of the 
      - ``cnt_no_allocate``, ``release_car_edges`` seeds 1 to 3
      - Reads and writes take the no-allocate path and count nothing.
    * - CAR exit keep, flush or discard under traffic, keep while the radios stream (C3)
-     - ``car_boot``, ``car_exit_keep_stream``, ``stress_maint_mix``, ``release_car_edges`` seed 1
+     - ``car_boot``, ``car_exit_keep_stream``, ``stress_maint_mix``, ``release_car_edges`` seeds 1 to 3
      - DRAM after flush. Either copy during discard. A keep exit unlocks the ways for the next burst.
    * - Clean and invalidate by range, partition, set/way and all
      - ``maint_directed``, ``maint_scopes``, ``stress_maint_mix``, ``maint_setway_displace``
@@ -642,6 +642,9 @@ Each feature, figure and rule of the customer's requirements that a user of the 
    * - Partition maintenance reaches retained copies, which keep their partition
      - ``release_part_maint_retained`` seeds 1 and 2
      - A clean-and-invalidate or invalidate of one partition removes its home and retained copies, frees their pointers, writes back exactly its dirty lines, and leaves another partition's retained copies in place.
+   * - Maintenance beside stash traffic
+     - ``release_stash_maint`` seeds 1 and 2
+     - A clean-and-invalidate of the windows' partition or of the first buffers' range while the radios fill later buffers. At ``MAINT_DONE`` the header lines written before the start are in DRAM and no longer cached.
    * - Maintenance skips the locked ways while CAR is live
      - ``regs_commands``, ``stress_maint_mix``, ``release_car_maint`` seed 1
      - A whole-cache clean-and-invalidate and a range clean with memory ready. A set/way invalidate of a locked way, range invalidates inside the window and an invalidate of the CAR partition before memory-ready, and a range clean-and-invalidate inside the window after it, each leaving every written window line with its data and no memory traffic.
@@ -710,6 +713,8 @@ Test                                 Seed  Result                      Cycles  W
 ``release_payload_races``            1     pass                        9,584   10
 ``release_hit_bandwidth_unaligned``  1     pass (a report)             19,977  21
 ``release_car_retention``            1     pass                        45,066  38
+``release_stash_maint``              1     pass                        22,387  31
+``release_stash_maint``              2     pass                        22,376  31
 ===================================  ====  ==========================  ======  =============
 
 Two rules have no top-level test. Event counters wrap at 32 bits, and a test would need more than 4 x 10^9 counted accesses. ``PPROT`` is ignored, but the APB model always drives it to zero, so a test needs a change of the model. Some requirements describe structure or timing that the ports do not show. The 600 MHz clock is checked by ``make synth`` and ``make pnr``, and the two-cycle tag lookup, the scanner of 8 counters a cycle and the two-entry retention queue are checked by the unit testbenches (``dv/slice``, ``dv/sc``). At the top level they show only through the latency targets and the retention decisions.

@@ -1628,7 +1628,102 @@ void test_hit_bandwidth_unaligned(Env& env) {
   if (env.ddr.reads != reads) env.fault("a read of a cached line reached memory");
 }
 
+// Stash traffic beside maintenance. Each radio fills the header and payload lines of eight
+// buffers, then a command on the windows' partition (clean-and-invalidate by partition, odd
+// seeds) or on the first buffers' range (clean-and-invalidate by range, even seeds) runs
+// while the radios fill the next buffers and port 0 reads them. At MAINT_DONE the earlier
+// header lines must be in DRAM and no longer cached.
+void test_stash_maint(Env& env) {
+  const int slices_log2 = 2;
+  const bool by_part = env.seed % 2 == 1;
+  if (!bring_up(env, true, slices_log2)) return;
+  const int part = 6;
+  std::array<Window, 3> win;
+  for (int r = 0; r < 3; r++) {
+    win[r].base = 0x60000000ULL + 0x1000000ULL * static_cast<uint64_t>(r);
+    win[r].size_code = 0;
+    win[r].buf = 2048;
+    win[r].hdr = 4;
+    win[r].bufs = 64;
+    win[r].part = part;
+    win[r].enabled = true;
+    program_window(env, r, win[r]);
+  }
+
+  // Write every line of buffers first to last, partial or whole, on each radio
+  auto fill = [&](int first, int last) {
+    for (int b = first; b <= last; b++) {
+      for (int r = 0; r < 3; r++) {
+        for (uint64_t line = win[r].buffer(b); line < win[r].buffer(b + 1); line++) {
+          if (env.rng() % 2) {
+            env.write(1 + r, line * kLineBytes, 3, 4, kBurstIncr, -1, 8);
+          } else {
+            beat_write(env, 1 + r, line, static_cast<int>(env.rng() % 4), 8);
+          }
+        }
+      }
+    }
+  };
+  fill(0, 7);
+  if (!env.drain()) return;
+  std::vector<uint64_t> headers;
+  for (int r = 0; r < 3; r++) {
+    for (int b = 0; b < 8; b++) {
+      for (int h = 0; h < win[r].hdr; h++) headers.push_back(win[r].buffer(b) + static_cast<uint64_t>(h));
+    }
+  }
+  const int64_t cached = read_counters(env).occupancy[part];
+  env.note("%zu header lines written, %lld lines of partition %d cached", headers.size(),
+           static_cast<long long>(cached), part);
+  if (cached != static_cast<int64_t>(headers.size())) {
+    env.fault("CNT_OCCUPANCY" + std::to_string(part) + " reads " + std::to_string(cached) + ", expected " +
+              std::to_string(headers.size()));
+  }
+
+  // Start the command and keep the radios streaming into later buffers
+  MaintOp op;
+  op.op = kOpCleanInval;
+  if (by_part) {
+    op.scope = kScopePart;
+    op.part = part;
+  } else {
+    op.scope = kScopeRange;
+    op.first = win[0].base;
+    op.last = win[2].base + 8 * win[2].buf - 1;
+  }
+  env.note("clean-and-invalidate by %s under stash traffic", by_part ? "partition" : "range");
+  const uint64_t start = maint_begin(env, op);
+  int next = 8;
+  const uint64_t done = maint_wait(env, "clean-and-invalidate under stash traffic", [&] {
+    if (next < 24 && !any_port_busy(env)) {
+      fill(next, next);
+      for (int r = 0; r < 3; r++) env.read(0, win[r].buffer(next) * kLineBytes, 3, 4, kBurstIncr);
+      next++;
+    }
+  });
+  env.model.unpin(start);
+  if (!done) return;
+  env.note("done after %llu cycles, %d more buffers written meanwhile",
+           static_cast<unsigned long long>(done - start), next - 8);
+  if (!env.drain()) return;
+
+  // Check the earlier header lines
+  const int bad = dram_check_between(env, headers, start, done, "header line covered by the command");
+  int left = 0;
+  for (uint64_t line : headers) left += home_way(slice_of(line, slices_log2), line) >= 0;
+  if (left) env.fault(std::to_string(left) + " header lines written before the command stayed cached");
+  env.note("%zu header lines checked in DRAM, %d bad bytes", headers.size(), bad);
+  for (int r = 0; r < 3; r++) {
+    must_write(env, reg::kStashCfg + reg::kStashStride * r, (1u << 4) | (1u << 16), "STASHr_CFG off");
+  }
+  for (size_t i = 0; i < headers.size(); i++) {
+    env.read(static_cast<int>(i % kNumPorts), headers[i] * kLineBytes, 3, 4, kBurstIncr);
+  }
+  env.drain();
+}
+
 TestRegistrar reg_high_address("release_high_address", test_high_address);
+TestRegistrar reg_stash_maint("release_stash_maint", test_stash_maint);
 TestRegistrar reg_hit_bandwidth_unaligned("release_hit_bandwidth_unaligned", test_hit_bandwidth_unaligned);
 TestRegistrar reg_car_retention("release_car_retention", test_car_retention);
 TestRegistrar reg_payload_races("release_payload_races", test_payload_races);
