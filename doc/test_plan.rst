@@ -688,32 +688,32 @@ Each feature, figure and rule of the customer's requirements that a user of the 
      - ``zero_strobe``, ``mem_error_fill``, ``mem_error_many``
      - No traffic for zero strobes. Failed fills answer SLVERR and the written bytes reach DRAM.
 
-The release tests were last run together with ``DV_TESTLIST=dv/tests/testlist_release DV_JOBS=2 ./dv/run_tests.sh`` on a shared machine with a load average of about 20. Every test that enters CAR spends 39,000 to 51,000 cycles in the entry walk.
+The release tests were last run together with ``DV_TESTLIST=dv/tests/testlist_release DV_JOBS=2 ./dv/run_tests.sh`` on a shared machine with a load average of 16 to 19, and took 941 seconds of test time in all. Every test that enters CAR spends 39,000 to 51,000 cycles in the entry walk.
 
 ===================================  ====  ==========================  ======  =============
 Test                                 Seed  Result                      Cycles  Wall time (s)
 ===================================  ====  ==========================  ======  =============
-``release_high_address``             1     pass                        20,778  33
-``release_reset_registers``          1     pass                        4,089   7
-``release_reset_registers``          2     pass                        42,749  57
+``release_high_address``             1     pass                        20,778  26
+``release_reset_registers``          1     pass                        4,089   6
+``release_reset_registers``          2     pass                        42,749  50
 ``release_reset_registers``          3     pass                        6,935   10
-``release_car_edges``                1     pass                        41,521  47
-``release_car_edges``                2     pass                        53,460  57
-``release_car_edges``                3     pass                        43,489  39
-``release_stash_edges``              1     pass                        5,804   6
-``release_disabled_hits``            1     pass                        5,089   6
-``release_not_ready``                1     pass                        3,540   4
-``release_full_lines``               1     pass                        2,683   2
-``release_part_maint_retained``      1     pass                        24,317  25
-``release_part_maint_retained``      2     pass                        24,299  24
-``release_car_maint``                1     pass                        57,668  54
-``release_hit_latency_kinds``        1     fails (``dv/FAILURES.md``)  4,766   5
-``release_refused_order``            1     pass                        1,431   1
-``release_refused_order``            2     pass                        38,511  38
-``release_payload_races``            1     pass                        9,584   10
-``release_hit_bandwidth_unaligned``  1     pass (a report)             19,977  21
-``release_car_retention``            1     pass                        45,066  38
-``release_stash_maint``              1     pass                        22,387  31
+``release_car_edges``                1     pass                        41,521  65
+``release_car_edges``                2     pass                        53,460  81
+``release_car_edges``                3     pass                        43,489  78
+``release_stash_edges``              1     pass                        5,804   15
+``release_disabled_hits``            1     pass                        5,089   10
+``release_not_ready``                1     pass                        3,540   8
+``release_full_lines``               1     pass                        2,683   5
+``release_part_maint_retained``      1     pass                        24,317  70
+``release_part_maint_retained``      2     pass                        24,299  61
+``release_car_maint``                1     pass                        57,668  130
+``release_hit_latency_kinds``        1     fails (``dv/FAILURES.md``)  4,766   17
+``release_refused_order``            1     pass                        1,431   5
+``release_refused_order``            2     pass                        38,511  82
+``release_payload_races``            1     pass                        9,584   14
+``release_car_retention``            1     pass                        45,066  88
+``release_hit_bandwidth_unaligned``  1     pass (a report)             19,977  44
+``release_stash_maint``              1     pass                        22,387  45
 ``release_stash_maint``              2     pass                        22,376  31
 ===================================  ====  ==========================  ======  =============
 
