@@ -629,7 +629,7 @@ Each feature, figure and rule of the customer's requirements that a user of the 
      - Windows of 1, 2, 3, 4, 5 and 16 ways, 5 of them in two slices. A base aligned to half the next power of two is refused. Occupancy of the window.
    * - CAR: SLVERR and no memory traffic outside the window before memory-ready
      - ``car_boot``, ``car_lost_line``, ``release_car_edges`` seeds 1 to 3
-     - The first and last window lines answer, the lines just below, just past and at the end of the aligned block get SLVERR. Window traffic never reaches memory, before or after memory-ready.
+     - The first and last window lines answer, the lines just below, just past and at the end of the aligned block get SLVERR. Window traffic, stash header and payload writes included, never reaches memory, before or after memory-ready.
    * - CAR: no allocation when a mask holds only locked ways
      - ``cnt_no_allocate``, ``release_car_edges`` seeds 1 to 3
      - Reads and writes take the no-allocate path and count nothing.
@@ -688,7 +688,7 @@ Each feature, figure and rule of the customer's requirements that a user of the 
      - ``zero_strobe``, ``mem_error_fill``, ``mem_error_many``
      - No traffic for zero strobes. Failed fills answer SLVERR and the written bytes reach DRAM.
 
-The release tests were last run together with ``DV_TESTLIST=dv/tests/testlist_release DV_JOBS=2 ./dv/run_tests.sh`` on a shared machine with a load average of 16 to 19, and took 941 seconds of test time in all. Every test that enters CAR spends 39,000 to 51,000 cycles in the entry walk.
+The release tests were last run together with ``DV_TESTLIST=dv/tests/testlist_release DV_JOBS=2 ./dv/run_tests.sh`` on a shared machine with a load average of 16 to 19, and took 941 seconds of test time in all. Every test that enters CAR spends 39,000 to 51,000 cycles in the entry walk. ``release_car_edges`` was run again on its own after its stash writes were added, and its cycle counts are from that run.
 
 ===================================  ====  ==========================  ======  =============
 Test                                 Seed  Result                      Cycles  Wall time (s)
@@ -697,9 +697,9 @@ Test                                 Seed  Result                      Cycles  W
 ``release_reset_registers``          1     pass                        4,089   6
 ``release_reset_registers``          2     pass                        42,749  50
 ``release_reset_registers``          3     pass                        6,935   10
-``release_car_edges``                1     pass                        41,521  65
-``release_car_edges``                2     pass                        53,460  81
-``release_car_edges``                3     pass                        43,489  78
+``release_car_edges``                1     pass                        41,660  65
+``release_car_edges``                2     pass                        53,496  81
+``release_car_edges``                3     pass                        43,486  78
 ``release_stash_edges``              1     pass                        5,804   15
 ``release_disabled_hits``            1     pass                        5,089   10
 ``release_not_ready``                1     pass                        3,540   8

@@ -435,6 +435,34 @@ void test_reset_registers(Env& env) {
   env.drain();
 }
 
+// Stash windows
+
+struct Window {
+  uint64_t base = 0;
+  uint64_t buf = 0;
+  int size_code = 0;
+  int hdr = 1;
+  int bufs = 1;
+  int part = 0;
+  bool enabled = false;
+  uint64_t first() const { return base / kLineBytes; }
+  uint64_t buffer(int b) const { return (base + buf * static_cast<uint64_t>(b)) / kLineBytes; }
+  uint64_t end() const { return buffer(bufs); }
+};
+
+void program_window(Env& env, int r, const Window& w) {
+  const uint16_t offset = static_cast<uint16_t>(reg::kStashStride * r);
+  must_write(env, reg::kStashCfg + offset, (1u << 4) | (1u << 16), "STASHr_CFG off");
+  write_addr(env, reg::kStashBaseLo + offset, w.base, "STASHr_BASE");
+  const uint32_t cfg = static_cast<uint32_t>(w.size_code) | (static_cast<uint32_t>(w.hdr) << 4) |
+                       (static_cast<uint32_t>(w.bufs) << 16) | (static_cast<uint32_t>(w.part) << 28) |
+                       (w.enabled ? 1u << 31 : 0);
+  must_write(env, reg::kStashCfg + offset, cfg, "STASHr_CFG");
+  env.note("radio %d window %s: %d buffers of %llu bytes, %d header lines, partition %d%s", r,
+           hex(w.base).c_str(), w.bufs, static_cast<unsigned long long>(w.buf), w.hdr, w.part,
+           w.enabled ? "" : ", disabled");
+}
+
 // CAR window
 
 struct CarSpan {
@@ -508,6 +536,24 @@ void test_car_edges(Env& env) {
       if (!alone(env, t)) return;
     }
   }
+
+  // Stash into the window before memory-ready: header and payload lines hit in place
+  Window stash;
+  stash.base = w.base;
+  stash.size_code = 0;
+  stash.buf = 2048;
+  stash.hdr = 1;
+  stash.bufs = 16;
+  stash.part = 5;
+  stash.enabled = true;
+  program_window(env, 0, stash);
+  for (int b = 0; b < stash.bufs; b++) {
+    beat_write(env, 1, stash.buffer(b), b % 4, 8);
+    env.write(1, (stash.buffer(b) + 1 + static_cast<uint64_t>(b)) * kLineBytes, 3, 4, kBurstIncr, -1, 8, b % 2 == 0);
+  }
+  if (!env.drain()) return;
+  must_write(env, reg::kStashCfg, (1u << 4) | (1u << 16), "STASH0_CFG off");
+  if (env.ddr.reads || env.ddr.writes) env.fault("stash writes into the live window reached memory before memory-ready");
 
   // Run bursts over the window
   TrafficShape inside;
@@ -609,34 +655,6 @@ void test_car_edges(Env& env) {
   if (!env.drain()) return;
   if (env.ddr.reads != reads_before) env.fault("window lines kept by the exit were read from memory");
   set_mask(env, locked_part, 0xFFFF);
-}
-
-// Stash windows
-
-struct Window {
-  uint64_t base = 0;
-  uint64_t buf = 0;
-  int size_code = 0;
-  int hdr = 1;
-  int bufs = 1;
-  int part = 0;
-  bool enabled = false;
-  uint64_t first() const { return base / kLineBytes; }
-  uint64_t buffer(int b) const { return (base + buf * static_cast<uint64_t>(b)) / kLineBytes; }
-  uint64_t end() const { return buffer(bufs); }
-};
-
-void program_window(Env& env, int r, const Window& w) {
-  const uint16_t offset = static_cast<uint16_t>(reg::kStashStride * r);
-  must_write(env, reg::kStashCfg + offset, (1u << 4) | (1u << 16), "STASHr_CFG off");
-  write_addr(env, reg::kStashBaseLo + offset, w.base, "STASHr_BASE");
-  const uint32_t cfg = static_cast<uint32_t>(w.size_code) | (static_cast<uint32_t>(w.hdr) << 4) |
-                       (static_cast<uint32_t>(w.bufs) << 16) | (static_cast<uint32_t>(w.part) << 28) |
-                       (w.enabled ? 1u << 31 : 0);
-  must_write(env, reg::kStashCfg + offset, cfg, "STASHr_CFG");
-  env.note("radio %d window %s: %d buffers of %llu bytes, %d header lines, partition %d%s", r,
-           hex(w.base).c_str(), w.bufs, static_cast<unsigned long long>(w.buf), w.hdr, w.part,
-           w.enabled ? "" : ", disabled");
 }
 
 enum class Kind { kHeader, kPayload, kOrdinary };
