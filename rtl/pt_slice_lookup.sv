@@ -889,6 +889,96 @@ module pt_slice_lookup
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       p2_valid_r && p2_sct_fwd && !i_sct_write |-> p2_sct == p3_r.sct);
 
+  // Keep the last word written to every set and row since reset. Every pass in P3 writes
+  // both arrays, so the shadows follow the RAMs word for word.
+  slice_state_t                state_shadow [NUM_SETS];
+  sct_row_t                    sct_shadow   [NUM_SETS];
+  logic         [NUM_SETS-1:0] state_known;
+  logic         [NUM_SETS-1:0] sct_known;
+  logic                        state_p3_now;
+  logic                        sct_p3_now;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_known <= '0;
+      sct_known   <= '0;
+    end else if (p3_valid_r) begin
+      state_shadow[p3_set]   <= i_state_wdata;
+      state_known[p3_set]    <= 1'b1;
+      sct_shadow[i_sct_wset] <= i_sct_wrow;
+      sct_known[i_sct_wset]  <= 1'b1;
+    end
+  end
+
+  assign state_p3_now = p3_valid_r && (p3_set == p2_set);
+  assign sct_p3_now   = p3_valid_r && (i_sct_wset == p2_pass_r.sct_set);
+
+  // A pass in P2 hands to P3 the last write to its set and row, the one made now included
+  a_state_p2_latest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p2_valid_r && (state_known[p2_set] || state_p3_now) |->
+      (p2_state_fwd ? i_state_wdata : p2_state) ===
+      (state_p3_now ? i_state_wdata : state_shadow[p2_set]));
+
+  a_sct_p2_latest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p2_valid_r && (sct_known[p2_pass_r.sct_set] || sct_p3_now) |->
+      (p2_sct_fwd ? i_sct_wrow : p2_sct) ===
+      (sct_p3_now ? i_sct_wrow : sct_shadow[p2_pass_r.sct_set]));
+
+  // A pass in P3 decides on the last write before its own
+  a_state_latest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p3_valid_r && state_known[p3_set] |-> p3_r.state === state_shadow[p3_set]);
+
+  a_sct_latest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p3_valid_r && sct_known[p3_r.pass.sct_set] |->
+      p3_r.sct === sct_shadow[p3_r.pass.sct_set]);
+
+  // A pass that writes nothing leaves the words as they were
+  a_state_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p3_valid_r && !i_state_write && state_known[p3_set] |->
+      i_state_wdata === state_shadow[p3_set]);
+
+  a_sct_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p3_valid_r && !i_sct_write && sct_known[i_sct_wset] |->
+      i_sct_wrow === sct_shadow[i_sct_wset]);
+
+  // A select has no other pass of its set behind it in P2 and P3, and an MSHR select and
+  // the initialization walk work on their own SCT row
+  a_select_p1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p1_valid_r && p1_pass_r.kind == PASS_SELECT |->
+      !(p2_valid_r && p2_set == p1_set) && !(p3_valid_r && p3_set == p1_set));
+
+  a_select_p2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p2_valid_r && p2_pass_r.kind == PASS_SELECT |-> !(p3_valid_r && p3_set == p2_set));
+
+  a_own_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p1_valid_r && ((p1_pass_r.kind == PASS_SELECT && !p1_pass_r.retq) ||
+      p1_pass_r.kind == PASS_INIT) |-> p1_pass_r.sct_set == p1_set);
+
+  // An MSHR select reads the pressures of the destinations in its own view of the row
+  logic dest_same;
+
+  always_comb begin
+    sct_row_t view;
+    view      = p2_sct_fwd ? i_sct_wrow : p2_sct;
+    dest_same = 1'b1;
+    for (int k = 0; k < SCT_K; k++) begin
+      if (o_prs_set[k+1] != view[k].dest) dest_same = 1'b0;
+    end
+  end
+
+  a_dest_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p2_valid_r && p2_pass_r.kind == PASS_SELECT && !p2_pass_r.retq |-> dest_same);
+
   // The entry is the victim of a select pass, the pass's own way otherwise
   a_entry_sel :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p3_valid_r |-> $onehot(
