@@ -291,7 +291,7 @@ module lookup_fwd_check
   a_sct_kept :
   assert property (@(posedge i_clk) !i_rst_n || !sct_now || sct_write || sct_wrow == sct_shadow_r);
 
-  // A pass in P2 that takes the view of a pass in P3 writing nothing takes its own
+  // A pass in P2 that forwards from a pass in P3 writing nothing already holds its view
   a_state_view :
   assert property (@(posedge i_clk)
       !i_rst_n || !p2_valid || p2_pass.set != chosen || !u_lookup.p2_state_fwd || state_write ||
