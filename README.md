@@ -227,7 +227,7 @@ Each line is a miss (a target, check or feature not yet met), a weakness found b
 - Miss: the whole-slice layout (`make pnr LAYOUTS=slice`, +31.0 ps setup at the slow corner) was made on the RTL before the fixes of the last design review, which changed the lookup's tag-error reports and the arbiter's read-hold credit, and has not been made again. The lookup and the arbiter, laid out alone on the current RTL, meet every check.
 - Miss: the data array, laid out alone, misses setup at the slow corner by 133.3 ps (312 endpoints, mostly long wires from `stage_r`, `dec_r` and the `i_dop` port into the data RAM pins). Inside the whole-slice layout it meets the clock.
 - Miss: CI has not been shown to finish within 120 minutes on two cores. A run of `.ci/run` with two jobs on two cores, while the other six cores carried layouts and builds at a load average of 15 to 29, had finished lint, elab, the unit testbenches and 257 of the top-level runs with coverage after 140 minutes and was stopped there.
-- Miss: the formal proofs cover units, not the whole slice. Exclusive ownership is proved on the hazard CAM and the decision stage with the MSHR file replaced by a model. The lookup's forwarding into P2 and P3 (`a_state_view`, `a_sct_view` and each view against a shadow of the last write) is proved on the lookup and the decision stage with the tags and the other slice inputs left free, and the destination reads of a select only under the arbiter's select interlock, which the proof assumes and simulation checks. The reorder-buffer proof and the write tracker's same-ID order and predecessor-chain invariants are bounded (depths 13, 14 and 10). That a write burst becomes done or that a read burst's data arrives is not proved. The unbounded memory-order proof starts the registers without reset at zero (`dv/formal/README.rst`).
+- Miss: the formal proofs cover units, not the whole slice. Exclusive ownership is proved on the hazard CAM and the decision stage with the MSHR file replaced by a model. The lookup's forwarding into P2 and P3 (`a_state_view`, `a_sct_view` and each view against a shadow of the last write) is proved on the lookup and the decision stage with the tags and the other slice inputs left free, and a select's victim choice and destination reads only under the arbiter's select interlock, which the proof assumes and simulation checks. The reorder-buffer proof and the write tracker's same-ID order and predecessor-chain invariants are bounded (depths 13, 14 and 10). That a write burst becomes done or that a read burst's data arrives is not proved. The unbounded memory-order proof starts the registers without reset at zero (`dv/formal/README.rst`).
 - Weakness: two mutants are waived survivors (`dv/mutants/waivers.tsv`), by reasoning, not by proof: M49 (the lookup's P1 valid flag reset to one) and M39 (a walker slot's row request flag), whose equivalence proof did not finish in 25 minutes.
 - Weakness: timing meets the clock in the last `make synth` run with little margin, +12.2 ps setup and +10.1 ps hold at the fast corner, on a netlist timed with an ideal clock and wires estimated by fan-out. Single paths move by up to about 150 ps between runs, so the paths of the timing table can fail in another run. Hold with a clock tree is timed only in the layouts. The whole slice meets setup by only 31.0 ps, and its first layout failed by 135.3 ps on the paths listed under Place and route.
 - Weakness: units with many ports are laid out alone at 2% to 11% utilization so that every pin fits on the die edge, and the slice arbiter and slice control meet setup by only 25.0 and 36.6 ps, mostly on port wires.
@@ -244,7 +244,7 @@ Each line is a miss (a target, check or feature not yet met), a weakness found b
 - Weakness: FIXED write bursts run at one beat every two cycles.
 - Weakness: while victim selections keep retrying on a full write-back buffer, MSHR passes can hold off new requests to the same bank.
 - Weakness: the state RAM and the SCT take a write on every valid P3 pass (the unchanged word for a pass that changes nothing), which costs RAM write power.
-- Weakness: the SCT forwarding into P2 selects by set alone, and a select reads its victim's state and its destinations' pressures from the RAM words without the capture. The arrays are written by every pass in P3, so a pass that changes nothing must give its own view as write data (`a_sct_unwritten`, `a_state_unwritten`), and the select's reads also rely on the arbiter's select interlock. `make formal` proves both on the lookup and the decision stage (`lookup_fwd`), with the interlock assumed, and assertions check the interlock in simulation (`a_select_p1`, `a_select_p2`, `a_own_row`).
+- Weakness: the SCT forwarding into P2 selects by set alone, and a select chooses its victim and reads its destinations' pressures from the RAM words without the capture. The arrays are written by every pass in P3, so a pass that changes nothing must give its own view as write data (`a_sct_unwritten`, `a_state_unwritten`), and the select's reads also rely on the arbiter's select interlock. `make formal` proves both on the lookup and the decision stage (`lookup_fwd`), with the interlock assumed, and assertions check the interlock in simulation (`a_select_p1`, `a_select_p2`, `a_own_row`).
 - Limit of the specification: a memory read error is logged with syndrome 2 whether the response was SLVERR or DECERR.
 - Limit of the specification: when memory-ready falls, a transfer already offered on the manager port stays offered, as AXI4 requires, so the controller can still take it.
 - Limit of the specification: the logged address of a tag error in a retained copy is formed from the stored tag and the entry's own (destination) set, as the design and the tests do, though the specification does not say which set. Whether an AR offered before a write's AW but taken after it breaks the manager port's read rule is not stated either; the DDR model checks both moments.
