@@ -143,7 +143,7 @@ The grant is settled late in P0, so the units around the arbiter take it, and th
 Hazard CAM and older passes
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-At P1 a pass's line address is compared with every valid MSHR (``o_valid``, ``o_addr``), every victim held by an MSHR (``o_victim_valid``, ``o_victim_addr``), every WBB entry not yet handed to the memory port, every replay-queue entry, every retention-queue entry, and every victim held by a retention-queue entry (``o_victim_valid``, ``o_victim_addr`` of ``pt_retq``). MSHR and victim registrations become visible the cycle after the P3 that made them, so the pass is also compared with every older pass in P2 and P3 at that moment, by line address and by chosen victim (set and way), and the result is carried with it. A pass that entered P1 just after an older pass left P3 sees that older pass's registration. This closes every gap between the lookup and the registered state: a younger pass that matches an older pass still in flight replays.
+At P1 a pass's line address is compared with every valid MSHR (``o_valid``, ``o_addr``), every victim held by an MSHR (``o_victim_valid``, ``o_victim_addr``), every WBB entry not yet handed to the memory port, every victim read-out whose data has not yet reached the WBB (``o_cam_valid``, ``o_cam_addr`` of ``pt_slice_victim``), every replay-queue entry, every retention-queue entry, and every victim held by a retention-queue entry (``o_victim_valid``, ``o_victim_addr`` of ``pt_retq``). MSHR and victim registrations become visible the cycle after the P3 that made them, so the pass is also compared with every older pass in P2 and P3 at that moment, by line address and by chosen victim (set and way), and the result is carried with it. A pass that entered P1 just after an older pass left P3 sees that older pass's registration. This closes every gap between the lookup and the registered state: a younger pass that matches an older pass still in flight replays.
 
 At P3 a read that matches an MSHR whose ``o_rd_mergeable`` bit is set merges as a target; a write merges its bytes when ``o_wr_mergeable`` is set. Any other match replays. The MSHR file honours a merge command issued in any cycle in which the matching mergeable bit is set.
 
@@ -301,7 +301,7 @@ Write-back buffer and memory port
 
 ``pt_wbb`` (8 entries a slice) takes one ``wb_entry_t`` a cycle and hands its oldest entry to ``pt_mem_port``, which takes it whole. Until then the entry is in the hazard CAM. The victim read-out has priority over MSHR lines at the WBB input. The head's address is kept in its own register, loaded from the current and the next entry's address (or the address being pushed), with the pop selecting between the two, so the memory port's compare against the write table starts at a flop.
 
-``pt_slice_victim`` keeps the addresses of up to four read-outs in read-out order until their data returns. A read-out started at P3 is registered with its address and enters the address FIFO and the WBB reservation count one cycle later, well before its data. The WBB credit of the next P3 adds the read-out still in that register, so no room is promised twice.
+``pt_slice_victim`` keeps the addresses of up to four read-outs in read-out order until their data returns. It shows them to the hazard compare until the push into the WBB, which shows the line from the next cycle. The retention queue drops its victim's address with its install, which can come before the victim's second half, so without these a miss of the line could pass P1 in that cycle and send its memory read ahead of the write-back. A read-out started at P3 is registered with its address and enters the address FIFO and the WBB reservation count one cycle later, well before its data. The WBB credit of the next P3 adds the read-out still in that register, so no room is promised twice.
 
 ``pt_mem_port`` arbitrates round-robin among the slices. Reads use ID {slice, MSHR} and a two-beat INCR burst of 32 bytes. A read that matches the write table waits in its slice's parking slot, so the slice's later reads and the other slices keep flowing. Writes use ID {slice, table slot}, with the slot of a 32-entry table of written lines. A line enters the table when the port takes it from the WBB, before its AW, and leaves at its B, so no gap opens between the hand-off and the AW. Any read or write of a line in the table waits for that B, and a write also waits while a read of its line has been granted and waits for AR. Only the matching slice's request waits. W beats may be issued before their AW, which AXI4 allows, so a subordinate that waits for write data before it takes the address cannot deadlock the port. AWUSER is set when any word is poisoned. Nothing new is offered on AR, AW or W while memory-ready is low; a transfer already offered stays valid until it is taken, and a W burst already started runs to its last beat, because AXI4 forbids withdrawing a valid. R is always accepted (the slice always takes fill beats), and the beat number comes from RLAST.
 

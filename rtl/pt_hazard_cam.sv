@@ -42,6 +42,10 @@ module pt_hazard_cam
   input logic       [NUM_WBB-1:0] i_wbb_valid,
   input line_addr_t [NUM_WBB-1:0] i_wbb_addr,
 
+  // Victim read-outs whose data has not reached the WBB
+  input logic       [READOUT_DEPTH-1:0] i_readout_valid,
+  input line_addr_t [READOUT_DEPTH-1:0] i_readout_addr,
+
   // Replay-queue entries
   input logic       [REPLAY_DEPTH-1:0] i_replay_valid,
   input line_addr_t [REPLAY_DEPTH-1:0] i_replay_addr,
@@ -88,6 +92,7 @@ module pt_hazard_cam
   logic      [    NUM_MSHR-1:0] mshr_match;
   logic      [    NUM_MSHR-1:0] victim_match;
   logic      [     NUM_WBB-1:0] wbb_match;
+  logic      [READOUT_DEPTH-1:0] readout_match;
   logic      [REPLAY_DEPTH-1:0] replay_match;
   logic      [  RETQ_DEPTH-1:0] retq_match;
   logic      [  RETQ_DEPTH-1:0] retq_victim_match;
@@ -127,6 +132,9 @@ module pt_hazard_cam
     end
     for (int b = 0; b < NUM_WBB; b++) begin
       wbb_match[b] = i_wbb_valid[b] && (i_wbb_addr[b] == i_addr);
+    end
+    for (int v = 0; v < READOUT_DEPTH; v++) begin
+      readout_match[v] = i_readout_valid[v] && (i_readout_addr[v] == i_addr);
     end
     // A pass from the replay queue has no older entry of its line left in the queue, and
     // must not wait for the younger ones queued behind it
@@ -185,7 +193,7 @@ module pt_hazard_cam
       o_held_ways  <= '0;
     end else begin
       mshr_match_r <= mshr_match;
-      o_victim_hit <= (|victim_match) || (|retq_victim_match) ||
+      o_victim_hit <= (|victim_match) || (|retq_victim_match) || (|readout_match) ||
           (i_p3_victim && (i_p3_victim_addr == i_addr));
       o_wbb_hit    <= |wbb_match;
       o_replay_hit <= |replay_match;

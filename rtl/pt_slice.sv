@@ -166,6 +166,8 @@ module pt_slice
   logic         [         WBB_W:0] wbb_free_count;
   logic         [     NUM_WBB-1:0] wbb_cam_valid;
   line_addr_t   [     NUM_WBB-1:0] wbb_cam_addr;
+  logic         [READOUT_DEPTH-1:0] readout_valid;
+  line_addr_t   [READOUT_DEPTH-1:0] readout_addr;
   logic                            wbb_idle;
 
   // Arbiter
@@ -336,6 +338,8 @@ module pt_slice
     .i_hold_addr        (i_hold_addr),
     .i_wbb_valid        (wbb_cam_valid),
     .i_wbb_addr         (wbb_cam_addr),
+    .i_readout_valid    (readout_valid),
+    .i_readout_addr     (readout_addr),
     .i_replay_valid     (replay_valid),
     .i_replay_addr      (replay_addr),
     .i_state_write      (state_write),
@@ -708,6 +712,8 @@ module pt_slice
     .i_push_ready (wbb_push_ready),
     .o_push       (wbb_push),
     .i_free_count (wbb_free_count),
+    .o_cam_valid  (readout_valid),
+    .o_cam_addr   (readout_addr),
     .o_idle       (victim_idle)
   );
 
@@ -783,6 +789,31 @@ module pt_slice
   // A pass keeps the slice busy while it is in the lookup's three stages
   a_busy_after_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p0_valid |=> !o_idle [* 4]);
+
+  // A miss never takes an MSHR while its line is on the way to or in the WBB, because its
+  // memory read could then pass the write-back
+  function automatic logic readout_holds(input line_addr_t addr,
+                                         input logic [READOUT_DEPTH-1:0] valid,
+                                         input line_addr_t [READOUT_DEPTH-1:0] entry);
+    for (int v = 0; v < READOUT_DEPTH; v++) begin
+      if (valid[v] && entry[v] == addr) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic wbb_holds(input line_addr_t addr, input logic [NUM_WBB-1:0] valid,
+                                     input line_addr_t [NUM_WBB-1:0] entry);
+    for (int b = 0; b < NUM_WBB; b++) begin
+      if (valid[b] && entry[b] == addr) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  a_alloc_no_write_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_valid && cmd.cmd == MCMD_ALLOC |->
+      !readout_holds(cmd.addr, readout_valid, readout_addr) &&
+      !wbb_holds(cmd.addr, wbb_cam_valid, wbb_cam_addr));
 
   // Nothing is accepted before the initialization walk ends
   a_init_gate :

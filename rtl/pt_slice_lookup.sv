@@ -41,10 +41,12 @@ module pt_slice_lookup
   input line_addr_t [WALK_HOLDS-1:0] i_hold_addr,
 
   // WBB and replay-queue entries
-  input logic       [     NUM_WBB-1:0] i_wbb_valid,
-  input line_addr_t [     NUM_WBB-1:0] i_wbb_addr,
-  input logic       [REPLAY_DEPTH-1:0] i_replay_valid,
-  input line_addr_t [REPLAY_DEPTH-1:0] i_replay_addr,
+  input logic       [      NUM_WBB-1:0] i_wbb_valid,
+  input line_addr_t [      NUM_WBB-1:0] i_wbb_addr,
+  input logic       [READOUT_DEPTH-1:0] i_readout_valid,
+  input line_addr_t [READOUT_DEPTH-1:0] i_readout_addr,
+  input logic       [ REPLAY_DEPTH-1:0] i_replay_valid,
+  input line_addr_t [ REPLAY_DEPTH-1:0] i_replay_addr,
 
   // State and SCT writes from P3
   input logic         i_state_write,
@@ -410,6 +412,8 @@ module pt_slice_lookup
     .i_hold_addr        (i_hold_addr),
     .i_wbb_valid        (i_wbb_valid),
     .i_wbb_addr         (i_wbb_addr),
+    .i_readout_valid    (i_readout_valid),
+    .i_readout_addr     (i_readout_addr),
     .i_replay_valid     (i_replay_valid),
     .i_replay_addr      (i_replay_addr),
     .i_p2_req           (p2_valid_r && p2_pass_r.kind inside {PASS_REQ, PASS_PROBE}),

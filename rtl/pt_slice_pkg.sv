@@ -83,6 +83,9 @@ package pt_slice_pkg;
     PASS_WALK    = 3'd6
   } pass_kind_e;
 
+  // Victim read-outs on their way to the WBB
+  localparam int unsigned READOUT_DEPTH = 4;
+
   // Probe queue
   localparam int unsigned PROBE_DEPTH = 2;
   localparam int unsigned PROBE_W = 1;

@@ -40,10 +40,14 @@ module pt_slice_victim
   output wb_entry_t           o_push,
   input  logic      [WBB_W:0] i_free_count,
 
+  // Read-outs whose data has not reached the WBB, for the hazard compare
+  output logic       [READOUT_DEPTH-1:0] o_cam_valid,
+  output line_addr_t [READOUT_DEPTH-1:0] o_cam_addr,
+
   output logic o_idle
 );
 
-  localparam int unsigned ADDR_DEPTH = 4;
+  localparam int unsigned ADDR_DEPTH = READOUT_DEPTH;
   localparam int unsigned PTR_W = $clog2(ADDR_DEPTH);
 
   line_addr_t [      ADDR_DEPTH-1:0] addr_r;
@@ -70,6 +74,7 @@ module pt_slice_victim
   logic       [                 2:0] room;
   logic       [             PTR_W:0] pending_base;
   wb_entry_t                         victim_entry;
+  logic       [ADDR_DEPTH-1:0][PTR_W-1:0] cam_offset;
 
   assign read_any    = i_read || i_read_held;
   assign victim_half = i_dres_valid &&
@@ -131,6 +136,17 @@ module pt_slice_victim
     if (read_q) addr_r[tail_r] <= addr_q;
   end
 
+
+  // Show the pending read-outs to the hazard compare until their push. The retention queue
+  // drops its victim at the install, which can come before the victim's data, so without
+  // these a request could miss the line while its only copy is on the way to the WBB.
+  always_comb begin
+    for (int k = 0; k < ADDR_DEPTH; k++) begin
+      cam_offset[k]  = PTR_W'(k) - head_r;
+      o_cam_valid[k] = {1'b0, cam_offset[k]} < pending_r;
+      o_cam_addr[k]  = addr_r[k];
+    end
+  end
 
   assign victim_entry.addr   = addr_r[head_r];
   assign victim_entry.mask   = '1;

@@ -44,6 +44,8 @@ runs=(
   "26 +directed=wr8_home_clean +sets=1 +tags=16 +narrow=2"
   "27 +directed=wr10_walk_hold +sets=1 +tags=16 +narrow=2"
   "28 +requests=6000 +retention=1 +sets=2 +tags=30 +narrow=0 +hold_walk=1"
+  "1711 +requests=20000 +retention=2 +sets=2 +tags=30 +narrow=0"
+  "1908 +requests=20000 +retention=2 +sets=3 +tags=30 +narrow=2 +mask_change_pct=50 +full_pct=60"
 )
 
 source "$(dirname "$0")/../run_unit.sh"
