@@ -480,7 +480,7 @@ The line cannot become dirty between an inspection that found it clean and the i
 
 A report must always find an idle slot, so every read for a requester takes a place at its grant. The slots keep ``room``, the idle slots less the reads between their grant and their end (``i_read_grant`` up, ``i_read_release`` at P3 or ``i_read_done`` down, a report taking a slot). The slice registers grants and releases before they leave it, and the walker takes a grant off the room as soon as it sees it. While the room left is zero, ``o_read_hold`` stops the grant of reads and read probes in the slice's arbiter and nothing else. Reads are at least two cycles apart and a read counts until the cycle after its data, so at most four are in flight at a grant and the hold never acts in error-free traffic; it acts only while several poisoned lines wait. A slot can only wait on a read probe, which the hold stops, when the line has a probing MSHR, and the probe queue holds two, so four slots always make progress. Their operations need no bank, return path or credit and go ahead of every walk operation. A probe stopped by the hold keeps no resource from them or from the walk, so the hold cannot deadlock. ``o_poison_idle`` is part of ``STATUS.IDLE``.
 
-The hold on reads lasts at most 4,096 cycles, because every slot is idle again within 4,096 cycles of its report. Both bounds are assertions (``POISON_LIFE_MAX``). A slot can wait for three things, each of which ends: a walk slot that owns the way, whose own retries end as described above; an MSHR of the line, which no new request can renew while the line's address is held; and the walker's port, which the slice's higher passes leave within a few cycles. The longest of these is a memory read under a full read queue, some hundreds of cycles at the longest memory latency of 400 cycles.
+The hold on reads lasts at most 4,096 cycles, because every slot is idle again within 4,096 cycles of its report. Both bounds are assertions (``POISON_LIFE_MAX``). A slot can wait for three things, each of which ends: a walk slot that owns the way, whose own retries end as described above; an MSHR of the line, which no new request can renew while the line's address is held (that MSHR may be a probing read miss whose probe the hold stops, but the probe queue admits only two probing misses, fewer than the six slots, and the miss a slot waits for was granted after that slot's own read, so the hold leaves it room; the slice checks at elaboration that ``PROBE_DEPTH`` stays below ``POISON_SLOTS``); and the walker's port, which the slice's higher passes leave within a few cycles. The longest of these is a memory read under a full read queue, some hundreds of cycles at the longest memory latency of 400 cycles.
 
 If set cooperation chooses the line as a victim in the cycles between the read and the hold, the inspection finds the way reserved. The line then never stays in the cache: the retention queue drops a clean line whose read-out shows the uncorrectable word, and an MSHR that takes it as a forwarded victim answers its targets without installing it.
 

@@ -815,6 +815,12 @@ module pt_slice
       !readout_holds(cmd.addr, readout_valid, readout_addr) &&
       !wbb_holds(cmd.addr, wbb_cam_valid, wbb_cam_addr));
 
+  // The walker's read hold ends only while fewer probing misses can wait than there are
+  // poisoned-line slots, so a miss whose probe the hold stops leaves a slot to finish
+  if (PROBE_DEPTH >= POISON_SLOTS) begin : g_hold_bound
+    $error("PROBE_DEPTH must stay below POISON_SLOTS");
+  end
+
   // Nothing is accepted before the initialization walk ends
   a_init_gate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_ready |-> o_init_done);
