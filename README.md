@@ -189,7 +189,36 @@ The second attempt ran with 6 layout threads and reached these stages:
 
 Peak memory was 12.1 GB, in the timing repair after the clock tree.
 
-Setup fails on paths between the slices' ports and the logic around them. The slices leave only M7 open over them, so these wires run round the slices, and the placer buffers them every 40 to 60 ps. After placement the worst path runs from `o_rd_valid` of slice 3 through the response path back to its own `i_rd_ready`: the slice's timing model puts the output 1,075 ps after its clock pin, and the path then has 9 gates (286 ps) and 94 buffers (4,399 ps). After the clock tree the worst path runs from `o_err` of slice 1 to the error log's `src_words_r`, with 4.7 ns of buffered wire after the slice's output, and the tree reaches the slices' clock pins about 700 ps before the registers around them. These paths must be cut by registers in the RTL, at the slice ports in the logic of the whole block and behind the slice's outputs, before the whole block can meet the clock with the slices as hard blocks.
+Setup fails on paths between the slices' ports and the logic around them. The layout after the clock tree, timed again with placement wire estimates (worst slack −3,441.3 ps, against −3,441.5 ps in the flow's report), has 444 registers and ports that miss setup (22,010 endpoints), and 246 of them (14,330 endpoints) have a slice port at one end. The slices leave only M7 open over them, so these wires run round the slices, and the timing repair buffers them with chains of small buffers. The table gives the worst path of each slice port and the unit at its other end, down to the port `o_init_done`, which has the most failing endpoints:
+
+| Slice port | Other end | Endpoints | Slack | Slice's own time | Buffered wire, placed / best | Distance / route (um) | Stages on the wire, placed / best |
+|---|---|---|---|---|---|---|---|
+| `o_err` | error log | 239 | −3,441.3 | 361 | 4,680 / 860 | 2,171 / 2,428 | 2 / 0 |
+| `o_wb` | memory write path | 1,240 | −3,353.3 | 1,247 | 3,687 / 397 | 952 / 1,780 | 2 / 0 |
+| `o_rd_valid` to `i_rd_ready` | another slice, through the response crossbar | 3 | −3,344.9 | — | 3,944 / 394 | 942 / 2,469 | 2 / 0 |
+| `i_inj` | registers (injection) | 84 | −3,297.9 | 1,258 | 3,559 / 914 | 2,310 / 2,775 | 2 / 0 |
+| `o_wack` to `i_wack_ready` | another slice, through the response crossbar | 4 | −3,207.1 | — | 3,706 / 393 | 938 / 3,150 | 2 / 0 |
+| `o_wb_valid` to `i_wb_ready` | the same slice, through the memory port | 4 | −3,141.8 | — | 3,478 / 0 | 0 / 3,289 | 2 / 0 |
+| `o_rd` | response crossbar `rd_r` | 1,325 | −3,097.7 | 1,203 | 3,455 / 661 | 1,601 / 1,985 | 2 / 0 |
+| `o_rd` to `i_rd_ready` | another slice, through the response crossbar | 1 | −3,025.4 | — | 2,872 / 433 | 1,107 / 2,078 | 1 / 0 |
+| `i_fill` | memory port `fill_r` | 558 | −2,717.8 | 401 | 3,884 / 1,055 | 2,654 / 2,674 | 2 / 0 |
+| `o_wb_valid` | set walker, through the memory port | 16 | −2,716.7 | 356 | 3,490 / 5 | 12 / 3,310 | 2 / 0 |
+| `o_inj_done` | registers (injection) | 1 | −2,663.9 | 830 | 3,337 / 646 | 1,571 / 2,338 | 2 / 0 |
+| `i_cfg` | registers (configuration) | 774 | −2,482.0 | 1,152 | 2,891 / 605 | 1,516 / 2,170 | 1 / 0 |
+| `o_rd_valid` | response crossbar arbiters | 10 | −2,407.0 | 423 | 3,466 / 495 | 1,233 / 2,066 | 2 / 0 |
+| `o_corrected` | error log | 15 | −2,277.0 | 545 | 3,350 / 610 | 1,521 / 1,538 | 2 / 0 |
+| `i_req` | request crossbar skid buffer | 1,612 | −2,274.7 | 931 | 2,894 / 828 | 2,063 / 2,092 | 1 / 0 |
+| `o_wack` | response crossbar `wack_r` | 30 | −2,078.6 | 621 | 3,019 / 648 | 1,622 / 1,626 | 1 / 0 |
+| `i_fill_valid` | memory port `fill_valid_r` | 4 | −2,067.7 | 900 | 2,728 / 916 | 2,306 / 2,555 | 1 / 0 |
+| `i_rst_n` | the reset port | 4 | −2,003.5 | 1,056 | 2,099 / 720 | 1,804 / 1,831 | 1 / 0 |
+| `o_mrd_valid` | memory read path | 11 | −1,756.9 | 306 | 2,993 / 698 | 1,740 / 1,741 | 1 / 0 |
+| `i_mrd_ready` | memory read path | 4 | −1,580.2 | 645 | 2,434 / 516 | 1,304 / 1,414 | 1 / 0 |
+| `o_mrd` | memory read path | 424 | −1,564.0 | 320 | 2,291 / 704 | 1,754 / 1,978 | 1 / 0 |
+| `o_init_done` | ingress and the AXI ready outputs | 6,527 | −1,258.1 | 345 | 1,933 / 751 | 1,880 / 1,887 | 1 / 0 |
+
+All times are in ps at the slow corner. The slice's own time is the part of the cycle that the slice's timing model takes at the port, counted against the clock at the registers around the slice: for an output, from the clock edge to the port, and for an input, from the port to the next clock edge. The buffered wire is the path's buffer and wire delay as placed, and the best figure is that of the best repeated wire over the straight distance (392 to 396 ps/mm on M7). A register costs 100.3 ps of clock-to-output and setup at this corner, so a wire between a register at the slice port and one at the other end has 1,566.7 ps, and the stages column is the number of registers that the wire needs between them (the wire delay divided by 1,566.7 ps, rounded up, less one). It ignores skew. The tree reached the slices' clock pins 651 to 781 ps before the registers around them, which lies within the hard slice's own clock latency (604 to 920 ps).
+
+One register at each slice port would be enough only with wires near the best repeated wire, where the farthest pair in the table (`i_fill`, 2,654 um apart) takes 1,055 ps. As placed, the wires of the table take 1,024 to 2,179 ps per mm of route, and their routes are up to 3.4 times the straight distance between ends that lie apart, so one cycle reaches only 0.72 to 1.53 mm of route. The wires of these ports therefore need one or two register stages of their own between the slice and the crossbars, the memory port and the registers, on top of a register at each slice port. Four groups are combinational from one slice port to another: a slice's `o_rd_valid`, `o_rd` or `o_wack` reaches the readies of the other slices through the arbitration of the response crossbar, and its `o_wb_valid` reaches its own `i_wb_ready` through the memory port, so these paths cross the block twice in one cycle. Their readies must come from registers (a skid buffer at the crossbar input) before a stage count applies. Some ports also take much of the cycle inside the slice: `o_wb` and `o_rd` leave 1,247 and 1,203 ps after the clock, and `i_inj` and `i_cfg` must arrive 1,258 and 1,152 ps before it, against about 100 ps for a register at the port, so those need a register at the port inside the slice. The other 198 failing registers (7,680 endpoints) lie in the logic round the slices, such as the walker's poison state to the APB outputs (−3,128.1 ps) and the error log's own registers (−3,074.9 ps).
 
 `make gate` runs the synthesized netlist of the whole block: from unknown register values it leaves reset with every control output known, and the top-level tests `smoke` and `perf_hit_latency` (15 cycles) pass on it.
 
@@ -223,7 +252,7 @@ make lint elab coverage formal mutants
 
 Each line is a miss (a target, check or feature not yet met), a weakness found by a test, a probe or by reading the design, or a limit of the specification. No test is known to fail.
 
-- Miss: the whole block is not laid out after two attempts (`make pnr LAYOUTS=top`, slices as hard blocks). The first stopped at the power grid, because the slice's abstract obstructed M7 over the whole slice. The second, with M7 open over the slices so that the grid reaches their M6 supply straps, was stopped at its time limit in global routing after 45 minutes. Its best figure is setup −3,441.5 ps at WC on 22,011 endpoints after the clock tree, with hold +11.0 ps at BC and 40 gcell edges over capacity in the first global route. The failing paths run between the slices' ports and the logic around them, with up to about 4.7 ns of buffered wire round the slices, and need registers at the slice ports in the RTL. That layout used the slice's first layout, which predates the last slice changes, and was neither routed nor checked for equivalence.
+- Miss: the whole block is not laid out after two attempts (`make pnr LAYOUTS=top`, slices as hard blocks). The first stopped at the power grid, because the slice's abstract obstructed M7 over the whole slice. The second, with M7 open over the slices so that the grid reaches their M6 supply straps, was stopped at its time limit in global routing after 45 minutes. Its best figure is setup −3,441.5 ps at WC on 22,011 endpoints after the clock tree, with hold +11.0 ps at BC and 40 gcell edges over capacity in the first global route. The failing paths run between the slices' ports and the logic around them, with 1.9 to 4.7 ns of buffered wire round the slices on the worst port of each group. One register at each slice port is not enough for them: as placed, these wires need one or two register stages of their own between the slice and the crossbars, the memory port and the registers. The readies that the response crossbar and the memory port return to the slices must also come from registers, because a slice's valid now reaches another slice's ready in the same cycle (Whole block under Place and route). That layout used the slice's first layout, which predates the last slice changes, and was neither routed nor checked for equivalence.
 - Miss: the whole-slice layout (`make pnr LAYOUTS=slice`, +31.0 ps setup at the slow corner) was made on the RTL before the fixes of the last design review, which changed the lookup's tag-error reports and the arbiter's read-hold credit, and has not been made again. The lookup and the arbiter, laid out alone on the current RTL, meet every check.
 - Miss: the data array, laid out alone, misses setup at the slow corner by 133.3 ps (312 endpoints, mostly long wires from `stage_r`, `dec_r` and the `i_dop` port into the data RAM pins). Inside the whole-slice layout it meets the clock.
 - Miss: CI has not been shown to finish within 120 minutes on two cores. A run of `.ci/run` with two jobs on two cores, while the other six cores carried layouts and builds at a load average of 15 to 29, had finished lint, elab, the unit testbenches and 257 of the top-level runs with coverage after 140 minutes and was stopped there.
