@@ -2,6 +2,8 @@
 # Layout of the units of a layout list
 # Usage: tools/pnr.sh LAYOUT_LIST OUTPUT_DIR [NAME..]
 # PNR_JOBS layouts run at once (1 by default), each on NUM_CORES cores (3).
+# PNR_AREA_PER_PERIOD (20 by default) is the percent of cell area that one
+# percent of the period is worth to the timing repair.
 # A layout that names blocks takes their finished layouts as hard macros.
 
 set -euo pipefail
@@ -12,6 +14,10 @@ shift 2
 root=$(pwd)
 jobs=${PNR_JOBS:-1}
 export NUM_CORES=${NUM_CORES:-3}
+
+# Let the repair spend area on speed. At its default price it stopped on the
+# slice with setup failing and most of the core empty.
+export PNR_AREA_PER_PERIOD=${PNR_AREA_PER_PERIOD:-20}
 
 if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
   echo "pnr: FAILED, FLOW_HOME must name the OpenROAD flow scripts"
