@@ -16,7 +16,9 @@ jobs=${PNR_JOBS:-1}
 export NUM_CORES=${NUM_CORES:-3}
 
 # Let the repair spend area on speed. At its default price it stopped on the
-# slice with setup failing and most of the core empty.
+# slice with setup failing and most of the core empty. The flow does not read
+# the variable, so a hook sets the price at the start of every step that
+# repairs timing.
 export PNR_AREA_PER_PERIOD=${PNR_AREA_PER_PERIOD:-20}
 
 if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
@@ -109,12 +111,19 @@ run_one() {
     fi
   fi
 
+  # Set the repair's price at the start of each step that repairs timing
+  local price_hooks=() step
+  for step in FLOORPLAN GLOBAL_PLACE RESIZE REPAIR_TIMING_POST_PLACE CTS GLOBAL_ROUTE DETAIL_ROUTE; do
+    price_hooks+=("PRE_${step}_TCL=$root/tools/pnr_price.tcl")
+  done
+
   rm -rf "$dir/flow"
   mkdir -p "$dir/flow"
   local status=0
   (cd "$dir/flow" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
     OPENROAD_EXE="$(command -v laypnr)" LAYOUT_TOP="$top" LAYOUT_NAME="$name" LAYOUT_UTILIZATION="$utilization" \
-    LAYOUT_NETLIST="$dir/synth/$top.v" LAYOUT_BLOCKS="${stems[*]}") >"$dir/flow.log" 2>&1 || status=$?
+    LAYOUT_NETLIST="$dir/synth/$top.v" LAYOUT_BLOCKS="${stems[*]}" "${price_hooks[@]}") \
+    >"$dir/flow.log" 2>&1 || status=$?
   echo "pnr: $name flow ended with exit code $status after $(((SECONDS - start) / 60)) min"
   if [ "$status" -ne 0 ]; then
     grep -e '^\[ERROR' -e '^Error' "$dir/flow.log" | head -5 || tail -5 "$dir/flow.log"
