@@ -73,11 +73,11 @@ Single paths move by up to about 150 ps between synthesis runs of nearly the sam
 
 ### Place and route
 
-`make pnr` takes each layout of `syn/layouts.txt` through synthesis, the stock OpenROAD flow with the router, a check of the flow's reports (`syn/check_layout.sh`) and an equivalence check of the routed netlist against the RTL, all from `syn/config.mk` and `syn/pt_llc.sdc`. The slice (about 190,000 cells and 164 macros) is laid out whole, and its row below is the slice's sign-off figure, measured by `make pnr LAYOUTS=slice` on the current RTL (commit f3f603b), where it misses setup at the slow corner (Slice below and Known issues). The set walker lies outside the slice, so later changes to it do not touch this layout. The block has no layout sign-off yet, because the whole block has not been routed (its row below and Known issues), so the block's timing figure is that of `make synth` above. The whole block is laid out by `make pnr LAYOUTS=top` once the slice has finished: the slice's layout is written out as an abstract (LEF, with M7 obstructed only by the slice's own M7 wires, and Liberty timing models at both corners) and placed as a hard block in each of the four slices, and the logic outside the slices is laid out flat around them. The other rows are units at full size, and every module lies inside at least one of them. Slack is in ps at the slow (WC) and fast (BC) corners at 1,667 ps, and run time is the wall time of `make pnr` for the row (synthesis, layout and equivalence) on a shared machine with 3 layout threads for the slice, 6 for the whole block and 1 for the data and state arrays. Every finished layout has every net routed, and every port has separate minimum and maximum delays.
+`make pnr` takes each layout of `syn/layouts.txt` through synthesis, the stock OpenROAD flow with the router, a check of the flow's reports (`syn/check_layout.sh`) and an equivalence check of the routed netlist against the RTL, all from `syn/config.mk` and `syn/pt_llc.sdc`. The slice (about 190,000 cells and 164 macros) is laid out whole, and its row below is the slice's sign-off figure, measured by `make pnr LAYOUTS=slice` on the current RTL (commit f3f603b), where it meets every check (Slice below). The set walker lies outside the slice, so later changes to it do not touch this layout. The block has no layout sign-off yet, because the whole block has not been routed (its row below and Known issues), so the block's timing figure is that of `make synth` above. The whole block is laid out by `make pnr LAYOUTS=top` once the slice has finished: the slice's layout is written out as an abstract (LEF, with M7 obstructed only by the slice's own M7 wires, and Liberty timing models at both corners) and placed as a hard block in each of the four slices, and the logic outside the slices is laid out flat around them. The other rows are units at full size, and every module lies inside at least one of them. Slack is in ps at the slow (WC) and fast (BC) corners at 1,667 ps, and run time is the wall time of `make pnr` for the row (synthesis, layout and equivalence) on a shared machine with 3 layout threads for the slice, 6 for the whole block and 1 for the data and state arrays. Every finished layout has every net routed, and every port has separate minimum and maximum delays.
 
 | Layout | Cells | Macros | Area (um2) | Setup WC / BC | Hold WC / BC | DRC | Equivalent | Run time |
 |---|---|---|---|---|---|---|---|---|
-| slice (sign-off of the slice) | 237,328 | 164 | 280,143.5 | **−132.5** / 322.7 | 41.7 / 16.6 | 0 | yes | 38 min |
+| slice (sign-off of the slice) | 241,630 | 164 | 280,589.8 | 82.7 / 378.8 | 35.3 / 11.1 | 0 | yes | 60 min |
 | whole block, slices as hard blocks | 862,175 after the clock tree | 4 slices, 40 RAMs | 3,243,539 with the slices | **−3,441.5** / — after the clock tree | — / 11.0 after the clock tree | not routed | not run | stopped in global routing after 45 min |
 | data array | 49,181 | 64 | 226,192.3 | **−133.3** / 390.8 | 52.9 / 23.4 | 0 | yes | 70 min |
 | state array | 1,851 | 8 | 2,499.2 | 683.1 / 853.8 | 88.9 / 40.9 | 0 | yes | 5 min |
@@ -120,21 +120,24 @@ Single paths move by up to about 150 ps between synthesis runs of nearly the sam
 | set walker | 11,380 | 0 | 1,548.4 | 471.1 / 591.0 | 66.7 / 27.4 | 0 | yes | 2 min |
 | synchronizer | 11 | 0 | 2.5 | 1,038.5 / 1,107.6 | 90.1 / 41.6 | 0 | yes | — |
 
-Cell counts include the buffers the flow adds. The slice lookup, set walker, memory read path, slice arbiter, memory port, slice control, MSHR file, registers and retention queue rows were laid out on the current RTL with the pin-edge blockages described below, three or four layouts at once on one thread each (run time is the flow's). The slice row was laid out with the same blockages on the current RTL. The data array and state array rows were laid out with them on the RTL before the fixes of the last design review, which changed the lookup's tag-error reports, the arbiter's read-hold credit, the set walker's operation lanes and the memory port's parking. The other rows are older, and their run time was not recorded. The slice lookup, which had 11 router violations at the pins of its register-file macros before the blockages, now routes with none.
+Cell counts include the buffers the flow adds. The slice lookup, set walker, memory read path, slice arbiter, memory port, slice control, MSHR file, registers and retention queue rows were laid out on the current RTL with the pin-edge blockages described below, three or four layouts at once on one thread each (run time is the flow's). The slice row was laid out with the same blockages on the current RTL, with the timing repair allowed to spend more cell area for speed (`tools/README.rst`), which the other rows were laid out without. The data array and state array rows were laid out with them on the RTL before the fixes of the last design review, which changed the lookup's tag-error reports, the arbiter's read-hold credit, the set walker's operation lanes and the memory port's parking. The other rows are older, and their run time was not recorded. The slice lookup, which had 11 router violations at the pins of its register-file macros before the blockages, now routes with none.
 
 #### Slice
 
-The slice was laid out twice on the RTL before the fixes of the last design review and once on the current RTL (commit f3f603b), each time by `make pnr LAYOUTS=slice` with the pin-edge blockages:
+The slice was laid out twice on the RTL before the fixes of the last design review and twice on the current RTL (commit f3f603b), each time by `make pnr LAYOUTS=slice` with the pin-edge blockages:
 
 | Run | RTL | Core utilization | Run time | Peak memory | Cells | DRC | Setup WC / BC | Failing endpoints WC | Hold WC / BC | Equivalent |
 |---|---|---|---|---|---|---|---|---|---|---|
 | 1 | before the fixes | 35% | 68 min | 5.2 GB | 241,916 | 0 | −135.3 / 303.3 | 2,760 | 38.6 / 16.8 | yes, in one run of 4 min |
 | 2 | before the fixes | 50% | 52 min | 5.0 GB | 235,419 | 0 | 31.0 / 358.1 | 0 | 35.3 / 19.1 | yes, in one run of 4 min |
 | 3 | current | 50% | 38 min | 4.9 GB | 237,328 | 0 | **−132.5** / 322.7 | 1,334 | 41.7 / 16.6 | yes, in one run of 6 min |
+| 4 | current, repair at a higher area price | 50% | 60 min | 5.4 GB | 241,630 | 0 | 82.7 / 378.8 | 0 | 35.3 / 11.1 | yes, in one run of 7 min |
 
-Run 3 has every net routed, no router DRC violation, hold met at both corners and every port with both delays, and its routed netlist is equivalent to the RTL, but it misses setup at the slow corner. Its failing paths, grouped by their start and end, are listed below for the RTL. Slack is the worst of the group at the slow corner. Logic, buffers and wire are the shares of the path's delay, and skew is the capture clock's lead on the launch clock, whose root for a port is the register that the SDC counts port delays from.
+Run 3 met every check but setup at the slow corner. In each of its repair steps the timing repair stopped with setup failing and most of the core empty, because at its default price further sizing cost more area than it was worth. Run 4 differs from run 3 only in that price (`tools/README.rst`): the repair may spend 20% of cell area for 1% of the period. It meets every check and is the sign-off figure. It has 4,302 more cells than run 3 and 446 um2 more area (0.2%, macros included), and its clock tree has a latency of 445 to 736 ps and 291 ps of skew.
 
-| Start | End | Endpoints | Slack | Logic / buffers / wire (ps) | Skew (ps) | On the path |
+The paths that failed in run 3, grouped by their start and end, are where the margin is thinnest, and are listed below for the RTL. Slack is the worst of the group at the slow corner. Logic, buffers and wire are the shares of the path's delay in run 3, and skew is the capture clock's lead on the launch clock, whose root for a port is the register that the SDC counts port delays from. Run 4 meets these groups by 93.5, 119.5, 112.3 and 162.3 ps, and its worst path runs from `i_cfg[412]` into the SCT RAM (82.7 ps).
+
+| Start | End | Endpoints | Slack in run 3 | Logic / buffers / wire (ps) | Skew (ps) | On the path |
 |---|---|---|---|---|---|---|
 | `i_cfg[209]` | lookup `car_end_r` | 5 | −132.5 | 1,207 / 29 / 19 | −42 | 28 gates over 23 um, after the 500 ps input budget: the CAR window end is computed from the configuration in one cycle |
 | `i_inj` | tag RAM `wd_in` (63 of the 64 macros) | 1,327 | −70.9 | 241 / 540 / 174 | −221 | 7 gates and 25 buffers over 1,003 um: the injection mask reaches the write data of every tag macro unregistered |
@@ -245,12 +248,11 @@ make lint elab coverage formal mutants
 Each line is a miss (a target, check or feature not yet met), a weakness found by a test, a probe or by reading the design, or a limit of the specification. No test is known to fail.
 
 - Miss: the whole block is not laid out after two attempts (`make pnr LAYOUTS=top`, slices as hard blocks). The first stopped at the power grid, because the slice's abstract obstructed M7 over the whole slice. The second, with M7 open over the slices so that the grid reaches their M6 supply straps, was stopped at its time limit in global routing after 45 minutes. Its best figure is setup −3,441.5 ps at WC on 22,011 endpoints after the clock tree, with hold +11.0 ps at BC and 40 gcell edges over capacity in the first global route. The failing paths run between the slices' ports and the logic around them, with 1.9 to 4.7 ns of buffered wire round the slices on the worst port of each group. One register at each slice port is not enough for them: as placed, these wires need one or two register stages of their own between the slice and the crossbars, the memory port and the registers. The readies that the response crossbar and the memory port return to the slices must also come from registers, because a slice's valid now reaches another slice's ready in the same cycle (Whole block under Place and route). That layout used the slice's first layout, which predates the last slice changes, and was neither routed nor checked for equivalence.
-- Miss: the whole slice, laid out on the current RTL (`make pnr LAYOUTS=slice`, commit f3f603b), misses setup at the slow corner by 132.5 ps on 1,334 endpoints. It has 0 router DRC violations, meets hold at both corners, and its routed netlist is equivalent to the RTL. The failing paths need changes in the RTL: the CAR window end is computed from the configuration in one cycle (28 gates), the injection mask reaches the tag RAMs' write data unregistered, and two paths run combinationally between ports (`i_wop` to `o_req_ready`, `i_cfg` to `o_wres`). On the RTL before the last design review's fixes the slice met every check, by 31.0 ps of setup.
 - Miss: the data array, laid out alone, misses setup at the slow corner by 133.3 ps (312 endpoints, mostly long wires from `stage_r`, `dec_r` and the `i_dop` port into the data RAM pins). Inside the whole-slice layout it meets the clock.
 - Miss: CI has not been shown to finish within 120 minutes on two cores. A run of `.ci/run` with two jobs on two cores, while the other six cores carried layouts and builds at a load average of 15 to 29, had finished lint, elab, the unit testbenches and 257 of the top-level runs with coverage after 140 minutes and was stopped there.
 - Miss: the formal proofs leave out the lookup's forwarding into P2 (`a_state_view`, `a_sct_view`, checked in simulation only) and prove exclusive ownership on the hazard CAM and the decision stage with the MSHR file replaced by a model, not on the whole slice. The reorder-buffer proof and the write tracker's same-ID order and predecessor-chain invariants are bounded (depths 13, 14 and 10). That a write burst becomes done or that a read burst's data arrives is not proved. The unbounded memory-order proof starts the registers without reset at zero (`dv/formal/README.rst`).
 - Weakness: two mutants are waived survivors (`dv/mutants/waivers.tsv`), by reasoning, not by proof: M49 (the lookup's P1 valid flag reset to one) and M39 (a walker slot's row request flag), whose equivalence proof did not finish in 25 minutes.
-- Weakness: timing meets the clock in the last `make synth` run with little margin, +12.2 ps setup and +10.1 ps hold at the fast corner, on a netlist timed with an ideal clock and wires estimated by fan-out. Single paths move by up to about 150 ps between runs, so the paths of the timing table can fail in another run. Hold with a clock tree is timed only in the layouts.
+- Weakness: timing meets the clock in the last `make synth` run with little margin, +12.2 ps setup and +10.1 ps hold at the fast corner, on a netlist timed with an ideal clock and wires estimated by fan-out. Single paths move by up to about 150 ps between runs, so the paths of the timing table can fail in another run. Hold with a clock tree is timed only in the layouts. The whole slice meets setup by 82.7 ps only because its timing repair may spend more area for speed. At the repair's default price it missed by 132.5 ps on 1,334 endpoints, on the paths listed under Place and route.
 - Weakness: units with many ports are laid out alone at 2% to 11% utilization so that every pin fits on the die edge, and the slice arbiter and slice control meet setup by only 25.0 and 36.6 ps, mostly on port wires.
 - Weakness: the slice takes its number as a parameter that no logic reads, so synthesis of the whole block makes one box for each of the four values, and the hard-block flow gives each box a copy of the one slice abstract.
 - Weakness: only the 8 top-level tests of `dv/tests/sim_subset` run four-state, in the simulator, because a four-state run took up to about 25 times as long as the same test in Verilator. The rest of the suite runs two-state in Verilator. In the four-state runs the registers start unknown, but the RAMs start from random two-state contents, and assertions are off until the first clock edge in reset (`tools/README.rst`). The slice testbench does not check the slice's outputs for X. The gate-level test of `make gate` is two-state, and the slice audit cannot run on the netlist.
