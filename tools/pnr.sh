@@ -2,6 +2,8 @@
 # Layout of the units of a layout list
 # Usage: tools/pnr.sh LAYOUT_LIST OUTPUT_DIR [NAME..]
 # PNR_JOBS layouts run at once (1 by default), each on NUM_CORES cores (3).
+# PNR_AREA_PER_PERIOD (20 by default) is the percent of cell area that one
+# percent of the period is worth to the timing repair.
 # A layout that names blocks takes their finished layouts as hard macros.
 
 set -euo pipefail
@@ -12,6 +14,12 @@ shift 2
 root=$(pwd)
 jobs=${PNR_JOBS:-1}
 export NUM_CORES=${NUM_CORES:-3}
+
+# Let the repair spend area on speed. At its default price it stopped on the
+# slice with setup failing and most of the core empty. The flow does not read
+# the variable, so a hook sets the price at the start of every step that
+# repairs timing.
+export PNR_AREA_PER_PERIOD=${PNR_AREA_PER_PERIOD:-20}
 
 if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
   echo "pnr: FAILED, FLOW_HOME must name the OpenROAD flow scripts"
@@ -103,12 +111,19 @@ run_one() {
     fi
   fi
 
+  # Set the repair's price at the start of each step that repairs timing
+  local price_hooks=() step
+  for step in FLOORPLAN GLOBAL_PLACE RESIZE REPAIR_TIMING_POST_PLACE CTS GLOBAL_ROUTE DETAIL_ROUTE; do
+    price_hooks+=("PRE_${step}_TCL=$root/tools/pnr_price.tcl")
+  done
+
   rm -rf "$dir/flow"
   mkdir -p "$dir/flow"
   local status=0
   (cd "$dir/flow" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
     OPENROAD_EXE="$(command -v laypnr)" LAYOUT_TOP="$top" LAYOUT_NAME="$name" LAYOUT_UTILIZATION="$utilization" \
-    LAYOUT_NETLIST="$dir/synth/$top.v" LAYOUT_BLOCKS="${stems[*]}") >"$dir/flow.log" 2>&1 || status=$?
+    LAYOUT_NETLIST="$dir/synth/$top.v" LAYOUT_BLOCKS="${stems[*]}" "${price_hooks[@]}") \
+    >"$dir/flow.log" 2>&1 || status=$?
   echo "pnr: $name flow ended with exit code $status after $(((SECONDS - start) / 60)) min"
   if [ "$status" -ne 0 ]; then
     grep -e '^\[ERROR' -e '^Error' "$dir/flow.log" | head -5 || tail -5 "$dir/flow.log"

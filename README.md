@@ -73,11 +73,11 @@ Single paths move by up to about 150 ps between synthesis runs of nearly the sam
 
 ### Place and route
 
-`make pnr` takes each layout of `syn/layouts.txt` through synthesis, the stock OpenROAD flow with the router, a check of the flow's reports (`syn/check_layout.sh`) and an equivalence check of the routed netlist against the RTL, all from `syn/config.mk` and `syn/pt_llc.sdc`. The slice (about 190,000 cells and 164 macros) is laid out whole, and its row below is the slice's sign-off figure, measured by `make pnr LAYOUTS=slice` on the RTL before the last design review's fixes. The block has no layout sign-off yet, because the whole block has not been routed (its row below and Known issues), so the block's timing figure is that of `make synth` above. The whole block is laid out by `make pnr LAYOUTS=top` once the slice has finished: the slice's layout is written out as an abstract (LEF, with M7 obstructed only by the slice's own M7 wires, and Liberty timing models at both corners) and placed as a hard block in each of the four slices, and the logic outside the slices is laid out flat around them. The other rows are units at full size, and every module lies inside at least one of them. Slack is in ps at the slow (WC) and fast (BC) corners at 1,667 ps, and run time is the wall time of `make pnr` for the row (synthesis, layout and equivalence) on a shared machine with 3 layout threads for the slice, 6 for the whole block and 1 for the data and state arrays. Every finished layout has every net routed, and every port has separate minimum and maximum delays.
+`make pnr` takes each layout of `syn/layouts.txt` through synthesis, the stock OpenROAD flow with the router, a check of the flow's reports (`syn/check_layout.sh`) and an equivalence check of the routed netlist against the RTL, all from `syn/config.mk` and `syn/pt_llc.sdc`. The slice (about 190,000 cells and 164 macros) is laid out whole, and its row below is the slice's sign-off figure, measured by `make pnr LAYOUTS=slice` on the current RTL (commit f3f603b), where it meets every check (Slice below). The set walker lies outside the slice, so later changes to it do not touch this layout. The block has no layout sign-off yet, because the whole block has not been routed (its row below and Known issues), so the block's timing figure is that of `make synth` above. The whole block is laid out by `make pnr LAYOUTS=top` once the slice has finished: the slice's layout is written out as an abstract (LEF, with M7 obstructed only by the slice's own M7 wires, and Liberty timing models at both corners) and placed as a hard block in each of the four slices, and the logic outside the slices is laid out flat around them. The other rows are units at full size, and every module lies inside at least one of them. Slack is in ps at the slow (WC) and fast (BC) corners at 1,667 ps, and run time is the wall time of `make pnr` for the row (synthesis, layout and equivalence) on a shared machine with 3 layout threads for the slice, 6 for the whole block and 1 for the data and state arrays. Every finished layout has every net routed, and every port has separate minimum and maximum delays.
 
 | Layout | Cells | Macros | Area (um2) | Setup WC / BC | Hold WC / BC | DRC | Equivalent | Run time |
 |---|---|---|---|---|---|---|---|---|
-| slice (sign-off of the slice) | 235,419 | 164 | 279,869.2 | 31.0 / 358.1 | 35.3 / 19.1 | 0 | yes | 52 min |
+| slice (sign-off of the slice) | 241,630 | 164 | 280,589.8 | 82.7 / 378.8 | 35.3 / 11.1 | 0 | yes | 60 min |
 | whole block, slices as hard blocks | 862,175 after the clock tree | 4 slices, 40 RAMs | 3,243,539 with the slices | **−3,441.5** / — after the clock tree | — / 11.0 after the clock tree | not routed | not run | stopped in global routing after 45 min |
 | data array | 49,181 | 64 | 226,192.3 | **−133.3** / 390.8 | 52.9 / 23.4 | 0 | yes | 70 min |
 | state array | 1,851 | 8 | 2,499.2 | 683.1 / 853.8 | 88.9 / 40.9 | 0 | yes | 5 min |
@@ -120,36 +120,31 @@ Single paths move by up to about 150 ps between synthesis runs of nearly the sam
 | set walker | 11,380 | 0 | 1,548.4 | 471.1 / 591.0 | 66.7 / 27.4 | 0 | yes | 2 min |
 | synchronizer | 11 | 0 | 2.5 | 1,038.5 / 1,107.6 | 90.1 / 41.6 | 0 | yes | — |
 
-Cell counts include the buffers the flow adds. The slice lookup, set walker, memory read path, slice arbiter, memory port, slice control, MSHR file, registers and retention queue rows were laid out on the current RTL with the pin-edge blockages described below, three or four layouts at once on one thread each (run time is the flow's). The slice, data array and state array rows were laid out with the same blockages on the RTL before the fixes of the last design review, which changed the lookup's tag-error reports, the arbiter's read-hold credit, the set walker's operation lanes and the memory port's parking. The other rows are older, and their run time was not recorded. The slice lookup, which had 11 router violations at the pins of its register-file macros before the blockages, now routes with none.
+Cell counts include the buffers the flow adds. The slice lookup, set walker, memory read path, slice arbiter, memory port, slice control, MSHR file, registers and retention queue rows were laid out on the current RTL with the pin-edge blockages described below, three or four layouts at once on one thread each (run time is the flow's). The slice row was laid out with the same blockages on the current RTL, with the timing repair allowed to spend more cell area for speed (`tools/README.rst`), which the other rows were laid out without. The data array and state array rows were laid out with them on the RTL before the fixes of the last design review, which changed the lookup's tag-error reports, the arbiter's read-hold credit, the set walker's operation lanes and the memory port's parking. The other rows are older, and their run time was not recorded. The slice lookup, which had 11 router violations at the pins of its register-file macros before the blockages, now routes with none.
 
 #### Slice
 
-The slice was laid out twice. The first layout failed setup at the slow corner, and the second, at a higher utilization, meets every check and is the sign-off figure:
+The slice was laid out twice on the RTL before the fixes of the last design review and twice on the current RTL (commit f3f603b), each time by `make pnr LAYOUTS=slice` with the pin-edge blockages:
 
-| Run | Core utilization | Run time | Peak memory | Cells | DRC | Setup WC / BC | Failing endpoints WC | Hold WC / BC | Equivalent |
-|---|---|---|---|---|---|---|---|---|---|
-| 1 | 35% | 68 min | 5.2 GB | 241,916 | 0 | −135.3 / 303.3 | 2,760 | 38.6 / 16.8 | yes, in one run of 4 min |
-| 2 | 50% | 52 min | 5.0 GB | 235,419 | 0 | 31.0 / 358.1 | 0 | 35.3 / 19.1 | yes, in one run of 4 min |
+| Run | RTL | Core utilization | Run time | Peak memory | Cells | DRC | Setup WC / BC | Failing endpoints WC | Hold WC / BC | Equivalent |
+|---|---|---|---|---|---|---|---|---|---|---|
+| 1 | before the fixes | 35% | 68 min | 5.2 GB | 241,916 | 0 | −135.3 / 303.3 | 2,760 | 38.6 / 16.8 | yes, in one run of 4 min |
+| 2 | before the fixes | 50% | 52 min | 5.0 GB | 235,419 | 0 | 31.0 / 358.1 | 0 | 35.3 / 19.1 | yes, in one run of 4 min |
+| 3 | current | 50% | 38 min | 4.9 GB | 237,328 | 0 | **−132.5** / 322.7 | 1,334 | 41.7 / 16.6 | yes, in one run of 6 min |
+| 4 | current, repair at a higher area price | 50% | 60 min | 5.4 GB | 241,630 | 0 | 82.7 / 378.8 | 0 | 35.3 / 11.1 | yes, in one run of 7 min |
 
-Run 2 meets the clock by only 31.0 ps. The paths that failed in run 1, grouped by their start and end, are where the margin is thinnest, and are listed below for the RTL. Slack is the worst of the group at the slow corner. Logic, buffers and wire are the shares of the path's delay, and skew is the capture clock's lead on the launch clock, whose root for a port is the register that the SDC counts port delays from.
+Run 3 met every check but setup at the slow corner. In each of its repair steps the timing repair stopped with setup failing and most of the core empty, because at its default price further sizing cost more area than it was worth. Run 4 differs from run 3 only in that price (`tools/README.rst`): the repair may spend 20% of cell area for 1% of the period. It meets every check and is the sign-off figure. It has 4,302 more cells than run 3 and 446 um2 more area (0.2%, macros included), and its clock tree has a latency of 445 to 736 ps and 291 ps of skew.
 
-| Start | End | Endpoints | Slack | Logic / buffers / wire (ps) | Skew (ps) | On the path |
+The paths that failed in run 3, grouped by their start and end, are where the margin is thinnest, and are listed below for the RTL. Slack is the worst of the group at the slow corner. Logic, buffers and wire are the shares of the path's delay in run 3, and skew is the capture clock's lead on the launch clock, whose root for a port is the register that the SDC counts port delays from. Run 4 meets these groups by 93.5, 119.5, 112.3 and 162.3 ps, and its worst path runs from `i_cfg[412]` into the SCT RAM (82.7 ps).
+
+| Start | End | Endpoints | Slack in run 3 | Logic / buffers / wire (ps) | Skew (ps) | On the path |
 |---|---|---|---|---|---|---|
-| `i_cfg[249]` | lookup `car_end_r` | 4 | −135.3 | 1,197 / 31 / 23 | −32 | 28 gates over 24 um, after the 500 ps input budget: the CAR window end is computed from the configuration in one cycle |
-| `i_inj` | tag RAM `wd_in` (all 16 ways) | 2,674 | −122.3 | 277 / 531 / 172 | −246 | 6 gates and 27 buffers over 1,150 um: the injection mask reaches the write data of every tag macro unregistered |
-| return queue `head_r` | `o_rd` | 18 | −115.8 | 271 / 620 / 238 | −44 | 7 gates and 9 buffers over 700 um: the read response leaves through the head select, not from a register |
-| data array `line_r` | data RAM `wd_in` | 10 | −78.8 | 715 / 653 / 202 | −12 | 10 gates and 11 buffers over 820 um |
-| control `o_dop` | data RAM `wd_in` | 4 | −71.5 | 629 / 727 / 240 | −15 | 8 gates and 13 buffers over 850 um |
-| `i_req_valid` | `o_req_ready` | 1 | −67.3 | 325 / 292 / 80 | −31 | a combinational path between two ports, 7 gates, with both 500 ps port budgets on it |
-| lookup `p3_entry_sel_r` | state RAM `wdata_in` | 38 | −42.1 | 866 / 325 / 162 | −222 | 23 gates and 10 buffers over 590 um |
-| `i_hold_way` | tag RAM `we_in` | 3 | −38.8 | 443 / 309 / 188 | −213 | 10 gates and 8 buffers over 560 um |
-| tag RAM `row_hot_r` | lookup `p3_r` | 1 | −25.2 | 1,144 / 201 / 219 | −43 | 23 gates over 360 um |
-| `i_hold_set` | tag RAM `we_in` | 4 | −18.6 | 458 / 281 / 187 | −205 | 11 gates and 9 buffers over 600 um |
-| `i_cfg[414]` | SCT RAM `wdata_in` | 1 | −10.9 | 584 / 175 / 119 | −241 | 12 gates over 220 um |
-| lookup `p3_r` | lookup `p1_pass_r` | 1 | −5.7 | 808 / 529 / 250 | −6 | 20 gates and 10 buffers over 720 um |
-| write-back buffer `head_r` | `o_wb` | 1 | −3.6 | 299 / 530 / 231 | −26 | 7 gates and 14 buffers over 1,160 um |
+| `i_cfg[209]` | lookup `car_end_r` | 5 | −132.5 | 1,207 / 29 / 19 | −42 | 28 gates over 23 um, after the 500 ps input budget: the CAR window end is computed from the configuration in one cycle |
+| `i_inj` | tag RAM `wd_in` (63 of the 64 macros) | 1,327 | −70.9 | 241 / 540 / 174 | −221 | 7 gates and 25 buffers over 1,003 um: the injection mask reaches the write data of every tag macro unregistered |
+| `i_wop` | `o_req_ready` | 1 | −27.8 | 442 / 103 / 78 | −31 | a combinational path between two ports, 13 gates over 225 um, with both 500 ps port budgets on it: the arbiter grants a new request only when no earlier source may go, and the walker's check uses its operation's fields |
+| `i_cfg[414]` | `o_wres` | 1 | −11.8 | 300 / 188 / 148 | −31 | a combinational path between two ports, 7 gates and 4 buffers over 323 um, with both port budgets on it: the walker result leaves the slice control unregistered |
 
-In run 1 the clock tree of the slice has a latency of 604 to 920 ps and 316 ps of skew, and the RAM macros' clock pins sit at its short end, so paths into the macros lose about 200 to 250 ps to skew. Run 1 at 35% utilization gives a die of 887 um on a side, and run 2 at 50% one of 743 um, which shortens the wires and the clock tree (545 to 831 ps latency, 286 ps skew) enough to meet the clock.
+The first two groups also failed in run 1, by 135.3 and 122.3 ps, together with eleven groups that run 3 meets, among them the return queue's head select into `o_rd` (−115.8 ps) and the data array's `line_r` into the data RAM write data (−78.8 ps). In run 3 the clock tree has a latency of 544 to 831 ps and 287 ps of skew, and the RAM macros' clock pins sit at its short end, so paths into the macros lose about 220 to 260 ps to skew. Run 1 at 35% utilization gives a die of 887 um on a side, and 50% one of 743 um, which shortens the wires and the clock tree.
 
 #### Data array
 
@@ -189,7 +184,36 @@ The second attempt ran with 6 layout threads and reached these stages:
 
 Peak memory was 12.1 GB, in the timing repair after the clock tree.
 
-Setup fails on paths between the slices' ports and the logic around them. The slices leave only M7 open over them, so these wires run round the slices, and the placer buffers them every 40 to 60 ps. After placement the worst path runs from `o_rd_valid` of slice 3 through the response path back to its own `i_rd_ready`: the slice's timing model puts the output 1,075 ps after its clock pin, and the path then has 9 gates (286 ps) and 94 buffers (4,399 ps). After the clock tree the worst path runs from `o_err` of slice 1 to the error log's `src_words_r`, with 4.7 ns of buffered wire after the slice's output, and the tree reaches the slices' clock pins about 700 ps before the registers around them. These paths must be cut by registers in the RTL, at the slice ports in the logic of the whole block and behind the slice's outputs, before the whole block can meet the clock with the slices as hard blocks.
+Setup fails on paths between the slices' ports and the logic around them. The layout after the clock tree, timed again with placement wire estimates (worst slack −3,441.3 ps, against −3,441.5 ps in the flow's report), has 444 registers and ports that miss setup (22,010 endpoints), and 246 of them (14,330 endpoints) have a slice port at one end. The slices leave only M7 open over them, so these wires run round the slices, and the timing repair buffers them with chains of small buffers. The table gives the worst path of each slice port and the unit at its other end, down to the port `o_init_done`, which has the most failing endpoints:
+
+| Slice port | Other end | Endpoints | Slack | Slice's own time | Buffered wire, placed / best | Distance / route (um) | Stages on the wire, placed / best |
+|---|---|---|---|---|---|---|---|
+| `o_err` | error log | 239 | −3,441.3 | 361 | 4,680 / 860 | 2,171 / 2,428 | 2 / 0 |
+| `o_wb` | memory write path | 1,240 | −3,353.3 | 1,247 | 3,687 / 397 | 952 / 1,780 | 2 / 0 |
+| `o_rd_valid` to `i_rd_ready` | another slice, through the response crossbar | 3 | −3,344.9 | — | 3,944 / 394 | 942 / 2,469 | 2 / 0 |
+| `i_inj` | registers (injection) | 84 | −3,297.9 | 1,258 | 3,559 / 914 | 2,310 / 2,775 | 2 / 0 |
+| `o_wack` to `i_wack_ready` | another slice, through the response crossbar | 4 | −3,207.1 | — | 3,706 / 393 | 938 / 3,150 | 2 / 0 |
+| `o_wb_valid` to `i_wb_ready` | the same slice, through the memory port | 4 | −3,141.8 | — | 3,478 / 0 | 0 / 3,289 | 2 / 0 |
+| `o_rd` | response crossbar `rd_r` | 1,325 | −3,097.7 | 1,203 | 3,455 / 661 | 1,601 / 1,985 | 2 / 0 |
+| `o_rd` to `i_rd_ready` | another slice, through the response crossbar | 1 | −3,025.4 | — | 2,872 / 433 | 1,107 / 2,078 | 1 / 0 |
+| `i_fill` | memory port `fill_r` | 558 | −2,717.8 | 401 | 3,884 / 1,055 | 2,654 / 2,674 | 2 / 0 |
+| `o_wb_valid` | set walker, through the memory port | 16 | −2,716.7 | 356 | 3,490 / 5 | 12 / 3,310 | 2 / 0 |
+| `o_inj_done` | registers (injection) | 1 | −2,663.9 | 830 | 3,337 / 646 | 1,571 / 2,338 | 2 / 0 |
+| `i_cfg` | registers (configuration) | 774 | −2,482.0 | 1,152 | 2,891 / 605 | 1,516 / 2,170 | 1 / 0 |
+| `o_rd_valid` | response crossbar arbiters | 10 | −2,407.0 | 423 | 3,466 / 495 | 1,233 / 2,066 | 2 / 0 |
+| `o_corrected` | error log | 15 | −2,277.0 | 545 | 3,350 / 610 | 1,521 / 1,538 | 2 / 0 |
+| `i_req` | request crossbar skid buffer | 1,612 | −2,274.7 | 931 | 2,894 / 828 | 2,063 / 2,092 | 1 / 0 |
+| `o_wack` | response crossbar `wack_r` | 30 | −2,078.6 | 621 | 3,019 / 648 | 1,622 / 1,626 | 1 / 0 |
+| `i_fill_valid` | memory port `fill_valid_r` | 4 | −2,067.7 | 900 | 2,728 / 916 | 2,306 / 2,555 | 1 / 0 |
+| `i_rst_n` | the reset port | 4 | −2,003.5 | 1,056 | 2,099 / 720 | 1,804 / 1,831 | 1 / 0 |
+| `o_mrd_valid` | memory read path | 11 | −1,756.9 | 306 | 2,993 / 698 | 1,740 / 1,741 | 1 / 0 |
+| `i_mrd_ready` | memory read path | 4 | −1,580.2 | 645 | 2,434 / 516 | 1,304 / 1,414 | 1 / 0 |
+| `o_mrd` | memory read path | 424 | −1,564.0 | 320 | 2,291 / 704 | 1,754 / 1,978 | 1 / 0 |
+| `o_init_done` | ingress and the AXI ready outputs | 6,527 | −1,258.1 | 345 | 1,933 / 751 | 1,880 / 1,887 | 1 / 0 |
+
+All times are in ps at the slow corner. The slice's own time is the part of the cycle that the slice's timing model takes at the port, counted against the clock at the registers around the slice: for an output, from the clock edge to the port, and for an input, from the port to the next clock edge. The buffered wire is the path's buffer and wire delay as placed, and the best figure is that of the best repeated wire over the straight distance (392 to 396 ps/mm on M7). A register costs 100.3 ps of clock-to-output and setup at this corner, so a wire between a register at the slice port and one at the other end has 1,566.7 ps, and the stages column is the number of registers that the wire needs between them (the wire delay divided by 1,566.7 ps, rounded up, less one). It ignores skew. The tree reached the slices' clock pins 651 to 781 ps before the registers around them, which lies within the hard slice's own clock latency (604 to 920 ps).
+
+One register at each slice port would be enough only with wires near the best repeated wire, where the farthest pair in the table (`i_fill`, 2,654 um apart) takes 1,055 ps. As placed, the wires of the table take 1,024 to 2,179 ps per mm of route, and their routes are up to 3.4 times the straight distance between ends that lie apart, so one cycle reaches only 0.72 to 1.53 mm of route. The wires of these ports therefore need one or two register stages of their own between the slice and the crossbars, the memory port and the registers, on top of a register at each slice port. Four groups are combinational from one slice port to another: a slice's `o_rd_valid`, `o_rd` or `o_wack` reaches the readies of the other slices through the arbitration of the response crossbar, and its `o_wb_valid` reaches its own `i_wb_ready` through the memory port, so these paths cross the block twice in one cycle. Their readies must come from registers (a skid buffer at the crossbar input) before a stage count applies. Some ports also take much of the cycle inside the slice: `o_wb` and `o_rd` leave 1,247 and 1,203 ps after the clock, and `i_inj` and `i_cfg` must arrive 1,258 and 1,152 ps before it, against about 100 ps for a register at the port, so those need a register at the port inside the slice. The other 198 failing registers (7,680 endpoints) lie in the logic round the slices, such as the walker's poison state to the APB outputs (−3,128.1 ps) and the error log's own registers (−3,074.9 ps).
 
 `make gate` runs the synthesized netlist of the whole block: from unknown register values it leaves reset with every control output known, and the top-level tests `smoke` and `perf_hit_latency` (15 cycles) pass on it.
 
@@ -223,13 +247,12 @@ make lint elab coverage formal mutants
 
 Each line is a miss (a target, check or feature not yet met), a weakness found by a test, a probe or by reading the design, or a limit of the specification. No test is known to fail.
 
-- Miss: the whole block is not laid out after two attempts (`make pnr LAYOUTS=top`, slices as hard blocks). The first stopped at the power grid, because the slice's abstract obstructed M7 over the whole slice. The second, with M7 open over the slices so that the grid reaches their M6 supply straps, was stopped at its time limit in global routing after 45 minutes. Its best figure is setup −3,441.5 ps at WC on 22,011 endpoints after the clock tree, with hold +11.0 ps at BC and 40 gcell edges over capacity in the first global route. The failing paths run between the slices' ports and the logic around them, with up to about 4.7 ns of buffered wire round the slices, and need registers at the slice ports in the RTL. That layout used the slice's first layout, which predates the last slice changes, and was neither routed nor checked for equivalence.
-- Miss: the whole-slice layout (`make pnr LAYOUTS=slice`, +31.0 ps setup at the slow corner) was made on the RTL before the fixes of the last design review, which changed the lookup's tag-error reports and the arbiter's read-hold credit, and has not been made again. The lookup and the arbiter, laid out alone on the current RTL, meet every check.
+- Miss: the whole block is not laid out after two attempts (`make pnr LAYOUTS=top`, slices as hard blocks). The first stopped at the power grid, because the slice's abstract obstructed M7 over the whole slice. The second, with M7 open over the slices so that the grid reaches their M6 supply straps, was stopped at its time limit in global routing after 45 minutes. Its best figure is setup −3,441.5 ps at WC on 22,011 endpoints after the clock tree, with hold +11.0 ps at BC and 40 gcell edges over capacity in the first global route. The failing paths run between the slices' ports and the logic around them, with 1.9 to 4.7 ns of buffered wire round the slices on the worst port of each group. One register at each slice port is not enough for them: as placed, these wires need one or two register stages of their own between the slice and the crossbars, the memory port and the registers. The readies that the response crossbar and the memory port return to the slices must also come from registers, because a slice's valid now reaches another slice's ready in the same cycle (Whole block under Place and route). That layout used the slice's first layout, which predates the last slice changes, and was neither routed nor checked for equivalence.
 - Miss: the data array, laid out alone, misses setup at the slow corner by 133.3 ps (312 endpoints, mostly long wires from `stage_r`, `dec_r` and the `i_dop` port into the data RAM pins). Inside the whole-slice layout it meets the clock.
 - Miss: CI has not been shown to finish within 120 minutes on two cores. A run of `.ci/run` with two jobs on two cores, while the other six cores carried layouts and builds at a load average of 15 to 29, had finished lint, elab, the unit testbenches and 257 of the top-level runs with coverage after 140 minutes and was stopped there.
 - Miss: the formal proofs cover units, not the whole slice. Exclusive ownership is proved on the hazard CAM and the decision stage with the MSHR file replaced by a model. The lookup's forwarding into P2 and P3 (`a_state_view`, `a_sct_view` and each view against a shadow of the last write) is proved on the lookup and the decision stage with the tags and the other slice inputs left free, and a select's victim choice and destination reads only under the arbiter's select interlock, which the proof assumes and simulation checks. The reorder-buffer proof and the write tracker's same-ID order and predecessor-chain invariants are bounded (depths 13, 14 and 10). That a write burst becomes done or that a read burst's data arrives is not proved. The unbounded memory-order proof starts the registers without reset at zero (`dv/formal/README.rst`).
 - Weakness: two mutants are waived survivors (`dv/mutants/waivers.tsv`), by reasoning, not by proof: M49 (the lookup's P1 valid flag reset to one) and M39 (a walker slot's row request flag), whose equivalence proof did not finish in 25 minutes.
-- Weakness: timing meets the clock in the last `make synth` run with little margin, +12.2 ps setup and +10.1 ps hold at the fast corner, on a netlist timed with an ideal clock and wires estimated by fan-out. Single paths move by up to about 150 ps between runs, so the paths of the timing table can fail in another run. Hold with a clock tree is timed only in the layouts. The whole slice meets setup by only 31.0 ps, and its first layout failed by 135.3 ps on the paths listed under Place and route.
+- Weakness: timing meets the clock in the last `make synth` run with little margin, +12.2 ps setup and +10.1 ps hold at the fast corner, on a netlist timed with an ideal clock and wires estimated by fan-out. Single paths move by up to about 150 ps between runs, so the paths of the timing table can fail in another run. Hold with a clock tree is timed only in the layouts. The whole slice meets setup by 82.7 ps only because its timing repair may spend more area for speed. At the repair's default price it missed by 132.5 ps on 1,334 endpoints, on the paths listed under Place and route.
 - Weakness: units with many ports are laid out alone at 2% to 11% utilization so that every pin fits on the die edge, and the slice arbiter and slice control meet setup by only 25.0 and 36.6 ps, mostly on port wires.
 - Weakness: the slice takes its number as a parameter that no logic reads, so synthesis of the whole block makes one box for each of the four values, and the hard-block flow gives each box a copy of the one slice abstract.
 - Weakness: only the 8 top-level tests of `dv/tests/sim_subset` run four-state, in the simulator, because a four-state run took up to about 25 times as long as the same test in Verilator. The rest of the suite runs two-state in Verilator. In the four-state runs the registers start unknown, but the RAMs start from random two-state contents, and assertions are off until the first clock edge in reset (`tools/README.rst`). The slice testbench does not check the slice's outputs for X. The gate-level test of `make gate` is two-state, and the slice audit cannot run on the netlist.
