@@ -40,7 +40,7 @@ Ingress to slice
 
 ``pt_ingress`` splits each AXI burst into line requests (``line_req_t``) and sends them, with the slice number from ``slice_hash``, through ``pt_req_xbar``. A read carries its reorder-buffer slot in ``tag``; a write carries its write-tracker index in ``tag[4:0]`` and the whole line's bytes with a byte mask. The ingress gathers all W beats of a line before it sends the line request, so a slice never waits for write data.
 
-Reorder slots and tracker entries are allocated before the request leaves the ingress. The response crossbar delivers at most one read half and one write ack per port a cycle, and the ingress always accepts them. The crossbar back-pressures a slice only while it serves another slice for the same port.
+Reorder slots and tracker entries are allocated before the request leaves the ingress. The response crossbar delivers at most one read half and one write ack per port a cycle, and the ingress always accepts them. The crossbar back-pressures a slice only while it serves another slice for the same port. After it takes the first half of a line from a slice, it takes no other slice's half for that port in the next cycle, so the second half follows at once when the slice offers it. Without this, the next line of the same burst could come in between and delay a first beat in the upper half by a cycle.
 
 Every read request is answered with exactly two halves (``half`` 0 then 1, not necessarily back to back), and every write request with exactly one ``wr_ack_t``. ``err`` on a half is per 16-byte beat; on a write ack it marks SLVERR.
 

@@ -21,6 +21,7 @@ module pt_resp_xbar
 
   logic     [NUM_PORTS-1:0][MAX_SLICES-1:0] rd_request;
   logic     [NUM_PORTS-1:0][MAX_SLICES-1:0] rd_grant;
+  logic     [NUM_PORTS-1:0][MAX_SLICES-1:0] rd_block_r;
   logic     [NUM_PORTS-1:0][MAX_SLICES-1:0] wack_request;
   logic     [NUM_PORTS-1:0][MAX_SLICES-1:0] wack_grant;
   logic     [NUM_PORTS-1:0]                 rd_any;
@@ -35,7 +36,7 @@ module pt_resp_xbar
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     // Collect the slices answering this port
     for (genvar s = 0; s < MAX_SLICES; s++) begin : g_slice
-      assign rd_request[p][s]   = i_rd_valid[s] && i_rd[s].port == port_t'(p);
+      assign rd_request[p][s]   = i_rd_valid[s] && i_rd[s].port == port_t'(p) && !rd_block_r[p][s];
       assign wack_request[p][s] = i_wack_valid[s] && i_wack[s].port == port_t'(p);
     end
 
@@ -68,6 +69,20 @@ module pt_resp_xbar
       for (int s = 0; s < MAX_SLICES; s++) begin
         rd_pick[p]   = rd_pick[p] | (rd_grant[p][s] ? i_rd[s] : '0);
         wack_pick[p] = wack_pick[p] | (wack_grant[p][s] ? i_wack[s] : '0);
+      end
+    end
+
+    // Keep the port for the slice that sent a line's first half, for one cycle, so that the
+    // second half follows it. With round robin alone another slice's half can come between,
+    // which delays the upper half of a burst's first line by a cycle. The mask is registered
+    // to keep it off the ready path, and it is not renewed in a masked cycle.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        rd_block_r[p] <= '0;
+      end else if (rd_any[p] && !rd_pick[p].half && rd_block_r[p] == '0) begin
+        rd_block_r[p] <= ~rd_grant[p];
+      end else begin
+        rd_block_r[p] <= '0;
       end
     end
 
@@ -112,6 +127,17 @@ module pt_resp_xbar
   assign o_wack       = wack_r;
 
 `ifndef SYNTHESIS
+  // A slice that offers a line's second half right after an unmasked grant of its first half
+  // gets the port
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
+    for (genvar s = 0; s < MAX_SLICES; s++) begin : g_second
+      a_rd_second_follows :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          rd_grant[p][s] && !i_rd[s].half && rd_block_r[p] == '0 ##1
+          i_rd_valid[s] && i_rd[s].port == port_t'(p) && i_rd[s].half |-> rd_grant[p][s]);
+    end
+  end
+
   for (genvar s = 0; s < MAX_SLICES; s++) begin : g_check
     a_rd_port_exists :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
