@@ -11,13 +11,14 @@ SLANG        ?= slang
 VERIBLE      ?= verible-verilog-format
 FORMAT_FILES ?= $(wildcard rtl/*.sv rtl/*/*.sv dv/*/*.sv dv/*/*/*.sv)
 
-.PHONY: help lint elab test coverage synth pnr gate format model mutants formal clean
+.PHONY: help lint elab test coverage regress synth pnr gate format model mutants formal clean
 
 help:
 	@echo "make lint     Verilator -Wall and slang on the shipped file list"
 	@echo "make elab     synthesis lint: no latch, loop, undriven or multiply driven net"
 	@echo "make test     unit testbenches, top-level tests and the simulator subset"
 	@echo "make coverage the same runs with line, branch and cover-point coverage, and its report"
+	@echo "make regress  coverage with every seed of the top-level test lists (outside CI)"
 	@echo "make synth    synthesis and timing of the whole block (outside CI)"
 	@echo "make pnr      layout of the units of syn/layouts.txt (LAYOUTS=names, outside CI)"
 	@echo "make gate     gate-level tests of the synthesized block (after make synth)"
@@ -46,6 +47,10 @@ SIM_TESTLIST := dv/tests/sim_subset
 # starts unknown
 SIM_RANDOM   := pt_ram_1p pt_ram_1r1w
 
+# Top-level seeds: first runs the first listed seed of each test and its arguments, and those
+# of dv/tests/tier_seeds; all runs every listed seed (make regress)
+SEEDS        ?= first
+
 # Seconds allowed for one top-level test; the coverage build runs slower
 TEST_TIMEOUT = $(if $(filter 1,$(COVERAGE)),1800,900)
 
@@ -60,7 +65,7 @@ test:
 	  unit=$$(basename $$(dirname $$tb) | tr a-z A-Z); \
 	  env $${unit}_JOBS=$(JOBS) UNIT_COVERAGE=$(COVERAGE) ./$$tb || status=1; \
 	done; \
-	DV_JOBS=$(JOBS) DV_COVERAGE=$(COVERAGE) DV_TIMEOUT=$(TEST_TIMEOUT) ./dv/run_tests.sh || status=1; \
+	DV_JOBS=$(JOBS) DV_COVERAGE=$(COVERAGE) DV_SEEDS=$(SEEDS) DV_TIMEOUT=$(TEST_TIMEOUT) ./dv/run_tests.sh || status=1; \
 	SLICE_SIM=$(SIM_SV) SIM_DUT="$(SIM_RANDOM)" SLICE_JOBS=$(JOBS) ./dv/slice/run.sh || status=1; \
 	FOUR_STATE_SIM=$(SIM_SV) FOUR_STATE_JOBS=$(JOBS) FOUR_STATE_TESTLIST=$(SIM_TESTLIST) FOUR_STATE_RANDOM="$(SIM_RANDOM)" \
 	  FOUR_STATE_WORK=$(CURDIR)/$(BUILD)/dv/four_state ./dv/four_state/run.sh || status=1; \
@@ -77,6 +82,10 @@ coverage:
 	echo "coverage: merging $(COVER_DATA)"; \
 	python3 dv/coverage/report.py --out $(BUILD)/coverage $(COVER_DATA) || status=1; \
 	exit $$status
+
+# Full regression: every seed, with coverage
+regress:
+	$(MAKE) --no-print-directory coverage SEEDS=all
 
 synth:
 	$(SYNTH_SCRIPT) $(TOP) $(SHIPPED) syn/pt_llc.sdc $(BUILD)/synth syn/netlist_hold.tcl

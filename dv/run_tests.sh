@@ -8,7 +8,9 @@ lists=${DV_TESTLIST:-$(ls "$root"/dv/tests/testlist*)}
 known="$root/dv/tests/known_failures.txt"
 # Settings from the environment: the verilating command, extra options (coverage),
 # parallel tests, a test-name filter, the design's file list, another test list,
-# the work folder, the time limit of one test in seconds and coverage (DV_COVERAGE=1)
+# the work folder, the time limit of one test in seconds, coverage (DV_COVERAGE=1) and
+# the seeds (DV_SEEDS=first runs the first listed seed of each test and its arguments, and
+# the seeds of dv/tests/tier_seeds; all runs every listed seed)
 verilate=${DV_VERILATE:-verilator}
 jobs=${DV_JOBS:-$(nproc)}
 filter=${DV_FILTER:-.}
@@ -18,6 +20,8 @@ suffix=""
 [[ $coverage == 1 ]] && suffix=_cov
 work=${DV_WORK:-"$build/$(basename "$filelist" .f)$suffix"}
 limit=${DV_TIMEOUT:-900}
+seeds=${DV_SEEDS:-all}
+tier_seeds="$root/dv/tests/tier_seeds"
 objdir="$work/obj"
 binary="$objdir/pt_llc_tb"
 
@@ -40,6 +44,31 @@ for file in $lists; do
   fi
   cat "$file" >>"$list"
 done
+
+# Keep the first seed of each test and its arguments, and the added seeds
+case $seeds in
+  all) ;;
+  first)
+    added=()
+    [[ -f "$tier_seeds" ]] && added=("$tier_seeds")
+    awk -v added_file="$tier_seeds" '
+      NF == 0 || $1 ~ /^#/ { next }
+      FILENAME == added_file { added[$1 " " $2] = 1; next }
+      {
+        config = $1
+        for (i = 3; i <= NF; i++) config = config " " $i
+        if (!(config in seen) || ($1 " " $2) in added) print
+        seen[config] = 1
+      }' "${added[@]}" "$list" >"$list.tier"
+    mv "$list.tier" "$list"
+    echo "seeds: the first of each test and its arguments${added:+, and those of dv/tests/tier_seeds}"
+    ;;
+  *)
+    echo "DV_SEEDS is $seeds, not first or all"
+    echo "0 passed, 1 failed"
+    exit 1
+    ;;
+esac
 
 # Build
 echo "building the testbench with $verilate"

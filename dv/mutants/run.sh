@@ -125,7 +125,7 @@ apply() {
 run_tests() {
   local dir=$1
   env DV_JOBS="$build_jobs" DV_FILELIST=rtl/pt_llc.f DV_TESTLIST="$dir/testlist" \
-    DV_WORK="$dir/work" DV_TIMEOUT="$limit" DV_FILTER=. DV_COVERAGE=0 \
+    DV_WORK="$dir/work" DV_TIMEOUT="$limit" DV_FILTER=. DV_COVERAGE=0 DV_SEEDS=all \
     timeout "$run_limit" "$dir/dv/run_tests.sh" >"$dir/run.log" 2>&1
   local status=$?
   # Note when the model was built, to split build and test time
