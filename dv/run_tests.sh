@@ -3,6 +3,8 @@
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
+# shellcheck source=dv/lib.sh
+source "$root/dv/lib.sh"
 build="$root/build/dv"
 lists=${DV_TESTLIST:-$(ls "$root"/dv/tests/testlist*)}
 known="$root/dv/tests/known_failures.txt"
@@ -93,14 +95,8 @@ if ! $verilate --cc --exe --build -j "$jobs" \
 fi
 flock -u 9
 
-# Known failures: test name, optional seed, reason
-declare -A known_reason
-if [[ -f "$known" ]]; then
-  while read -r name rest; do
-    [[ -z "$name" || "$name" == \#* ]] && continue
-    known_reason[$name]="$rest"
-  done <"$known"
-fi
+# Known failures
+load_known_failures "$known"
 
 # Run one test; prints its line and leaves its result
 run_one() {
@@ -125,7 +121,7 @@ run_one() {
   echo "$verdict" >"$results/${name}_${seed}"
 }
 
-selected=$(grep -v '^#' "$list" | awk 'NF' | awk '{print $1}' | grep -cE "$filter")
+selected=$(count_selected "$list" "$filter")
 echo "running $selected tests, $jobs at a time"
 if [[ $selected -eq 0 ]]; then
   echo "no test matches '$filter'"
@@ -133,35 +129,7 @@ if [[ $selected -eq 0 ]]; then
   exit 1
 fi
 
-while read -r name seed args; do
-  [[ -z "$name" || "$name" == \#* ]] && continue
-  [[ "$name" =~ $filter ]] || continue
-  while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
-  # shellcheck disable=SC2086
-  run_one "$name" "$seed" $args &
-done <"$list"
-wait
+run_selected "$list" "$filter" "$jobs"
 
 # Summary
-passed=0
-failed=0
-unexpected=0
-while read -r name seed args; do
-  [[ -z "$name" || "$name" == \#* ]] && continue
-  [[ "$name" =~ $filter ]] || continue
-  result=$(cat "$results/${name}_${seed}" 2>/dev/null || echo FAIL)
-  if [[ "$result" == PASS ]]; then
-    passed=$((passed + 1))
-    [[ -n "${known_reason[$name]+x}" ]] && echo "note: $name passes but is listed as a known failure"
-  else
-    failed=$((failed + 1))
-    if [[ -n "${known_reason[$name]+x}" ]]; then
-      echo "known failure: $name seed $seed: ${known_reason[$name]}"
-    else
-      unexpected=$((unexpected + 1))
-      echo "failure: $name seed $seed (log ${work#"$root"/}/logs/${name}_${seed}.log)"
-    fi
-  fi
-done <"$list"
-echo "$passed passed, $failed failed"
-[[ $unexpected -eq 0 ]]
+summarize_results "$list" "$filter" "$results" "${work#"$root"/}/logs"

@@ -3,6 +3,8 @@
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
+# shellcheck source=dv/lib.sh
+source "$root/dv/lib.sh"
 # Settings from the environment: the script that compiles and runs a SystemVerilog testbench,
 # the test list, parallel tests, a test-name filter, the design's file list, the work folder,
 # the time limit of one test in seconds, and the modules that start from a random state
@@ -75,15 +77,8 @@ if [[ $build_failed -ne 0 ]] || ! "$cxx" -shared -o "$library" "${objects[@]}"; 
   exit 1
 fi
 
-# Known failures: test name, optional seed, reason. A name ending in :four_state applies to
-# these runs alone.
-declare -A known_reason
-if [[ -f "$known" ]]; then
-  while read -r name rest; do
-    [[ -z "$name" || "$name" == \#* ]] && continue
-    known_reason[${name%:four_state}]="$rest"
-  done <"$known"
-fi
+# Known failures
+load_known_failures "$known" four_state
 
 results=$(mktemp -d "$work/results.XXXXXX")
 trap 'rm -rf "$results"' EXIT
@@ -116,7 +111,7 @@ run_one() {
   echo "$verdict" >"$results/${name}_${seed}"
 }
 
-selected=$(grep -v '^#' "$list" | awk 'NF' | awk '{print $1}' | grep -cE "$filter")
+selected=$(count_selected "$list" "$filter")
 echo "running $selected tests four-state, $jobs at a time"
 if [[ $selected -eq 0 ]]; then
   echo "no test matches '$filter'"
@@ -124,35 +119,7 @@ if [[ $selected -eq 0 ]]; then
   exit 1
 fi
 
-while read -r name seed args; do
-  [[ -z "$name" || "$name" == \#* ]] && continue
-  [[ "$name" =~ $filter ]] || continue
-  while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
-  # shellcheck disable=SC2086
-  run_one "$name" "$seed" $args &
-done <"$list"
-wait
+run_selected "$list" "$filter" "$jobs"
 
 # Summary
-passed=0
-failed=0
-unexpected=0
-while read -r name seed args; do
-  [[ -z "$name" || "$name" == \#* ]] && continue
-  [[ "$name" =~ $filter ]] || continue
-  result=$(cat "$results/${name}_${seed}" 2>/dev/null || echo FAIL)
-  if [[ "$result" == PASS ]]; then
-    passed=$((passed + 1))
-    [[ -n "${known_reason[$name]+x}" ]] && echo "note: $name passes but is listed as a known failure"
-  else
-    failed=$((failed + 1))
-    if [[ -n "${known_reason[$name]+x}" ]]; then
-      echo "known failure: $name seed $seed: ${known_reason[$name]}"
-    else
-      unexpected=$((unexpected + 1))
-      echo "failure: $name seed $seed (log ${work#"$root"/}/logs/${name}_${seed}.log)"
-    fi
-  fi
-done <"$list"
-echo "$passed passed, $failed failed"
-[[ $unexpected -eq 0 ]]
+summarize_results "$list" "$filter" "$results" "${work#"$root"/}/logs"

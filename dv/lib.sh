@@ -1,0 +1,64 @@
+# Shared steps of the top-level test runners
+# Sourced by dv/run_tests.sh and dv/four_state/run.sh. A test list has one run a line: test
+# name, seed and extra arguments, with blank lines and # comments skipped.
+
+# Load known failures into known_reason: test name, optional seed, reason. A name ending in
+# :TAG applies only to the runner that passes that tag.
+load_known_failures() {
+  local file=$1 tag=${2:-} name rest
+  declare -gA known_reason=()
+  [[ -f "$file" ]] || return 0
+  while read -r name rest; do
+    [[ -z "$name" || "$name" == \#* ]] && continue
+    if [[ "$name" == *:* ]]; then
+      [[ -n "$tag" && "${name##*:}" == "$tag" ]] || continue
+      name=${name%:*}
+    fi
+    known_reason[$name]="$rest"
+  done <"$file"
+}
+
+# Count the runs whose name matches the filter
+count_selected() {
+  local list=$1 filter=$2
+  grep -v '^#' "$list" | awk 'NF' | awk '{print $1}' | grep -cE "$filter"
+}
+
+# Start run_one NAME SEED ARGS... for every selected run, jobs at a time, and wait for all
+run_selected() {
+  local list=$1 filter=$2 jobs=$3 name seed args
+  while read -r name seed args; do
+    [[ -z "$name" || "$name" == \#* ]] && continue
+    [[ "$name" =~ $filter ]] || continue
+    while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
+    # shellcheck disable=SC2086
+    run_one "$name" "$seed" $args &
+  done <"$list"
+  wait
+}
+
+# Print each failure and the closing count from the verdict files that run_one left in the
+# results folder; fail on a failure not listed as known
+summarize_results() {
+  local list=$1 filter=$2 results=$3 logs=$4
+  local name seed args result passed=0 failed=0 unexpected=0
+  while read -r name seed args; do
+    [[ -z "$name" || "$name" == \#* ]] && continue
+    [[ "$name" =~ $filter ]] || continue
+    result=$(cat "$results/${name}_${seed}" 2>/dev/null || echo FAIL)
+    if [[ "$result" == PASS ]]; then
+      passed=$((passed + 1))
+      [[ -n "${known_reason[$name]+x}" ]] && echo "note: $name passes but is listed as a known failure"
+    else
+      failed=$((failed + 1))
+      if [[ -n "${known_reason[$name]+x}" ]]; then
+        echo "known failure: $name seed $seed: ${known_reason[$name]}"
+      else
+        unexpected=$((unexpected + 1))
+        echo "failure: $name seed $seed (log $logs/${name}_${seed}.log)"
+      fi
+    fi
+  done <"$list"
+  echo "$passed passed, $failed failed"
+  ((unexpected == 0))
+}
