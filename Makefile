@@ -38,8 +38,10 @@ lint:
 elab:
 	$(ELAB) $(TOP) $(SHIPPED) $(MACROS) $(BUILD)/elab
 
-# Test runs: parallel jobs, unit testbenches and the top-level tests run in the simulator
+# Test runs: parallel jobs, unit testbenches and the top-level tests run in the simulator. A
+# JOBS given on the command line also sets the mutants and proofs run at a time.
 JOBS         ?= 3
+JOBS_GIVEN   := $(if $(filter command line,$(origin JOBS)),$(JOBS))
 UNIT_TBS     := dv/slice/run.sh dv/sc/run.sh dv/mshr/run.sh dv/walker/run.sh
 SIM_TESTLIST := dv/tests/sim_subset
 
@@ -105,11 +107,12 @@ format:
 model:
 	$(MAKE) -C model
 
+# The mutant runner takes the coverage run's passes on the same sources as its unmutated runs
 mutants:
-	./dv/mutants/run.sh $(MUTANTS)
+	MUTANT_PASSED=$(BUILD)/dv/pt_llc_cov/verdicts.txt $(JOBS_GIVEN:%=MUTANT_JOBS=%) ./dv/mutants/run.sh $(MUTANTS)
 
 formal:
-	./dv/formal/run.sh $(PROOFS)
+	$(JOBS_GIVEN:%=FORMAL_JOBS=%) ./dv/formal/run.sh $(PROOFS)
 
 clean:
 	rm -rf $(BUILD)

@@ -62,3 +62,23 @@ summarize_results() {
   echo "$passed passed, $failed failed"
   ((unexpected == 0))
 }
+
+# Print a digest of the design and testbench sources under a folder
+source_digest() {
+  (cd "$1" && find rtl dv/tb -type f -print0 | sort -z | xargs -0 sha256sum) |
+    sha256sum | cut -d ' ' -f 1
+}
+
+# Write the verdict of every selected run (PASS or FAIL, name, seed) after a line that gives
+# the digest of the sources they ran on
+write_verdicts() {
+  local list=$1 filter=$2 results=$3 digest=$4 file=$5 name seed args
+  {
+    echo "sources $digest"
+    while read -r name seed args; do
+      [[ -z "$name" || "$name" == \#* ]] && continue
+      [[ "$name" =~ $filter ]] || continue
+      echo "$(cat "$results/${name}_${seed}" 2>/dev/null || echo FAIL) $name $seed"
+    done <"$list"
+  } >"$file"
+}

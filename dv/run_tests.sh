@@ -10,9 +10,9 @@ lists=${DV_TESTLIST:-$(ls "$root"/dv/tests/testlist*)}
 known="$root/dv/tests/known_failures.txt"
 # Settings from the environment: the verilating command, extra options (coverage),
 # parallel tests, a test-name filter, the design's file list, another test list,
-# the work folder, the time limit of one test in seconds, coverage (DV_COVERAGE=1) and
-# the seeds (DV_SEEDS=first runs the first listed seed of each test and its arguments, and
-# the seeds of dv/tests/tier_seeds; all runs every listed seed)
+# the work folder, the time limit of one test in seconds, coverage (DV_COVERAGE=1), a build
+# without runs (DV_BUILD_ONLY=1) and the seeds (DV_SEEDS=first runs the first listed seed of
+# each test and its arguments, and the seeds of dv/tests/tier_seeds; all runs every seed)
 verilate=${DV_VERILATE:-verilator}
 jobs=${DV_JOBS:-$(nproc)}
 filter=${DV_FILTER:-.}
@@ -75,6 +75,8 @@ esac
 # Build
 echo "building the testbench with $verilate"
 cd "$root" || exit 2
+rm -f "$work/verdicts.txt"
+digest=$(source_digest "$root")
 # Build under a lock, so runs started together share one build
 exec 9>"$work/build.lock"
 flock 9
@@ -94,6 +96,10 @@ if ! $verilate --cc --exe --build -j "$jobs" \
   exit 1
 fi
 flock -u 9
+if [[ ${DV_BUILD_ONLY:-0} == 1 ]]; then
+  echo "built, no test run"
+  exit 0
+fi
 
 # Known failures
 load_known_failures "$known"
@@ -130,6 +136,7 @@ if [[ $selected -eq 0 ]]; then
 fi
 
 run_selected "$list" "$filter" "$jobs"
+write_verdicts "$list" "$filter" "$results" "$digest" "$work/verdicts.txt"
 
 # Summary
 summarize_results "$list" "$filter" "$results" "${work#"$root"/}/logs"

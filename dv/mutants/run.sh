@@ -5,12 +5,16 @@
 # ("dv/sc 9") or an equivalence proof ("prove sby", see prove.sh).
 # Settings: MUTANT_JOBS mutants at a time (the cores), MUTANT_BUILD_JOBS compile jobs each (1),
 # MUTANT_TIMEOUT seconds per test run (600), MUTANT_BASELINE=0 skips the unmutated run,
+# MUTANT_PASSED names the verdicts of an earlier top-level run (dv/run_tests.sh writes them in
+# its work folder), whose passes on the same sources stand for the unmutated run,
 # MUTANT_KEEP=1 keeps each copy's compiled model, MUTANT_SEARCH=1 runs every test of
 # MUTANT_TESTLIST (dv/tests/testlist, or a unit testbench such as dv/mshr) against each
 # mutant and names the tests that kill it.
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
+# shellcheck source=dv/lib.sh
+source "$root/dv/lib.sh"
 table="$root/dv/mutants/mutants.tsv"
 waivers="$root/dv/mutants/waivers.tsv"
 testlist="$root/dv/tests/testlist"
@@ -27,6 +31,7 @@ limit=${MUTANT_TIMEOUT:-600}
 baseline=${MUTANT_BASELINE:-1}
 keep=${MUTANT_KEEP:-0}
 search=${MUTANT_SEARCH:-0}
+passed_before=${MUTANT_PASSED:-}
 [[ $search == 1 ]] && out="$out/search"
 # Allow a whole run (build and test) this long before it counts as a time-out
 run_limit=$((limit + 3600))
@@ -330,6 +335,32 @@ run_mutant() {
     "$((built_at - start))" "$(($(date +%s) - built_at))" >"$dir/result"
 }
 
+# Take the passes of an earlier run on the same sources out of the unmutated copy's test list
+# and into its list of reused passes. The model is still built, to fill the compiler cache.
+reuse_passes() {
+  local dir=$1 digest name seed args
+  : >"$dir/reused"
+  [[ -n $passed_before ]] || return 0
+  if [[ ! -f $passed_before ]]; then
+    echo "baseline: no verdicts at $passed_before, every test runs unmutated"
+    return 0
+  fi
+  digest=$(source_digest "$out/snapshot")
+  if [[ $(head -n 1 "$passed_before") != "sources $digest" ]]; then
+    echo "baseline: the verdicts of $passed_before are of other sources, every test runs unmutated"
+    return 0
+  fi
+  while read -r name seed args; do
+    if grep -qx "PASS $name $seed" "$passed_before"; then
+      echo "$name $seed $args" >>"$dir/reused"
+    else
+      echo "$name $seed $args"
+    fi
+  done <"$dir/testlist" >"$dir/testlist.run"
+  mv "$dir/testlist.run" "$dir/testlist"
+  echo "baseline: $(wc -l <"$dir/reused") tests passed unmutated in $passed_before, $(wc -l <"$dir/testlist") run here"
+}
+
 # Run the rows' tests on an unmodified copy, so that a kill means the fault. The top-level
 # model is built once for every distinct test, and each unit testbench once with the seeds of
 # all its rows. Every seed's outcome must be survived.
@@ -355,12 +386,17 @@ run_baseline() {
       [[ ${row_test[$id]} == dv/* || ${row_test[$id]} == prove ]] && continue
       test_entry "${row_test[$id]}" "${row_seed[$id]}"
     done | sort -u >"$dir/testlist"
+    reuse_passes "$dir"
     for id in "${selected[@]}"; do
       [[ ${row_test[$id]} == dv/* ]] || continue
       unit_seeds[${row_test[$id]}]+="${row_seed[$id]} "
     done
   fi
-  [[ -s "$dir/testlist" ]] && run_tests "$dir"
+  if [[ -s "$dir/testlist" ]]; then
+    run_tests "$dir"
+  elif [[ -s "$dir/reused" ]]; then
+    DV_BUILD_ONLY=1 run_tests "$dir"
+  fi
   touch "$dir/top.done"
   for unit in "${!unit_seeds[@]}"; do
     run_unit "$dir" "$unit" "${unit_seeds[$unit]}" "$dir/${unit#dv/}.log"
