@@ -4,6 +4,7 @@
 # A row's test is a top-level test and seed ("rand_s4 1"), a unit testbench and seed
 # ("dv/sc 9") or an equivalence proof ("prove sby", see prove.sh).
 # Settings: MUTANT_JOBS mutants at a time (the cores), MUTANT_BUILD_JOBS compile jobs each (1),
+# MUTANT_VFLAGS extra Verilator options of the top-level model (-fno-dfg),
 # MUTANT_TIMEOUT seconds per test run (600), MUTANT_BASELINE=0 skips the unmutated run,
 # MUTANT_PASSED names the verdicts of an earlier top-level run (dv/run_tests.sh writes them in
 # its work folder), whose passes on the same sources stand for the unmutated run,
@@ -28,6 +29,10 @@ cores=$(nproc)
 mutant_jobs=${MUTANT_JOBS:-$cores}
 build_jobs=${MUTANT_BUILD_JOBS:-1}
 limit=${MUTANT_TIMEOUT:-600}
+# Build without Verilator's data-flow graph optimization. It renames and reorders the model's
+# variables after most one-line faults, which changes the model's header and so recompiles every
+# object, where without it a fault changes one or two files and the rest come from the cache.
+vflags=${MUTANT_VFLAGS--fno-dfg}
 baseline=${MUTANT_BASELINE:-1}
 keep=${MUTANT_KEEP:-0}
 search=${MUTANT_SEARCH:-0}
@@ -129,7 +134,7 @@ apply() {
 # Build and run one test list through the copy's own runner
 run_tests() {
   local dir=$1
-  env DV_JOBS="$build_jobs" DV_FILELIST=rtl/pt_llc.f DV_TESTLIST="$dir/testlist" \
+  env DV_JOBS="$build_jobs" DV_FILELIST=rtl/pt_llc.f DV_TESTLIST="$dir/testlist" DV_VFLAGS="$vflags" \
     DV_WORK="$dir/work" DV_TIMEOUT="$limit" DV_FILTER=. DV_COVERAGE=0 DV_SEEDS=all \
     timeout "$run_limit" "$dir/dv/run_tests.sh" >"$dir/run.log" 2>&1
   local status=$?
