@@ -53,7 +53,7 @@ case $seeds in
   first)
     added=()
     [[ -f "$tier_seeds" ]] && added=("$tier_seeds")
-    awk -v added_file="$tier_seeds" '
+    if ! awk -v added_file="$tier_seeds" '
       NF == 0 || $1 ~ /^#/ { next }
       FILENAME == added_file { added[$1 " " $2] = 1; next }
       {
@@ -61,7 +61,20 @@ case $seeds in
         for (i = 3; i <= NF; i++) config = config " " $i
         if (!(config in seen) || ($1 " " $2) in added) print
         seen[config] = 1
-      }' "${added[@]}" "$list" >"$list.tier"
+        listed[$1 " " $2] = 1
+      }
+      END {
+        for (run in added) {
+          if (!(run in listed)) {
+            print "dv/tests/tier_seeds: no run " run " in the test lists" >"/dev/stderr"
+            missing = 1
+          }
+        }
+        exit missing
+      }' "${added[@]}" "$list" >"$list.tier"; then
+      echo "0 passed, 1 failed"
+      exit 1
+    fi
     mv "$list.tier" "$list"
     echo "seeds: the first of each test and its arguments${added:+, and those of dv/tests/tier_seeds}"
     ;;
