@@ -3,12 +3,16 @@
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
+# shellcheck source=dv/lib.sh
+source "$root/dv/lib.sh"
 build="$root/build/dv"
 lists=${DV_TESTLIST:-$(ls "$root"/dv/tests/testlist*)}
 known="$root/dv/tests/known_failures.txt"
 # Settings from the environment: the verilating command, extra options (coverage),
 # parallel tests, a test-name filter, the design's file list, another test list,
-# the work folder, the time limit of one test in seconds and coverage (DV_COVERAGE=1)
+# the work folder, the time limit of one test in seconds, coverage (DV_COVERAGE=1), a build
+# without runs (DV_BUILD_ONLY=1) and the seeds (DV_SEEDS=first runs the first listed seed of
+# each test and its arguments, and the seeds of dv/tests/tier_seeds; all runs every seed)
 verilate=${DV_VERILATE:-verilator}
 jobs=${DV_JOBS:-$(nproc)}
 filter=${DV_FILTER:-.}
@@ -18,6 +22,8 @@ suffix=""
 [[ $coverage == 1 ]] && suffix=_cov
 work=${DV_WORK:-"$build/$(basename "$filelist" .f)$suffix"}
 limit=${DV_TIMEOUT:-900}
+seeds=${DV_SEEDS:-all}
+tier_seeds="$root/dv/tests/tier_seeds"
 objdir="$work/obj"
 binary="$objdir/pt_llc_tb"
 
@@ -41,9 +47,49 @@ for file in $lists; do
   cat "$file" >>"$list"
 done
 
+# Keep the first seed of each test and its arguments, and the added seeds
+case $seeds in
+  all) ;;
+  first)
+    added=()
+    [[ -f "$tier_seeds" ]] && added=("$tier_seeds")
+    if ! awk -v added_file="$tier_seeds" '
+      NF == 0 || $1 ~ /^#/ { next }
+      FILENAME == added_file { added[$1 " " $2] = 1; next }
+      {
+        config = $1
+        for (i = 3; i <= NF; i++) config = config " " $i
+        if (!(config in seen) || ($1 " " $2) in added) print
+        seen[config] = 1
+        listed[$1 " " $2] = 1
+      }
+      END {
+        for (run in added) {
+          if (!(run in listed)) {
+            print "dv/tests/tier_seeds: no run " run " in the test lists" >"/dev/stderr"
+            missing = 1
+          }
+        }
+        exit missing
+      }' "${added[@]}" "$list" >"$list.tier"; then
+      echo "0 passed, 1 failed"
+      exit 1
+    fi
+    mv "$list.tier" "$list"
+    echo "seeds: the first of each test and its arguments${added:+, and those of dv/tests/tier_seeds}"
+    ;;
+  *)
+    echo "DV_SEEDS is $seeds, not first or all"
+    echo "0 passed, 1 failed"
+    exit 1
+    ;;
+esac
+
 # Build
 echo "building the testbench with $verilate"
 cd "$root" || exit 2
+rm -f "$work/verdicts.txt"
+digest=$(source_digest "$root")
 # Build under a lock, so runs started together share one build
 exec 9>"$work/build.lock"
 flock 9
@@ -63,15 +109,13 @@ if ! $verilate --cc --exe --build -j "$jobs" \
   exit 1
 fi
 flock -u 9
-
-# Known failures: test name, optional seed, reason
-declare -A known_reason
-if [[ -f "$known" ]]; then
-  while read -r name rest; do
-    [[ -z "$name" || "$name" == \#* ]] && continue
-    known_reason[$name]="$rest"
-  done <"$known"
+if [[ ${DV_BUILD_ONLY:-0} == 1 ]]; then
+  echo "built, no test run"
+  exit 0
 fi
+
+# Known failures
+load_known_failures "$known"
 
 # Run one test; prints its line and leaves its result
 run_one() {
@@ -96,7 +140,7 @@ run_one() {
   echo "$verdict" >"$results/${name}_${seed}"
 }
 
-selected=$(grep -v '^#' "$list" | awk 'NF' | awk '{print $1}' | grep -cE "$filter")
+selected=$(count_selected "$list" "$filter")
 echo "running $selected tests, $jobs at a time"
 if [[ $selected -eq 0 ]]; then
   echo "no test matches '$filter'"
@@ -104,35 +148,8 @@ if [[ $selected -eq 0 ]]; then
   exit 1
 fi
 
-while read -r name seed args; do
-  [[ -z "$name" || "$name" == \#* ]] && continue
-  [[ "$name" =~ $filter ]] || continue
-  while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
-  # shellcheck disable=SC2086
-  run_one "$name" "$seed" $args &
-done <"$list"
-wait
+run_selected "$list" "$filter" "$jobs"
+write_verdicts "$list" "$filter" "$results" "$digest" "$work/verdicts.txt"
 
 # Summary
-passed=0
-failed=0
-unexpected=0
-while read -r name seed args; do
-  [[ -z "$name" || "$name" == \#* ]] && continue
-  [[ "$name" =~ $filter ]] || continue
-  result=$(cat "$results/${name}_${seed}" 2>/dev/null || echo FAIL)
-  if [[ "$result" == PASS ]]; then
-    passed=$((passed + 1))
-    [[ -n "${known_reason[$name]+x}" ]] && echo "note: $name passes but is listed as a known failure"
-  else
-    failed=$((failed + 1))
-    if [[ -n "${known_reason[$name]+x}" ]]; then
-      echo "known failure: $name seed $seed: ${known_reason[$name]}"
-    else
-      unexpected=$((unexpected + 1))
-      echo "failure: $name seed $seed (log ${work#"$root"/}/logs/${name}_${seed}.log)"
-    fi
-  fi
-done <"$list"
-echo "$passed passed, $failed failed"
-[[ $unexpected -eq 0 ]]
+summarize_results "$list" "$filter" "$results" "${work#"$root"/}/logs"
