@@ -46,6 +46,8 @@ runs=(
   "28 +requests=6000 +retention=1 +sets=2 +tags=30 +narrow=0 +hold_walk=1"
   "1711 +requests=20000 +retention=2 +sets=2 +tags=30 +narrow=0"
   "1908 +requests=20000 +retention=2 +sets=3 +tags=30 +narrow=2 +mask_change_pct=50 +full_pct=60"
+  "2901 +requests=20000 +retention=2 +sets=2 +tags=30 +narrow=0 +ready_pct=30 +mem_ready_pct=30"
+  "3503 +requests=20000 +retention=2 +sets=1 +tags=40 +narrow=1 +na_pct=0 +full_pct=0 +same_line_pct=30"
 )
 
 source "$(dirname "$0")/../run_unit.sh"
