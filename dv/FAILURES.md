@@ -21,11 +21,11 @@ Cases found earlier and fixed in the design, kept in the list as regressions:
   - Expected: the read returns the last written data of the line (byte 0 0x02, byte 32 0xde in seed 2901).
   - Observed: in seed 2901 the memory read of the line is taken at 21443, before its write-back with the new data (21445), and the stale fill (byte 0 0x0b, byte 32 0x0d) is returned at 21498. The other seeds fail with stale bytes at cycles 30293 (2902), 47290 (2903), 62519 (2905) and 30057 (2906), seen in the log but not traced at the ports. Every seed fails the same way when rerun.
   - Fixed by the change above; every seed passes on it.
-- Slice testbench seed 3503 (`+requests=20000 +retention=2 +sets=1 +tags=40 +narrow=1 +na_pct=0 +full_pct=0 +same_line_pct=30`): a read returns a stale byte without a write-back nearby.
-  - Stimulus: one slice, parallel probes, partial allocating writes only. Line 0x3b20e4ea1 is written in part at cycles 10639, 10646, 11188 and 11636 and written back at 11076. A read of the line is accepted at 12033, its memory read is issued at 12038, and a one-byte write of byte 53 is accepted at 12041.
-  - Expected: byte 40 of the read is 0x0a.
-  - Observed: the read is answered at 12045 and 12046, before its fill arrives, with byte 40 0xa2, and a read at 12537 returns the same. The source of the stale byte has not been traced, so this may be a second fault. The seed fails the same way when rerun.
-  - Fixed by the change above; the seed passes on it. Its stale byte was not traced, so it is not shown that this seed had the same cause.
+- Slice testbench seed 3503 (`+requests=20000 +retention=2 +sets=1 +tags=40 +narrow=1 +na_pct=0 +full_pct=0 +same_line_pct=30`): the same fault met by a partial write, which leaves the stale bytes in DRAM.
+  - Stimulus: one slice, parallel probes, partial allocating writes only. A one-byte write of line 0x3b20e4ea1 (byte 49) is accepted at cycle 10408 while the line's dirty copy is being evicted. Partial writes of the line follow at 10639, 10646, 11188 and 11636, and a read at 12033.
+  - Expected: byte 40 of the line stays 0x0a, its value in the evicted copy, and the read at 12033 returns 0x0a there.
+  - Observed: the write's memory read is taken at 10413, one cycle before the write-back of the line with byte 40 0x0a (10414), so the fill brings the old byte 0xa2. The write is merged into that stale line, which is installed, made dirty by the later writes and written back at 11076 with byte 40 0xa2. The read at 12033 and another at 12537 return 0xa2. The seed fails the same way when rerun.
+  - Fixed by the change above; the seed passes on it.
 - `wr9_parked_read` seeds 7 and 8: a read of line L is let go at the B of the write it parked behind while a later write of L awaits its B.
   - Stimulus: one slice, retention on, parallel probes, partition 1 allocating in way 0 only. A dirty line L of set 0 is retained in set 16. A clean of the whole cache (seed 7) or of L's 32 lines (seed 8) writes L back (W0, AW 613 to 616 cycles after the start); the DDR model answers every B 300 cycles after the last W beat and stalls AR on 20 to 55 percent of cycles. A partial write of L then misses set 0, hits the retained copy through a probe and makes it dirty again, and its memory read, issued at the home miss, parks behind W0. A read of line X of set 16 and, 106 to 115 cycles later, a read of L follow; X's fill evicts L during the walk, which writes it back again (W1).
   - Expected: no AR of L is offered or taken while a write of L awaits B.
