@@ -29,6 +29,43 @@ fi
 rm -rf "$work"
 mkdir -p "$work/gate"
 target=$("$root/dv/mutants/locate.sh" "$root/$file" "$line" "$old") || exit 2
+
+# Key the proof by what it reads: the row, this script, the row's miter, every package and the
+# files of the module and of each module instantiated below it
+key_files=("$root/dv/mutants/prove.sh" "$root"/rtl/*_pkg.sv)
+[[ -f "$root/dv/mutants/miters/$id.sv" ]] && key_files+=("$root/dv/mutants/miters/$id.sv")
+pending=("$root/$file")
+declare -A seen=()
+while ((${#pending[@]} > 0)); do
+  source_file=${pending[0]}
+  pending=("${pending[@]:1}")
+  [[ -n "${seen[$source_file]+x}" ]] && continue
+  seen[$source_file]=1
+  key_files+=("$source_file")
+  for module in $(grep -oE '^\s*pt_[a-z0-9_]+\s+(#\(|u_[a-z0-9_]+\s*\()' "$source_file" |
+      awk '{ print $1 }' | sort -u); do
+    if [[ ! -f "$root/rtl/$module.sv" ]]; then
+      echo "$id: no file for the instantiated module $module"
+      exit 2
+    fi
+    pending+=("$root/rtl/$module.sv")
+  done
+done
+key=$({ printf '%s\t%s\t%s\t%s\n' "$file" "$old" "$new" "$test"
+  for key_file in "${key_files[@]}"; do
+    printf '%s\n' "${key_file#"$root"/}"
+    cat "$key_file"
+  done; } | sha256sum | cut -c1-16)
+echo "$id: proof key $key over ${#key_files[@]} files"
+
+# Reuse the recorded proof while its key stands, unless MUTANT_REPROVE=1
+records="$root/dv/mutants/proofs.tsv"
+if [[ ${MUTANT_REPROVE:-0} != 1 ]] && [[ -f $records ]] &&
+    awk -F'\t' -v id="$id" -v key="$key" '$1 == id && $2 == key { found = 1 } END { exit !found }' \
+      "$records"; then
+  echo "$id: equivalent, by the recorded proof of key $key in dv/mutants/proofs.tsv (the files it read are unchanged)"
+  exit 0
+fi
 cp "$root/$file" "$work/gate/$top.sv"
 NEW="$new" perl -i -pe 'if ($. == '"$target"') { s/^(\s*).*$/$1$ENV{NEW}/ }' \
   "$work/gate/$top.sv"
@@ -74,6 +111,7 @@ SETUP
   grep -E "summary|DONE" sby.log | sed "s/^/$id: /"
   if ((status == 0)) && grep -q "DONE (PASS" sby.log; then
     echo "$id: equivalent from reset, by induction on miters/$id.sv"
+    printf 'record: %s\t%s\n' "$id" "$key"
     exit 0
   fi
   echo "$id: not proved equivalent (log build/mutants/prove/$id/sby.log)"
@@ -144,6 +182,7 @@ status=$?
 grep -E "summary|DONE" sby.log | sed "s/^/$id: /"
 if ((status == 0)) && grep -q "DONE (PASS" sby.log; then
   echo "$id: equivalent from reset"
+  printf 'record: %s\t%s\n' "$id" "$key"
   exit 0
 fi
 echo "$id: not proved equivalent (log build/mutants/prove/$id/sby.log)"
