@@ -2,7 +2,7 @@
 
 Each test that fails on the current design is described here as a short case (stimulus, expected outcome, observed outcome) and listed with a one-line reason in `dv/tests/known_failures.txt`. Run one with `DV_FILTER='^NAME$' ./dv/run_tests.sh`; its log is in the build folder.
 
-The slice testbench fails on new seeds of its parallel-probe argument sets and of two new argument sets with parallel probes. Build it with `./dv/slice/run.sh` and run a seed with `build/dv_slice/obj/pt_slice_tb +seed=SEED ARGUMENTS`, with the arguments given below.
+The slice testbench fails on new seeds of its parallel-probe argument sets and of two new argument sets with parallel probes, all with one fault. Build it with `./dv/slice/run.sh` and run a seed with `build/dv_slice/obj/pt_slice_tb +seed=SEED ARGUMENTS`, with the arguments given below.
 
 - Slice testbench seeds 1711 and 1719 (`+requests=20000 +retention=2 +sets=2 +tags=30 +narrow=0`) and seed 1908 (`+requests=20000 +retention=2 +sets=3 +tags=30 +narrow=2 +mask_change_pct=50 +full_pct=60`): a read misses a line whose dirty retained copy is being evicted, and its memory read overtakes the write-back.
   - Stimulus: one slice, retention on with parallel probes. In seed 1711, line 0x08a344b2b (home set 0x12b) is written in part at cycle 2076 and then held as a dirty retained copy, which serves a read at 2432 through a probe. A retention-queue entry is busy from 2669. A read of the line is accepted at 2682. The retention queue empties at 2683 and the line's write-back enters the write-back buffer at 2684 and is offered from 2685. In seed 1908 the same order is seen for line 0x25ec90212 (home set 0x012): retention queue busy from 70057, read accepted at 70071, queue empty at 70072, write-back in the buffer at 70073. In seed 1719 it is line 0x3942c6c4f: queue busy from 61510, read accepted at 61522, queue empty at 61523, write-back in the buffer at 61524.
@@ -12,10 +12,10 @@ The slice testbench fails on new seeds of its parallel-probe argument sets and o
   - Stimulus: one slice, parallel probes, ready on memory reads and write-backs 30% of cycles. In seed 2901 a read of line 0x23e01facd is accepted at cycle 21437.
   - Expected: the read returns the last written data of the line (byte 0 0x02, byte 32 0xde in seed 2901).
   - Observed: in seed 2901 the memory read of the line is taken at 21443, before its write-back with the new data (21445), and the stale fill (byte 0 0x0b, byte 32 0x0d) is returned at 21498. The other seeds fail with stale bytes at cycles 30293 (2902), 47290 (2903), 62519 (2905) and 30057 (2906), seen in the log but not traced at the ports. Every seed fails the same way when rerun.
-- Slice testbench seed 3503 (`+requests=20000 +retention=2 +sets=1 +tags=40 +narrow=1 +na_pct=0 +full_pct=0 +same_line_pct=30`): a read returns a stale byte without a write-back nearby.
-  - Stimulus: one slice, parallel probes, partial allocating writes only. Line 0x3b20e4ea1 is written in part at cycles 10639, 10646, 11188 and 11636 and written back at 11076. A read of the line is accepted at 12033, its memory read is issued at 12038, and a one-byte write of byte 53 is accepted at 12041.
-  - Expected: byte 40 of the read is 0x0a.
-  - Observed: the read is answered at 12045 and 12046, before its fill arrives, with byte 40 0xa2, and a read at 12537 returns the same. The source of the stale byte has not been traced, so this may be a second fault. The seed fails the same way when rerun.
+- Slice testbench seed 3503 (`+requests=20000 +retention=2 +sets=1 +tags=40 +narrow=1 +na_pct=0 +full_pct=0 +same_line_pct=30`): the same fault met by a partial write, which leaves the stale bytes in DRAM.
+  - Stimulus: one slice, parallel probes, partial allocating writes only. A one-byte write of line 0x3b20e4ea1 (byte 49) is accepted at cycle 10408 while the line's dirty copy is being evicted. Partial writes of the line follow at 10639, 10646, 11188 and 11636, and a read at 12033.
+  - Expected: byte 40 of the line stays 0x0a, its value in the evicted copy, and the read at 12033 returns 0x0a there.
+  - Observed: the write's memory read is taken at 10413, one cycle before the write-back of the line with byte 40 0x0a (10414), so the fill brings the old byte 0xa2. The write is merged into that stale line, which is installed, made dirty by the later writes and written back at 11076 with byte 40 0xa2. The read at 12033 and another at 12537 return 0xa2. The seed fails the same way when rerun.
 
 Cases found earlier and fixed in the design, kept in the list as regressions:
 
