@@ -64,6 +64,7 @@ rtl/pt_sc_pressure.sv
 rtl/pt_sc_decide.sv
 rtl/pt_retq.sv
 rtl/pt_walk_poison.sv
+rtl/pt_walk_issue.sv
 rtl/pt_set_walker.sv
 rtl/pt_maint_ctrl.sv
 rtl/pt_llc.sv

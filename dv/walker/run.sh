@@ -5,7 +5,7 @@ unit=walker
 top=pt_walker_tb
 sources=(
   rtl/pt_pkg.sv rtl/pt_walk_pkg.sv rtl/pt_find_first.sv rtl/pt_fifo.sv
-  rtl/pt_walk_poison.sv rtl/pt_set_walker.sv rtl/pt_maint_ctrl.sv
+  rtl/pt_walk_poison.sv rtl/pt_walk_issue.sv rtl/pt_set_walker.sv rtl/pt_maint_ctrl.sv
   dv/walker/pt_walker_tb.sv
 )
 vflags=(-Wno-MULTIDRIVEN)
