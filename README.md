@@ -59,25 +59,25 @@ The miss count of a skewed ring-buffer trace (a few hot sets cycling through mor
 
 ### Timing
 
-`make synth` synthesizes the whole block at the ASAP7 slow corner (1,045,128 cells, 696 macros) and times the netlist with an ideal clock and wires estimated by fan-out. At the 1,667 ps clock every endpoint meets setup, with a worst slack of +12.2 ps, and every endpoint meets hold at the fast corner, with a worst slack of +10.1 ps. Its estimate of the layout (wires, clock tree, port buffers) meets the clock with 39 ps to spare. The units with the least setup slack in that run:
+`make synth` synthesizes the whole block at the ASAP7 slow corner (1,046,770 cells, 696 macros) and times the netlist with an ideal clock and wires estimated by fan-out. At the 1,667 ps clock every endpoint meets setup, with a worst slack of +31.7 ps, and every endpoint meets hold at the fast corner, with a worst slack of +10.1 ps. Its estimate of the layout (wires, clock tree, port buffers) meets the clock with 80 ps to spare. The run was made on the released RTL before the set walker's split into two modules, which was proved equivalent. The units with the least setup slack in that run:
 
 | Unit | Worst setup slack (ps) | Path |
 |---|---|---|
-| retention queue | +12.2 | the lookup's P3 entry select into the offer register |
-| slice lookup | +18.3 | P3 entry select into the P3 register |
-| MSHR file | +40.7 | the lookup's P3 entry select into the command select register |
-| reorder buffer | +66.5 | AR FIFO head into the new descriptor register |
-| set walker | +67.0 | SCT row queue head into the slot states |
+| retention queue | +31.7 | the lookup's P3 entry select into the offer register |
+| set walker | +38.4 | destination slot into the slot states |
+| ingress read | +59.6 | AR FIFO head into the split registers |
+| slice lookup | +64.5 | P3 entry select into the state array's forwarding register |
+| return queue | +71.2 | head into the room register |
 
 Single paths move by up to about 150 ps between synthesis runs of nearly the same netlist, because the buffering of late, wide-fan-out signals differs, so a path with less slack than that can fail in another run.
 
 ### Place and route
 
-`make pnr` takes each layout of `syn/layouts.txt` through synthesis, the stock OpenROAD flow with the router, a check of the flow's reports (`syn/check_layout.sh`) and an equivalence check of the routed netlist against the RTL, all from `syn/config.mk` and `syn/pt_llc.sdc`. The slice (about 190,000 cells and 164 macros) is laid out whole, and its row below is the slice's sign-off figure, measured by `make pnr LAYOUTS=slice` on the current RTL (commit f3f603b), where it meets every check (Slice below). The set walker lies outside the slice, so later changes to it do not touch this layout. The block has no layout sign-off yet, because the whole block has not been routed (its row below and Known issues), so the block's timing figure is that of `make synth` above. The whole block is laid out by `make pnr LAYOUTS=top` once the slice has finished: the slice's layout is written out as an abstract (LEF, with M7 obstructed only by the slice's own M7 wires, and Liberty timing models at both corners) and placed as a hard block in each of the four slices, and the logic outside the slices is laid out flat around them. The other rows are units at full size, and every module lies inside at least one of them. Slack is in ps at the slow (WC) and fast (BC) corners at 1,667 ps, and run time is the wall time of `make pnr` for the row (synthesis, layout and equivalence) on a shared machine with 3 layout threads for the slice, 6 for the whole block and 1 for the data and state arrays. Every finished layout has every net routed, and every port has separate minimum and maximum delays.
+`make pnr` takes each layout of `syn/layouts.txt` through synthesis, the stock OpenROAD flow with the router, a check of the flow's reports (`syn/check_layout.sh`) and an equivalence check of the routed netlist against the RTL, all from `syn/config.mk` and `syn/pt_llc.sdc`. The slice (about 190,000 cells and 164 macros) is laid out whole by `make pnr LAYOUTS=slice`. On the released RTL it misses setup at the slow corner by 162.3 ps (run 5 under Slice below, and Known issues), so the slice has no layout sign-off. The row below is that run. The same settings met every check, with 82.7 ps to spare, on the RTL before the slice's last fix (run 4), which added the victim read-outs to the hazard compare, and the worst path of run 5 does not pass through that change. The set walker and the response crossbar lie outside the slice, so the later changes to them do not touch this layout. The block has no layout sign-off yet, because the whole block has not been routed (its row below and Known issues), so the block's timing figure is that of `make synth` above. The whole block is laid out by `make pnr LAYOUTS=top` once the slice has finished: the slice's layout is written out as an abstract (LEF, with M7 obstructed only by the slice's own M7 wires, and Liberty timing models at both corners) and placed as a hard block in each of the four slices, and the logic outside the slices is laid out flat around them. The other rows are units at full size, and every module lies inside at least one of them. Slack is in ps at the slow (WC) and fast (BC) corners at 1,667 ps, and run time is the wall time of `make pnr` for the row (synthesis, layout and equivalence) on a shared machine with 3 layout threads for the slice, 6 for the whole block and 1 for the data and state arrays. Every finished layout has every net routed, and every port has separate minimum and maximum delays.
 
 | Layout | Cells | Macros | Area (um2) | Setup WC / BC | Hold WC / BC | DRC | Equivalent | Run time |
 |---|---|---|---|---|---|---|---|---|
-| slice (sign-off of the slice) | 241,630 | 164 | 280,589.8 | 82.7 / 378.8 | 35.3 / 11.1 | 0 | yes | 60 min |
+| slice (released RTL, run 5) | 233,415 | 164 | 280,311.8 | **−162.3** / 309.9 | 41.5 / 18.0 | 0 | yes | 38 min |
 | whole block, slices as hard blocks | 862,175 after the clock tree | 4 slices, 40 RAMs | 3,243,539 with the slices | **−3,441.5** / — after the clock tree | — / 11.0 after the clock tree | not routed | not run | stopped in global routing after 45 min |
 | data array | 49,181 | 64 | 226,192.3 | **−133.3** / 390.8 | 52.9 / 23.4 | 0 | yes | 70 min |
 | state array | 1,851 | 8 | 2,499.2 | 683.1 / 853.8 | 88.9 / 40.9 | 0 | yes | 5 min |
@@ -124,14 +124,17 @@ Cell counts include the buffers the flow adds. The slice lookup, set walker, mem
 
 #### Slice
 
-The slice was laid out twice on the RTL before the fixes of the last design review and twice on the current RTL (commit f3f603b), each time by `make pnr LAYOUTS=slice` with the pin-edge blockages:
+The slice was laid out twice on the RTL before the fixes of the last design review, twice on the RTL of commit f3f603b and once on the released RTL, each time by `make pnr LAYOUTS=slice` with the pin-edge blockages:
 
 | Run | RTL | Core utilization | Run time | Peak memory | Cells | DRC | Setup WC / BC | Failing endpoints WC | Hold WC / BC | Equivalent |
 |---|---|---|---|---|---|---|---|---|---|---|
 | 1 | before the fixes | 35% | 68 min | 5.2 GB | 241,916 | 0 | −135.3 / 303.3 | 2,760 | 38.6 / 16.8 | yes, in one run of 4 min |
 | 2 | before the fixes | 50% | 52 min | 5.0 GB | 235,419 | 0 | 31.0 / 358.1 | 0 | 35.3 / 19.1 | yes, in one run of 4 min |
-| 3 | current | 50% | 38 min | 4.9 GB | 237,328 | 0 | **−132.5** / 322.7 | 1,334 | 41.7 / 16.6 | yes, in one run of 6 min |
-| 4 | current, repair at a higher area price | 50% | 60 min | 5.4 GB | 241,630 | 0 | 82.7 / 378.8 | 0 | 35.3 / 11.1 | yes, in one run of 7 min |
+| 3 | f3f603b | 50% | 38 min | 4.9 GB | 237,328 | 0 | **−132.5** / 322.7 | 1,334 | 41.7 / 16.6 | yes, in one run of 6 min |
+| 4 | f3f603b, repair at a higher area price | 50% | 60 min | 5.4 GB | 241,630 | 0 | 82.7 / 378.8 | 0 | 35.3 / 11.1 | yes, in one run of 7 min |
+| 5 | released, repair at the higher area price | 50% | 38 min | — | 233,415 | 0 | **−162.3** / 309.9 | 1,221 | 41.5 / 18.0 | yes |
+
+Run 5 differs from run 4 only in the RTL: the victim read-outs now take part in the slice's hazard compare (four more line compares in the hazard CAM). It meets every check but setup at the slow corner, and its worst path is again the CAR window end formed from `i_cfg` in one cycle (`i_cfg[249]` to lookup `car_end_r`, −162.3 ps), the group that failed in runs 1 and 3 and that run 4 met by 93.5 ps. The same settings thus pass or fail on this group from run to run, and it must be fixed in the RTL by registering the configuration inputs inside the slice, together with the injection port, before the slice has a sign-off. The failing groups of run 5 other than the worst path were not extracted.
 
 Run 3 met every check but setup at the slow corner. In each of its repair steps the timing repair stopped with setup failing and most of the core empty, because at its default price further sizing cost more area than it was worth. Run 4 differs from run 3 only in that price (`tools/README.rst`): the repair may spend 20% of cell area for 1% of the period. It meets every check and is the sign-off figure. It has 4,302 more cells than run 3 and 446 um2 more area (0.2%, macros included), and its clock tree has a latency of 445 to 736 ps and 291 ps of skew.
 
@@ -248,17 +251,20 @@ make lint elab coverage formal mutants
 Each line is a miss (a target, check or feature not yet met), a weakness found by a test, a probe or by reading the design, or a limit of the specification. No test is known to fail.
 
 - Miss: the whole block is not laid out after two attempts (`make pnr LAYOUTS=top`, slices as hard blocks). The first stopped at the power grid, because the slice's abstract obstructed M7 over the whole slice. The second, with M7 open over the slices so that the grid reaches their M6 supply straps, was stopped at its time limit in global routing after 45 minutes. Its best figure is setup −3,441.5 ps at WC on 22,011 endpoints after the clock tree, with hold +11.0 ps at BC and 40 gcell edges over capacity in the first global route. The failing paths run between the slices' ports and the logic around them, with 1.9 to 4.7 ns of buffered wire round the slices on the worst port of each group. One register at each slice port is not enough for them: as placed, these wires need one or two register stages of their own between the slice and the crossbars, the memory port and the registers. The readies that the response crossbar and the memory port return to the slices must also come from registers, because a slice's valid now reaches another slice's ready in the same cycle (Whole block under Place and route). That layout used the slice's first layout, which predates the last slice changes, and was neither routed nor checked for equivalence.
+- Miss: the slice on the released RTL misses setup at the slow corner by 162.3 ps on 1,221 endpoints (`make pnr LAYOUTS=slice`, run 5), with 0 DRC, hold met at both corners and the routed netlist equivalent. Its worst path forms the CAR window end from `i_cfg` in one cycle (`i_cfg[249]` to lookup `car_end_r`). The same settings met every check by 82.7 ps on the RTL before the slice's last fix (run 4), which does not touch that path, and missed by 132.5 ps without the higher repair price (run 3). The configuration and injection inputs need a register inside the slice before the slice can have a layout sign-off.
 - Miss: the data array, laid out alone, misses setup at the slow corner by 133.3 ps (312 endpoints, mostly long wires from `stage_r`, `dec_r` and the `i_dop` port into the data RAM pins). Inside the whole-slice layout it meets the clock.
 - Miss: CI has not been shown to finish within 120 minutes on two cores. A run of `.ci/run` with two jobs on two cores, while the other six cores carried layouts and builds at a load average of 15 to 29, had finished lint, elab, the unit testbenches and 257 of the top-level runs with coverage after 140 minutes and was stopped there.
 - Miss: the formal proofs cover units, not the whole slice. Exclusive ownership is proved on the hazard CAM and the decision stage with the MSHR file replaced by a model. The lookup's forwarding into P2 and P3 (`a_state_view`, `a_sct_view` and each view against a shadow of the last write) is proved on the lookup and the decision stage with the tags and the other slice inputs left free, and a select's victim choice and destination reads only under the arbiter's select interlock, which the proof assumes and simulation checks. The reorder-buffer proof and the write tracker's same-ID order and predecessor-chain invariants are bounded (depths 13, 14 and 10). That a write burst becomes done or that a read burst's data arrives is not proved. The unbounded memory-order proof starts the registers without reset at zero (`dv/formal/README.rst`).
 - Weakness: two mutants are waived survivors (`dv/mutants/waivers.tsv`), by reasoning, not by proof: M49 (the lookup's P1 valid flag reset to one) and M39 (a walker slot's row request flag), whose equivalence proof did not finish in 25 minutes.
-- Weakness: timing meets the clock in the last `make synth` run with little margin, +12.2 ps setup and +10.1 ps hold at the fast corner, on a netlist timed with an ideal clock and wires estimated by fan-out. Single paths move by up to about 150 ps between runs, so the paths of the timing table can fail in another run. Hold with a clock tree is timed only in the layouts. The whole slice meets setup by 82.7 ps only because its timing repair may spend more area for speed. At the repair's default price it missed by 132.5 ps on 1,334 endpoints, on the paths listed under Place and route.
+- Weakness: timing meets the clock in the last `make synth` run with little margin, +31.7 ps setup and +10.1 ps hold at the fast corner, on a netlist timed with an ideal clock and wires estimated by fan-out. Single paths move by up to about 150 ps between runs, so the paths of the timing table can fail in another run. Hold with a clock tree is timed only in the layouts. In the whole-slice layouts the worst setup slack moves by about 245 ps between runs of nearly the same RTL and settings (runs 4 and 5).
 - Weakness: units with many ports are laid out alone at 2% to 11% utilization so that every pin fits on the die edge, and the slice arbiter and slice control meet setup by only 25.0 and 36.6 ps, mostly on port wires.
 - Weakness: the slice takes its number as a parameter that no logic reads, so synthesis of the whole block makes one box for each of the four values, and the hard-block flow gives each box a copy of the one slice abstract.
 - Weakness: only the 8 top-level tests of `dv/tests/sim_subset` run four-state, in the simulator, because a four-state run took up to about 25 times as long as the same test in Verilator. The rest of the suite runs two-state in Verilator. In the four-state runs the registers start unknown, but the RAMs start from random two-state contents, and assertions are off until the first clock edge in reset (`tools/README.rst`). The slice testbench does not check the slice's outputs for X. The gate-level test of `make gate` is two-state, and the slice audit cannot run on the netlist.
 - Weakness: `wr7_poison_hold_walk` cannot show that the slice's read hold acted, because the hold is not visible at the ports, and it passed on the design before the fix too. The hang is reproduced only by the slice testbench, which raises the hold itself (seed 28).
 - Weakness: while several poisoned lines of a slice wait for their invalidation, the slice holds its reads until a slot is free, for at most 4,096 cycles (asserted).
-- Weakness: the fixes of the second and third design reviews have been tested but have not had an independent review of their own.
+- Weakness: the fixes of the design-review cases WR1 to WR10 had an independent code review of the RTL, which found no fault in them and ran 57 review tests and about 20 stress tests at new seeds. It took the retention queue's victim compare (WR3) as covering the victim until the install, and did not find the cycle after the install that a later soak found (the stale fill described in `dv/FAILURES.md`, now fixed). The fixes of DR1 to DR14 and the fixes made since that review (the read-out hazard compare and the response crossbar's mask) have not had an independent review. The review also noted that no assertion bounds the wait of a walker operation while the read hold is up (only slice testbench seed 28 shows it ends), and that only the directed tests check that every flipped tag entry is reported at least once.
+- Weakness: the top-level random tests (`rand_*`) never turn retention on, and the committed slice testbench argument sets never combined memory back-pressure with parallel probes until seed 2901. The stale fill fixed in this release was found only by soaking the slice testbench with new seeds and new argument sets. `dv/tests/known_failures.txt` matches tests by name, so listing one failing seed of a test would hide a new failing seed of the same test.
+- Weakness: an unloaded read hit takes at most 16 cycles because the response crossbar keeps a port for the second half of a line after its first half. When another slice's half for the same port arrives in the same cycle as a hit's first half and wins the round robin, the hit can take 17 cycles. The slices send half 0 first whatever half the first beat needs.
 - Weakness: the retention record beside each tag entry carries no code of its own. It is read only where the entry's meta code is uncorrectable, so a flipped record bit matters only together with a meta double-bit error in the same entry, and then counts down the wrong pointer.
 - Weakness: a read hit behind a miss of another ID takes exactly the 16-cycle limit, with no margin. A multi-line burst that is not the oldest of its port waits until all its lines are in, and a slow burst stops AR acceptance once 31 bursts or 63 line slots are held behind it.
 - Weakness: an MSHR answer of one target takes 3 cycles, misses take one cycle longer than before the fill buffers moved to RAMs, and allocations and write merges are refused while a forwarded victim is due. Because P3 commands reach the MSHR entries a cycle late, an entry stops taking merges one cycle earlier before its line completes (streaming misses keep the memory read channel 94.1% busy).
@@ -268,6 +274,9 @@ Each line is a miss (a target, check or feature not yet met), a weakness found b
 - Weakness: while victim selections keep retrying on a full write-back buffer, MSHR passes can hold off new requests to the same bank.
 - Weakness: the state RAM and the SCT take a write on every valid P3 pass (the unchanged word for a pass that changes nothing), which costs RAM write power.
 - Weakness: the SCT forwarding into P2 selects by set alone, and a select chooses its victim and reads its destinations' pressures from the RAM words without the capture. The arrays are written by every pass in P3, so a pass that changes nothing must give its own view as write data (`a_sct_unwritten`, `a_state_unwritten`), and the select's reads also rely on the arbiter's select interlock. `make formal` proves both on the lookup and the decision stage (`lookup_fwd`), with the interlock assumed, and assertions check the interlock in simulation (`a_select_p1`, `a_select_p2`, `a_own_row`).
+- Limit of the specification: the bandwidth target asks for random 64-byte read hits without saying that they are line-aligned. With line-aligned reads the worst port receives at least 98.5% of its R beats (`perf_hit_bandwidth`). With 64-byte reads at random 16-byte offsets, three in four of which span two lines, it receives 54.8% (`release_hit_bandwidth_unaligned`, a report that does not fail), because each such read needs two lines from the slices and a younger multi-line burst waits until all its lines are in.
+- Limit of the specification: it does not say whether a keep exit from CAR shows `STATUS.CAR_BUSY`. The design shows it for up to 4 cycles after the `CAR_CMD.EXIT` write, and raises no maintenance-done interrupt. A `CAR_CTRL` write in those cycles gets PSLVERR.
+- Limit of the specification: it does not say how many line requests a FIXED burst or a WRAP burst that visits its first line twice makes. The design makes one per FIXED beat and one per visit, so a 4-beat FIXED write to an absent line counts 4 misses, and a WRAP write that covers its first line in two visits reads that line from memory once (`release_full_lines` reports both). With the cache disabled, a write to a line that is still cached is performed in the cache, which fits both "cached lines still hit" and "writes go to DRAM". `ERR_INJ` accepts arming for a slice that is not enabled, and the response to a burst that straddles the live CAR window's edge before memory-ready is not stated.
 - Limit of the specification: a memory read error is logged with syndrome 2 whether the response was SLVERR or DECERR.
 - Limit of the specification: when memory-ready falls, a transfer already offered on the manager port stays offered, as AXI4 requires, so the controller can still take it.
 - Limit of the specification: the logged address of a tag error in a retained copy is formed from the stored tag and the entry's own (destination) set, as the design and the tests do, though the specification does not say which set. Whether an AR offered before a write's AW but taken after it breaks the manager port's read rule is not stated either; the DDR model checks both moments.
