@@ -9,6 +9,17 @@
 
 namespace tb {
 
+// Read the counters of every partition
+Counters read_counters(Env& env) {
+  Counters c;
+  for (int p = 0; p < kParts; p++) {
+    c.occupancy[p] = env.apb_read(reg::kCntOccupancy0 + reg::kCntStride * p);
+    c.misses[p] = env.apb_read(reg::kCntMisses0 + reg::kCntStride * p);
+    c.hits[p] = env.apb_read(reg::kCntHits0 + reg::kCntStride * p);
+  }
+  return c;
+}
+
 // Reset, wait for initialization and set the mode
 bool bring_up(Env& env, bool enable, int slices_log2, bool mem_ready) {
   if (env.hung) return false;

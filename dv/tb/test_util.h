@@ -2,6 +2,7 @@
 
 #pragma once
 
+#include <array>
 #include <cstdint>
 #include <functional>
 #include <map>
@@ -18,6 +19,16 @@ namespace tb {
 
 constexpr int kAllPorts = 0x1F;
 constexpr uint64_t kWay = 32768;
+constexpr int kParts = 8;
+
+// Occupancy, miss and hit counters of every partition
+struct Counters {
+  std::array<int64_t, kParts> occupancy{};
+  std::array<int64_t, kParts> misses{};
+  std::array<int64_t, kParts> hits{};
+};
+
+Counters read_counters(Env& env);
 
 // Reset, wait for initialization and set the mode
 bool bring_up(Env& env, bool enable, int slices_log2, bool mem_ready = true);

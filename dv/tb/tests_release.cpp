@@ -15,27 +15,10 @@ namespace {
 
 using namespace tb;
 
-constexpr int kParts = 8;
 constexpr int kSets = 512;
 constexpr uint64_t kAddrTop = 1ULL << 40;
 // PA[32] as a bit of the line address
 constexpr int kLineHiShift = 26;
-
-struct Counters {
-  std::array<int64_t, kParts> occupancy{};
-  std::array<int64_t, kParts> misses{};
-  std::array<int64_t, kParts> hits{};
-};
-
-Counters read_counters(Env& env) {
-  Counters c;
-  for (int p = 0; p < kParts; p++) {
-    c.occupancy[p] = env.apb_read(reg::kCntOccupancy0 + reg::kCntStride * p);
-    c.misses[p] = env.apb_read(reg::kCntMisses0 + reg::kCntStride * p);
-    c.hits[p] = env.apb_read(reg::kCntHits0 + reg::kCntStride * p);
-  }
-  return c;
-}
 
 bool check_counters(Env& env, const Counters& want, const std::string& when) {
   const Counters got = read_counters(env);

@@ -16,7 +16,6 @@ namespace {
 
 using namespace tb;
 
-constexpr int kParts = 8;
 constexpr int kSets = 512;
 constexpr int kWays = 16;
 constexpr int kExitKeep = 0;
@@ -36,22 +35,6 @@ uint32_t ctrl_of(int slices_log2, bool ret) {
 }
 
 // Counters
-
-struct Counters {
-  std::array<int64_t, kParts> occupancy{};
-  std::array<int64_t, kParts> misses{};
-  std::array<int64_t, kParts> hits{};
-};
-
-Counters read_counters(Env& env) {
-  Counters c;
-  for (int p = 0; p < kParts; p++) {
-    c.occupancy[p] = env.apb_read(reg::kCntOccupancy0 + reg::kCntStride * p);
-    c.misses[p] = env.apb_read(reg::kCntMisses0 + reg::kCntStride * p);
-    c.hits[p] = env.apb_read(reg::kCntHits0 + reg::kCntStride * p);
-  }
-  return c;
-}
 
 // Compares every counter with the expected values; returns false on a mismatch
 bool check_counters(Env& env, const Counters& want, const char* when, bool events = true) {
