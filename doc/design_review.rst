@@ -176,8 +176,8 @@ The microarchitecture was reviewed before design work by reviewers who had no pa
    * - WR3
      - Between a retention-queue select on set d, which picks line V in way w, and its install, a write to V hits w and is acknowledged. The install overwrites w and the write is lost.
      - high
-     - None needed in the design: the queue keeps the victim's address from the select's P3 until the install or its failure, and the hazard compare checks it, as for MSHR victims. The microarchitecture now says so.
-     - ``wr3_retq_victim_write`` (the write swept around the select)
+     - None needed for this case: the queue keeps the victim's address from the select's P3 until the install or its failure, and the hazard compare checks it, as for MSHR victims. A later soak of the slice testbench found that a dirty victim's data can still be on its way to the WBB in the cycle after the install, when a miss of the line could take an MSHR and read DRAM ahead of the write-back. The victim read-outs now take part in the hazard compare until they reach the WBB.
+     - ``wr3_retq_victim_write`` (the write swept around the select); slice testbench seeds 1711, 1908, 2901 and 3503 and the slice assertion ``a_alloc_no_write_back`` for the read-out
    * - WR4
      - A retained line with count 1 gets a tag parity error or a meta double-bit error. The tag-error invalidation takes no retained bit or source set from the damaged entry, so no pointer is counted down, and the pointer is never freed.
      - high
