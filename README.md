@@ -43,17 +43,34 @@ These work and are tested at the top level:
 - APB4 register file with the full address map and PSLVERR rules, and a register header for software (`sw/pt_llc_regs.h`).
 - Memory-ready handling: SLVERR and no memory traffic before memory-ready outside the live CAR window.
 
+## Release 1.0
+
+This is version 1.0 of the block. Every feature listed above is built and tested at the top level, no test is known to fail, and no data corruption or hang is known. The clock is not signed off in layout: the slice on the released RTL and the whole block both miss setup at 1,667 ps, and CI has not been shown to finish on two cores within its limit (Known issues). The sign-off figures, each with the make target that measured it:
+
+| Sign-off | Figure | Measured by |
+|---|---|---|
+| Five performance targets | all met (Measured results below) | `make test`, the tests named there |
+| Ring-buffer trace | 1,199 misses of 1,200 accesses without retention, 375 with it | `make test` (`sc_ring_trace`) |
+| Synthesis of the whole block | setup +31.7 ps, hold +10.1 ps at the fast corner, layout estimate +80 ps | `make synth` |
+| Layout of the slice | **miss**: setup −162.3 ps at the slow corner on the released RTL, 0 DRC, hold met, equivalent (+82.7 ps on the RTL before its last fix) | `make pnr LAYOUTS=slice` |
+| Layout of the whole block | **miss**: not routed after two attempts, setup −3,441.5 ps after the clock tree | `make pnr LAYOUTS=top` |
+| Coverage | 99.9% of lines (2,240 of 2,243), 99.4% of branches (1,684 of 1,695), 74 of 74 cover points, over the tier's runs, every unit testbench and the simulator runs | `make coverage` |
+| Formal | 13 of 13 proofs pass; rob and the write tracker's same-ID order and chain invariants are bounded (depths 13, 14 and 10) | `make formal` |
+| Mutants | 45 rows: 40 killed by their tests, 3 proved equivalent, 2 waived survivors (M39, M49) | `make mutants` |
+| CI on eight cores | 42.3 minutes for the last full run, which failed on one cover point and one mutant row, both corrected since (Running) | `.ci/run` |
+| CI on two cores | **miss**: 125.5 minutes on an earlier commit of the flow, under load | `.ci/run` with `CI_JOBS=2` on two cores |
+
 ## Measured results
 
 All figures are with four slices, from `make test` (the test that measured each is named).
 
 | Target | Required | Measured | Test |
 |---|---|---|---|
-| Unloaded read hit, AR accepted to first R beat | at most 16 cycles | 15 cycles (15 with retention on) | `perf_hit_latency`, `sc_perf_hit_latency` |
+| Unloaded read hit, AR accepted to first R beat | at most 16 cycles | 15 cycles for a line-aligned read (15 with retention on), 16 for the worst of 12 burst kinds on every port | `perf_hit_latency`, `sc_perf_hit_latency`, `release_hit_latency_kinds` |
 | Read hit behind a miss of another ID on the same port | at most 16 cycles | 16 cycles | `resp_order` |
 | Each serial secondary probe | at most 3 cycles | +3 for the first probe, +1 for each further one | `sc_perf_probe` |
-| Five ports of random 64-byte read hits, share of R beats | at least 90% | 98.5% worst port (98.5% with retention on) | `perf_hit_bandwidth`, `sc_perf_hit_bandwidth` |
-| Two ports streaming misses at 150-cycle memory latency, memory R busy | at least 85% | 94.1% (retention on: 94.3% serial, 93.5% parallel probes) | `perf_miss_stream`, `sc_perf_miss_stream` |
+| Five ports of random 64-byte read hits, share of R beats | at least 90% | 100.0% worst port for line-aligned reads (100.0% with retention on); 62.6% for reads at random 16-byte offsets (Known issues) | `perf_hit_bandwidth`, `sc_perf_hit_bandwidth`, `release_hit_bandwidth_unaligned` |
+| Two ports streaming misses at 150-cycle memory latency, memory R busy | at least 85% | 94.7% (retention on: 96.9% serial, 97.0% parallel probes) | `perf_miss_stream`, `sc_perf_miss_stream` seeds 1 and 2 |
 
 The miss count of a skewed ring-buffer trace (a few hot sets cycling through more lines than their ways, the rest cold; parameters in `dv/tests/cases/sc_ring_trace.txt`) is a report, not a pass criterion. Of 1,200 accesses, 1,199 miss with retention off and 375 with retention on (32 lines retained, 176 secondary hits), measured by `sc_ring_trace`.
 
@@ -228,9 +245,9 @@ The test command is:
 make lint elab coverage formal mutants
 ```
 
-`lint` runs Verilator `-Wall` and slang on `rtl/pt_llc.f`, with every waiver and its reason in `lint/`. `elab` reads the whole design in synthesis and refuses latches, combinational loops, undriven and multiply driven nets. `coverage` runs what `make test` runs, with line, branch and cover-point coverage, and then its report (`dv/coverage/README.rst`): the unit testbenches (`dv/slice`, `dv/sc`, `dv/mshr`, `dv/walker`, through `dv/run_unit.sh`) and the CI tier of the top-level suite (`dv/run_tests.sh`, a C++ testbench that joins the lists `dv/tests/testlist*`) in Verilator, then the slice testbench four-state in the simulator and the tests of `dv/tests/sim_subset` four-state in the simulator, where the same C++ harness drives the design through DPI-C (`dv/four_state`). `make test` is the same run without coverage. The tier runs the first listed seed of each test and its extra arguments, and the seeds of `dv/tests/tier_seeds`, each with the cover point it is there for: 134 of the 305 runs of the lists (`SEEDS=first`, set in the Makefile and read by `dv/run_tests.sh`). `make regress` is the full regression outside CI: the coverage target with every seed (`SEEDS=all`). `formal` runs the proofs of `dv/formal` (`dv/formal/README.rst`), and `mutants` the mutant table (`dv/mutants/README.rst`).
+`lint` runs Verilator `-Wall` and slang on `rtl/pt_llc.f`, with every waiver and its reason in `lint/`. `elab` reads the whole design in synthesis and refuses latches, combinational loops, undriven and multiply driven nets. `coverage` runs what `make test` runs, with line, branch and cover-point coverage, and then its report (`dv/coverage/README.rst`): the unit testbenches (`dv/slice`, `dv/sc`, `dv/mshr`, `dv/walker`, through `dv/run_unit.sh`) and the CI tier of the top-level suite (`dv/run_tests.sh`, a C++ testbench that joins the lists `dv/tests/testlist*`) in Verilator, then the slice testbench four-state in the simulator and the tests of `dv/tests/sim_subset` four-state in the simulator, where the same C++ harness drives the design through DPI-C (`dv/four_state`). `make test` is the same run without coverage. The tier runs the first listed seed of each test and its extra arguments, and the seeds of `dv/tests/tier_seeds`, each with the cover point it is there for: 149 of the 327 runs of the lists (`SEEDS=first`, set in the Makefile and read by `dv/run_tests.sh`). `make regress` is the full regression outside CI: the coverage target with every seed (`SEEDS=all`). `formal` runs the proofs of `dv/formal` (`dv/formal/README.rst`), and `mutants` the mutant table (`dv/mutants/README.rst`).
 
-`.ci/run` runs the test command on every core of the machine (`CI_JOBS` sets fewer) and installs what it needs beyond the machine image (ccache for the mutant builds). On a clean clone of commit dc8bff6 with an empty HOME, pinned to two cores (`CI_JOBS=2`) while other work held the machine at a load average of 16 to 25, it took 125.5 minutes, above the 120 minutes allowed: lint and elab 1 minute, coverage 62.6 minutes (unit testbenches 8.6, the top-level build 6.0, the 132 tier runs 43.6, the four-state runs in the simulator 4.4), formal 2.9 and mutants 59.2 (38 killed, 3 proved, 2 waived). The coverage report of that run gave 99.9% of lines, 99.3% of branches and 72 of 74 cover points, so the run failed. The two missed points are reached by `car_boot` seed 8 and `sc_rand` seed 8, which `dv/tests/tier_seeds` has added since, and with them the report gave 74 of 74. No eight-core figure has been measured on this flow.
+`.ci/run` runs the test command on every core of the machine (`CI_JOBS` sets fewer) and installs what it needs beyond the machine image (ccache for the mutant builds). On a clean clone of commit dc8bff6 with an empty HOME, pinned to two cores (`CI_JOBS=2`) while other work held the machine at a load average of 16 to 25, it took 125.5 minutes, above the 120 minutes allowed: lint and elab 1 minute, coverage 62.6 minutes (unit testbenches 8.6, the top-level build 6.0, the 132 tier runs 43.6, the four-state runs in the simulator 4.4), formal 2.9 and mutants 59.2 (38 killed, 3 proved, 2 waived). The coverage report of that run gave 99.9% of lines, 99.3% of branches and 72 of 74 cover points, so the run failed. The two missed points are reached by `car_boot` seed 8 and `sc_rand` seed 8, which `dv/tests/tier_seeds` has added since, and with them the report gave 74 of 74. On a clean clone of commit 39d5453 with an empty HOME on eight cores of an otherwise idle machine, it took 42.3 minutes: 149 tier runs, every unit testbench, the simulator runs, 13 proofs and 45 mutants (1,287 s). It failed on two counts. The tier missed `c_corner_count_zero_pick`, because `sc_rand` seed 8 no longer reaches that corner on the released RTL, and mutant M30 named a line of the response crossbar that the crossbar's last change had moved. `sc_rand` seeds 32 and 36, which reach the corner, are in the tier since, and M30 names its new line. With those two runs merged into that run's report it gave 99.9% of lines (2,240 of 2,243), 99.4% of branches (1,684 of 1,695) and 74 of 74 cover points. The other 44 rows gave 39 killed, 3 proved (from their records) and 2 waived, and every other check passed. CI has not been run again in full after those two corrections.
 
 `make model` model-checks the slice protocol and pipeline with Rumur, `make synth` synthesizes and times the block, `make pnr` lays out the slice, the whole block and the units, and `make gate` runs the synthesized netlist. These run outside CI. The EDA tools behind the targets, and their versions, are described in `tools/README.rst`.
 
@@ -253,7 +270,7 @@ Each line is a miss (a target, check or feature not yet met), a weakness found b
 - Miss: the whole block is not laid out after two attempts (`make pnr LAYOUTS=top`, slices as hard blocks). The first stopped at the power grid, because the slice's abstract obstructed M7 over the whole slice. The second, with M7 open over the slices so that the grid reaches their M6 supply straps, was stopped at its time limit in global routing after 45 minutes. Its best figure is setup −3,441.5 ps at WC on 22,011 endpoints after the clock tree, with hold +11.0 ps at BC and 40 gcell edges over capacity in the first global route. The failing paths run between the slices' ports and the logic around them, with 1.9 to 4.7 ns of buffered wire round the slices on the worst port of each group. One register at each slice port is not enough for them: as placed, these wires need one or two register stages of their own between the slice and the crossbars, the memory port and the registers. The readies that the response crossbar and the memory port return to the slices must also come from registers, because a slice's valid now reaches another slice's ready in the same cycle (Whole block under Place and route). That layout used the slice's first layout, which predates the last slice changes, and was neither routed nor checked for equivalence.
 - Miss: the slice on the released RTL misses setup at the slow corner by 162.3 ps on 1,221 endpoints (`make pnr LAYOUTS=slice`, run 5), with 0 DRC, hold met at both corners and the routed netlist equivalent. Its worst path forms the CAR window end from `i_cfg` in one cycle (`i_cfg[249]` to lookup `car_end_r`). The same settings met every check by 82.7 ps on the RTL before the slice's last fix (run 4), which does not touch that path, and missed by 132.5 ps without the higher repair price (run 3). The configuration and injection inputs need a register inside the slice before the slice can have a layout sign-off.
 - Miss: the data array, laid out alone, misses setup at the slow corner by 133.3 ps (312 endpoints, mostly long wires from `stage_r`, `dec_r` and the `i_dop` port into the data RAM pins). Inside the whole-slice layout it meets the clock.
-- Miss: CI has not been shown to finish within 120 minutes on two cores. A run of `.ci/run` with two jobs on two cores, while the other six cores carried layouts and builds at a load average of 15 to 29, had finished lint, elab, the unit testbenches and 257 of the top-level runs with coverage after 140 minutes and was stopped there.
+- Miss: CI does not finish within 120 minutes on two cores. The one run measured to the end (`.ci/run` with `CI_JOBS=2`, pinned to two cores of a machine loaded to an average of 16 to 25, commit dc8bff6) took 125.5 minutes, its last 25 minutes beside another CI run on the remaining cores. Since then the three mutant proofs, which took 1,670 s of one of its two slots, are reused from `dv/mutants/proofs.tsv` while their files are unchanged, and the tier gained the 15 release tests' first seeds and two extra seeds. The two-core time of the current flow has not been measured. The largest remaining costs are the 134 tier runs with coverage (43.6 minutes in that run) and the 40 mutant builds (about a minute each, a few of them full rebuilds of 7 to 8 minutes).
 - Miss: the formal proofs cover units, not the whole slice. Exclusive ownership is proved on the hazard CAM and the decision stage with the MSHR file replaced by a model. The lookup's forwarding into P2 and P3 (`a_state_view`, `a_sct_view` and each view against a shadow of the last write) is proved on the lookup and the decision stage with the tags and the other slice inputs left free, and a select's victim choice and destination reads only under the arbiter's select interlock, which the proof assumes and simulation checks. The reorder-buffer proof and the write tracker's same-ID order and predecessor-chain invariants are bounded (depths 13, 14 and 10). That a write burst becomes done or that a read burst's data arrives is not proved. The unbounded memory-order proof starts the registers without reset at zero (`dv/formal/README.rst`).
 - Weakness: two mutants are waived survivors (`dv/mutants/waivers.tsv`), by reasoning, not by proof: M49 (the lookup's P1 valid flag reset to one) and M39 (a walker slot's row request flag), whose equivalence proof did not finish in 25 minutes.
 - Weakness: timing meets the clock in the last `make synth` run with little margin, +31.7 ps setup and +10.1 ps hold at the fast corner, on a netlist timed with an ideal clock and wires estimated by fan-out. Single paths move by up to about 150 ps between runs, so the paths of the timing table can fail in another run. Hold with a clock tree is timed only in the layouts. In the whole-slice layouts the worst setup slack moves by about 245 ps between runs of nearly the same RTL and settings (runs 4 and 5).
@@ -267,14 +284,14 @@ Each line is a miss (a target, check or feature not yet met), a weakness found b
 - Weakness: an unloaded read hit takes at most 16 cycles because the response crossbar keeps a port for the second half of a line after its first half. When another slice's half for the same port arrives in the same cycle as a hit's first half and wins the round robin, the hit can take 17 cycles. The slices send half 0 first whatever half the first beat needs.
 - Weakness: the retention record beside each tag entry carries no code of its own. It is read only where the entry's meta code is uncorrectable, so a flipped record bit matters only together with a meta double-bit error in the same entry, and then counts down the wrong pointer.
 - Weakness: a read hit behind a miss of another ID takes exactly the 16-cycle limit, with no margin. A multi-line burst that is not the oldest of its port waits until all its lines are in, and a slow burst stops AR acceptance once 31 bursts or 63 line slots are held behind it.
-- Weakness: an MSHR answer of one target takes 3 cycles, misses take one cycle longer than before the fill buffers moved to RAMs, and allocations and write merges are refused while a forwarded victim is due. Because P3 commands reach the MSHR entries a cycle late, an entry stops taking merges one cycle earlier before its line completes (streaming misses keep the memory read channel 94.1% busy).
+- Weakness: an MSHR answer of one target takes 3 cycles, misses take one cycle longer than before the fill buffers moved to RAMs, and allocations and write merges are refused while a forwarded victim is due. Because P3 commands reach the MSHR entries a cycle late, an entry stops taking merges one cycle earlier before its line completes (streaming misses keep the memory read channel 94.7% busy).
 - Weakness: a poisoned word (check bits inverted) that takes one more bit flip decodes as a corrected good word for 16 of its 72 bit positions.
 - Weakness: illegal bursts (INCR crossing 4 KiB, FIXED over 16 beats, burst type 3) are caught only by assertions, and an INCR that needs more than 64 lines stalls its port.
 - Weakness: FIXED write bursts run at one beat every two cycles.
 - Weakness: while victim selections keep retrying on a full write-back buffer, MSHR passes can hold off new requests to the same bank.
 - Weakness: the state RAM and the SCT take a write on every valid P3 pass (the unchanged word for a pass that changes nothing), which costs RAM write power.
 - Weakness: the SCT forwarding into P2 selects by set alone, and a select chooses its victim and reads its destinations' pressures from the RAM words without the capture. The arrays are written by every pass in P3, so a pass that changes nothing must give its own view as write data (`a_sct_unwritten`, `a_state_unwritten`), and the select's reads also rely on the arbiter's select interlock. `make formal` proves both on the lookup and the decision stage (`lookup_fwd`), with the interlock assumed, and assertions check the interlock in simulation (`a_select_p1`, `a_select_p2`, `a_own_row`).
-- Limit of the specification: the bandwidth target asks for random 64-byte read hits without saying that they are line-aligned. With line-aligned reads the worst port receives at least 98.5% of its R beats (`perf_hit_bandwidth`). With 64-byte reads at random 16-byte offsets, three in four of which span two lines, it receives 54.8% (`release_hit_bandwidth_unaligned`, a report that does not fail), because each such read needs two lines from the slices and a younger multi-line burst waits until all its lines are in.
+- Limit of the specification: the bandwidth target asks for random 64-byte read hits without saying that they are line-aligned. With line-aligned reads the worst port receives 100.0% of its R beats (`perf_hit_bandwidth`). With 64-byte reads at random 16-byte offsets, three in four of which span two lines, it receives 62.6% (`release_hit_bandwidth_unaligned`, a report that does not fail), because each such read needs two lines from the slices and a younger multi-line burst waits until all its lines are in.
 - Limit of the specification: it does not say whether a keep exit from CAR shows `STATUS.CAR_BUSY`. The design shows it for up to 4 cycles after the `CAR_CMD.EXIT` write, and raises no maintenance-done interrupt. A `CAR_CTRL` write in those cycles gets PSLVERR.
 - Limit of the specification: it does not say how many line requests a FIXED burst or a WRAP burst that visits its first line twice makes. The design makes one per FIXED beat and one per visit, so a 4-beat FIXED write to an absent line counts 4 misses, and a WRAP write that covers its first line in two visits reads that line from memory once (`release_full_lines` reports both). With the cache disabled, a write to a line that is still cached is performed in the cache, which fits both "cached lines still hit" and "writes go to DRAM". `ERR_INJ` accepts arming for a slice that is not enabled, and the response to a burst that straddles the live CAR window's edge before memory-ready is not stated.
 - Limit of the specification: a memory read error is logged with syndrome 2 whether the response was SLVERR or DECERR.
