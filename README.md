@@ -245,7 +245,7 @@ The test command is:
 make lint elab coverage formal mutants
 ```
 
-`lint` runs Verilator `-Wall` and slang on `rtl/pt_llc.f`, with every waiver and its reason in `lint/`. `elab` reads the whole design in synthesis and refuses latches, combinational loops, undriven and multiply driven nets. `coverage` runs what `make test` runs, with line, branch and cover-point coverage, and then its report (`dv/coverage/README.rst`): the unit testbenches (`dv/slice`, `dv/sc`, `dv/mshr`, `dv/walker`, through `dv/run_unit.sh`) and the CI tier of the top-level suite (`dv/run_tests.sh`, a C++ testbench that joins the lists `dv/tests/testlist*`) in Verilator, then the slice testbench four-state in the simulator and the tests of `dv/tests/sim_subset` four-state in the simulator, where the same C++ harness drives the design through DPI-C (`dv/four_state`). `make test` is the same run without coverage. The tier runs the first listed seed of each test and its extra arguments, and the seeds of `dv/tests/tier_seeds`, each with the cover point it is there for: 149 of the 327 runs of the lists (`SEEDS=first`, set in the Makefile and read by `dv/run_tests.sh`). `make regress` is the full regression outside CI: the coverage target with every seed (`SEEDS=all`). `formal` runs the proofs of `dv/formal` (`dv/formal/README.rst`), and `mutants` the mutant table (`dv/mutants/README.rst`).
+`lint` runs Verilator `-Wall` and slang on `rtl/pt_llc.f`, with every waiver and its reason in `lint/`. `elab` reads the whole design in synthesis and refuses latches, combinational loops, undriven and multiply driven nets. `coverage` runs what `make test` runs, with line, branch and cover-point coverage, and then its report (`dv/coverage/README.rst`): the unit testbenches (`dv/slice`, `dv/sc`, `dv/mshr`, `dv/walker`, through `dv/run_unit.sh`) and the CI tier of the top-level suite (`dv/run_tests.sh`, a C++ testbench that joins the lists `dv/tests/testlist*`) in Verilator, then the slice testbench four-state in the simulator and the tests of `dv/tests/sim_subset` four-state in the simulator, where the same C++ harness drives the design through DPI-C (`dv/four_state`). `make test` is the same run without coverage. The tier runs the first listed seed of each test and its extra arguments, and the seeds of `dv/tests/tier_seeds`, each with the cover point it is there for: 150 of the 329 runs of the lists (`SEEDS=first`, set in the Makefile and read by `dv/run_tests.sh`). `make regress` is the full regression outside CI: the coverage target with every seed (`SEEDS=all`). `formal` runs the proofs of `dv/formal` (`dv/formal/README.rst`), and `mutants` the mutant table (`dv/mutants/README.rst`).
 
 `.ci/run` runs the test command on every core of the machine (`CI_JOBS` sets fewer) and installs what it needs beyond the machine image (ccache for the mutant builds). On a clean clone of commit dc8bff6 with an empty HOME, pinned to two cores (`CI_JOBS=2`) while other work held the machine at a load average of 16 to 25, it took 125.5 minutes, above the 120 minutes allowed: lint and elab 1 minute, coverage 62.6 minutes (unit testbenches 8.6, the top-level build 6.0, the 132 tier runs 43.6, the four-state runs in the simulator 4.4), formal 2.9 and mutants 59.2 (38 killed, 3 proved, 2 waived). The coverage report of that run gave 99.9% of lines, 99.3% of branches and 72 of 74 cover points, so the run failed. The two missed points are reached by `car_boot` seed 8 and `sc_rand` seed 8, which `dv/tests/tier_seeds` has added since, and with them the report gave 74 of 74. On a clean clone of commit 39d5453 with an empty HOME on eight cores of an otherwise idle machine, it took 42.3 minutes: 149 tier runs, every unit testbench, the simulator runs, 13 proofs and 45 mutants (1,287 s). It failed on two counts. The tier missed `c_corner_count_zero_pick`, because `sc_rand` seed 8 no longer reaches that corner on the released RTL, and mutant M30 named a line of the response crossbar that the crossbar's last change had moved. `sc_rand` seeds 32 and 36, which reach the corner, are in the tier since, and M30 names its new line. With those two runs merged into that run's report it gave 99.9% of lines (2,240 of 2,243), 99.4% of branches (1,684 of 1,695) and 74 of 74 cover points. The other 44 rows gave 39 killed, 3 proved (from their records) and 2 waived, and every other check passed. CI has not been run again in full after those two corrections.
 
