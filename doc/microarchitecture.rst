@@ -544,6 +544,62 @@ The register file decodes PADDR in the APB setup phase into one-hot select flops
 
 A legal write of ``MAINT_CMD.START``, ``CAR_CMD.ENTER`` or ``CAR_CMD.EXIT`` becomes a one-cycle pulse in ``maint_req_t`` in the cycle after the access, with the walk command built from the registers (a keep exit is sent as a flush kind with ``exit_mode`` keep). A command just issued counts as busy for two cycles, so a following write cannot start a second command before the controller shows the first. A maintenance start is also refused while a CAR walk runs.
 
+Slice boundary
+--------------
+
+``pt_slice`` is laid out once as a hard block and placed four times, in the corners of the block with its port edge facing a central channel that holds the ingress, both crossbars, the memory port, the registers and the maintenance controller. Its set walker, walk issue stage and poisoned-line slots sit inside it, so the walker's holds, operations, results, drain counts and the read hold never leave the slice. Every wire between a slice and the channel runs from a flop to a flop: every slice output is driven straight from a flop, every slice input goes straight into a flop (a load enable is allowed), and the units in the channel keep the same rule on their side. Arbitration among slices or ports happens in front of the driving flop or behind the capturing flop, never between a pin and its wire.
+
+No ready crosses the boundary. Every channel with back-pressure runs on credits: the sender holds a count of the receiver's free entries (``pt_credit_tx``), and the receiver writes the wire straight into its buffer and returns one credit, from a flop, for every entry it takes (``pt_credit_fifo``). A credit is back at the sender five cycles after it left at the earliest (``CREDIT_LOOP``), so a channel that must run at one transfer a cycle has at least five credits. Fills need no credit, because a slice takes every fill beat in the cycle it arrives.
+
+==============  =========  ==================  ==============  ===============================================
+Channel         Direction  Payload             Credits         Receiver buffer
+==============  =========  ==================  ==============  ===============================================
+line requests   in         ``line_req_t``      ``REQ_CREDITS``   slice input buffer, ahead of the arbiter
+read halves     out        ``rd_resp_t``       ``RD_CREDITS``    response crossbar, one buffer per slice
+write acks      out        ``wr_ack_t``        ``WACK_CREDITS``  response crossbar, one buffer per slice
+memory reads    out        ``mem_rd_t``        ``MRD_CREDITS``   memory port, one read queue per slice
+write-backs     out        ``wb_entry_t``      ``WB_CREDITS``    memory port, one write queue per slice
+fills           in         ``mem_fill_t``      none            the slice's fill capture flop
+==============  =========  ==================  ==============  ===============================================
+
+The memory port returns a write-back's credit only when the line has entered its write table, and the slice keeps the write-back in its hazard compare and in the walker's drain count until that credit arrives. A read of the line therefore always meets the write-back in one of the two, and a walk that ends after its last write-back's credit has every line of it in the write table, whose B responses the maintenance controller then waits for.
+
+The slice's ports:
+
+=======================================  =========  =====================================================
+Port                                     Direction  Function
+=======================================  =========  =====================================================
+``i_clk``, ``i_rst_n``                   in         clock, and the block reset after its first stage
+``i_slice_id``                           in         the slice's number, tied off outside, captured like configuration
+``i_cfg``                                in         configuration (``cfg_t``)
+``i_mem_ready``                          in         synchronized memory-ready
+``i_req_valid``, ``i_req``               in         line requests
+``o_req_credit``                         out        one input-buffer entry freed
+``o_rd_valid``, ``o_rd``                 out        read halves
+``i_rd_credit``                          in         one crossbar read buffer entry freed
+``o_wack_valid``, ``o_wack``             out        write acks
+``i_wack_credit``                        in         one crossbar ack buffer entry freed
+``o_mrd_valid``, ``o_mrd``               out        memory reads
+``i_mrd_credit``                         in         one memory port read queue entry freed
+``i_fill_valid``, ``i_fill``             in         fill beats
+``o_wb_valid``, ``o_wb``                 out        write-backs
+``i_wb_credit``                          in         one write-back has entered the write table
+``i_walk_start``, ``i_walk_cmd``         in         maintenance or CAR walk command (``walk_cmd_t``)
+``o_walk_busy``, ``o_walk_done``         out        walk running, walk finished with its write-backs credited
+``i_inj``                                in         error injection armed for this slice
+``o_inj_done``                           out        injection carried out
+``o_err_valid``, ``o_err``               out        error reports (``SLICE_ERR_SRC`` sources)
+``o_corrected``                          out        corrected words this cycle
+``o_evt``                                out        counter events
+``o_init_done``, ``o_idle``, ``o_empty``  out        initialization finished, nothing in flight, no valid line
+=======================================  =========  =====================================================
+
+``pt_slice`` has no parameter. Nothing inside the hard block takes the slice number as a parameter: it enters on ``i_slice_id`` and is captured like configuration, because the walker's CAR preset, the set/way selection and the error reports depend on it while one layout serves all four slices.
+
+Configuration and injection reach each slice through a flop in the register file and a flop inside the slice. Everything the slice derives from its copy (the CAR window end, the allocation masks, the pressure thresholds, the probe mode) is formed in a register stage of its own, so a register write reaches every decision of the slice four cycles after the APB access completes, ahead of any request whose address is accepted after that access.
+
+The block reset reaches every flop through ``RESET_STAGES`` (2) register stages (``pt_rst_stage``): the first at the top, the second at each unit, inside the slices as in the channel. The whole block therefore enters and leaves reset on one edge, and no channel flop takes a value that a slice drove before its own reset. The AXI ready outputs and PREADY are low in every cycle in which ``i_rst_n`` or either reset stage is low, and the AXI readies stay low until every slice reports init-done from its output flop.
+
 Reset and initialization
 ------------------------
 

@@ -13,6 +13,9 @@ rtl/pt_ingress.sv
 rtl/pt_ingress_pick.sv
 rtl/pt_ingress_window.sv
 rtl/pt_fifo.sv
+rtl/pt_credit_tx.sv
+rtl/pt_credit_fifo.sv
+rtl/pt_rst_stage.sv
 rtl/pt_ingress_rd.sv
 rtl/pt_ingress_skid.sv
 rtl/pt_ingress_wr.sv

@@ -89,6 +89,19 @@ package pt_pkg;
   // Initialization walk
   localparam int unsigned INIT_CYCLES = NUM_SETS;
 
+  // Slice boundary. A credit leaves the sender when it loads its drive flop and is back five
+  // cycles later at the earliest (receiver write, pop, credit flop, sender capture, count), so
+  // a channel that runs at one transfer a cycle needs at least five.
+  localparam int unsigned CREDIT_LOOP = 5;
+  localparam int unsigned REQ_CREDITS = 6;
+  localparam int unsigned RD_CREDITS = 6;
+  localparam int unsigned WACK_CREDITS = 4;
+  localparam int unsigned MRD_CREDITS = 4;
+  localparam int unsigned WB_CREDITS = 4;
+
+  // Register stages of the block reset in front of every unit
+  localparam int unsigned RESET_STAGES = 2;
+
   // APB
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned APB_DATA_W = 32;
