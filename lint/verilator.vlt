@@ -23,7 +23,3 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pt_sc_pkg.sv"
 // The retention decision reads the thresholds and the lowest sets of the sweep
 // result, not its minimum and maximum.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pt_sc_decide.sv" -match "*Bits of signal are not used: 'i_sweep'*"
-
-// A slice's number reaches only the testbench's audit bind, so the logic of every slice is
-// the same and one layout serves all four. The error log numbers each report by its source.
-lint_off -rule UNUSEDPARAM -file "*rtl/pt_slice.sv" -match "*Parameter is not used: 'SLICE_ID'*"

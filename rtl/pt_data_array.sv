@@ -21,7 +21,7 @@ module pt_data_array
   /* verilator lint_off UNUSEDSIGNAL */
   input  inj_t                       i_inj,
   /* verilator lint_on UNUSEDSIGNAL */
-  output logic                       o_inj_done,
+  output logic                       o_inj_now,
   output logic     [      LANES-1:0] o_err_valid,
   output err_rep_t [      LANES-1:0] o_err,
   output logic     [CORRECTED_W-1:0] o_corrected,
@@ -62,7 +62,6 @@ module pt_data_array
   row_flip_t                                     inj_flip_r;
   logic                                          inj_live_r;
   logic                                          inj_taken_r;
-  logic                                          inj_done_r;
   logic         [ NUM_ACCESS-1:0]                row_written;
   logic         [ NUM_ACCESS-1:0]                inj_flip_sel;
   logic         [ NUM_ACCESS-1:0]                inj_pick;
@@ -187,7 +186,7 @@ module pt_data_array
     end
   end
 
-  // Take the armed flip mask one cycle after the register file
+  // Take the armed flip mask in a register stage of its own
   always_ff @(posedge i_clk) begin
     inj_flip_r <= inj_flip(i_inj.bit_a, i_inj.bit_b, i_inj.two_bits);
   end
@@ -196,11 +195,9 @@ module pt_data_array
     if (!i_rst_n) begin
       inj_live_r  <= 1'b0;
       inj_taken_r <= 1'b0;
-      inj_done_r  <= 1'b0;
     end else begin
       inj_live_r  <= i_inj.arm;
       inj_taken_r <= inj_live_r && (inj_taken_r || inject);
-      inj_done_r  <= inject;
     end
   end
 
@@ -225,8 +222,8 @@ module pt_data_array
     end
   end
 
-  assign inject     = |inj_pick;
-  assign o_inj_done = inj_done_r;
+  assign inject    = |inj_pick;
+  assign o_inj_now = inject;
 
   // Encode every written row. A poisoned word gets every check bit inverted, so it reads
   // back as uncorrectable. The injected flips join the data after the encoder and the

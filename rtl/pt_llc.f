@@ -50,6 +50,8 @@ rtl/pt_rob.sv
 rtl/pt_secded_dec.sv
 rtl/pt_secded_enc.sv
 rtl/pt_slice.sv
+rtl/pt_slice_cfg.sv
+rtl/pt_slice_core.sv
 rtl/pt_slice_arb.sv
 rtl/pt_slice_ctrl.sv
 rtl/pt_slice_fifo.sv

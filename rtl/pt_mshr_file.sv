@@ -37,8 +37,8 @@ module pt_mshr_file
 
   // Memory reads and fills
   output logic      o_mrd_valid,
-  input  logic      i_mrd_ready,
   output mem_rd_t   o_mrd,
+  input  logic      i_mrd_credit,
   input  logic      i_fill_valid,
   input  mem_fill_t i_fill,
 
@@ -164,6 +164,7 @@ module pt_mshr_file
   logic         [   NUM_MSHR-1:0]                   resv_valid;
   logic         [   NUM_MSHR-1:0]                   victim_valid;
   logic         [   NUM_MSHR-1:0]                   mrd_taken_vec;
+  logic                                             mrd_idle;
   logic         [   NUM_MSHR-1:0]                   wb_done_vec;
   logic         [   NUM_MSHR-1:0]                   ans_taken_vec;
   logic         [   NUM_MSHR-1:0]                   ans_done_vec;
@@ -531,8 +532,9 @@ module pt_mshr_file
     .o_mrd_taken     (mrd_taken_vec),
     .o_pick_sel      (pick_sel),
     .o_mrd_valid     (o_mrd_valid),
-    .i_mrd_ready     (i_mrd_ready),
-    .o_mrd           (o_mrd)
+    .o_mrd           (o_mrd),
+    .i_mrd_credit    (i_mrd_credit),
+    .o_idle          (mrd_idle)
   );
 
   // Issue passes and write-backs
@@ -625,7 +627,7 @@ module pt_mshr_file
   end
 
   assign o_free = busy_q & ~busy_view;
-  assign o_idle = !(|busy_view) && !o_ret_valid && !o_wb_valid && !o_mop_valid;
+  assign o_idle = !(|busy_view) && !o_ret_valid && !o_wb_valid && !o_mop_valid && mrd_idle;
 
 `ifndef SYNTHESIS
   logic                     dup_addr;

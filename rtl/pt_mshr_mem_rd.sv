@@ -24,11 +24,16 @@ module pt_mshr_mem_rd
   output logic [NUM_MSHR-1:0] o_mrd_taken,
   output logic [NUM_MSHR-1:0] o_pick_sel,
 
-  // Memory reads
+  // Memory reads, one a credit of the memory port's read queue
   output logic    o_mrd_valid,
-  input  logic    i_mrd_ready,
-  output mem_rd_t o_mrd
+  output mem_rd_t o_mrd,
+  input  logic    i_mrd_credit,
+
+  // Nothing on the wire and every credit home
+  output logic o_idle
 );
+
+  localparam int unsigned CREDIT_W = $clog2(MRD_CREDITS + 1);
 
   logic       [NUM_MSHR-1:0] mrd_grant;
   mshr_idx_t                 mrd_grant_idx;
@@ -44,13 +49,16 @@ module pt_mshr_mem_rd
   line_addr_t                mrd_addr;
   logic                      mrd_valid_r;
   mem_rd_t                   mrd_r;
+  logic                      credit_r;
+  logic       [CREDIT_W-1:0] credits_r;
 
   // Issue memory reads in two stages: a round-robin pick of the waiting entries, then the
   // address. A picked read stays the entry's until it moves on, so a forward or a probe hit
   // can still cancel it. A read of the command register (an allocation, or a probe miss that
   // frees a held read) goes straight to the output when no picked read waits, so a miss is
-  // not delayed by the pick.
-  assign mrd_load = !mrd_valid_r || i_mrd_ready;
+  // not delayed by the pick. The read register drives the wire for one cycle, so it loads
+  // whenever the memory port has room.
+  assign mrd_load = credits_r != '0;
   assign pick_live = |(pick_sel_r & i_mrd_req);
   assign pick_to_mrd = mrd_load && pick_live;
   assign pick_load = !pick_live || pick_to_mrd;
@@ -94,8 +102,12 @@ module pt_mshr_mem_rd
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mrd_valid_r <= 1'b0;
-    end else if (mrd_load) begin
-      mrd_valid_r <= pick_live || bypass_want;
+      credit_r    <= 1'b0;
+      credits_r   <= CREDIT_W'(MRD_CREDITS);
+    end else begin
+      mrd_valid_r <= pick_to_mrd || bypass;
+      credit_r    <= i_mrd_credit;
+      credits_r   <= credits_r + CREDIT_W'(credit_r) - CREDIT_W'(pick_to_mrd || bypass);
     end
   end
 
@@ -112,14 +124,17 @@ module pt_mshr_mem_rd
   assign o_mrd_valid = mrd_valid_r;
   assign o_mrd       = mrd_r;
   assign o_pick_sel  = pick_sel_r;
+  assign o_idle      = !mrd_valid_r && !credit_r && (credits_r == CREDIT_W'(MRD_CREDITS));
 
 `ifndef SYNTHESIS
-  // Hold the read until taken
-  a_mrd_hold :
+  // Credits: never sent without one, never more back than were sent
+  a_credit_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) credits_r <= CREDIT_W'(MRD_CREDITS));
+  a_credit_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_mrd_valid && !i_mrd_ready |=> o_mrd_valid && $stable(
-      o_mrd
-  ));
+      credit_r |-> credits_r != CREDIT_W'(MRD_CREDITS));
+  a_no_wire_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_mrd_valid);
 
   // A bypassed read belongs to an entry with no read waiting, and the pick holds one entry
   // at most

@@ -25,16 +25,19 @@ module pt_return_queue
   output logic     o_ret_ready,
   input  rd_resp_t i_ret,
 
-  // To the response crossbar
+  // To the response crossbar, one half a credit. The drive flops are the queue's head
+  // register, and a half that finds the queue empty goes into them straight from its push.
   output logic     o_rd_valid,
-  input  logic     i_rd_ready,
   output rd_resp_t o_rd,
+  input  logic     i_rd_credit,
 
-  output logic o_empty
+  // Nothing queued or reserved, nothing on the wire and every credit home
+  output logic o_idle
 );
 
   localparam int unsigned PTR_W = $clog2(RETURN_DEPTH);
   localparam int unsigned LINE_SLOTS = 2;
+  localparam int unsigned CREDIT_W = $clog2(RD_CREDITS + 1);
 
   rd_resp_t [RETURN_DEPTH-1:0] entry_r;
   logic     [       PTR_W-1:0] head_r;
@@ -54,6 +57,10 @@ module pt_return_queue
   logic                        ret_push;
   logic                        pop;
   rd_resp_t                    dres_entry;
+  logic                        out_valid_r;
+  rd_resp_t                    out_r;
+  logic                        credit_r;
+  logic     [    CREDIT_W-1:0] credits_r;
 
   // Turn a data half into a response; err marks 16-byte beats with an uncorrectable word
   assign dres_push       = i_dres_valid && i_dres.dst == DDST_RESP;
@@ -67,7 +74,11 @@ module pt_return_queue
   assign free            = RETURN_CNT_W'(RETURN_DEPTH) - count_r - reserved_r;
   assign o_ret_ready     = ret_room_r;
   assign ret_push        = i_ret_valid && o_ret_ready;
-  assign pop             = o_rd_valid && i_rd_ready;
+
+  // Send the oldest half whenever the crossbar has a free entry for it. With the queue empty
+  // the oldest half is the one pushed in this cycle, the data half ahead of an MSHR answer,
+  // which is also written at the tail and popped at once.
+  assign pop             = (credits_r != '0) && ((count_r != '0) || dres_push || ret_push);
 
   // Count the next state from precomputed values, because the reservation from the arbiter's
   // grant, the release at P3 and the pop toward the crossbar come late and only select
@@ -127,18 +138,44 @@ module pt_return_queue
     if (ret_push) entry_r[tail_r+PTR_W'(dres_push)] <= i_ret;
   end
 
-  assign o_rd_valid = count_r != '0;
-  assign o_rd       = entry_r[head_r];
-  assign o_empty    = (count_r == '0) && (reserved_r == '0);
-  assign o_room     = room_r;
+  // Drive the wire and count the crossbar's free entries
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+      credit_r    <= 1'b0;
+      credits_r   <= CREDIT_W'(RD_CREDITS);
+    end else begin
+      out_valid_r <= pop;
+      credit_r    <= i_rd_credit;
+      credits_r   <= credits_r + CREDIT_W'(credit_r) - CREDIT_W'(pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pop) begin
+      if (count_r != '0) out_r <= entry_r[head_r];
+      else if (dres_push) out_r <= dres_entry;
+      else out_r <= i_ret;
+    end
+  end
+
+  assign o_rd_valid = out_valid_r;
+  assign o_rd = out_r;
+  assign o_idle     = (count_r == '0) && (reserved_r == '0) && !out_valid_r && !credit_r &&
+      (credits_r == CREDIT_W'(RD_CREDITS));
+  assign o_room = room_r;
 
 `ifndef SYNTHESIS
-  // Output held until taken
-  a_rd_stable :
+  // Credits: never sent without one, never more back than were sent
+  a_credit_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) credits_r <= CREDIT_W'(RD_CREDITS));
+  a_credit_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_rd_valid && !i_rd_ready) |=> (o_rd_valid && $stable(
-      o_rd
-  )));
+      credit_r |-> credits_r != CREDIT_W'(RD_CREDITS));
+  a_credit_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> credits_r != '0);
+  a_no_wire_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_rd_valid);
 
   // MSHR answer held until taken
   a_ret_stable :

@@ -3,12 +3,11 @@
 module pt_set_walker
   import pt_pkg::*;
   import pt_walk_pkg::*;
-#(
-  parameter int unsigned SLICE_ID = 0
-) (
-  input logic i_clk,
-  input logic i_rst_n,
-  input logic i_mem_ready,
+(
+  input logic   i_clk,
+  input logic   i_rst_n,
+  input slice_t i_slice_id,
+  input logic   i_mem_ready,
 
   // Command from the controller
   input  logic      i_start,
@@ -30,12 +29,13 @@ module pt_set_walker
   output logic       [WALK_HOLDS-1:0] o_hold_addr_valid,
   output line_addr_t [WALK_HOLDS-1:0] o_hold_addr,
 
-  // Drain tracking in the slice
+  // Drain tracking in the slice. A write-back buffer entry is freed when the memory port
+  // returns its credit, once the line is in the write table.
   input logic [NUM_MSHR-1:0] i_mshr_busy,
   input logic [NUM_MSHR-1:0] i_mshr_free,
   input logic                i_retq_empty,
   input logic [     WBB_W:0] i_wbb_count,
-  input logic                i_wbb_pop,
+  input logic                i_wbb_free,
 
   // Lines entering the write-back buffer
   input logic       i_wb_push_valid,
@@ -53,7 +53,6 @@ module pt_set_walker
 );
 
   localparam int unsigned WBB_COUNT_W = WBB_W + 1;
-  localparam slice_t OWN_SLICE = slice_t'(SLICE_ID);
   localparam int unsigned SLOT_W = $clog2(WALK_SLOTS);
   localparam int unsigned SPLIT_LO_W = LINE_ADDR_W / 2;
   localparam int unsigned SPLIT_HI_W = LINE_ADDR_W - SPLIT_LO_W;
@@ -84,6 +83,8 @@ module pt_set_walker
   logic         [  SET_COUNT_W-1:0] home_count_r;
   logic                             range_rows_r;
   logic         [WALK_SETTLE_W-1:0] settle_r;
+  logic                             busy_r;
+  logic                             done_r;
   logic         [     NUM_MSHR-1:0] mshr_wait_r;
   logic         [  WBB_COUNT_W-1:0] wbb_wait_r;
   logic                             run_end;
@@ -220,7 +221,7 @@ module pt_set_walker
             start_way_lo = {1'b0, cmd_r.way};
             start_way_hi = cmd_r.way;
             start_count  = SET_COUNT_W'(1);
-            start_skip   = (cmd_r.slice != OWN_SLICE) || ({1'b0, cmd_r.way} < cmd_r.car_ways);
+            start_skip   = (cmd_r.slice != i_slice_id) || ({1'b0, cmd_r.way} < cmd_r.car_ways);
           end
           default: ;
         endcase
@@ -390,12 +391,16 @@ module pt_set_walker
       settle_r      <= '0;
       mshr_wait_r   <= '0;
       wbb_wait_r    <= '0;
+      busy_r        <= 1'b0;
+      done_r        <= 1'b0;
     end else begin
       mshr_wait_r <= mshr_wait_r & ~i_mshr_free;
+      done_r      <= 1'b0;
 
       unique case (phase_r)
         WALK_IDLE: begin
           if (i_start) begin
+            busy_r        <= 1'b1;
             preset_pass_r <= 1'b0;
             settle_r      <= WALK_SETTLE_W'(WALK_START_SETTLE);
             mshr_wait_r   <= i_mshr_busy & ~i_mshr_free;
@@ -407,6 +412,7 @@ module pt_set_walker
           settle_r <= settle_r - 1'b1;
           if (settle_r == '0) begin
             phase_r <= start_skip ? WALK_DONE : WALK_DRAIN_IN;
+            done_r  <= start_skip;
           end
         end
 
@@ -427,11 +433,13 @@ module pt_set_walker
 
         // The walk's own write-backs are in the write-back buffer by now, because each slot
         // waits for its line there. The settle leaves time for a victim that an install took
-        // from a way before the walker reached it.
+        // from a way before the walker reached it. The buffer frees its entries in order, each
+        // once its line is in the memory port's write table, so the walk is done when every
+        // entry held at this point has been freed.
         WALK_SETTLE_OUT: begin
           settle_r <= settle_r - 1'b1;
           if (settle_r == '0) begin
-            wbb_wait_r <= i_wbb_count - WBB_COUNT_W'(i_wbb_pop);
+            wbb_wait_r <= i_wbb_count - WBB_COUNT_W'(i_wbb_free);
             phase_r    <= WALK_DRAIN_OUT;
           end
         end
@@ -439,14 +447,21 @@ module pt_set_walker
         WALK_DRAIN_OUT: begin
           if (wbb_wait_r == '0) begin
             phase_r <= WALK_DONE;
-          end else if (i_wbb_pop) begin
+            done_r  <= 1'b1;
+          end else if (i_wbb_free) begin
             wbb_wait_r <= wbb_wait_r - 1'b1;
           end
         end
 
-        WALK_DONE: phase_r <= WALK_IDLE;
+        WALK_DONE: begin
+          phase_r <= WALK_IDLE;
+          busy_r  <= 1'b0;
+        end
 
-        default: phase_r <= WALK_IDLE;
+        default: begin
+          phase_r <= WALK_IDLE;
+          busy_r  <= 1'b0;
+        end
       endcase
     end
   end
@@ -485,8 +500,9 @@ module pt_set_walker
   assign span_hi = {1'b0, cmd_r.last[LINE_ADDR_W-1:SPLIT_LO_W]} -
       {1'b0, cmd_r.start[LINE_ADDR_W-1:SPLIT_LO_W]} - (SPLIT_HI_W + 1)'(span_lo_r[SPLIT_LO_W]);
 
-  assign o_busy = phase_r != WALK_IDLE;
-  assign o_done = phase_r == WALK_DONE;
+  // Status from flops of their own, because they leave the slice
+  assign o_busy = busy_r;
+  assign o_done = done_r;
 
   // Decode an inspection result for its slot: the line's address and its scope compares are
   // registered with the entry, so the decision only combines flops
@@ -506,7 +522,7 @@ module pt_set_walker
     line_addr_t preset_addr;
 
     assign preset_addr = car_line(
-        cmd_r.car_base, slot_way_r[i], slot_set_r[i], OWN_SLICE, cmd_r.slices_log2
+        cmd_r.car_base, slot_way_r[i], slot_set_r[i], i_slice_id, cmd_r.slices_log2
     );
 
     // Decide from the inspected entry. An entry with a tag error is invalidated without
@@ -737,6 +753,10 @@ module pt_set_walker
 `ifndef SYNTHESIS
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> phase_r == WALK_IDLE);
+
+  a_status_flops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      busy_r == (phase_r != WALK_IDLE) && done_r == (phase_r == WALK_DONE));
 
   a_wop_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,9 +1,10 @@
 // Slice FIFO with reserved slots
 
 module pt_slice_fifo #(
-  parameter  int unsigned WIDTH = 8,
-  parameter  int unsigned DEPTH = 8,
-  localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+  parameter  int unsigned WIDTH   = 8,
+  parameter  int unsigned DEPTH   = 8,
+  parameter  int unsigned CREDITS = 4,
+  localparam int unsigned CNT_W   = $clog2(DEPTH + 1)
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -17,28 +18,38 @@ module pt_slice_fifo #(
   input logic             i_push,
   input logic [WIDTH-1:0] i_data,
 
+  // Wire side: drive flops out, one entry a credit. The drive flops are the head register,
+  // loaded straight from the push when the FIFO is empty.
   output logic             o_valid,
-  input  logic             i_ready,
   output logic [WIDTH-1:0] o_data,
+  input  logic             i_credit,
 
-  output logic o_empty
+  // Nothing queued or reserved, nothing on the wire and every credit home
+  output logic o_idle
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned CREDIT_W = $clog2(CREDITS + 1);
 
-  logic [DEPTH-1:0][WIDTH-1:0] entry_r;
-  logic [PTR_W-1:0]            head_r;
-  logic [PTR_W-1:0]            tail_r;
-  logic [CNT_W-1:0]            count_r;
-  logic [CNT_W-1:0]            reserved_r;
-  logic                        room_r;
-  logic [CNT_W-1:0]            free;
-  logic [CNT_W-1:0]            count_kept;
-  logic [CNT_W-1:0]            reserved_next;
-  logic [     15:0]            room_next;
-  logic                        pop;
+  logic [   DEPTH-1:0][WIDTH-1:0] entry_r;
+  logic [   PTR_W-1:0]            head_r;
+  logic [   PTR_W-1:0]            tail_r;
+  logic [   CNT_W-1:0]            count_r;
+  logic [   CNT_W-1:0]            reserved_r;
+  logic                           room_r;
+  logic [   CNT_W-1:0]            free;
+  logic [   CNT_W-1:0]            count_kept;
+  logic [   CNT_W-1:0]            reserved_next;
+  logic [        15:0]            room_next;
+  logic                           pop;
+  logic                           out_valid_r;
+  logic [   WIDTH-1:0]            out_r;
+  logic                           credit_r;
+  logic [CREDIT_W-1:0]            credits_r;
 
-  assign pop  = o_valid && i_ready;
+  // Send the oldest entry while the receiver has room; a push into an empty FIFO is
+  // written at the tail and popped at once
+  assign pop  = (credits_r != '0) && ((count_r != '0) || i_push);
   assign free = CNT_W'(DEPTH) - count_r - reserved_r;
 
   // Find the room of the next cycle for each combination of the reservation, the push, the
@@ -88,18 +99,45 @@ module pt_slice_fifo #(
     if (i_push) entry_r[tail_r] <= i_data;
   end
 
-  assign o_valid = count_r != '0;
-  assign o_data  = entry_r[head_r];
-  assign o_empty = (count_r == '0) && (reserved_r == '0);
-  assign o_room  = room_r;
+  // Drive the wire and count the receiver's free entries
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+      credit_r    <= 1'b0;
+      credits_r   <= CREDIT_W'(CREDITS);
+    end else begin
+      out_valid_r <= pop;
+      credit_r    <= i_credit;
+      credits_r   <= credits_r + CREDIT_W'(credit_r) - CREDIT_W'(pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pop) out_r <= (count_r != '0) ? entry_r[head_r] : i_data;
+  end
+
+  assign o_valid = out_valid_r;
+  assign o_data = out_r;
+  assign o_idle  = (count_r == '0) && (reserved_r == '0) && !out_valid_r && !credit_r &&
+      (credits_r == CREDIT_W'(CREDITS));
+  assign o_room = room_r;
 
 `ifndef SYNTHESIS
-  // Output held until taken
-  a_out_stable :
+  initial begin
+    assert (CREDITS >= 1)
+    else $fatal(1, "pt_slice_fifo: CREDITS must be at least 1");
+  end
+
+  // Credits: never sent without one, never more back than were sent
+  a_credit_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) credits_r <= CREDIT_W'(CREDITS));
+  a_credit_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_valid && !i_ready) |=> (o_valid && $stable(
-      o_data
-  )));
+      credit_r |-> credits_r != CREDIT_W'(CREDITS));
+  a_credit_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> credits_r != '0);
+  a_no_wire_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_valid);
 
   // A push uses a slot reserved earlier or in this cycle
   a_push_reserved :

@@ -6,10 +6,13 @@ module pt_slice_lookup
 (
   input logic i_clk,
   input logic i_rst_n,
-  // Lookups use the masks, the lock, the CAR window and the policy only
+  // Lookups use the masks, the lock, the CAR window and the policy only. The allocation mask
+  // of each partition and the window's end come formed from the configuration.
   /* verilator lint_off UNUSEDSIGNAL */
-  input cfg_t i_cfg,
+  input cfg_t                      i_cfg,
   /* verilator lint_on UNUSEDSIGNAL */
+  input way_mask_t [NUM_PARTS-1:0] i_alloc_ways,
+  input line_addr_t                i_car_end,
 
   // Pass granted at P0
   input logic  i_valid,
@@ -64,9 +67,10 @@ module pt_slice_lookup
   input  logic                i_upd_up,
   output pressure_t           o_upd_base,
 
-  // Tag error injection: flip bits of the next tag entry written
-  input  inj_t i_inj,
-  output logic o_inj_done,
+  // Tag error injection: flip the armed bits of the next tag entry written
+  input  logic                   i_inj_arm,
+  input  logic [SLICE_TAG_W-1:0] i_inj_flip,
+  output logic                   o_inj_now,
 
   // Pipeline view for the arbiter
   output logic       o_p1_valid,
@@ -195,7 +199,6 @@ module pt_slice_lookup
   way_mask_t                                      cam_resv_ways;
   way_mask_t                                      cam_held_ways;
   // CAR window compare, split over P1 and P2
-  line_addr_t                                     car_end_r;
   logic                                           p2_car_above_r;
 
   // P3 signals
@@ -260,7 +263,7 @@ module pt_slice_lookup
   assign p1_set = p1_pass_r.set;
   assign p1_lookup = p1_valid_r && ((p1_pass_r.kind inside {PASS_REQ, PASS_SELECT, PASS_PROBE}) ||
       (p1_pass_r.kind == PASS_WALK && p1_pass_r.wop inside {WOP_INSPECT, WOP_CLEAN}));
-  assign p1_alloc_ways = alloc_ways(i_cfg.part_mask[p1_pass_r.part], i_cfg.lock_mask);
+  assign p1_alloc_ways = i_alloc_ways[p1_pass_r.part];
   assign p1_install_ok = p1_alloc_ways[p1_pass_r.way];
 
   // A tag write that races a reservation, a walker hold or a line in flight is skipped
@@ -308,28 +311,20 @@ module pt_slice_lookup
   // Flip the armed bits of the next entry written, once per arming. The initialization walk
   // writes every way, and only way 0 takes the flip. The flip does not wait for the write
   // decision of the hazard CAM, because it lands only in a way that is written.
-  assign inj_armed = i_inj.arm && i_inj.tag && !inj_applied_r;
+  assign inj_armed = i_inj_arm && !inj_applied_r;
   assign inj_now   = inj_armed && (p1_write_ways != '0) && p1_write_done;
   assign inj_way   = (p1_pass_r.kind == PASS_INIT) ? '0 : p1_pass_r.way;
 
-  always_comb begin
-    for (int b = 0; b < SLICE_TAG_W; b++) begin
-      inj_flip[b] = inj_armed &&
-          ((i_inj.bit_a == 9'(b)) || (i_inj.two_bits && i_inj.bit_b == 9'(b)));
-    end
-  end
+  assign inj_flip  = i_inj_flip & {SLICE_TAG_W{inj_armed}};
+  assign o_inj_now = inj_now;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       inj_applied_r <= 1'b0;
-      o_inj_done    <= 1'b0;
-    end else begin
-      o_inj_done <= inj_now;
-      if (inj_now) begin
-        inj_applied_r <= 1'b1;
-      end else if (!i_inj.arm) begin
-        inj_applied_r <= 1'b0;
-      end
+    end else if (inj_now) begin
+      inj_applied_r <= 1'b1;
+    end else if (!i_inj_arm) begin
+      inj_applied_r <= 1'b0;
     end
   end
 
@@ -458,10 +453,8 @@ module pt_slice_lookup
     p2_write_done_r <= p1_write_done;
   end
 
-  // Compare with the live CAR window: the base in P1, the end in P2. The end is registered
-  // from the configuration, which changes only while the ports are quiet.
+  // Compare with the live CAR window: the base in P1, the end in P2
   always_ff @(posedge i_clk) begin
-    car_end_r      <= addr_line(i_cfg.car_base) + addr_line(i_cfg.car_size);
     p2_car_above_r <= p1_pass_r.addr >= addr_line(i_cfg.car_base);
   end
 
@@ -593,7 +586,7 @@ module pt_slice_lookup
     p3_r.way_resv   <= cam_way_resv;
     p3_r.entry_err  <= p2_own_err;
     p3_r.part_empty <= p2_alloc_ways_r == '0;
-    p3_r.in_car     <= i_cfg.car_live && p2_car_above_r && (p2_pass_r.addr < car_end_r);
+    p3_r.in_car     <= i_cfg.car_live && p2_car_above_r && (p2_pass_r.addr < i_car_end);
     p3_tags_r       <= p2_tag;
     p3_record_r     <= p2_source;
     p3_line_ok_r    <= p2_line_ok;

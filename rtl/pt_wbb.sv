@@ -12,49 +12,58 @@ module pt_wbb
   input  wb_entry_t           i_push,
   output logic      [WBB_W:0] o_free_count,
 
-  // Entries not yet handed to the memory port
+  // Every entry until the memory port returns its credit
   output logic       [NUM_WBB-1:0] o_cam_valid,
   output line_addr_t [NUM_WBB-1:0] o_cam_addr,
 
-  // Oldest entry to the memory port
+  // Oldest unsent entry to the memory port, one a credit. A credit comes back, in send order,
+  // once the line has entered the port's write table, and frees the oldest entry.
   output logic      o_mem_valid,
-  input  logic      i_mem_ready,
   output wb_entry_t o_mem,
+  input  logic      i_mem_credit,
+  output logic      o_free,
 
   output logic o_idle
 );
 
   localparam int unsigned COUNT_W = WBB_W + 1;
+  localparam int unsigned CREDIT_W = $clog2(WB_CREDITS + 1);
 
-  logic        [NUM_WBB-1:0] valid_r;
-  line_addr_t  [NUM_WBB-1:0] addr_r;
-  line_mask_t  [NUM_WBB-1:0] mask_r;
-  word_flags_t [NUM_WBB-1:0] poison_r;
-  wbb_idx_t                  head_r;
-  wbb_idx_t                  tail_r;
-  wbb_idx_t                  head_step;
-  line_addr_t                head_stay_addr;
-  line_addr_t                head_step_addr;
-  line_addr_t                head_addr_r;
-  logic        [COUNT_W-1:0] count_r;
-  logic                      data_ok_r;
-  logic                      push;
-  logic                      pop;
-  line_data_t                head_data;
+  logic        [ NUM_WBB-1:0] valid_r;
+  line_addr_t  [ NUM_WBB-1:0] addr_r;
+  line_mask_t  [ NUM_WBB-1:0] mask_r;
+  word_flags_t [ NUM_WBB-1:0] poison_r;
+  wbb_idx_t                   head_r;
+  wbb_idx_t                   send_r;
+  wbb_idx_t                   tail_r;
+  logic        [ COUNT_W-1:0] count_r;
+  logic        [ COUNT_W-1:0] unsent_r;
+  logic                       read_r;
+  wbb_idx_t                   read_idx_r;
+  logic                       out_valid_r;
+  wb_entry_t                  out_r;
+  logic                       credit_r;
+  logic        [CREDIT_W-1:0] credits_r;
+  logic                       push;
+  logic                       send;
+  line_data_t                 read_data;
 
   assign o_push_ready = count_r != COUNT_W'(NUM_WBB);
   assign push         = i_push_valid && o_push_ready;
-  assign pop          = o_mem_valid && i_mem_ready;
 
-  // Line data, read at the head every cycle
+  // Send the oldest unsent entry while the memory port has room. An entry pushed in this
+  // cycle is sent from the next one, when its data can be read.
+  assign send         = (unsent_r != '0) && (credits_r != '0);
+
+  // Line data, read for the entry being sent
   pt_ram_1r1w #(
     .DEPTH(NUM_WBB),
     .WIDTH(LINE_W)
   ) u_data (
     .i_clk  (i_clk),
-    .i_re   (count_r != '0),
-    .i_raddr(head_r),
-    .o_rdata(head_data),
+    .i_re   (send),
+    .i_raddr(send_r),
+    .o_rdata(read_data),
     .i_we   (push),
     .i_waddr(tail_r),
     .i_wdata(i_push.data)
@@ -69,20 +78,21 @@ module pt_wbb
     end
   end
 
-  // Occupancy and order
-  // The head's data is valid one cycle after a read of an unchanged head. A
-  // pop moves the head, so hand-offs come at most every other cycle, which
-  // matches the two W beats of a line. The head's address is therefore shown
-  // a cycle before the head is offered, and the memory port relies on that.
+  // Occupancy and order: entries are allocated at the tail, sent from the send pointer and
+  // freed at the head as their credits return
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r   <= '0;
       head_r    <= '0;
+      send_r    <= '0;
       tail_r    <= '0;
       count_r   <= '0;
-      data_ok_r <= 1'b0;
+      unsent_r  <= '0;
+      read_r    <= 1'b0;
+      credit_r  <= 1'b0;
+      credits_r <= CREDIT_W'(WB_CREDITS);
     end else begin
-      if (pop) begin
+      if (credit_r) begin
         valid_r[head_r] <= 1'b0;
         head_r          <= head_r + 1'b1;
       end
@@ -90,34 +100,45 @@ module pt_wbb
         valid_r[tail_r] <= 1'b1;
         tail_r          <= tail_r + 1'b1;
       end
-      count_r   <= count_r + COUNT_W'(push) - COUNT_W'(pop);
-      data_ok_r <= (count_r != '0) && !pop;
+      if (send) send_r <= send_r + 1'b1;
+      count_r   <= count_r + COUNT_W'(push) - COUNT_W'(credit_r);
+      unsent_r  <= unsent_r + COUNT_W'(push) - COUNT_W'(send);
+      read_r    <= send;
+      credit_r  <= i_mem_credit;
+      credits_r <= credits_r + CREDIT_W'(credit_r) - CREDIT_W'(send);
     end
   end
 
-  // Keep the head's address in its own flop. The memory port compares it against every line
-  // awaiting B, so it must not start behind the head pointer's read mux.
-  // The pop comes late from the memory port's grant, so it only picks between the two
-  // candidates.
-  assign head_step      = head_r + 1'b1;
-  assign head_stay_addr = (push && tail_r == head_r) ? i_push.addr : addr_r[head_r];
-  assign head_step_addr = (push && tail_r == head_step) ? i_push.addr : addr_r[head_step];
-
   always_ff @(posedge i_clk) begin
-    head_addr_r <= pop ? head_step_addr : head_stay_addr;
+    if (send) read_idx_r <= send_r;
   end
 
-  // Hand the oldest entry over whole
-  assign o_mem_valid  = data_ok_r;
-  assign o_mem.addr   = head_addr_r;
-  assign o_mem.mask   = mask_r[head_r];
-  assign o_mem.poison = poison_r[head_r];
-  assign o_mem.data   = head_data;
+  // Drive the wire from flops, loaded in the cycle after the data read
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else begin
+      out_valid_r <= read_r;
+    end
+  end
 
+  always_ff @(posedge i_clk) begin
+    if (read_r) begin
+      out_r.addr   <= addr_r[read_idx_r];
+      out_r.mask   <= mask_r[read_idx_r];
+      out_r.poison <= poison_r[read_idx_r];
+      out_r.data   <= read_data;
+    end
+  end
+
+  assign o_mem_valid = out_valid_r;
+  assign o_mem = out_r;
+  assign o_free = credit_r;
   assign o_free_count = COUNT_W'(NUM_WBB) - count_r;
-  assign o_cam_valid  = valid_r;
-  assign o_cam_addr   = addr_r;
-  assign o_idle       = count_r == '0;
+  assign o_cam_valid = valid_r;
+  assign o_cam_addr = addr_r;
+  assign o_idle       = (count_r == '0) && !read_r && !out_valid_r && !credit_r &&
+      (credits_r == CREDIT_W'(WB_CREDITS));
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
@@ -129,16 +150,9 @@ module pt_wbb
 
   assign occupied = $countones(valid_r);
 
-  // Handshakes
+  // Handshake of the slice side
   a_push_stable :
   assert property (i_push_valid && !o_push_ready |=> i_push_valid && $stable(i_push));
-
-  a_mem_stable :
-  assert property (o_mem_valid && !i_mem_ready |=> o_mem_valid && $stable(o_mem));
-
-  // The memory port checks the head's address a cycle before it takes the head
-  a_mem_addr_ahead :
-  assert property (o_mem_valid |-> $past(o_mem.addr) == o_mem.addr);
 
   // Occupancy
   a_no_overflow :
@@ -147,14 +161,31 @@ module pt_wbb
   a_valid_matches_count :
   assert property (occupied == int'(count_r));
 
-  a_head_addr :
-  assert property (count_r != '0 |-> head_addr_r == addr_r[head_r]);
-
-  a_head_valid :
-  assert property (o_mem_valid |-> valid_r[head_r]);
+  a_unsent_in_count :
+  assert property (unsent_r <= count_r);
 
   a_push_into_free :
   assert property (push |-> !valid_r[tail_r]);
+
+  a_send_pointer :
+  assert property (send_r == head_r + wbb_idx_t'(count_r - unsent_r));
+
+  // Credits: the entries sent and not yet freed never exceed the port's room, a credit
+  // always frees a sent entry, and the count never passes its full value
+  a_credit_range :
+  assert property (credits_r <= CREDIT_W'(WB_CREDITS));
+
+  a_in_flight :
+  assert property (count_r - unsent_r == COUNT_W'(WB_CREDITS - credits_r));
+
+  a_credit_for_sent :
+  assert property (credit_r |-> count_r != unsent_r && valid_r[head_r]);
+
+  a_credit_overflow :
+  assert property (credit_r |-> credits_r != CREDIT_W'(WB_CREDITS));
+
+  a_no_wire_in_reset :
+  assert property (@(posedge i_clk) disable iff (1'b0) !i_rst_n |=> !o_mem_valid);
 `endif
 
 endmodule

@@ -45,7 +45,9 @@ module lookup_fwd_check
   input logic         [REPLAY_DEPTH-1:0] i_replay_valid,
   input line_addr_t   [REPLAY_DEPTH-1:0] i_replay_addr,
   input pressure_t    [         SCT_K:0] i_prs,
-  input inj_t                            i_inj,
+  input line_addr_t                      i_car_end,
+  input logic                            i_inj_arm,
+  input logic         [ SLICE_TAG_W-1:0] i_inj_flip,
   input logic         [    NUM_MSHR-1:0] i_rd_mergeable,
   input logic         [    NUM_MSHR-1:0] i_wr_mergeable,
   input logic                            i_alloc_ready,
@@ -99,11 +101,20 @@ module lookup_fwd_check
   slice_state_t                 state_expect;
   sct_row_t                     sct_expect;
   logic                         written_r;
+  way_mask_t    [NUM_PARTS-1:0] alloc_mask;
+
+  // The slice forms the allocation masks from the configuration in a register stage; the
+  // lookup here takes them from the same configuration it sees
+  always_comb begin
+    for (int p = 0; p < NUM_PARTS; p++) alloc_mask[p] = alloc_ways(i_cfg.part_mask[p], i_cfg.lock_mask);
+  end
 
   pt_slice_lookup u_lookup (
     .i_clk              (i_clk),
     .i_rst_n            (i_rst_n),
     .i_cfg              (i_cfg),
+    .i_alloc_ways       (alloc_mask),
+    .i_car_end          (i_car_end),
     .i_valid            (i_valid),
     .i_pass             (i_pass),
     .i_mshr_valid       (i_mshr_valid),
@@ -142,8 +153,9 @@ module lookup_fwd_check
     .i_upd_set          (upd_set),
     .i_upd_up           (upd_up),
     .o_upd_base         (upd_base),
-    .i_inj              (i_inj),
-    .o_inj_done         (),
+    .i_inj_arm          (i_inj_arm),
+    .i_inj_flip         (i_inj_flip),
+    .o_inj_now          (),
     .o_p1_valid         (),
     .o_p1_set           (),
     .o_p2_valid         (),

@@ -17,7 +17,7 @@ module pt_mshr_tb;
   int unsigned                seed;
   int unsigned                ready_pct;
 
-  // Memory reads are held back while this is set
+  // The memory port returns no read credit while this is set
   logic                       mrd_hold = 1'b0;
 
   logic                       clk;
@@ -42,7 +42,8 @@ module pt_mshr_tb;
   logic                       mres_valid;
   mres_t                      mres;
   logic                       mrd_valid;
-  logic                       mrd_ready;
+  logic                       mrd_credit = 1'b0;
+  int unsigned                mrd_held = 0;
   mem_rd_t                    mrd;
   logic                       fill_valid;
   mem_fill_t                  fill;
@@ -82,8 +83,8 @@ module pt_mshr_tb;
     .i_mres_valid  (mres_valid),
     .i_mres        (mres),
     .o_mrd_valid   (mrd_valid),
-    .i_mrd_ready   (mrd_ready),
     .o_mrd         (mrd),
+    .i_mrd_credit  (mrd_credit),
     .i_fill_valid  (fill_valid),
     .i_fill        (fill),
     .o_ret_valid   (ret_valid),
@@ -119,7 +120,11 @@ module pt_mshr_tb;
     if (rst_n) begin
       if (ret_valid && ret_ready) ret_q.push_back(ret);
       if (mop_valid && mop_ready) mop_q.push_back(mop);
-      if (mrd_valid && mrd_ready) mrd_q.push_back(mrd);
+      if (mrd_valid) begin
+        mrd_q.push_back(mrd);
+        mrd_held++;
+        if (mrd_held > MRD_CREDITS) fail("memory read sent without a credit");
+      end
       if (wb_valid && wb_ready) wb_q.push_back(wb);
       if (err_valid) err_q.push_back(err);
       for (int e = 0; e < NUM_MSHR; e++) begin
@@ -133,7 +138,17 @@ module pt_mshr_tb;
     mop_ready <= ($urandom % 100) < ready_pct;
     ret_ready <= ($urandom % 100) < ready_pct;
     wb_ready  <= ($urandom % 100) < ready_pct;
-    mrd_ready <= !mrd_hold && (($urandom % 100) < ready_pct);
+  end
+
+  // The memory port's read queue frees an entry at random and returns its credit
+  always @(posedge clk) begin
+    mrd_credit <= 1'b0;
+    if (!rst_n) begin
+      mrd_held = 0;
+    end else if (mrd_held != 0 && !mrd_hold && ($urandom % 100) < ready_pct) begin
+      mrd_held--;
+      mrd_credit <= 1'b1;
+    end
   end
 
   // Test bookkeeping
@@ -798,9 +813,11 @@ module pt_mshr_tb;
     end_test();
   endtask
 
-  // A victim forwarded before the entry's read could leave: the read is never issued
+  // A victim forwarded before the entry's read could leave: the read is never issued. The
+  // blockers' reads take every credit of the memory port's read queue first.
   task automatic test_fwd_read_held();
     mshr_idx_t  blocker;
+    mshr_idx_t  filler      [MRD_CREDITS-1];
     mshr_idx_t  index;
     mem_rd_t    read;
     line_addr_t line;
@@ -810,6 +827,9 @@ module pt_mshr_tb;
     victim_data = random_line();
     mrd_hold    = 1'b1;
     alloc(REQ_READ, line + 64, 1'b0, 1'b0, '0, '0, 6'd40, blocker);
+    for (int f = 0; f < MRD_CREDITS - 1; f++) begin
+      alloc(REQ_READ, line + 64 * (f + 2), 1'b0, 1'b0, '0, '0, 6'(50 + f), filler[f]);
+    end
     alloc(REQ_READ, line, 1'b1, 1'b1, '0, '0, 6'd41, index);
     entry_cmd(MCMD_FWD, index, line);
     send_fwd(index, 1'b1, '0, victim_data);
@@ -821,11 +841,20 @@ module pt_mshr_tb;
     mrd_hold = 1'b0;
     wait_mrd(read);
     if (read.idx != blocker) fail("memory read for the forwarded entry");
+    for (int f = 0; f < MRD_CREDITS - 1; f++) begin
+      wait_mrd(read);
+      if (read.idx != filler[f]) fail("memory read for the forwarded entry");
+    end
     repeat (QUIET_CYCLES) @(negedge clk);
     if (mrd_q.size() != 0) fail("second memory read");
     send_line(blocker, victim_data, 1'b0, 1'b0);
     expect_answer(3'd1, 6'd40, victim_data, 1'b0);
     select_install(blocker, line + 64, victim_data, 1'b0, '0);
+    for (int f = 0; f < MRD_CREDITS - 1; f++) begin
+      send_line(filler[f], victim_data, 1'b0, 1'b0);
+      expect_answer(3'd1, 6'(50 + f), victim_data, 1'b0);
+      select_install(filler[f], line + 64 * (f + 2), victim_data, 1'b0, '0);
+    end
     free_count[index] = 0;
     expect_freed(blocker);
     end_test();

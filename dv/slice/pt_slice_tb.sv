@@ -54,29 +54,34 @@ module pt_slice_tb;
   cfg_t        cfg = '0;
 
   logic        req_valid;
-  logic        req_ready;
   line_req_t   req;
+  logic        req_credit;
   logic        rd_valid;
-  logic        rd_ready;
   rd_resp_t    rd;
+  logic        rd_credit;
   logic        wack_valid;
-  logic        wack_ready;
   wr_ack_t     wack;
+  logic        wack_credit;
   logic        mrd_valid;
-  logic        mrd_ready;
   mem_rd_t     mrd;
+  logic        mrd_credit;
   logic        fill_valid;
   mem_fill_t   fill;
   logic        wb_valid;
-  logic        wb_ready;
   wb_entry_t   wb;
+  logic        wb_credit;
+  logic        walk_start = 1'b0;
+  walk_cmd_t   walk_cmd = '0;
+  logic        walk_busy;
+  logic        walk_done;
   logic        init_done;
   logic        idle;
   logic        empty;
   inj_t        inj = '0;
   logic        inj_done;
 
-  // Error reports, and the walker port that the directed tests drive in place of a walker
+  // Error reports, and the walker's side of the pipeline, which the directed tests drive in
+  // place of the walker by forcing the slice's internal connections
   logic      [SLICE_ERR_SRC-1:0] err_valid;
   err_rep_t  [SLICE_ERR_SRC-1:0] err;
   logic                          wop_valid = 1'b0;
@@ -93,63 +98,84 @@ module pt_slice_tb;
   line_addr_t [WALK_HOLDS-1:0]   hold_addr = '0;
   logic                          read_hold = 1'b0;
 
-  pt_slice #(
-    .SLICE_ID(0)
-  ) dut (
-    .i_clk       (clk),
-    .i_rst_n     (rst_n),
-    .i_cfg       (cfg),
-    .i_mem_ready (1'b1),
-    .i_req_valid (req_valid),
-    .o_req_ready (req_ready),
-    .i_req       (req),
-    .o_rd_valid  (rd_valid),
-    .i_rd_ready  (rd_ready),
-    .o_rd        (rd),
-    .o_wack_valid(wack_valid),
-    .i_wack_ready(wack_ready),
-    .o_wack      (wack),
-    .o_mrd_valid (mrd_valid),
-    .i_mrd_ready (mrd_ready),
-    .o_mrd       (mrd),
-    .i_fill_valid(fill_valid),
-    .i_fill      (fill),
-    .o_wb_valid  (wb_valid),
-    .i_wb_ready  (wb_ready),
-    .o_wb        (wb),
-    .i_wop_valid      (wop_valid),
-    .o_wop_ready      (wop_ready),
-    .i_wop            (wop),
-    .o_wres_valid     (wres_valid),
-    .o_wres           (wres),
-    .o_wb_push_valid  (wb_push_valid),
-    .o_wb_push_addr   (wb_push_addr),
-    .i_hold_valid     (hold_valid),
-    .i_hold_set       (hold_set),
-    .i_hold_way       (hold_way),
-    .i_hold_addr_valid(hold_addr_valid),
-    .i_hold_addr      (hold_addr),
-    .o_mshr_busy      (),
-    .o_mshr_free      (),
-    .o_retq_empty     (),
-    .o_wbb_count      (),
-    .o_wbb_pop        (),
-    .o_err_valid      (err_valid),
-    .o_err            (err),
-    .o_corrected      (),
-    .i_inj            (inj),
-    .o_inj_done       (inj_done),
-    .o_evt            (),
-    .o_read_grant     (),
-    .o_read_release   (),
-    .o_read_done      (),
-    .o_poison_valid   (),
-    .o_poison         (),
-    .i_read_hold      (read_hold),
-    .o_init_done (init_done),
-    .o_idle      (idle),
-    .o_empty     (empty)
+  pt_slice dut (
+    .i_clk        (clk),
+    .i_rst_n      (rst_n),
+    .i_slice_id   ('0),
+    .i_cfg        (cfg),
+    .i_mem_ready  (1'b1),
+    .i_req_valid  (req_valid),
+    .i_req        (req),
+    .o_req_credit (req_credit),
+    .o_rd_valid   (rd_valid),
+    .o_rd         (rd),
+    .i_rd_credit  (rd_credit),
+    .o_wack_valid (wack_valid),
+    .o_wack       (wack),
+    .i_wack_credit(wack_credit),
+    .o_mrd_valid  (mrd_valid),
+    .o_mrd        (mrd),
+    .i_mrd_credit (mrd_credit),
+    .i_fill_valid (fill_valid),
+    .i_fill       (fill),
+    .o_wb_valid   (wb_valid),
+    .o_wb         (wb),
+    .i_wb_credit  (wb_credit),
+    .i_walk_start (walk_start),
+    .i_walk_cmd   (walk_cmd),
+    .o_walk_busy  (walk_busy),
+    .o_walk_done  (walk_done),
+    .i_inj        (inj),
+    .o_inj_done   (inj_done),
+    .o_err_valid  (err_valid),
+    .o_err        (err),
+    .o_corrected  (),
+    .o_evt        (),
+    .o_init_done  (init_done),
+    .o_idle       (idle),
+    .o_empty      (empty)
   );
+
+  // The walker's results and write-back pushes are watched inside the slice
+  assign wop_ready     = dut.wop_ready;
+  assign wres_valid    = dut.wres_valid;
+  assign wres          = dut.wres;
+  assign wb_push_valid = dut.wb_push_valid;
+  assign wb_push_addr  = dut.wb_push_addr;
+
+  // The directed walker cases replace the walker's operations, holds and read hold at the
+  // pipeline's inputs with the testbench's own from the start; in every other run the walker
+  // drives them
+  initial begin
+    string dir_name;
+    int unsigned hold_case;
+    if (!$value$plusargs("directed=%s", dir_name)) dir_name = "";
+    if (!$value$plusargs("hold_walk=%d", hold_case)) hold_case = 0;
+    if (dir_name == "wr10_walk_hold" || hold_case != 0) begin
+      force dut.u_core.i_wop_valid = wop_valid;
+      force dut.u_core.i_wop = wop;
+      force dut.u_core.i_hold_valid = hold_valid;
+      force dut.u_core.i_hold_set = hold_set;
+      force dut.u_core.i_hold_way = hold_way;
+      force dut.u_core.i_hold_addr_valid = hold_addr_valid;
+      force dut.u_core.i_hold_addr = hold_addr;
+      force dut.u_core.i_read_hold = read_hold;
+      force dut.u_walker.i_wop_ready = 1'b0;
+      force dut.u_walker.i_wres_valid = 1'b0;
+    end
+  end
+
+  // Channel side: the request crossbar's credit count, and the receivers' buffers (crossbar
+  // read and ack buffers, the memory port's read queue and write queue). A receiver frees one
+  // entry a cycle at random and returns its credit from a flop. The write queue applies a
+  // write-back to DRAM only when it returns the credit, as the memory port's write table
+  // orders a line there, so a read that passes a write-back still waiting for its credit finds
+  // the old line.
+  int unsigned req_credits = REQ_CREDITS;
+  int unsigned rd_held = 0;
+  int unsigned wack_held = 0;
+  int unsigned mrd_held = 0;
+  wb_entry_t   wb_held[$];
 
   // Memory image, and the line as the slice must hold it after every accepted write
   line_data_t dram      [line_addr_t];
@@ -460,6 +486,12 @@ module pt_slice_tb;
     if (retention != 2 && reads_of_line.exists(request.addr) && reads_of_line[request.addr] != 0) begin
       fail($sformatf("second memory read of line %h while one is in flight", request.addr));
     end
+    foreach (wb_held[i]) begin
+      if (wb_held[i].addr == request.addr) begin
+        fail($sformatf("memory read of line %h while its write-back waits for its credit",
+                       request.addr));
+      end
+    end
     if (!reads_of_line.exists(request.addr)) reads_of_line[request.addr] = 0;
     reads_of_line[request.addr]++;
     mrd_busy[request.idx]       = 1'b1;
@@ -476,8 +508,24 @@ module pt_slice_tb;
   function automatic void accept_write_back(input wb_entry_t entry);
     if (entry.mask == '0) fail($sformatf("write-back of line %h with no byte enabled", entry.addr));
     if (entry.poison != '0) fail($sformatf("write-back of line %h carries poison", entry.addr));
-    dram[entry.addr] = merge_bytes(dram_line(entry.addr), entry.data, entry.mask);
+    wb_held.push_back(entry);
     mem_writes++;
+  endfunction
+
+  // A write-back reaches DRAM when its credit returns
+  function automatic void retire_write_back();
+    wb_entry_t entry;
+    entry = wb_held.pop_front();
+    dram[entry.addr] = merge_bytes(dram_line(entry.addr), entry.data, entry.mask);
+  endfunction
+
+  // Forget the channel side after a reset: every credit home, every buffer empty
+  function automatic void reset_channels();
+    req_credits = REQ_CREDITS;
+    rd_held     = 0;
+    wack_held   = 0;
+    mrd_held    = 0;
+    wb_held.delete();
   endfunction
 
   // Pick a due fill beat, oldest of a random pair; beat 1 never goes before beat 0
@@ -522,22 +570,22 @@ module pt_slice_tb;
 
   function automatic logic [TAG_WORD_W-1:0] audit_word(input int way, input set_t set_idx);
     unique case (way)
-      0: return dut.u_lookup.u_tag_array.g_way[0].u_ram.g_flops.mem_r[set_idx];
-      1: return dut.u_lookup.u_tag_array.g_way[1].u_ram.g_flops.mem_r[set_idx];
-      2: return dut.u_lookup.u_tag_array.g_way[2].u_ram.g_flops.mem_r[set_idx];
-      3: return dut.u_lookup.u_tag_array.g_way[3].u_ram.g_flops.mem_r[set_idx];
-      4: return dut.u_lookup.u_tag_array.g_way[4].u_ram.g_flops.mem_r[set_idx];
-      5: return dut.u_lookup.u_tag_array.g_way[5].u_ram.g_flops.mem_r[set_idx];
-      6: return dut.u_lookup.u_tag_array.g_way[6].u_ram.g_flops.mem_r[set_idx];
-      7: return dut.u_lookup.u_tag_array.g_way[7].u_ram.g_flops.mem_r[set_idx];
-      8: return dut.u_lookup.u_tag_array.g_way[8].u_ram.g_flops.mem_r[set_idx];
-      9: return dut.u_lookup.u_tag_array.g_way[9].u_ram.g_flops.mem_r[set_idx];
-      10: return dut.u_lookup.u_tag_array.g_way[10].u_ram.g_flops.mem_r[set_idx];
-      11: return dut.u_lookup.u_tag_array.g_way[11].u_ram.g_flops.mem_r[set_idx];
-      12: return dut.u_lookup.u_tag_array.g_way[12].u_ram.g_flops.mem_r[set_idx];
-      13: return dut.u_lookup.u_tag_array.g_way[13].u_ram.g_flops.mem_r[set_idx];
-      14: return dut.u_lookup.u_tag_array.g_way[14].u_ram.g_flops.mem_r[set_idx];
-      15: return dut.u_lookup.u_tag_array.g_way[15].u_ram.g_flops.mem_r[set_idx];
+      0: return dut.u_core.u_lookup.u_tag_array.g_way[0].u_ram.g_flops.mem_r[set_idx];
+      1: return dut.u_core.u_lookup.u_tag_array.g_way[1].u_ram.g_flops.mem_r[set_idx];
+      2: return dut.u_core.u_lookup.u_tag_array.g_way[2].u_ram.g_flops.mem_r[set_idx];
+      3: return dut.u_core.u_lookup.u_tag_array.g_way[3].u_ram.g_flops.mem_r[set_idx];
+      4: return dut.u_core.u_lookup.u_tag_array.g_way[4].u_ram.g_flops.mem_r[set_idx];
+      5: return dut.u_core.u_lookup.u_tag_array.g_way[5].u_ram.g_flops.mem_r[set_idx];
+      6: return dut.u_core.u_lookup.u_tag_array.g_way[6].u_ram.g_flops.mem_r[set_idx];
+      7: return dut.u_core.u_lookup.u_tag_array.g_way[7].u_ram.g_flops.mem_r[set_idx];
+      8: return dut.u_core.u_lookup.u_tag_array.g_way[8].u_ram.g_flops.mem_r[set_idx];
+      9: return dut.u_core.u_lookup.u_tag_array.g_way[9].u_ram.g_flops.mem_r[set_idx];
+      10: return dut.u_core.u_lookup.u_tag_array.g_way[10].u_ram.g_flops.mem_r[set_idx];
+      11: return dut.u_core.u_lookup.u_tag_array.g_way[11].u_ram.g_flops.mem_r[set_idx];
+      12: return dut.u_core.u_lookup.u_tag_array.g_way[12].u_ram.g_flops.mem_r[set_idx];
+      13: return dut.u_core.u_lookup.u_tag_array.g_way[13].u_ram.g_flops.mem_r[set_idx];
+      14: return dut.u_core.u_lookup.u_tag_array.g_way[14].u_ram.g_flops.mem_r[set_idx];
+      15: return dut.u_core.u_lookup.u_tag_array.g_way[15].u_ram.g_flops.mem_r[set_idx];
       default: return '0;
     endcase
   endfunction
@@ -580,10 +628,10 @@ module pt_slice_tb;
 
   function automatic pt_slice_pkg::slice_state_t audit_state(input set_t set_idx);
     unique case (set_idx[8:7])
-      0: return pt_slice_pkg::slice_state_t'(dut.u_lookup.u_state_array.g_segment[0].u_ram.g_flops.mem_r[set_idx[6:0]]);
-      1: return pt_slice_pkg::slice_state_t'(dut.u_lookup.u_state_array.g_segment[1].u_ram.g_flops.mem_r[set_idx[6:0]]);
-      2: return pt_slice_pkg::slice_state_t'(dut.u_lookup.u_state_array.g_segment[2].u_ram.g_flops.mem_r[set_idx[6:0]]);
-      3: return pt_slice_pkg::slice_state_t'(dut.u_lookup.u_state_array.g_segment[3].u_ram.g_flops.mem_r[set_idx[6:0]]);
+      0: return pt_slice_pkg::slice_state_t'(dut.u_core.u_lookup.u_state_array.g_segment[0].u_ram.g_flops.mem_r[set_idx[6:0]]);
+      1: return pt_slice_pkg::slice_state_t'(dut.u_core.u_lookup.u_state_array.g_segment[1].u_ram.g_flops.mem_r[set_idx[6:0]]);
+      2: return pt_slice_pkg::slice_state_t'(dut.u_core.u_lookup.u_state_array.g_segment[2].u_ram.g_flops.mem_r[set_idx[6:0]]);
+      3: return pt_slice_pkg::slice_state_t'(dut.u_core.u_lookup.u_state_array.g_segment[3].u_ram.g_flops.mem_r[set_idx[6:0]]);
       default: return '0;
     endcase
   endfunction
@@ -653,7 +701,7 @@ module pt_slice_tb;
     end
     for (int s = 0; s < NUM_SETS; s++) begin
       sct_row_t row;
-      row = sct_row_t'(dut.u_lookup.u_sct.u_ram.g_flops.mem_r[s]);
+      row = sct_row_t'(dut.u_core.u_lookup.u_sct.u_ram.g_flops.mem_r[s]);
       for (int k = 0; k < SCT_K; k++) begin
         int unsigned key;
         int unsigned held;
@@ -679,8 +727,8 @@ module pt_slice_tb;
     if ((valid_lines == 0) != empty) begin
       fail($sformatf("o_empty %0d with %0d valid lines", empty, valid_lines));
     end
-    if (dut.u_ctrl.line_count_r != valid_lines) begin
-      fail($sformatf("line count %0d, %0d valid lines", dut.u_ctrl.line_count_r, valid_lines));
+    if (dut.u_core.u_ctrl.line_count_r != valid_lines) begin
+      fail($sformatf("line count %0d, %0d valid lines", dut.u_core.u_ctrl.line_count_r, valid_lines));
     end
     $display("[%0d] audit: %0d valid lines, %0d retained, %0d pointers, %0d tag errors left",
              cycle, valid_lines, retained_lines, pointers_seen, errors_left);
@@ -909,8 +957,8 @@ module pt_slice_tb;
                tag_reports, err[TAG_ERR_SRC].set, err[TAG_ERR_SRC].way, err[TAG_ERR_SRC].addr,
                err[TAG_ERR_SRC].syndrome);
     end
-    if (dut.u_lookup.p2_valid_r && dut.u_lookup.p2_pass_r.kind == pt_slice_pkg::PASS_SELECT &&
-        dut.u_lookup.p2_pass_r.addr == dir_b && !dir_select_seen) begin
+    if (dut.u_core.u_lookup.p2_valid_r && dut.u_core.u_lookup.p2_pass_r.kind == pt_slice_pkg::PASS_SELECT &&
+        dut.u_core.u_lookup.p2_pass_r.addr == dir_b && !dir_select_seen) begin
       $display("[%0d] %s: select of B in P2", cycle, directed);
       dir_select_seen = 1'b1;
     end
@@ -949,12 +997,12 @@ module pt_slice_tb;
       if (wop_valid && wop_ready) wop_valid <= 1'b0;
       unique case (walk_state)
         WALK_IDLE: begin
-          if (dut.u_lookup.o_inval_valid) begin
+          if (dut.u_core.u_lookup.o_inval_valid) begin
             $display("[%0d] wr10_walk_hold: invalidation of set %0d way %0d raised, holding it",
-                     cycle, dut.u_lookup.o_inval_set, dut.u_lookup.o_inval_way);
+                     cycle, dut.u_core.u_lookup.o_inval_set, dut.u_core.u_lookup.o_inval_way);
             hold_valid[0] <= 1'b1;
-            hold_set[0]   <= dut.u_lookup.o_inval_set;
-            hold_way[0]   <= dut.u_lookup.o_inval_way;
+            hold_set[0]   <= dut.u_core.u_lookup.o_inval_set;
+            hold_way[0]   <= dut.u_core.u_lookup.o_inval_way;
             walk_state    <= WALK_INSPECT;
           end
         end
@@ -1073,7 +1121,7 @@ module pt_slice_tb;
   function automatic int find_pointer_set();
     for (int s = 0; s < NUM_SETS; s++) begin
       sct_row_t row;
-      row = sct_row_t'(dut.u_lookup.u_sct.u_ram.g_flops.mem_r[s]);
+      row = sct_row_t'(dut.u_core.u_lookup.u_sct.u_ram.g_flops.mem_r[s]);
       for (int k = 0; k < SCT_K; k++) if (row[k].valid) return s;
     end
     return -1;
@@ -1108,13 +1156,14 @@ module pt_slice_tb;
 
     // Reset, then wait for the initialization walk
     if (phase == PHASE_RESET) begin
-      rst_n      <= 1'b0;
-      req_valid  <= 1'b0;
-      rd_ready   <= 1'b0;
-      wack_ready <= 1'b0;
-      mrd_ready  <= 1'b0;
-      fill_valid <= 1'b0;
-      wb_ready   <= 1'b0;
+      rst_n       <= 1'b0;
+      req_valid   <= 1'b0;
+      rd_credit   <= 1'b0;
+      wack_credit <= 1'b0;
+      mrd_credit  <= 1'b0;
+      fill_valid  <= 1'b0;
+      wb_credit   <= 1'b0;
+      reset_channels();
       if (phase_cycles == 1) begin
         cfg <= initial_cfg();
         reset_model();
@@ -1154,20 +1203,37 @@ module pt_slice_tb;
       injections++;
     end
 
-    // Handshakes of this edge, sampled before the design updates
+    // Handshakes of this edge, sampled before the design updates. The read-hold case waits
+    // for its miss to be granted at P0.
     if (phase == PHASE_TRAFFIC && directed != "") directed_watch();
+    if (hold_step == HOLD_READ && dut.u_core.i_req_valid && dut.u_core.o_req_pop &&
+        dut.u_core.i_req.addr == hold_miss) begin
+      hold_miss_taken = 1'b1;
+    end
     if (phase == PHASE_TRAFFIC) begin
-      if (req_valid && req_ready) begin
-        accept_request(req);
-        if (hold_step == HOLD_READ && req.addr == hold_miss) hold_miss_taken = 1'b1;
-        accepted_requests++;
-        gap       = gap_max == 0 ? 0 : $urandom % (gap_max + 1);
-        have_next = 1'b0;
+      if (req_credit) begin
+        req_credits++;
+        if (req_credits > REQ_CREDITS) fail("request credit returned beyond the buffer's depth");
       end
-      if (rd_valid && rd_ready) check_read(rd);
-      if (wack_valid && wack_ready) check_wack(wack);
-      if (mrd_valid && mrd_ready) accept_mem_read(mrd);
-      if (wb_valid && wb_ready) accept_write_back(wb);
+      if (rd_valid) begin
+        check_read(rd);
+        rd_held++;
+        if (rd_held > RD_CREDITS) fail("read half sent without a credit");
+      end
+      if (wack_valid) begin
+        check_wack(wack);
+        wack_held++;
+        if (wack_held > WACK_CREDITS) fail("write ack sent without a credit");
+      end
+      if (mrd_valid) begin
+        accept_mem_read(mrd);
+        mrd_held++;
+        if (mrd_held > MRD_CREDITS) fail("memory read sent without a credit");
+      end
+      if (wb_valid) begin
+        accept_write_back(wb);
+        if (wb_held.size() > WB_CREDITS) fail("write-back sent without a credit");
+      end
       if (fill_valid) begin
         // A fill may come after every request was answered, when a probe served its MSHR
         last_progress = cycle;
@@ -1187,9 +1253,14 @@ module pt_slice_tb;
       have_next    = 1'b0;
       phase        = PHASE_RESET;
       phase_cycles = 0;
-      rst_n      <= 1'b0;
-      req_valid  <= 1'b0;
-      fill_valid <= 1'b0;
+      reset_channels();
+      rst_n       <= 1'b0;
+      req_valid   <= 1'b0;
+      fill_valid  <= 1'b0;
+      rd_credit   <= 1'b0;
+      wack_credit <= 1'b0;
+      mrd_credit  <= 1'b0;
+      wb_credit   <= 1'b0;
     end
 
     if (phase == PHASE_TRAFFIC) begin
@@ -1292,7 +1363,7 @@ module pt_slice_tb;
           HOLD_PROBE: begin
             if (hold_cycles >= 8) begin
               walk_op_t clean;
-              if (!dut.probe_valid) hold_fail("the miss has no probe waiting under the read hold");
+              if (!dut.u_core.probe_valid) hold_fail("the miss has no probe waiting under the read hold");
               clean      = '0;
               clean.kind = WOP_CLEAN;
               clean.set  = hold_line_set;
@@ -1349,14 +1420,39 @@ module pt_slice_tb;
         endcase
       end
 
-      req_valid <= have_next;
-      if (have_next) req <= next_req;
+      // Send the next request on a credit; the slice performs requests in the order sent
+      req_valid <= 1'b0;
+      if (have_next && req_credits != 0) begin
+        req_valid <= 1'b1;
+        req       <= next_req;
+        req_credits--;
+        accept_request(next_req);
+        accepted_requests++;
+        gap       = gap_max == 0 ? 0 : $urandom % (gap_max + 1);
+        have_next = 1'b0;
+      end
 
-      // Back-pressure on every output
-      rd_ready   <= $urandom % 100 < ready_pct;
-      wack_ready <= $urandom % 100 < ready_pct;
-      mrd_ready  <= $urandom % 100 < mem_ready_pct;
-      wb_ready   <= $urandom % 100 < mem_ready_pct;
+      // The receivers free their entries at random and return the credits
+      rd_credit   <= 1'b0;
+      wack_credit <= 1'b0;
+      mrd_credit  <= 1'b0;
+      wb_credit   <= 1'b0;
+      if (rd_held != 0 && $urandom % 100 < ready_pct) begin
+        rd_held--;
+        rd_credit <= 1'b1;
+      end
+      if (wack_held != 0 && $urandom % 100 < ready_pct) begin
+        wack_held--;
+        wack_credit <= 1'b1;
+      end
+      if (mrd_held != 0 && $urandom % 100 < mem_ready_pct) begin
+        mrd_held--;
+        mrd_credit <= 1'b1;
+      end
+      if (wb_held.size() != 0 && $urandom % 100 < mem_ready_pct) begin
+        retire_write_back();
+        wb_credit <= 1'b1;
+      end
 
       // One fill beat a cycle
       picked = pick_beat();

@@ -3,9 +3,10 @@
 module pt_audit
   import pt_pkg::*;
   import pt_slice_pkg::*;
-#(
-  parameter int unsigned SLICE_ID = 0
-) ();
+(
+  input logic   i_clk,
+  input slice_t i_slice_id
+);
 
   import "DPI-C" context function void audit_register(input int slice);
 
@@ -54,29 +55,29 @@ module pt_audit
     entry   = '0;
     word    = '0;
     unique case (way)
-      0: entry = slice_tag_t'(u_lookup.u_tag_array.g_way[0].u_ram.g_flops.mem_r[set_idx]);
-      1: entry = slice_tag_t'(u_lookup.u_tag_array.g_way[1].u_ram.g_flops.mem_r[set_idx]);
-      2: entry = slice_tag_t'(u_lookup.u_tag_array.g_way[2].u_ram.g_flops.mem_r[set_idx]);
-      3: entry = slice_tag_t'(u_lookup.u_tag_array.g_way[3].u_ram.g_flops.mem_r[set_idx]);
-      4: entry = slice_tag_t'(u_lookup.u_tag_array.g_way[4].u_ram.g_flops.mem_r[set_idx]);
-      5: entry = slice_tag_t'(u_lookup.u_tag_array.g_way[5].u_ram.g_flops.mem_r[set_idx]);
-      6: entry = slice_tag_t'(u_lookup.u_tag_array.g_way[6].u_ram.g_flops.mem_r[set_idx]);
-      7: entry = slice_tag_t'(u_lookup.u_tag_array.g_way[7].u_ram.g_flops.mem_r[set_idx]);
-      8: entry = slice_tag_t'(u_lookup.u_tag_array.g_way[8].u_ram.g_flops.mem_r[set_idx]);
-      9: entry = slice_tag_t'(u_lookup.u_tag_array.g_way[9].u_ram.g_flops.mem_r[set_idx]);
-      10: entry = slice_tag_t'(u_lookup.u_tag_array.g_way[10].u_ram.g_flops.mem_r[set_idx]);
-      11: entry = slice_tag_t'(u_lookup.u_tag_array.g_way[11].u_ram.g_flops.mem_r[set_idx]);
-      12: entry = slice_tag_t'(u_lookup.u_tag_array.g_way[12].u_ram.g_flops.mem_r[set_idx]);
-      13: entry = slice_tag_t'(u_lookup.u_tag_array.g_way[13].u_ram.g_flops.mem_r[set_idx]);
-      14: entry = slice_tag_t'(u_lookup.u_tag_array.g_way[14].u_ram.g_flops.mem_r[set_idx]);
-      15: entry = slice_tag_t'(u_lookup.u_tag_array.g_way[15].u_ram.g_flops.mem_r[set_idx]);
+      0: entry = slice_tag_t'(u_core.u_lookup.u_tag_array.g_way[0].u_ram.g_flops.mem_r[set_idx]);
+      1: entry = slice_tag_t'(u_core.u_lookup.u_tag_array.g_way[1].u_ram.g_flops.mem_r[set_idx]);
+      2: entry = slice_tag_t'(u_core.u_lookup.u_tag_array.g_way[2].u_ram.g_flops.mem_r[set_idx]);
+      3: entry = slice_tag_t'(u_core.u_lookup.u_tag_array.g_way[3].u_ram.g_flops.mem_r[set_idx]);
+      4: entry = slice_tag_t'(u_core.u_lookup.u_tag_array.g_way[4].u_ram.g_flops.mem_r[set_idx]);
+      5: entry = slice_tag_t'(u_core.u_lookup.u_tag_array.g_way[5].u_ram.g_flops.mem_r[set_idx]);
+      6: entry = slice_tag_t'(u_core.u_lookup.u_tag_array.g_way[6].u_ram.g_flops.mem_r[set_idx]);
+      7: entry = slice_tag_t'(u_core.u_lookup.u_tag_array.g_way[7].u_ram.g_flops.mem_r[set_idx]);
+      8: entry = slice_tag_t'(u_core.u_lookup.u_tag_array.g_way[8].u_ram.g_flops.mem_r[set_idx]);
+      9: entry = slice_tag_t'(u_core.u_lookup.u_tag_array.g_way[9].u_ram.g_flops.mem_r[set_idx]);
+      10: entry = slice_tag_t'(u_core.u_lookup.u_tag_array.g_way[10].u_ram.g_flops.mem_r[set_idx]);
+      11: entry = slice_tag_t'(u_core.u_lookup.u_tag_array.g_way[11].u_ram.g_flops.mem_r[set_idx]);
+      12: entry = slice_tag_t'(u_core.u_lookup.u_tag_array.g_way[12].u_ram.g_flops.mem_r[set_idx]);
+      13: entry = slice_tag_t'(u_core.u_lookup.u_tag_array.g_way[13].u_ram.g_flops.mem_r[set_idx]);
+      14: entry = slice_tag_t'(u_core.u_lookup.u_tag_array.g_way[14].u_ram.g_flops.mem_r[set_idx]);
+      15: entry = slice_tag_t'(u_core.u_lookup.u_tag_array.g_way[15].u_ram.g_flops.mem_r[set_idx]);
       default: ;
     endcase
     unique case (set_idx[SET_W-1-:2])
-      0: word = u_lookup.u_state_array.g_segment[0].u_ram.g_flops.mem_r[set_idx[SET_W-3:0]];
-      1: word = u_lookup.u_state_array.g_segment[1].u_ram.g_flops.mem_r[set_idx[SET_W-3:0]];
-      2: word = u_lookup.u_state_array.g_segment[2].u_ram.g_flops.mem_r[set_idx[SET_W-3:0]];
-      3: word = u_lookup.u_state_array.g_segment[3].u_ram.g_flops.mem_r[set_idx[SET_W-3:0]];
+      0: word = u_core.u_lookup.u_state_array.g_segment[0].u_ram.g_flops.mem_r[set_idx[SET_W-3:0]];
+      1: word = u_core.u_lookup.u_state_array.g_segment[1].u_ram.g_flops.mem_r[set_idx[SET_W-3:0]];
+      2: word = u_core.u_lookup.u_state_array.g_segment[2].u_ram.g_flops.mem_r[set_idx[SET_W-3:0]];
+      3: word = u_core.u_lookup.u_state_array.g_segment[3].u_ram.g_flops.mem_r[set_idx[SET_W-3:0]];
       default: ;
     endcase
     state    = slice_state_t'(word);
@@ -94,15 +95,26 @@ module pt_audit
 
   // Slot k in bits 15k+14:15k: valid, destination set, count
   function longint audit_sv_sct(input int set);
-    return longint'(u_lookup.u_sct.u_ram.g_flops.mem_r[set_t'(set)]);
+    return longint'(u_core.u_lookup.u_sct.u_ram.g_flops.mem_r[set_t'(set)]);
   endfunction
 
   function int audit_sv_pressure(input int set);
-    return int'(u_sc_pressure.count_r[set_t'(set)]);
+    return int'(u_core.u_sc_pressure.count_r[set_t'(set)]);
   endfunction
 
-  initial audit_register(int'(SLICE_ID));
+  // Register this slice's scope under the number the slice has captured, once it is known
+  int registered = -1;
+
+  always @(posedge i_clk) begin
+    if (!$isunknown(i_slice_id) && int'(i_slice_id) != registered) begin
+      registered = int'(i_slice_id);
+      audit_register(registered);
+    end
+  end
 
 endmodule
 
-bind pt_slice pt_audit #(.SLICE_ID(SLICE_ID)) u_audit ();
+bind pt_slice pt_audit u_audit (
+  .i_clk     (i_clk),
+  .i_slice_id(u_cfg.o_slice_id)
+);

@@ -220,12 +220,12 @@ module pt_cover_slice
 
 endmodule
 
-bind pt_slice pt_cover_slice u_cover (
+bind pt_slice_core pt_cover_slice u_cover (
   .i_clk            (i_clk),
   .i_rst_n          (i_rst_n),
   .i_cfg            (i_cfg),
   .i_req_valid      (i_req_valid),
-  .i_req_ready      (o_req_ready),
+  .i_req_ready      (o_req_pop),
   .i_mshr_valid     (mshr_valid),
   .i_probe_push     (probe_push),
   .i_data_err_valid (data_err_valid),

@@ -81,7 +81,7 @@ module pt_cover_top
   logic [                   MAX_SLICES-1:0][NUM_MSHR-1:0] mshr_valid;
 
   for (genvar s = 0; s < MAX_SLICES; s++) begin : g_slice_mshr
-    assign mshr_valid[s] = g_slice[s].u_slice.mshr_valid;
+    assign mshr_valid[s] = g_slice[s].u_slice.u_core.mshr_valid;
   end
 
   always_comb begin

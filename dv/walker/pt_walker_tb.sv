@@ -92,7 +92,7 @@ module pt_walker_tb;
   logic          [  MAX_SLICES-1:0][  NUM_MSHR-1:0] mshr_free;
   logic          [  MAX_SLICES-1:0]                 retq_empty;
   logic          [  MAX_SLICES-1:0][       WBB_W:0] wbb_count;
-  logic          [  MAX_SLICES-1:0]                 wbb_pop;
+  logic          [  MAX_SLICES-1:0]                 wbb_free;
 
   pt_maint_ctrl u_ctrl (
     .i_clk        (clk),
@@ -110,11 +110,10 @@ module pt_walker_tb;
   );
 
   for (genvar s = 0; s < MAX_SLICES; s++) begin : g_slice
-    pt_set_walker #(
-      .SLICE_ID(s)
-    ) u_walker (
+    pt_set_walker u_walker (
       .i_clk            (clk),
       .i_rst_n          (rst_n),
+      .i_slice_id       (slice_t'(s)),
       .i_mem_ready      (mem_ready),
       .i_start          (walk_start[s]),
       .i_cmd            (walk_cmd),
@@ -134,7 +133,7 @@ module pt_walker_tb;
       .i_mshr_free      (mshr_free[s]),
       .i_retq_empty     (retq_empty[s]),
       .i_wbb_count      (wbb_count[s]),
-      .i_wbb_pop        (wbb_pop[s]),
+      .i_wbb_free       (wbb_free[s]),
       .i_wb_push_valid  (wb_push_valid[s]),
       .i_wb_push_addr   (wb_push_addr[s]),
       .i_read_grant     (rd_grant[s]),
@@ -931,7 +930,7 @@ module pt_walker_tb;
       mshr_free  <= '0;
       retq_empty <= '1;
       wbb_count  <= '0;
-      wbb_pop    <= '0;
+      wbb_free   <= '0;
       wr_busy    <= '0;
       wr_free    <= '0;
     end else begin
@@ -1094,13 +1093,13 @@ module pt_walker_tb;
           end
         end
         wbb_count[s] <= (WBB_W + 1)'(wbb_q[s].size());
-        wbb_pop[s]   <= 1'b0;
+        wbb_free[s]  <= 1'b0;
         if (wbb_q[s].size() != 0 && rand_range(0, 99) < 30 && table_insert.size() == 0) begin
           int free_slots;
           free_slots = 0;
           for (int t = 0; t < MEM_WR_SLOTS; t++) if (!table_used[t]) free_slots++;
           if (free_slots > 1) begin
-            wbb_pop[s] <= 1'b1;
+            wbb_free[s] <= 1'b1;
             table_insert.push_back(wbb_q[s].pop_front());
           end
         end
@@ -1134,7 +1133,8 @@ module pt_walker_tb;
       end
       seed_request = 1'b0;
 
-      // Write table of the memory port; a line enters it the cycle after its hand-off
+      // Write table of the memory port. A write-back buffer entry is freed, as by its credit,
+      // in the cycle its line enters the table.
       for (int t = 0; t < MEM_WR_SLOTS; t++) begin
         wr_free[t] <= 1'b0;
         if (table_used[t] && wr_free[t]) begin
@@ -1500,7 +1500,7 @@ module pt_walker_tb;
     mshr_free     = '0;
     retq_empty    = '1;
     wbb_count     = '0;
-    wbb_pop       = '0;
+    wbb_free      = '0;
     wr_busy       = '0;
     wr_free       = '0;
     rd_grant      = '0;
