@@ -12,6 +12,10 @@ module pt_ingress
   input logic i_mem_ready,
   input logic i_accept_en,
 
+  // Low from the cycle the block reset falls until the reset has reached this port; every
+  // valid and ready of the port, both ways, is held low meanwhile
+  input logic i_port_en,
+
   // AXI4 subordinate
   input  logic                  i_awvalid,
   output logic                  o_awready,
@@ -62,6 +66,18 @@ module pt_ingress
 
   localparam int unsigned REQ_W = $bits(line_req_t) + SLICE_W;
 
+  // AXI handshakes on the inner side of the reset gate
+  logic                       awvalid;
+  logic                       awready;
+  logic                       wvalid;
+  logic                       wready;
+  logic                       bvalid;
+  logic                       bready;
+  logic                       arvalid;
+  logic                       arready;
+  logic                       rvalid;
+  logic                       rready;
+
   // Window bounds
   car_bounds_t                car_bounds;
   stash_bounds_t              stash_bounds;
@@ -102,9 +118,23 @@ module pt_ingress
 
   // Request output
   logic                       out_ready;
+  logic                       out_empty;
   logic                       write_first_r;
   logic          [ REQ_W-1:0] out_in;
   logic          [ REQ_W-1:0] out_data;
+
+  // Hold the handshakes while the reset is on its way, so no unit sees a transfer that its
+  // peer did not
+  assign awvalid   = i_awvalid && i_port_en;
+  assign wvalid    = i_wvalid && i_port_en;
+  assign bready    = i_bready && i_port_en;
+  assign arvalid   = i_arvalid && i_port_en;
+  assign rready    = i_rready && i_port_en;
+  assign o_awready = awready && i_port_en;
+  assign o_wready  = wready && i_port_en;
+  assign o_bvalid  = bvalid && i_port_en;
+  assign o_arready = arready && i_port_en;
+  assign o_rvalid  = rvalid && i_port_en;
 
   // Register the CAR and stash windows
   pt_ingress_window #(
@@ -130,8 +160,8 @@ module pt_ingress
     .i_accept_en  (i_accept_en),
     .i_car        (car_bounds),
     .i_settled    (window_settled),
-    .i_arvalid    (i_arvalid),
-    .o_arready    (o_arready),
+    .i_arvalid    (arvalid),
+    .o_arready    (arready),
     .i_arid       (i_arid),
     .i_araddr     (i_araddr),
     .i_arlen      (i_arlen),
@@ -169,8 +199,8 @@ module pt_ingress
     .i_own_burst  (own_burst),
     .i_rd_valid   (i_rd_valid),
     .i_rd         (i_rd),
-    .o_rvalid     (o_rvalid),
-    .i_rready     (i_rready),
+    .o_rvalid     (rvalid),
+    .i_rready     (rready),
     .o_rid        (o_rid),
     .o_rdata      (o_rdata),
     .o_rresp      (o_rresp),
@@ -191,8 +221,8 @@ module pt_ingress
     .i_stash         (stash_bounds),
     .i_layout        (stash_layout),
     .i_settled       (window_settled),
-    .i_awvalid       (i_awvalid),
-    .o_awready       (o_awready),
+    .i_awvalid       (awvalid),
+    .o_awready       (awready),
     .i_awid          (i_awid),
     .i_awaddr        (i_awaddr),
     .i_awlen         (i_awlen),
@@ -200,8 +230,8 @@ module pt_ingress
     .i_awburst       (i_awburst),
     .i_awpart        (i_awuser[PART_W-1:0]),
     .i_awhint        (i_awuser[S_AWUSER_W-1]),
-    .i_wvalid        (i_wvalid),
-    .o_wready        (o_wready),
+    .i_wvalid        (wvalid),
+    .o_wready        (wready),
     .i_wdata         (i_wdata),
     .i_wstrb         (i_wstrb),
     .i_wlast         (i_wlast),
@@ -234,14 +264,16 @@ module pt_ingress
     .i_wdone_sent (trk_wdone_sent),
     .i_wack_valid (i_wack_valid),
     .i_wack       (i_wack),
-    .o_bvalid     (o_bvalid),
-    .i_bready     (i_bready),
+    .o_bvalid     (bvalid),
+    .i_bready     (bready),
     .o_bid        (o_bid),
     .o_bresp      (o_bresp),
     .o_idle       (trk_idle)
   );
 
-  // Alternate reads and writes onto the request output
+  // Alternate reads and writes onto the request output. The output buffer passes a request
+  // straight to the request crossbar when it holds none, so the crossbar arbitrates in front
+  // of the buffer's register and the slice's capture flop costs no cycle.
   assign rd_take = out_ready && rd_req_valid && (!wr_req_valid || !write_first_r);
   assign wr_take = out_ready && wr_req_valid && (!rd_req_valid || write_first_r);
   assign out_in  = wr_take ? {wr_req, wr_req_slice} : {rd_req, rd_req_slice};
@@ -266,12 +298,13 @@ module pt_ingress
     .i_data (out_in),
     .o_valid(o_req_valid),
     .i_ready(i_req_ready),
-    .o_data (out_data)
+    .o_data (out_data),
+    .o_empty(out_empty)
   );
 
   assign {o_req, o_req_slice} = out_data;
 
-  assign o_idle = rd_idle && rob_idle && wr_idle && trk_idle && !o_req_valid && out_ready;
+  assign o_idle               = rd_idle && rob_idle && wr_idle && trk_idle && out_empty;
 
 `ifndef SYNTHESIS
   a_one_take :
@@ -290,6 +323,29 @@ module pt_ingress
       o_req_valid && !i_req_ready |=> o_req_valid && $stable(
       {o_req, o_req_slice}
   ));
+
+  // The peer holds an offered transfer until it is taken; its own reset ends an offer
+  a_ar_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_port_en)
+      i_arvalid && !o_arready |=> i_arvalid && $stable(
+      {i_arid, i_araddr, i_arlen, i_arsize, i_arburst, i_aruser}
+  ));
+
+  a_aw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_port_en)
+      i_awvalid && !o_awready |=> i_awvalid && $stable(
+      {i_awid, i_awaddr, i_awlen, i_awsize, i_awburst, i_awuser}
+  ));
+
+  a_w_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_port_en)
+      i_wvalid && !o_wready |=> i_wvalid && $stable(
+      {i_wdata, i_wstrb, i_wlast}
+  ));
+
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk)
+      !i_port_en |-> !o_awready && !o_wready && !o_arready && !o_bvalid && !o_rvalid);
 
   a_ready_low_before_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -239,12 +239,6 @@ module pt_ingress_rd
 
   a_lines_fit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid |-> head.lines <= LINES_W'(ROB_LINES));
-
-  a_ar_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_arvalid && !o_arready |=> i_arvalid && $stable(
-      {i_arid, i_araddr, i_arlen, i_arsize, i_arburst, i_aruser}
-  ));
 `endif
 
 endmodule

@@ -383,18 +383,6 @@ module pt_ingress_wr
       incr_in_page(
       i_awaddr[PAGE_W-1:0], i_awlen, i_awsize
   ));
-
-  a_aw_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_awvalid && !o_awready |=> i_awvalid && $stable(
-      {i_awid, i_awaddr, i_awlen, i_awsize, i_awburst, i_awpart}
-  ));
-
-  a_w_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wvalid && !o_wready |=> i_wvalid && $stable(
-      {i_wdata, i_wstrb, i_wlast}
-  ));
 `endif
 
 endmodule

@@ -11,9 +11,12 @@ module pt_req_xbar
   input  line_req_t [NUM_PORTS-1:0] i_req,
   input  slice_t    [NUM_PORTS-1:0] i_slice,
 
+  // Slice wires: drive flops out, a returned input-buffer credit in
   output logic      [MAX_SLICES-1:0] o_valid,
-  input  logic      [MAX_SLICES-1:0] i_ready,
-  output line_req_t [MAX_SLICES-1:0] o_req
+  output line_req_t [MAX_SLICES-1:0] o_req,
+  input  logic      [MAX_SLICES-1:0] i_credit,
+
+  output logic o_idle
 );
 
   localparam int unsigned REQ_W = $bits(line_req_t);
@@ -22,17 +25,17 @@ module pt_req_xbar
   logic      [MAX_SLICES-1:0][NUM_PORTS-1:0] grant;
   logic      [MAX_SLICES-1:0]                request_any;
   logic      [MAX_SLICES-1:0]                slice_ready;
-  logic      [MAX_SLICES-1:0]                slice_push;
   line_req_t [MAX_SLICES-1:0]                slice_in;
   logic      [MAX_SLICES-1:0][    REQ_W-1:0] slice_out;
+  logic      [MAX_SLICES-1:0]                slice_idle;
 
   for (genvar s = 0; s < MAX_SLICES; s++) begin : g_slice
-    // Collect the ports that target this slice
+    // Collect the ports that target this slice while it has a free input entry
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-      assign request[s][p] = i_valid[p] && i_slice[p] == slice_t'(s);
+      assign request[s][p] = i_valid[p] && i_slice[p] == slice_t'(s) && slice_ready[s];
     end
 
-    // Pick one port a cycle while the output has room
+    // Pick one port a cycle
     pt_rr_arb #(
       .N(NUM_PORTS)
     ) u_arb (
@@ -44,8 +47,6 @@ module pt_req_xbar
       .o_any    (request_any[s])
     );
 
-    assign slice_push[s] = slice_ready[s] && request_any[s];
-
     always_comb begin
       slice_in[s] = '0;
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -53,18 +54,20 @@ module pt_req_xbar
       end
     end
 
-    // Register the slice's request
-    pt_ingress_skid #(
-      .WIDTH(REQ_W)
-    ) u_skid (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(slice_push[s]),
-      .o_ready(slice_ready[s]),
-      .i_data (slice_in[s]),
-      .o_valid(o_valid[s]),
-      .i_ready(i_ready[s]),
-      .o_data (slice_out[s])
+    // Drive the slice's wire from a flop, on the slice's input-buffer credits
+    pt_credit_tx #(
+      .WIDTH  (REQ_W),
+      .CREDITS(REQ_CREDITS)
+    ) u_tx (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (request_any[s]),
+      .o_ready (slice_ready[s]),
+      .i_data  (slice_in[s]),
+      .o_valid (o_valid[s]),
+      .o_data  (slice_out[s]),
+      .i_credit(i_credit[s]),
+      .o_idle  (slice_idle[s])
     );
 
     assign o_req[s] = slice_out[s];
@@ -74,11 +77,11 @@ module pt_req_xbar
   always_comb begin
     o_ready = '0;
     for (int s = 0; s < MAX_SLICES; s++) begin
-      if (slice_ready[s]) begin
-        o_ready = o_ready | grant[s];
-      end
+      o_ready = o_ready | grant[s];
     end
   end
+
+  assign o_idle = &slice_idle;
 
 `ifndef SYNTHESIS
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_check
@@ -93,11 +96,12 @@ module pt_req_xbar
   end
 
   for (genvar s = 0; s < MAX_SLICES; s++) begin : g_out_check
-    a_out_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_valid[s] && !i_ready[s] |=> o_valid[s] && $stable(
-        o_req[s]
-    ));
+    // A grant always has a credit behind it
+    a_grant_has_credit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) request_any[s] |-> slice_ready[s]);
+
+    a_no_wire_in_reset :
+    assert property (@(posedge i_clk) !i_rst_n |=> !o_valid[s]);
   end
 `endif
 
