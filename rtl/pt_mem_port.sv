@@ -7,15 +7,15 @@ module pt_mem_port
   input logic i_rst_n,
   input logic i_mem_ready,
 
-  // Per slice
+  // Slice wires: the slices' drive flops in, credit and fill flops out
   input  logic      [MAX_SLICES-1:0] i_rd_valid,
-  output logic      [MAX_SLICES-1:0] o_rd_ready,
   input  mem_rd_t   [MAX_SLICES-1:0] i_rd,
+  output logic      [MAX_SLICES-1:0] o_rd_credit,
   output logic      [MAX_SLICES-1:0] o_fill_valid,
   output mem_fill_t [MAX_SLICES-1:0] o_fill,
   input  logic      [MAX_SLICES-1:0] i_wb_valid,
-  output logic      [MAX_SLICES-1:0] o_wb_ready,
   input  wb_entry_t [MAX_SLICES-1:0] i_wb,
+  output logic      [MAX_SLICES-1:0] o_wb_credit,
 
   // AXI4 manager
   output logic                 o_m_awvalid,
@@ -85,14 +85,32 @@ module pt_mem_port
   logic                          r_last_fire;
   logic       [  RD_COUNT_W-1:0] rd_out_r;
 
-  logic       [  MAX_SLICES-1:0] fill_valid_r;
-  mem_fill_t                     fill_r;
-  logic       [TABLE_SLOT_W-1:0] b_slot;
-  logic                          bresp_err_r;
-  err_rep_t                      bresp_rep_r;
-  logic       [ TABLE_DEPTH-1:0] wr_free_r;
-  line_addr_t [  MAX_SLICES-1:0] wb_addr;
-  logic       [  MAX_SLICES-1:0] wr_hold;
+  // Read and write-back queues, one of each a slice
+  localparam int unsigned RD_W = $bits(mem_rd_t);
+  localparam int unsigned WB_W = $bits(wb_entry_t);
+
+  logic       [  MAX_SLICES-1:0]           rdq_valid;
+  logic       [  MAX_SLICES-1:0][RD_W-1:0] rdq_bits;
+  mem_rd_t    [  MAX_SLICES-1:0]           rdq_head;
+  logic       [  MAX_SLICES-1:0]           rdq_ready;
+  logic       [  MAX_SLICES-1:0]           rdq_pop;
+  logic       [  MAX_SLICES-1:0]           rdq_empty;
+  logic       [  MAX_SLICES-1:0]           wbq_valid;
+  logic       [  MAX_SLICES-1:0][WB_W-1:0] wbq_bits;
+  wb_entry_t  [  MAX_SLICES-1:0]           wbq_head;
+  logic       [  MAX_SLICES-1:0]           wbq_settled_r;
+  logic       [  MAX_SLICES-1:0]           wbq_offer;
+  logic       [  MAX_SLICES-1:0]           wbq_take;
+  logic       [  MAX_SLICES-1:0]           wbq_empty;
+
+  logic       [  MAX_SLICES-1:0]           fill_valid_r;
+  mem_fill_t  [  MAX_SLICES-1:0]           fill_r;
+  logic       [TABLE_SLOT_W-1:0]           b_slot;
+  logic                                    bresp_err_r;
+  err_rep_t                                bresp_rep_r;
+  logic       [ TABLE_DEPTH-1:0]           wr_free_r;
+  line_addr_t [  MAX_SLICES-1:0]           wb_addr;
+  logic       [  MAX_SLICES-1:0]           wr_hold;
 
   // Written lines awaiting B
   pt_mem_wr_table #(
@@ -112,10 +130,60 @@ module pt_mem_port
     .o_empty       (table_empty)
   );
 
-  // Reads, compared with the table as writes enter it and leave
-  for (genvar s = 0; s < MAX_SLICES; s++) begin : g_wb_addr
-    assign wb_addr[s] = i_wb[s].addr;
+  // Capture each slice's reads and write-backs straight into queues of their own
+  for (genvar s = 0; s < MAX_SLICES; s++) begin : g_queue
+    pt_credit_fifo #(
+      .WIDTH(RD_W),
+      .DEPTH(MRD_CREDITS)
+    ) u_rdq (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (i_rd_valid[s]),
+      .i_data  (i_rd[s]),
+      .o_credit(o_rd_credit[s]),
+      .o_valid (rdq_valid[s]),
+      .o_data  (rdq_bits[s]),
+      .i_pop   (rdq_pop[s]),
+      .o_empty (rdq_empty[s])
+    );
+
+    assign rdq_head[s] = mem_rd_t'(rdq_bits[s]);
+    assign rdq_pop[s]  = rdq_valid[s] && rdq_ready[s];
+
+    // A write-back's credit goes back as its line enters the write table, so the slice keeps
+    // the line in its own compare until then, and the lines of a slice enter in order
+    pt_credit_fifo #(
+      .WIDTH(WB_W),
+      .DEPTH(WB_CREDITS)
+    ) u_wbq (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (i_wb_valid[s]),
+      .i_data  (i_wb[s]),
+      .o_credit(o_wb_credit[s]),
+      .o_valid (wbq_valid[s]),
+      .o_data  (wbq_bits[s]),
+      .i_pop   (wbq_take[s]),
+      .o_empty (wbq_empty[s])
+    );
+
+    assign wbq_head[s] = wb_entry_t'(wbq_bits[s]);
+    assign wb_addr[s]  = wbq_head[s].addr;
   end
+
+  // Offer a queue head only from its second cycle at the head, because the write path and the
+  // read path compare the offered line with a flop a cycle old
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wbq_settled_r <= '0;
+    end else begin
+      wbq_settled_r <= wbq_valid & ~wbq_take;
+    end
+  end
+
+  assign wbq_offer = wbq_valid & wbq_settled_r;
+
+  // Reads, compared with the table as writes enter it and leave
 
   pt_mem_rd_path #(
     .TABLE_DEPTH(TABLE_DEPTH),
@@ -124,13 +192,13 @@ module pt_mem_port
     .i_clk               (i_clk),
     .i_rst_n             (i_rst_n),
     .i_mem_ready         (i_mem_ready),
-    .i_rd_valid          (i_rd_valid),
-    .o_rd_ready          (o_rd_ready),
-    .i_rd                (i_rd),
+    .i_rd_valid          (rdq_valid),
+    .o_rd_ready          (rdq_ready),
+    .i_rd                (rdq_head),
     .i_table_valid       (table_valid),
     .i_table_addr        (table_addr),
-    .i_wr_valid          (i_wb_valid),
-    .i_wr_take           (o_wb_ready),
+    .i_wr_valid          (wbq_offer),
+    .i_wr_take           (wbq_take),
     .i_wr_addr           (wb_addr),
     .i_table_alloc_slot  (table_free_slot),
     .i_table_release     (table_release),
@@ -156,9 +224,9 @@ module pt_mem_port
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
     .i_mem_ready       (i_mem_ready),
-    .i_wb_valid        (i_wb_valid),
-    .o_wb_ready        (o_wb_ready),
-    .i_wb              (i_wb),
+    .i_wb_valid        (wbq_offer),
+    .o_wb_ready        (wbq_take),
+    .i_wb              (wbq_head),
     .i_rd_hold         (wr_hold),
     .i_table_valid     (table_valid),
     .i_table_addr      (table_addr),
@@ -224,6 +292,7 @@ module pt_mem_port
   assign r_fire      = i_m_rvalid;
   assign r_last_fire = i_m_rvalid && i_m_rlast;
 
+  // Each slice's fill wire has drive flops of its own, loaded only with its own beats
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fill_valid_r <= '0;
@@ -235,16 +304,18 @@ module pt_mem_port
   end
 
   always_ff @(posedge i_clk) begin
-    if (r_fire) begin
-      fill_r.idx  <= i_m_rid[MSHR_W-1:0];
-      fill_r.beat <= i_m_rlast;
-      fill_r.err  <= i_m_rresp != AXI_RESP_OKAY;
-      fill_r.data <= i_m_rdata;
+    for (int unsigned s = 0; s < MAX_SLICES; s++) begin
+      if (r_fire && (i_m_rid[M_ID_W-1-:SLICE_W] == slice_t'(s))) begin
+        fill_r[s].idx  <= i_m_rid[MSHR_W-1:0];
+        fill_r[s].beat <= i_m_rlast;
+        fill_r[s].err  <= i_m_rresp != AXI_RESP_OKAY;
+        fill_r[s].data <= i_m_rdata;
+      end
     end
   end
 
   assign o_fill_valid = fill_valid_r;
-  assign o_fill       = {MAX_SLICES{fill_r}};
+  assign o_fill       = fill_r;
 
   // Count reads in flight
   always_ff @(posedge i_clk) begin
@@ -255,7 +326,8 @@ module pt_mem_port
     end
   end
 
-  assign o_idle = rd_idle && wr_idle && table_empty && (rd_out_r == '0) && (fill_valid_r == '0);
+  assign o_idle = rd_idle && wr_idle && table_empty && (rd_out_r == '0) && (fill_valid_r == '0) &&
+      (&rdq_empty) && (&wbq_empty);
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
@@ -378,6 +450,23 @@ module pt_mem_port
 
   a_write_after_write :
   assert property (table_alloc |-> alloc_match == '0);
+
+  // A write-back's credit goes back only in the cycle after its line entered the table, and
+  // nothing is driven toward a slice in reset
+  for (genvar s = 0; s < MAX_SLICES; s++) begin : g_slice_check
+    a_wb_credit_after_table :
+    assert property (o_wb_credit[s] |-> $past(wbq_take[s] && table_alloc));
+
+    a_wb_offer_settled :
+    assert property (wbq_offer[s] |-> $past(wbq_valid[s]) && $stable(wbq_head[s]));
+  end
+
+  a_no_fill_in_reset :
+  assert property (@(posedge i_clk) disable iff (1'b0) !i_rst_n |=> o_fill_valid == '0);
+
+  a_no_credit_in_reset :
+  assert property (@(posedge i_clk) disable iff (1'b0)
+      !i_rst_n |=> o_rd_credit == '0 && o_wb_credit == '0);
 `endif
 
 endmodule
