@@ -26,6 +26,12 @@ module pt_maint_ctrl
 
   localparam int unsigned LOCK_W = NUM_WAYS + 1;
 
+  // The walk start leaves this many cycles after noretain and the lock mask rise, so that it
+  // reaches a slice's walker in the cycle those reach the slice's decisions: the configuration
+  // passes the register file's copy, the slice's capture and the slice's own stage, the start
+  // only the slice's capture.
+  localparam int unsigned START_LAG = 2;
+
   // Requests waiting for the walkers
   logic                                   maint_pend_r;
   walk_cmd_t                              maint_cmd_r;
@@ -38,6 +44,7 @@ module pt_maint_ctrl
   logic                                   walk_car_r;
   logic        [          MAX_SLICES-1:0] walk_start_r;
   logic        [          MAX_SLICES-1:0] walk_left_r;
+  logic        [           START_LAG-1:0] start_lag_r;
   logic        [        MEM_WR_SLOTS-1:0] wr_wait_r;
   logic        [$clog2(MEM_SETTLE+1)-1:0] settle_r;
   logic                                   done_r;
@@ -122,28 +129,30 @@ module pt_maint_ctrl
       walk_car_r   <= 1'b0;
       walk_start_r <= '0;
       walk_left_r  <= '0;
+      start_lag_r  <= '0;
       wr_wait_r    <= '0;
       settle_r     <= '0;
       done_r       <= 1'b0;
     end else begin
-      walk_start_r <= '0;
+      walk_start_r <= start_lag_r[START_LAG-1] ? walk_left_r : '0;
+      start_lag_r  <= {start_lag_r[START_LAG-2:0], 1'b0};
       done_r       <= 1'b0;
       wr_wait_r    <= wr_wait_r & ~i_wr_free;
 
       unique case (phase_r)
         CTRL_IDLE: begin
           if (launch) begin
-            walk_cmd_r   <= launch_cmd;
-            walk_car_r   <= launch_car;
-            walk_start_r <= slice_enable;
-            walk_left_r  <= slice_enable;
-            phase_r      <= CTRL_WALK;
+            walk_cmd_r  <= launch_cmd;
+            walk_car_r  <= launch_car;
+            walk_left_r <= slice_enable;
+            start_lag_r <= START_LAG'(1);
+            phase_r     <= CTRL_WALK;
           end
         end
 
         CTRL_WALK: begin
           walk_left_r <= walk_left_r & ~i_walk_done;
-          if ((walk_left_r & ~i_walk_done) == '0 && walk_start_r == '0) begin
+          if ((walk_left_r & ~i_walk_done) == '0 && walk_start_r == '0 && start_lag_r == '0) begin
             settle_r <= '0;
             phase_r  <= CTRL_SETTLE;
           end
