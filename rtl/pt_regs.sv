@@ -15,16 +15,20 @@ module pt_regs
   input  logic [  APB_DATA_W-1:0] i_pwdata,
   input  logic [APB_DATA_W/8-1:0] i_pstrb,
   input  logic [             2:0] i_pprot,
+  input  logic                    i_out_en,
   output logic                    o_pready,
   output logic [  APB_DATA_W-1:0] o_prdata,
   output logic                    o_pslverr,
 
-  // Configuration and status
+  // Configuration, and its register for the slices
   output cfg_t o_cfg,
-  input  logic i_init_done,
-  input  logic i_mem_ready,
-  input  logic i_idle,
-  input  logic i_empty,
+  output cfg_t o_slice_cfg,
+
+  // Status
+  input logic i_init_done,
+  input logic i_mem_ready,
+  input logic i_idle,
+  input logic i_empty,
 
   // Error reports, corrected words and counter events
   input logic       [MAX_SLICES-1:0][SLICE_ERR_SRC-1:0] i_slice_err_valid,
@@ -34,7 +38,7 @@ module pt_regs
   input err_rep_t                                       i_mem_err,
   input slice_evt_t [MAX_SLICES-1:0]                    i_evt,
 
-  // Error injection, one slice at a time
+  // Error injection, one slice at a time, from a register for each slice
   output inj_t [MAX_SLICES-1:0] o_inj,
   input  logic [MAX_SLICES-1:0] i_inj_done,
 
@@ -47,6 +51,8 @@ module pt_regs
 );
 
   // APB access phase and setup phase copies
+  logic                         awake_r;
+  logic                         ready;
   logic                         access;
   logic                         read_access;
   logic                         write_en;
@@ -166,6 +172,24 @@ module pt_regs
   word_t                        status_word;
   word_t                        read_word;
 
+  // Slice copies
+  inj_t       [ MAX_SLICES-1:0] inj;
+  cfg_t                         slice_cfg_r;
+  inj_t       [ MAX_SLICES-1:0] slice_inj_r;
+
+  // Answer with wait states until the block has left reset: while the block reset or either of
+  // its stages is low, and in the first cycle after, when the decode may hold a setup phase it
+  // missed in reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      awake_r <= 1'b0;
+    end else begin
+      awake_r <= 1'b1;
+    end
+  end
+
+  assign ready = awake_r && i_out_en;
+
   // Decode the transfer and the address
   pt_regs_decode u_decode (
     .i_clk                (i_clk),
@@ -176,6 +200,7 @@ module pt_regs
     .i_paddr              (i_paddr),
     .i_pwdata             (i_pwdata),
     .i_pstrb              (i_pstrb),
+    .i_ready              (ready),
     .o_access             (access),
     .o_read_access        (read_access),
     .o_write_en           (write_en),
@@ -342,7 +367,7 @@ module pt_regs
     .o_inj_bits          (inj_bits_r),
     .o_car_busy          (car_busy),
     .o_maint_busy        (maint_busy),
-    .o_inj               (o_inj),
+    .o_inj               (inj),
     .i_inj_done          (i_inj_done),
     .o_maint_req         (o_maint_req)
   );
@@ -513,8 +538,8 @@ module pt_regs
     end
   end
 
-  // Answer in the first access cycle; an error read returns zero
-  assign o_pready  = 1'b1;
+  // Answer in the first access cycle out of reset; an error read returns zero
+  assign o_pready  = ready;
   assign o_prdata  = (read_access && mapped) ? read_word : '0;
   assign o_pslverr = access && (i_pwrite ? write_error : !mapped);
 
@@ -538,7 +563,26 @@ module pt_regs
     o_cfg.stash          = stash_win;
   end
 
-  // APB response
+  // Drive the slices' configuration and injection wires from registers. The slices read no
+  // stash window, so their copy carries zeros there.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slice_cfg_r <= '0;
+      slice_inj_r <= '0;
+    end else begin
+      slice_cfg_r       <= o_cfg;
+      slice_cfg_r.stash <= '0;
+      slice_inj_r       <= inj;
+    end
+  end
+
+  assign o_slice_cfg = slice_cfg_r;
+  assign o_inj       = slice_inj_r;
+
+  // APB response, with wait states only out of reset
+  a_pready_awake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) && i_out_en |-> o_pready);
+
   a_pready_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> o_pready);
 

@@ -81,7 +81,7 @@ module pt_regs_bank
   maint_sel_t                   maint_sel_r;
   err_inj_t                     err_inj_r;
   inj_bits_t                    inj_bits_r;
-  logic       [LAUNCH_HOLD-1:0] inj_quiet_r;
+  logic       [  INJ_QUIET-1:0] inj_quiet_r;
   logic                         inj_done;
 
   // Command issue
@@ -200,14 +200,14 @@ module pt_regs_bank
   assign o_err_inj     = err_inj_r;
   assign o_inj_bits    = inj_bits_r;
 
-  // Injection: only the chosen slice sees the arming. For LAUNCH_HOLD cycles after ERR_INJ
+  // Injection: only the chosen slice sees the arming. For INJ_QUIET cycles after ERR_INJ
   // is written the arming is withheld and a done is ignored, so a done of the previous
   // arming cannot end the new one and the slice sees the arming drop before it starts.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       inj_quiet_r <= '0;
     end else begin
-      inj_quiet_r <= {inj_quiet_r[LAUNCH_HOLD-2:0], i_write_en && i_sel_err_inj};
+      inj_quiet_r <= {inj_quiet_r[INJ_QUIET-2:0], i_write_en && i_sel_err_inj};
     end
   end
 

@@ -14,6 +14,7 @@ module pt_regs_decode
   input logic [  APB_ADDR_W-1:0] i_paddr,
   input logic [  APB_DATA_W-1:0] i_pwdata,
   input logic [APB_DATA_W/8-1:0] i_pstrb,
+  input logic                    i_ready,
 
   // Access phase
   output logic                  o_access,
@@ -61,7 +62,7 @@ module pt_regs_decode
 );
 
   // APB setup phase copies
-  logic                    setup;
+  logic                    capture;
   logic [  APB_ADDR_W-1:0] paddr_r;
   logic [  APB_DATA_W-1:0] pwdata_r;
   logic [APB_DATA_W/8-1:0] pstrb_r;
@@ -71,12 +72,14 @@ module pt_regs_decode
   logic                    access;
   logic                    write_access;
 
-  // Capture the transfer in its setup phase. APB holds the address and data through the access
-  // phase, so decoding the copies keeps the input delay off the register enables.
-  assign setup = i_psel && !i_penable;
+  // Capture the transfer in its setup phase and again in every waited access cycle. APB holds
+  // the address and data through the access phase, so decoding the copies keeps the input delay
+  // off the register enables. Wait states come only out of reset, when a setup phase may have
+  // found the decode still in reset.
+  assign capture = i_psel && !(i_penable && i_ready);
 
   always_ff @(posedge i_clk) begin
-    if (setup) begin
+    if (capture) begin
       paddr_r      <= i_paddr;
       pwdata_r     <= i_pwdata;
       pstrb_r      <= i_pstrb;
@@ -84,8 +87,8 @@ module pt_regs_decode
     end
   end
 
-  // Decode the access phase
-  assign access        = i_psel && i_penable;
+  // Decode the access cycle that completes
+  assign access        = i_psel && i_penable && i_ready;
   assign write_access  = access && i_pwrite;
   assign o_access      = access;
   assign o_read_access = access && !i_pwrite;
@@ -130,7 +133,7 @@ module pt_regs_decode
       o_sel_stash_base_lo   <= '0;
       o_sel_stash_base_hi   <= '0;
       o_sel_stash_cfg       <= '0;
-    end else if (setup) begin
+    end else if (capture) begin
       o_sel_id              <= (i_paddr == REG_ID);
       o_sel_version         <= (i_paddr == REG_VERSION);
       o_sel_ctrl            <= (i_paddr == REG_CTRL);
@@ -188,9 +191,7 @@ module pt_regs_decode
   // APB handshake
   a_setup_before_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> $past(
-      i_psel
-  ) && $past(
-      !i_penable
+      capture
   ) || $past(
       !i_rst_n
   ));

@@ -99,6 +99,12 @@ package pt_regs_pkg;
   // Cycles a new command shows busy before the controller's own busy flag takes over
   localparam int unsigned LAUNCH_HOLD = 2;
 
+  // Cycles after an ERR_INJ write in which the arming is withheld and a done is ignored. A done
+  // of the previous arming can arrive up to six cycles after the write: the arming's drop passes
+  // the register file's copy, the slice's capture and the array's own register, and the done
+  // comes back through the array's done register and the capture flop here.
+  localparam int unsigned INJ_QUIET = 6;
+
   // ERR_INJ and ERR_INJ_BITS fields
   localparam int unsigned ERR_INJ_W = 5;
   localparam int unsigned INJ_BIT_W = 9;
