@@ -21,6 +21,8 @@ module pt_counters
   typedef logic [EVT_INC_W-1:0] evt_inc_t;
 
   slice_evt_t [MAX_SLICES-1:0]            evt_r;
+  logic                                   clear_r;
+  logic                                   drop;
 
   evt_inc_t   [ NUM_PARTS-1:0]            hit_inc;
   evt_inc_t   [ NUM_PARTS-1:0]            miss_inc;
@@ -59,22 +61,19 @@ module pt_counters
   logic     [NUM_CNT-1:0] cnt_carry;
   cnt_lo_t  [NUM_CNT-1:0] cnt_lo_sum;
 
-  // Register the events where they arrive
+  // Capture the events where they arrive, straight from the slices' wires. A clear drops the
+  // captured events of its kinds in the next stage.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      evt_r <= '0;
+      evt_r   <= '0;
+      clear_r <= 1'b0;
     end else begin
-      evt_r <= i_evt;
-      if (i_clear) begin
-        for (int unsigned s = 0; s < MAX_SLICES; s++) begin
-          evt_r[s].hit        <= 1'b0;
-          evt_r[s].miss       <= 1'b0;
-          evt_r[s].ret_insert <= 1'b0;
-          evt_r[s].ret_hit    <= 1'b0;
-        end
-      end
+      evt_r   <= i_evt;
+      clear_r <= i_clear;
     end
   end
+
+  assign drop = i_clear || clear_r;
 
   // Count the events of each partition in the cycle
   always_comb begin
@@ -109,12 +108,12 @@ module pt_counters
       ret_insert_inc_r <= '0;
       ret_hit_inc_r    <= '0;
     end else begin
-      hit_inc_r        <= i_clear ? '0 : hit_inc;
-      miss_inc_r       <= i_clear ? '0 : miss_inc;
+      hit_inc_r        <= drop ? '0 : hit_inc;
+      miss_inc_r       <= drop ? '0 : miss_inc;
       occ_up_r         <= occ_up;
       occ_down_r       <= occ_down;
-      ret_insert_inc_r <= i_clear ? '0 : ret_insert_inc;
-      ret_hit_inc_r    <= i_clear ? '0 : ret_hit_inc;
+      ret_insert_inc_r <= drop ? '0 : ret_insert_inc;
+      ret_hit_inc_r    <= drop ? '0 : ret_hit_inc;
     end
   end
 

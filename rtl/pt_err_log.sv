@@ -32,30 +32,50 @@ module pt_err_log
 
   localparam logic [ERR_COUNT_W-1:0] COUNT_MAX = '1;
 
-  logic     [NUM_ERR_SRC-1:0]                  src_valid;
-  err_rep_t [NUM_ERR_SRC-1:0]                  src;
-  logic     [NUM_ERR_SRC-1:0][ERR_WORDS_W-1:0] src_words;
+  logic     [ MAX_SLICES-1:0][SLICE_ERR_SRC-1:0] slice_valid_r;
+  err_rep_t [ MAX_SLICES-1:0][SLICE_ERR_SRC-1:0] slice_err_r;
+  logic                                          mem_valid_r;
+  err_rep_t                                      mem_err_r;
+  logic     [ MAX_SLICES-1:0][  CORRECTED_W-1:0] corrected_r;
 
-  logic     [NUM_ERR_SRC-1:0]                  src_valid_r;
-  err_rep_t [NUM_ERR_SRC-1:0]                  src_r;
-  logic     [NUM_ERR_SRC-1:0][ERR_WORDS_W-1:0] src_words_r;
-  logic     [ MAX_SLICES-1:0][CORRECTED_W-1:0] corrected_r;
+  logic     [NUM_ERR_SRC-1:0]                    src_valid;
+  err_rep_t [NUM_ERR_SRC-1:0]                    src;
+  logic     [NUM_ERR_SRC-1:0][  ERR_WORDS_W-1:0] src_words;
 
-  logic     [NUM_ERR_SRC-1:0]                  first;
-  logic                                        any;
-  logic                                        several;
-  err_rep_t                                    winner;
-  logic                                        held;
-  logic     [  ERR_INC_W-1:0]                  ue_inc;
-  logic     [  ERR_INC_W-1:0]                  corrected_inc;
+  logic     [NUM_ERR_SRC-1:0]                    first;
+  logic                                          any;
+  logic                                          several;
+  err_rep_t                                      winner;
+  logic                                          held;
+  logic     [  ERR_INC_W-1:0]                    ue_inc;
+  logic     [  ERR_INC_W-1:0]                    corrected_inc;
 
-  logic                                        valid_r;
-  logic                                        overflow_r;
-  err_rep_t                                    entry_r;
-  logic     [  ERR_INC_W-1:0]                  ue_inc_r;
-  logic     [  ERR_INC_W-1:0]                  corrected_inc_r;
-  logic     [ERR_COUNT_W-1:0]                  corrected_count_r;
-  logic     [ERR_COUNT_W-1:0]                  ue_count_r;
+  logic                                          valid_r;
+  logic                                          overflow_r;
+  err_rep_t                                      entry_r;
+  logic     [  ERR_INC_W-1:0]                    ue_inc_r;
+  logic     [  ERR_INC_W-1:0]                    corrected_inc_r;
+  logic     [ERR_COUNT_W-1:0]                    corrected_count_r;
+  logic     [ERR_COUNT_W-1:0]                    ue_count_r;
+
+  // Capture every report where it arrives, because the slices' wires come from the corners
+  // of the block and run straight into these flops
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slice_valid_r <= '0;
+      mem_valid_r   <= 1'b0;
+      corrected_r   <= '0;
+    end else begin
+      slice_valid_r <= i_slice_err_valid;
+      mem_valid_r   <= i_mem_err_valid;
+      corrected_r   <= i_corrected;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    slice_err_r <= i_slice_err;
+    mem_err_r   <= i_mem_err;
+  end
 
   // Number the sources: slice s source k is 4s + k, the memory port last. A slice's
   // reports take their slice from the source. A data report carries its number of
@@ -63,45 +83,29 @@ module pt_err_log
   always_comb begin
     for (int unsigned s = 0; s < MAX_SLICES; s++) begin
       for (int unsigned k = 0; k < SLICE_ERR_SRC; k++) begin
-        src_valid[SLICE_ERR_SRC*s+k] = i_slice_err_valid[s][k];
-        src[SLICE_ERR_SRC*s+k]       = i_slice_err[s][k];
+        src_valid[SLICE_ERR_SRC*s+k] = slice_valid_r[s][k];
+        src[SLICE_ERR_SRC*s+k]       = slice_err_r[s][k];
         src[SLICE_ERR_SRC*s+k].slice = slice_t'(s);
         src_words[SLICE_ERR_SRC*s+k] = ERR_WORDS_W'(1);
       end
       for (int unsigned k = ERR_SRC_DATA; k <= ERR_SRC_DATA_YOUNG; k++) begin
-        src_words[SLICE_ERR_SRC*s+k] = ERR_WORDS_W'(i_slice_err[s][k].slice) + ERR_WORDS_W'(1);
+        src_words[SLICE_ERR_SRC*s+k] = ERR_WORDS_W'(slice_err_r[s][k].slice) + ERR_WORDS_W'(1);
       end
     end
-    src_valid[ERR_SRC_MEM] = i_mem_err_valid;
-    src[ERR_SRC_MEM]       = i_mem_err;
+    src_valid[ERR_SRC_MEM] = mem_valid_r;
+    src[ERR_SRC_MEM]       = mem_err_r;
     src_words[ERR_SRC_MEM] = ERR_WORDS_W'(1);
   end
 
-  // Register every source, because they come from the far ends of the block
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      src_valid_r <= '0;
-      corrected_r <= '0;
-    end else begin
-      src_valid_r <= src_valid;
-      corrected_r <= i_corrected;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    src_r       <= src;
-    src_words_r <= src_words;
-  end
-
   // Pick the lowest source of the cycle
-  assign first   = src_valid_r & (~src_valid_r + NUM_ERR_SRC'(1));
-  assign any     = src_valid_r != '0;
-  assign several = (src_valid_r & (src_valid_r - NUM_ERR_SRC'(1))) != '0;
+  assign first   = src_valid & (~src_valid + NUM_ERR_SRC'(1));
+  assign any     = src_valid != '0;
+  assign several = (src_valid & (src_valid - NUM_ERR_SRC'(1))) != '0;
 
   always_comb begin
     winner = '0;
     for (int unsigned i = 0; i < NUM_ERR_SRC; i++) begin
-      winner = winner | (src_r[i] & {$bits(err_rep_t) {first[i]}});
+      winner = winner | (src[i] & {$bits(err_rep_t) {first[i]}});
     end
   end
 
@@ -110,7 +114,7 @@ module pt_err_log
     ue_inc        = '0;
     corrected_inc = '0;
     for (int unsigned i = 0; i < NUM_ERR_SRC; i++) begin
-      if (src_valid_r[i]) ue_inc = ue_inc + ERR_INC_W'(src_words_r[i]);
+      if (src_valid[i]) ue_inc = ue_inc + ERR_INC_W'(src_words[i]);
     end
     for (int unsigned s = 0; s < MAX_SLICES; s++) begin
       corrected_inc = corrected_inc + ERR_INC_W'(corrected_r[s]);
@@ -200,7 +204,7 @@ module pt_err_log
   assert property (!$past(overflow_r) && overflow_r |-> $past(any));
 
   a_winner_lowest :
-  assert property (any |-> $onehot(first) && ((first - 1'b1) & src_valid_r) == '0);
+  assert property (any |-> $onehot(first) && ((first - 1'b1) & src_valid) == '0);
 
   // Counts only grow until cleared, and stop at the top
   a_ue_count_grows :
