@@ -89,6 +89,29 @@ module pt_llc
   input  logic i_mem_ready
 );
 
+  // Block reset: a first stage feeds the slices, which add their own second stage, and a
+  // second stage here feeds every unit of the channel, so the whole block enters and leaves
+  // reset on one edge
+  logic rst_slice_n;
+  logic rst_n;
+  logic out_en;
+
+  pt_rst_stage u_rst_slice (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .o_rst_n(rst_slice_n)
+  );
+
+  pt_rst_stage u_rst_channel (
+    .i_clk  (i_clk),
+    .i_rst_n(rst_slice_n),
+    .o_rst_n(rst_n)
+  );
+
+  // Every valid and ready of the AXI ports, both ways, is held low until the reset has reached
+  // every unit, so that no unit sees a transfer that its peer did not
+  assign out_en = i_rst_n && rst_slice_n && rst_n;
+
   // Memory-ready synchronizer
   logic mem_ready;
 
@@ -96,115 +119,112 @@ module pt_llc
     .RESET_VALUE(1'b0)
   ) u_mem_ready_sync (
     .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
+    .i_rst_n(rst_n),
     .i_d    (i_mem_ready),
     .o_q    (mem_ready)
   );
 
   // Configuration and block status
-  cfg_t                       cfg;
-  logic                       accept_en;
-  logic                       block_idle;
-  logic                       block_empty;
-  logic                       mem_idle;
-  logic                       mem_err_valid;
-  err_rep_t                   mem_err;
-  logic      [MEM_WR_SLOTS-1:0] mem_wr_busy;
-  logic      [MEM_WR_SLOTS-1:0] mem_wr_free;
+  cfg_t                                                cfg;
+  cfg_t                                                slice_cfg;
+  logic                                                accept_en;
+  logic                                                channel_idle;
+  logic                                                block_idle;
+  logic                                                block_empty;
+  logic                                                mem_idle;
+  logic                                                req_idle;
+  logic                                                resp_idle;
+  logic                                                mem_err_valid;
+  err_rep_t                                            mem_err;
+  logic          [MEM_WR_SLOTS-1:0]                    mem_wr_busy;
+  logic          [MEM_WR_SLOTS-1:0]                    mem_wr_free;
+
+  // Manager handshake signals on the inner side of the reset gate
+  logic                                                m_awready;
+  logic                                                m_wready;
+  logic                                                m_bvalid;
+  logic                                                m_arready;
+  logic                                                m_rvalid;
+  logic                                                m_awvalid;
+  logic                                                m_wvalid;
+  logic                                                m_bready;
+  logic                                                m_arvalid;
+  logic                                                m_rready;
+  logic                                                pready;
 
   // Ingress to request crossbar
-  logic      [ NUM_PORTS-1:0] ing_req_valid;
-  logic      [ NUM_PORTS-1:0] ing_req_ready;
-  line_req_t [ NUM_PORTS-1:0] ing_req;
-  slice_t    [ NUM_PORTS-1:0] ing_req_slice;
-  logic      [ NUM_PORTS-1:0] ing_idle;
+  logic          [   NUM_PORTS-1:0]                    ing_req_valid;
+  logic          [   NUM_PORTS-1:0]                    ing_req_ready;
+  line_req_t     [   NUM_PORTS-1:0]                    ing_req;
+  slice_t        [   NUM_PORTS-1:0]                    ing_req_slice;
+  logic          [   NUM_PORTS-1:0]                    ing_idle;
 
   // Response crossbar to ingress
-  logic      [ NUM_PORTS-1:0] ing_rd_valid;
-  rd_resp_t  [ NUM_PORTS-1:0] ing_rd;
-  logic      [ NUM_PORTS-1:0] ing_wack_valid;
-  wr_ack_t   [ NUM_PORTS-1:0] ing_wack;
+  logic          [   NUM_PORTS-1:0]                    ing_rd_valid;
+  rd_resp_t      [   NUM_PORTS-1:0]                    ing_rd;
+  logic          [   NUM_PORTS-1:0]                    ing_wack_valid;
+  wr_ack_t       [   NUM_PORTS-1:0]                    ing_wack;
 
-  // Request crossbar to slices
-  logic      [MAX_SLICES-1:0] slc_req_valid;
-  logic      [MAX_SLICES-1:0] slc_req_ready;
-  line_req_t [MAX_SLICES-1:0] slc_req;
+  // Slice wires: requests, read halves and write acks
+  logic          [  MAX_SLICES-1:0]                    slc_req_valid;
+  line_req_t     [  MAX_SLICES-1:0]                    slc_req;
+  logic          [  MAX_SLICES-1:0]                    slc_req_credit;
+  logic          [  MAX_SLICES-1:0]                    slc_rd_valid;
+  rd_resp_t      [  MAX_SLICES-1:0]                    slc_rd;
+  logic          [  MAX_SLICES-1:0]                    slc_rd_credit;
+  logic          [  MAX_SLICES-1:0]                    slc_wack_valid;
+  wr_ack_t       [  MAX_SLICES-1:0]                    slc_wack;
+  logic          [  MAX_SLICES-1:0]                    slc_wack_credit;
 
-  // Slices to response crossbar
-  logic      [MAX_SLICES-1:0] slc_rd_valid;
-  logic      [MAX_SLICES-1:0] slc_rd_ready;
-  rd_resp_t  [MAX_SLICES-1:0] slc_rd;
-  logic      [MAX_SLICES-1:0] slc_wack_valid;
-  logic      [MAX_SLICES-1:0] slc_wack_ready;
-  wr_ack_t   [MAX_SLICES-1:0] slc_wack;
+  // Slice wires: memory reads, fills and write-backs
+  logic          [  MAX_SLICES-1:0]                    slc_mrd_valid;
+  mem_rd_t       [  MAX_SLICES-1:0]                    slc_mrd;
+  logic          [  MAX_SLICES-1:0]                    slc_mrd_credit;
+  logic          [  MAX_SLICES-1:0]                    slc_fill_valid;
+  mem_fill_t     [  MAX_SLICES-1:0]                    slc_fill;
+  logic          [  MAX_SLICES-1:0]                    slc_wb_valid;
+  wb_entry_t     [  MAX_SLICES-1:0]                    slc_wb;
+  logic          [  MAX_SLICES-1:0]                    slc_wb_credit;
 
-  // Slices to memory port
-  logic      [MAX_SLICES-1:0] slc_mrd_valid;
-  logic      [MAX_SLICES-1:0] slc_mrd_ready;
-  mem_rd_t   [MAX_SLICES-1:0] slc_mrd;
-  logic      [MAX_SLICES-1:0] slc_fill_valid;
-  mem_fill_t [MAX_SLICES-1:0] slc_fill;
-  logic      [MAX_SLICES-1:0] slc_wb_valid;
-  logic      [MAX_SLICES-1:0] slc_wb_ready;
-  wb_entry_t [MAX_SLICES-1:0] slc_wb;
-
-  // Slice status
-  logic      [MAX_SLICES-1:0] slc_init_done;
-  logic      [MAX_SLICES-1:0] slc_idle;
-  logic      [MAX_SLICES-1:0] slc_empty;
-
-  // Set walkers and their slices
-  logic       [MAX_SLICES-1:0]                 walk_start;
-  walk_cmd_t                                   walk_cmd;
-  logic       [MAX_SLICES-1:0]                 walk_busy;
-  logic       [MAX_SLICES-1:0]                 walk_done;
-  logic       [MAX_SLICES-1:0]                 wop_valid;
-  logic       [MAX_SLICES-1:0]                 wop_ready;
-  walk_op_t   [MAX_SLICES-1:0]                 wop;
-  logic       [MAX_SLICES-1:0]                 wres_valid;
-  walk_res_t  [MAX_SLICES-1:0]                 wres;
-  logic       [MAX_SLICES-1:0][WALK_HOLDS-1:0] hold_valid;
-  set_t       [MAX_SLICES-1:0][WALK_HOLDS-1:0] hold_set;
-  way_t       [MAX_SLICES-1:0][WALK_HOLDS-1:0] hold_way;
-  logic       [MAX_SLICES-1:0][WALK_HOLDS-1:0] hold_addr_valid;
-  line_addr_t [MAX_SLICES-1:0][WALK_HOLDS-1:0] hold_addr;
-  logic       [MAX_SLICES-1:0][  NUM_MSHR-1:0] slc_mshr_busy;
-  logic       [MAX_SLICES-1:0][  NUM_MSHR-1:0] slc_mshr_free;
-  logic       [MAX_SLICES-1:0]                 slc_retq_empty;
-  logic       [MAX_SLICES-1:0][     WBB_W:0]   slc_wbb_count;
-  logic       [MAX_SLICES-1:0]                 slc_wbb_pop;
-  logic       [MAX_SLICES-1:0]                 read_grant;
-  logic       [MAX_SLICES-1:0]                 read_release;
-  logic       [MAX_SLICES-1:0]                 read_done;
-  logic       [MAX_SLICES-1:0]                 read_hold;
-  logic       [MAX_SLICES-1:0]                 poison_valid;
-  poison_rep_t [MAX_SLICES-1:0]                poison;
-  logic       [MAX_SLICES-1:0]                 poison_idle;
-  logic       [MAX_SLICES-1:0]                 wb_push_valid;
-  line_addr_t [MAX_SLICES-1:0]                 wb_push_addr;
+  // Slice wires: memory-ready, walks and status, with the capture flops of the status
+  logic                                                slc_mem_ready_r;
+  logic          [  MAX_SLICES-1:0]                    walk_start;
+  walk_cmd_t                                           walk_cmd;
+  logic          [  MAX_SLICES-1:0]                    slc_walk_busy;
+  logic          [  MAX_SLICES-1:0]                    slc_walk_done;
+  logic          [  MAX_SLICES-1:0]                    slc_init_done;
+  logic          [  MAX_SLICES-1:0]                    slc_idle;
+  logic          [  MAX_SLICES-1:0]                    slc_empty;
+  logic          [  MAX_SLICES-1:0]                    walk_busy_r;
+  logic          [  MAX_SLICES-1:0]                    walk_done_r;
+  logic          [  MAX_SLICES-1:0]                    init_done_r;
+  logic          [  MAX_SLICES-1:0]                    idle_r;
+  logic          [  MAX_SLICES-1:0]                    empty_r;
 
   // Maintenance and CAR
-  maint_req_t                                  maint_req;
-  maint_status_t                               maint_status;
+  maint_req_t                                          maint_req;
+  maint_status_t                                       maint_status;
 
   // Errors, injection and counter events
-  logic       [MAX_SLICES-1:0][SLICE_ERR_SRC-1:0] slc_err_valid;
-  err_rep_t   [MAX_SLICES-1:0][SLICE_ERR_SRC-1:0] slc_err;
-  logic       [MAX_SLICES-1:0][  CORRECTED_W-1:0] slc_corrected;
-  inj_t       [MAX_SLICES-1:0]                    slc_inj;
-  logic       [MAX_SLICES-1:0]                    slc_inj_done;
-  slice_evt_t [MAX_SLICES-1:0]                    slc_evt;
+  logic          [  MAX_SLICES-1:0][SLICE_ERR_SRC-1:0] slc_err_valid;
+  err_rep_t      [  MAX_SLICES-1:0][SLICE_ERR_SRC-1:0] slc_err;
+  logic          [  MAX_SLICES-1:0][  CORRECTED_W-1:0] slc_corrected;
+  inj_t          [  MAX_SLICES-1:0]                    slc_inj;
+  logic          [  MAX_SLICES-1:0]                    slc_inj_done;
+  logic          [  MAX_SLICES-1:0]                    inj_done_r;
+  slice_evt_t    [  MAX_SLICES-1:0]                    slc_evt;
 
-  // Ingress ports
+  // Ingress ports, which hold their handshakes low until the reset has reached them
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     pt_ingress #(
       .PORT_ID(p)
     ) u_ingress (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_n),
       .i_cfg       (cfg),
       .i_mem_ready (mem_ready),
       .i_accept_en (accept_en),
+      .i_port_en   (out_en),
       .i_awvalid   (i_s_awvalid[p]),
       .o_awready   (o_s_awready[p]),
       .i_awid      (i_s_awid[p]),
@@ -250,184 +270,165 @@ module pt_llc
 
   // Crossbars
   pt_req_xbar u_req_xbar (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_valid(ing_req_valid),
-    .o_ready(ing_req_ready),
-    .i_req  (ing_req),
-    .i_slice(ing_req_slice),
-    .o_valid(slc_req_valid),
-    .i_ready(slc_req_ready),
-    .o_req  (slc_req)
+    .i_clk   (i_clk),
+    .i_rst_n (rst_n),
+    .i_valid (ing_req_valid),
+    .o_ready (ing_req_ready),
+    .i_req   (ing_req),
+    .i_slice (ing_req_slice),
+    .o_valid (slc_req_valid),
+    .o_req   (slc_req),
+    .i_credit(slc_req_credit),
+    .o_idle  (req_idle)
   );
 
   pt_resp_xbar u_resp_xbar (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_rd_valid  (slc_rd_valid),
-    .o_rd_ready  (slc_rd_ready),
-    .i_rd        (slc_rd),
-    .i_wack_valid(slc_wack_valid),
-    .o_wack_ready(slc_wack_ready),
-    .i_wack      (slc_wack),
-    .o_rd_valid  (ing_rd_valid),
-    .o_rd        (ing_rd),
-    .o_wack_valid(ing_wack_valid),
-    .o_wack      (ing_wack)
+    .i_clk        (i_clk),
+    .i_rst_n      (rst_n),
+    .i_rd_valid   (slc_rd_valid),
+    .i_rd         (slc_rd),
+    .o_rd_credit  (slc_rd_credit),
+    .i_wack_valid (slc_wack_valid),
+    .i_wack       (slc_wack),
+    .o_wack_credit(slc_wack_credit),
+    .o_rd_valid   (ing_rd_valid),
+    .o_rd         (ing_rd),
+    .o_wack_valid (ing_wack_valid),
+    .o_wack       (ing_wack),
+    .o_idle       (resp_idle)
   );
 
-  // Slices
-  for (genvar s = 0; s < MAX_SLICES; s++) begin : g_slice
-    pt_slice #(
-      .SLICE_ID(s)
-    ) u_slice (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_cfg       (cfg),
-      .i_mem_ready (mem_ready),
-      .i_req_valid (slc_req_valid[s]),
-      .o_req_ready (slc_req_ready[s]),
-      .i_req       (slc_req[s]),
-      .o_rd_valid  (slc_rd_valid[s]),
-      .i_rd_ready  (slc_rd_ready[s]),
-      .o_rd        (slc_rd[s]),
-      .o_wack_valid(slc_wack_valid[s]),
-      .i_wack_ready(slc_wack_ready[s]),
-      .o_wack      (slc_wack[s]),
-      .o_mrd_valid (slc_mrd_valid[s]),
-      .i_mrd_ready (slc_mrd_ready[s]),
-      .o_mrd       (slc_mrd[s]),
-      .i_fill_valid(slc_fill_valid[s]),
-      .i_fill      (slc_fill[s]),
-      .o_wb_valid  (slc_wb_valid[s]),
-      .i_wb_ready  (slc_wb_ready[s]),
-      .o_wb        (slc_wb[s]),
-      .i_wop_valid      (wop_valid[s]),
-      .o_wop_ready      (wop_ready[s]),
-      .i_wop            (wop[s]),
-      .o_wres_valid     (wres_valid[s]),
-      .o_wres           (wres[s]),
-      .o_wb_push_valid  (wb_push_valid[s]),
-      .o_wb_push_addr   (wb_push_addr[s]),
-      .i_hold_valid     (hold_valid[s]),
-      .i_hold_set       (hold_set[s]),
-      .i_hold_way       (hold_way[s]),
-      .i_hold_addr_valid(hold_addr_valid[s]),
-      .i_hold_addr      (hold_addr[s]),
-      .o_mshr_busy      (slc_mshr_busy[s]),
-      .o_mshr_free      (slc_mshr_free[s]),
-      .o_retq_empty     (slc_retq_empty[s]),
-      .o_wbb_count      (slc_wbb_count[s]),
-      .o_wbb_pop        (slc_wbb_pop[s]),
-      .o_err_valid      (slc_err_valid[s]),
-      .o_err            (slc_err[s]),
-      .o_corrected      (slc_corrected[s]),
-      .i_inj            (slc_inj[s]),
-      .o_inj_done       (slc_inj_done[s]),
-      .o_evt            (slc_evt[s]),
-      .o_read_grant     (read_grant[s]),
-      .o_read_release   (read_release[s]),
-      .o_read_done      (read_done[s]),
-      .o_poison_valid   (poison_valid[s]),
-      .o_poison         (poison[s]),
-      .i_read_hold      (read_hold[s]),
-      .o_init_done (slc_init_done[s]),
-      .o_idle      (slc_idle[s]),
-      .o_empty     (slc_empty[s])
-    );
+  // Memory-ready for the slices, from a flop of their own
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      slc_mem_ready_r <= 1'b0;
+    end else begin
+      slc_mem_ready_r <= mem_ready;
+    end
+  end
 
-    pt_set_walker #(
-      .SLICE_ID(s)
-    ) u_walker (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_mem_ready      (mem_ready),
-      .i_start          (walk_start[s]),
-      .i_cmd            (walk_cmd),
-      .o_busy           (walk_busy[s]),
-      .o_done           (walk_done[s]),
-      .o_wop_valid      (wop_valid[s]),
-      .i_wop_ready      (wop_ready[s]),
-      .o_wop            (wop[s]),
-      .i_wres_valid     (wres_valid[s]),
-      .i_wres           (wres[s]),
-      .o_hold_valid     (hold_valid[s]),
-      .o_hold_set       (hold_set[s]),
-      .o_hold_way       (hold_way[s]),
-      .o_hold_addr_valid(hold_addr_valid[s]),
-      .o_hold_addr      (hold_addr[s]),
-      .i_mshr_busy      (slc_mshr_busy[s]),
-      .i_mshr_free      (slc_mshr_free[s]),
-      .i_retq_empty     (slc_retq_empty[s]),
-      .i_wbb_count      (slc_wbb_count[s]),
-      .i_wbb_pop        (slc_wbb_pop[s]),
-      .i_wb_push_valid  (wb_push_valid[s]),
-      .i_wb_push_addr   (wb_push_addr[s]),
-      .i_read_grant     (read_grant[s]),
-      .i_read_release   (read_release[s]),
-      .i_read_done      (read_done[s]),
-      .i_poison_valid   (poison_valid[s]),
-      .i_poison         (poison[s]),
-      .o_read_hold      (read_hold[s]),
-      .o_poison_idle    (poison_idle[s])
+  // Slices, each with its number tied off here
+  for (genvar s = 0; s < MAX_SLICES; s++) begin : g_slice
+    pt_slice u_slice (
+      .i_clk        (i_clk),
+      .i_rst_n      (rst_slice_n),
+      .i_slice_id   (slice_t'(s)),
+      .i_cfg        (slice_cfg),
+      .i_mem_ready  (slc_mem_ready_r),
+      .i_req_valid  (slc_req_valid[s]),
+      .i_req        (slc_req[s]),
+      .o_req_credit (slc_req_credit[s]),
+      .o_rd_valid   (slc_rd_valid[s]),
+      .o_rd         (slc_rd[s]),
+      .i_rd_credit  (slc_rd_credit[s]),
+      .o_wack_valid (slc_wack_valid[s]),
+      .o_wack       (slc_wack[s]),
+      .i_wack_credit(slc_wack_credit[s]),
+      .o_mrd_valid  (slc_mrd_valid[s]),
+      .o_mrd        (slc_mrd[s]),
+      .i_mrd_credit (slc_mrd_credit[s]),
+      .i_fill_valid (slc_fill_valid[s]),
+      .i_fill       (slc_fill[s]),
+      .o_wb_valid   (slc_wb_valid[s]),
+      .o_wb         (slc_wb[s]),
+      .i_wb_credit  (slc_wb_credit[s]),
+      .i_walk_start (walk_start[s]),
+      .i_walk_cmd   (walk_cmd),
+      .o_walk_busy  (slc_walk_busy[s]),
+      .o_walk_done  (slc_walk_done[s]),
+      .i_inj        (slc_inj[s]),
+      .o_inj_done   (slc_inj_done[s]),
+      .o_err_valid  (slc_err_valid[s]),
+      .o_err        (slc_err[s]),
+      .o_corrected  (slc_corrected[s]),
+      .o_evt        (slc_evt[s]),
+      .o_init_done  (slc_init_done[s]),
+      .o_idle       (slc_idle[s]),
+      .o_empty      (slc_empty[s])
     );
+  end
+
+  // Capture the slices' status and walk wires. Error reports, corrected counts and counter
+  // events are captured by the error log and the counters themselves.
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      walk_busy_r <= '0;
+      walk_done_r <= '0;
+      init_done_r <= '0;
+      idle_r      <= '0;
+      empty_r     <= '0;
+      inj_done_r  <= '0;
+    end else begin
+      walk_busy_r <= slc_walk_busy;
+      walk_done_r <= slc_walk_done;
+      init_done_r <= slc_init_done;
+      idle_r      <= slc_idle;
+      empty_r     <= slc_empty;
+      inj_done_r  <= slc_inj_done;
+    end
   end
 
   // Maintenance and CAR controller
   pt_maint_ctrl u_maint_ctrl (
     .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
+    .i_rst_n      (rst_n),
     .i_mem_ready  (mem_ready),
     .i_slices_log2(cfg.slices_log2),
     .i_req        (maint_req),
     .o_status     (maint_status),
     .o_walk_start (walk_start),
     .o_walk_cmd   (walk_cmd),
-    .i_walk_busy  (walk_busy),
-    .i_walk_done  (walk_done),
+    .i_walk_busy  (walk_busy_r),
+    .i_walk_done  (walk_done_r),
     .i_wr_busy    (mem_wr_busy),
     .i_wr_free    (mem_wr_free)
   );
 
   // Memory port
+  assign m_awready = i_m_awready && out_en;
+  assign m_wready  = i_m_wready && out_en;
+  assign m_bvalid  = i_m_bvalid && out_en;
+  assign m_arready = i_m_arready && out_en;
+  assign m_rvalid  = i_m_rvalid && out_en;
+
   pt_mem_port u_mem_port (
     .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
+    .i_rst_n     (rst_n),
     .i_mem_ready (mem_ready),
     .i_rd_valid  (slc_mrd_valid),
-    .o_rd_ready  (slc_mrd_ready),
     .i_rd        (slc_mrd),
+    .o_rd_credit (slc_mrd_credit),
     .o_fill_valid(slc_fill_valid),
     .o_fill      (slc_fill),
     .i_wb_valid  (slc_wb_valid),
-    .o_wb_ready  (slc_wb_ready),
     .i_wb        (slc_wb),
-    .o_m_awvalid (o_m_awvalid),
-    .i_m_awready (i_m_awready),
+    .o_wb_credit (slc_wb_credit),
+    .o_m_awvalid (m_awvalid),
+    .i_m_awready (m_awready),
     .o_m_awid    (o_m_awid),
     .o_m_awaddr  (o_m_awaddr),
     .o_m_awlen   (o_m_awlen),
     .o_m_awsize  (o_m_awsize),
     .o_m_awburst (o_m_awburst),
     .o_m_awuser  (o_m_awuser),
-    .o_m_wvalid  (o_m_wvalid),
-    .i_m_wready  (i_m_wready),
+    .o_m_wvalid  (m_wvalid),
+    .i_m_wready  (m_wready),
     .o_m_wdata   (o_m_wdata),
     .o_m_wstrb   (o_m_wstrb),
     .o_m_wlast   (o_m_wlast),
-    .i_m_bvalid  (i_m_bvalid),
-    .o_m_bready  (o_m_bready),
+    .i_m_bvalid  (m_bvalid),
+    .o_m_bready  (m_bready),
     .i_m_bid     (i_m_bid),
     .i_m_bresp   (i_m_bresp),
-    .o_m_arvalid (o_m_arvalid),
-    .i_m_arready (i_m_arready),
+    .o_m_arvalid (m_arvalid),
+    .i_m_arready (m_arready),
     .o_m_arid    (o_m_arid),
     .o_m_araddr  (o_m_araddr),
     .o_m_arlen   (o_m_arlen),
     .o_m_arsize  (o_m_arsize),
     .o_m_arburst (o_m_arburst),
-    .i_m_rvalid  (i_m_rvalid),
-    .o_m_rready  (o_m_rready),
+    .i_m_rvalid  (m_rvalid),
+    .o_m_rready  (m_rready),
     .i_m_rid     (i_m_rid),
     .i_m_rdata   (i_m_rdata),
     .i_m_rresp   (i_m_rresp),
@@ -439,30 +440,40 @@ module pt_llc
     .o_idle      (mem_idle)
   );
 
-  // Block status
-  assign accept_en   = &slc_init_done;
-  assign block_idle  = (&ing_idle) & (&slc_idle) & mem_idle & (&poison_idle);
-  assign block_empty = &slc_empty;
+  assign o_m_awvalid  = m_awvalid && out_en;
+  assign o_m_wvalid   = m_wvalid && out_en;
+  assign o_m_bready   = m_bready && out_en;
+  assign o_m_arvalid  = m_arvalid && out_en;
+  assign o_m_rready   = m_rready && out_en;
+
+  // Block status. Idle and empty also need every channel buffer empty and every credit home,
+  // because a request or write-back in the channel is in no slice's count.
+  assign accept_en    = &init_done_r;
+  assign channel_idle = (&ing_idle) && req_idle && resp_idle && mem_idle;
+  assign block_idle   = channel_idle && (&idle_r);
+  assign block_empty  = channel_idle && (&empty_r);
 
   // Register file
   pt_regs u_regs (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_psel     (i_psel),
-    .i_penable  (i_penable),
-    .i_pwrite   (i_pwrite),
-    .i_paddr    (i_paddr),
-    .i_pwdata   (i_pwdata),
-    .i_pstrb    (i_pstrb),
-    .i_pprot    (i_pprot),
-    .o_pready   (o_pready),
-    .o_prdata   (o_prdata),
-    .o_pslverr  (o_pslverr),
-    .o_cfg      (cfg),
-    .i_init_done(accept_en),
-    .i_mem_ready(mem_ready),
-    .i_idle     (block_idle),
-    .i_empty    (block_empty),
+    .i_clk            (i_clk),
+    .i_rst_n          (rst_n),
+    .i_psel           (i_psel),
+    .i_penable        (i_penable),
+    .i_pwrite         (i_pwrite),
+    .i_paddr          (i_paddr),
+    .i_pwdata         (i_pwdata),
+    .i_pstrb          (i_pstrb),
+    .i_pprot          (i_pprot),
+    .i_out_en         (out_en),
+    .o_pready         (pready),
+    .o_prdata         (o_prdata),
+    .o_pslverr        (o_pslverr),
+    .o_cfg            (cfg),
+    .o_slice_cfg      (slice_cfg),
+    .i_init_done      (accept_en),
+    .i_mem_ready      (mem_ready),
+    .i_idle           (block_idle),
+    .i_empty          (block_empty),
     .i_slice_err_valid(slc_err_valid),
     .i_slice_err      (slc_err),
     .i_corrected      (slc_corrected),
@@ -470,18 +481,21 @@ module pt_llc
     .i_mem_err        (mem_err),
     .i_evt            (slc_evt),
     .o_inj            (slc_inj),
-    .i_inj_done       (slc_inj_done),
+    .i_inj_done       (inj_done_r),
     .o_maint_req      (maint_req),
     .i_maint_status   (maint_status),
-    .o_irq_err  (o_irq_err),
-    .o_irq_maint(o_irq_maint)
+    .o_irq_err        (o_irq_err),
+    .o_irq_maint      (o_irq_maint)
   );
 
+  assign o_pready = pready;
+
+`ifndef SYNTHESIS
   // Track whether memory has been ready since reset
   logic mem_ready_seen_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       mem_ready_seen_r <= 1'b0;
     end else if (mem_ready) begin
       mem_ready_seen_r <= 1'b1;
@@ -490,15 +504,48 @@ module pt_llc
 
   // Initialization: no AXI port accepts before every slice is ready
   a_accept_en_stays :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept_en |=> accept_en);
+  assert property (@(posedge i_clk) disable iff (!rst_n) accept_en |=> accept_en);
 
   a_no_ready_before_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       !accept_en |-> !(|{o_s_awready, o_s_wready, o_s_arready}));
+
+  // Reset: every ready, PREADY and every valid that starts a transfer stays low until the reset
+  // has reached every unit
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) !out_en |-> !(|{
+      o_s_awready, o_s_wready, o_s_arready, o_s_bvalid, o_s_rvalid, o_pready,
+      o_m_arvalid, o_m_awvalid, o_m_wvalid
+  }));
+
+  // No valid or credit on a slice wire from the channel side during reset
+  a_no_slice_wire_in_reset :
+  assert property (@(posedge i_clk) !rst_n |=> !(|{
+      slc_req_valid, slc_fill_valid, walk_start, slc_rd_credit, slc_wack_credit,
+      slc_mrd_credit, slc_wb_credit
+  }));
 
   // Memory-ready: no manager request before memory is first ready
   a_no_mem_traffic_before_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       !mem_ready_seen_r |-> !(o_m_arvalid || o_m_awvalid || o_m_wvalid));
+
+  // No request credit is created or lost: once every slice has been idle and no request has
+  // left for CREDIT_LOOP cycles, every credit is back in the request crossbar
+  logic [$clog2(CREDIT_LOOP+1)-1:0] quiet_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n || !(&idle_r) || (|slc_req_valid)) begin
+      quiet_r <= '0;
+    end else if (quiet_r != ($clog2(CREDIT_LOOP + 1))'(CREDIT_LOOP)) begin
+      quiet_r <= quiet_r + 1'b1;
+    end
+  end
+
+  a_request_credits_home :
+  assert property (@(posedge i_clk) disable iff (!rst_n) quiet_r == ($clog2(
+      CREDIT_LOOP + 1
+  ))'(CREDIT_LOOP) && !(|slc_req_valid) |-> req_idle);
+`endif
 
 endmodule
