@@ -29,83 +29,84 @@ module pt_llc_tb
   export "DPI-C" task tb_tick;
   export "DPI-C" function tb_plusarg;
 
-  logic                                    clk;
-  bit                                      checking;
-  logic                                    rst_n;
-  logic [   NUM_PORTS-1:0]                 s_awvalid;
-  logic [   NUM_PORTS-1:0]                 s_awready;
-  logic [   NUM_PORTS-1:0][    S_ID_W-1:0] s_awid;
-  logic [   NUM_PORTS-1:0][    ADDR_W-1:0] s_awaddr;
-  logic [   NUM_PORTS-1:0][ AXI_LEN_W-1:0] s_awlen;
-  logic [   NUM_PORTS-1:0][           2:0] s_awsize;
-  logic [   NUM_PORTS-1:0][           1:0] s_awburst;
-  logic [   NUM_PORTS-1:0][S_AWUSER_W-1:0] s_awuser;
-  logic [   NUM_PORTS-1:0]                 s_wvalid;
-  logic [   NUM_PORTS-1:0]                 s_wready;
-  logic [   NUM_PORTS-1:0][  S_DATA_W-1:0] s_wdata;
-  logic [   NUM_PORTS-1:0][  S_STRB_W-1:0] s_wstrb;
-  logic [   NUM_PORTS-1:0]                 s_wlast;
-  logic [   NUM_PORTS-1:0]                 s_bvalid;
-  logic [   NUM_PORTS-1:0]                 s_bready;
-  logic [   NUM_PORTS-1:0][    S_ID_W-1:0] s_bid;
-  logic [   NUM_PORTS-1:0][           1:0] s_bresp;
-  logic [   NUM_PORTS-1:0]                 s_arvalid;
-  logic [   NUM_PORTS-1:0]                 s_arready;
-  logic [   NUM_PORTS-1:0][    S_ID_W-1:0] s_arid;
-  logic [   NUM_PORTS-1:0][    ADDR_W-1:0] s_araddr;
-  logic [   NUM_PORTS-1:0][ AXI_LEN_W-1:0] s_arlen;
-  logic [   NUM_PORTS-1:0][           2:0] s_arsize;
-  logic [   NUM_PORTS-1:0][           1:0] s_arburst;
-  logic [   NUM_PORTS-1:0][S_ARUSER_W-1:0] s_aruser;
-  logic [   NUM_PORTS-1:0]                 s_rvalid;
-  logic [   NUM_PORTS-1:0]                 s_rready;
-  logic [   NUM_PORTS-1:0][    S_ID_W-1:0] s_rid;
-  logic [   NUM_PORTS-1:0][  S_DATA_W-1:0] s_rdata;
-  logic [   NUM_PORTS-1:0][           1:0] s_rresp;
-  logic [   NUM_PORTS-1:0]                 s_rlast;
-  logic                                    m_awvalid;
-  logic                                    m_awready;
-  logic [      M_ID_W-1:0]                 m_awid;
-  logic [      ADDR_W-1:0]                 m_awaddr;
-  logic [   AXI_LEN_W-1:0]                 m_awlen;
-  logic [             2:0]                 m_awsize;
-  logic [             1:0]                 m_awburst;
-  logic                                    m_awuser;
-  logic                                    m_wvalid;
-  logic                                    m_wready;
-  logic [    M_DATA_W-1:0]                 m_wdata;
-  logic [    M_STRB_W-1:0]                 m_wstrb;
-  logic                                    m_wlast;
-  logic                                    m_bvalid;
-  logic                                    m_bready;
-  logic [      M_ID_W-1:0]                 m_bid;
-  logic [             1:0]                 m_bresp;
-  logic                                    m_arvalid;
-  logic                                    m_arready;
-  logic [      M_ID_W-1:0]                 m_arid;
-  logic [      ADDR_W-1:0]                 m_araddr;
-  logic [   AXI_LEN_W-1:0]                 m_arlen;
-  logic [             2:0]                 m_arsize;
-  logic [             1:0]                 m_arburst;
-  logic                                    m_rvalid;
-  logic                                    m_rready;
-  logic [      M_ID_W-1:0]                 m_rid;
-  logic [    M_DATA_W-1:0]                 m_rdata;
-  logic [             1:0]                 m_rresp;
-  logic                                    m_rlast;
-  logic                                    psel;
-  logic                                    penable;
-  logic                                    pwrite;
-  logic [  APB_ADDR_W-1:0]                 paddr;
-  logic [  APB_DATA_W-1:0]                 pwdata;
-  logic [APB_DATA_W/8-1:0]                 pstrb;
-  logic [             2:0]                 pprot;
-  logic                                    pready;
-  logic [  APB_DATA_W-1:0]                 prdata;
-  logic                                    pslverr;
-  logic                                    irq_err;
-  logic                                    irq_maint;
-  logic                                    mem_ready;
+  logic                                           clk;
+  bit                                             checking;
+  int unsigned                                    reset_edges;
+  logic                                           rst_n;
+  logic        [   NUM_PORTS-1:0]                 s_awvalid;
+  logic        [   NUM_PORTS-1:0]                 s_awready;
+  logic        [   NUM_PORTS-1:0][    S_ID_W-1:0] s_awid;
+  logic        [   NUM_PORTS-1:0][    ADDR_W-1:0] s_awaddr;
+  logic        [   NUM_PORTS-1:0][ AXI_LEN_W-1:0] s_awlen;
+  logic        [   NUM_PORTS-1:0][           2:0] s_awsize;
+  logic        [   NUM_PORTS-1:0][           1:0] s_awburst;
+  logic        [   NUM_PORTS-1:0][S_AWUSER_W-1:0] s_awuser;
+  logic        [   NUM_PORTS-1:0]                 s_wvalid;
+  logic        [   NUM_PORTS-1:0]                 s_wready;
+  logic        [   NUM_PORTS-1:0][  S_DATA_W-1:0] s_wdata;
+  logic        [   NUM_PORTS-1:0][  S_STRB_W-1:0] s_wstrb;
+  logic        [   NUM_PORTS-1:0]                 s_wlast;
+  logic        [   NUM_PORTS-1:0]                 s_bvalid;
+  logic        [   NUM_PORTS-1:0]                 s_bready;
+  logic        [   NUM_PORTS-1:0][    S_ID_W-1:0] s_bid;
+  logic        [   NUM_PORTS-1:0][           1:0] s_bresp;
+  logic        [   NUM_PORTS-1:0]                 s_arvalid;
+  logic        [   NUM_PORTS-1:0]                 s_arready;
+  logic        [   NUM_PORTS-1:0][    S_ID_W-1:0] s_arid;
+  logic        [   NUM_PORTS-1:0][    ADDR_W-1:0] s_araddr;
+  logic        [   NUM_PORTS-1:0][ AXI_LEN_W-1:0] s_arlen;
+  logic        [   NUM_PORTS-1:0][           2:0] s_arsize;
+  logic        [   NUM_PORTS-1:0][           1:0] s_arburst;
+  logic        [   NUM_PORTS-1:0][S_ARUSER_W-1:0] s_aruser;
+  logic        [   NUM_PORTS-1:0]                 s_rvalid;
+  logic        [   NUM_PORTS-1:0]                 s_rready;
+  logic        [   NUM_PORTS-1:0][    S_ID_W-1:0] s_rid;
+  logic        [   NUM_PORTS-1:0][  S_DATA_W-1:0] s_rdata;
+  logic        [   NUM_PORTS-1:0][           1:0] s_rresp;
+  logic        [   NUM_PORTS-1:0]                 s_rlast;
+  logic                                           m_awvalid;
+  logic                                           m_awready;
+  logic        [      M_ID_W-1:0]                 m_awid;
+  logic        [      ADDR_W-1:0]                 m_awaddr;
+  logic        [   AXI_LEN_W-1:0]                 m_awlen;
+  logic        [             2:0]                 m_awsize;
+  logic        [             1:0]                 m_awburst;
+  logic                                           m_awuser;
+  logic                                           m_wvalid;
+  logic                                           m_wready;
+  logic        [    M_DATA_W-1:0]                 m_wdata;
+  logic        [    M_STRB_W-1:0]                 m_wstrb;
+  logic                                           m_wlast;
+  logic                                           m_bvalid;
+  logic                                           m_bready;
+  logic        [      M_ID_W-1:0]                 m_bid;
+  logic        [             1:0]                 m_bresp;
+  logic                                           m_arvalid;
+  logic                                           m_arready;
+  logic        [      M_ID_W-1:0]                 m_arid;
+  logic        [      ADDR_W-1:0]                 m_araddr;
+  logic        [   AXI_LEN_W-1:0]                 m_arlen;
+  logic        [             2:0]                 m_arsize;
+  logic        [             1:0]                 m_arburst;
+  logic                                           m_rvalid;
+  logic                                           m_rready;
+  logic        [      M_ID_W-1:0]                 m_rid;
+  logic        [    M_DATA_W-1:0]                 m_rdata;
+  logic        [             1:0]                 m_rresp;
+  logic                                           m_rlast;
+  logic                                           psel;
+  logic                                           penable;
+  logic                                           pwrite;
+  logic        [  APB_ADDR_W-1:0]                 paddr;
+  logic        [  APB_DATA_W-1:0]                 pwdata;
+  logic        [APB_DATA_W/8-1:0]                 pstrb;
+  logic        [             2:0]                 pprot;
+  logic                                           pready;
+  logic        [  APB_DATA_W-1:0]                 prdata;
+  logic                                           pslverr;
+  logic                                           irq_err;
+  logic                                           irq_maint;
+  logic                                           mem_ready;
 
   pt_llc u_dut (
     .i_clk      (clk),
@@ -239,10 +240,14 @@ module pt_llc_tb
     clk = 1'b1;
     #1;
 
-    // Start checking once a clock edge has seen reset
-    if (!rst_n && !checking) begin
-      checking = 1'b1;
-      $asserton;
+    // Start checking once three clock edges have seen reset, because the block reset reaches
+    // the units through two register stages that start unknown
+    if (!checking) begin
+      reset_edges = rst_n ? 0 : reset_edges + 1;
+      if (reset_edges == 3) begin
+        checking = 1'b1;
+        $asserton;
+      end
     end
   endtask
 
@@ -266,7 +271,7 @@ module pt_llc_tb
     string  test;
     longint seed;
     int     passed;
-    // Registers are unknown until the first clock edge in reset, so hold the assertions off
+    // Registers are unknown until the reset has reached them, so hold the assertions off
     $assertoff;
     clk  = 1'b0;
     test = "";

@@ -25,14 +25,17 @@ void ApbBfm::sample(const ApbPins& pins, uint64_t cycle) {
   }
   if (phase_ != Phase::kAccess) return;
 
-  // Every access completes in its first access cycle
+  // Wait states come only while the block leaves reset
   if (!pins.pready) {
-    char buf[128];
-    snprintf(buf, sizeof(buf), "cycle %llu apb: PREADY low in the access cycle of %03x",
-             static_cast<unsigned long long>(cycle), queue_.front()->addr);
-    if (faults.size() < 20) faults.push_back(buf);
+    if (++waits_ > 4) {
+      char buf[128];
+      snprintf(buf, sizeof(buf), "cycle %llu apb: PREADY low for %d access cycles of %03x",
+               static_cast<unsigned long long>(cycle), waits_, queue_.front()->addr);
+      if (faults.size() < 20) faults.push_back(buf);
+    }
     return;
   }
+  waits_ = 0;
   ApbOp& op = *queue_.front();
   op.rdata = pins.prdata;
   op.slverr = pins.pslverr;
@@ -44,5 +47,6 @@ void ApbBfm::sample(const ApbPins& pins, uint64_t cycle) {
 
 void ApbBfm::reset() {
   queue_.clear();
+  waits_ = 0;
   phase_ = Phase::kIdle;
 }

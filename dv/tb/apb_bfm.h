@@ -35,4 +35,5 @@ class ApbBfm {
   enum class Phase { kIdle, kSetup, kAccess };
   std::deque<ApbOp*> queue_;
   Phase phase_ = Phase::kIdle;
+  int waits_ = 0;
 };

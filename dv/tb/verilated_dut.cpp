@@ -63,6 +63,9 @@ void get_bytes(const T& sig, int lsb, uint8_t* bytes, int count) {
 }  // namespace
 
 VerilatedDut::VerilatedDut(VerilatedContext* context) : context_(context) {
+  // The block reset reaches the units through two register stages, which start unknown, so the
+  // assertions wait until three edges in reset have passed
+  context_->assertOn(false);
   top_ = new Vpt_llc{context_};
   top_->i_clk = 0;
   top_->eval();
@@ -174,6 +177,10 @@ void VerilatedDut::apply(Pins& pins) {
 
 // The falling edge is evaluated together with the next cycle's inputs in apply()
 void VerilatedDut::tick() {
+  if (reset_edges_ < kResetEdges) {
+    reset_edges_ = top_->i_rst_n ? 0 : reset_edges_ + 1;
+    if (reset_edges_ == kResetEdges) context_->assertOn(true);
+  }
   context_->timeInc(1);
   top_->i_clk = 1;
   top_->eval();

@@ -17,6 +17,8 @@ class VerilatedDut : public Dut {
   bool failed() const override;
 
  private:
+  static constexpr int kResetEdges = 3;
   VerilatedContext* context_;
   Vpt_llc* top_;
+  int reset_edges_ = 0;
 };
