@@ -8,9 +8,11 @@ This document specifies what you see at the ports and registers. It is written s
 Clock and reset
 ---------------
 
-Everything runs on ``i_clk`` (600 MHz target). ``i_rst_n`` is a synchronous active-low reset of the whole block. There is one clock domain, so a reset always resets every unit together. The AXI peers are expected to be reset with the block.
+Everything runs on ``i_clk`` (600 MHz target). ``i_rst_n`` is a synchronous active-low reset of the whole block. There is one clock domain. The reset passes two register stages on its way to the units, so every unit enters and leaves reset on the same edge, two cycles after ``i_rst_n``. A reset of one cycle resets the whole block. After power-up you hold ``i_rst_n`` low for at least three cycles, because the two stages start unknown. The AXI peers are expected to be reset with the block.
 
-While ``i_rst_n`` is low, and afterwards until every slice has cleared its tag and state memories (``STATUS.INIT_DONE``, 512 cycles after reset is released, plus a few cycles), every AXI ready output (AWREADY, WREADY, ARREADY) is low, BVALID and RVALID are low, and the manager port issues nothing. A transfer offered in the first cycle in which ready is high is accepted normally. APB is usable from the first cycle after reset is released.
+While ``i_rst_n`` is low, and afterwards until every slice has cleared its tag and state memories (``STATUS.INIT_DONE``, 512 cycles after reset is released, plus a few cycles), every AXI ready output (AWREADY, WREADY, ARREADY) is low, BVALID and RVALID are low, and the manager port offers nothing on AR, AW or W. RREADY and BREADY are low while ``i_rst_n`` is low and in the first two cycles in which it is high again. All of this also holds in the two cycles after ``i_rst_n`` falls, before the reset has reached the units. A transfer offered in the first cycle in which ready is high is accepted normally.
+
+APB answers with wait states until the block has left reset: PREADY is low in every cycle in which ``i_rst_n`` is low and in the first three cycles in which it is high again. An APB transfer started in that time completes in the first access cycle after it, with the register file out of reset. Outside reset every access completes in its first access cycle.
 
 A reset in mid-traffic drops every transfer in flight without a response. After it the cache is empty and disabled, and every register holds its reset value.
 
@@ -115,7 +117,7 @@ With the cache enabled, a read miss fetches the line and allocates it, and a wri
 #. Otherwise the replacement policy (``CTRL.POLICY``) chooses. SRRIP keeps a 2-bit value per way: a new line gets 2, a hit sets 0, the victim is the lowest-numbered candidate with the highest value, and when that value is below 3 every candidate's value is raised by the difference first. Tree-PLRU keeps 15 node bits per set, walked from the root, taking the other half wherever the pointed half holds no candidate; every hit or install points its path away from its way.
 #. If there is no candidate, the access takes the no-allocate path: a read is answered and not kept, written bytes go to DRAM.
 
-A dirty victim is written back to DRAM as a whole line. Masks may overlap and may change at any time, under traffic. A mask change affects only installs whose tag write follows the register write, never lines already held: lines in ways removed from a mask stay and stay hittable until replaced. A policy switch reinterprets the stored bits and affects only victim choice.
+A dirty victim is written back to DRAM as a whole line. Masks may overlap and may change at any time, under traffic. A mask change affects only installs whose tag write comes in the fourth cycle after the register write or later (Register writes), never lines already held: lines in ways removed from a mask stay and stay hittable until replaced. A policy switch reinterprets the stored bits and affects only victim choice.
 
 A hit is served from the cache whatever its partition and mask. A write hit updates the line in place and marks it dirty.
 
@@ -229,7 +231,7 @@ Error injection flips bits of the next row stored after ``ERR_INJ`` is written w
 Registers
 ---------
 
-Registers are 32 bits wide at word-aligned APB addresses. Every access completes in its first access cycle (PREADY high). A read or write of an unmapped address, a write with PSTRB other than all ones, and a write of an illegal value return PSLVERR and change nothing; a read then returns zero. Reserved bits read as zero and ignore writes. Writes to read-only registers are ignored and complete with OKAY. PPROT is ignored. Registers whose reset value is not given reset to zero, except ``STASHr_CFG``, which resets with HDR_LINES and NUM_BUFS at 1.
+Registers are 32 bits wide at word-aligned APB addresses. Every access completes in its first access cycle (PREADY high), except while the block leaves reset (Clock and reset). A read or write of an unmapped address, a write with PSTRB other than all ones, and a write of an illegal value return PSLVERR and change nothing; a read then returns zero. Reserved bits read as zero and ignore writes. Writes to read-only registers are ignored and complete with OKAY. PPROT is ignored. Registers whose reset value is not given reset to zero, except ``STASHr_CFG``, which resets with HDR_LINES and NUM_BUFS at 1.
 
 ==========  ==================  ======  ==================================================
 Address     Name                Access  Contents
@@ -319,8 +321,48 @@ Other rules
 - ``CAR_CTRL`` writes are legal only while CAR is neither live nor busy; WAYS must be 1 to 16 and EXIT 0 to 2. ``CAR_CMD.ENTER`` is legal only while CAR is neither live nor busy, the cache is enabled and the base is aligned; ``EXIT`` only while CAR is live and not busy; both bits together are illegal.
 - ``MAINT_CMD`` with START is legal only while no command runs and OP is not 0. A set/way command with SLICE above the enabled slices is illegal.
 - ``STASHr_CFG``: BUF_SIZE 0 to 3 gives 2, 4, 8 or 16 KiB; HDR_LINES must be 1 to 8 (64 to 512 bytes) and NUM_BUFS at least 1; a write setting EN is illegal unless the base is aligned to the buffer size, and a base write that would misalign an enabled window is illegal.
-- ``ERR_INJ`` arms an injection on the next data row or tag entry written in the chosen slice: bit BIT_A (and BIT_B when DOUBLE is set) of the stored row is flipped. ARM clears itself when the injection is done.
+- ``ERR_INJ`` arms an injection on the next data row or tag entry written in the chosen slice from the tenth cycle after the write (Register writes below): bit BIT_A (and BIT_B when DOUBLE is set) of the stored row is flipped. ARM clears itself when the injection is done.
 - ARM clears within 4 cycles after the flipped row or entry is written. A write is acknowledged before its data rows are written, so ARM can still be set for up to 16 cycles after ``STATUS.IDLE`` is set. To learn that an injection is done, you poll ARM, not IDLE.
+
+Register writes
+^^^^^^^^^^^^^^^
+
+In this section cycle 0 is the access cycle that completes an APB write, and the register holds the new value from cycle 1. The ingress ports, the memory port, the maintenance controller, the error log and the counters use it from there. The slices take the configuration and the injection through a register of the register file and a register of their own, and form everything they derive from them in a stage of their own, so a write reaches every decision of a slice in cycle 4. A command register takes effect by its own handshake, which you follow in ``STATUS`` and ``IRQ_STATUS`` rather than by counting cycles.
+
+=================================  ======================================================================
+Register                           A write takes effect for
+=================================  ======================================================================
+``CTRL`` except ``SLICES``         every decision that a slice makes in cycle 4 or later
+``CTRL.SLICES``                    line requests that the ports send in cycle 1 or later; the write is
+                                   legal only on a disabled, empty and idle block
+``SC_CFG.ALPHA``                   the first sweep whose thresholds are formed in cycle 4 or later
+``SC_CFG.SCT_LIMIT``               retention decisions in cycle 4 or later
+``PART_MASKn``                     installs whose tag write is in cycle 4 or later
+``CAR_CTRL``, ``CAR_BASE``         the next ``CAR_CMD.ENTER``; the writes are legal only while CAR is
+                                   neither live nor busy
+``CAR_CMD.ENTER``                  ``STATUS.CAR_BUSY`` is set from cycle 1; the window is live when
+                                   ``STATUS.CAR_LIVE`` is set and ``MAINT_DONE`` is raised
+keep ``CAR_CMD.EXIT``              bursts whose address is accepted in cycle 1 or later see no live
+                                   window; the slices release the locks for decisions in cycle 5 or
+                                   later
+flush, discard ``CAR_CMD.EXIT``    ``STATUS.CAR_BUSY`` is set from cycle 1; the ways are unlocked when
+                                   ``MAINT_DONE`` is raised
+``MAINT_CMD`` with START           ``STATUS.MAINT_BUSY`` is set from cycle 1 and the command runs with
+                                   the values of ``MAINT_START``, ``MAINT_END`` and ``MAINT_SEL`` of
+                                   cycle 1; it is done when ``MAINT_DONE`` is raised
+``STASHr_BASE``, ``STASHr_CFG``    write bursts whose address is accepted in cycle 1 or later
+``IRQ_ENABLE``, ``IRQ_STATUS``     the interrupt outputs from cycle 1
+``ERR_STATUS``                     the log and the interrupt from cycle 1
+``ERR_COUNT``                      the counts read zero from cycle 1 and count the errors that the slices
+                                   and the memory port report from cycle 0 on
+``ERR_INJ``                        rows and tag entries written in cycle 10 or later; until cycle 6 the
+                                   done of an earlier arming is ignored
+``ERR_INJ_BITS``                   the next arming of ``ERR_INJ``
+``CNT_CLEAR``                      the counters read zero from cycle 1 and count the events that the
+                                   slices report from cycle 1 on
+=================================  ======================================================================
+
+The status fields follow the block with a lag of their own. ``STATUS.INIT_DONE``, ``IDLE`` and ``EMPTY`` show a slice's state two cycles after the slice changes it, and ``IDLE`` and ``EMPTY`` also count every request, response, memory read and write-back between the slices and the rest of the block, so no line can be on its way while both are set.
 
 Interrupts
 ----------
@@ -336,7 +378,7 @@ The block is linearizable per line: every line request to a line is performed at
 - Two writes to one byte that are both in flight may land in either order. Writes from one port with the same AWID land in AW order. A write issued after the B of another lands after it.
 - The lines of one burst are performed independently: a burst that spans lines is not atomic.
 - A FIXED write burst's beats to one address land in beat order.
-- A mask, policy or retention change takes effect for installs and decisions after the register write completes; accesses in flight may follow either setting.
+- A mask, policy or retention change takes effect for installs and decisions from the fourth cycle after the register write completes (Register writes); accesses in flight may follow either setting.
 - A change of a stash window or of the CAR registers applies to every burst whose address is accepted after the register write completes.
 - A slice-count change is refused unless the cache is disabled, empty and idle, so no line can be found in a slice the new hash does not select.
 

@@ -40,7 +40,9 @@ Ingress to slice
 
 ``pt_ingress`` splits each AXI burst into line requests (``line_req_t``) and sends them, with the slice number from ``slice_hash``, through ``pt_req_xbar``. A read carries its reorder-buffer slot in ``tag``; a write carries its write-tracker index in ``tag[4:0]`` and the whole line's bytes with a byte mask. The ingress gathers all W beats of a line before it sends the line request, so a slice never waits for write data.
 
-Reorder slots and tracker entries are allocated before the request leaves the ingress. The response crossbar delivers at most one read half and one write ack per port a cycle, and the ingress always accepts them. The crossbar back-pressures a slice only while it serves another slice for the same port. After it takes the first half of a line from a slice, it takes no other slice's half for that port in the next cycle, so the second half follows at once when the slice offers it. Without this, the next line of the same burst could come in between and delay a first beat in the upper half by a cycle.
+Reorder slots and tracker entries are allocated before the request leaves the ingress. The ingress's two-entry output buffer passes a request straight through when it holds none, and the request crossbar arbitrates among the ports in front of each slice's drive flop, so a request meets one register between the read splitter or the write gatherer and the slice wire. The ingress takes a request whenever its buffer has room, whatever the crossbar decides, so the crossbar's grant only steers the request into the drive flop or into the buffer.
+
+The response crossbar captures each slice's read halves and write acks in buffers of its own and delivers at most one read half and one write ack per port a cycle, which the ingress always accepts. It arbitrates among the heads of the buffers and feeds the ingress directly, so the capture buffers take the place of an output register. A half waits at the head of its buffer only while its port serves another slice. After the crossbar takes the first half of a line from a slice, it takes no other slice's half for that port in the next cycle, so the second half follows at once when it is at the head of its buffer. Without this, the next line of the same burst could come in between and delay a first beat in the upper half by a cycle.
 
 Every read request is answered with exactly two halves (``half`` 0 then 1, not necessarily back to back), and every write request with exactly one ``wr_ack_t``. ``err`` on a half is per 16-byte beat; on a write ack it marks SLVERR.
 
@@ -303,7 +305,7 @@ Write-back buffer and memory port
 
 ``pt_slice_victim`` keeps the addresses of up to four read-outs in read-out order until their data returns. It shows them to the hazard compare until the push into the WBB, which shows the line from the next cycle. The retention queue drops its victim's address with its install, which can come before the victim's second half, so without these a miss of the line could pass P1 in that cycle and send its memory read ahead of the write-back. A read-out started at P3 is registered with its address and enters the address FIFO and the WBB reservation count one cycle later, well before its data. The WBB credit of the next P3 adds the read-out still in that register, so no room is promised twice.
 
-``pt_mem_port`` arbitrates round-robin among the slices. Reads use ID {slice, MSHR} and a two-beat INCR burst of 32 bytes. A read that matches the write table waits in its slice's parking slot, so the slice's later reads and the other slices keep flowing. Writes use ID {slice, table slot}, with the slot of a 32-entry table of written lines. A line enters the table when the port takes it from the WBB, before its AW, and leaves at its B, so no gap opens between the hand-off and the AW. Any read or write of a line in the table waits for that B, and a write also waits while a read of its line has been granted and waits for AR. Only the matching slice's request waits. W beats may be issued before their AW, which AXI4 allows, so a subordinate that waits for write data before it takes the address cannot deadlock the port. AWUSER is set when any word is poisoned. Nothing new is offered on AR, AW or W while memory-ready is low; a transfer already offered stays valid until it is taken, and a W burst already started runs to its last beat, because AXI4 forbids withdrawing a valid. R is always accepted (the slice always takes fill beats), and the beat number comes from RLAST.
+``pt_mem_port`` captures each slice's memory reads and write-backs in queues of its own (``MRD_CREDITS`` and ``WB_CREDITS`` entries) and arbitrates round-robin among the queue heads. Reads use ID {slice, MSHR} and a two-beat INCR burst of 32 bytes. A read that matches the write table waits in its slice's parking slot, so the slice's later reads and the other slices keep flowing. Writes use ID {slice, table slot}, with the slot of a 32-entry table of written lines. A line enters the table when the port takes it from the head of its slice's write-back queue, before its AW, and leaves at its B, so no gap opens between the hand-off and the AW. The write-back's credit goes back to the slice in the next cycle, and the lines of one slice enter in the order they arrived, so a line is always either in the slice's hazard compare or in the table. Any read or write of a line in the table waits for that B, and a write also waits while a read of its line has been granted and waits for AR. Only the matching slice's request waits. W beats may be issued before their AW, which AXI4 allows, so a subordinate that waits for write data before it takes the address cannot deadlock the port. AWUSER is set when any word is poisoned. Nothing new is offered on AR, AW or W while memory-ready is low; a transfer already offered stays valid until it is taken, and a W burst already started runs to its last beat, because AXI4 forbids withdrawing a valid. R is always accepted (the slice always takes fill beats), and the beat number comes from RLAST. Each slice's fill wire has drive flops of its own, loaded only with that slice's beats.
 
 Each WBB hands off at most one entry every other cycle, which matches the W rate, and frees the entry at the hand-off.
 
@@ -484,7 +486,7 @@ The hold on reads lasts at most 4,096 cycles, because every slot is idle again w
 
 If set cooperation chooses the line as a victim in the cycles between the read and the hold, the inspection finds the way reserved. The line then never stays in the cache: the retention queue drops a clean line whose read-out shows the uncorrectable word, and an MSHR that takes it as a forwarded victim answers its targets without installing it.
 
-``pt_maint_ctrl`` runs one walk at a time on every enabled slice. One maintenance command and one CAR command can be held while another walk runs, and a held CAR command starts first. When every started walker is done, the controller waits 2 cycles for the last hand-off to reach the write table, takes the busy write slots, and completes when every one of them has been freed.
+``pt_maint_ctrl`` runs one walk at a time on every enabled slice. One maintenance command and one CAR command can be held while another walk runs, and a held CAR command starts first. It raises ``noretain`` and, for a CAR entry, the lock mask at the launch, and sends the walk start two cycles later (``START_LAG``), because the configuration reaches a slice's decisions through the register file's copy, the slice's capture and the slice's own stage, and the start through the slice's capture alone, so both arrive in the same cycle. A walker reports done only when its last write-back's credit is back, which puts the line in the write table. The controller then waits 2 cycles, takes the busy write slots, and completes when every one of them has been freed.
 
 ==============  =============================================================================
 Status          Behaviour
@@ -519,11 +521,11 @@ A tag error is reported by the pass that removes its entry, in the cycle after t
 Memory port, error log and counters
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A write response with BRESP other than OKAY is reported in the next cycle as ``ERR_MEM_WRITE``, with the slice from BID, the line address and set held in the write's table slot, way 0 and BRESP in the syndrome. ``o_wr_busy`` is the write table's valid vector, and ``o_wr_free`` pulses a slot's bit in the cycle its busy bit drops. The check of a WBB head against the write table is registered: the WBB never offers in the cycle after a pop, so it shows its head's address at least one cycle before it offers the head, and a slot released by a B blocks its line for one extra cycle.
+A write response with BRESP other than OKAY is reported in the next cycle as ``ERR_MEM_WRITE``, with the slice from BID, the line address and set held in the write's table slot, way 0 and BRESP in the syndrome. ``o_wr_busy`` is the write table's valid vector, and ``o_wr_free`` pulses a slot's bit in the cycle its busy bit drops. The check of a write-back against the write table is registered: a queue head is offered only from its second cycle at the head, so its address is in the compare a cycle before the offer, and a slot released by a B blocks its line for one extra cycle. A slice that sends write-backs back to back loses no rate to this, because W takes two cycles a line.
 
-A read is compared with the write table as it enters the port's input queue (two entries a slice), and each entry keeps its match vector current from then on. A write whose line matches sets its slot in the vector as it enters the table, and a B clears its slot. The vector and the entry's blocked bit are flops, and each cycle they equal a compare of the read's line with the table as it stands, so a read waits for the same writes that a compare at the head of the queue would find, and the slice arbitration, the parking slot and the issue queue start from flops. Three details keep the late signals short:
+A read is compared with the write table as it moves from its slice's read queue into the port's input queue (two entries a slice), and each entry keeps its match vector current from then on. A write whose line matches sets its slot in the vector as it enters the table, and a B clears its slot. The vector and the entry's blocked bit are flops, and each cycle they equal a compare of the read's line with the table as it stands, so a read waits for the same writes that a compare at the head of the queue would find, and the slice arbitration, the parking slot and the issue queue start from flops. Three details keep the late signals short:
 
-- The entering and held reads are compared with every slice's offered write (the WBB head address, a flop), and the write path's grant only selects the result.
+- The entering and held reads are compared with every slice's offered write (the head of its write-back queue), and the write path's grant only selects the result.
 - The blocked bit is formed without decoding BID. For each bit of the slot number, the match vector is ORed over the slots whose bit is 0 and over those whose bit is 1, and BID selects, for each bit, the half that cannot hold the released slot. The read stays blocked when any selected half has a match.
 - A copy of each entry's valid bit enables the loads of the free entries, so the valid bits drive only the control logic.
 
@@ -533,14 +535,16 @@ A later write of a parked read's line comes from the read's own slice, because a
 
 A granted read can no longer wait, because AXI4 does not let the port withdraw an AR. Two rules keep a write of its line out of the table from the grant to the AR handshake:
 
-- A read that is free to go is not granted while its slice offers a write of the same line. The write can then be taken in the same cycle, and the read waits for its B. The compare with the offered line is a flop, which is safe because the WBB shows its head's line a cycle before it offers it.
+- A read that is free to go is not granted while its slice offers a write of the same line. The write can then be taken in the same cycle, and the read waits for its B. The compare with the offered line is a flop, which is safe because a queue head is offered only from its second cycle at the head.
 - The read path flags, in a flop, each slice whose offered write matches a read of that slice in the issue queue or granted in the cycle, and the write path leaves that slice out of its arbitration. A read taken by AR holds the write for one cycle more.
 
 With these, no AR leaves while a write of its line is in the table, which ``a_read_after_write`` in ``pt_mem_port`` checks at every AR. The issue queue is kept in ``pt_mem_rd_path`` itself (two entries), because the hold compares every entry.
 
-``pt_err_log`` registers the seventeen sources and picks the lowest valid one: slice s source k is numbered 4s + k (older data half, younger data half, tag, fill), and the memory port is 16. A cycle can bring 41 uncorrectable and 32 corrected words, and both counts take them in one addition. The report is logged when ``ERR_STATUS.VALID`` is clear after any write-one-to-clear of the same cycle; every other report of that cycle, and any report while VALID stays set, sets OVERFLOW. The counts lag the reports by two cycles, saturate, and a write to ``ERR_COUNT`` drops the increments still on their way. ``pt_counters`` registers the four slices' events, sums each kind per partition in a second stage and adds the sums in a third. Each 32-bit event counter adds its sum to its low 16 bits, and the carry selects the high half plus one, which a register holds ready, so no carry runs through all 32 bits and the count is exact in every cycle. ``CNT_CLEAR`` zeroes the miss, hit and retention counters with the events of those kinds still in its pipeline.
+``pt_err_log`` captures the seventeen sources straight from their wires and picks the lowest valid one: slice s source k is numbered 4s + k (older data half, younger data half, tag, fill), and the memory port is 16. A cycle can bring 41 uncorrectable and 32 corrected words, and both counts take them in one addition. The report is logged when ``ERR_STATUS.VALID`` is clear after any write-one-to-clear of the same cycle; every other report of that cycle, and any report while VALID stays set, sets OVERFLOW. The counts lag the reports by two cycles, saturate, and a write to ``ERR_COUNT`` drops the increments still on their way. ``pt_counters`` captures the four slices' events straight from their wires, sums each kind per partition in a second stage and adds the sums in a third. Each 32-bit event counter adds its sum to its low 16 bits, and the carry selects the high half plus one, which a register holds ready, so no carry runs through all 32 bits and the count is exact in every cycle. ``CNT_CLEAR`` zeroes the miss, hit and retention counters with the events of those kinds still in its pipeline: the sums of the capture stage are dropped in the cycle of the clear and in the next.
 
 The register file decodes PADDR in the APB setup phase into one-hot select flops, and takes PWDATA and PSTRB there as well. In the access phase each register is enabled by its own select, full strobes and its own value check, while PSLVERR is still formed from the whole decode, so the access-phase timing seen on APB is unchanged. The decode and the setup-phase copies sit in ``pt_regs_decode``, and the control, CAR, maintenance and injection registers with their command pulses in ``pt_regs_bank``. ``pt_regs`` keeps the value checks, the stash windows, the read multiplexer, the error log, the counters and the interrupts.
+
+PREADY is low while the block reset or either of its stages is low (``i_out_en``) and in the first cycle out of reset. The decode takes its copies in the setup phase and again in every waited access cycle, so a transfer whose setup phase met the decode in reset completes with a full decode, and only the access cycle with PREADY high writes a register. The slices take the configuration from a register of the register file (``cfg_t``, with the stash windows zero, because no slice reads them) and each slice its injection from a register of its own, so no logic lies between these registers and the slice wires. An ``ERR_INJ`` write withholds the arming and ignores a done for ``INJ_QUIET`` (6) cycles, because a done of the previous arming can take that long to come back through the registers on both sides of the boundary.
 
 A legal write of ``MAINT_CMD.START``, ``CAR_CMD.ENTER`` or ``CAR_CMD.EXIT`` becomes a one-cycle pulse in ``maint_req_t`` in the cycle after the access, with the walk command built from the registers (a keep exit is sent as a flush kind with ``exit_mode`` keep). A command just issued counts as busy for two cycles, so a following write cannot start a second command before the controller shows the first. A maintenance start is also refused while a CAR walk runs.
 
@@ -551,54 +555,107 @@ Slice boundary
 
 No ready crosses the boundary. Every channel with back-pressure runs on credits: the sender holds a count of the receiver's free entries (``pt_credit_tx``), and the receiver writes the wire straight into its buffer and returns one credit, from a flop, for every entry it takes (``pt_credit_fifo``). A credit is back at the sender five cycles after it left at the earliest (``CREDIT_LOOP``), so a channel that must run at one transfer a cycle has at least five credits. Fills need no credit, because a slice takes every fill beat in the cycle it arrives.
 
-==============  =========  ==================  ==============  ===============================================
-Channel         Direction  Payload             Credits         Receiver buffer
-==============  =========  ==================  ==============  ===============================================
+==============  =========  ==================  ================  ===============================================
+Channel         Direction  Payload             Credits           Receiver buffer
+==============  =========  ==================  ================  ===============================================
 line requests   in         ``line_req_t``      ``REQ_CREDITS``   slice input buffer, ahead of the arbiter
 read halves     out        ``rd_resp_t``       ``RD_CREDITS``    response crossbar, one buffer per slice
 write acks      out        ``wr_ack_t``        ``WACK_CREDITS``  response crossbar, one buffer per slice
 memory reads    out        ``mem_rd_t``        ``MRD_CREDITS``   memory port, one read queue per slice
 write-backs     out        ``wb_entry_t``      ``WB_CREDITS``    memory port, one write queue per slice
-fills           in         ``mem_fill_t``      none            the slice's fill capture flop
-==============  =========  ==================  ==============  ===============================================
+fills           in         ``mem_fill_t``      none              the slice's fill capture flop
+==============  =========  ==================  ================  ===============================================
 
 The memory port returns a write-back's credit only when the line has entered its write table, and the slice keeps the write-back in its hazard compare and in the walker's drain count until that credit arrives. A read of the line therefore always meets the write-back in one of the two, and a walk that ends after its last write-back's credit has every line of it in the write table, whose B responses the maintenance controller then waits for.
 
 The slice's ports:
 
-=======================================  =========  =====================================================
-Port                                     Direction  Function
-=======================================  =========  =====================================================
-``i_clk``, ``i_rst_n``                   in         clock, and the block reset after its first stage
-``i_slice_id``                           in         the slice's number, tied off outside, captured like configuration
-``i_cfg``                                in         configuration (``cfg_t``)
-``i_mem_ready``                          in         synchronized memory-ready
-``i_req_valid``, ``i_req``               in         line requests
-``o_req_credit``                         out        one input-buffer entry freed
-``o_rd_valid``, ``o_rd``                 out        read halves
-``i_rd_credit``                          in         one crossbar read buffer entry freed
-``o_wack_valid``, ``o_wack``             out        write acks
-``i_wack_credit``                        in         one crossbar ack buffer entry freed
-``o_mrd_valid``, ``o_mrd``               out        memory reads
-``i_mrd_credit``                         in         one memory port read queue entry freed
-``i_fill_valid``, ``i_fill``             in         fill beats
-``o_wb_valid``, ``o_wb``                 out        write-backs
-``i_wb_credit``                          in         one write-back has entered the write table
-``i_walk_start``, ``i_walk_cmd``         in         maintenance or CAR walk command (``walk_cmd_t``)
-``o_walk_busy``, ``o_walk_done``         out        walk running, walk finished with its write-backs credited
-``i_inj``                                in         error injection armed for this slice
-``o_inj_done``                           out        injection carried out
-``o_err_valid``, ``o_err``               out        error reports (``SLICE_ERR_SRC`` sources)
-``o_corrected``                          out        corrected words this cycle
-``o_evt``                                out        counter events
-``o_init_done``, ``o_idle``, ``o_empty``  out        initialization finished, nothing in flight, no valid line
-=======================================  =========  =====================================================
+=========================================  =========  =====================================================
+Port                                       Direction  Function
+=========================================  =========  =====================================================
+``i_clk``, ``i_rst_n``                     in         clock, and the block reset after its first stage
+``i_slice_id``                             in         the slice's number, tied off outside, captured like configuration
+``i_cfg``                                  in         configuration (``cfg_t``)
+``i_mem_ready``                            in         synchronized memory-ready
+``i_req_valid``, ``i_req``                 in         line requests
+``o_req_credit``                           out        one input-buffer entry freed
+``o_rd_valid``, ``o_rd``                   out        read halves
+``i_rd_credit``                            in         one crossbar read buffer entry freed
+``o_wack_valid``, ``o_wack``               out        write acks
+``i_wack_credit``                          in         one crossbar ack buffer entry freed
+``o_mrd_valid``, ``o_mrd``                 out        memory reads
+``i_mrd_credit``                           in         one memory port read queue entry freed
+``i_fill_valid``, ``i_fill``               in         fill beats
+``o_wb_valid``, ``o_wb``                   out        write-backs
+``i_wb_credit``                            in         one write-back has entered the write table
+``i_walk_start``, ``i_walk_cmd``           in         maintenance or CAR walk command (``walk_cmd_t``)
+``o_walk_busy``, ``o_walk_done``           out        walk running, walk finished with its write-backs credited
+``i_inj``                                  in         error injection armed for this slice
+``o_inj_done``                             out        injection carried out
+``o_err_valid``, ``o_err``                 out        error reports (``SLICE_ERR_SRC`` sources)
+``o_corrected``                            out        corrected words this cycle
+``o_evt``                                  out        counter events
+``o_init_done``, ``o_idle``, ``o_empty``   out        initialization finished, nothing in flight, no valid line
+=========================================  =========  =====================================================
 
 ``pt_slice`` has no parameter. Nothing inside the hard block takes the slice number as a parameter: it enters on ``i_slice_id`` and is captured like configuration, because the walker's CAR preset, the set/way selection and the error reports depend on it while one layout serves all four slices.
 
 Configuration and injection reach each slice through a flop in the register file and a flop inside the slice. Everything the slice derives from its copy (the CAR window end, the allocation masks, the pressure thresholds, the probe mode) is formed in a register stage of its own, so a register write reaches every decision of the slice four cycles after the APB access completes, ahead of any request whose address is accepted after that access.
 
 The block reset reaches every flop through ``RESET_STAGES`` (2) register stages (``pt_rst_stage``): the first at the top, the second at each unit, inside the slices as in the channel. The whole block therefore enters and leaves reset on one edge, and no channel flop takes a value that a slice drove before its own reset. The AXI ready outputs and PREADY are low in every cycle in which ``i_rst_n`` or either reset stage is low, and the AXI readies stay low until every slice reports init-done from its output flop.
+
+Channel side of the boundary
+----------------------------
+
+The units around the slices keep the boundary's rule on their side. Every wire to a slice leaves a flop with no logic behind it, every wire from a slice ends in a flop, and each unit arbitrates in front of its drive flops or behind its capture flops:
+
+==================================  =====================================================================
+Slice wire                          Flop on the channel side
+==================================  =====================================================================
+line requests                       a ``pt_credit_tx`` for each slice in ``pt_req_xbar``, loaded from the
+                                    round-robin pick among the ports
+read halves, write acks             a ``pt_credit_fifo`` of each kind for each slice in ``pt_resp_xbar``,
+                                    with the port arbitration behind them
+memory reads, write-backs           a ``pt_credit_fifo`` of each kind for each slice in ``pt_mem_port``,
+                                    with the read and write arbitration behind them
+fills                               drive flops for each slice in ``pt_mem_port``
+configuration, injection            one configuration register for all slices and an injection
+                                    register for each slice in ``pt_regs``
+memory-ready                        one register in ``pt_llc``, behind the synchronizer
+walk start, walk command            the start flops and the command register of ``pt_maint_ctrl``
+status, walk and injection done     capture flops in ``pt_llc`` for walk busy and done, injection done,
+                                    init-done, idle and empty
+error reports, corrected words      the capture stage of ``pt_err_log``
+counter events                      the capture stage of ``pt_counters``
+slice number                        tied off in ``pt_llc``
+==================================  =====================================================================
+
+A credit comes back five cycles after it left (``CREDIT_LOOP``). The request and read-half channels have six credits, so they run at one transfer a cycle. A slice sends at most one memory read every two cycles at the manager port's rate and one write-back every two cycles at the W rate, so four credits leave both channels room for the loop, and four write-ack credits cover a slice's share of the ports' write rate. A write-back's credit comes back only once its line is in the write table. A line that waits at the head of its queue for the B of an older write of the same line therefore keeps the credits of the write-backs behind it, and those stay in the slice, where its hazard compare still sees them.
+
+``block_idle`` and ``block_empty``, which ``STATUS.IDLE`` and ``STATUS.EMPTY`` show and the slice-count rule of ``CTRL`` reads, need every port, every crossbar buffer, every memory port queue and every drive flop empty and every credit count of the channel at its full value, besides the captured idle or empty of every slice. A request or a write-back on its way between a slice and the channel is in no slice's own count. The slice's idle must likewise cover its input buffer and its own credit counts.
+
+The block reset passes ``u_rst_slice``, which feeds the slices' ``i_rst_n``, and ``u_rst_channel``, which resets every unit of the channel, so the channel and the slices' own second stages leave reset on the same edge. ``out_en`` is the AND of ``i_rst_n`` and both stages. It holds every AXI valid and ready low, in both directions, in the ingress ports (``i_port_en``) and at the manager port, and PREADY, so that in the two cycles before the reset reaches the units no transfer is taken that a unit will forget. The ingress then keeps its readies low until every slice's init-done has passed its capture flop.
+
+The unloaded read hit costs the same number of cycles as before the boundary, counted from the AR handshake in cycle 0:
+
+===============================  =====  ==========================================================
+Step                             Cycle  Against release 1.0
+===============================  =====  ==========================================================
+offer into the drive flop        1      as before: the splitter offers the line from the AR FIFO
+                                        head, and the crossbar picks it into the slice's drive flop
+slice wire into its capture      2      the ingress output register is bypassed (-1), the
+                                        crossbar's output register becomes the drive flop (0), and
+                                        the slice's capture flop is new (+1)
+P0 in the slice                  3      as before
+read half into the crossbar      --     the slice's output flop takes the place of the return
+                                        queue's head register (0, in the slice)
+crossbar to the reorder buffer   --     the capture buffer takes the place of the crossbar's output
+                                        register (0)
+===============================  =====  ==========================================================
+
+The crossbar's arbitration in front of the drive flop starts from the read splitter's offer, which is formed from the AR FIFO head in the same cycle, so that path now carries the ports' round-robin pick and the request multiplexer as well. On the response side the reorder buffer takes its halves from the arbitration behind the capture buffers instead of from a register.
+
+Assertions at the top check that every valid, ready and PREADY is low while ``out_en`` is low (``a_quiet_in_reset``), that the channel drives no valid or credit onto a slice wire in reset (``a_no_slice_wire_in_reset``), and that every request credit is home once the slices have been idle and no request has left for ``CREDIT_LOOP`` cycles (``a_request_credits_home``). ``pt_credit_tx`` and ``pt_credit_fifo`` check their own counts, and ``pt_mem_port`` checks that a write-back's credit leaves only in the cycle after its line entered the table (``a_wb_credit_after_table``).
 
 Reset and initialization
 ------------------------
