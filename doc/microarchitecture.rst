@@ -99,7 +99,7 @@ P3        decision: hit, merge, allocate, replay; state RAM write; MSHR command
 D1 to D3  data bank access, ECC, return queue
 ========  =====================================================================
 
-The tag array is 16 single-port RAMs of 512 words (one a way), so a tag write touches one way and needs no write mask. Only tag-write passes write it, at P1: install, invalidate, preset, initialization. The state RAM (``slice_state_t``: the valid bit and partition of every way, dirty bits and replacement state) is four 1R1W RAMs of 128 sets, read at P1 and written at P3. A pass in P1 or P2 whose set matches an older pass's P3 write takes the written value (forwarding), so every pass sees the state of all older passes. The P2 register takes the write data of the pass in P3 whenever that pass works on the same set, written or not, because a pass that writes nothing gives its own view as write data, which is also what the RAM gave the younger pass. The forwarding select therefore needs no write enable, which is decided late in P3. For the same reason the state RAM and the SCT are written by every valid pass in P3, so the late decision drives only the write data and never a RAM write enable. The line count behind ``o_empty`` registers the P3 events and adds them one cycle later, and ``o_empty`` is formed from the count and the pending step, so it shows every event in the cycle after its P3 as before.
+The tag array is 16 single-port RAMs of 512 words (one a way), so a tag write touches one way and needs no write mask. Only tag-write passes write it, at P1: install, invalidate, preset, initialization. The state RAM (``slice_state_t``: the valid bit and partition of every way, dirty bits and replacement state) is four 1R1W RAMs of 128 sets, read at P1 and written at P3. A pass in P1 or P2 whose set matches an older pass's P3 write takes the written value (forwarding), so every pass sees the state of all older passes. The P2 register takes the write data of the pass in P3 whenever that pass works on the same set, written or not, because a pass that writes nothing gives its own view as write data, which is also what the RAM gave the younger pass. The forwarding select therefore needs no write enable, which is decided late in P3. For the same reason the state RAM and the SCT are written by every valid pass in P3, so the late decision drives only the write data and never a RAM write enable. The line count behind ``o_empty`` registers the P3 events and adds them one cycle later, and the empty flag is formed from the count and the pending step and registered once more at the slice's pin, so ``o_empty`` shows every event two cycles after its P3.
 
 Tag array
 ^^^^^^^^^
@@ -150,7 +150,7 @@ At P3 a read that matches an MSHR whose ``o_rd_mergeable`` bit is set merges as 
 Replay queue
 ^^^^^^^^^^^^
 
-Eight entries. A request that matches a replay-queue entry joins the queue behind it, so requests to one line are performed in the order the slice accepted them. An entry is re-issued when the resource it waited for changes (an MSHR or WBB entry freed, a victim released, a full queue drained) or after a short fixed back-off, oldest first per line. While the queue is full, ``o_req_ready`` is low; internal operations keep their priority, so MSHRs always drain.
+Eight entries. A request that matches a replay-queue entry joins the queue behind it, so requests to one line are performed in the order the slice accepted them. An entry is re-issued when the resource it waited for changes (an MSHR or WBB entry freed, a victim released, a full queue drained) or after a short fixed back-off, oldest first per line. While the queue is full, the arbiter takes no new request from the slice's input buffer. Internal operations keep their priority, so MSHRs always drain.
 
 The queue offers one entry a cycle: the oldest entry whose back-off has ended, that is not in the pipeline, and that no older entry of its line blocks. The offer and its resources are registered, as described for the arbiter. An entry pushed or requeued at P3 starts its back-off and an issued entry waits for its outcome, so neither can be the next offer. An entry completed at P3 unblocks the younger entries of its line in the next cycle. A wake (an MSHR, victim, WBB, retention-queue or walker hold released) ends every back-off and also arrives late, so the queue makes each of its picks both with and without a wake, and the wake selects between them with the grant and the completion. The completion, which comes last, is the final select, so it drives one multiplexer for each bit of the offer.
 
@@ -173,7 +173,7 @@ Implementation rules of the pipeline
 Read hits and the return path
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Every lookup that may read the data array (reads, victim selection) reserves the slice's return path for two cycles at P0, because hit or miss is known only at P3. Read data from the data array and MSHR answers share one return queue toward the response crossbar. The queue has enough room for every read already reserved, so the data array is never stalled.
+Every lookup that may read the data array (reads, victim selection) reserves the slice's return path for two cycles at P0, because hit or miss is known only at P3. Read data from the data array and MSHR answers share one return queue toward the response crossbar. The queue has enough room for every read already reserved, so the data array is never stalled. The queue's head register drives ``o_rd`` and is loaded whenever the crossbar has a free buffer entry (a credit): from the oldest queued half, or straight from a data half or MSHR answer pushed into the empty queue. A half therefore leaves in the cycle after the data array delivers it, as it did from the head register before the boundary had flops.
 
 Data array
 ----------
@@ -299,13 +299,13 @@ Replacement
 Write-back buffer and memory port
 ---------------------------------
 
-``pt_wbb`` (8 entries a slice) takes one ``wb_entry_t`` a cycle and hands its oldest entry to ``pt_mem_port``, which takes it whole. Until then the entry is in the hazard CAM. The victim read-out has priority over MSHR lines at the WBB input. The head's address is kept in its own register, loaded from the current and the next entry's address (or the address being pushed), with the pop selecting between the two, so the memory port's compare against the write table starts at a flop.
+``pt_wbb`` (8 entries a slice) takes one ``wb_entry_t`` a cycle and sends its oldest unsent entry to ``pt_mem_port`` whenever it holds a credit of the port's write queue (``WB_CREDITS``). A send reads the entry's data from the RAM, and the drive flops of ``o_wb`` load it in the next cycle, so a write-back leaves two cycles after it is chosen, one a cycle at most. The memory port returns the credits in send order, each once its line has entered the write table, and each credit frees the oldest entry. Until then the entry is in the hazard CAM, also after it was sent, so a read of the line always meets the write-back in the CAM or in the write table. Sent entries still count against the buffer's 8, and the walker counts entries freed by credits. The victim read-out has priority over MSHR lines at the WBB input.
 
 ``pt_slice_victim`` keeps the addresses of up to four read-outs in read-out order until their data returns. It shows them to the hazard compare until the push into the WBB, which shows the line from the next cycle. The retention queue drops its victim's address with its install, which can come before the victim's second half, so without these a miss of the line could pass P1 in that cycle and send its memory read ahead of the write-back. A read-out started at P3 is registered with its address and enters the address FIFO and the WBB reservation count one cycle later, well before its data. The WBB credit of the next P3 adds the read-out still in that register, so no room is promised twice.
 
 ``pt_mem_port`` arbitrates round-robin among the slices. Reads use ID {slice, MSHR} and a two-beat INCR burst of 32 bytes. A read that matches the write table waits in its slice's parking slot, so the slice's later reads and the other slices keep flowing. Writes use ID {slice, table slot}, with the slot of a 32-entry table of written lines. A line enters the table when the port takes it from the WBB, before its AW, and leaves at its B, so no gap opens between the hand-off and the AW. Any read or write of a line in the table waits for that B, and a write also waits while a read of its line has been granted and waits for AR. Only the matching slice's request waits. W beats may be issued before their AW, which AXI4 allows, so a subordinate that waits for write data before it takes the address cannot deadlock the port. AWUSER is set when any word is poisoned. Nothing new is offered on AR, AW or W while memory-ready is low; a transfer already offered stays valid until it is taken, and a W burst already started runs to its last beat, because AXI4 forbids withdrawing a valid. R is always accepted (the slice always takes fill beats), and the beat number comes from RLAST.
 
-Each WBB hands off at most one entry every other cycle, which matches the W rate, and frees the entry at the hand-off.
+Each WBB sends at most one entry a cycle into the port's write queue, and the port takes them from there at the W rate.
 
 Set cooperation
 ---------------
@@ -397,7 +397,7 @@ An entry is never freed while a half of its line is still due. A clean line asks
 Set walker
 ----------
 
-Each slice has a set walker (``pt_set_walker``) beside it, started by the shared controller (``pt_maint_ctrl``). The walker works on one (set, way) at a time per hold, with up to ``WALK_SLOTS`` (4) holds of its walk in flight and ``POISON_SLOTS`` (6) more for poisoned lines (below); the hold index of an operation is 0 to 3 for the walk and 4 to 9 for poisoned lines. A hold (``o_hold_valid`` with set and way) makes the way unavailable to victim selection, like a reserved way, and to tag-error invalidation; it is raised at least one cycle before the walker offers an operation on that way. Once the walker knows the line in the way, it also raises ``o_hold_addr`` with the line's address, which the hazard CAM compares like a victim in transit, so requests to that line replay until the hold drops.
+Each slice has a set walker (``pt_set_walker``) inside it, started by the shared controller (``pt_maint_ctrl``) through the slice's ``i_walk_start`` and ``i_walk_cmd``, which the slice captures before the walker sees them. The walker works on one (set, way) at a time per hold, with up to ``WALK_SLOTS`` (4) holds of its walk in flight and ``POISON_SLOTS`` (6) more for poisoned lines (below); the hold index of an operation is 0 to 3 for the walk and 4 to 9 for poisoned lines. A hold (``o_hold_valid`` with set and way) makes the way unavailable to victim selection, like a reserved way, and to tag-error invalidation; it is raised at least one cycle before the walker offers an operation on that way. Once the walker knows the line in the way, it also raises ``o_hold_addr`` with the line's address, which the hazard CAM compares like a victim in transit, so requests to that line replay until the hold drops.
 
 ========================  ===============================================================
 Operation                 Effect in the pipeline
@@ -423,7 +423,7 @@ Operation                 Effect in the pipeline
 
 An inspection that finds a tag error in its own way answers ``WRES_ERROR`` and does not report it. The lookup keeps the entry's stored tag and syndrome for the hold index, and the walker's ``WOP_INVAL`` of the way reports the error when its write goes ahead. A ``WRES_BUSY`` answer to that invalidation leaves the kept entry in place, and a second inspection replaces it, so the error is reported once however often the way is inspected. The kept entry is dropped when its hold drops.
 
-The slice reports what the walker needs to drain: ``o_mshr_busy`` (entries in use, including those waiting to discard a fill), ``o_mshr_free`` (entries freed this cycle), ``o_retq_empty``, ``o_wbb_count`` and ``o_wbb_pop`` (an entry handed to the memory port). The memory port reports its written lines awaiting B (``o_wr_busy``) and their release (``o_wr_free``). With these, a walker waits at the start of a command for every MSHR that was in use to be freed, and the controller waits at the end for every WBB entry and every write in the table at that moment to complete, so the maintenance guarantee holds without stopping traffic.
+The pipeline tells the walker what it needs to drain: ``o_mshr_busy`` (entries in use, including those waiting to discard a fill), ``o_mshr_free`` (entries freed this cycle), ``o_retq_empty``, ``o_wbb_count`` (entries in the WBB, sent or not) and ``o_wbb_free`` (an entry freed by its credit, once its line is in the memory port's write table). The memory port reports its written lines awaiting B (``o_wr_busy``) and their release (``o_wr_free``). With these, a walker waits at the start of a command for every MSHR that was in use to be freed, and the controller waits at the end for every WBB entry and every write in the table at that moment to complete, so the maintenance guarantee holds without stopping traffic.
 
 The controller drives ``cfg.noretain`` while a command runs, so no new retention can move a line behind the walker, ``cfg.lock_mask`` from the start of CAR entry to the end of its exit, and ``cfg.car_live`` from the end of the preset until the exit starts. With S slices and N ways, lock way k of set s in slice h holds the window line of chunk k (the window's k-th S x 32 KiB piece) whose set is s and whose slice hash is h.
 
@@ -453,7 +453,7 @@ Each slot keeps its offer in a flop of its own, formed from the cycles before th
 
 A ``WRES_BUSY`` answer to an inspection means the way is reserved for an install. The slot keeps the hold and inspects again after 8 cycles, and since the hold keeps every later victim selection off the way, the wait ends with that one install. A ``WRES_BUSY`` or ``WRES_RETRY`` answer to a clean, invalidation or preset keeps both holds and offers the operation again after 8 cycles. Busy means an MSHR holds the line, and while the line's address is held every new request of it replays, so no new miss of it can start and the wait ends with the MSHR in flight. Retry means that no WBB credit was free, which the write-back buffer's drain ends. Each slot asserts that it gets fewer than 255 such answers in a row.
 
-At the start the walker registers the command and a snapshot of the busy MSHRs, and waits 8 cycles. The controller raises ``noretain`` in the cycle it starts the walk, the retention decision at P3 reads it in the same cycle, and a line pushed into the retention queue shows in ``i_retq_empty`` one cycle later, so the 8 cycles cover every retention (asserted in the slice and the controller). They also give the range span time to form, in two halves a cycle apart with the borrow registered between them. The window's base is aligned to its size, so its last line is the base ORed with the size less one. The walker runs once every MSHR of the snapshot has been freed and the retention queue is empty. After the last answer it waits 16 cycles, takes ``i_wbb_count``, counts ``i_wbb_pop`` down to zero and pulses ``o_done``. The walk's own write-backs are in the WBB by then, because each slot waits for its line there. The 16 cycles are for a dirty victim that an install took from a way before the walker reached it. Its select read it out at P3 before the walker's inspection of that way reached P1, and the slice asserts that every read-out reaches the WBB within 8 cycles.
+At the start the walker registers the command and a snapshot of the busy MSHRs, and waits 8 cycles. The controller raises ``noretain`` in the cycle it starts the walk. The retention decision at P3 sees it three cycles later, behind the register file's output flop and the slice's capture flop and configuration stage, and a line pushed into the retention queue shows in ``i_retq_empty`` one cycle after its P3. The walker enters its settle two cycles after the controller's start, behind the slice's capture flop, so the 8 cycles cover every retention with 8 cycles to spare (``a_noretain_in_settle`` in ``pt_slice``, and the controller's own assertion). They also give the range span time to form, in two halves a cycle apart with the borrow registered between them. The window's base is aligned to its size, so its last line is the base ORed with the size less one. The walker runs once every MSHR of the snapshot has been freed and the retention queue is empty. After the last answer it waits 16 cycles, takes ``i_wbb_count``, counts ``i_wbb_free`` down to zero and pulses ``o_done``. The WBB frees its entries in order, so every entry held at that point, the walk's own write-backs among them, has its line in the write table when ``o_done`` rises, and the controller's wait for the table's B responses then covers them. The walk's own write-backs are in the WBB by then, because each slot waits for its line there. The 16 cycles are for a dirty victim that an install took from a way before the walker reached it. Its select read it out at P3 before the walker's inspection of that way reached P1, and the slice asserts that every read-out reaches the WBB within 8 cycles.
 
 Poisoned lines
 ^^^^^^^^^^^^^^
@@ -478,7 +478,7 @@ back-off        8 cycles, then inspect again
 
 The line cannot become dirty between an inspection that found it clean and the invalidation. The inspection of a poisoned-line slot answers ``WRES_RETRY`` while an MSHR holds the line, and the slot inspects again after 8 cycles. A probe, the only pass that can write the line without replaying on the hold address, belongs to such an MSHR. Once an inspection finds no MSHR of the line, none can start before the slot is idle, because every request of the line replays on the hold address. A probe that wrote into a retained copy of the line before that inspection made the line dirty, and the inspection then finds it dirty and leaves it cached and poisoned, as the specification requires. The invalidation therefore needs no write-back and takes no WBB credit. It counts down occupancy, the line count and, for a retained copy, its pointer, like a walker invalidation. A line in P2 or P3 does not make it busy (see the operations above), so requests that replay on the hold cannot keep it waiting.
 
-A report must always find an idle slot, so every read for a requester takes a place at its grant. The slots keep ``room``, the idle slots less the reads between their grant and their end (``i_read_grant`` up, ``i_read_release`` at P3 or ``i_read_done`` down, a report taking a slot). The slice registers grants and releases before they leave it, and the walker takes a grant off the room as soon as it sees it. While the room left is zero, ``o_read_hold`` stops the grant of reads and read probes in the slice's arbiter and nothing else. Reads are at least two cycles apart and a read counts until the cycle after its data, so at most four are in flight at a grant and the hold never acts in error-free traffic; it acts only while several poisoned lines wait. A slot can only wait on a read probe, which the hold stops, when the line has a probing MSHR, and the probe queue holds two, so four slots always make progress. Their operations need no bank, return path or credit and go ahead of every walk operation. A probe stopped by the hold keeps no resource from them or from the walk, so the hold cannot deadlock. ``o_poison_idle`` is part of ``STATUS.IDLE``.
+A report must always find an idle slot, so every read for a requester takes a place at its grant. The slots keep ``room``, the idle slots less the reads between their grant and their end (``i_read_grant`` up, ``i_read_release`` at P3 or ``i_read_done`` down, a report taking a slot). The slice registers grants and releases before they leave it, and the walker takes a grant off the room as soon as it sees it. While the room left is zero, ``o_read_hold`` stops the grant of reads and read probes in the slice's arbiter and nothing else. Reads are at least two cycles apart and a read counts until the cycle after its data, so at most four are in flight at a grant and the hold never acts in error-free traffic; it acts only while several poisoned lines wait. A slot can only wait on a read probe, which the hold stops, when the line has a probing MSHR, and the probe queue holds two, so four slots always make progress. Their operations need no bank, return path or credit and go ahead of every walk operation. A probe stopped by the hold keeps no resource from them or from the walk, so the hold cannot deadlock. The slots' idle state is part of the slice's ``o_idle``.
 
 The hold on reads lasts at most 4,096 cycles, because every slot is idle again within 4,096 cycles of its report. Both bounds are assertions (``POISON_LIFE_MAX``). A slot can wait for three things, each of which ends: a walk slot that owns the way, whose own retries end as described above; an MSHR of the line, which no new request can renew while the line's address is held (that MSHR may be a probing read miss whose probe the hold stops, but the probe queue admits only two probing misses, fewer than the six slots, and the miss a slot waits for was granted after that slot's own read, so the hold leaves it room; the slice checks at elaboration that ``PROBE_DEPTH`` stays below ``POISON_SLOTS``); and the walker's port, which the slice's higher passes leave within a few cycles. The longest of these is a memory read under a full read queue, some hundreds of cycles at the longest memory latency of 400 cycles.
 
@@ -501,20 +501,20 @@ Status          Behaviour
 Errors and counters
 -------------------
 
-Each slice reports four error sources a cycle (``o_err``): the data array twice (uncorrectable words of the older and of the younger half decoded in the cycle, with ``dop.addr``), the tag lookup (parity or uncorrectable meta code) and the MSHR file (fills with an error). ``o_corrected`` counts the corrected words of both halves decoded in the cycle, 0 to 8. The memory port reports write responses with an error. The register file keeps the log and counts and fills the slice field from the source. ``ERR_INJ`` reaches the slice as ``inj_t``; the slice routes a data injection to the data array and a tag injection to the tag array, and ``o_inj_done`` pulses when the bits were flipped.
+Each slice reports four error sources a cycle (``o_err``): the data array twice (uncorrectable words of the older and of the younger half decoded in the cycle, with ``dop.addr``), the tag lookup (parity or uncorrectable meta code) and the MSHR file (fills with an error). ``o_corrected`` counts the corrected words of both halves decoded in the cycle, 0 to 8. The memory port reports write responses with an error. The register file keeps the log and counts and fills the slice field from the source. The slice fills the field of its tag and fill reports with its own number from ``i_slice_id``, and a data report's field holds the report's word count, as described below. ``ERR_INJ`` reaches the slice as ``inj_t``; the slice routes a data injection to the data array and a tag injection to the tag array, and ``o_inj_done`` pulses in the cycle after the bits were flipped. The tag source leaves through a flop of its own at the slice's pin, so a tag error is reported one cycle later than the stage that picks it. The data and fill sources and ``o_corrected`` leave from the registers that form them.
 
 Each slice reports its counter events at P3 in ``slice_evt_t``: a home hit or allocating home miss of an access when it is performed, a line installed (``occ_inc``) or removed (``occ_dec``, by displacement or any invalidation) with its stored partition, a retention install and a probe hit. A tag entry whose meta code is uncorrectable is removed without reading its valid bit or partition from the entry, so the slice keeps them in its state RAM as well, which keeps ``STATUS.EMPTY`` and the occupancy exact. Its retained bit and source set then come from the retention record beside the entry, which keeps the pointer counts exact.
 
 Data array errors and injection
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The data array takes the flip mask of an armed ``inj_t`` one cycle after the register file. The first data row written afterwards by any write (either row of a whole-line write or install, or a write-back row of a partial write) is stored with BIT_A, and BIT_B when ``two_bits`` is set, inverted after encoding. When rows of several commands are written in one cycle, the oldest command's row takes the flips. ``o_inj_done`` pulses in the next cycle, and the array ignores the arming until it drops, so one arming corrupts exactly one row. The register file clears ARM on that pulse, so ARM reads clear two cycles after the flipped row is written. A partial write writes its low row 4 cycles and its high row 5 cycles after its P3, and a whole-line write or an install writes its rows 1 and 2 cycles after its P3. The slice shows idle no earlier than 2 cycles after the last P3, so ARM clears at most 5 cycles after ``STATUS.IDLE`` rises, well inside the 16 cycles the specification allows.
+The slice captures ``inj_t`` at its pin, and the data array forms the flip mask and its armed flag from that copy in a register stage of its own, two cycles after the register file's output flop. The first data row written afterwards by any write (either row of a whole-line write or install, or a write-back row of a partial write) is stored with BIT_A, and BIT_B when ``two_bits`` is set, inverted after encoding. When rows of several commands are written in one cycle, the oldest command's row takes the flips. ``o_inj_done`` pulses from a flop in the next cycle, and the array ignores the arming until its copy of ARM drops, so one arming corrupts exactly one row however long that copy lags the register file (``a_inject_once_an_arming``). The register file captures the pulse and clears ARM, so ARM reads clear three cycles after the flipped row is written, within the 4 the specification allows. A partial write writes its low row 4 cycles and its high row 5 cycles after its P3, and a whole-line write or an install writes its rows 1 and 2 cycles after its P3. ``o_idle`` rises no earlier than 2 cycles after the last P3 and ``STATUS.IDLE`` one cycle after it, so ARM clears at most 5 cycles after ``STATUS.IDLE`` rises, well inside the 16 cycles the specification allows.
 
 Each decode lane reports the half it corrects, for reads of every destination and for the merge read of a partial write. A half with an uncorrectable word becomes one report of kind ``ERR_DATA_UE`` with the command's set, way and ``dop.addr`` and the syndrome of the lowest uncorrectable word. For a retained copy the command's set is the destination and ``dop.addr`` the line's own address, whether it is read by a probe or as a victim. The merge read of a partial write is decoded before the merge, so every uncorrectable word it reads is counted and reported, also one that the write covers whole and so clears. Its slice field holds the number of uncorrectable words in the half minus one, which the register file adds to the count before it replaces the field with the source slice. A partial write followed one cycle later by a read on another bank puts two halves in one cycle, so each lane has its own source: the older command's half (lane 1) goes out on the first, the younger's on the second, both registered. No report waits and none is dropped, and the corrected words of both lanes are summed into ``o_corrected`` in the same register stage.
 
 A read for a requester (``DDST_RESP``) raises ``o_read_done`` in the cycle after its second half, and ``o_poison_valid`` with the set, way and line address when either half held an uncorrectable word. The line may be clean or dirty; the set walker finds out.
 
-A tag error is reported by the pass that removes its entry, in the cycle after that pass's P3. That stage picks the failing entry of a select or an inspection from its own copy of the P3 entry select, which keeps the load of the P3 entry select at one flop per bit. The pass is a tag-error invalidation whose write went ahead at P1, the walker's invalidation of a way whose inspection failed, or a select pass that takes a failing way as its victim, whose install then overwrites the way. A lookup raises no invalidation for a failing way that is reserved or held, because its select or its walker reports it. Because the raised invalidation is taken at P0 at once, the lookup carries the entry's stored tag and syndrome beside it through P1 to P3. Bit 0 of the syndrome is the tag parity mismatch, bits 5:1 the meta Hamming syndrome and bit 6 the overall meta parity mismatch. A walker inspection reports valid and partition from the state RAM and the retained bit and source set from the corrected meta code, or from the retention record where that code is uncorrectable.
+A tag error is reported by the pass that removes its entry, on ``o_err`` two cycles after that pass's P3. That stage picks the failing entry of a select or an inspection from its own copy of the P3 entry select, which keeps the load of the P3 entry select at one flop per bit. The pass is a tag-error invalidation whose write went ahead at P1, the walker's invalidation of a way whose inspection failed, or a select pass that takes a failing way as its victim, whose install then overwrites the way. A lookup raises no invalidation for a failing way that is reserved or held, because its select or its walker reports it. Because the raised invalidation is taken at P0 at once, the lookup carries the entry's stored tag and syndrome beside it through P1 to P3. Bit 0 of the syndrome is the tag parity mismatch, bits 5:1 the meta Hamming syndrome and bit 6 the overall meta parity mismatch. A walker inspection reports valid and partition from the state RAM and the retained bit and source set from the corrected meta code, or from the retention record where that code is uncorrectable.
 
 Memory port, error log and counters
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -599,6 +599,56 @@ Port                                     Direction  Function
 Configuration and injection reach each slice through a flop in the register file and a flop inside the slice. Everything the slice derives from its copy (the CAR window end, the allocation masks, the pressure thresholds, the probe mode) is formed in a register stage of its own, so a register write reaches every decision of the slice four cycles after the APB access completes, ahead of any request whose address is accepted after that access.
 
 The block reset reaches every flop through ``RESET_STAGES`` (2) register stages (``pt_rst_stage``): the first at the top, the second at each unit, inside the slices as in the channel. The whole block therefore enters and leaves reset on one edge, and no channel flop takes a value that a slice drove before its own reset. The AXI ready outputs and PREADY are low in every cycle in which ``i_rst_n`` or either reset stage is low, and the AXI readies stay low until every slice reports init-done from its output flop.
+
+Slice side of the boundary
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``pt_slice`` is a shell around the pipeline (``pt_slice_core``). It holds the slice's reset stage, the configuration stage (``pt_slice_cfg``), the input buffer, the capture flops of the fills and the walk command, and the set walker with its poisoned-line slots. Every other flop at a pin belongs to the unit behind it, which drives or takes the wire directly:
+
+=======================================  ==============================================  ==========================
+Port                                     Flop at the pin                                 Cycles against release 1.0
+=======================================  ==============================================  ==========================
+``i_req_valid``, ``i_req``               input buffer entry (``pt_credit_fifo``)         +1 to every request
+``o_req_credit``                         input buffer's credit flop                      none
+``o_rd_valid``, ``o_rd``                 return queue head, loaded on a credit           0
+``o_wack_valid``, ``o_wack``             write-ack queue head, loaded on a credit        0
+``o_mrd_valid``, ``o_mrd``               MSHR file's read register, loaded on a credit   0
+``i_fill_valid``, ``i_fill``             fill capture flop                               +1 to every fill beat
+``o_wb_valid``, ``o_wb``                 WBB drive flops, loaded after the data read     +1 to every write-back
+``i_walk_start``, ``i_walk_cmd``         capture flops                                   +1 to the walk's start
+``o_walk_busy``, ``o_walk_done``         the walker's status flops                       0
+``i_cfg``, ``i_mem_ready``, ``i_inj``    capture flops, then the configuration stage     +2
+``o_inj_done``                           flop behind the array's and the lookup's flips  0
+``o_err`` (tag source)                   report flop                                     +1
+``o_err`` (data and fill sources)        the registers that form them                    0
+``o_evt``, ``o_empty``                   event and empty flops                           +1
+``o_init_done``, ``o_idle``              arbiter's done flop, idle flop                  0
+=======================================  ==============================================  ==========================
+
+Each credit input is captured in the sender's credit flop before the count uses it. The senders count from ``RD_CREDITS``, ``WACK_CREDITS``, ``MRD_CREDITS`` and ``WB_CREDITS`` after reset, and a drive flop holds a valid for one cycle, one transfer a credit. A queue that is empty loads its drive flop straight from the entry pushed in the same cycle, which is also written at the tail and popped at once, so the flop replaces the register that used to show the queue's head and adds no cycle. The write-back buffer is the exception: its data sits in a RAM, so its drive flops load in the cycle after the read.
+
+An unloaded read hit takes 9 cycles inside the slice, from the cycle the request is on ``i_req`` to the cycle half 0 is on ``o_rd``, and half 1 follows in the next cycle:
+
+=========  ===============================================================
+Cycle      Step
+=========  ===============================================================
+0          request on the pins, written into the input buffer
+1          P0, the arbiter reads the buffer's head
+2 to 4     P1 to P3
+5          data command register
+8          half 0 from the data array (``DATA_RD_LAT`` 3)
+9          half 0 on ``o_rd`` from the return queue's head
+=========  ===============================================================
+
+Release 1.0 took 8 cycles over the same steps, from the request crossbar's output flop, which the arbiter read at P0 in the same cycle, to the return queue's head. The input buffer therefore adds one cycle, the read-half drive flop adds none, and the cycle taken out on the request side outside the slice keeps the unloaded hit within 16 cycles (``release_hit_latency_kinds``). Serial probes, MSHR answers and the miss path inside the slice keep their cycles, apart from the fill capture flop, which delays every fill beat by one cycle. The slice testbench checks the 9 cycles (seed 32).
+
+The input buffer has ``REQ_CREDITS`` entries. A request written into it is seen at P0 in the next cycle and counts against the replay-queue limit only when the arbiter takes it. The buffer returns a credit, from a flop, in the cycle after each pop.
+
+The configuration, memory-ready, injection and slice-number pins are captured in flops, and every value the slice decides on is formed from these copies in one register stage: the configuration itself, the allocation mask of each partition (the partition mask less the locked ways), the end of the CAR window, the retention enable (``ret_enable`` and not ``noretain``), memory-ready, the tag injection's armed flag and flip mask, and the slice number. The data array forms its flip mask and armed flag from the captured injection in its own register stage. A change on these pins therefore reaches every decision of the slice in the same cycle, two cycles after it reaches the pins. The copies follow the pins in every cycle, in reset as well, and take no reset, so an injection armed while the block is in reset lands in the first tag entry written after it (way 0 of the first set of the initialization walk).
+
+The slice registers ``i_rst_n`` once more with ``pt_rst_stage`` and resets everything inside it from that copy. The output valids, the credit flops, ``o_init_done``, ``o_idle`` and the walk status are all reset, so nothing leaves the slice while that copy is low (``a_quiet_in_reset``). Assertions disable on the same copy, so a testbench keeps them off until ``RESET_STAGES`` clock edges have passed in reset, because the stage holds no value before its first edge.
+
+``o_idle`` is registered from the pipeline's idle state, an empty input buffer, no fill or walk start in the capture flops, a walker at rest and idle poisoned-line slots. The pipeline counts a sender as idle only with every credit home and nothing on its wire, so the slice is never idle while the channel still holds one of its transfers (``a_credits_home``).
 
 Reset and initialization
 ------------------------

@@ -133,6 +133,9 @@ module pt_mshr_mem_rd
   a_credit_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       credit_r |-> credits_r != CREDIT_W'(MRD_CREDITS));
+  a_credit_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_to_mrd || bypass |-> credits_r != '0);
   a_no_wire_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_mrd_valid);
 

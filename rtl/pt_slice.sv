@@ -203,6 +203,7 @@ module pt_slice
   pt_slice_core u_core (
     .i_clk            (i_clk),
     .i_rst_n          (rst_n),
+    .i_slice_id       (slice_id),
     .i_cfg            (cfg),
     .i_mem_ready      (mem_ready),
     .i_alloc_ways     (alloc_mask),
@@ -272,5 +273,49 @@ module pt_slice
   end
 
   assign o_idle = idle_r;
+
+`ifndef SYNTHESIS
+  // Nothing leaves the slice in reset: no valid, no credit, no status
+  a_quiet_in_reset :
+  assert property (@(posedge i_clk) !rst_n |=> !(o_req_credit || o_rd_valid || o_wack_valid ||
+      o_mrd_valid || o_wb_valid || o_walk_done || o_walk_busy || o_inj_done || (|o_err_valid) ||
+      o_init_done || o_idle));
+
+  // Every credit is home while the slice shows idle
+  a_credits_home :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      o_idle |-> int'(u_core.u_return_queue.credits_r) == RD_CREDITS &&
+      int'(u_core.u_wack_queue.credits_r) == WACK_CREDITS &&
+      int'(u_core.u_mshr_file.u_mem_rd.credits_r) == MRD_CREDITS &&
+      int'(u_core.u_wbb.credits_r) == WB_CREDITS && !o_req_credit);
+
+  // No retention is decided once the walker has left its start settle, so the walker's wait
+  // for the retention queue covers them all. The configuration stage delays noretain by two
+  // cycles more than the walk start, which the settle covers.
+  a_noretain_in_settle :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      u_core.retq_push |->
+      u_walker.phase_r inside {pt_walk_pkg::WALK_IDLE, pt_walk_pkg::WALK_SETTLE_IN});
+
+  // A walk is done only once every write-back buffer entry it waited for has its credit
+  a_walk_done_credited :
+  assert property (@(posedge i_clk) disable iff (!rst_n) o_walk_done |-> $past(
+      u_walker.wbb_wait_r
+  ) == '0);
+
+  // One injection an arming: after an injection, the next one needs the slice's copy of ARM
+  // to have dropped, however long that copy lags the register file
+  logic inj_spent_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) inj_spent_r <= 1'b0;
+    else if (u_core.data_inj_now || u_core.tag_inj_now) inj_spent_r <= 1'b1;
+    else if (!u_core.u_data_array.inj_live_r && !tag_inj_arm) inj_spent_r <= 1'b0;
+  end
+
+  a_inject_once_an_arming :
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      u_core.data_inj_now || u_core.tag_inj_now |-> !inj_spent_r);
+`endif
 
 endmodule

@@ -7,7 +7,9 @@ module pt_slice_core
   input logic i_clk,
   input logic i_rst_n,
 
-  // Configuration, memory-ready and injection, each from the boundary's register stage
+  // Slice number, configuration, memory-ready and injection, each from the boundary's
+  // register stage
+  input slice_t                              i_slice_id,
   input cfg_t                                i_cfg,
   input logic                                i_mem_ready,
   input way_mask_t [NUM_PARTS-1:0]           i_alloc_ways,
@@ -771,7 +773,10 @@ module pt_slice_core
   end
 
   always_ff @(posedge i_clk) begin
-    if (tag_err_valid) tag_err_r <= tag_err;
+    if (tag_err_valid) begin
+      tag_err_r       <= tag_err;
+      tag_err_r.slice <= i_slice_id;
+    end
   end
 
   assign o_empty    = empty_r;
@@ -793,13 +798,15 @@ module pt_slice_core
   assign o_wbb_count     = (WBB_W + 1)'(NUM_WBB) - wbb_free_count;
   assign o_wbb_free      = wbb_free;
 
-  // Error reports: data words of the older and the younger half, tags, fills
+  // Error reports: data words of the older and the younger half, tags, fills. The tag and
+  // fill reports carry the slice's number; a data report's slice field counts its words.
   always_comb begin
     o_err_valid    = {fill_err_valid, tag_err_valid_r, data_err_valid};
     o_err[0]       = data_err[0];
     o_err[1]       = data_err[1];
     o_err[2]       = tag_err_r;
     o_err[3]       = fill_err;
+    o_err[3].slice = i_slice_id;
   end
 
 `ifndef SYNTHESIS

@@ -184,6 +184,10 @@ module pt_wbb
   a_credit_overflow :
   assert property (credit_r |-> credits_r != CREDIT_W'(WB_CREDITS));
 
+  // A sent entry stays in the CAM until its credit frees it
+  a_sent_held :
+  assert property (read_r |-> valid_r[read_idx_r]);
+
   a_no_wire_in_reset :
   assert property (@(posedge i_clk) disable iff (1'b0) !i_rst_n |=> !o_mem_valid);
 `endif

@@ -47,6 +47,10 @@ module pt_slice_tb;
   int unsigned tag_inj;
   string       directed = "";
   int unsigned hold_walk;
+  int unsigned credit_delay;
+  int unsigned walk_pct;
+  int unsigned slice_id;
+  int unsigned latency_case;
 
   logic        clk;
   logic        rst_n = 1'b0;
@@ -101,7 +105,7 @@ module pt_slice_tb;
   pt_slice dut (
     .i_clk        (clk),
     .i_rst_n      (rst_n),
-    .i_slice_id   ('0),
+    .i_slice_id   (slice_t'(slice_id)),
     .i_cfg        (cfg),
     .i_mem_ready  (1'b1),
     .i_req_valid  (req_valid),
@@ -135,6 +139,14 @@ module pt_slice_tb;
     .o_idle       (idle),
     .o_empty      (empty)
   );
+
+  // The slice registers its reset once more, and that stage holds no value before the first
+  // edge, so assertions start once it has sampled the reset
+  initial begin
+    $assertoff;
+    repeat (RESET_STAGES) @(posedge clk);
+    $asserton;
+  end
 
   // The walker's results and write-back pushes are watched inside the slice
   assign wop_ready     = dut.wop_ready;
@@ -171,11 +183,17 @@ module pt_slice_tb;
   // write-back to DRAM only when it returns the credit, as the memory port's write table
   // orders a line there, so a read that passes a write-back still waiting for its credit finds
   // the old line.
-  int unsigned req_credits = REQ_CREDITS;
-  int unsigned rd_held = 0;
-  int unsigned wack_held = 0;
-  int unsigned mrd_held = 0;
-  wb_entry_t   wb_held[$];
+  int unsigned     req_credits = REQ_CREDITS;
+  int unsigned     rd_held = 0;
+  int unsigned     wack_held = 0;
+  int unsigned     mrd_held = 0;
+  wb_entry_t       wb_held[$];
+
+  // Credits on their way back, each with the cycle it is returned in
+  longint unsigned rd_due[$];
+  longint unsigned wack_due[$];
+  longint unsigned mrd_due[$];
+  longint unsigned wb_due[$];
 
   // Memory image, and the line as the slice must hold it after every accepted write
   line_data_t dram      [line_addr_t];
@@ -340,13 +358,38 @@ module pt_slice_tb;
     return -1;
   endfunction
 
+  localparam int unsigned WALK_BUSY_LAG = 3;
+
+  typedef enum logic [1:0] {
+    MWALK_CLEAN_ALL,
+    MWALK_FLUSH_ALL,
+    MWALK_SETWAY_OWN,
+    MWALK_SETWAY_OTHER
+  } mwalk_e;
+
+  mwalk_e          mwalk_kind = MWALK_CLEAN_ALL;
+  logic            mwalk_running = 1'b0;
+  longint unsigned mwalk_started = 0;
+  bit              mwalk_touched[line_addr_t];
+  int unsigned     mwalk_ops = 0;
+  int unsigned     mwalk_way_ops = 0;
+  set_t            mwalk_set = '0;
+  way_t            mwalk_way = '0;
+  int unsigned     walks_done = 0;
+
+  // While a walk of every line runs, only reads are sent, so the walk's check at done covers
+  // every line that had no write in flight at its start
+  function automatic logic walk_reads_only();
+    return mwalk_running && mwalk_kind inside {MWALK_CLEAN_ALL, MWALK_FLUSH_ALL};
+  endfunction
+
   // Build the next request; returns 0 when no slot or tracker entry is free
   function automatic logic make_request(output line_req_t next);
     int slot_index;
     next      = '0;
     next.addr = pick_line();
     next.part = part_t'($urandom % NUM_PARTS);
-    if ($urandom % 100 < read_pct) begin
+    if ($urandom % 100 < read_pct || walk_reads_only()) begin
       slot_index = find_free_read();
       if (slot_index < 0) return 1'b0;
       next.kind  = REQ_READ;
@@ -387,6 +430,7 @@ module pt_slice_tb;
       writes[slot_index].issued = cycle;
       model_line[accepted.addr] = merge_bytes(value, accepted.wdata, accepted.wmask);
       issued_writes++;
+      if (mwalk_running) mwalk_touched[accepted.addr] = 1'b1;
 
       // A write accepted while a read of its line waits may show through in that read
       for (int r = 0; r < READ_SLOTS; r++) begin
@@ -526,6 +570,19 @@ module pt_slice_tb;
     wack_held   = 0;
     mrd_held    = 0;
     wb_held.delete();
+    rd_due.delete();
+    wack_due.delete();
+    mrd_due.delete();
+    wb_due.delete();
+  endfunction
+
+  // Return the credit that is due in this cycle, if any
+  function automatic logic credit_due(inout longint unsigned due[$]);
+    if (due.size() != 0 && due[0] <= cycle) begin
+      void'(due.pop_front());
+      return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // Pick a due fill beat, oldest of a random pair; beat 1 never goes before beat 0
@@ -763,6 +820,10 @@ module pt_slice_tb;
     if (!$value$plusargs("tag_inj=%d", tag_inj)) tag_inj = 0;
     if (!$value$plusargs("directed=%s", directed)) directed = "";
     if (!$value$plusargs("hold_walk=%d", hold_walk)) hold_walk = 0;
+    if (!$value$plusargs("credit_delay=%d", credit_delay)) credit_delay = 0;
+    if (!$value$plusargs("walk_pct=%d", walk_pct)) walk_pct = 0;
+    if (!$value$plusargs("slice_id=%d", slice_id)) slice_id = 0;
+    if (!$value$plusargs("latency=%d", latency_case)) latency_case = 0;
     void'($urandom(seed));
     $display("slice testbench: seed %0d, %0d requests over %0d sets x %0d tags, enable %0d", seed,
              num_requests, num_sets_used, num_tags_used, cache_enable);
@@ -1132,6 +1193,100 @@ module pt_slice_tb;
     $fatal(1, "FAIL seed %0d: read-hold case: %s", seed, msg);
   endfunction
 
+  // Maintenance walks under traffic (+walk_pct). A clean or clean-invalidate of every line
+  // must, when done, leave DRAM equal to the model for every line that no write touched
+  // since its start, because done waits for the credit of the walk's last write-back. A
+  // set/way clean-invalidate must inspect its way when it names this slice's number on
+  // i_slice_id and do nothing when it names another.
+  function automatic walk_cmd_t new_walk();
+    walk_cmd_t command;
+    command       = '0;
+    mwalk_kind    = mwalk_e'($urandom % 4);
+    command.kind  = WCMD_MAINT;
+    command.op    = (mwalk_kind == MWALK_CLEAN_ALL) ? 2'd1 : 2'd3;
+    command.scope = MSCOPE_ALL;
+    command.slice = slice_t'(slice_id);
+    if (mwalk_kind inside {MWALK_SETWAY_OWN, MWALK_SETWAY_OTHER}) begin
+      mwalk_set     = lines[$urandom%lines.size()][SET_W-1:0];
+      mwalk_way     = way_t'($urandom);
+      command.scope = MSCOPE_SETWAY;
+      command.set   = mwalk_set;
+      command.way   = mwalk_way;
+      if (mwalk_kind == MWALK_SETWAY_OTHER) command.slice = slice_t'(slice_id + 1 + $urandom % 3);
+    end
+    mwalk_running = 1'b1;
+    mwalk_started = cycle;
+    mwalk_ops     = 0;
+    mwalk_way_ops = 0;
+    mwalk_touched.delete();
+    for (int w = 0; w < WRITE_SLOTS; w++) begin
+      if (writes[w].busy) mwalk_touched[writes[w].addr] = 1'b1;
+    end
+    $display("[%0d] walk %s started (set %0d way %0d, slice %0d)", cycle, mwalk_kind.name(),
+             command.set, command.way, command.slice);
+    return command;
+  endfunction
+
+  function automatic void finish_walk();
+    int unsigned checked;
+    checked = 0;
+    if (mwalk_kind inside {MWALK_CLEAN_ALL, MWALK_FLUSH_ALL}) begin
+      foreach (lines[i]) begin
+        if (mwalk_touched.exists(lines[i])) continue;
+        checked++;
+        if (dram_line(lines[i]) != model_value(lines[i])) begin
+          fail($sformatf("line %h differs in DRAM when the walk is done", lines[i]));
+        end
+      end
+    end
+    if (mwalk_kind == MWALK_SETWAY_OWN && mwalk_way_ops == 0) begin
+      fail($sformatf("set/way walk of this slice left set %0d way %0d alone", mwalk_set,
+                     mwalk_way));
+    end
+    if (mwalk_kind == MWALK_SETWAY_OTHER && mwalk_ops != 0) begin
+      fail($sformatf("set/way walk of another slice issued %0d operations here", mwalk_ops));
+    end
+    mwalk_running = 1'b0;
+    last_progress = cycle;
+    walks_done++;
+    $display("[%0d] walk %s done after %0d cycles, %0d operations, %0d lines checked", cycle,
+             mwalk_kind.name(), cycle - mwalk_started, mwalk_ops, checked);
+  endfunction
+
+  // Unloaded read hit latency (+latency=1), after the read-back: a line written whole is read
+  // once, and its halves must leave HIT_LATENCY and HIT_LATENCY + 1 cycles after the request
+  // was on the request pins
+  localparam int unsigned HIT_LATENCY = 9;
+
+  typedef enum logic [2:0] {
+    LAT_OFF,
+    LAT_WRITE,
+    LAT_SETTLE,
+    LAT_READ,
+    LAT_WAIT,
+    LAT_DONE
+  } lat_step_e;
+
+  lat_step_e       lat_step = LAT_OFF;
+  line_addr_t      lat_line = '0;
+  port_t           lat_port = '0;
+  logic [ROB_W-1:0] lat_slot = '0;
+  longint unsigned lat_sent = 0;
+  logic            lat_half0 = 1'b0;
+
+  function automatic void check_latency(input rd_resp_t resp);
+    longint unsigned took;
+    took = cycle - (lat_sent + 1);
+    $display("[%0d] latency case: half %0d of the hit %0d cycles after its request", cycle,
+             resp.half, took);
+    if (resp.half != lat_half0 || took != HIT_LATENCY + longint'(resp.half)) begin
+      fail($sformatf("hit half %0d took %0d cycles, expected half %0d after %0d", resp.half, took,
+                     lat_half0, HIT_LATENCY + int'(lat_half0)));
+    end
+    lat_half0 = 1'b1;
+    if (resp.half) lat_step = LAT_DONE;
+  endfunction
+
   // Main sequence
   typedef enum logic [1:0] {
     PHASE_RESET,
@@ -1216,23 +1371,26 @@ module pt_slice_tb;
         if (req_credits > REQ_CREDITS) fail("request credit returned beyond the buffer's depth");
       end
       if (rd_valid) begin
+        if (lat_step == LAT_WAIT && rd.port == lat_port && rd.slot == lat_slot) begin
+          check_latency(rd);
+        end
         check_read(rd);
         rd_held++;
-        if (rd_held > RD_CREDITS) fail("read half sent without a credit");
+        if (rd_held + rd_due.size() > RD_CREDITS) fail("read half sent without a credit");
       end
       if (wack_valid) begin
         check_wack(wack);
         wack_held++;
-        if (wack_held > WACK_CREDITS) fail("write ack sent without a credit");
+        if (wack_held + wack_due.size() > WACK_CREDITS) fail("write ack sent without a credit");
       end
       if (mrd_valid) begin
         accept_mem_read(mrd);
         mrd_held++;
-        if (mrd_held > MRD_CREDITS) fail("memory read sent without a credit");
+        if (mrd_held + mrd_due.size() > MRD_CREDITS) fail("memory read sent without a credit");
       end
       if (wb_valid) begin
         accept_write_back(wb);
-        if (wb_held.size() > WB_CREDITS) fail("write-back sent without a credit");
+        if (wb_held.size() + wb_due.size() > WB_CREDITS) fail("write-back sent without a credit");
       end
       if (fill_valid) begin
         // A fill may come after every request was answered, when a probe served its MSHR
@@ -1245,11 +1403,29 @@ module pt_slice_tb;
       end
     end
 
+    // Walks: operations of the walker taken by the pipeline, status and completion
+    walk_start <= 1'b0;
+    if (phase == PHASE_TRAFFIC) begin
+      if (mwalk_running && dut.wop_valid && dut.wop_ready) begin
+        mwalk_ops++;
+        if (dut.wop.set == mwalk_set && dut.wop.way == mwalk_way) mwalk_way_ops++;
+      end
+      if (walk_done && !mwalk_running) fail("o_walk_done without a walk");
+      if (mwalk_running && cycle >= mwalk_started + WALK_BUSY_LAG && !walk_busy) begin
+        fail("o_walk_busy low while a walk runs");
+      end
+      if (walk_done && mwalk_running) begin
+        finish_walk();
+        cfg.noretain <= 1'b0;
+      end
+    end
+
     // Reset in mid-traffic: the cache loses everything, DRAM keeps what it was given
     if (reset_at != 0 && accepted_requests >= reset_at && phase == PHASE_TRAFFIC) begin
       $display("[%0d] reset in mid-traffic after %0d requests", cycle, accepted_requests);
       reset_at = 0;
       reset_model();
+      mwalk_running = 1'b0;
       have_next    = 1'b0;
       phase        = PHASE_RESET;
       phase_cycles = 0;
@@ -1287,6 +1463,62 @@ module pt_slice_tb;
           readback_index++;
         end
       end
+      // Walks start at random until the read-back; the controller raises noretain with the
+      // start
+      if (walk_pct != 0 && !mwalk_running && !readback && hold_step == HOLD_OFF &&
+          $urandom % 10000 < walk_pct) begin
+        walk_cmd     <= new_walk();
+        walk_start   <= 1'b1;
+        cfg.noretain <= 1'b1;
+      end
+
+      // Latency case, once the read-back and any read-hold case have drained
+      if (latency_case != 0 && lat_step == LAT_OFF && readback && readback_index >= lines.size()
+          && outstanding == 0 && !have_next && beats.size() == 0 && !mwalk_running
+          && (hold_walk == 0 || hold_step == HOLD_DONE)) begin
+        $display("[%0d] latency case: starting", cycle);
+        lat_step = LAT_WRITE;
+      end
+      unique case (lat_step)
+        LAT_WRITE: begin
+          int slot_index;
+          slot_index = find_free_write();
+          if (slot_index >= 0) begin
+            lat_line       = {fresh_tag(), lines[0][SET_W-1:0]};
+            next_req       = '0;
+            next_req.kind  = REQ_WRITE;
+            next_req.addr  = lat_line;
+            next_req.port  = port_t'(slot_index / WTRK_DEPTH);
+            next_req.tag   = ROB_W'(slot_index % WTRK_DEPTH);
+            next_req.wmask = '1;
+            next_req.wdata = random_line();
+            have_next      = 1'b1;
+            lat_step       = LAT_SETTLE;
+          end
+        end
+        LAT_SETTLE: begin
+          if (!have_next && outstanding == 0 && beats.size() == 0 && idle) lat_step = LAT_READ;
+        end
+        LAT_READ: begin
+          int slot_index;
+          slot_index = find_free_read();
+          if (slot_index >= 0) begin
+            next_req       = '0;
+            next_req.kind  = REQ_READ;
+            next_req.addr  = lat_line;
+            next_req.port  = port_t'(slot_index / ROB_LINES);
+            next_req.tag   = ROB_W'(slot_index % ROB_LINES);
+            next_req.wmask = '1;
+            lat_port       = next_req.port;
+            lat_slot       = next_req.tag;
+            lat_half0      = 1'b0;
+            have_next      = 1'b1;
+            lat_step       = LAT_WAIT;
+          end
+        end
+        default: ;
+      endcase
+
       // Directed read-hold case, once the read-back has drained
       if (hold_walk != 0 && hold_step == HOLD_OFF && readback && readback_index >= lines.size()
           && outstanding == 0 && !have_next && beats.size() == 0) begin
@@ -1426,33 +1658,37 @@ module pt_slice_tb;
         req_valid <= 1'b1;
         req       <= next_req;
         req_credits--;
+        if (lat_step == LAT_WAIT && next_req.kind == REQ_READ && next_req.addr == lat_line) begin
+          lat_sent = cycle;
+        end
         accept_request(next_req);
         accepted_requests++;
         gap       = gap_max == 0 ? 0 : $urandom % (gap_max + 1);
         have_next = 1'b0;
       end
 
-      // The receivers free their entries at random and return the credits
-      rd_credit   <= 1'b0;
-      wack_credit <= 1'b0;
-      mrd_credit  <= 1'b0;
-      wb_credit   <= 1'b0;
+      // The receivers free their entries at random and return the credits, credit_delay
+      // cycles later. A write-back reaches DRAM when its entry is freed.
       if (rd_held != 0 && $urandom % 100 < ready_pct) begin
         rd_held--;
-        rd_credit <= 1'b1;
+        rd_due.push_back(cycle + credit_delay);
       end
       if (wack_held != 0 && $urandom % 100 < ready_pct) begin
         wack_held--;
-        wack_credit <= 1'b1;
+        wack_due.push_back(cycle + credit_delay);
       end
       if (mrd_held != 0 && $urandom % 100 < mem_ready_pct) begin
         mrd_held--;
-        mrd_credit <= 1'b1;
+        mrd_due.push_back(cycle + credit_delay);
       end
       if (wb_held.size() != 0 && $urandom % 100 < mem_ready_pct) begin
         retire_write_back();
-        wb_credit <= 1'b1;
+        wb_due.push_back(cycle + credit_delay);
       end
+      rd_credit   <= credit_due(rd_due);
+      wack_credit <= credit_due(wack_due);
+      mrd_credit  <= credit_due(mrd_due);
+      wb_credit   <= credit_due(wb_due);
 
       // One fill beat a cycle
       picked = pick_beat();
@@ -1498,11 +1734,20 @@ module pt_slice_tb;
         $display("[%0d] drained, reading back %0d lines", cycle, lines.size());
       end
       if (readback && readback_index >= lines.size() && outstanding == 0 && !have_next
-          && beats.size() == 0 && (hold_walk == 0 || hold_step == HOLD_DONE)) begin
+          && beats.size() == 0 && (hold_walk == 0 || hold_step == HOLD_DONE) && !mwalk_running
+          && (latency_case == 0 || lat_step == LAT_DONE)) begin
         if (!idle) begin
-          if (cycle - last_progress > 200) fail("o_idle stays low with nothing in flight");
+          if (cycle - last_progress > 200) begin
+            fail($sformatf({"o_idle stays low with nothing in flight: pipeline %0d, input ",
+                            "buffer %0d, walker busy %0d, poisoned-line slots idle %0d"},
+                           dut.core_idle, dut.req_empty, walk_busy, dut.poison_idle));
+          end
         end else begin
           audit_slice();
+          if (walk_pct != 0) begin
+            $display("[%0d] %0d walks done", cycle, walks_done);
+            if (walks_done == 0) fail("no walk took place under traffic");
+          end
           if (tag_inj != 0) begin
             $display("[%0d] %0d tag injections done", cycle, injections);
             if (injections < 2) fail("no tag injection took place under traffic");
