@@ -275,8 +275,10 @@ void test_br1_clean_behind_writeback(Env& env) {
   if (!bring_up(env, true, kFourSlices)) return;
   slow_write_acks(env);
   must_write(env, reg::kIrqEnable, reg::kIrqMaintDone, "IRQ_ENABLE");
+  // The range runs from set 480 over set 511 into sets 0 to 31, so that its last lines are
+  // walked near the end of the walk whichever way the walker runs through the sets
   StashWindow win;
-  win.base = 0x48000000ULL + (env.seed << 20);
+  win.base = 0x48000000ULL + (env.seed << 20) + 480 * kLineBytes;
   win.hdr = 2;
   win.part = 6;
   program_window(env, win);
@@ -326,9 +328,9 @@ void test_br1_clean_behind_writeback(Env& env) {
   if (!seen) return;
   int bad = dram_check_between(env, area, start, seen, "range clean, DRAM when MAINT_DONE rose");
   uint64_t last_b = 0;
-  for (size_t i = 0; i < 2 && i < in_range.size(); i++) last_b = std::max(last_b, last_event(env, in_range[i], 'B'));
-  printf("MEASURE br1 range %s: MAINT_DONE %llu cycles after the start, last B of a queued "
-         "payload write %llu cycles after it, %d chained writes, %d bad DRAM bytes\n",
+  for (uint64_t line : area) last_b = std::max(last_b, last_event(env, line, 'B'));
+  printf("MEASURE br1 range %s: MAINT_DONE %llu cycles after the start, last B of a line of the "
+         "range %llu cycles after it, %d chained writes, %d bad DRAM bytes\n",
          op == kOpClean ? "clean" : "clean-and-invalidate",
          static_cast<unsigned long long>(seen - start),
          static_cast<unsigned long long>(last_b > start ? last_b - start : 0), chain.issued(), bad);
@@ -797,8 +799,10 @@ void test_br3_car_slices(Env& env) {
   env.note("%llu window lines read before memory-ready", static_cast<unsigned long long>(window_lines));
 
   // Boot code writes part of the window, and lines outside it are refused
+  std::set<uint64_t> booted;
   for (int i = 0; i < 64; i++) {
     const uint64_t line = w.first() + env.rng() % window_lines;
+    booted.insert(line);
     env.write(static_cast<int>(env.rng() % kNumPorts), line * kLineBytes + 16 * (env.rng() % 4),
               static_cast<int>(env.rng() % 2), 4, kBurstIncr, -1, 0, false);
   }
@@ -809,7 +813,8 @@ void test_br3_car_slices(Env& env) {
     t->expect_resp = kRespSlverr;
   }
   if (!env.drain()) return;
-  env.readback();
+  for (uint64_t line : booted) env.read(static_cast<int>(line % kNumPorts), line * kLineBytes, 3, 4, kBurstIncr);
+  if (!env.drain()) return;
   if (env.ddr.reads || env.ddr.writes) {
     env.fault("memory traffic before memory-ready: " + std::to_string(env.ddr.reads) + " reads, " +
               std::to_string(env.ddr.writes) + " writes");
@@ -891,7 +896,6 @@ void test_br3_car_slices(Env& env) {
     env.fault(std::to_string(sample.size() - static_cast<size_t>(refetched)) + " of " +
               std::to_string(sample.size()) + " window lines read after the exit were not fetched once");
   }
-  clean_invalidate_all(env);
 }
 
 // A register write, then a request issued `offset` cycles after the write's access cycle
