@@ -2,7 +2,12 @@
 
 Each test that fails on the current design is described here as a short case (stimulus, expected outcome, observed outcome) and listed with a one-line reason in `dv/tests/known_failures.txt`. Run one with `DV_FILTER='^NAME$' ./dv/run_tests.sh`; its log is in the build folder.
 
-No test fails on the current design.
+These tests fail on the current design:
+
+- `br2_reset_apb` seeds 1 to 3: PREADY is high while `i_rst_n` is low.
+  - Stimulus: random traffic on five ports with one, two or four slices, then resets of 1, 2, 3, 5 and 40 cycles (one of them while a register read is in its setup phase). PSEL is low in every cycle of reset.
+  - Expected: no PREADY high in any cycle of reset after the first, as no port may accept a transfer while the logic behind it is in reset, and `ID` and `CTRL` read correctly from the first cycle after the release.
+  - Observed: PREADY is high in every cycle of every reset, for example in cycle 1003, the second cycle of a two-cycle reset in seed 1. The registers read correctly from the first cycle after the release. The interface specification states PREADY only for an access ("every access completes in its first access cycle") and says nothing of it during reset, so the test follows the stricter rule until the specification settles it.
 
 Cases found earlier and fixed in the design, kept in the list as regressions:
 
