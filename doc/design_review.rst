@@ -1,7 +1,7 @@
 Design review
 =============
 
-The microarchitecture was reviewed before design work by reviewers who had no part in it. They worked concrete cases through the plan and reported only faults they could show. A second review of the plan added the cases R1 to R6. The Murphi models then found the cases M1 to M5, each a rule the plan did not state. C1 to C5 are the corner cases of the requirements, which the reviewers worked without finding a fault. The set walker, the poisoned-line slots, the probe queue and the retention queue were added later and reviewed the same way, by a reviewer who read only the requirements, the microarchitecture and the interface specification; that review found WR1 to WR6. M6 and M7 come from the pipeline model once it let a hit go ahead of an older pass to its line. A third review of the same units, working cases through the interface specification and the microarchitecture, found WR7 to WR10. Each row gives the failing case, its severity, the fix that was made to the plan (or the reason for none), and the test or run that covers it. Tests are named as in ``dv/tests/testlist``; models are in ``model/``.
+The microarchitecture was reviewed before design work by reviewers who had no part in it. They worked concrete cases through the plan and reported only faults they could show. A second review of the plan added the cases R1 to R6. The Murphi models then found the cases M1 to M5, each a rule the plan did not state. C1 to C5 are the corner cases of the requirements, which the reviewers worked without finding a fault. The set walker, the poisoned-line slots, the probe queue and the retention queue were added later and reviewed the same way, by a reviewer who read only the requirements, the microarchitecture and the interface specification; that review found WR1 to WR6. M6 and M7 come from the pipeline model once it let a hit go ahead of an older pass to its line. A third review of the same units, working cases through the interface specification and the microarchitecture, found WR7 to WR10. The revision of the slice boundary, which registers every wire between a slice and the rest of the block, was reviewed in the same way and found BR1 to BR3. Each row gives the failing case, its severity, the fix that was made to the plan (or the reason for none), and the test or run that covers it. Tests are named as in ``dv/tests/testlist``; models are in ``model/``.
 
 
 .. list-table::
@@ -223,3 +223,18 @@ The microarchitecture was reviewed before design work by reviewers who had no pa
      - medium
      - One flipped entry is counted once and logged at most once, whichever pass finds it first. A tag error is reported by the pass that removes its entry.
      - ``wr10_walk_meets_lookup`` (set/way and range walks, read hits and misses, ``MAINT_CMD`` written from 16 cycles before to 30 cycles after the read). Before the fix it failed at three consecutive offsets in every seed, with ``ERR_COUNT.UNCORRECTABLE`` at 2 and OVERFLOW set.
+   * - BR1
+     - Cache disabled, lines Y and X of one slice. A second write of Y waits at the head of the memory port's queue for that slice, behind an older write of Y that awaits its B. The write-back buffer sends X on credits behind it, so X is now in neither the slice's hazard compare nor the memory port's write table. A read of X misses, its AR leaves before X's AW, and DRAM returns the old X. The same gap lets ``MAINT_DONE`` rise before a queued write-back is in DRAM.
+     - high
+     - A write-back stays in the slice's hazard compare and in the walker's drain count until the memory port returns its credit, and the memory port returns it only once the line has entered its write table.
+     - ``br1_read_behind_writeback`` (cache disabled and enabled, the read of X issued 0 to 12 cycles after X's write-backs were queued behind two writes of Y), ``br1_clean_behind_writeback`` (range and whole-cache clean while the slice's queue is held by a chain of writes of one line, DRAM checked in the cycle ``o_irq_maint`` rises)
+   * - BR2
+     - A one-cycle reset in mid-traffic reaches the units outside the slices one edge before the slices. The flops at the slice boundary capture an init-done, a credit and a write-back that a slice drove before its own reset. The AXI readies rise for a cycle while the slices clear their memories, a credit counter ends one above its limit and later overruns an input buffer (a lost request and a hung port), and a stale write-back reaches DRAM after the reset.
+     - high
+     - The reset reaches every unit, inside and outside the slices, through the same number of register stages, so the whole block enters and leaves reset on one edge.
+     - ``br2_reset_traffic`` (one-cycle and long resets with fills, write-backs, read halves and write acks in flight, retention on; no ready during reset or before ``STATUS.INIT_DONE``, an access on every port taken in the first cycle its ready is high, no memory write after a reset of a line that no port wrote since)
+   * - BR3
+     - One slice layout serves all four slices while the slice number is a parameter. With the set walker inside the slice, a CAR entry with four slices presets lines of slice 0's hash in every slice. The window's lines of slices 1 to 3 are never preset, boot reads get SLVERR, and a flush exit writes zeros over slice 0's lines. RTL simulation, the gate-level test and both equivalence checks pass.
+     - high
+     - The slice number enters the slice on input pins, tied off outside it and captured like the configuration.
+     - ``br3_car_slices`` (1, 2 and 4 slices, every window line read before memory-ready, flush and discard exits), and the same test on the synthesized netlist with ``make gate GATE_TEST=br3_car_slices``

@@ -493,6 +493,56 @@ These tests keep every source of one slice busy at once: five ports with random 
      - 32 misses (reads and partial writes) of one partition pending in one source set, behind hits of another partition, with retention on; the mask shrinks to one way at four moments, from the 12th memory read to after the first fills, each twice. Lines left outside the new mask must stay and hit, and the partition's later lines, home or retained, may only use the one way.
      - Corner case: mask shrinks, DR6
 
+Slice boundary tests
+--------------------
+
+The revision of the slice boundary registers every wire between a slice and the rest of the block and runs its channels on credits, delays the reset by the same number of register stages in every unit, lets the configuration reach the slices a few cycles after the register write, and gives the slice its number on input pins. The top's ports do not change. These tests check the rules of the interface specification that the revision puts at risk, and the failing cases BR1 to BR3 of the design review. They are listed in ``dv/tests/testlist_boundary`` and pass on the block before the revision wherever its behaviour already meets the specification. Where a request is swept over the cycles after a register write, offset 0 is the first cycle after the APB access cycle, and the test checks that the request was offered in exactly that cycle. The memory's B latency is 400 cycles in the BR1 tests, so a second write of a line waits in the memory port for the first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 48 22
+
+   * - Test
+     - Seeds
+     - What it checks
+     - Covers
+   * - ``br1_read_behind_writeback``
+     - 3
+     - Lines Y and X of one slice (slice 1, 2 or 3 by seed). With the cache disabled, two writes of Y, then two writes of X, then a read of X 0 to 7 cycles after X's last B. With the cache enabled, two stash payload writes of Y, then two dirty lines X evicted by fills through a one-way mask, and reads of X 0 to 12 cycles after the fills' answers. Every read must return the new X, and no read of X may be offered while a write of it awaits B. The test reports how many reads were issued while X's write was still open at the memory (all of them in the last run).
+     - BR1, Concurrent accesses
+   * - ``br1_clean_behind_writeback``
+     - 3
+     - A range clean (clean-and-invalidate for seed 3) over 64 lines from set 480 to set 31 of the next tag, with payload writes of two lines of the range queued behind a chain of payload writes of one line of the same slice, each new write issued when the memory takes the address of the one before it. Then a whole-cache clean over dirty lines from set 0 to set 511, with the chain running from the start to ``MAINT_DONE``. DRAM must hold every covered write in the cycle ``o_irq_maint`` is first high.
+     - BR1, Maintenance
+   * - ``br2_reset_traffic``
+     - 4
+     - Four resets of one cycle or 20 to 200 cycles, each in a cycle with a fill half on the memory's R channel, a write open at the memory, a read half and a write ack on the ports, five ports busy, retention on and 300 to 400 cycles of memory latency (a whole-cache clean running before the third). No AXI ready is high from the first edge in reset until ``STATUS.INIT_DONE`` reads 1, polled in every other cycle. A read and a write offered on every port from the first cycle after the release are taken in the first cycle their ready is high. ``CTRL`` and ``STATUS`` read their reset state. At the end, no AW taken by the memory after a reset names a line that no port wrote after that reset, and DRAM is checked after a clean-and-invalidate of the whole cache.
+     - BR2, Reset
+   * - ``br2_reset_apb``
+     - 3
+     - Resets of 1, 2, 3, 5 and 40 cycles under traffic, one of them while a register access is in its setup phase: PREADY stays low in every cycle of reset after the first, and ``ID`` and ``CTRL`` read correctly from the first cycle after the release. Fails: see below.
+     - BR2, Registers
+   * - ``br3_car_slices``
+     - 6
+     - CAR entry before memory-ready with 4, 2 and 1 slices, flush exit for seeds 1 to 3 and discard for seeds 4 to 6. Every window line is read before memory-ready and must answer OKAY with zeros, counted per slice, and the window holds ``CNT_OCCUPANCY`` lines. Lines just outside answer SLVERR, boot writes read back, and nothing reaches the memory. At a flush's ``MAINT_DONE`` DRAM must hold the window's data, and the flush must write exactly the window's lines, each once. A discard writes nothing. Afterwards the window's lines are fetched from DRAM once each.
+     - BR3, CAR
+   * - ``br_cfg_mask``
+     - 3
+     - A partition's mask shrunk to one way other than way 0, then a full-line write, a partial write or a read of an absent line of an empty set at every offset 0 to 12 after the write. The install follows the register write, so it must use the one way, through the backdoor. One, two or four slices by seed.
+     - Concurrent accesses, Partition way masks
+   * - ``br_cfg_car``
+     - 3
+     - CAR entry before memory-ready, then at every offset 0 to 12 after the cycle ``o_irq_maint`` rises a read inside the window (OKAY, zeros) and a write outside it (SLVERR). A keep exit, then at every offset 0 to 12 after the ``CAR_CMD.EXIT`` write a read of a window line, which must answer SLVERR with zero data because the window is no longer live and memory is not ready. After memory-ready the kept lines hit and DRAM receives them at the final clean.
+     - Concurrent accesses, CAR
+   * - ``br_cfg_stash``
+     - 3
+     - A window moved by a ``STASHr_BASE_LO`` write, then a hinted full-line write at every offset 0 to 12: a payload line of the new place goes to DRAM and allocates nothing, one of the old place is an ordinary write. The window switched on and off by ``STASHr_CFG``, then a hinted partial write of a header line at every offset: it allocates in the window's partition only while the window is on. Radio 0, 1 or 2 by seed.
+     - Concurrent accesses, Stash hint
+   * - ``br_cfg_retention``
+     - 3
+     - One slice, a full source set at pressure 15 and every other set at 0. ``CTRL.RET_EN``, ``SC_CFG.SCT_LIMIT`` and ``SC_CFG.ALPHA`` switched, then a full-line write miss in the source set at every offset 0 to 12: a line is retained exactly when retention is on, the limit is above 0 and ALPHA is above 0 (``CNT_RET_INSERTS``). ALPHA reaches the thresholds only at the end of the next sweep, so a miss 0 to 12 cycles after an ALPHA write may decide either way, and a miss 150 cycles after it must follow it. ``CTRL.PROBE_PAR`` switched, then a read of a retained line at every offset: one memory read with parallel probes, none with serial probes, and one retained hit.
+     - Concurrent accesses, Set cooperation
+
 Unit testbenches
 ----------------
 
@@ -682,8 +732,8 @@ Each feature, figure and rule of the customer's requirements that a user of the 
      - ``mask_shrink_pending``, ``sc_mask_shrink``, ``stress_mask_shrink``
      - Every write survives. Later lines use the one way.
    * - Reset under traffic, access in the first cycle after reset
-     - ``reset_mid_traffic``, ``reset_random``, ``reset_in_init``, ``sc_reset_traffic``, ``release_reset_registers``
-     - Accepted in the first ready cycle. APB read and written in the first cycle after reset.
+     - ``reset_mid_traffic``, ``reset_random``, ``reset_in_init``, ``sc_reset_traffic``, ``release_reset_registers``, ``br2_reset_traffic``
+     - Accepted in the first ready cycle. APB read and written in the first cycle after reset. No ready before ``STATUS.INIT_DONE`` and no stale write in DRAM after a reset.
    * - Zero-strobe lines, writes to a line whose fill failed
      - ``zero_strobe``, ``mem_error_fill``, ``mem_error_many``
      - No traffic for zero strobes. Failed fills answer SLVERR and the written bytes reach DRAM.
