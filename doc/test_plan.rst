@@ -543,6 +543,28 @@ The revision of the slice boundary registers every wire between a slice and the 
      - One slice, a full source set at pressure 15 and every other set at 0. ``CTRL.RET_EN``, ``SC_CFG.SCT_LIMIT`` and ``SC_CFG.ALPHA`` switched, then a full-line write miss in the source set at every offset 0 to 12: a line is retained exactly when retention is on, the limit is above 0 and ALPHA is above 0 (``CNT_RET_INSERTS``). ALPHA reaches the thresholds only at the end of the next sweep, so a miss 0 to 12 cycles after an ALPHA write may decide either way, and a miss 150 cycles after it must follow it. ``CTRL.PROBE_PAR`` switched, then a read of a retained line at every offset: one memory read with parallel probes, none with serial probes, and one retained hit.
      - Concurrent accesses, Set cooperation
 
+The tests were last run together with ``DV_JOBS=3 DV_TESTLIST=dv/tests/testlist_boundary ./dv/run_tests.sh`` on a shared machine under load, on the block before the revision. Every run passed but those of ``br2_reset_apb``:
+
+==============================  =====  ==============================  ===============  =============
+Test                            Seeds  Result                          Cycles           Wall time (s)
+==============================  =====  ==============================  ===============  =============
+``br1_read_behind_writeback``   1-3    pass                            42,965-43,052    82-86
+``br1_clean_behind_writeback``  1-3    pass                            42,866-42,907    80-89
+``br2_reset_traffic``           1-4    pass                            40,940-42,523    83-98
+``br2_reset_apb``               1-3    fails (``dv/FAILURES.md``)      7,725-8,639      19-20
+``br3_car_slices``              1-6    pass                            42,835-58,852    63-123
+``br_cfg_mask``                 1-3    pass                            4,188            3-6
+``br_cfg_car``                  1-3    pass                            58,616-63,667    74-82
+``br_cfg_stash``                1-3    pass                            5,387-5,475      7
+``br_cfg_retention``            1-3    pass                            13,815-14,035    13-17
+==============================  =====  ==============================  ===============  =============
+
+In that run every read of X in ``br1_read_behind_writeback`` was issued while X's write was still open at the memory, with the cache disabled and enabled. In ``br1_clean_behind_writeback`` the last B of a line of the range came 60 cycles before ``MAINT_DONE`` and the last B of a dirty line 3 cycles before it. Every CAR entry took 37,800 to 41,500 cycles, and a flush exit 8,100 to 10,800.
+
+Reset is synchronous, so the first cycle of a reset still shows the outputs of the cycle before it, and the tests check the readies from the first edge in reset on. The specification says that every AXI ready is low while ``i_rst_n`` is low, which read literally includes that first cycle. In the last run the first cycle of reset showed an AXI ready in 15 of 16 resets of ``br2_reset_traffic`` and PREADY in all of them.
+
+``make gate GATE_TEST=br3_car_slices`` runs seed 1 of ``br3_car_slices`` (four slices, two ways, flush exit, 53,564 cycles, about 39,000 of them in the entry walk) on the netlist of ``make synth``. The gate-level script always runs seed 1 and stops a test after one hour unless ``GATE_TIMEOUT`` gives more seconds. It has not been run on the netlist.
+
 Unit testbenches
 ----------------
 

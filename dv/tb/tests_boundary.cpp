@@ -44,7 +44,7 @@ bool any_axi_ready(const Env& env) {
   return false;
 }
 
-// Steps until o_irq_maint is high, calling `each` after every other cycle; returns the cycle
+// Steps until o_irq_maint is high, calling `each` after every cycle; returns the cycle
 // in which it was first high, 0 on a time-out
 uint64_t wait_irq(Env& env, const char* what, const std::function<void()>& each = {},
                   uint64_t timeout = 400000) {
