@@ -568,6 +568,9 @@ void test_sc_dr2(Env& env) {
 }
 
 // DR3 and fill_wait: a dirty retained copy evicted while a request for it probes
+// The offsets count from the memory latency after the destination's miss. The fill reaches
+// the slice through the memory port's queue and the slice's capture flop, so the eviction
+// lands about 12 cycles after the latency; the sweep is centred there.
 void forward_sweep(Env& env, bool parallel, int lat_min, int lat_max, int from, int to) {
   int forwarded = 0;
   int cases = 0;
@@ -606,12 +609,12 @@ void forward_sweep(Env& env, bool parallel, int lat_min, int lat_max, int from, 
 }
 
 void test_sc_dr3(Env& env) {
-  forward_sweep(env, false, 200, 200, -6, 10);
-  forward_sweep(env, true, 200, 200, -6, 10);
+  forward_sweep(env, false, 200, 200, 2, 18);
+  forward_sweep(env, true, 200, 200, 2, 18);
 }
 
 // The memory read of A answered long after the forwarded victim
-void test_sc_fill_wait(Env& env) { forward_sweep(env, true, 400, 400, -6, 10); }
+void test_sc_fill_wait(Env& env) { forward_sweep(env, true, 400, 400, 2, 18); }
 
 // DR11: a retention insert displaces a retained line of its own source
 void test_sc_dr11(Env& env) {
