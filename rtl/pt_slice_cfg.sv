@@ -103,18 +103,18 @@ module pt_slice_cfg
   assign o_tag_inj_flip = tag_inj_flip_r;
 
 `ifndef SYNTHESIS
-  // The window's end is the sum of base and size, once the copy holds a known configuration
+  // The window's end is the sum of base and size, once the copy holds a known configuration.
+  // The check is in the antecedent, not in disable iff, so that it uses the sampled copy.
   line_addr_t end_sum;
 
   assign end_sum = base_line + size_line;
 
   a_car_size_field :
-  assert property (@(posedge i_clk) disable iff ($isunknown(
-      cfg_in_r
-  )) (size_line & ~(LINE_ADDR_W'({SIZE_W{1'b1}}) << SIZE_LSB)) == '0);
+  assert property (@(posedge i_clk) !$isunknown(cfg_in_r) |->
+      (size_line & ~(LINE_ADDR_W'({SIZE_W{1'b1}}) << SIZE_LSB)) == '0);
 
   a_car_end :
-  assert property (@(posedge i_clk) disable iff ($isunknown(cfg_in_r)) car_end == end_sum);
+  assert property (@(posedge i_clk) !$isunknown(cfg_in_r) |-> car_end == end_sum);
 `endif
 
 endmodule
