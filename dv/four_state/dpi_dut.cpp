@@ -257,9 +257,10 @@ void DpiDut::apply(Pins& pins) {
   svSetScope(scope_);
   tb_apply(in_bits_.data(), out_bits_.data());
 
-  // Check control outputs in every cycle once a clock edge has seen reset, and the payload of
-  // a channel while it is valid
-  const bool armed = reset_seen_;
+  // Check control outputs in every cycle once three clock edges have seen reset, because the
+  // block reset reaches the units through two register stages, and the payload of a channel
+  // while it is valid
+  const bool armed = reset_edges_ >= kResetEdges;
   for (int p = 0; p < kNumPorts; p++) {
     SubPins& s = pins.s[p];
     check_ = armed;
@@ -320,7 +321,7 @@ void DpiDut::apply(Pins& pins) {
 void DpiDut::tick() {
   svSetScope(scope_);
   tb_tick();
-  if (!rst_n_) reset_seen_ = true;
+  if (reset_edges_ < kResetEdges) reset_edges_ = rst_n_ ? 0 : reset_edges_ + 1;
   cycle_++;
 }
 

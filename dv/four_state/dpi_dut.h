@@ -45,7 +45,9 @@ class DpiDut : public Dut {
 
   svScope scope_;
   uint64_t cycle_ = 0;
-  bool reset_seen_ = false;
+  // Clock edges in reset before the outputs are checked: the reset stages and one more
+  static constexpr int kResetEdges = 3;
+  int reset_edges_ = 0;
   bool rst_n_ = false;
   int unknown_outputs_ = 0;
   bool check_ = false;
