@@ -518,11 +518,17 @@ module pt_llc
       o_m_arvalid, o_m_awvalid, o_m_wvalid
   }));
 
-  // No valid or credit on a slice wire from the channel side during reset
+  // No valid, credit or arming on a slice wire from the channel side during reset
+  logic [MAX_SLICES-1:0] inj_arm;
+
+  for (genvar s = 0; s < MAX_SLICES; s++) begin : g_inj_arm
+    assign inj_arm[s] = slc_inj[s].arm;
+  end
+
   a_no_slice_wire_in_reset :
   assert property (@(posedge i_clk) !rst_n |=> !(|{
       slc_req_valid, slc_fill_valid, walk_start, slc_rd_credit, slc_wack_credit,
-      slc_mrd_credit, slc_wb_credit
+      slc_mrd_credit, slc_wb_credit, inj_arm
   }));
 
   // Memory-ready: no manager request before memory is first ready
