@@ -493,6 +493,50 @@ These tests keep every source of one slice busy at once: five ports with random 
      - 32 misses (reads and partial writes) of one partition pending in one source set, behind hits of another partition, with retention on; the mask shrinks to one way at four moments, from the 12th memory read to after the first fills, each twice. Lines left outside the new mask must stay and hit, and the partition's later lines, home or retained, may only use the one way.
      - Corner case: mask shrinks, DR6
 
+Random run of every feature
+---------------------------
+
+``mix_rand`` is one random run in which every feature of the block is in use at once, so that features which the other tests exercise apart meet in the same slices. It is listed in ``dv/tests/testlist_mix``. A run has two or three segments (two in seed 1). Each segment starts with a reset, which for every segment after the first lands in mid-traffic and sometimes in a maintenance walk, and each has its own slice count (4, 2 or 1), policy and probe mode. Two accesses are offered in the first cycle after every reset and must be accepted within 600 cycles. Retention is on throughout.
+
+Within a segment the five ports keep 2 to 12 requests open each, with IDs mostly from 0 to 7 so that same-ID order is exercised. They draw from three overflowing hot sets in every enabled slice (24 lines each), four pages of bursts (one above 4 GiB), the radios' ring windows and the CAR window. Every burst kind is used: whole-line, partial, narrow, FIXED and zero-strobe writes, INCR bursts of up to 64 beats over several lines, WRAP bursts that visit their first line twice, and FIXED, WRAP and narrow reads. Each 4 KiB page has a fixed partition that every access to it uses, so the stored partition of every line is known and a partition command has a known scope. Between events the traffic runs for 400 to 1,600 cycles. The events come in random order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Feature
+     - What the run does
+   * - Set cooperation
+     - CTRL switches between serial and parallel probes and between SRRIP and tree-PLRU. SC_CFG is rewritten with SCT_LIMIT 0 to 4 and ALPHA from 0 to 63.
+   * - Partition masks
+     - The masks of all eight partitions are rewritten to one, two, eight or random ways. Once in each run a partition's mask shrinks to one way when 32 memory reads are open (or after 4,000 cycles), most of them misses of that partition in the hot sets, and the misses go on between two audits, so that the second audit sees the partition's new lines in that way only.
+   * - Stash
+     - Three windows of random geometry (buffers of 2 to 16 KiB, 1 to 8 header lines, 1 to 8 buffers), each sometimes disabled. The radios send hinted header writes, partial and whole, and hinted payload writes of one to four lines, some into another radio's window or into the buffer past the last.
+   * - Cache-as-RAM
+     - In one segment the cache is enabled with memory-ready low, CAR is entered with 1 to 3 ways, and boot traffic runs inside the window while accesses outside it are refused and memory sees no transfer. Memory-ready then rises, and later the window is left in keep, flush or discard mode (by seed) while the radios stream into it.
+   * - Maintenance
+     - Every scope (range, partition, set/way, all) and every operation (clean, invalidate, clean-and-invalidate) at least once in each run, and one or two more range commands. Seed 1 leaves the command over the whole cache to its final clean.
+   * - Injected errors
+     - A double error in the check bits of a word of a dirty line, home or retained, stored by a partial write hit. A double error in a line installed clean by a read miss. A single error anywhere in a word. A flipped tag bit, tag parity bit, pair of meta bits or single meta bit in a line installed into a known free way.
+   * - Memory errors
+     - One to three lines answer reads with SLVERR on one or both beats for 300 to 1,800 cycles.
+   * - Memory
+     - Latency of 60 or 400 cycles or a random range between them, AR, AW and W back-pressure, interleaved R beats, B after 60 to 300 cycles, and in some segments a controller that takes an address only after its data.
+
+The reference model checks every response. Where the specification leaves an outcome free, the test narrows it as follows:
+
+- A read of a poisoned word must get SLVERR on each beat whose bytes overlap the word, and OKAY with the line's data on every other beat. A narrow beat beside the word in the same 16 bytes may get either. SLVERR is no longer required once a write covering the whole word has been issued, a clean has written the line back or an invalidate over the line has started. A read issued after the line's write-back by an eviction, after the B of a write that covered the whole word in one beat, or after an invalidate of the line has finished must get OKAY.
+- A read of a line whose memory read may have failed (the DDR model answered the line with an error up to 1,500 cycles before the read) may get SLVERR on that line's beats.
+- Each injection is made at a quiet point, on a line and way that the test chose through the backdoor, and is checked there: the SLVERR beat, the log (kind, slice, set, way, address, and for a tag error the address formed from the stored tag and the parity bit of the syndrome), the counts, the interrupt, and whether the line is fetched again. A dirty line with a tag error loses its data, so the model takes DRAM's copy.
+- An invalidate keeps its scope quiet from its start, or only read for the whole cache. At ``MAINT_DONE`` DRAM holds either the value it had at the start or the cached one, and no line of the scope that was not read during the command may stay. A clean must have every write acknowledged before its start in DRAM at ``MAINT_DONE``. A set/way command keeps its slice quiet, so that the way holds the chosen line when the walker inspects it.
+- Window writes finish before a discard exit, and the window is only read until ``MAINT_DONE``. A read during the exit may get the window's data or DRAM's.
+
+Wherever the block is idle between events, the test audits it. The end-of-test audit of the slices runs first. Then every line installed since the previous audit must sit in a way that its partition's mask held at some time since then (CAR presets excepted), each ``CNT_OCCUPANCYp`` must match the lines held, and no payload line that only its own radio's hinted payload writes have touched may be cached. The run ends with a clean of the whole cache with the ports quiet, after which DRAM must hold every byte written and no line may be dirty, and with the audit. Even seeds then also clean and invalidate the whole cache. A run in which no line was retained or no retained copy was hit has lost its aim and fails.
+
+In the last run of the list, 13 runs three at a time on a shared machine with a load average of 15 to 40, the eleven seeds other than 9 and 13 passed in 140,660 to 230,132 cycles, taking 193 to 471 seconds each. Seed 1, which the CI tier runs, took 140,660 cycles and 193 seconds. An earlier version of seed 1 ran 162,637 cycles in 122 seconds on a lightly loaded machine.
+
+Every seed resets for 8 cycles at power-up and for 1 to 8 cycles in mid-traffic, unless ``+first_reset`` or ``+mid_reset`` gives the length. Seed 9 resets for one cycle at power-up and seed 13 for one cycle in mid-traffic, and both fail (``dv/FAILURES.md``).
+
 Unit testbenches
 ----------------
 
