@@ -102,7 +102,6 @@ struct StashWindow {
 };
 
 struct CarState {
-  bool planned = false;
   bool live = false;
   bool locked = false;
   uint64_t base = 0;
@@ -360,7 +359,6 @@ void MixTest::run() {
   env_.ddr.log_events = true;
 
   // The run's CAR window and exit mode
-  car_.planned = true;
   car_.exit_mode = static_cast<int>((env_.seed - 1) % 3);
   car_.ways = 1 + static_cast<int>(env_.rng() % 3);
 
