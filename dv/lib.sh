@@ -2,20 +2,40 @@
 # Sourced by dv/run_tests.sh and dv/four_state/run.sh. A test list has one run a line: test
 # name, seed and extra arguments, with blank lines and # comments skipped.
 
-# Load known failures into known_reason: test name, optional seed, reason. A name ending in
-# :TAG applies only to the runner that passes that tag.
+# Load known failures into known_reason, keyed by test name and seed ("rand_s4 3", or
+# "rand_s4 *" for every seed). A name ending in :TAG applies only to the runner that passes that
+# tag. A line without a seed and a reason fails the load, because it would match nothing.
 load_known_failures() {
-  local file=$1 tag=${2:-} name rest
+  local file=$1 tag=${2:-} name seed reason number=0 bad=0
   declare -gA known_reason=()
   [[ -f "$file" ]] || return 0
-  while read -r name rest; do
+  while read -r name seed reason; do
+    number=$((number + 1))
     [[ -z "$name" || "$name" == \#* ]] && continue
+    if [[ ! "$seed" =~ ^([0-9]+|\*)$ || -z "$reason" ]]; then
+      echo "${file#"$root"/}:$number: expected a test name, a seed or *, and a reason"
+      bad=1
+      continue
+    fi
     if [[ "$name" == *:* ]]; then
       [[ -n "$tag" && "${name##*:}" == "$tag" ]] || continue
       name=${name%:*}
     fi
-    known_reason[$name]="$rest"
+    known_reason["$name $seed"]="$reason"
   done <"$file"
+  return $bad
+}
+
+# Print the reason a run is listed as a known failure, by its seed or by *, or fail
+known_failure() {
+  local name=$1 seed=$2
+  if [[ -n "${known_reason["$name $seed"]+x}" ]]; then
+    echo "${known_reason["$name $seed"]}"
+  elif [[ -n "${known_reason["$name *"]+x}" ]]; then
+    echo "${known_reason["$name *"]}"
+  else
+    return 1
+  fi
 }
 
 # Count the runs whose name matches the filter
@@ -41,18 +61,19 @@ run_selected() {
 # results folder; fail on a failure not listed as known
 summarize_results() {
   local list=$1 filter=$2 results=$3 logs=$4
-  local name seed args result passed=0 failed=0 unexpected=0
+  local name seed args result reason passed=0 failed=0 unexpected=0
   while read -r name seed args; do
     [[ -z "$name" || "$name" == \#* ]] && continue
     [[ "$name" =~ $filter ]] || continue
     result=$(cat "$results/${name}_${seed}" 2>/dev/null || echo FAIL)
     if [[ "$result" == PASS ]]; then
       passed=$((passed + 1))
-      [[ -n "${known_reason[$name]+x}" ]] && echo "note: $name passes but is listed as a known failure"
+      known_failure "$name" "$seed" >/dev/null &&
+        echo "note: $name seed $seed passes but is listed as a known failure"
     else
       failed=$((failed + 1))
-      if [[ -n "${known_reason[$name]+x}" ]]; then
-        echo "known failure: $name seed $seed: ${known_reason[$name]}"
+      if reason=$(known_failure "$name" "$seed"); then
+        echo "known failure: $name seed $seed: $reason"
       else
         unexpected=$((unexpected + 1))
         echo "failure: $name seed $seed (log $logs/${name}_${seed}.log)"

@@ -115,7 +115,10 @@ if [[ ${DV_BUILD_ONLY:-0} == 1 ]]; then
 fi
 
 # Known failures
-load_known_failures "$known"
+load_known_failures "$known" || {
+  echo "0 passed, 1 failed"
+  exit 1
+}
 
 # Run one test; prints its line and leaves its result
 run_one() {

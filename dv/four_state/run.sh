@@ -78,7 +78,10 @@ if [[ $build_failed -ne 0 ]] || ! "$cxx" -shared -o "$library" "${objects[@]}"; 
 fi
 
 # Known failures
-load_known_failures "$known" four_state
+load_known_failures "$known" four_state || {
+  echo "0 passed, 1 failed"
+  exit 1
+}
 
 results=$(mktemp -d "$work/results.XXXXXX")
 trap 'rm -rf "$results"' EXIT
