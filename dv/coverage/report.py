@@ -19,6 +19,8 @@ def parse_args():
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--min", type=float, default=90.0, help="required percentage")
     parser.add_argument("--design", default="rtl/", help="path prefix of the design sources")
+    parser.add_argument("--unique", metavar="FILE",
+                        help="also write, for each coverage file, the points that no other reaches")
     return parser.parse_args()
 
 
@@ -63,11 +65,12 @@ def parse_point(line):
 
 
 def merge(files, design):
-    """Sum the counts of each point over files and instances."""
+    """Sum the counts of each point over files and instances, and keep the points each file hit."""
     points = defaultdict(int)
     user = defaultdict(int)
     kinds = {}
     spans = {}
+    hits = defaultdict(set)
     unparsed = 0
     for path in files:
         with open(path, errors="replace") as handle:
@@ -81,6 +84,8 @@ def merge(files, design):
                 kind = fields.get("t", "")
                 if kind == "user":
                     user[fields.get("o", "?")] += count
+                    if count:
+                        hits[path].add(("cover", fields.get("o", "?")))
                     continue
                 source = os.path.normpath(fields.get("f", ""))
                 if not source.startswith(design):
@@ -89,7 +94,9 @@ def merge(files, design):
                 points[key] += count
                 kinds[key] = kind
                 spans[key] = span_lines(fields.get("S", ""), key[1])
-    return points, kinds, spans, user, unparsed
+                if count:
+                    hits[path].add(("point", key))
+    return points, kinds, spans, user, hits, unparsed
 
 
 def span_lines(text, default):
@@ -171,6 +178,34 @@ class Exclusions:
         return None
 
 
+def write_unique(path, hits, lines, branches, spans, kinds, exclusions):
+    """List each file's lines, branches and cover points that no other file reaches."""
+    counted = defaultdict(set)
+    for source, hit in hits.items():
+        for kind, key in hit:
+            if kind == "cover":
+                counted[source].add(("cover", key))
+                continue
+            if key in branches:
+                counted[source].add(("branch", key))
+            if kinds[key] == "line":
+                for line in spans[key]:
+                    if (key[0], line) in lines:
+                        counted[source].add(("line", (key[0], line)))
+    reached_by = defaultdict(int)
+    for items in counted.values():
+        for item in items:
+            reached_by[item] += 1
+    with open(path, "w") as handle:
+        handle.write("# file, then the lines, branches and cover points that only it reaches\n")
+        for source in sorted(counted):
+            only = [item for item in counted[source] if reached_by[item] == 1]
+            totals = [sum(1 for kind, _ in only if kind == name)
+                      for name in ("line", "branch", "cover")]
+            names = sorted(key for kind, key in only if kind == "cover")
+            handle.write(f"{source}\t{totals[0]}\t{totals[1]}\t{totals[2]}\t{' '.join(names)}\n")
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -179,7 +214,7 @@ def main():
     args = parse_args()
     os.chdir(args.root)
     files = data_files(args.data)
-    points, kinds, spans, user, unparsed = merge(files, args.design)
+    points, kinds, spans, user, hits, unparsed = merge(files, args.design)
     failures = []
     if unparsed:
         failures.append(f"{unparsed} unparsed lines in the coverage files")
@@ -229,6 +264,9 @@ def main():
         for (source, line, column, comment), count in sorted(branches.items()):
             if count == 0:
                 handle.write(f"branch {source}:{line}:{column} {comment}\n")
+
+    if args.unique:
+        write_unique(args.unique, hits, lines, branches, spans, kinds, exclusions)
 
     # Cover points
     cover_rows = read_table(args.cover_points)
