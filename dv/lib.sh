@@ -1,6 +1,7 @@
-# Shared steps of the top-level test runners
-# Sourced by dv/run_tests.sh and dv/four_state/run.sh. A test list has one run a line: test
-# name, seed and extra arguments, with blank lines and # comments skipped.
+# Shared steps of the test runners
+# Sourced by dv/run_tests.sh, dv/four_state/run.sh, dv/run_unit.sh and dv/mutants/run.sh. A test
+# list has one run a line: test name, seed and extra arguments, with blank lines and # comments
+# skipped.
 
 # Load known failures into known_reason, keyed by test name and seed ("rand_s4 3", or
 # "rand_s4 *" for every seed). A name ending in :TAG applies only to the runner that passes that
@@ -44,7 +45,8 @@ count_selected() {
   grep -v '^#' "$list" | awk 'NF' | awk '{print $1}' | grep -cE "$filter"
 }
 
-# Start run_one NAME SEED ARGS... for every selected run, jobs at a time, and wait for all
+# Start run_one NAME SEED ARGS... for every selected run, jobs at a time, each in a job slot,
+# and wait for all
 run_selected() {
   local list=$1 filter=$2 jobs=$3 name seed args
   while read -r name seed args; do
@@ -52,9 +54,74 @@ run_selected() {
     [[ "$name" =~ $filter ]] || continue
     while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
     # shellcheck disable=SC2086
-    run_one "$name" "$seed" $args &
+    hold_slot run_one "$name" "$seed" $args &
   done <"$list"
   wait
+}
+
+# Run a command in a job slot. Runners started side by side share the slots of JOB_SLOTS, a
+# folder of lock files, one for each command that may run at a time, so that together they
+# keep every core busy without running more than a core's share each. The command waits for a
+# free slot. Without JOB_SLOTS it runs at once. A command that holds a slot must not wait for
+# another one, or the slots can all be held by waiting commands.
+hold_slot() {
+  local slot fd status
+  if [[ -z "${JOB_SLOTS:-}" ]]; then
+    "$@"
+    return
+  fi
+  while true; do
+    for slot in "$JOB_SLOTS"/slot.*; do
+      [[ -f "$slot" ]] || continue
+      exec {fd}>>"$slot"
+      if flock -n "$fd"; then
+        "$@"
+        status=$?
+        flock -u "$fd"
+        exec {fd}>&-
+        return $status
+      fi
+      exec {fd}>&-
+    done
+    sleep 1
+  done
+}
+
+# Make the slots of JOB_SLOTS, one for each of COUNT commands
+make_slots() {
+  local count=$1 index
+  [[ -n "${JOB_SLOTS:-}" ]] || return 0
+  mkdir -p "$JOB_SLOTS"
+  for ((index = 1; index <= count; index++)); do
+    touch "$JOB_SLOTS/slot.$index"
+  done
+}
+
+# Print the runs of a test list that the CI tier keeps: the first seed of each test and its
+# arguments, and the runs named in the tier seeds file. Fails on a tier seed that names no run.
+tier_runs() {
+  local list=$1 tier_seeds=$2
+  local added=()
+  [[ -f "$tier_seeds" ]] && added=("$tier_seeds")
+  awk -v added_file="$tier_seeds" '
+    NF == 0 || $1 ~ /^#/ { next }
+    FILENAME == added_file { added[$1 " " $2] = 1; next }
+    {
+      config = $1
+      for (i = 3; i <= NF; i++) config = config " " $i
+      if (!(config in seen) || ($1 " " $2) in added) print
+      seen[config] = 1
+      listed[$1 " " $2] = 1
+    }
+    END {
+      for (run in added) {
+        if (!(run in listed)) {
+          print "dv/tests/tier_seeds: no run " run " in the test lists" >"/dev/stderr"
+          missing = 1
+        }
+      }
+      exit missing
+    }' "${added[@]}" "$list"
 }
 
 # Print each failure and the closing count from the verdict files that run_one left in the

@@ -11,8 +11,9 @@ known="$root/dv/tests/known_failures.txt"
 # Settings from the environment: the verilating command, extra options (coverage),
 # parallel tests, a test-name filter, the design's file list, another test list,
 # the work folder, the time limit of one test in seconds, coverage (DV_COVERAGE=1), a build
-# without runs (DV_BUILD_ONLY=1) and the seeds (DV_SEEDS=first runs the first listed seed of
-# each test and its arguments, and the seeds of dv/tests/tier_seeds; all runs every seed)
+# without runs (DV_BUILD_ONLY=1), the seeds (DV_SEEDS=first runs the first listed seed of
+# each test and its arguments, and the seeds of dv/tests/tier_seeds; all runs every seed) and
+# the compiler's optimization of the model (DV_OPT)
 verilate=${DV_VERILATE:-verilator}
 jobs=${DV_JOBS:-$(nproc)}
 filter=${DV_FILTER:-.}
@@ -22,6 +23,7 @@ suffix=""
 [[ $coverage == 1 ]] && suffix=_cov
 work=${DV_WORK:-"$build/$(basename "$filelist" .f)$suffix"}
 limit=${DV_TIMEOUT:-900}
+opt=${DV_OPT:--O1}
 seeds=${DV_SEEDS:-all}
 tier_seeds="$root/dv/tests/tier_seeds"
 objdir="$work/obj"
@@ -51,32 +53,12 @@ done
 case $seeds in
   all) ;;
   first)
-    added=()
-    [[ -f "$tier_seeds" ]] && added=("$tier_seeds")
-    if ! awk -v added_file="$tier_seeds" '
-      NF == 0 || $1 ~ /^#/ { next }
-      FILENAME == added_file { added[$1 " " $2] = 1; next }
-      {
-        config = $1
-        for (i = 3; i <= NF; i++) config = config " " $i
-        if (!(config in seen) || ($1 " " $2) in added) print
-        seen[config] = 1
-        listed[$1 " " $2] = 1
-      }
-      END {
-        for (run in added) {
-          if (!(run in listed)) {
-            print "dv/tests/tier_seeds: no run " run " in the test lists" >"/dev/stderr"
-            missing = 1
-          }
-        }
-        exit missing
-      }' "${added[@]}" "$list" >"$list.tier"; then
+    if ! tier_runs "$list" "$tier_seeds" >"$list.tier"; then
       echo "0 passed, 1 failed"
       exit 1
     fi
     mv "$list.tier" "$list"
-    echo "seeds: the first of each test and its arguments${added:+, and those of dv/tests/tier_seeds}"
+    echo "seeds: the first of each test and its arguments, and those of dv/tests/tier_seeds"
     ;;
   *)
     echo "DV_SEEDS is $seeds, not first or all"
@@ -90,17 +72,17 @@ echo "building the testbench with $verilate"
 cd "$root" || exit 2
 rm -f "$work/verdicts.txt"
 digest=$(source_digest "$root")
-# Build under a lock, so runs started together share one build
+# Build under a lock, so runs started together share one build, and in a job slot
 exec 9>"$work/build.lock"
 flock 9
 # shellcheck disable=SC2086
-if ! $verilate --cc --exe --build -j "$jobs" \
+if ! hold_slot $verilate --cc --exe --build -j "$jobs" \
     --top-module pt_llc --assert --x-assign unique --x-initial unique \
     -Wno-fatal -Wno-lint -Wno-style \
     -Mdir "$objdir" -o pt_llc_tb \
     --output-groups 0 --output-split-cfuncs 2000 \
     -CFLAGS "-std=c++17 -I$root/dv/tb" \
-    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+    -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0 OPT_GLOBAL=$opt" \
     "${cover_flags[@]}" ${DV_VFLAGS:-} \
     -f "$filelist" $(ls dv/tb/*.sv 2>/dev/null) dv/tb/*.cpp >"$work/logs/build.log" 2>&1; then
   tail -n 40 "$work/logs/build.log"
@@ -125,21 +107,25 @@ run_one() {
   local name=$1 seed=$2
   shift 2
   local log="$work/logs/${name}_${seed}.log"
-  local start end status
+  local start end status cpu
   start=$(date +%s)
   # Each run writes its own coverage file, merged by the coverage report
   local cover_file=()
   [[ $coverage == 1 ]] && cover_file=("+verilator+coverage+file+$work/coverage/${name}_${seed}.dat")
-  timeout "$limit" "$binary" "+test=$name" "+seed=$seed" \
-    +verilator+rand+reset+2 "+verilator+seed+$seed" "${cover_file[@]}" "$@" >"$log" 2>&1
+  # Note the CPU time too, because the wall time grows with the machine's load
+  local TIMEFORMAT='%0U %0S'
+  { time timeout "$limit" "$binary" "+test=$name" "+seed=$seed" \
+    +verilator+rand+reset+2 "+verilator+seed+$seed" "${cover_file[@]}" "$@" >"$log" 2>&1; } \
+    2>"$log.cpu"
   status=$?
   end=$(date +%s)
+  cpu=$(awk '{ print $1 + $2 }' "$log.cpu" 2>/dev/null)
   local verdict=PASS
   [[ $status -ne 0 ]] && verdict=FAIL
   local extra=""
   [[ $status -eq 124 ]] && extra=" (timed out)"
   grep -h '^MEASURE' "$log" | sed 's/^/    /'
-  echo "$verdict $name seed $seed in $((end - start)) s$extra"
+  echo "$verdict $name seed $seed in $((end - start)) s$extra, ${cpu:-?} s of CPU"
   echo "$verdict" >"$results/${name}_${seed}"
 }
 

@@ -14,10 +14,13 @@
 #                 plusargs), with sim_list and sim_tb its file list and testbench
 #   check_seed    a function (seed, log, status) that prints the seed's result and sets
 #                 seed_passed and seed_failed
-# UNIT_COVERAGE=1 builds with line and user coverage and writes one file per seed.
+# UNIT_COVERAGE=1 builds with line and user coverage and writes one file per seed, and UNIT_OPT
+# sets the compiler's optimization of the model (Verilator's own by default).
 set -uo pipefail
 
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
+# shellcheck source=dv/lib.sh
+source "$root/dv/lib.sh"
 coverage=${UNIT_COVERAGE:-0}
 build="$root/build/dv_$unit"
 [[ $coverage == 1 ]] && build="${build}_cov"
@@ -77,7 +80,9 @@ if [[ -n "$sim" ]]; then
   runner=("$sim" "$top" "$sim_list" "$sim_tb")
 else
   echo "$unit: building the testbench"
-  if ! "$verilator" --binary --timing --assert -j "$jobs" \
+  opt_flags=()
+  [[ -n "${UNIT_OPT:-}" ]] && opt_flags=(-MAKEFLAGS "OPT_FAST=$UNIT_OPT OPT_SLOW=-O0 OPT_GLOBAL=$UNIT_OPT")
+  if ! hold_slot "$verilator" --binary --timing --assert -j "$jobs" "${opt_flags[@]}" \
       -Wno-fatal -Wno-lint -Wno-style "${vflags[@]}" "${cover_flags[@]}" \
       --top-module "$top" --Mdir "$build/obj" -o "$top" \
       "${sources[@]}" >"$build/logs/build.log" 2>&1; then
@@ -112,7 +117,7 @@ for run in "${runs[@]}"; do
   echo "$unit: seed $seed $args"
   while (($(jobs -rp | wc -l) >= jobs)); do wait -n; done
   # shellcheck disable=SC2086
-  run_seed "$seed" $args &
+  hold_slot run_seed "$seed" $args &
 done
 wait
 

@@ -66,7 +66,7 @@ compile_one() {
 build_failed=0
 for source in "${sources[@]}"; do
   while (($(jobs -rp | wc -l) >= jobs)); do wait -n || build_failed=1; done
-  compile_one "$source" &
+  hold_slot compile_one "$source" &
 done
 while (($(jobs -rp | wc -l) > 0)); do wait -n || build_failed=1; done
 objects=()
