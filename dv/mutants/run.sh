@@ -4,10 +4,12 @@
 # A row's test is a top-level test and seed ("rand_s4 1"), a unit testbench and seed
 # ("dv/sc 9") or an equivalence proof ("prove sby", see prove.sh).
 # Settings: MUTANT_JOBS mutants at a time (the cores), MUTANT_BUILD_JOBS compile jobs each (1),
-# MUTANT_VFLAGS extra Verilator options of the top-level model (-fno-dfg),
-# MUTANT_TIMEOUT seconds per test run (600), MUTANT_BASELINE=0 skips the unmutated run,
-# MUTANT_PASSED names the verdicts of an earlier top-level run (dv/run_tests.sh writes them in
-# its work folder), whose passes on the same sources stand for the unmutated run,
+# MUTANT_VFLAGS extra Verilator options of the top-level model (-fno-dfg -fno-table),
+# MUTANT_TIMEOUT seconds per test run (600), MUTANT_OPT the compiler's optimization of every
+# model (-O0), MUTANT_BASELINE=0 skips the unmutated run,
+# MUTANT_PASSED names the verdicts of a top-level run (dv/run_tests.sh writes them in its work
+# folder), whose passes on the same sources stand for the unmutated run of the CI tier's tests,
+# MUTANT_PASSED_AFTER names a file that appears once that run has ended (wait for it),
 # MUTANT_KEEP=1 keeps each copy's compiled model, MUTANT_SEARCH=1 runs every test of
 # MUTANT_TESTLIST (dv/tests/testlist, or a unit testbench such as dv/mshr) against each
 # mutant and names the tests that kill it.
@@ -29,14 +31,20 @@ cores=$(nproc)
 mutant_jobs=${MUTANT_JOBS:-$cores}
 build_jobs=${MUTANT_BUILD_JOBS:-1}
 limit=${MUTANT_TIMEOUT:-600}
-# Build without Verilator's data-flow graph optimization. It renames and reorders the model's
-# variables after most one-line faults, which changes the model's header and so recompiles every
-# object, where without it a fault changes one or two files and the rest come from the cache.
-vflags=${MUTANT_VFLAGS--fno-dfg}
+# Build without Verilator's data-flow graph and table optimizations. They rename and reorder
+# the model's variables after most one-line faults (the data-flow graph its signals, the tables
+# their index variables, which are numbered across the model), which changes the model's header
+# and so recompiles every object. Without them a fault changes one or two files and the rest come
+# from the cache.
+vflags=${MUTANT_VFLAGS--fno-dfg -fno-table}
+# Compile the models without optimization. A mutant's test is short, and its build is most of
+# its cost, about twice as long at -O1 (the full rebuilds above most of all).
+opt=${MUTANT_OPT:--O0}
 baseline=${MUTANT_BASELINE:-1}
 keep=${MUTANT_KEEP:-0}
 search=${MUTANT_SEARCH:-0}
 passed_before=${MUTANT_PASSED:-}
+passed_after=${MUTANT_PASSED_AFTER:-}
 [[ $search == 1 ]] && out="$out/search"
 # Allow a whole run (build and test) this long before it counts as a time-out
 run_limit=$((limit + 3600))
@@ -63,6 +71,8 @@ if [[ -z "${OBJCACHE:-}" ]] && command -v ccache >/dev/null; then
   mkdir -p "$CCACHE_DIR"
   ccache --zero-stats >/dev/null 2>&1
   echo "compiler cache: ccache in ${CCACHE_DIR#"$root"/}"
+elif [[ -n "${OBJCACHE:-}" ]]; then
+  echo "compiler cache: $OBJCACHE, as set by the caller"
 else
   echo "compiler cache: none (install ccache to cut each copy's build to its changed files)"
 fi
@@ -131,16 +141,17 @@ apply() {
   ' "$file" >"$file.new" && mv "$file.new" "$file"
 }
 
-# Build and run one test list through the copy's own runner
+# Build and run one test list (testlist) through the copy's own runner, into run.log, and
+# remove the model unless it is kept
 run_tests() {
-  local dir=$1
-  env DV_JOBS="$build_jobs" DV_FILELIST=rtl/pt_llc.f DV_TESTLIST="$dir/testlist" DV_VFLAGS="$vflags" \
-    DV_WORK="$dir/work" DV_TIMEOUT="$limit" DV_FILTER=. DV_COVERAGE=0 DV_SEEDS=all \
-    timeout "$run_limit" "$dir/dv/run_tests.sh" >"$dir/run.log" 2>&1
+  local dir=$1 list=${2:-$1/testlist} log=${3:-$1/run.log} keep_model=${4:-$keep}
+  env DV_JOBS="$build_jobs" DV_FILELIST=rtl/pt_llc.f DV_TESTLIST="$list" DV_VFLAGS="$vflags" \
+    DV_WORK="$dir/work" DV_TIMEOUT="$limit" DV_FILTER=. DV_COVERAGE=0 DV_SEEDS=all DV_OPT="$opt" \
+    timeout "$run_limit" "$dir/dv/run_tests.sh" >"$log" 2>&1
   local status=$?
   # Note when the model was built, to split build and test time
   stat -c %Y "$dir/work/obj/pt_llc_tb" >"$dir/built_at" 2>/dev/null || date +%s >"$dir/built_at"
-  [[ $keep == 1 ]] || rm -rf "$dir/work/obj"
+  [[ $keep_model == 1 ]] || rm -rf "$dir/work/obj"
   return $status
 }
 
@@ -196,7 +207,7 @@ run_unit() {
   local dir=$1 unit=$2 seeds=$3 log=$4
   local name=${unit#dv/}
   local status
-  env "${name^^}_SEEDS=$seeds" "${name^^}_JOBS=$build_jobs" UNIT_COVERAGE=0 \
+  env "${name^^}_SEEDS=$seeds" "${name^^}_JOBS=$build_jobs" UNIT_COVERAGE=0 UNIT_OPT="$opt" \
     timeout "$run_limit" "$dir/$unit/run.sh" >"$log" 2>&1
   status=$?
   stat -c %Y "$dir/build/dv_$name/obj/pt_${name}_tb" >"$dir/built_at" 2>/dev/null ||
@@ -282,7 +293,7 @@ run_mutant() {
   # Prove a row marked as proved, on the unmodified copy
   if [[ $search == 0 && $name == prove ]]; then
     outcome="not proved"
-    "$dir/dv/mutants/prove.sh" "$id" >"$dir/run.log" 2>&1 && outcome=proved
+    hold_slot "$dir/dv/mutants/prove.sh" "$id" >"$dir/run.log" 2>&1 && outcome=proved
     printf '%s\t%s\t%s\t0\t%s\n' "$id" "$outcome" "$found" "$(($(date +%s) - start))" \
       >"$dir/result"
     return
@@ -340,30 +351,63 @@ run_mutant() {
     "$((built_at - start))" "$(($(date +%s) - built_at))" >"$dir/result"
 }
 
-# Take the passes of an earlier run on the same sources out of the unmutated copy's test list
-# and into its list of reused passes. The model is still built, to fill the compiler cache.
-reuse_passes() {
-  local dir=$1 digest name seed args
-  : >"$dir/reused"
+# Take the tests of the CI tier out of the unmutated copy's test list into its deferred list,
+# when the passes of a top-level run on the same sources are to stand for them. That run may
+# still be going, so its verdicts are read at the end (reuse_passes).
+defer_tier_tests() {
+  local dir=$1 name seed args
+  : >"$dir/deferred"
   [[ -n $passed_before ]] || return 0
-  if [[ ! -f $passed_before ]]; then
-    echo "baseline: no verdicts at $passed_before, every test runs unmutated"
-    return 0
-  fi
-  digest=$(source_digest "$out/snapshot")
-  if [[ $(head -n 1 "$passed_before") != "sources $digest" ]]; then
-    echo "baseline: the verdicts of $passed_before are of other sources, every test runs unmutated"
+  cat "$root"/dv/tests/testlist* >"$dir/all_runs"
+  if ! tier_runs "$dir/all_runs" "$root/dv/tests/tier_seeds" >"$dir/tier" 2>"$dir/tier.log"; then
+    cat "$dir/tier.log"
     return 0
   fi
   while read -r name seed args; do
-    if grep -qx "PASS $name $seed" "$passed_before"; then
-      echo "$name $seed $args" >>"$dir/reused"
+    if awk -v name="$name" -v seed="$seed" '$1 == name && $2 == seed { found = 1 } END { exit !found }' \
+        "$dir/tier"; then
+      echo "$name $seed $args" >>"$dir/deferred"
     else
       echo "$name $seed $args"
     fi
   done <"$dir/testlist" >"$dir/testlist.run"
   mv "$dir/testlist.run" "$dir/testlist"
-  echo "baseline: $(wc -l <"$dir/reused") tests passed unmutated in $passed_before, $(wc -l <"$dir/testlist") run here"
+  echo "baseline: $(wc -l <"$dir/deferred") tests of the CI tier wait for the verdicts of $passed_before, $(wc -l <"$dir/testlist") run here"
+}
+
+# Take the deferred tests that passed in the top-level run on the same sources into the list of
+# reused passes, and run the others on the unmutated copy's kept model
+reuse_passes() {
+  local dir="$out/baseline" digest name seed args
+  : >"$dir/reused"
+  : >"$dir/late"
+  [[ -s "$dir/deferred" ]] || return 0
+  if [[ -n $passed_after && ! -e $passed_after ]]; then
+    echo "baseline: waiting for $passed_after before reading $passed_before"
+    until [[ -e $passed_after ]]; do sleep 10; done
+  fi
+  digest=$(source_digest "$out/snapshot")
+  if [[ ! -f $passed_before ]]; then
+    echo "baseline: no verdicts at $passed_before, the tier's tests run unmutated"
+    cp "$dir/deferred" "$dir/late"
+  elif [[ $(head -n 1 "$passed_before") != "sources $digest" ]]; then
+    echo "baseline: the verdicts of $passed_before are of other sources, the tier's tests run unmutated"
+    cp "$dir/deferred" "$dir/late"
+  else
+    while read -r name seed args; do
+      if grep -qx "PASS $name $seed" "$passed_before"; then
+        echo "$name $seed $args" >>"$dir/reused"
+      else
+        echo "$name $seed $args" >>"$dir/late"
+      fi
+    done <"$dir/deferred"
+    echo "baseline: $(wc -l <"$dir/reused") tests passed unmutated in $passed_before"
+  fi
+  if [[ -s "$dir/late" ]]; then
+    echo "baseline: running $(wc -l <"$dir/late") tests unmutated"
+    run_tests "$dir" "$dir/late" "$dir/late.log" 0
+  fi
+  rm -rf "$dir/work/obj"
 }
 
 # Run the rows' tests on an unmodified copy, so that a kill means the fault. The top-level
@@ -391,27 +435,34 @@ run_baseline() {
       [[ ${row_test[$id]} == dv/* || ${row_test[$id]} == prove ]] && continue
       test_entry "${row_test[$id]}" "${row_seed[$id]}"
     done | sort -u >"$dir/testlist"
-    reuse_passes "$dir"
+    defer_tier_tests "$dir"
     for id in "${selected[@]}"; do
       [[ ${row_test[$id]} == dv/* ]] || continue
       unit_seeds[${row_test[$id]}]+="${row_seed[$id]} "
     done
   fi
-  if [[ -s "$dir/testlist" ]]; then
-    run_tests "$dir"
-  elif [[ -s "$dir/reused" ]]; then
-    DV_BUILD_ONLY=1 run_tests "$dir"
-  fi
-  touch "$dir/top.done"
+  # Build the top-level model and each unit testbench side by side, and keep the top-level
+  # model for the deferred tests
+  (
+    if [[ -s "$dir/testlist" ]]; then
+      run_tests "$dir" "$dir/testlist" "$dir/run.log" 1
+    elif [[ -s "$dir/deferred" ]]; then
+      DV_BUILD_ONLY=1 run_tests "$dir" "$dir/testlist" "$dir/run.log" 1
+    fi
+    touch "$dir/top.done"
+  ) &
   for unit in "${!unit_seeds[@]}"; do
-    run_unit "$dir" "$unit" "${unit_seeds[$unit]}" "$dir/${unit#dv/}.log"
-    status=$?
-    for seed in ${unit_seeds[$unit]}; do
-      judge_unit "$dir" "$unit" "$seed" "$dir/${unit#dv/}.log" "$status" \
-        >"$dir/${unit#dv/}_$seed.outcome"
-    done
-    touch "$dir/${unit#dv/}.done"
+    (
+      run_unit "$dir" "$unit" "${unit_seeds[$unit]}" "$dir/${unit#dv/}.log"
+      status=$?
+      for seed in ${unit_seeds[$unit]}; do
+        judge_unit "$dir" "$unit" "$seed" "$dir/${unit#dv/}.log" "$status" \
+          >"$dir/${unit#dv/}_$seed.outcome"
+      done
+      touch "$dir/${unit#dv/}.done"
+    ) &
   done
+  wait
   echo "$(($(date +%s) - start))" >"$dir/result"
 }
 
@@ -478,17 +529,20 @@ while ((${#job_of[@]} > 0)); do
 done
 total=$(($(date +%s) - overall_start))
 
-# Check the baseline: a test that fails without a fault proves nothing
+# Check the baseline: a test that fails without a fault proves nothing. The deferred tests of
+# the tier passed in the top-level run or run now.
 declare -A base_fail=()
 if [[ $baseline == 1 ]]; then
+  reuse_passes
   while read -r verdict name _ seed _; do
     [[ $verdict == PASS ]] || base_fail["$name $seed"]=1
-  done < <(grep -sE '^(PASS|FAIL) ' "$out/baseline/run.log")
+  done < <(cat "$out/baseline/run.log" "$out/baseline/late.log" 2>/dev/null | grep -E '^(PASS|FAIL) ')
   while read -r name seed _; do
-    if ! grep -qsE "^PASS $name seed $seed " "$out/baseline/run.log"; then
+    if ! cat "$out/baseline/run.log" "$out/baseline/late.log" 2>/dev/null |
+        grep -qE "^PASS $name seed $seed "; then
       base_fail["$name $seed"]=1
     fi
-  done < <(cat "$out/baseline/testlist" 2>/dev/null)
+  done < <(cat "$out/baseline/testlist" "$out/baseline/late" 2>/dev/null)
   if [[ $search == 1 && -n $search_unit ]]; then
     for file in "$out/baseline/${search_unit#dv/}"_*.outcome; do
       seed=${file##*_}
