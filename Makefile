@@ -29,19 +29,28 @@ help:
 	@echo "make clean    remove the build folder"
 
 lint:
+	@$(MAKE_SLOTS)
 	@echo "lint: verilator on $(SHIPPED)"
-	$(VERILATOR) --lint-only -Wall --top-module $(TOP) lint/verilator.vlt -f $(SHIPPED)
+	$(IN_SLOT) $(VERILATOR) --lint-only -Wall --top-module $(TOP) lint/verilator.vlt -f $(SHIPPED)
 	@echo "lint: slang on $(SHIPPED)"
-	$(SLANG) -f lint/slang.f --top $(TOP) -f $(SHIPPED)
+	$(IN_SLOT) $(SLANG) -f lint/slang.f --top $(TOP) -f $(SHIPPED)
 	@echo "lint: passed"
 
 elab:
-	$(ELAB) $(TOP) $(SHIPPED) $(MACROS) $(BUILD)/elab
+	@$(MAKE_SLOTS)
+	$(IN_SLOT) $(ELAB) $(TOP) $(SHIPPED) $(MACROS) $(BUILD)/elab
 
 # Test runs: parallel jobs, unit testbenches and the top-level tests run in the simulator. A
 # JOBS given on the command line also sets the mutants and proofs run at a time.
 JOBS         ?= 3
 JOBS_GIVEN   := $(if $(filter command line,$(origin JOBS)),$(JOBS))
+
+# Job slots: the runners that a target starts side by side share JOBS slots, so that together
+# they run at most JOBS tests, seeds, builds or mutants at a time (dv/lib.sh)
+JOB_SLOTS    ?= $(CURDIR)/$(BUILD)/slots/$(JOBS)
+export JOB_SLOTS
+MAKE_SLOTS   = bash -c 'source dv/lib.sh && make_slots $(JOBS)'
+IN_SLOT      = bash -c 'source dv/lib.sh && hold_slot "$$@"' slot
 UNIT_TBS     := dv/slice/run.sh dv/sc/run.sh dv/mshr/run.sh dv/walker/run.sh
 SIM_TESTLIST := dv/tests/sim_subset
 
@@ -59,18 +68,20 @@ TEST_TIMEOUT = $(if $(filter 1,$(COVERAGE)),1800,900)
 # The slice testbench runs in the simulator, and in Verilator only for coverage
 VERILATOR_TBS = $(if $(filter 1,$(COVERAGE)),$(UNIT_TBS),$(filter-out dv/slice/run.sh,$(UNIT_TBS)))
 
-# Run every unit testbench and the top-level suite, then the simulator subset four-state; with
-# COVERAGE=1 the Verilator runs write coverage for the report
+# Run the top-level suite, every unit testbench and the four-state runs in the simulator side by
+# side, in the job slots; with COVERAGE=1 the Verilator runs write coverage for the report
 test:
-	@status=0; \
+	@$(MAKE_SLOTS)
+	@status=0; pids=""; \
+	DV_JOBS=$(JOBS) DV_COVERAGE=$(COVERAGE) DV_SEEDS=$(SEEDS) DV_TIMEOUT=$(TEST_TIMEOUT) ./dv/run_tests.sh & pids="$$pids $$!"; \
 	for tb in $(VERILATOR_TBS); do \
 	  unit=$$(basename $$(dirname $$tb) | tr a-z A-Z); \
-	  env $${unit}_JOBS=$(JOBS) UNIT_COVERAGE=$(COVERAGE) ./$$tb || status=1; \
+	  env $${unit}_JOBS=$(JOBS) UNIT_COVERAGE=$(COVERAGE) ./$$tb & pids="$$pids $$!"; \
 	done; \
-	DV_JOBS=$(JOBS) DV_COVERAGE=$(COVERAGE) DV_SEEDS=$(SEEDS) DV_TIMEOUT=$(TEST_TIMEOUT) ./dv/run_tests.sh || status=1; \
-	SLICE_SIM=$(SIM_SV) SIM_DUT="$(SIM_RANDOM)" SLICE_JOBS=$(JOBS) ./dv/slice/run.sh || status=1; \
+	SLICE_SIM=$(SIM_SV) SIM_DUT="$(SIM_RANDOM)" SLICE_JOBS=$(JOBS) ./dv/slice/run.sh & pids="$$pids $$!"; \
 	FOUR_STATE_SIM=$(SIM_SV) FOUR_STATE_JOBS=$(JOBS) FOUR_STATE_TESTLIST=$(SIM_TESTLIST) FOUR_STATE_RANDOM="$(SIM_RANDOM)" \
-	  FOUR_STATE_WORK=$(CURDIR)/$(BUILD)/dv/four_state ./dv/four_state/run.sh || status=1; \
+	  FOUR_STATE_WORK=$(CURDIR)/$(BUILD)/dv/four_state ./dv/four_state/run.sh & pids="$$pids $$!"; \
+	for pid in $$pids; do wait $$pid || status=1; done; \
 	exit $$status
 
 # Coverage: the test runs with coverage, then the merged report against the exclusions and
@@ -82,7 +93,7 @@ coverage:
 	@status=0; \
 	$(MAKE) --no-print-directory test COVERAGE=1 || status=1; \
 	echo "coverage: merging $(COVER_DATA)"; \
-	python3 dv/coverage/report.py --out $(BUILD)/coverage $(COVER_DATA) || status=1; \
+	python3 dv/coverage/report.py --out $(BUILD)/coverage --unique $(BUILD)/coverage/unique.txt $(COVER_DATA) || status=1; \
 	exit $$status
 
 # Full regression: every seed, with coverage
@@ -109,10 +120,13 @@ model:
 
 # The mutant runner takes the coverage run's passes on the same sources as its unmutated runs
 mutants:
+	@$(MAKE_SLOTS)
 	MUTANT_PASSED=$(BUILD)/dv/pt_llc_cov/verdicts.txt $(JOBS_GIVEN:%=MUTANT_JOBS=%) ./dv/mutants/run.sh $(MUTANTS)
 
+# The proofs run in one job slot, two at a time
 formal:
-	$(JOBS_GIVEN:%=FORMAL_JOBS=%) ./dv/formal/run.sh $(PROOFS)
+	@$(MAKE_SLOTS)
+	FORMAL_JOBS=$(if $(filter 1,$(JOBS)),1,2) $(IN_SLOT) ./dv/formal/run.sh $(PROOFS)
 
 clean:
 	rm -rf $(BUILD)
