@@ -31,14 +31,14 @@ help:
 lint:
 	@$(MAKE_SLOTS)
 	@echo "lint: verilator on $(SHIPPED)"
-	$(IN_SLOT) $(VERILATOR) --lint-only -Wall --top-module $(TOP) lint/verilator.vlt -f $(SHIPPED)
+	@$(IN_SLOT) $(VERILATOR) --lint-only -Wall --top-module $(TOP) lint/verilator.vlt -f $(SHIPPED)
 	@echo "lint: slang on $(SHIPPED)"
-	$(IN_SLOT) $(SLANG) -f lint/slang.f --top $(TOP) -f $(SHIPPED)
+	@$(IN_SLOT) $(SLANG) -f lint/slang.f --top $(TOP) -f $(SHIPPED)
 	@echo "lint: passed"
 
 elab:
 	@$(MAKE_SLOTS)
-	$(IN_SLOT) $(ELAB) $(TOP) $(SHIPPED) $(MACROS) $(BUILD)/elab
+	@$(IN_SLOT) $(ELAB) $(TOP) $(SHIPPED) $(MACROS) $(BUILD)/elab
 
 # Test runs: parallel jobs, unit testbenches and the top-level tests run in the simulator. A
 # JOBS given on the command line also sets the mutants and proofs run at a time.
@@ -126,7 +126,7 @@ mutants:
 # The proofs run in one job slot, two at a time
 formal:
 	@$(MAKE_SLOTS)
-	FORMAL_JOBS=$(if $(filter 1,$(JOBS)),1,2) $(IN_SLOT) ./dv/formal/run.sh $(PROOFS)
+	@FORMAL_JOBS=$(if $(filter 1,$(JOBS)),1,2) $(IN_SLOT) ./dv/formal/run.sh $(PROOFS)
 
 clean:
 	rm -rf $(BUILD)
