@@ -5,7 +5,7 @@
 #   sources   Verilator arguments that name the design and testbench files
 #   runs      "SEED PLUSARGS..." lines
 #   seeds     seeds to run (empty runs every line)
-#   jobs      compile jobs and seeds run at a time
+#   jobs      seeds run at a time, and compile jobs up to UNIT_BUILD_JOBS (2)
 # and optionally:
 #   vflags        extra Verilator options
 #   random_state  1 starts every flop from a random value of the seed
@@ -82,7 +82,11 @@ else
   echo "$unit: building the testbench"
   opt_flags=()
   [[ -n "${UNIT_OPT:-}" ]] && opt_flags=(-MAKEFLAGS "OPT_FAST=$UNIT_OPT OPT_SLOW=-O0 OPT_GLOBAL=$UNIT_OPT")
-  if ! hold_slot "$verilator" --binary --timing --assert -j "$jobs" "${opt_flags[@]}" \
+  # Compile on at most two jobs: one large file of the model takes most of the time, and the
+  # builds that run side by side in CI would otherwise start more compilers than memory holds
+  build_jobs=${UNIT_BUILD_JOBS:-2}
+  ((build_jobs > jobs)) && build_jobs=$jobs
+  if ! hold_slot "$verilator" --binary --timing --assert -j "$build_jobs" "${opt_flags[@]}" \
       -Wno-fatal -Wno-lint -Wno-style "${vflags[@]}" "${cover_flags[@]}" \
       --top-module "$top" --Mdir "$build/obj" -o "$top" \
       "${sources[@]}" >"$build/logs/build.log" 2>&1; then
