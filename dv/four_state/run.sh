@@ -66,7 +66,7 @@ compile_one() {
 build_failed=0
 for source in "${sources[@]}"; do
   while (($(jobs -rp | wc -l) >= jobs)); do wait -n || build_failed=1; done
-  compile_one "$source" &
+  hold_slot compile_one "$source" &
 done
 while (($(jobs -rp | wc -l) > 0)); do wait -n || build_failed=1; done
 objects=()
@@ -78,7 +78,10 @@ if [[ $build_failed -ne 0 ]] || ! "$cxx" -shared -o "$library" "${objects[@]}"; 
 fi
 
 # Known failures
-load_known_failures "$known" four_state
+load_known_failures "$known" four_state || {
+  echo "0 passed, 1 failed"
+  exit 1
+}
 
 results=$(mktemp -d "$work/results.XXXXXX")
 trap 'rm -rf "$results"' EXIT
