@@ -69,9 +69,10 @@ module pt_ingress_skid #(
   a_skid_only_when_blocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) skid_valid_r |-> out_valid_r);
 
-  // The held entry always goes before the arriving one
+  // The held entry always goes before the arriving one; a case compare, because unused fields
+  // of a request may be unknown in four-state runs
   a_held_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_valid_r |-> o_data == out_data_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_valid_r |-> o_data === out_data_r);
 `endif
 
 endmodule
