@@ -29,10 +29,22 @@ module pt_credit_fifo #(
   logic [COUNT_W-1:0]            count_r;
   logic                          credit_r;
 
-  // Storage: the wire is written straight into the tail entry
+  // Storage: the wire is written straight into the tail entry. Entries are picked by compare,
+  // not by index, because a depth that is not a power of two leaves pointer values unused.
   always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      entry_r[tail_r] <= i_data;
+    for (int k = 0; k < DEPTH; k++) begin
+      if (i_valid && tail_r == PTR_W'(k)) begin
+        entry_r[k] <= i_data;
+      end
+    end
+  end
+
+  always_comb begin
+    o_data = '0;
+    for (int k = 0; k < DEPTH; k++) begin
+      if (head_r == PTR_W'(k)) begin
+        o_data = entry_r[k];
+      end
     end
   end
 
@@ -69,7 +81,6 @@ module pt_credit_fifo #(
   end
 
   assign o_valid  = count_r != '0;
-  assign o_data   = entry_r[head_r];
   assign o_credit = credit_r;
   assign o_empty  = count_r == '0 && !credit_r;
 
