@@ -5,7 +5,7 @@
 # ("dv/sc 9") or an equivalence proof ("prove sby", see prove.sh).
 # Settings: MUTANT_JOBS mutants at a time (the cores), MUTANT_BUILD_JOBS compile jobs each (1),
 # MUTANT_VFLAGS extra Verilator options of the top-level model (-fno-dfg -fno-table),
-# MUTANT_TIMEOUT seconds per test run (600), MUTANT_OPT the compiler's optimization of every
+# MUTANT_TIMEOUT seconds per test run (1200), MUTANT_OPT the compiler's optimization of every
 # model (-O0), MUTANT_BASELINE=0 skips the unmutated run,
 # MUTANT_PASSED names the verdicts of a top-level run (dv/run_tests.sh writes them in its work
 # folder), whose passes on the same sources stand for the unmutated run of the CI tier's tests,
@@ -30,7 +30,8 @@ out=${MUTANT_OUT:-"$root/build/mutants"}
 cores=$(nproc)
 mutant_jobs=${MUTANT_JOBS:-$cores}
 build_jobs=${MUTANT_BUILD_JOBS:-1}
-limit=${MUTANT_TIMEOUT:-600}
+# Allow a test twice the time it was given at -O1, because the models are compiled at -O0
+limit=${MUTANT_TIMEOUT:-1200}
 # Build without Verilator's data-flow graph and table optimizations. They rename and reorder
 # the model's variables after most one-line faults (the data-flow graph its signals, the tables
 # their index variables, which are numbered across the model), which changes the model's header
