@@ -1,0 +1,224 @@
+Physical design
+===============
+
+Poteau-LLC is laid out in the ASAP7 PDK with its SRAM macros, at one clock of 1,667 ps. The four slices hold most of the cells and RAM macros, so the slice is laid out whole and then placed as a hard block in the layout of the whole block. Every unit is also laid out alone at full size, and every module lies inside at least one of these layouts. This guide describes the flow, the results of the last runs and the paths that limit them. The sign-off figures are summarized in the README.
+
+Synthesis and timing
+--------------------
+
+You synthesize and time the whole block with ``make synth``. It synthesizes the block at the slow corner (1,046,770 cells and 696 macros in the last run) and times the netlist with an ideal clock and wires estimated by fan-out. In that run every endpoint met setup at 1,667 ps, with a worst slack of +31.7 ps, and every endpoint met hold at the fast corner, with a worst slack of +10.1 ps. The estimate of the layout (wires, clock tree and port buffers) met the clock with 80 ps to spare. The run was made on the released RTL before the set walker was split into two modules, and the split was proved equivalent.
+
+These units had the least setup slack in that run:
+
+===============  ======================  ==========================================================
+Unit             Worst setup slack (ps)  Path
+===============  ======================  ==========================================================
+retention queue  +31.7                   the lookup's P3 entry select into the offer register
+set walker       +38.4                   destination slot into the slot states
+ingress read     +59.6                   AR FIFO head into the split registers
+slice lookup     +64.5                   P3 entry select into the state array's forwarding register
+return queue     +71.2                   head into the room register
+===============  ======================  ==========================================================
+
+Single paths move by up to about 150 ps between synthesis runs of nearly the same netlist, because the buffering of late, wide-fan-out signals differs. A path with less slack than that can therefore fail in another run.
+
+Running the layout
+------------------
+
+``make pnr`` takes each layout of ``syn/layouts.txt`` through synthesis, the stock OpenROAD flow with the router, a check of the flow's reports (``syn/check_layout.sh``) and an equivalence check of the routed netlist against the RTL. Every layout reads ``syn/config.mk`` and ``syn/pt_llc.sdc``. You lay out a few of them with ``make pnr LAYOUTS="rob wbb"``, and the slice alone (about 190,000 cells and 164 macros) with ``make pnr LAYOUTS=slice``. The tools behind each step and their settings are described in ``tools/README.rst``.
+
+The whole block is laid out by ``make pnr LAYOUTS=top`` once the slice has finished. The slice's layout is written out as an abstract (LEF, with M7 obstructed only by the slice's own M7 wires, and Liberty timing models at both corners) and placed as a hard block in each of the four slices. The logic outside the slices is laid out flat around them.
+
+A finished layout must have every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and fast (BC) corners, and a routed netlist that is equivalent to the RTL. Every port has separate minimum and maximum delays.
+
+Results
+-------
+
+The first row is the slice on the released RTL (run 5 below). It misses setup at the slow corner by 162.3 ps, so the slice has no layout sign-off. The same settings met every check, with 82.7 ps to spare, on the RTL before the slice's last fix (run 4), which added the victim read-outs to the hazard compare, and the worst path of run 5 does not pass through that change. The set walker and the response crossbar lie outside the slice, so their later changes do not touch this layout. The whole block has not been routed, so the block's timing figure is that of ``make synth``. The other rows are units at full size.
+
+Slack is in ps at the slow (WC) and fast (BC) corners at 1,667 ps. Run time is the wall time of ``make pnr`` for the row (synthesis, layout and equivalence) on a shared machine, with 3 layout threads for the slice, 6 for the whole block and 1 for the data and state arrays.
+
+==================================  ============================  =================  =========================  =====================================  =============================  ==========  ==========  ======================================
+Layout                              Cells                         Macros             Area (um2)                 Setup WC / BC                          Hold WC / BC                   DRC         Equivalent  Run time
+==================================  ============================  =================  =========================  =====================================  =============================  ==========  ==========  ======================================
+slice (released RTL, run 5)         233,415                       164                280,311.8                  **−162.3** / 309.9                     41.5 / 18.0                    0           yes         38 min
+whole block, slices as hard blocks  862,175 after the clock tree  4 slices, 40 RAMs  3,243,539 with the slices  **−3,441.5** / — after the clock tree  — / 11.0 after the clock tree  not routed  not run     stopped in global routing after 45 min
+data array                          49,181                        64                 226,192.3                  **−133.3** / 390.8                     52.9 / 23.4                    0           yes         70 min
+state array                         1,851                         8                  2,499.2                    683.1 / 853.8                          88.9 / 40.9                    0           yes         5 min
+SCT                                 1,061                         4                  1,274.5                    749.4 / 876.0                          89.3 / 41.2                    0           yes         —
+fill buffer                         19,027                        24                 5,085.5                    241.7 / 464.4                          71.1 / 31.7                    0           yes         —
+data bank                           2,639                         8                  27,862.8                   320.1 / 728.5                          109.8 / 66.3                   0           yes         —
+tag array                           10,434                        64                 24,728.0                   116.2 / 557.6                          60.4 / 45.2                    0           yes         —
+slice lookup                        37,472                        76                 31,596.2                   273.4 / 700.9                          46.6 / 15.2                    0           yes         8 min
+MSHR file                           59,409                        24                 10,328.5                   516.1 / 869.9                          65.2 / 12.2                    0           yes         7 min
+ingress                             36,815                        8                  7,018.2                    245.3 / 573.7                          57.0 / 31.9                    0           yes         —
+reorder buffer                      19,614                        8                  4,589.4                    526.5 / 865.5                          63.8 / 31.5                    0           yes         —
+write-back buffer                   21,871                        0                  3,091.8                    594.4 / 884.9                          91.6 / 42.1                    0           yes         —
+memory port                         36,787                        0                  4,519.4                    244.2 / 450.0                          79.9 / 36.1                    0           yes         5 min
+memory read path                    16,652                        0                  1,938.0                    393.3 / 796.5                          75.3 / 34.3                    0           yes         3 min
+memory write path                   17,531                        0                  1,933.1                    214.6 / 440.0                          89.0 / 41.0                    0           yes         —
+write table                         5,087                         0                  657.9                      866.7 / 1,023.3                        88.7 / 41.2                    0           yes         —
+ingress read                        1,919                         0                  192.3                      328.6 / 508.0                          76.6 / 34.8                    0           yes         —
+ingress write                       5,988                         0                  826.1                      101.7 / 399.9                          77.3 / 34.3                    0           yes         —
+ingress window                      947                           0                  137.2                      240.3 / 465.2                          65.7 / 30.2                    0           yes         —
+ingress skid                        82                            0                  11.5                       908.2 / 1,040.2                        92.4 / 43.0                    0           yes         —
+write tracker                       5,191                         0                  724.2                      592.2 / 891.0                          73.3 / 34.4                    0           yes         —
+request crossbar                    27,469                        0                  3,772.8                    175.3 / 428.9                          88.8 / 37.0                    0           yes         —
+response crossbar                   10,043                        0                  1,204.5                    155.4 / 419.1                          98.7 / 45.2                    0           yes         —
+slice arbiter                       6,546                         0                  658.7                      25.0 / 346.4                           89.8 / 39.7                    0           yes         2 min
+slice FIFO                          385                           0                  53.1                       737.4 / 961.3                          94.7 / 43.6                    0           yes         —
+slice control                       9,766                         0                  1,049.5                    36.6 / 349.4                           78.3 / 44.6                    0           yes         2 min
+probe queue                         6,655                         0                  895.1                      280.0 / 479.8                          88.6 / 41.0                    0           yes         —
+victim path                         4,165                         0                  487.3                      106.8 / 397.8                          75.1 / 34.1                    0           yes         —
+hazard CAM                          11,611                        0                  1,232.7                    114.0 / 394.7                          123.0 / 58.4                   0           yes         —
+replay queue                        22,065                        0                  3,117.3                    404.3 / 796.0                          88.5 / 40.8                    0           yes         —
+return queue                        17,668                        0                  2,688.8                    329.7 / 758.5                          88.8 / 40.7                    0           yes         —
+MSHR entry                          952                           0                  113.7                      454.1 / 564.9                          88.8 / 41.1                    0           yes         —
+replacement select                  474                           0                  44.9                       86.8 / 388.8                           175.5 / 126.5                  0           yes         —
+SECDED decoder                      518                           0                  62.4                       42.2 / 366.4                           170.2 / 125.1                  0           yes         —
+pressure array                      17,393                        0                  2,412.3                    38.5 / 347.6                           67.7 / 31.1                    0           yes         —
+retention decision                  648                           0                  62.5                       89.7 / 385.8                           179.5 / 130.1                  0           yes         —
+retention queue                     7,112                         0                  893.5                      570.4 / 879.3                          84.9 / 39.5                    0           yes         1 min
+registers                           12,159                        0                  1,730.1                    151.9 / 418.1                          71.3 / 35.6                    0           yes         2 min
+maintenance controller              1,949                         0                  267.7                      622.5 / 908.7                          81.2 / 36.3                    0           yes         —
+set walker                          11,380                        0                  1,548.4                    471.1 / 591.0                          66.7 / 27.4                    0           yes         2 min
+synchronizer                        11                            0                  2.5                        1,038.5 / 1,107.6                      90.1 / 41.6                    0           yes         —
+==================================  ============================  =================  =========================  =====================================  =============================  ==========  ==========  ======================================
+
+Cell counts include the buffers that the flow adds. The rows were laid out at different times:
+
+- The slice lookup, set walker, memory read path, slice arbiter, memory port, slice control, MSHR file, registers and retention queue were laid out on the current RTL with the pin-edge blockages of Macro pin edges below, three or four layouts at once on one thread each (run time is the flow's).
+- The slice was laid out with the same blockages on the current RTL, with the timing repair allowed to spend more cell area for speed (``tools/README.rst``). The other rows were laid out without that setting.
+- The data array and state array were laid out with the blockages on the RTL before the fixes of the last design review, which changed the lookup's tag-error reports, the arbiter's read-hold credit, the set walker's operation lanes and the memory port's parking.
+- The other rows are older, and their run time was not recorded.
+
+The slice lookup, which had 11 router violations at the pins of its register-file macros before the blockages, now routes with none.
+
+Slice
+-----
+
+The slice was laid out twice on the RTL before the fixes of the last design review, twice on the RTL of commit f3f603b and once on the released RTL, each time by ``make pnr LAYOUTS=slice`` with the pin-edge blockages:
+
+===  =========================================  ================  ========  ===========  =======  ===  ==================  ====================  ============  ========================
+Run  RTL                                        Core utilization  Run time  Peak memory  Cells    DRC  Setup WC / BC       Failing endpoints WC  Hold WC / BC  Equivalent
+===  =========================================  ================  ========  ===========  =======  ===  ==================  ====================  ============  ========================
+1    before the fixes                           35%               68 min    5.2 GB       241,916  0    −135.3 / 303.3      2,760                 38.6 / 16.8   yes, in one run of 4 min
+2    before the fixes                           50%               52 min    5.0 GB       235,419  0    31.0 / 358.1        0                     35.3 / 19.1   yes, in one run of 4 min
+3    f3f603b                                    50%               38 min    4.9 GB       237,328  0    **−132.5** / 322.7  1,334                 41.7 / 16.6   yes, in one run of 6 min
+4    f3f603b, repair at a higher area price     50%               60 min    5.4 GB       241,630  0    82.7 / 378.8        0                     35.3 / 11.1   yes, in one run of 7 min
+5    released, repair at the higher area price  50%               38 min    —            233,415  0    **−162.3** / 309.9  1,221                 41.5 / 18.0   yes
+===  =========================================  ================  ========  ===========  =======  ===  ==================  ====================  ============  ========================
+
+Run 3 met every check but setup at the slow corner. In each of its repair steps the timing repair stopped with setup failing and most of the core empty, because at its default price further sizing cost more area than it was worth. Run 4 differs from run 3 only in that price (``tools/README.rst``), which lets the repair spend 20% of cell area for 1% of the period. Run 4 met every check. It has 4,302 more cells than run 3 and 446 um2 more area (0.2%, macros included), and its clock tree has a latency of 445 to 736 ps and 291 ps of skew.
+
+Run 5 differs from run 4 only in the RTL, where the victim read-outs now take part in the slice's hazard compare (four more line compares in the hazard CAM). It meets every check but setup at the slow corner. Its worst path is again the CAR window end formed from ``i_cfg`` in one cycle (``i_cfg[249]`` to lookup ``car_end_r``, −162.3 ps), the group that failed in runs 1 and 3 and that run 4 met by 93.5 ps. The same settings thus pass or fail on this group from run to run. It must be fixed in the RTL by registering the configuration inputs inside the slice, together with the injection port, before the slice can be signed off. The failing groups of run 5 other than the worst path were not extracted.
+
+The paths that failed in run 3 show where the margin is thinnest. The table groups them by start and end. Slack is the worst of the group at the slow corner. Logic, buffers and wire are the shares of the path's delay in run 3, and skew is the capture clock's lead on the launch clock, whose root for a port is the register that the SDC counts port delays from.
+
+==============  =======================================  =========  ==============  ===========================  =========  ==========================================================================================================================================================================================================================
+Start           End                                      Endpoints  Slack in run 3  Logic / buffers / wire (ps)  Skew (ps)  On the path
+==============  =======================================  =========  ==============  ===========================  =========  ==========================================================================================================================================================================================================================
+``i_cfg[209]``  lookup ``car_end_r``                     5          −132.5          1,207 / 29 / 19              −42        28 gates over 23 um, after the 500 ps input budget: the CAR window end is computed from the configuration in one cycle
+``i_inj``       tag RAM ``wd_in`` (63 of the 64 macros)  1,327      −70.9           241 / 540 / 174              −221       7 gates and 25 buffers over 1,003 um: the injection mask reaches the write data of every tag macro unregistered
+``i_wop``       ``o_req_ready``                          1          −27.8           442 / 103 / 78               −31        a combinational path between two ports, 13 gates over 225 um, with both 500 ps port budgets on it: the arbiter grants a new request only when no earlier source may go, and the walker's check uses its operation's fields
+``i_cfg[414]``  ``o_wres``                               1          −11.8           300 / 188 / 148              −31        a combinational path between two ports, 7 gates and 4 buffers over 323 um, with both port budgets on it: the walker result leaves the slice control unregistered
+==============  =======================================  =========  ==============  ===========================  =========  ==========================================================================================================================================================================================================================
+
+Run 4 meets these groups by 93.5, 119.5, 112.3 and 162.3 ps, and its worst path runs from ``i_cfg[412]`` into the SCT RAM (82.7 ps). The first two groups also failed in run 1, by 135.3 and 122.3 ps, together with eleven groups that run 3 meets. Among those are the return queue's head select into ``o_rd`` (−115.8 ps) and the data array's ``line_r`` into the data RAM write data (−78.8 ps).
+
+In run 3 the clock tree has a latency of 544 to 831 ps and 287 ps of skew. The RAM macros' clock pins sit at its short end, so paths into the macros lose about 220 to 260 ps to skew. Run 1 at 35% utilization gives a die of 887 um on a side, and 50% gives one of 743 um, which shortens the wires and the clock tree.
+
+Data array
+----------
+
+The data array, laid out alone, fails setup at the slow corner by 133.3 ps on 312 endpoints, all into its RAM macros or out of its ports. The paths are mostly buffers on wires of 500 to 1,100 um across the 64 macros:
+
+===============  ====================  =========  ======  ===========================  =========
+Start            End                   Endpoints  Slack   Logic / buffers / wire (ps)  Skew (ps)
+===============  ====================  =========  ======  ===========================  =========
+``stage_r``      data RAM ``wd_in``    31         −133.3  294 / 1,079 / 278            −17
+``i_dop``        data RAM ``wd_in``    198        −120.2  168 / 769 / 272              −19
+``dec_r``        data RAM ``wd_in``    10         −101.0  521 / 509 / 362              −226
+``i_dop``        data RAM ``addr_in``  62         −85.4   122 / 821 / 246              −5
+``stage_r``      ``o_dres``            3          −57.4   164 / 679 / 277              −12
+``i_dop``        data RAM ``ce_in``    4          −54.8   180 / 540 / 221              −222
+``raw_r``        ``dec_r``             1          −33.5   836 / 445 / 247              −67
+``inj_taken_r``  data RAM ``wd_in``    2          −22.3   303 / 700 / 346              −207
+``i_dop``        data RAM ``we_in``    1          −15.4   87 / 656 / 146               −234
+===============  ====================  =========  ======  ===========================  =========
+
+Inside the layout of the whole slice the data array meets the clock.
+
+Macro pin edges
+---------------
+
+The RAM macros have every signal pin on one vertical edge, on every other M4 track, and their own M4 supply rails end 0.1 um inside that edge. ``syn/macro_edges.tcl`` runs after macro placement and prepares each macro in three steps:
+
+1. A macro whose pin edge faces another macro or the core edge across less than 4 um is flipped. None was in these runs, because the placer already turns each pin edge to its halo.
+2. Each macro is shifted so that its pins lie midway between M5 tracks (``syn/macro_pins.tcl``).
+3. An M5 routing blockage 1 um deep is put along every pin edge, so that the router leaves each pin on M4 and drops its via outside the blockage instead of onto the pin next to the rail ends.
+
+The state array, which had 13 to 37 violations at these pins with the placement alone, now routes with none, and so does the slice with its 164 macros. The final DEF leaves the blockages out.
+
+Whole block
+-----------
+
+The whole block was laid out twice, both times with run 1 of the slice as the hard block in all four slices. That layout was made from the RTL before the last changes to the lookup and to the slice number in the tag report, so the hard slice is not the current slice. The equivalence check of the whole block does not see this, because it compares the slices at their pins.
+
+The first attempt stopped at the power grid. The flow's abstract of the slice obstructs M1 to M7 over the whole slice, so the grid of the whole block could not reach the slice's M6 supply straps. In the second attempt the abstract keeps one obstruction over the slice on M1 to M6 but takes its M7 obstructions shape by shape from the slice's own M7 wires (32,218 shapes). ``syn/block_obs.tcl`` writes them from the slice's routed database while the whole block is synthesized, and ``syn/block_abstract.sh`` splices them into the abstract. The grid of the whole block (``syn/pdn_blocks.tcl``) adds M7 straps every 10.8 um that run over the slices, and each slice's M6 straps get 3,068 to 3,665 vias for each supply from them. 3.1% of the length of those straps lies under the slice's M7 wires.
+
+The second attempt ran with 6 layout threads and reached these stages:
+
+=============================================================  ===================================================================================================================================================================================================================  ====================
+Stage                                                          Result                                                                                                                                                                                                               Wall time at its end
+=============================================================  ===================================================================================================================================================================================================================  ====================
+synthesis, with the slice's M7 obstructions written alongside  276,165 cells and 40 register files outside the slices                                                                                                                                                               6 min
+floorplan, macro placement and power grid                      core of 4.9 mm2, 65% of it taken by the slices and RAMs                                                                                                                                                              8 min
+placement                                                      858,896 cells (122,347 of them tap cells), standard-cell density 4.7%, setup −3,605.7 ps at WC on 21,735 endpoints (TNS −23,923 ns), hold +1.3 ps at BC with an ideal clock                                          15 min
+clock tree                                                     60,974 sinks, 3,312 buffers in 75 levels, latency 1,884 to 2,617 ps and skew 733 ps, setup −3,441.5 ps at WC on 22,011 endpoints (TNS −24,318 ns), hold +11.0 ps at BC                                               21 min
+global route                                                   17,639,034 um of wire, with 40 gcell edges over capacity after 30 rounds. The repair after it added 204,600 buffers on 112,155 long wires, and the run was stopped while the global route was redone from the start  stopped after 45 min
+=============================================================  ===================================================================================================================================================================================================================  ====================
+
+Peak memory was 12.1 GB, in the timing repair after the clock tree.
+
+Setup fails on paths between the slices' ports and the logic around them. The layout after the clock tree, timed again with placement wire estimates (worst slack −3,441.3 ps, against −3,441.5 ps in the flow's report), has 444 registers and ports that miss setup (22,010 endpoints), and 246 of them (14,330 endpoints) have a slice port at one end. The slices leave only M7 open over them, so these wires run round the slices, and the timing repair buffers them with chains of small buffers. The table gives the worst path of each slice port and the unit at its other end, down to the port ``o_init_done``, which has the most failing endpoints:
+
+================================  ============================================  =========  ========  ================  ============================  =====================  =================================
+Slice port                        Other end                                     Endpoints  Slack     Slice's own time  Buffered wire, placed / best  Distance / route (um)  Stages on the wire, placed / best
+================================  ============================================  =========  ========  ================  ============================  =====================  =================================
+``o_err``                         error log                                     239        −3,441.3  361               4,680 / 860                   2,171 / 2,428          2 / 0
+``o_wb``                          memory write path                             1,240      −3,353.3  1,247             3,687 / 397                   952 / 1,780            2 / 0
+``o_rd_valid`` to ``i_rd_ready``  another slice, through the response crossbar  3          −3,344.9  —                 3,944 / 394                   942 / 2,469            2 / 0
+``i_inj``                         registers (injection)                         84         −3,297.9  1,258             3,559 / 914                   2,310 / 2,775          2 / 0
+``o_wack`` to ``i_wack_ready``    another slice, through the response crossbar  4          −3,207.1  —                 3,706 / 393                   938 / 3,150            2 / 0
+``o_wb_valid`` to ``i_wb_ready``  the same slice, through the memory port       4          −3,141.8  —                 3,478 / 0                     0 / 3,289              2 / 0
+``o_rd``                          response crossbar ``rd_r``                    1,325      −3,097.7  1,203             3,455 / 661                   1,601 / 1,985          2 / 0
+``o_rd`` to ``i_rd_ready``        another slice, through the response crossbar  1          −3,025.4  —                 2,872 / 433                   1,107 / 2,078          1 / 0
+``i_fill``                        memory port ``fill_r``                        558        −2,717.8  401               3,884 / 1,055                 2,654 / 2,674          2 / 0
+``o_wb_valid``                    set walker, through the memory port           16         −2,716.7  356               3,490 / 5                     12 / 3,310             2 / 0
+``o_inj_done``                    registers (injection)                         1          −2,663.9  830               3,337 / 646                   1,571 / 2,338          2 / 0
+``i_cfg``                         registers (configuration)                     774        −2,482.0  1,152             2,891 / 605                   1,516 / 2,170          1 / 0
+``o_rd_valid``                    response crossbar arbiters                    10         −2,407.0  423               3,466 / 495                   1,233 / 2,066          2 / 0
+``o_corrected``                   error log                                     15         −2,277.0  545               3,350 / 610                   1,521 / 1,538          2 / 0
+``i_req``                         request crossbar skid buffer                  1,612      −2,274.7  931               2,894 / 828                   2,063 / 2,092          1 / 0
+``o_wack``                        response crossbar ``wack_r``                  30         −2,078.6  621               3,019 / 648                   1,622 / 1,626          1 / 0
+``i_fill_valid``                  memory port ``fill_valid_r``                  4          −2,067.7  900               2,728 / 916                   2,306 / 2,555          1 / 0
+``i_rst_n``                       the reset port                                4          −2,003.5  1,056             2,099 / 720                   1,804 / 1,831          1 / 0
+``o_mrd_valid``                   memory read path                              11         −1,756.9  306               2,993 / 698                   1,740 / 1,741          1 / 0
+``i_mrd_ready``                   memory read path                              4          −1,580.2  645               2,434 / 516                   1,304 / 1,414          1 / 0
+``o_mrd``                         memory read path                              424        −1,564.0  320               2,291 / 704                   1,754 / 1,978          1 / 0
+``o_init_done``                   ingress and the AXI ready outputs             6,527      −1,258.1  345               1,933 / 751                   1,880 / 1,887          1 / 0
+================================  ============================================  =========  ========  ================  ============================  =====================  =================================
+
+All times are in ps at the slow corner. The slice's own time is the part of the cycle that the slice's timing model takes at the port, counted against the clock at the registers around the slice. For an output it runs from the clock edge to the port, and for an input from the port to the next clock edge. The buffered wire is the path's buffer and wire delay as placed, and the best figure is that of the best repeated wire over the straight distance (392 to 396 ps/mm on M7). A register costs 100.3 ps of clock-to-output and setup at this corner, so a wire between a register at the slice port and one at the other end has 1,566.7 ps. The stages column is the number of registers that the wire needs between them (the wire delay divided by 1,566.7 ps, rounded up, less one), and it ignores skew. The tree reached the slices' clock pins 651 to 781 ps before the registers around them, which lies within the hard slice's own clock latency (604 to 920 ps).
+
+One register at each slice port would be enough only with wires near the best repeated wire, where the farthest pair in the table (``i_fill``, 2,654 um apart) takes 1,055 ps. As placed, the wires of the table take 1,024 to 2,179 ps per mm of route, and their routes are up to 3.4 times the straight distance between ends that lie apart, so one cycle reaches only 0.72 to 1.53 mm of route. The wires of these ports therefore need one or two register stages of their own between the slice and the crossbars, the memory port and the registers, on top of a register at each slice port.
+
+Four groups are combinational from one slice port to another. A slice's ``o_rd_valid``, ``o_rd`` or ``o_wack`` reaches the readies of the other slices through the arbitration of the response crossbar, and its ``o_wb_valid`` reaches its own ``i_wb_ready`` through the memory port, so these paths cross the block twice in one cycle. Their readies must come from registers (a skid buffer at the crossbar input) before a stage count applies.
+
+Some ports also take much of the cycle inside the slice. ``o_wb`` and ``o_rd`` leave 1,247 and 1,203 ps after the clock, and ``i_inj`` and ``i_cfg`` must arrive 1,258 and 1,152 ps before it, against about 100 ps for a register at the port, so those need a register at the port inside the slice. The other 198 failing registers (7,680 endpoints) lie in the logic round the slices, such as the walker's poison state to the APB outputs (−3,128.1 ps) and the error log's own registers (−3,074.9 ps).
+
+Gate-level test
+---------------
+
+``make gate`` runs the synthesized netlist of the whole block from ``make synth``. From unknown register values it leaves reset with every control output known, and the top-level tests ``smoke`` and ``perf_hit_latency`` (15 cycles) pass on it.
