@@ -44,6 +44,14 @@ export PLACE_DENSITY       ?= 0.60
 # Pins on every track, so that units with many ports fit a smaller die
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 
+# Put the slice's pins on its east edge only, which faces the channel when the
+# block places the slice. Every other track is enough for its ports and leaves
+# each pin room for its via.
+ifeq ($(LAYOUT_TOP),pt_slice)
+export PLACE_PINS_ARGS     = -min_distance 2 -min_distance_in_tracks \
+                             -exclude left:* -exclude top:* -exclude bottom:*
+endif
+
 # Hold margin, so that the fast corner keeps positive slack after routing
 export HOLD_SLACK_MARGIN   = 10
 export TNS_END_PERCENT     = 100

@@ -6,7 +6,15 @@ create_clock -name clk -period $clk_period [get_ports i_clk]
 
 # Port budget: the neighbours take 30% of the cycle on each side. The reset is
 # synchronous, so i_rst_n is timed as a data input with the others.
-set io_max [expr {0.30 * $clk_period}]
+# The slice is laid out as a hard block whose every port wire runs flop to flop
+# to the central channel. Its ports get 80% of the cycle outside, so that the
+# slice itself takes at most 20% at each port and the wire keeps the rest.
+# DESIGN_NAME names the top of the layout or synthesis run.
+set io_share 0.30
+if {[info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) eq "pt_slice"} {
+  set io_share 0.80
+}
+set io_max [expr {$io_share * $clk_period}]
 
 # Inputs come from registers of the neighbouring units, so the earliest change
 # arrives a clock-to-output time after their clock. Give it 5% of the cycle, so
