@@ -42,12 +42,13 @@ if [ ${#boxes[@]} -gt 0 ]; then
   boxes+=(--boxes-by-parameters)
 fi
 
-# Build the netlist with the stages that guide the equivalence checker
+# Build the netlist with the stages that guide the equivalence checker. The
+# SDC picks the port budget by DESIGN_NAME, as in the layout flow.
 rm -rf "$out"
 mkdir -p "$out"
 echo "unit_synth: gatesyn on $top ($parameters), log in $out/synth.log"
 status=0
-gatesyn --run-record "$out/synth.run.json" --top "$top" "${overrides[@]}" "${boxes[@]}" "${libs[@]}" \
+DESIGN_NAME=$top gatesyn --run-record "$out/synth.run.json" --top "$top" "${overrides[@]}" "${boxes[@]}" "${libs[@]}" \
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
   --sdc "$sdc" --same-polarity --threads "$threads" --stages "$out/stages" \
   --stat "$out/cells.txt" -o "$out/$top.v" -f "$list" >"$out/synth.log" 2>&1 || status=$?
