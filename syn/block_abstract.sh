@@ -2,7 +2,8 @@
 # Abstract of a hard block under a box name
 # Usage: syn/block_abstract.sh BLOCK_RESULTS MODULE BOX OUTPUT_STEM
 # Writes OUTPUT_STEM.lef, OUTPUT_STEM_WC.lib and OUTPUT_STEM_BC.lib from the
-# abstract of the block's layout, with the macro and cell renamed to BOX.
+# abstract of the block's layout, with the macro and cell renamed to BOX, and
+# OUTPUT_STEM.gds from its final GDS for the merge of the whole block.
 # BLOCK_OPEN_LAYERS (M7 by default) take their obstructions shape by shape from
 # MODULE_detail.lef, and the other layers keep one obstruction over the block.
 
@@ -16,7 +17,7 @@ open_layers=${BLOCK_OPEN_LAYERS:-M7}
 
 # Check that the layout has its abstract for both corners
 for file in "$results/$module.lef" "$results/${module}_detail.lef" \
-  "$results/${module}_WC.lib" "$results/${module}_BC.lib"; do
+  "$results/${module}_WC.lib" "$results/${module}_BC.lib" "$results/6_final.gds"; do
   if [ ! -s "$file" ]; then
     echo "block_abstract: FAILED, missing $file"
     exit 1
@@ -47,4 +48,11 @@ awk -v open_layers="$open_layers" -v detail="$results/${module}_detail.lef" '
 for corner in WC BC; do
   sed -E "s/\\b$module\\b/$box/g" "$results/${module}_$corner.lib" >"${stem}_$corner.lib"
 done
+
+# Copy the block's layout under the box name
+if ! klayout -zz -r "$(dirname "$0")/block_gds.py" -rd in_gds="$results/6_final.gds" \
+  -rd out_gds="$stem.gds" -rd box="$box"; then
+  echo "block_abstract: FAILED, no layout of $box"
+  exit 1
+fi
 echo "block_abstract: $box from the layout of $module"

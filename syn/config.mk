@@ -22,27 +22,59 @@ export ADDITIONAL_LEFS     = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/
 export ADDITIONAL_LIBS     = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO    = 10 10
 
-# Hard blocks of a hierarchical layout, by the stem of their abstracts. Their
-# cells stay empty in the GDS, which holds the block's own layout apart.
+# Hard blocks of a hierarchical layout, by the stem of their abstracts. The
+# final GDS takes each block's own layout from STEM.gds, so a block cell left
+# empty fails the merge.
 LAYOUT_BLOCKS             ?=
 export ADDITIONAL_LEFS    += $(addsuffix .lef,$(LAYOUT_BLOCKS))
 export WC_LIB_FILES       += $(addsuffix _WC.lib,$(LAYOUT_BLOCKS))
 export BC_LIB_FILES       += $(addsuffix _BC.lib,$(LAYOUT_BLOCKS))
-export GDS_ALLOW_EMPTY     = fake.*$(foreach block,$(LAYOUT_BLOCKS),|$(notdir $(block)))
-
-# Reach the blocks' M6 supply straps from M7 straps over them
-ifneq ($(strip $(LAYOUT_BLOCKS)),)
-export PDN_TCL             = $(dir $(DESIGN_CONFIG))pdn_blocks.tcl
-endif
+export ADDITIONAL_GDS     += $(addsuffix .gds,$(LAYOUT_BLOCKS))
+export GDS_ALLOW_EMPTY     = fake.*
+export BLOCK_MASTERS       = $(notdir $(LAYOUT_BLOCKS))
 
 # Floorplan and placement
-export CORE_UTILIZATION    ?= $(LAYOUT_UTILIZATION)
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
 export PLACE_DENSITY       ?= 0.60
 
+ifeq ($(strip $(LAYOUT_BLOCKS)),)
+export CORE_UTILIZATION    ?= $(LAYOUT_UTILIZATION)
+else
+
+# Size the core for one block in each corner and a channel between the two
+# columns, BLOCK_CHANNEL um wide, that holds the logic around the blocks. The
+# columns stand BLOCK_GAP um apart inside. Every block has its pins on its east
+# edge, and syn/block_place.tcl turns each one's pin edge to the channel.
+BLOCK_CHANNEL             ?= 300
+BLOCK_GAP                 ?= 20
+block_size                := $(shell awk '$$1 == "SIZE" { print $$2, $$4; exit }' \
+                               $(firstword $(LAYOUT_BLOCKS)).lef)
+block_floorplan           := $(shell echo $(block_size) | awk -v channel=$(BLOCK_CHANNEL) \
+                               -v gap=$(BLOCK_GAP) -v margin=$(CORE_MARGIN) '{ \
+                               width = 2 * $$1 + channel; height = 2 * $$2 + gap; \
+                               printf "%.3f %.3f %.3f %.3f %.3f", width + 2 * margin, \
+                               height + 2 * margin, width + margin, height + margin, \
+                               margin + $$1 }')
+export DIE_AREA            = 0 0 $(word 1,$(block_floorplan)) $(word 2,$(block_floorplan))
+export CORE_AREA           = $(CORE_MARGIN) $(CORE_MARGIN) $(word 3,$(block_floorplan)) \
+                             $(word 4,$(block_floorplan))
+export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))block_place.tcl
+
+# Put the block's own pins on the channel's ends, at the top and bottom edges
+channel_low               := $(word 5,$(block_floorplan))
+channel_high              := $(shell echo $(channel_low) $(BLOCK_CHANNEL) | awk '{ printf "%.3f", $$1 + $$2 }')
+die_width                 := $(word 1,$(block_floorplan))
+block_pins_args            = -exclude left:* -exclude right:* \
+                             -exclude top:0-$(channel_low) -exclude top:$(channel_high)-$(die_width) \
+                             -exclude bottom:0-$(channel_low) -exclude bottom:$(channel_high)-$(die_width)
+
+# Reach the blocks' M6 supply straps from M7 straps over them
+export PDN_TCL             = $(dir $(DESIGN_CONFIG))pdn_blocks.tcl
+endif
+
 # Pins on every track, so that units with many ports fit a smaller die
-export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks $(block_pins_args)
 
 # Put the slice's pins on its east edge only, which faces the channel when the
 # block places the slice. Every other track is enough for its ports and leaves
