@@ -8,9 +8,11 @@
 set block [ord::get_db_block]
 set units [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
-lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
-set halo_x [expr {round($halo_x * $units)}]
-set halo_y [expr {round($halo_y * $units)}]
+# The placer script sources this file in its own scope, so names here must not
+# reuse its variables (halo_x and halo_y among them)
+lassign $::env(MACRO_PLACE_HALO) block_halo_x block_halo_y
+set block_halo_x [expr {round($block_halo_x * $units)}]
+set block_halo_y [expr {round($block_halo_y * $units)}]
 
 # Find the block instances
 set blocks {}
@@ -44,15 +46,15 @@ foreach item $blocks corner $corners {
   set inst [lindex $item 1]
   lassign $corner side level orient
 
-  # Mirror the block, then move its box into the corner
+  # Mirror the block, then move its box into the corner, a halo from the edges
   $inst setPlacementStatus PLACED
   $inst setOrient $orient
   $inst setLocation 0 0
   set box [$inst getBBox]
   set width [$box getDX]
   set height [$box getDY]
-  set x [expr {$side eq "west" ? [$core xMin] : [$core xMax] - $width}]
-  set y [expr {$level eq "south" ? [$core yMin] : [$core yMax] - $height}]
+  set x [expr {$side eq "west" ? [$core xMin] + $block_halo_x : [$core xMax] - $block_halo_x - $width}]
+  set y [expr {$level eq "south" ? [$core yMin] + $block_halo_y : [$core yMax] - $block_halo_y - $height}]
   $inst setLocation [expr {$x - [$box xMin]}] [expr {$y - [$box yMin]}]
 
   # Shift the block toward the middle until its M4 pins lie on the core's M4
@@ -73,13 +75,13 @@ foreach item $blocks corner $corners {
       $inst setLocation $inst_x [expr {$inst_y + $shift}]
     }
   }
-  $inst setPlacementStatus FIXED
+  $inst setPlacementStatus FIRM
 
   # Keep standard cells a halo away from the block
   set box [$inst getBBox]
   odb::dbBlockage_create $block \
-    [expr {max([$core xMin], [$box xMin] - $halo_x)}] [expr {max([$core yMin], [$box yMin] - $halo_y)}] \
-    [expr {min([$core xMax], [$box xMax] + $halo_x)}] [expr {min([$core yMax], [$box yMax] + $halo_y)}] \
+    [expr {max([$core xMin], [$box xMin] - $block_halo_x)}] [expr {max([$core yMin], [$box yMin] - $block_halo_y)}] \
+    [expr {min([$core xMax], [$box xMax] + $block_halo_x)}] [expr {min([$core yMax], [$box yMax] + $block_halo_y)}] \
     $inst
   puts [format "block_place: %s %s at (%.3f, %.3f) to (%.3f, %.3f), pins toward the %s" \
     [$inst getName] $orient [expr {double([$box xMin]) / $units}] [expr {double([$box yMin]) / $units}] \

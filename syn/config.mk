@@ -45,17 +45,19 @@ else
 # Size the core for one block in each corner and a channel between the two
 # columns, BLOCK_CHANNEL um wide, that holds the logic around the blocks. The
 # columns stand BLOCK_GAP um apart inside. Every block has its pins on its east
-# edge, and syn/block_place.tcl turns each one's pin edge to the channel.
+# edge, and syn/block_place.tcl turns each one's pin edge to the channel. The
+# blocks stand a macro halo inside the core edge, as every other macro does.
 BLOCK_CHANNEL             ?= 300
 BLOCK_GAP                 ?= 20
 block_size                := $(shell awk '$$1 == "SIZE" { print $$2, $$4; exit }' \
                                $(firstword $(LAYOUT_BLOCKS)).lef)
 block_floorplan           := $(shell echo $(block_size) | awk -v channel=$(BLOCK_CHANNEL) \
-                               -v gap=$(BLOCK_GAP) -v margin=$(CORE_MARGIN) '{ \
-                               width = 2 * $$1 + channel; height = 2 * $$2 + gap; \
+                               -v gap=$(BLOCK_GAP) -v margin=$(CORE_MARGIN) \
+                               -v halo_x=$(word 1,$(MACRO_PLACE_HALO)) -v halo_y=$(word 2,$(MACRO_PLACE_HALO)) '{ \
+                               width = 2 * ($$1 + halo_x) + channel; height = 2 * ($$2 + halo_y) + gap; \
                                printf "%.3f %.3f %.3f %.3f %.3f", width + 2 * margin, \
                                height + 2 * margin, width + margin, height + margin, \
-                               margin + $$1 }')
+                               margin + halo_x + $$1 }')
 export DIE_AREA            = 0 0 $(word 1,$(block_floorplan)) $(word 2,$(block_floorplan))
 export CORE_AREA           = $(CORE_MARGIN) $(CORE_MARGIN) $(word 3,$(block_floorplan)) \
                              $(word 4,$(block_floorplan))
