@@ -40,7 +40,9 @@ Ingress to slice
 
 ``pt_ingress`` splits each AXI burst into line requests (``line_req_t``) and sends them, with the slice number from ``slice_hash``, through ``pt_req_xbar``. A read carries its reorder-buffer slot in ``tag``; a write carries its write-tracker index in ``tag[4:0]`` and the whole line's bytes with a byte mask. The ingress gathers all W beats of a line before it sends the line request, so a slice never waits for write data.
 
-Reorder slots and tracker entries are allocated before the request leaves the ingress. The response crossbar delivers at most one read half and one write ack per port a cycle, and the ingress always accepts them. The crossbar back-pressures a slice only while it serves another slice for the same port. After it takes the first half of a line from a slice, it takes no other slice's half for that port in the next cycle, so the second half follows at once when the slice offers it. Without this, the next line of the same burst could come in between and delay a first beat in the upper half by a cycle.
+Reorder slots and tracker entries are allocated before the request leaves the ingress. The ingress's two-entry output buffer passes a request straight through when it holds none, and the request crossbar arbitrates among the ports in front of each slice's drive flop, so a request meets one register between the read splitter or the write gatherer and the slice wire. The ingress takes a request whenever its buffer has room, whatever the crossbar decides, so the crossbar's grant only steers the request into the drive flop or into the buffer.
+
+The response crossbar captures each slice's read halves and write acks in buffers of its own and delivers at most one read half and one write ack per port a cycle, which the ingress always accepts. It arbitrates among the heads of the buffers and feeds the ingress directly, so the capture buffers take the place of an output register. A half waits at the head of its buffer only while its port serves another slice. After the crossbar takes the first half of a line from a slice, it takes no other slice's half for that port in the next cycle, so the second half follows at once when it is at the head of its buffer. Without this, the next line of the same burst could come in between and delay a first beat in the upper half by a cycle.
 
 Every read request is answered with exactly two halves (``half`` 0 then 1, not necessarily back to back), and every write request with exactly one ``wr_ack_t``. ``err`` on a half is per 16-byte beat; on a write ack it marks SLVERR.
 
@@ -99,7 +101,7 @@ P3        decision: hit, merge, allocate, replay; state RAM write; MSHR command
 D1 to D3  data bank access, ECC, return queue
 ========  =====================================================================
 
-The tag array is 16 single-port RAMs of 512 words (one a way), so a tag write touches one way and needs no write mask. Only tag-write passes write it, at P1: install, invalidate, preset, initialization. The state RAM (``slice_state_t``: the valid bit and partition of every way, dirty bits and replacement state) is four 1R1W RAMs of 128 sets, read at P1 and written at P3. A pass in P1 or P2 whose set matches an older pass's P3 write takes the written value (forwarding), so every pass sees the state of all older passes. The P2 register takes the write data of the pass in P3 whenever that pass works on the same set, written or not, because a pass that writes nothing gives its own view as write data, which is also what the RAM gave the younger pass. The forwarding select therefore needs no write enable, which is decided late in P3. For the same reason the state RAM and the SCT are written by every valid pass in P3, so the late decision drives only the write data and never a RAM write enable. The line count behind ``o_empty`` registers the P3 events and adds them one cycle later, and ``o_empty`` is formed from the count and the pending step, so it shows every event in the cycle after its P3 as before.
+The tag array is 16 single-port RAMs of 512 words (one a way), so a tag write touches one way and needs no write mask. Only tag-write passes write it, at P1: install, invalidate, preset, initialization. The state RAM (``slice_state_t``: the valid bit and partition of every way, dirty bits and replacement state) is four 1R1W RAMs of 128 sets, read at P1 and written at P3. A pass in P1 or P2 whose set matches an older pass's P3 write takes the written value (forwarding), so every pass sees the state of all older passes. The P2 register takes the write data of the pass in P3 whenever that pass works on the same set, written or not, because a pass that writes nothing gives its own view as write data, which is also what the RAM gave the younger pass. The forwarding select therefore needs no write enable, which is decided late in P3. For the same reason the state RAM and the SCT are written by every valid pass in P3, so the late decision drives only the write data and never a RAM write enable. The line count behind ``o_empty`` registers the P3 events and adds them one cycle later, and the empty flag is formed from the count and the pending step and registered once more at the slice's pin, so ``o_empty`` shows every event two cycles after its P3.
 
 Tag array
 ^^^^^^^^^
@@ -150,7 +152,7 @@ At P3 a read that matches an MSHR whose ``o_rd_mergeable`` bit is set merges as 
 Replay queue
 ^^^^^^^^^^^^
 
-Eight entries. A request that matches a replay-queue entry joins the queue behind it, so requests to one line are performed in the order the slice accepted them. An entry is re-issued when the resource it waited for changes (an MSHR or WBB entry freed, a victim released, a full queue drained) or after a short fixed back-off, oldest first per line. While the queue is full, ``o_req_ready`` is low; internal operations keep their priority, so MSHRs always drain.
+Eight entries. A request that matches a replay-queue entry joins the queue behind it, so requests to one line are performed in the order the slice accepted them. An entry is re-issued when the resource it waited for changes (an MSHR or WBB entry freed, a victim released, a full queue drained) or after a short fixed back-off, oldest first per line. While the queue is full, the arbiter takes no new request from the slice's input buffer. Internal operations keep their priority, so MSHRs always drain.
 
 The queue offers one entry a cycle: the oldest entry whose back-off has ended, that is not in the pipeline, and that no older entry of its line blocks. The offer and its resources are registered, as described for the arbiter. An entry pushed or requeued at P3 starts its back-off and an issued entry waits for its outcome, so neither can be the next offer. An entry completed at P3 unblocks the younger entries of its line in the next cycle. A wake (an MSHR, victim, WBB, retention-queue or walker hold released) ends every back-off and also arrives late, so the queue makes each of its picks both with and without a wake, and the wake selects between them with the grant and the completion. The completion, which comes last, is the final select, so it drives one multiplexer for each bit of the offer.
 
@@ -173,7 +175,7 @@ Implementation rules of the pipeline
 Read hits and the return path
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Every lookup that may read the data array (reads, victim selection) reserves the slice's return path for two cycles at P0, because hit or miss is known only at P3. Read data from the data array and MSHR answers share one return queue toward the response crossbar. The queue has enough room for every read already reserved, so the data array is never stalled.
+Every lookup that may read the data array (reads, victim selection) reserves the slice's return path for two cycles at P0, because hit or miss is known only at P3. Read data from the data array and MSHR answers share one return queue toward the response crossbar. The queue has enough room for every read already reserved, so the data array is never stalled. The queue's head register drives ``o_rd`` and is loaded whenever the crossbar has a free buffer entry (a credit): from the oldest queued half, or straight from a data half or MSHR answer pushed into the empty queue. A half therefore leaves in the cycle after the data array delivers it, as it did from the head register before the boundary had flops.
 
 Data array
 ----------
@@ -299,13 +301,13 @@ Replacement
 Write-back buffer and memory port
 ---------------------------------
 
-``pt_wbb`` (8 entries a slice) takes one ``wb_entry_t`` a cycle and hands its oldest entry to ``pt_mem_port``, which takes it whole. Until then the entry is in the hazard CAM. The victim read-out has priority over MSHR lines at the WBB input. The head's address is kept in its own register, loaded from the current and the next entry's address (or the address being pushed), with the pop selecting between the two, so the memory port's compare against the write table starts at a flop.
+``pt_wbb`` (8 entries a slice) takes one ``wb_entry_t`` a cycle and sends its oldest unsent entry to ``pt_mem_port`` whenever it holds a credit of the port's write queue (``WB_CREDITS``). A send reads the entry's data from the RAM, and the drive flops of ``o_wb`` load it in the next cycle, so a write-back leaves two cycles after it is chosen, one a cycle at most. The memory port returns the credits in send order, each once its line has entered the write table, and each credit frees the oldest entry. Until then the entry is in the hazard CAM, also after it was sent, so a read of the line always meets the write-back in the CAM or in the write table. Sent entries still count against the buffer's 8, and the walker counts entries freed by credits. The victim read-out has priority over MSHR lines at the WBB input.
 
 ``pt_slice_victim`` keeps the addresses of up to four read-outs in read-out order until their data returns. It shows them to the hazard compare until the push into the WBB, which shows the line from the next cycle. The retention queue drops its victim's address with its install, which can come before the victim's second half, so without these a miss of the line could pass P1 in that cycle and send its memory read ahead of the write-back. A read-out started at P3 is registered with its address and enters the address FIFO and the WBB reservation count one cycle later, well before its data. The WBB credit of the next P3 adds the read-out still in that register, so no room is promised twice.
 
-``pt_mem_port`` arbitrates round-robin among the slices. Reads use ID {slice, MSHR} and a two-beat INCR burst of 32 bytes. A read that matches the write table waits in its slice's parking slot, so the slice's later reads and the other slices keep flowing. Writes use ID {slice, table slot}, with the slot of a 32-entry table of written lines. A line enters the table when the port takes it from the WBB, before its AW, and leaves at its B, so no gap opens between the hand-off and the AW. Any read or write of a line in the table waits for that B, and a write also waits while a read of its line has been granted and waits for AR. Only the matching slice's request waits. W beats may be issued before their AW, which AXI4 allows, so a subordinate that waits for write data before it takes the address cannot deadlock the port. AWUSER is set when any word is poisoned. Nothing new is offered on AR, AW or W while memory-ready is low; a transfer already offered stays valid until it is taken, and a W burst already started runs to its last beat, because AXI4 forbids withdrawing a valid. R is always accepted (the slice always takes fill beats), and the beat number comes from RLAST.
+``pt_mem_port`` captures each slice's memory reads and write-backs in queues of its own (``MRD_CREDITS`` and ``WB_CREDITS`` entries) and arbitrates round-robin among the queue heads. Reads use ID {slice, MSHR} and a two-beat INCR burst of 32 bytes. A read that matches the write table waits in its slice's parking slot, so the slice's later reads and the other slices keep flowing. Writes use ID {slice, table slot}, with the slot of a 32-entry table of written lines. A line enters the table when the port takes it from the head of its slice's write-back queue, before its AW, and leaves at its B, so no gap opens between the hand-off and the AW. The write-back's credit goes back to the slice in the next cycle, and the lines of one slice enter in the order they arrived, so a line is always either in the slice's hazard compare or in the table. Any read or write of a line in the table waits for that B, and a write also waits while a read of its line has been granted and waits for AR. Only the matching slice's request waits. W beats may be issued before their AW, which AXI4 allows, so a subordinate that waits for write data before it takes the address cannot deadlock the port. AWUSER is set when any word is poisoned. Nothing new is offered on AR, AW or W while memory-ready is low; a transfer already offered stays valid until it is taken, and a W burst already started runs to its last beat, because AXI4 forbids withdrawing a valid. R is always accepted (the slice always takes fill beats), and the beat number comes from RLAST. Each slice's fill wire has drive flops of its own, loaded only with that slice's beats.
 
-Each WBB hands off at most one entry every other cycle, which matches the W rate, and frees the entry at the hand-off.
+Each WBB sends at most one entry a cycle into the port's write queue, and the port takes them from there at the W rate.
 
 Set cooperation
 ---------------
@@ -397,7 +399,7 @@ An entry is never freed while a half of its line is still due. A clean line asks
 Set walker
 ----------
 
-Each slice has a set walker (``pt_set_walker``) beside it, started by the shared controller (``pt_maint_ctrl``). The walker works on one (set, way) at a time per hold, with up to ``WALK_SLOTS`` (4) holds of its walk in flight and ``POISON_SLOTS`` (6) more for poisoned lines (below); the hold index of an operation is 0 to 3 for the walk and 4 to 9 for poisoned lines. A hold (``o_hold_valid`` with set and way) makes the way unavailable to victim selection, like a reserved way, and to tag-error invalidation; it is raised at least one cycle before the walker offers an operation on that way. Once the walker knows the line in the way, it also raises ``o_hold_addr`` with the line's address, which the hazard CAM compares like a victim in transit, so requests to that line replay until the hold drops.
+Each slice has a set walker (``pt_set_walker``) inside it, started by the shared controller (``pt_maint_ctrl``) through the slice's ``i_walk_start`` and ``i_walk_cmd``, which the slice captures before the walker sees them. The walker works on one (set, way) at a time per hold, with up to ``WALK_SLOTS`` (4) holds of its walk in flight and ``POISON_SLOTS`` (6) more for poisoned lines (below); the hold index of an operation is 0 to 3 for the walk and 4 to 9 for poisoned lines. A hold (``o_hold_valid`` with set and way) makes the way unavailable to victim selection, like a reserved way, and to tag-error invalidation; it is raised at least one cycle before the walker offers an operation on that way. Once the walker knows the line in the way, it also raises ``o_hold_addr`` with the line's address, which the hazard CAM compares like a victim in transit, so requests to that line replay until the hold drops.
 
 ========================  ===============================================================
 Operation                 Effect in the pipeline
@@ -423,7 +425,7 @@ Operation                 Effect in the pipeline
 
 An inspection that finds a tag error in its own way answers ``WRES_ERROR`` and does not report it. The lookup keeps the entry's stored tag and syndrome for the hold index, and the walker's ``WOP_INVAL`` of the way reports the error when its write goes ahead. A ``WRES_BUSY`` answer to that invalidation leaves the kept entry in place, and a second inspection replaces it, so the error is reported once however often the way is inspected. The kept entry is dropped when its hold drops.
 
-The slice reports what the walker needs to drain: ``o_mshr_busy`` (entries in use, including those waiting to discard a fill), ``o_mshr_free`` (entries freed this cycle), ``o_retq_empty``, ``o_wbb_count`` and ``o_wbb_pop`` (an entry handed to the memory port). The memory port reports its written lines awaiting B (``o_wr_busy``) and their release (``o_wr_free``). With these, a walker waits at the start of a command for every MSHR that was in use to be freed, and the controller waits at the end for every WBB entry and every write in the table at that moment to complete, so the maintenance guarantee holds without stopping traffic.
+The pipeline tells the walker what it needs to drain: ``o_mshr_busy`` (entries in use, including those waiting to discard a fill), ``o_mshr_free`` (entries freed this cycle), ``o_retq_empty``, ``o_wbb_count`` (entries in the WBB, sent or not) and ``o_wbb_free`` (an entry freed by its credit, once its line is in the memory port's write table). The memory port reports its written lines awaiting B (``o_wr_busy``) and their release (``o_wr_free``). With these, a walker waits at the start of a command for every MSHR that was in use to be freed, and the controller waits at the end for every WBB entry and every write in the table at that moment to complete, so the maintenance guarantee holds without stopping traffic.
 
 The controller drives ``cfg.noretain`` while a command runs, so no new retention can move a line behind the walker, ``cfg.lock_mask`` from the start of CAR entry to the end of its exit, and ``cfg.car_live`` from the end of the preset until the exit starts. With S slices and N ways, lock way k of set s in slice h holds the window line of chunk k (the window's k-th S x 32 KiB piece) whose set is s and whose slice hash is h.
 
@@ -453,7 +455,7 @@ Each slot keeps its offer in a flop of its own, formed from the cycles before th
 
 A ``WRES_BUSY`` answer to an inspection means the way is reserved for an install. The slot keeps the hold and inspects again after 8 cycles, and since the hold keeps every later victim selection off the way, the wait ends with that one install. A ``WRES_BUSY`` or ``WRES_RETRY`` answer to a clean, invalidation or preset keeps both holds and offers the operation again after 8 cycles. Busy means an MSHR holds the line, and while the line's address is held every new request of it replays, so no new miss of it can start and the wait ends with the MSHR in flight. Retry means that no WBB credit was free, which the write-back buffer's drain ends. Each slot asserts that it gets fewer than 255 such answers in a row.
 
-At the start the walker registers the command and a snapshot of the busy MSHRs, and waits 8 cycles. The controller raises ``noretain`` in the cycle it starts the walk, the retention decision at P3 reads it in the same cycle, and a line pushed into the retention queue shows in ``i_retq_empty`` one cycle later, so the 8 cycles cover every retention (asserted in the slice and the controller). They also give the range span time to form, in two halves a cycle apart with the borrow registered between them. The window's base is aligned to its size, so its last line is the base ORed with the size less one. The walker runs once every MSHR of the snapshot has been freed and the retention queue is empty. After the last answer it waits 16 cycles, takes ``i_wbb_count``, counts ``i_wbb_pop`` down to zero and pulses ``o_done``. The walk's own write-backs are in the WBB by then, because each slot waits for its line there. The 16 cycles are for a dirty victim that an install took from a way before the walker reached it. Its select read it out at P3 before the walker's inspection of that way reached P1, and the slice asserts that every read-out reaches the WBB within 8 cycles.
+At the start the walker registers the command and a snapshot of the busy MSHRs, and waits 8 cycles. The controller raises ``noretain`` in the cycle it starts the walk. The retention decision at P3 sees it three cycles later, behind the register file's output flop and the slice's capture flop and configuration stage, and a line pushed into the retention queue shows in ``i_retq_empty`` one cycle after its P3. The walker enters its settle two cycles after the controller's start, behind the slice's capture flop, so the 8 cycles cover every retention with 8 cycles to spare (``a_noretain_in_settle`` in ``pt_slice``, and the controller's own assertion). They also give the range span time to form, in two halves a cycle apart with the borrow registered between them. The window's base is aligned to its size, so its last line is the base ORed with the size less one. The walker runs once every MSHR of the snapshot has been freed and the retention queue is empty. After the last answer it waits 16 cycles, takes ``i_wbb_count``, counts ``i_wbb_free`` down to zero and pulses ``o_done``. The WBB frees its entries in order, so every entry held at that point, the walk's own write-backs among them, has its line in the write table when ``o_done`` rises, and the controller's wait for the table's B responses then covers them. The walk's own write-backs are in the WBB by then, because each slot waits for its line there. The 16 cycles are for a dirty victim that an install took from a way before the walker reached it. Its select read it out at P3 before the walker's inspection of that way reached P1, and the slice asserts that every read-out reaches the WBB within 8 cycles.
 
 Poisoned lines
 ^^^^^^^^^^^^^^
@@ -478,13 +480,13 @@ back-off        8 cycles, then inspect again
 
 The line cannot become dirty between an inspection that found it clean and the invalidation. The inspection of a poisoned-line slot answers ``WRES_RETRY`` while an MSHR holds the line, and the slot inspects again after 8 cycles. A probe, the only pass that can write the line without replaying on the hold address, belongs to such an MSHR. Once an inspection finds no MSHR of the line, none can start before the slot is idle, because every request of the line replays on the hold address. A probe that wrote into a retained copy of the line before that inspection made the line dirty, and the inspection then finds it dirty and leaves it cached and poisoned, as the specification requires. The invalidation therefore needs no write-back and takes no WBB credit. It counts down occupancy, the line count and, for a retained copy, its pointer, like a walker invalidation. A line in P2 or P3 does not make it busy (see the operations above), so requests that replay on the hold cannot keep it waiting.
 
-A report must always find an idle slot, so every read for a requester takes a place at its grant. The slots keep ``room``, the idle slots less the reads between their grant and their end (``i_read_grant`` up, ``i_read_release`` at P3 or ``i_read_done`` down, a report taking a slot). The slice registers grants and releases before they leave it, and the walker takes a grant off the room as soon as it sees it. While the room left is zero, ``o_read_hold`` stops the grant of reads and read probes in the slice's arbiter and nothing else. Reads are at least two cycles apart and a read counts until the cycle after its data, so at most four are in flight at a grant and the hold never acts in error-free traffic; it acts only while several poisoned lines wait. A slot can only wait on a read probe, which the hold stops, when the line has a probing MSHR, and the probe queue holds two, so four slots always make progress. Their operations need no bank, return path or credit and go ahead of every walk operation. A probe stopped by the hold keeps no resource from them or from the walk, so the hold cannot deadlock. ``o_poison_idle`` is part of ``STATUS.IDLE``.
+A report must always find an idle slot, so every read for a requester takes a place at its grant. The slots keep ``room``, the idle slots less the reads between their grant and their end (``i_read_grant`` up, ``i_read_release`` at P3 or ``i_read_done`` down, a report taking a slot). The slice registers grants and releases before they leave it, and the walker takes a grant off the room as soon as it sees it. While the room left is zero, ``o_read_hold`` stops the grant of reads and read probes in the slice's arbiter and nothing else. Reads are at least two cycles apart and a read counts until the cycle after its data, so at most four are in flight at a grant and the hold never acts in error-free traffic; it acts only while several poisoned lines wait. A slot can only wait on a read probe, which the hold stops, when the line has a probing MSHR, and the probe queue holds two, so four slots always make progress. Their operations need no bank, return path or credit and go ahead of every walk operation. A probe stopped by the hold keeps no resource from them or from the walk, so the hold cannot deadlock. The slots' idle state is part of the slice's ``o_idle``.
 
 The hold on reads lasts at most 4,096 cycles, because every slot is idle again within 4,096 cycles of its report. Both bounds are assertions (``POISON_LIFE_MAX``). A slot can wait for three things, each of which ends: a walk slot that owns the way, whose own retries end as described above; an MSHR of the line, which no new request can renew while the line's address is held (that MSHR may be a probing read miss whose probe the hold stops, but the probe queue admits only two probing misses, fewer than the six slots, and the miss a slot waits for was granted after that slot's own read, so the hold leaves it room; the slice checks at elaboration that ``PROBE_DEPTH`` stays below ``POISON_SLOTS``); and the walker's port, which the slice's higher passes leave within a few cycles. The longest of these is a memory read under a full read queue, some hundreds of cycles at the longest memory latency of 400 cycles.
 
 If set cooperation chooses the line as a victim in the cycles between the read and the hold, the inspection finds the way reserved. The line then never stays in the cache: the retention queue drops a clean line whose read-out shows the uncorrectable word, and an MSHR that takes it as a forwarded victim answers its targets without installing it.
 
-``pt_maint_ctrl`` runs one walk at a time on every enabled slice. One maintenance command and one CAR command can be held while another walk runs, and a held CAR command starts first. When every started walker is done, the controller waits 2 cycles for the last hand-off to reach the write table, takes the busy write slots, and completes when every one of them has been freed.
+``pt_maint_ctrl`` runs one walk at a time on every enabled slice. One maintenance command and one CAR command can be held while another walk runs, and a held CAR command starts first. It raises ``noretain`` and, for a CAR entry, the lock mask at the launch, and sends the walk start two cycles later (``START_LAG``), because the configuration reaches a slice's decisions through the register file's copy, the slice's capture and the slice's own stage, and the start through the slice's capture alone, so both arrive in the same cycle. A walker reports done only when its last write-back's credit is back, which puts the line in the write table. The controller then waits 2 cycles, takes the busy write slots, and completes when every one of them has been freed.
 
 ==============  =============================================================================
 Status          Behaviour
@@ -501,29 +503,29 @@ Status          Behaviour
 Errors and counters
 -------------------
 
-Each slice reports four error sources a cycle (``o_err``): the data array twice (uncorrectable words of the older and of the younger half decoded in the cycle, with ``dop.addr``), the tag lookup (parity or uncorrectable meta code) and the MSHR file (fills with an error). ``o_corrected`` counts the corrected words of both halves decoded in the cycle, 0 to 8. The memory port reports write responses with an error. The register file keeps the log and counts and fills the slice field from the source. ``ERR_INJ`` reaches the slice as ``inj_t``; the slice routes a data injection to the data array and a tag injection to the tag array, and ``o_inj_done`` pulses when the bits were flipped.
+Each slice reports four error sources a cycle (``o_err``): the data array twice (uncorrectable words of the older and of the younger half decoded in the cycle, with ``dop.addr``), the tag lookup (parity or uncorrectable meta code) and the MSHR file (fills with an error). ``o_corrected`` counts the corrected words of both halves decoded in the cycle, 0 to 8. The memory port reports write responses with an error. The register file keeps the log and counts and fills the slice field from the source. The slice fills the field of its tag and fill reports with its own number from ``i_slice_id``, and a data report's field holds the report's word count, as described below. ``ERR_INJ`` reaches the slice as ``inj_t``; the slice routes a data injection to the data array and a tag injection to the tag array, and ``o_inj_done`` pulses in the cycle after the bits were flipped. The tag source leaves through a flop of its own at the slice's pin, so a tag error is reported one cycle later than the stage that picks it. The data and fill sources and ``o_corrected`` leave from the registers that form them.
 
 Each slice reports its counter events at P3 in ``slice_evt_t``: a home hit or allocating home miss of an access when it is performed, a line installed (``occ_inc``) or removed (``occ_dec``, by displacement or any invalidation) with its stored partition, a retention install and a probe hit. A tag entry whose meta code is uncorrectable is removed without reading its valid bit or partition from the entry, so the slice keeps them in its state RAM as well, which keeps ``STATUS.EMPTY`` and the occupancy exact. Its retained bit and source set then come from the retention record beside the entry, which keeps the pointer counts exact.
 
 Data array errors and injection
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The data array takes the flip mask of an armed ``inj_t`` one cycle after the register file. The first data row written afterwards by any write (either row of a whole-line write or install, or a write-back row of a partial write) is stored with BIT_A, and BIT_B when ``two_bits`` is set, inverted after encoding. When rows of several commands are written in one cycle, the oldest command's row takes the flips. ``o_inj_done`` pulses in the next cycle, and the array ignores the arming until it drops, so one arming corrupts exactly one row. The register file clears ARM on that pulse, so ARM reads clear two cycles after the flipped row is written. A partial write writes its low row 4 cycles and its high row 5 cycles after its P3, and a whole-line write or an install writes its rows 1 and 2 cycles after its P3. The slice shows idle no earlier than 2 cycles after the last P3, so ARM clears at most 5 cycles after ``STATUS.IDLE`` rises, well inside the 16 cycles the specification allows.
+The slice captures ``inj_t`` at its pin, and the data array forms the flip mask and its armed flag from that copy in a register stage of its own, two cycles after the register file's output flop. The first data row written afterwards by any write (either row of a whole-line write or install, or a write-back row of a partial write) is stored with BIT_A, and BIT_B when ``two_bits`` is set, inverted after encoding. When rows of several commands are written in one cycle, the oldest command's row takes the flips. ``o_inj_done`` pulses from a flop in the next cycle, and the array ignores the arming until its copy of ARM drops, so one arming corrupts exactly one row however long that copy lags the register file (``a_inject_once_an_arming``). The register file captures the pulse and clears ARM, so ARM reads clear three cycles after the flipped row is written, within the 4 the specification allows. A partial write writes its low row 4 cycles and its high row 5 cycles after its P3, and a whole-line write or an install writes its rows 1 and 2 cycles after its P3. ``o_idle`` rises no earlier than 2 cycles after the last P3 and ``STATUS.IDLE`` one cycle after it, so ARM clears at most 5 cycles after ``STATUS.IDLE`` rises, well inside the 16 cycles the specification allows.
 
 Each decode lane reports the half it corrects, for reads of every destination and for the merge read of a partial write. A half with an uncorrectable word becomes one report of kind ``ERR_DATA_UE`` with the command's set, way and ``dop.addr`` and the syndrome of the lowest uncorrectable word. For a retained copy the command's set is the destination and ``dop.addr`` the line's own address, whether it is read by a probe or as a victim. The merge read of a partial write is decoded before the merge, so every uncorrectable word it reads is counted and reported, also one that the write covers whole and so clears. Its slice field holds the number of uncorrectable words in the half minus one, which the register file adds to the count before it replaces the field with the source slice. A partial write followed one cycle later by a read on another bank puts two halves in one cycle, so each lane has its own source: the older command's half (lane 1) goes out on the first, the younger's on the second, both registered. No report waits and none is dropped, and the corrected words of both lanes are summed into ``o_corrected`` in the same register stage.
 
 A read for a requester (``DDST_RESP``) raises ``o_read_done`` in the cycle after its second half, and ``o_poison_valid`` with the set, way and line address when either half held an uncorrectable word. The line may be clean or dirty; the set walker finds out.
 
-A tag error is reported by the pass that removes its entry, in the cycle after that pass's P3. That stage picks the failing entry of a select or an inspection from its own copy of the P3 entry select, which keeps the load of the P3 entry select at one flop per bit. The pass is a tag-error invalidation whose write went ahead at P1, the walker's invalidation of a way whose inspection failed, or a select pass that takes a failing way as its victim, whose install then overwrites the way. A lookup raises no invalidation for a failing way that is reserved or held, because its select or its walker reports it. Because the raised invalidation is taken at P0 at once, the lookup carries the entry's stored tag and syndrome beside it through P1 to P3. Bit 0 of the syndrome is the tag parity mismatch, bits 5:1 the meta Hamming syndrome and bit 6 the overall meta parity mismatch. A walker inspection reports valid and partition from the state RAM and the retained bit and source set from the corrected meta code, or from the retention record where that code is uncorrectable.
+A tag error is reported by the pass that removes its entry, on ``o_err`` two cycles after that pass's P3. That stage picks the failing entry of a select or an inspection from its own copy of the P3 entry select, which keeps the load of the P3 entry select at one flop per bit. The pass is a tag-error invalidation whose write went ahead at P1, the walker's invalidation of a way whose inspection failed, or a select pass that takes a failing way as its victim, whose install then overwrites the way. A lookup raises no invalidation for a failing way that is reserved or held, because its select or its walker reports it. Because the raised invalidation is taken at P0 at once, the lookup carries the entry's stored tag and syndrome beside it through P1 to P3. Bit 0 of the syndrome is the tag parity mismatch, bits 5:1 the meta Hamming syndrome and bit 6 the overall meta parity mismatch. A walker inspection reports valid and partition from the state RAM and the retained bit and source set from the corrected meta code, or from the retention record where that code is uncorrectable.
 
 Memory port, error log and counters
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A write response with BRESP other than OKAY is reported in the next cycle as ``ERR_MEM_WRITE``, with the slice from BID, the line address and set held in the write's table slot, way 0 and BRESP in the syndrome. ``o_wr_busy`` is the write table's valid vector, and ``o_wr_free`` pulses a slot's bit in the cycle its busy bit drops. The check of a WBB head against the write table is registered: the WBB never offers in the cycle after a pop, so it shows its head's address at least one cycle before it offers the head, and a slot released by a B blocks its line for one extra cycle.
+A write response with BRESP other than OKAY is reported in the next cycle as ``ERR_MEM_WRITE``, with the slice from BID, the line address and set held in the write's table slot, way 0 and BRESP in the syndrome. ``o_wr_busy`` is the write table's valid vector, and ``o_wr_free`` pulses a slot's bit in the cycle its busy bit drops. The check of a write-back against the write table is registered: a queue head is offered only from its second cycle at the head, so its address is in the compare a cycle before the offer, and a slot released by a B blocks its line for one extra cycle. A slice that sends write-backs back to back loses no rate to this, because W takes two cycles a line.
 
-A read is compared with the write table as it enters the port's input queue (two entries a slice), and each entry keeps its match vector current from then on. A write whose line matches sets its slot in the vector as it enters the table, and a B clears its slot. The vector and the entry's blocked bit are flops, and each cycle they equal a compare of the read's line with the table as it stands, so a read waits for the same writes that a compare at the head of the queue would find, and the slice arbitration, the parking slot and the issue queue start from flops. Three details keep the late signals short:
+A read is compared with the write table as it moves from its slice's read queue into the port's input queue (two entries a slice), and each entry keeps its match vector current from then on. A write whose line matches sets its slot in the vector as it enters the table, and a B clears its slot. The vector and the entry's blocked bit are flops, and each cycle they equal a compare of the read's line with the table as it stands, so a read waits for the same writes that a compare at the head of the queue would find, and the slice arbitration, the parking slot and the issue queue start from flops. Three details keep the late signals short:
 
-- The entering and held reads are compared with every slice's offered write (the WBB head address, a flop), and the write path's grant only selects the result.
+- The entering and held reads are compared with every slice's offered write (the head of its write-back queue), and the write path's grant only selects the result.
 - The blocked bit is formed without decoding BID. For each bit of the slot number, the match vector is ORed over the slots whose bit is 0 and over those whose bit is 1, and BID selects, for each bit, the half that cannot hold the released slot. The read stays blocked when any selected half has a match.
 - A copy of each entry's valid bit enables the loads of the free entries, so the valid bits drive only the control logic.
 
@@ -533,14 +535,16 @@ A later write of a parked read's line comes from the read's own slice, because a
 
 A granted read can no longer wait, because AXI4 does not let the port withdraw an AR. Two rules keep a write of its line out of the table from the grant to the AR handshake:
 
-- A read that is free to go is not granted while its slice offers a write of the same line. The write can then be taken in the same cycle, and the read waits for its B. The compare with the offered line is a flop, which is safe because the WBB shows its head's line a cycle before it offers it.
+- A read that is free to go is not granted while its slice offers a write of the same line. The write can then be taken in the same cycle, and the read waits for its B. The compare with the offered line is a flop, which is safe because a queue head is offered only from its second cycle at the head.
 - The read path flags, in a flop, each slice whose offered write matches a read of that slice in the issue queue or granted in the cycle, and the write path leaves that slice out of its arbitration. A read taken by AR holds the write for one cycle more.
 
 With these, no AR leaves while a write of its line is in the table, which ``a_read_after_write`` in ``pt_mem_port`` checks at every AR. The issue queue is kept in ``pt_mem_rd_path`` itself (two entries), because the hold compares every entry.
 
-``pt_err_log`` registers the seventeen sources and picks the lowest valid one: slice s source k is numbered 4s + k (older data half, younger data half, tag, fill), and the memory port is 16. A cycle can bring 41 uncorrectable and 32 corrected words, and both counts take them in one addition. The report is logged when ``ERR_STATUS.VALID`` is clear after any write-one-to-clear of the same cycle; every other report of that cycle, and any report while VALID stays set, sets OVERFLOW. The counts lag the reports by two cycles, saturate, and a write to ``ERR_COUNT`` drops the increments still on their way. ``pt_counters`` registers the four slices' events, sums each kind per partition in a second stage and adds the sums in a third. Each 32-bit event counter adds its sum to its low 16 bits, and the carry selects the high half plus one, which a register holds ready, so no carry runs through all 32 bits and the count is exact in every cycle. ``CNT_CLEAR`` zeroes the miss, hit and retention counters with the events of those kinds still in its pipeline.
+``pt_err_log`` captures the seventeen sources straight from their wires and picks the lowest valid one: slice s source k is numbered 4s + k (older data half, younger data half, tag, fill), and the memory port is 16. A cycle can bring 41 uncorrectable and 32 corrected words, and both counts take them in one addition. The report is logged when ``ERR_STATUS.VALID`` is clear after any write-one-to-clear of the same cycle; every other report of that cycle, and any report while VALID stays set, sets OVERFLOW. The counts lag the reports by two cycles, saturate, and a write to ``ERR_COUNT`` drops the increments still on their way. ``pt_counters`` captures the four slices' events straight from their wires, sums each kind per partition in a second stage and adds the sums in a third. Each 32-bit event counter adds its sum to its low 16 bits, and the carry selects the high half plus one, which a register holds ready, so no carry runs through all 32 bits and the count is exact in every cycle. ``CNT_CLEAR`` zeroes the miss, hit and retention counters with the events of those kinds still in its pipeline: the sums of the capture stage are dropped in the cycle of the clear and in the next.
 
 The register file decodes PADDR in the APB setup phase into one-hot select flops, and takes PWDATA and PSTRB there as well. In the access phase each register is enabled by its own select, full strobes and its own value check, while PSLVERR is still formed from the whole decode, so the access-phase timing seen on APB is unchanged. The decode and the setup-phase copies sit in ``pt_regs_decode``, and the control, CAR, maintenance and injection registers with their command pulses in ``pt_regs_bank``. ``pt_regs`` keeps the value checks, the stash windows, the read multiplexer, the error log, the counters and the interrupts.
+
+PREADY is low while the block reset or either of its stages is low (``i_out_en``) and in the first cycle out of reset. The decode takes its copies in the setup phase and again in every waited access cycle, so a transfer whose setup phase met the decode in reset completes with a full decode, and only the access cycle with PREADY high writes a register. The slices take the configuration from a register of the register file (``cfg_t``, with the stash windows zero, because no slice reads them) and each slice its injection from a register of its own, so no logic lies between these registers and the slice wires. An ``ERR_INJ`` write withholds the arming and ignores a done for ``INJ_QUIET`` (6) cycles, because a done of the previous arming can take that long to come back through the registers on both sides of the boundary.
 
 A legal write of ``MAINT_CMD.START``, ``CAR_CMD.ENTER`` or ``CAR_CMD.EXIT`` becomes a one-cycle pulse in ``maint_req_t`` in the cycle after the access, with the walk command built from the registers (a keep exit is sent as a flush kind with ``exit_mode`` keep). A command just issued counts as busy for two cycles, so a following write cannot start a second command before the controller shows the first. A maintenance start is also refused while a CAR walk runs.
 
@@ -551,54 +555,157 @@ Slice boundary
 
 No ready crosses the boundary. Every channel with back-pressure runs on credits: the sender holds a count of the receiver's free entries (``pt_credit_tx``), and the receiver writes the wire straight into its buffer and returns one credit, from a flop, for every entry it takes (``pt_credit_fifo``). A credit is back at the sender five cycles after it left at the earliest (``CREDIT_LOOP``), so a channel that must run at one transfer a cycle has at least five credits. Fills need no credit, because a slice takes every fill beat in the cycle it arrives.
 
-==============  =========  ==================  ==============  ===============================================
-Channel         Direction  Payload             Credits         Receiver buffer
-==============  =========  ==================  ==============  ===============================================
+==============  =========  ==================  ================  ===============================================
+Channel         Direction  Payload             Credits           Receiver buffer
+==============  =========  ==================  ================  ===============================================
 line requests   in         ``line_req_t``      ``REQ_CREDITS``   slice input buffer, ahead of the arbiter
 read halves     out        ``rd_resp_t``       ``RD_CREDITS``    response crossbar, one buffer per slice
 write acks      out        ``wr_ack_t``        ``WACK_CREDITS``  response crossbar, one buffer per slice
 memory reads    out        ``mem_rd_t``        ``MRD_CREDITS``   memory port, one read queue per slice
 write-backs     out        ``wb_entry_t``      ``WB_CREDITS``    memory port, one write queue per slice
-fills           in         ``mem_fill_t``      none            the slice's fill capture flop
-==============  =========  ==================  ==============  ===============================================
+fills           in         ``mem_fill_t``      none              the slice's fill capture flop
+==============  =========  ==================  ================  ===============================================
 
 The memory port returns a write-back's credit only when the line has entered its write table, and the slice keeps the write-back in its hazard compare and in the walker's drain count until that credit arrives. A read of the line therefore always meets the write-back in one of the two, and a walk that ends after its last write-back's credit has every line of it in the write table, whose B responses the maintenance controller then waits for.
 
 The slice's ports:
 
-=======================================  =========  =====================================================
-Port                                     Direction  Function
-=======================================  =========  =====================================================
-``i_clk``, ``i_rst_n``                   in         clock, and the block reset after its first stage
-``i_slice_id``                           in         the slice's number, tied off outside, captured like configuration
-``i_cfg``                                in         configuration (``cfg_t``)
-``i_mem_ready``                          in         synchronized memory-ready
-``i_req_valid``, ``i_req``               in         line requests
-``o_req_credit``                         out        one input-buffer entry freed
-``o_rd_valid``, ``o_rd``                 out        read halves
-``i_rd_credit``                          in         one crossbar read buffer entry freed
-``o_wack_valid``, ``o_wack``             out        write acks
-``i_wack_credit``                        in         one crossbar ack buffer entry freed
-``o_mrd_valid``, ``o_mrd``               out        memory reads
-``i_mrd_credit``                         in         one memory port read queue entry freed
-``i_fill_valid``, ``i_fill``             in         fill beats
-``o_wb_valid``, ``o_wb``                 out        write-backs
-``i_wb_credit``                          in         one write-back has entered the write table
-``i_walk_start``, ``i_walk_cmd``         in         maintenance or CAR walk command (``walk_cmd_t``)
-``o_walk_busy``, ``o_walk_done``         out        walk running, walk finished with its write-backs credited
-``i_inj``                                in         error injection armed for this slice
-``o_inj_done``                           out        injection carried out
-``o_err_valid``, ``o_err``               out        error reports (``SLICE_ERR_SRC`` sources)
-``o_corrected``                          out        corrected words this cycle
-``o_evt``                                out        counter events
-``o_init_done``, ``o_idle``, ``o_empty``  out        initialization finished, nothing in flight, no valid line
-=======================================  =========  =====================================================
+=========================================  =========  =====================================================
+Port                                       Direction  Function
+=========================================  =========  =====================================================
+``i_clk``, ``i_rst_n``                     in         clock, and the block reset after its first stage
+``i_slice_id``                             in         the slice's number, tied off outside, captured like configuration
+``i_cfg``                                  in         configuration (``cfg_t``)
+``i_mem_ready``                            in         synchronized memory-ready
+``i_req_valid``, ``i_req``                 in         line requests
+``o_req_credit``                           out        one input-buffer entry freed
+``o_rd_valid``, ``o_rd``                   out        read halves
+``i_rd_credit``                            in         one crossbar read buffer entry freed
+``o_wack_valid``, ``o_wack``               out        write acks
+``i_wack_credit``                          in         one crossbar ack buffer entry freed
+``o_mrd_valid``, ``o_mrd``                 out        memory reads
+``i_mrd_credit``                           in         one memory port read queue entry freed
+``i_fill_valid``, ``i_fill``               in         fill beats
+``o_wb_valid``, ``o_wb``                   out        write-backs
+``i_wb_credit``                            in         one write-back has entered the write table
+``i_walk_start``, ``i_walk_cmd``           in         maintenance or CAR walk command (``walk_cmd_t``)
+``o_walk_busy``, ``o_walk_done``           out        walk running, walk finished with its write-backs credited
+``i_inj``                                  in         error injection armed for this slice
+``o_inj_done``                             out        injection carried out
+``o_err_valid``, ``o_err``                 out        error reports (``SLICE_ERR_SRC`` sources)
+``o_corrected``                            out        corrected words this cycle
+``o_evt``                                  out        counter events
+``o_init_done``, ``o_idle``, ``o_empty``   out        initialization finished, nothing in flight, no valid line
+=========================================  =========  =====================================================
 
 ``pt_slice`` has no parameter. Nothing inside the hard block takes the slice number as a parameter: it enters on ``i_slice_id`` and is captured like configuration, because the walker's CAR preset, the set/way selection and the error reports depend on it while one layout serves all four slices.
 
 Configuration and injection reach each slice through a flop in the register file and a flop inside the slice. Everything the slice derives from its copy (the CAR window end, the allocation masks, the pressure thresholds, the probe mode) is formed in a register stage of its own, so a register write reaches every decision of the slice four cycles after the APB access completes, ahead of any request whose address is accepted after that access.
 
 The block reset reaches every flop through ``RESET_STAGES`` (2) register stages (``pt_rst_stage``): the first at the top, the second at each unit, inside the slices as in the channel. The whole block therefore enters and leaves reset on one edge, and no channel flop takes a value that a slice drove before its own reset. The AXI ready outputs and PREADY are low in every cycle in which ``i_rst_n`` or either reset stage is low, and the AXI readies stay low until every slice reports init-done from its output flop.
+
+Channel side of the boundary
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The units around the slices keep the boundary's rule on their side. Every wire to a slice leaves a flop with no logic behind it, every wire from a slice ends in a flop, and each unit arbitrates in front of its drive flops or behind its capture flops:
+
+==================================  =====================================================================
+Slice wire                          Flop on the channel side
+==================================  =====================================================================
+line requests                       a ``pt_credit_tx`` for each slice in ``pt_req_xbar``, loaded from the
+                                    round-robin pick among the ports
+read halves, write acks             a ``pt_credit_fifo`` of each kind for each slice in ``pt_resp_xbar``,
+                                    with the port arbitration behind them
+memory reads, write-backs           a ``pt_credit_fifo`` of each kind for each slice in ``pt_mem_port``,
+                                    with the read and write arbitration behind them
+fills                               drive flops for each slice in ``pt_mem_port``
+configuration, injection            one configuration register for all slices and an injection
+                                    register for each slice in ``pt_regs``
+memory-ready                        one register in ``pt_llc``, behind the synchronizer
+walk start, walk command            the start flops and the command register of ``pt_maint_ctrl``
+status, walk and injection done     capture flops in ``pt_llc`` for walk busy and done, injection done,
+                                    init-done, idle and empty
+error reports, corrected words      the capture stage of ``pt_err_log``
+counter events                      the capture stage of ``pt_counters``
+slice number                        tied off in ``pt_llc``
+==================================  =====================================================================
+
+A credit comes back five cycles after it left (``CREDIT_LOOP``). The request and read-half channels have six credits, so they run at one transfer a cycle. A slice sends at most one memory read every two cycles at the manager port's rate and one write-back every two cycles at the W rate, so four credits leave both channels room for the loop, and four write-ack credits cover a slice's share of the ports' write rate. A write-back's credit comes back only once its line is in the write table. A line that waits at the head of its queue for the B of an older write of the same line therefore keeps the credits of the write-backs behind it, and those stay in the slice, where its hazard compare still sees them.
+
+``block_idle`` and ``block_empty``, which ``STATUS.IDLE`` and ``STATUS.EMPTY`` show and the slice-count rule of ``CTRL`` reads, need every port, every crossbar buffer, every memory port queue and every drive flop empty and every credit count of the channel at its full value, besides the captured idle or empty of every slice. A request or a write-back on its way between a slice and the channel is in no slice's own count. The slice's idle must likewise cover its input buffer and its own credit counts.
+
+The block reset passes ``u_rst_slice``, which feeds the slices' ``i_rst_n``, and ``u_rst_channel``, which resets every unit of the channel, so the channel and the slices' own second stages leave reset on the same edge. ``out_en`` is the AND of ``i_rst_n`` and both stages. It holds every AXI valid and ready low, in both directions, in the ingress ports (``i_port_en``) and at the manager port, and PREADY, so that in the two cycles before the reset reaches the units no transfer is taken that a unit will forget. The ingress then keeps its readies low until every slice's init-done has passed its capture flop.
+
+The unloaded read hit costs the same number of cycles as before the boundary, counted from the AR handshake in cycle 0:
+
+===============================  =====  ==========================================================
+Step                             Cycle  Against release 1.0
+===============================  =====  ==========================================================
+offer into the drive flop        1      as before: the splitter offers the line from the AR FIFO
+                                        head, and the crossbar picks it into the slice's drive flop
+slice wire into its capture      2      the ingress output register is bypassed (-1), the
+                                        crossbar's output register becomes the drive flop (0), and
+                                        the slice's capture flop is new (+1)
+P0 in the slice                  3      as before
+read half into the crossbar      --     the slice's output flop takes the place of the return
+                                        queue's head register (0, in the slice)
+crossbar to the reorder buffer   --     the capture buffer takes the place of the crossbar's output
+                                        register (0)
+===============================  =====  ==========================================================
+
+The crossbar's arbitration in front of the drive flop starts from the read splitter's offer, which is formed from the AR FIFO head in the same cycle, so that path now carries the ports' round-robin pick and the request multiplexer as well. On the response side the reorder buffer takes its halves from the arbitration behind the capture buffers instead of from a register.
+
+Assertions at the top check that every valid, ready and PREADY is low while ``out_en`` is low (``a_quiet_in_reset``), that the channel drives no valid or credit onto a slice wire in reset (``a_no_slice_wire_in_reset``), and that every request credit is home once the slices have been idle and no request has left for ``CREDIT_LOOP`` cycles (``a_request_credits_home``). ``pt_credit_tx`` and ``pt_credit_fifo`` check their own counts, and ``pt_mem_port`` checks that a write-back's credit leaves only in the cycle after its line entered the table (``a_wb_credit_after_table``).
+
+Slice side of the boundary
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``pt_slice`` is a shell around the pipeline (``pt_slice_core``). It holds the slice's reset stage, the configuration stage (``pt_slice_cfg``), the input buffer, the capture flops of the fills and the walk command, and the set walker with its poisoned-line slots. Every other flop at a pin belongs to the unit behind it, which drives or takes the wire directly:
+
+=======================================  ==============================================  ==========================
+Port                                     Flop at the pin                                 Cycles against release 1.0
+=======================================  ==============================================  ==========================
+``i_req_valid``, ``i_req``               input buffer entry (``pt_credit_fifo``)         +1 to every request
+``o_req_credit``                         input buffer's credit flop                      none
+``o_rd_valid``, ``o_rd``                 return queue head, loaded on a credit           0
+``o_wack_valid``, ``o_wack``             write-ack queue head, loaded on a credit        0
+``o_mrd_valid``, ``o_mrd``               MSHR file's read register, loaded on a credit   0
+``i_fill_valid``, ``i_fill``             fill capture flop                               +1 to every fill beat
+``o_wb_valid``, ``o_wb``                 WBB drive flops, loaded after the data read     +1 to every write-back
+``i_walk_start``, ``i_walk_cmd``         capture flops                                   +1 to the walk's start
+``o_walk_busy``, ``o_walk_done``         the walker's status flops                       0
+``i_cfg``, ``i_mem_ready``, ``i_inj``    capture flops, then the configuration stage     +2
+``o_inj_done``                           flop behind the array's and the lookup's flips  0
+``o_err`` (tag source)                   report flop                                     +1
+``o_err`` (data and fill sources)        the registers that form them                    0
+``o_evt``, ``o_empty``                   event and empty flops                           +1
+``o_init_done``, ``o_idle``              arbiter's done flop, idle flop                  0
+=======================================  ==============================================  ==========================
+
+Each credit input is captured in the sender's credit flop before the count uses it. The senders count from ``RD_CREDITS``, ``WACK_CREDITS``, ``MRD_CREDITS`` and ``WB_CREDITS`` after reset, and a drive flop holds a valid for one cycle, one transfer a credit. A queue that is empty loads its drive flop straight from the entry pushed in the same cycle, which is also written at the tail and popped at once, so the flop replaces the register that used to show the queue's head and adds no cycle. The write-back buffer is the exception: its data sits in a RAM, so its drive flops load in the cycle after the read.
+
+An unloaded read hit takes 9 cycles inside the slice, from the cycle the request is on ``i_req`` to the cycle half 0 is on ``o_rd``, and half 1 follows in the next cycle:
+
+=========  ===============================================================
+Cycle      Step
+=========  ===============================================================
+0          request on the pins, written into the input buffer
+1          P0, the arbiter reads the buffer's head
+2 to 4     P1 to P3
+5          data command register
+8          half 0 from the data array (``DATA_RD_LAT`` 3)
+9          half 0 on ``o_rd`` from the return queue's head
+=========  ===============================================================
+
+Release 1.0 took 8 cycles over the same steps, from the request crossbar's output flop, which the arbiter read at P0 in the same cycle, to the return queue's head. The input buffer therefore adds one cycle, the read-half drive flop adds none, and the cycle taken out on the request side outside the slice keeps the unloaded hit within 16 cycles (``release_hit_latency_kinds``). Serial probes, MSHR answers and the miss path inside the slice keep their cycles, apart from the fill capture flop, which delays every fill beat by one cycle. The slice testbench checks the 9 cycles (seed 32).
+
+The input buffer has ``REQ_CREDITS`` entries. A request written into it is seen at P0 in the next cycle and counts against the replay-queue limit only when the arbiter takes it. The buffer returns a credit, from a flop, in the cycle after each pop.
+
+The configuration, memory-ready, injection and slice-number pins are captured in flops, and every value the slice decides on is formed from these copies in one register stage: the configuration itself, the allocation mask of each partition (the partition mask less the locked ways), the end of the CAR window, the retention enable (``ret_enable`` and not ``noretain``), memory-ready, the tag injection's armed flag and flip mask, and the slice number. The data array forms its flip mask and armed flag from the captured injection in its own register stage. A change on these pins therefore reaches every decision of the slice in the same cycle, two cycles after it reaches the pins. The window's size in lines has bits only from one way of one slice (``NUM_SETS`` lines) to ``NUM_WAYS`` x ``MAX_SLICES`` of them, so the stage adds that field to the base and takes the base's upper bits or their step by the field's carry, because a full-width add does not fit in the cycle. The copies follow the pins in every cycle, in reset as well, and take no reset, so an injection armed while the block is in reset lands in the first tag entry written after it (way 0 of the first set of the initialization walk).
+
+The slice registers ``i_rst_n`` once more with ``pt_rst_stage`` and resets everything inside it from that copy. The output valids, the credit flops, ``o_init_done``, ``o_idle`` and the walk status are all reset, so nothing leaves the slice while that copy is low (``a_quiet_in_reset``). Assertions disable on the same copy, so a testbench keeps them off until ``RESET_STAGES`` clock edges have passed in reset, because the stage holds no value before its first edge.
+
+``o_idle`` is registered from the pipeline's idle state, an empty input buffer, no fill or walk start in the capture flops, a walker at rest and idle poisoned-line slots. The pipeline counts a sender as idle only with every credit home and nothing on its wire, so the slice is never idle while the channel still holds one of its transfers (``a_credits_home``).
 
 Reset and initialization
 ------------------------
