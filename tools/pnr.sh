@@ -50,14 +50,31 @@ run_one() {
         echo "pnr: $name FAILED, block $block has no finished layout in $out/$block"
         return 1
       fi
-      if [ ! -f "$block_results/$block_top.lef" ]; then
+      if [ ! -f "$block_results/$block_top.lef" ] || [ ! -f "$block_results/${block_top}_WC.lib" ] ||
+        [ ! -f "$block_results/${block_top}_BC.lib" ]; then
+        # Write the timing model of each corner in a laypnr run of its own, at once
         echo "pnr: $name writes the abstract of $block"
-        if ! (cd "$block_flow" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
-          OPENROAD_EXE="$(command -v laypnr)" LAYOUT_TOP="$block_top" LAYOUT_NAME="$block" \
-          LAYOUT_UTILIZATION="$block_utilization" \
-          LAYOUT_NETLIST="$root/$out/$block/synth/$block_top.v" do-generate_abstract) \
-          >"$dir/abstract_$block.log" 2>&1 || [ ! -f "$block_results/$block_top.lef" ]; then
-          tail -5 "$dir/abstract_$block.log"
+        local corner model_jobs=() model_failed=0
+        rm -f "$block_results/$block_top.lef" "$block_results/${block_top}_"{WC,BC}.lib
+        for corner in WC BC; do
+          (cd "$block_flow" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+            OPENROAD_EXE="$(command -v laypnr)" NUM_CORES=1 LAYOUT_TOP="$block_top" LAYOUT_NAME="$block" \
+            LAYOUT_UTILIZATION="$block_utilization" \
+            LAYOUT_NETLIST="$root/$out/$block/synth/$block_top.v" MODEL_CORNER=$corner \
+            MODEL_LEF="$([ $corner = WC ] && echo 1)" RUN_SCRIPT="$root/syn/block_model.tcl" \
+            RUN_LOG_NAME_STEM="block_model_$corner" run) >"$dir/abstract_${block}_$corner.log" 2>&1 &
+          model_jobs+=($!)
+        done
+        for job in "${model_jobs[@]}"; do
+          wait "$job" || model_failed=1
+        done
+        for corner in WC BC; do
+          if ! grep -q '^block_model: done' "$dir/abstract_${block}_$corner.log"; then
+            tail -5 "$dir/abstract_${block}_$corner.log"
+            model_failed=1
+          fi
+        done
+        if [ "$model_failed" -ne 0 ] || [ ! -f "$block_results/$block_top.lef" ]; then
           echo "pnr: $name FAILED, no abstract of $block"
           return 1
         fi
@@ -75,11 +92,24 @@ run_one() {
     done
   fi
 
-  if ! UNIT_BLACKBOXES="${box_modules[*]}" tools/unit_synth.sh "$top" "$parameters" rtl/pt_llc.f \
-    syn/pt_llc.sdc "$dir/synth" >"$dir/synth.out" 2>&1; then
-    tail -5 "$dir/synth.out"
-    echo "pnr: $name FAILED in synthesis"
-    return 1
+  # Keep a netlist that is newer than the RTL, the SDC and the synthesis
+  # scripts and has the same boxes, so that a hierarchical layout's synthesis
+  # can run while its blocks are still being laid out
+  local netlist=$dir/synth/$top.v reuse=0
+  if [ -s "$netlist" ] && [ -f "$dir/synth/boxes.txt" ] &&
+    [ "$(cat "$dir/synth/boxes.txt")" = "${box_modules[*]} $parameters" ] &&
+    [ -z "$(find rtl syn/pt_llc.sdc tools/unit_synth.sh tools/synth.tcl -newer "$netlist" -type f | head -1)" ]; then
+    reuse=1
+    echo "pnr: $name keeps its synthesis, netlist newer than the RTL"
+  fi
+  if [ "$reuse" -eq 0 ]; then
+    if ! UNIT_BLACKBOXES="${box_modules[*]}" tools/unit_synth.sh "$top" "$parameters" rtl/pt_llc.f \
+      syn/pt_llc.sdc "$dir/synth" >"$dir/synth.out" 2>&1; then
+      tail -5 "$dir/synth.out"
+      echo "pnr: $name FAILED in synthesis"
+      return 1
+    fi
+    echo "${box_modules[*]} $parameters" >"$dir/synth/boxes.txt"
   fi
 
   # Wait for the detailed obstructions
