@@ -1,13 +1,22 @@
 # Failing paths of a finished layout, by start and end
 
-# Writes REPORTS_DIR/6_failing_paths.rpt with one line for each group of
+# Writes REPORTS_DIR/STAGE_failing_paths.rpt with one line for each group of
 # failing endpoints whose start and end differ only in bit indices, worst
 # first, and the full report of the worst path of the first PATHS_DETAIL
 # groups. PATHS_SLACK (0 by default) is the slack in ps below which a path is
-# listed, and PATHS_CORNERS (WC BC by default) the corners.
+# listed, PATHS_CORNERS (WC BC by default) the corners, and PATHS_STAGE
+# (6_final by default) the stage whose database is timed.
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
-read_spef $::env(RESULTS_DIR)/6_final.spef
+set stem [expr {[info exists ::env(PATHS_STAGE)] ? $::env(PATHS_STAGE) : "6_final"}]
+load_design $stem.odb [file tail [lindex [find_sdc_file $stem.odb] 1]]
+
+# Time the routed wires, or before routing the placed ones
+if {[file exists $::env(RESULTS_DIR)/$stem.spef]} {
+  read_spef $::env(RESULTS_DIR)/$stem.spef
+} else {
+  puts "failing_paths: no $stem.spef, wires estimated from the placement"
+  estimate_parasitics -placement
+}
 set_propagated_clock [all_clocks]
 
 set slack_limit [expr {[info exists ::env(PATHS_SLACK)] ? $::env(PATHS_SLACK) : 0}]
@@ -70,7 +79,8 @@ proc path_shares {path_end} {
   return [list $logic $buffers $wire $gates $buffer_count]
 }
 
-set report [open $::env(REPORTS_DIR)/6_failing_paths.rpt w]
+set report_file $::env(REPORTS_DIR)/${stem}_failing_paths.rpt
+set report [open $report_file w]
 foreach corner $corners {
   foreach {check delay} {setup max hold min} {
     set path_ends [find_timing_paths -path_delay $delay -corner $corner -slack_max $slack_limit \
@@ -125,8 +135,8 @@ foreach corner $corners {
       puts $report "== $check at $corner, group [expr {$rank + 1}]"
       close $report
       report_checks -path_delay $delay -corner $corner -from $start_pin -to $end_pin \
-        -fields {fanout cap slew} -digits 1 >> $::env(REPORTS_DIR)/6_failing_paths.rpt
-      set report [open $::env(REPORTS_DIR)/6_failing_paths.rpt a]
+        -fields {fanout cap slew} -digits 1 >> $report_file
+      set report [open $report_file a]
       incr rank
     }
   }
