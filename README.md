@@ -3,24 +3,27 @@
 Poteau-LLC is a 2 MiB, four-slice, 16-way last-level cache with 64-byte lines, written in SystemVerilog. It sits between the AXI fabric of a Wi-Fi 7 access-point SoC and its DDR controller, as a memory-side cache: the application cluster keeps its own coherence.
 
 ```
- cluster  radio0 radio1 radio2 packet           APB4      mem_ready
-    |       |      |      |      |                |            |
- +--v-------v------v------v------v--+        +----v---------+ sync
- | ingress x5: burst split, hash,   |<-cfg---| registers,   |<--+
- | stash classify, CAR window,      |        | error log,   |
- | reorder buffer, write tracker    |        | counters     |
- +--------+----------------^--------+        +----+---------+
-   request crossbar 5->4   | response crossbar 4->5 | commands, status
- +--------v----------------+----------------+ +---v----------------+
- | slice x4: arbiter, tag pipeline, hazard  | | CAR and maintenance|
- | CAM, replay queue, MSHR file, probes,    |<-+ controller,        |
- | replacement, pressure, SCT, retention    | | set walker x4      |
- | queue, data banks with SECDED, WBB       | +--------------------+
- +--------+--------------------------^------+
-          | reads, write-backs       | fills
- +--------v--------------------------+------+
- | memory port: arbitration, write ordering |---> AXI4 256-bit to DDR
- +------------------------------------------+
+ cluster  radio0 radio1 radio2 packet           APB4        mem_ready
+    |       |      |      |      |                |              |
+ +--v-------v------v------v------v--+        +----v-----------+ sync
+ | ingress x5: burst split, hash,   |<-cfg---| registers,     |<-+
+ | stash classify, CAR window,      |        | error log,     |
+ | reorder buffer, write tracker    |        | counters, CAR  |
+ +--------+----------------^--------+        | and maintenance|
+   request crossbar 5->4   | response crossbar 4->5 ---------+
+ ==========|================|====== flops and credits =======|=====
+ +--------v----------------+-----------------+  cfg, walk commands
+ | slice x4, one hard block: arbiter, tag    |<-----------------+
+ | pipeline, hazard CAM, replay queue, MSHR  |
+ | file, probes, replacement, pressure, SCT, |
+ | retention queue, data banks with SECDED,  |
+ | WBB, set walker, poisoned-line slots      |
+ +--------+---------------------------^------+
+ =========|===========================|====== flops and credits =====
+ +--------v---------------------------+------+
+ | memory port: slice queues, arbitration,   |---> AXI4 256-bit to DDR
+ | write ordering                            |
+ +-------------------------------------------+
 ```
 
 ## Features
@@ -40,6 +43,7 @@ These work and are tested at the top level:
 - Eight data banks per slice with (72,64) SECDED, read-modify-write for partial writes and poison kept through retention and write-back. A clean line in which a read finds an uncorrectable word is invalidated, and a later read fetches it from DRAM. Tags carry parity and a SECDED code over their meta fields.
 - Error log (first error, overflow, saturating counts, no report lost however many arrive together), error injection into data rows and tag entries, memory read and write errors, and the error interrupt.
 - 8-entry write-back buffer per slice and a 256-bit AXI4 manager with 128 reads outstanding and read-after-write and write-after-write ordering per line.
+- A registered slice boundary: every wire between a slice and the logic around it runs from a flop to a flop, every channel with back-pressure runs on credits, the slice number enters on pins, and the block reset reaches every unit through two register stages, so one slice layout serves all four slices.
 - APB4 register file with the full address map and PSLVERR rules, and a register header for software (`sw/pt_llc_regs.h`).
 - Memory-ready handling: SLVERR and no memory traffic before memory-ready outside the live CAR window.
 
@@ -126,14 +130,12 @@ Each line is a miss (a target, check or feature not yet met), a weakness found b
 - Weakness: `make synth` meets the clock by only +31.7 ps setup and +10.1 ps hold, with an ideal clock and estimated wires, and single paths move by up to about 150 ps between runs.
 - Weakness: the worst setup slack of the whole-slice layout moved by about 245 ps between runs of nearly the same RTL and settings (runs 4 and 5), so a slice that meets the clock once may fail in the next run.
 - Weakness: the slice arbiter and slice control meet setup by only 25.0 and 36.6 ps when laid out alone, because units with many ports are laid out at 2% to 11% utilization so that every pin fits on the die edge.
-- Weakness: synthesis makes one box for each of the four slices, because the slice takes its number as a parameter that no logic reads.
 - Weakness: only the 8 top-level tests of `dv/tests/sim_subset` run four-state, because a four-state run took up to about 25 times as long as in Verilator, and their RAMs start from random two-state contents (`tools/README.rst`).
 - Weakness: the slice testbench does not check the slice's outputs for X, and the gate-level test is two-state, because the audit cannot run on the netlist.
 - Weakness: `wr7_poison_hold_walk` cannot show that the slice's read hold acted, because the hold is not visible at the ports, so only slice testbench seed 28 reproduces the hang.
 - Weakness: while several poisoned lines of a slice wait for their invalidation, the slice holds its reads for up to 4,096 cycles (asserted), because they wait until a slot is free.
 - Weakness: the fixes of DR1 to DR14, the read-out hazard compare and the response crossbar's mask have had no independent review, and the review of WR1 to WR10 missed the stale fill that a later soak found (`dv/FAILURES.md`).
 - Weakness: no assertion bounds the wait of a walker operation while the read hold is up, and only the directed tests check that every flipped tag entry is reported, as the code review noted.
-- Weakness: the top-level random tests (`rand_*`) never turn retention on, so the stale fill fixed in this release was found only by soaking the slice testbench with new seeds and argument sets.
 - Weakness: an unloaded read hit can take 17 cycles, because the response crossbar keeps a port for the second half of a line and another slice's half can win the round robin in the hit's first cycle.
 - Weakness: a flipped bit of the retention record beside a tag entry counts down the wrong pointer when the entry's meta code is also uncorrectable, because the record carries no code of its own.
 - Weakness: a read hit behind a miss of another ID takes exactly the 16-cycle limit, and a slow burst stops AR acceptance once 31 bursts or 63 line slots are held behind it, because a burst that is not the oldest of its port waits until all its lines are in.
