@@ -188,6 +188,7 @@ module pt_regs_decode
       (|o_sel_cnt_misses) || (|o_sel_cnt_hits) || o_sel_cnt_ret_inserts || o_sel_cnt_ret_hits ||
       o_sel_cnt_clear;
 
+`ifndef SYNTHESIS
   // APB handshake
   a_setup_before_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> $past(
@@ -243,5 +244,6 @@ module pt_regs_decode
         o_sel_cnt_clear
       }
   ));
+`endif
 
 endmodule
