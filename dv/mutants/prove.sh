@@ -84,7 +84,8 @@ sed -E "s#(^|[+=])rtl/#\1$root/rtl/#" "$root/rtl/pt_llc.f" >files.f
 sed -i -E "s/^module $top\b/module ${top}_mutant/" "gate/$top.sv"
 
 # A row with a miter of its own in miters/, which asserts the invariant that makes the proof
-# inductive, is proved by induction on that miter
+# inductive, is proved by induction on that miter. The RTL is read as synthesis reads it,
+# without the checking code inside ifndef SYNTHESIS.
 miter="$root/dv/mutants/miters/$id.sv"
 if [[ -f $miter ]]; then
   cp "$miter" "$id.sv"
@@ -98,7 +99,7 @@ timeout $limit
 smtbmc yices
 
 [script]
-read_slang -f files.f gate/$top.sv $id.sv --top ${id}_miter
+read_slang -D SYNTHESIS -f files.f gate/$top.sv $id.sv --top ${id}_miter
 prep -top ${id}_miter
 
 [files]
