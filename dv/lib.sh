@@ -151,10 +151,10 @@ summarize_results() {
   ((unexpected == 0))
 }
 
-# Print a digest of the design and testbench sources under a folder
+# Print a digest of the design, testbench and bound checker sources under a folder
 source_digest() {
-  (cd "$1" && find rtl dv/tb -type f -print0 | sort -z | xargs -0 sha256sum) |
-    sha256sum | cut -d ' ' -f 1
+  (cd "$1" && find rtl dv/tb dv/formal/credit_props.sv dv/formal/credit_bind.sv -type f -print0 |
+    sort -z | xargs -0 sha256sum) | sha256sum | cut -d ' ' -f 1
 }
 
 # Write the verdict of every selected run (PASS or FAIL, name, seed) after a line that gives

@@ -84,7 +84,8 @@ if ! hold_slot $verilate --cc --exe --build -j "$jobs" \
     -CFLAGS "-std=c++17 -I$root/dv/tb" \
     -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0 OPT_GLOBAL=$opt" \
     "${cover_flags[@]}" ${DV_VFLAGS:-} \
-    -f "$filelist" $(ls dv/tb/*.sv 2>/dev/null) dv/tb/*.cpp >"$work/logs/build.log" 2>&1; then
+    -f "$filelist" dv/formal/credit_props.sv dv/formal/credit_bind.sv \
+    $(ls dv/tb/*.sv 2>/dev/null) dv/tb/*.cpp >"$work/logs/build.log" 2>&1; then
   tail -n 40 "$work/logs/build.log"
   echo "build failed"
   echo "0 passed, 1 failed"
