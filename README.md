@@ -47,34 +47,34 @@ These work and are tested at the top level:
 - APB4 register file with the full address map and PSLVERR rules, and a register header for software (`sw/pt_llc_regs.h`).
 - Memory-ready handling: SLVERR and no memory traffic before memory-ready outside the live CAR window.
 
-## Release 1.0
+## Status
 
-This is version 1.0 of the block. Every feature listed above is built and tested at the top level, no test is known to fail, and no data corruption or hang is known. The clock is not signed off in layout: the slice on the released RTL and the whole block both miss setup at 1,667 ps, and the current CI flow has not been timed on two cores (Known issues). The sign-off figures, each with the make target that measured it:
+Version 1.0 was the first release, with every feature listed above. Since then every wire between a slice and the logic around it has been registered and put on credits, so that the slices can be laid out as one hard block placed four times. Every feature is built and tested at the top level on this RTL. The clock is not signed off in layout, and the later features of the requirements are not built (Known issues). The sign-off figures, each with the make target that measured it:
 
 | Sign-off | Figure | Measured by |
 |---|---|---|
 | Five performance targets | all met (Measured results below) | `make test`, the tests named there |
 | Ring-buffer trace | 1,199 misses of 1,200 accesses without retention, 375 with it | `make test` (`sc_ring_trace`) |
-| Synthesis of the whole block | setup +31.7 ps, hold +10.1 ps at the fast corner, layout estimate +80 ps | `make synth` |
-| Layout of the slice | **miss**: setup −162.3 ps at the slow corner on the released RTL, 0 DRC, hold met, equivalent (+82.7 ps on the RTL before its last fix) | `make pnr LAYOUTS=slice` |
-| Layout of the whole block | **miss**: not routed after two attempts, setup −3,441.5 ps after the clock tree | `make pnr LAYOUTS=top` |
-| Coverage | 99.9% of lines (2,240 of 2,243), 99.4% of branches (1,684 of 1,695), 74 of 74 cover points, over the tier's runs, every unit testbench and the simulator runs | `make coverage` |
-| Formal | 13 of 13 proofs pass; rob and the write tracker's same-ID order and chain invariants are bounded (depths 13, 14 and 10) | `make formal` |
-| Mutants | 45 rows: 40 killed by their tests, 3 proved equivalent, 2 waived survivors (M39, M49) | `make mutants` |
-| CI on eight cores | 42.3 minutes for the last full run, on the flow before its steps ran side by side (Running) | `.ci/run` |
-| CI on two cores | **not measured** on the current flow, 125.5 minutes on the flow before it (Running) | `.ci/run` with `CI_JOBS=2`, pinned to two cores |
+| Synthesis of the whole block | not run on the registered boundary; on release 1.0 setup +31.7 ps, hold +10.1 ps at the fast corner | `make synth` |
+| Layout of the slice | **miss**: first attempt on the registered boundary, setup −497.4 ps at the slow corner after the clock tree (4,993 endpoints), hold +12.5 ps; not yet routed when this was written | `make pnr LAYOUTS=slice` |
+| Layout of the whole block | **miss**: not laid out on the registered boundary; on release 1.0 not routed after two attempts | `make pnr LAYOUTS=top` |
+| Coverage | at least 90% of lines and branches and every cover point, checked by the coverage target in CI; the figures of the last full run are in its report | `make coverage` |
+| Formal | 14 of 14 proofs pass on the registered boundary, among them the credit channel proof; rob and the write tracker's same-ID order and chain invariants are bounded (depths 13, 14 and 10) | `make formal` |
+| Mutants | 52 rows: the 8 rows drawn over the boundary's changes gave 6 killed and 2 proved equivalent; 2 waived survivors in all (M39, M49) | `make mutants` |
+| CI on eight cores | 42.3 minutes for the last full run, on release 1.0 with the steps one after another | `.ci/run` |
+| CI on two cores | **not measured** on the current flow, 125.5 minutes on the flow before it | `.ci/run` with `CI_JOBS=2`, pinned to two cores |
 
 ## Measured results
 
-All figures are with four slices, from `make test` (the test that measured each is named).
+All figures are with four slices and the registered slice boundary, from the CI tier of `make test` (the test that measured each is named).
 
 | Target | Required | Measured | Test |
 |---|---|---|---|
 | Unloaded read hit, AR accepted to first R beat | at most 16 cycles | 15 cycles for a line-aligned read (15 with retention on), 16 for the worst of 12 burst kinds on every port | `perf_hit_latency`, `sc_perf_hit_latency`, `release_hit_latency_kinds` |
 | Read hit behind a miss of another ID on the same port | at most 16 cycles | 16 cycles | `resp_order` |
 | Each serial secondary probe | at most 3 cycles | +3 for the first probe, +1 for each further one | `sc_perf_probe` |
-| Five ports of random 64-byte read hits, share of R beats | at least 90% | 100.0% worst port for line-aligned reads (100.0% with retention on); 62.6% for reads at random 16-byte offsets (Known issues) | `perf_hit_bandwidth`, `sc_perf_hit_bandwidth`, `release_hit_bandwidth_unaligned` |
-| Two ports streaming misses at 150-cycle memory latency, memory R busy | at least 85% | 94.7% (retention on: 96.9% serial, 97.0% parallel probes) | `perf_miss_stream`, `sc_perf_miss_stream` seeds 1 and 2 |
+| Five ports of random 64-byte read hits, share of R beats | at least 90% | 100.0% worst port for line-aligned reads (100.0% with retention on); 61.9% for reads at random 16-byte offsets (Known issues) | `perf_hit_bandwidth`, `sc_perf_hit_bandwidth`, `release_hit_bandwidth_unaligned` |
+| Two ports streaming misses at 150-cycle memory latency, memory R busy | at least 85% | 97.3% (retention on, serial probes: 93.5%) | `perf_miss_stream`, `sc_perf_miss_stream` seed 1 |
 
 The miss count of a skewed ring-buffer trace (a few hot sets cycling through more lines than their ways, the rest cold; parameters in `dv/tests/cases/sc_ring_trace.txt`) is a report, not a pass criterion. Of 1,200 accesses, 1,199 miss with retention off and 375 with retention on (32 lines retained, 176 secondary hits), measured by `sc_ring_trace`.
 
@@ -121,11 +121,15 @@ A target runs at most `JOBS` tests, builds, seeds, proofs or mutants at a time (
 
 Each line is a miss (a target, check or feature not yet met), a weakness found by a test, a probe or by reading the design, or a limit of the specification, with its reason. No test is known to fail.
 
-- Miss: the whole block is not laid out (`make pnr LAYOUTS=top`, setup −3,441.5 ps after the clock tree), because the wires between the slices and the logic around them need one or two register stages of their own and some readies cross the block twice in one cycle (`doc/physical_design.rst`).
-- Miss: the slice on the released RTL misses setup at the slow corner by 162.3 ps (`make pnr LAYOUTS=slice`, run 5), because the CAR window end is formed from `i_cfg` in one cycle, and the configuration and injection inputs need a register inside the slice.
+- Miss: the slice on the registered boundary misses setup at the slow corner by 497.4 ps after the clock tree on its first attempt (`make pnr LAYOUTS=slice`, 4,993 endpoints, 40 of its 71 failing groups at a port), because the placer puts the boundary flops up to 825 um from their pins on the one pin edge, and because three inputs enable whole buffers straight from the pin (`i_req_valid` the 3,749 bits of the input buffer, `i_fill_valid` and `i_walk_start`). The credit receiver needs a plain capture flop in front of its storage, and the boundary flops need placing at the pin edge (`doc/layout_results.rst`).
+- Miss: the whole block is not laid out on the registered boundary, because its layout takes the slice's finished layout as its hard block. On release 1.0 it was not routed after two attempts (setup −3,441.5 ps after the clock tree, `doc/physical_design.rst`).
+- Miss: `make synth` and `make gate` were not run on the registered boundary, so the synthesis figures and the gate-level run of `br3_car_slices` with 1, 2 and 4 slices on the netlist are still to be made.
 - Miss: the data array laid out alone misses setup at the slow corner by 133.3 ps, because of long wires into its RAM pins, though it meets the clock inside the slice.
 - Miss: the current CI flow has not been timed to the end on two cores, because the machine it was tried on was loaded to an average of 25 to 60. The flow before it took 125.5 minutes on two cores under a lighter load, above the 120 allowed, and the tier's 150 coverage runs are its largest cost (`dv/coverage/README.rst`).
 - Miss: the formal proofs cover units with their neighbours modelled, not the whole slice, and the reorder buffer and the write tracker's same-ID order and chain invariants are proved only to depths 13, 14 and 10, because their inductions did not finish (`dv/formal/README.rst`).
+- Not built: the later features of the requirements (a per-partition stride prefetcher, far atomics, way power-down with retention, a patrol scrubber and per-partition MSHR reservation), because the registered slice boundary came first.
+- Weakness: the credit checker of the formal proof (`dv/formal/credit_props.sv`) is bound in simulation on every slice's request channel only; the read-half, write-ack, memory-read and write-back channels are checked by the assertions of their senders and receivers.
+- Weakness: tests aimed at a cycle window (`sc_dr3`, `sc_fill_wait`) lose their aim when the pipeline's latency changes, so their sweeps were re-centred for the registered boundary, where a fill reaches the slice about 12 cycles after the memory latency.
 - Weakness: mutants M39 and M49 are waived survivors by reasoning, because M39's equivalence proof did not finish in 25 minutes and M49's fault enters through the arbiter, outside the module a proof can take (`dv/mutants/waivers.tsv`).
 - Weakness: `make synth` meets the clock by only +31.7 ps setup and +10.1 ps hold, with an ideal clock and estimated wires, and single paths move by up to about 150 ps between runs.
 - Weakness: the worst setup slack of the whole-slice layout moved by about 245 ps between runs of nearly the same RTL and settings (runs 4 and 5), so a slice that meets the clock once may fail in the next run.
@@ -146,7 +150,7 @@ Each line is a miss (a target, check or feature not yet met), a weakness found b
 - Weakness: while victim selections keep retrying on a full write-back buffer, MSHR passes can hold off new requests to the same bank.
 - Weakness: the state RAM and the SCT take a write on every valid P3 pass, which costs RAM write power, because a pass that changes nothing writes its own view back.
 - Weakness: a select chooses its victim and reads its destinations' pressures from the RAM words without the forwarding, so it relies on the arbiter's select interlock, which `make formal` assumes (`lookup_fwd`) and assertions check in simulation.
-- Limit of the specification: 64-byte read hits at random 16-byte offsets receive 62.6% of R beats on the worst port (`release_hit_bandwidth_unaligned`), because the target does not say that the reads are line-aligned and such a read needs two lines.
+- Limit of the specification: 64-byte read hits at random 16-byte offsets receive 61.9% of R beats on the worst port (`release_hit_bandwidth_unaligned`), because the target does not say that the reads are line-aligned and such a read needs two lines.
 - Limit of the specification: it does not say whether a keep exit from CAR shows `STATUS.CAR_BUSY`, so the design shows it for up to 4 cycles after the `CAR_CMD.EXIT` write and refuses a `CAR_CTRL` write in them with PSLVERR.
 - Limit of the specification: it does not say how many line requests a FIXED burst or a WRAP burst that visits its first line twice makes, so the design makes one per FIXED beat and one per visit (`release_full_lines`).
 - Limit of the specification: it does not say what happens to a write with the cache disabled to a line that is still cached, so the design performs it in the cache.
