@@ -72,6 +72,9 @@ echo "building the testbench with $verilate"
 cd "$root" || exit 2
 rm -f "$work/verdicts.txt"
 digest=$(source_digest "$root")
+# The credit channel checker binds to RTL instance paths, so a netlist build goes without it
+checkers=()
+[[ $filelist == rtl/pt_llc.f ]] && checkers=(dv/formal/credit_props.sv dv/formal/credit_bind.sv)
 # Build under a lock, so runs started together share one build, and in a job slot
 exec 9>"$work/build.lock"
 flock 9
@@ -84,7 +87,7 @@ if ! hold_slot $verilate --cc --exe --build -j "$jobs" \
     -CFLAGS "-std=c++17 -I$root/dv/tb" \
     -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0 OPT_GLOBAL=$opt" \
     "${cover_flags[@]}" ${DV_VFLAGS:-} \
-    -f "$filelist" dv/formal/credit_props.sv dv/formal/credit_bind.sv \
+    -f "$filelist" "${checkers[@]}" \
     $(ls dv/tb/*.sv 2>/dev/null) dv/tb/*.cpp >"$work/logs/build.log" 2>&1; then
   tail -n 40 "$work/logs/build.log"
   echo "build failed"
