@@ -227,14 +227,14 @@ The microarchitecture was reviewed before design work by reviewers who had no pa
      - Cache disabled, lines Y and X of one slice. A second write of Y waits at the head of the memory port's queue for that slice, behind an older write of Y that awaits its B. The write-back buffer sends X on credits behind it, so X is now in neither the slice's hazard compare nor the memory port's write table. A read of X misses, its AR leaves before X's AW, and DRAM returns the old X. The same gap lets ``MAINT_DONE`` rise before a queued write-back is in DRAM.
      - high
      - A write-back stays in the slice's hazard compare and in the walker's drain count until the memory port returns its credit, and the memory port returns it only once the line has entered its write table.
-     - ``br1_read_behind_writeback`` (cache disabled and enabled, the read of X issued 0 to 12 cycles after X's write-backs were queued behind two writes of Y), ``br1_clean_behind_writeback`` (range and whole-cache clean while the slice's queue is held by a chain of writes of one line, DRAM checked in the cycle ``o_irq_maint`` rises)
+     - ``br1_read_behind_writeback`` (cache disabled and enabled, the read of X issued 0 to 12 cycles after X's write-backs were queued behind two writes of Y), ``br1_clean_behind_writeback`` (range and whole-cache clean while the slice's queue is held by a chain of writes of one line, DRAM checked in the cycle ``o_irq_maint`` rises), ``br1_queued_write_back`` (cache disabled, a write-back of X queued behind a second write-back of Y that waits for Y's slow B, a read of X after X's B)
    * - BR2
      - A one-cycle reset in mid-traffic reaches the units outside the slices one edge before the slices. The flops at the slice boundary capture an init-done, a credit and a write-back that a slice drove before its own reset. The AXI readies rise for a cycle while the slices clear their memories, a credit counter ends one above its limit and later overruns an input buffer (a lost request and a hung port), and a stale write-back reaches DRAM after the reset.
      - high
      - The reset reaches every unit, inside and outside the slices, through the same number of register stages, so the whole block enters and leaves reset on one edge.
-     - ``br2_reset_traffic`` (one-cycle and long resets with fills, write-backs, read halves and write acks in flight, retention on; no ready during reset or before ``STATUS.INIT_DONE``, an access on every port taken in the first cycle its ready is high, no memory write after a reset of a line that no port wrote since)
+     - ``br2_reset_traffic`` (one-cycle and long resets with fills, write-backs, read halves and write acks in flight, retention on; no ready during reset or before ``STATUS.INIT_DONE``, an access on every port taken in the first cycle its ready is high, no memory write after a reset of a line that no port wrote since); seed 1 does not reach its aimed moment on the registered boundary and is listed as a known failure
    * - BR3
      - One slice layout serves all four slices while the slice number is a parameter. With the set walker inside the slice, a CAR entry with four slices presets lines of slice 0's hash in every slice. The window's lines of slices 1 to 3 are never preset, boot reads get SLVERR, and a flush exit writes zeros over slice 0's lines. RTL simulation, the gate-level test and both equivalence checks pass.
      - high
      - The slice number enters the slice on input pins, tied off outside it and captured like the configuration.
-     - ``br3_car_slices`` (1, 2 and 4 slices, every window line read before memory-ready, flush and discard exits), and the same test on the synthesized netlist with ``make gate GATE_TEST=br3_car_slices``
+     - ``br3_car_slices`` (1, 2 and 4 slices, every window line read before memory-ready, flush and discard exits), which is also meant to run on the synthesized netlist (``make gate GATE_TEST=br3_car_slices``), not yet done

@@ -4,10 +4,10 @@ Each test that fails on the current design is described here as a short case (st
 
 These tests fail on the current design:
 
-- `br2_reset_apb` seeds 1 to 3: PREADY is high while `i_rst_n` is low.
-  - Stimulus: random traffic on five ports with one, two or four slices, then resets of 1, 2, 3, 5 and 40 cycles (one of them while a register read is in its setup phase). PSEL is low in every cycle of reset.
-  - Expected: no PREADY high in any cycle of reset after the first, as no port may accept a transfer while the logic behind it is in reset, and `ID` and `CTRL` read correctly from the first cycle after the release.
-  - Observed: PREADY is high in every cycle of every reset, for example in cycle 1003, the second cycle of a two-cycle reset in seed 1. The registers read correctly from the first cycle after the release. The interface specification states PREADY only for an access ("every access completes in its first access cycle") and says nothing of it during reset, so the test follows the stricter rule until the specification settles it.
+- `br2_reset_traffic` seed 1: the test does not reach the moment it aims its reset at.
+  - Stimulus: five ports busy with retention on and a high memory latency, waiting up to 30,000 cycles for a cycle in which a fill half, an open write, an R beat and a B response are all in flight, to reset the block in it.
+  - Expected: such a cycle within the wait, as seeds 2 to 4 find.
+  - Observed: `FAULT round 0: no cycle with every channel busy` (cycles with a fill half 544, a write open 611, R 850, B 297, none of them together). The same seed passed on the design before the slice boundary was registered, whose latencies differ. No design check failed.
 
 Two runs of `mix_rand` fail on the current design, both on a reset of one cycle.
 
