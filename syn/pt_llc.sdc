@@ -41,9 +41,15 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]
 
 # Memory-ready comes from the training logic on another clock and only reaches
-# the two-flop synchronizer, so it is not timed. Its delays above stay so that
-# every port has a budget. A unit laid out alone may lack the port.
+# the two-flop synchronizer, so it is not timed at the block's own port and at
+# the synchronizer's. Every other unit, the slice among them, takes the
+# synchronized copy from a register, so its port is timed. Its delays above stay
+# so that every port has a budget. A unit laid out alone may lack the port.
+set design pt_llc
+if {[info exists ::env(DESIGN_NAME)]} {
+  set design $::env(DESIGN_NAME)
+}
 set mem_ready [get_ports -quiet i_mem_ready]
-if {[llength $mem_ready] > 0} {
+if {[llength $mem_ready] > 0 && $design in {pt_llc pt_sync}} {
   set_false_path -from $mem_ready
 }
