@@ -117,6 +117,7 @@ module pt_slice
 
   pt_slice_cfg u_cfg (
     .i_clk         (i_clk),
+    .i_rst_n       (rst_n),
     .i_slice_id    (i_slice_id),
     .i_cfg         (i_cfg),
     .i_mem_ready   (i_mem_ready),

@@ -5,6 +5,8 @@ module pt_slice_cfg
   import pt_slice_pkg::*;
 (
   input logic i_clk,
+  // Reset, for the checks only: the registers below take none
+  input logic i_rst_n,
 
   // Pins
   input slice_t i_slice_id,
@@ -103,18 +105,29 @@ module pt_slice_cfg
   assign o_tag_inj_flip = tag_inj_flip_r;
 
 `ifndef SYNTHESIS
-  // The window's end is the sum of base and size, once the copy holds a known configuration.
-  // The check is in the antecedent, not in disable iff, so that it uses the sampled copy.
+  // The window's end is the sum of base and size. The copies take no reset, so they hold the
+  // register file's reset values only a few edges after the reset; check from then on.
   line_addr_t end_sum;
+  logic [1:0] settle_r;
 
   assign end_sum = base_line + size_line;
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settle_r <= '0;
+    end else if (settle_r != '1) begin
+      settle_r <= settle_r + 1'b1;
+    end
+  end
+
   a_car_size_field :
-  assert property (@(posedge i_clk) !$isunknown(cfg_in_r) |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      settle_r == '1 && !$isunknown(cfg_in_r) |->
       (size_line & ~(LINE_ADDR_W'({SIZE_W{1'b1}}) << SIZE_LSB)) == '0);
 
   a_car_end :
-  assert property (@(posedge i_clk) !$isunknown(cfg_in_r) |-> car_end == end_sum);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      settle_r == '1 && !$isunknown(cfg_in_r) |-> car_end == end_sum);
 `endif
 
 endmodule

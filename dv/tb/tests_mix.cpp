@@ -326,10 +326,6 @@ std::vector<SegmentPlan> MixTest::make_plan() {
 }
 
 void MixTest::run() {
-  if (!backdoor_present()) {
-    env_.fault("the test audits the slices through the backdoor, which this build lacks");
-    return;
-  }
   EndCheckOptions& options = end_check_options();
   options.audit_required = true;
   options.masks_stable = false;
@@ -367,6 +363,11 @@ void MixTest::run() {
   for (size_t k = 0; k < plan.size() && !env_.hung; k++) {
     segment_ = static_cast<int>(k);
     begin_segment(plan[k], k == 0);
+    // The backdoor registers each slice on a clock edge, so it is known once the block is up
+    if (k == 0 && !backdoor_present()) {
+      env_.fault("the test audits the slices through the backdoor, which this build lacks");
+      return;
+    }
     size_t maint_next = 0;
     for (Event e : plan[k].events) {
       if (env_.hung) break;
