@@ -543,7 +543,7 @@ The revision of the slice boundary registers every wire between a slice and the 
      - One slice, a full source set at pressure 15 and every other set at 0. ``CTRL.RET_EN``, ``SC_CFG.SCT_LIMIT`` and ``SC_CFG.ALPHA`` switched, then a full-line write miss in the source set at every offset 0 to 12: a line is retained exactly when retention is on, the limit is above 0 and ALPHA is above 0 (``CNT_RET_INSERTS``). ALPHA reaches the thresholds only at the end of the next sweep, so a miss 0 to 12 cycles after an ALPHA write may decide either way, and a miss 150 cycles after it must follow it. ``CTRL.PROBE_PAR`` switched, then a read of a retained line at every offset: one memory read with parallel probes, none with serial probes, and one retained hit.
      - Concurrent accesses, Set cooperation
 
-The tests were last run together with ``DV_JOBS=3 DV_TESTLIST=dv/tests/testlist_boundary ./dv/run_tests.sh`` on a shared machine under load, on the block before the revision. Every run passed but those of ``br2_reset_apb``:
+The tests were last run together with ``DV_JOBS=3 DV_TESTLIST=dv/tests/testlist_boundary ./dv/run_tests.sh`` on a shared machine under load, on the block before the revision. Every run passed but those of ``br2_reset_apb``. On the revised block the same list gave 30 of 31: ``br2_reset_apb`` passes, and ``br2_reset_traffic`` seed 1 does not reach the cycle it aims its reset at (``dv/FAILURES.md``). The table is from the run on the block before the revision:
 
 ==============================  =====  ==============================  ===============  =============
 Test                            Seeds  Result                          Cycles           Wall time (s)

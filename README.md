@@ -119,7 +119,7 @@ A target runs at most `JOBS` tests, builds, seeds, proofs or mutants at a time (
 
 ## Known issues
 
-Each line is a miss (a target, check or feature not yet met), a weakness found by a test, a probe or by reading the design, or a limit of the specification, with its reason. No test is known to fail.
+Each line is a miss (a target, check or feature not yet met), a weakness found by a test, a probe or by reading the design, or a limit of the specification, with its reason. One test run is known to fail (`dv/tests/known_failures.txt`).
 
 - Miss: the slice on the registered boundary misses setup at the slow corner by 497.4 ps after the clock tree on its first attempt (`make pnr LAYOUTS=slice`, 4,993 endpoints, 40 of its 71 failing groups at a port), because the placer puts the boundary flops up to 825 um from their pins on the one pin edge, and because three inputs enable whole buffers straight from the pin (`i_req_valid` the 3,749 bits of the input buffer, `i_fill_valid` and `i_walk_start`). The credit receiver needs a plain capture flop in front of its storage, and the boundary flops need placing at the pin edge (`doc/layout_results.rst`).
 - Miss: the whole block is not laid out on the registered boundary, because its layout takes the slice's finished layout as its hard block. On release 1.0 it was not routed after two attempts (setup −3,441.5 ps after the clock tree, `doc/physical_design.rst`).
@@ -127,6 +127,7 @@ Each line is a miss (a target, check or feature not yet met), a weakness found b
 - Miss: the data array laid out alone misses setup at the slow corner by 133.3 ps, because of long wires into its RAM pins, though it meets the clock inside the slice.
 - Miss: the current CI flow has not been timed to the end on two cores, because the machine it was tried on was loaded to an average of 25 to 60. The flow before it took 125.5 minutes on two cores under a lighter load, above the 120 allowed, and the tier's 150 coverage runs are its largest cost (`dv/coverage/README.rst`).
 - Miss: the formal proofs cover units with their neighbours modelled, not the whole slice, and the reorder buffer and the write tracker's same-ID order and chain invariants are proved only to depths 13, 14 and 10, because their inductions did not finish (`dv/formal/README.rst`).
+- Failing test: `br2_reset_traffic` seed 1 does not reach the cycle it aims its reset at (a fill half, an open write, R and B in flight together) on the registered boundary, whose latencies differ; seeds 2 to 4 reach it and pass (`dv/FAILURES.md`).
 - Not built: the later features of the requirements (a per-partition stride prefetcher, far atomics, way power-down with retention, a patrol scrubber and per-partition MSHR reservation), because the registered slice boundary came first.
 - Weakness: the credit checker of the formal proof (`dv/formal/credit_props.sv`) is bound in simulation on every slice's request channel only; the read-half, write-ack, memory-read and write-back channels are checked by the assertions of their senders and receivers.
 - Weakness: tests aimed at a cycle window (`sc_dr3`, `sc_fill_wait`) lose their aim when the pipeline's latency changes, so their sweeps were re-centred for the registered boundary, where a fill reaches the slice about 12 cycles after the memory latency.
