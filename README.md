@@ -121,7 +121,7 @@ A target runs at most `JOBS` tests, builds, seeds, proofs or mutants at a time (
 
 Each line is a miss (a target, check or feature not yet met), a weakness found by a test, a probe or by reading the design, or a limit of the specification, with its reason. One test run is known to fail (`dv/tests/known_failures.txt`).
 
-- Miss: the slice on the registered boundary misses setup at the slow corner by 497.4 ps after the clock tree on its first attempt (`make pnr LAYOUTS=slice`, 4,993 endpoints, 40 of its 71 failing groups at a port), because the placer puts the boundary flops up to 825 um from their pins on the one pin edge, and because three inputs enable whole buffers straight from the pin (`i_req_valid` the 3,749 bits of the input buffer, `i_fill_valid` and `i_walk_start`). The credit receiver needs a plain capture flop in front of its storage, and the boundary flops need placing at the pin edge (`doc/layout_results.rst`).
+- Miss: the slice on the registered boundary misses setup at the slow corner by 497.4 ps after the clock tree on its first attempt (`make pnr LAYOUTS=slice`, 4,993 endpoints, 40 of its 71 failing groups at a port), because the placer puts the boundary flops up to 825 um from their pins on the one pin edge, and because three inputs enable whole buffers straight from the pin (`i_req_valid` the 3,749 bits of the input buffer, `i_fill_valid` and `i_walk_start`). Its global route still had 27,107 tracks of overflow, most of them on M6 along the pin edge, when this was written. The credit receiver needs a plain capture flop in front of its storage, the boundary flops need placing at the pin edge, and the pins need more layers or a routing strip along that edge (`doc/layout_results.rst`).
 - Miss: the whole block is not laid out on the registered boundary, because its layout takes the slice's finished layout as its hard block. On release 1.0 it was not routed after two attempts (setup −3,441.5 ps after the clock tree, `doc/physical_design.rst`).
 - Miss: `make synth` and `make gate` were not run on the registered boundary, so the synthesis figures and the gate-level run of `br3_car_slices` with 1, 2 and 4 slices on the netlist are still to be made.
 - Miss: the data array laid out alone misses setup at the slow corner by 133.3 ps, because of long wires into its RAM pins, though it meets the clock inside the slice.
