@@ -60,7 +60,7 @@ Version 1.0 was the first release, with every feature listed above. Since then e
 | Layout of the whole block | **miss**: not laid out on the registered boundary; on release 1.0 not routed after two attempts | `make pnr LAYOUTS=top` |
 | Coverage | 100.0% of lines (2,289 of 2,290), 99.6% of branches (1,744 of 1,751), 74 of 74 cover points, in a CI run on an earlier commit of the registered boundary | `make coverage` |
 | Formal | 14 of 14 proofs pass on the registered boundary, among them the credit channel proof; rob and the write tracker's same-ID order and chain invariants are bounded (depths 13, 14 and 10) | `make formal` |
-| Mutants | 51 rows (M16 and M42 left with their lines): 43 killed by their tests, 5 proved equivalent, 2 waived survivors (M39, M49), in the same CI run | `make mutants` |
+| Mutants | 51 rows (M16 and M42 left with their lines): in the same CI run 43 killed by their tests, 5 proved equivalent and 2 waived survivors (M39, M49), with one row still running when this was written | `make mutants` |
 | CI on eight cores | 42.3 minutes for the last full run, on release 1.0 with the steps one after another | `.ci/run` |
 | CI on two cores | **not measured** on the current flow, 125.5 minutes on the flow before it | `.ci/run` with `CI_JOBS=2`, pinned to two cores |
 
