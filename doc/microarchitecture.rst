@@ -551,9 +551,9 @@ A legal write of ``MAINT_CMD.START``, ``CAR_CMD.ENTER`` or ``CAR_CMD.EXIT`` beco
 Slice boundary
 --------------
 
-``pt_slice`` is laid out once as a hard block and placed four times, in the corners of the block with its port edge facing a central channel that holds the ingress, both crossbars, the memory port, the registers and the maintenance controller. Its set walker, walk issue stage and poisoned-line slots sit inside it, so the walker's holds, operations, results, drain counts and the read hold never leave the slice. Every wire between a slice and the channel runs from a flop to a flop: every slice output is driven straight from a flop, every slice input goes straight into a flop (a load enable is allowed), and the units in the channel keep the same rule on their side. Arbitration among slices or ports happens in front of the driving flop or behind the capturing flop, never between a pin and its wire.
+``pt_slice`` is laid out once as a hard block and placed four times, in the corners of the block with its port edge facing a central channel that holds the ingress, both crossbars, the memory port, the registers and the maintenance controller. Its set walker, walk issue stage and poisoned-line slots sit inside it, so the walker's holds, operations, results, drain counts and the read hold never leave the slice. Every wire between a slice and the channel runs from a flop to a flop: every slice output is driven straight from a flop, every slice input goes straight into a plain flop with no logic in front of it and no load enable, and the units in the channel keep the same rule on their side (where a load enable is allowed). Arbitration among slices or ports happens in front of the driving flop or behind the capturing flop, never between a pin and its wire.
 
-No ready crosses the boundary. Every channel with back-pressure runs on credits: the sender holds a count of the receiver's free entries (``pt_credit_tx``), and the receiver writes the wire straight into its buffer and returns one credit, from a flop, for every entry it takes (``pt_credit_fifo``). A credit is back at the sender five cycles after it left at the earliest (``CREDIT_LOOP``), so a channel that must run at one transfer a cycle has at least five credits. Fills need no credit, because a slice takes every fill beat in the cycle it arrives.
+No ready crosses the boundary. Every channel with back-pressure runs on credits: the sender holds a count of the receiver's free entries (``pt_credit_tx``), and the receiver captures the wire in a plain flop, writes its buffer from that flop and returns one credit, from a flop, for every entry it takes (``pt_credit_fifo``). A credit is back at the sender five cycles after it left at the earliest (``CREDIT_LOOP``), so a channel that must run at one transfer a cycle has at least five credits. Fills need no credit, because a slice takes every fill beat in the cycle it arrives.
 
 ==============  =========  ==================  ================  ===============================================
 Channel         Direction  Payload             Credits           Receiver buffer
@@ -665,22 +665,24 @@ Slice side of the boundary
 =======================================  ==============================================  ==========================
 Port                                     Flop at the pin                                 Cycles against release 1.0
 =======================================  ==============================================  ==========================
-``i_req_valid``, ``i_req``               input buffer entry (``pt_credit_fifo``)         +1 to every request
+``i_req_valid``, ``i_req``               input buffer's capture flop                     +1 to every request
 ``o_req_credit``                         input buffer's credit flop                      none
 ``o_rd_valid``, ``o_rd``                 return queue head, loaded on a credit           0
 ``o_wack_valid``, ``o_wack``             write-ack queue head, loaded on a credit        0
 ``o_mrd_valid``, ``o_mrd``               MSHR file's read register, loaded on a credit   0
-``i_fill_valid``, ``i_fill``             fill capture flop                               +1 to every fill beat
+``i_fill_valid``, ``i_fill``             fill capture flops, no enable                   +1 to every fill beat
 ``o_wb_valid``, ``o_wb``                 WBB drive flops, loaded after the data read     +1 to every write-back
-``i_walk_start``, ``i_walk_cmd``         capture flops                                   +1 to the walk's start
+``i_walk_start``, ``i_walk_cmd``         capture flops, no enable                        +1 to the walk's start
 ``o_walk_busy``, ``o_walk_done``         the walker's status flops                       0
 ``i_cfg``, ``i_mem_ready``, ``i_inj``    capture flops, then the configuration stage     +2
 ``o_inj_done``                           flop behind the array's and the lookup's flips  0
 ``o_err`` (tag source)                   report flop                                     +1
 ``o_err`` (data and fill sources)        the registers that form them                    0
 ``o_evt``, ``o_empty``                   event and empty flops                           +1
-``o_init_done``, ``o_idle``              arbiter's done flop, idle flop                  0
+``o_init_done``, ``o_idle``              copy of the arbiter's done flop, idle flop      0
 =======================================  ==============================================  ==========================
+
+The payload flops of the requests, fills and walk commands take the pin in every cycle, so a valid pin drives only its own flop. The fill and the walk command are read only in the cycle their captured valid is set.
 
 Each credit input is captured in the sender's credit flop before the count uses it. The senders count from ``RD_CREDITS``, ``WACK_CREDITS``, ``MRD_CREDITS`` and ``WB_CREDITS`` after reset, and a drive flop holds a valid for one cycle, one transfer a credit. A queue that is empty loads its drive flop straight from the entry pushed in the same cycle, which is also written at the tail and popped at once, so the flop replaces the register that used to show the queue's head and adds no cycle. The write-back buffer is the exception: its data sits in a RAM, so its drive flops load in the cycle after the read.
 
@@ -689,8 +691,8 @@ An unloaded read hit takes 9 cycles inside the slice, from the cycle the request
 =========  ===============================================================
 Cycle      Step
 =========  ===============================================================
-0          request on the pins, written into the input buffer
-1          P0, the arbiter reads the buffer's head
+0          request on the pins, taken by the input buffer's capture flop
+1          P0, the arbiter reads the capture flop through the buffer's bypass
 2 to 4     P1 to P3
 5          data command register
 8          half 0 from the data array (``DATA_RD_LAT`` 3)
@@ -699,11 +701,26 @@ Cycle      Step
 
 Release 1.0 took 8 cycles over the same steps, from the request crossbar's output flop, which the arbiter read at P0 in the same cycle, to the return queue's head. The input buffer therefore adds one cycle, the read-half drive flop adds none, and the cycle taken out on the request side outside the slice keeps the unloaded hit within 16 cycles (``release_hit_latency_kinds``). Serial probes, MSHR answers and the miss path inside the slice keep their cycles, apart from the fill capture flop, which delays every fill beat by one cycle. The slice testbench checks the 9 cycles (seed 32).
 
-The input buffer has ``REQ_CREDITS`` entries. A request written into it is seen at P0 in the next cycle and counts against the replay-queue limit only when the arbiter takes it. The buffer returns a credit, from a flop, in the cycle after each pop.
+The input buffer is a capture flop in front of ``REQ_CREDITS`` storage entries, and the request crossbar's ``REQ_CREDITS`` credits cover both. A request is seen at P0 in the cycle after it was on the pins, from the capture flop while the storage is empty and from the storage's head otherwise, and counts against the replay-queue limit only when the arbiter takes it. The captured request enters the storage unless the arbiter took it from the bypass. The buffer returns a credit, from a flop, in the cycle after each pop, so the credit loop is as long as before the capture flop (``CREDIT_LOOP``).
+
+The head is picked by a one-hot select held in a flop, so the bypass adds no decode in front of P0. The storage's write enables come from the capture flop's valid and the tail pointer alone. A request popped from the bypass is still written into the free tail entry, but the tail does not move, so the late pop never reaches the enables of the storage's 3,749 bits. The channel side's read-half, write-ack, memory-read and write-back buffers are the same ``pt_credit_fifo``.
 
 The configuration, memory-ready, injection and slice-number pins are captured in flops, and every value the slice decides on is formed from these copies in one register stage: the configuration itself, the allocation mask of each partition (the partition mask less the locked ways), the end of the CAR window, the retention enable (``ret_enable`` and not ``noretain``), memory-ready, the tag injection's armed flag and flip mask, and the slice number. The data array forms its flip mask and armed flag from the captured injection in its own register stage. A change on these pins therefore reaches every decision of the slice in the same cycle, two cycles after it reaches the pins. The window's size in lines has bits only from one way of one slice (``NUM_SETS`` lines) to ``NUM_WAYS`` x ``MAX_SLICES`` of them, so the stage adds that field to the base and takes the base's upper bits or their step by the field's carry, because a full-width add does not fit in the cycle. The copies follow the pins in every cycle, in reset as well, and take no reset, so an injection armed while the block is in reset lands in the first tag entry written after it (way 0 of the first set of the initialization walk).
 
 The slice registers ``i_rst_n`` once more with ``pt_rst_stage`` and resets everything inside it from that copy. The output valids, the credit flops, ``o_init_done``, ``o_idle`` and the walk status are all reset, so nothing leaves the slice while that copy is low (``a_quiet_in_reset``). Assertions disable on the same copy, so a testbench keeps them off until ``RESET_STAGES`` clock edges have passed in reset, because the stage holds no value before its first edge.
+
+A few output flops also feed logic inside the slice. The unit behind each of them keeps a single gate on that load, which the layout can place at the pin:
+
+======================================  ================================================
+Output flop                             Load inside the slice
+======================================  ================================================
+``o_rd_valid`` (return queue)           the return queue's idle status
+``o_wack_valid`` (write-ack queue)      the queue's idle status
+``o_mrd_valid`` (MSHR read register)    the MSHR file's idle status
+``o_wb_valid`` (write-back buffer)      the write-back buffer's idle status
+======================================  ================================================
+
+The input buffer's idle status, ``o_idle`` and the arbiter's request gate read copies of the credit flop, the walker's state and the init-done flop, and the fill error's slice number comes from a flop of its own, so those pins are driven by flops with no other load.
 
 ``o_idle`` is registered from the pipeline's idle state, an empty input buffer, no fill or walk start in the capture flops, a walker at rest and idle poisoned-line slots. The pipeline counts a sender as idle only with every credit home and nothing on its wire, so the slice is never idle while the channel still holds one of its transfers (``a_credits_home``).
 

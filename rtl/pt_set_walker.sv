@@ -14,6 +14,7 @@ module pt_set_walker
   input  walk_cmd_t i_cmd,
   output logic      o_busy,
   output logic      o_done,
+  output logic      o_idle,
 
   // Operations into the slice pipeline and their outcomes
   output logic      o_wop_valid,
@@ -503,6 +504,7 @@ module pt_set_walker
   // Status from flops of their own, because they leave the slice
   assign o_busy = busy_r;
   assign o_done = done_r;
+  assign o_idle = phase_r == WALK_IDLE;
 
   // Decode an inspection result for its slot: the line's address and its scope compares are
   // registered with the entry, so the decision only combines flops

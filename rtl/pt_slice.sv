@@ -106,6 +106,7 @@ module pt_slice
   poison_rep_t                   poison;
   logic                          poison_idle;
   logic                          core_idle;
+  logic                          walk_idle;
   logic                          idle_r;
 
   // Reset stage of the slice
@@ -133,8 +134,8 @@ module pt_slice
     .o_tag_inj_flip(tag_inj_flip)
   );
 
-  // Line requests are written from the pin into the input buffer, which P0 reads the next
-  // cycle
+  // Line requests enter the input buffer's capture flop, which P0 reads the next cycle
+  // through the buffer's bypass
   pt_credit_fifo #(
     .WIDTH(REQ_W),
     .DEPTH(REQ_CREDITS)
@@ -161,9 +162,11 @@ module pt_slice
     end
   end
 
+  // The payloads take no enable, so a valid pin drives only its own flop. The fill and the
+  // walk command are used only in the cycle their captured valid is set.
   always_ff @(posedge i_clk) begin
-    if (i_fill_valid) fill_r <= i_fill;
-    if (i_walk_start) walk_cmd_r <= i_walk_cmd;
+    fill_r     <= i_fill;
+    walk_cmd_r <= i_walk_cmd;
   end
 
   pt_set_walker u_walker (
@@ -175,6 +178,7 @@ module pt_slice
     .i_cmd            (walk_cmd_r),
     .o_busy           (o_walk_busy),
     .o_done           (o_walk_done),
+    .o_idle           (walk_idle),
     .o_wop_valid      (wop_valid),
     .i_wop_ready      (wop_ready),
     .o_wop            (wop),
@@ -268,7 +272,7 @@ module pt_slice
     if (!rst_n) begin
       idle_r <= 1'b0;
     end else begin
-      idle_r <= core_idle && req_empty && !fill_valid_r && !walk_start_r && !o_walk_busy &&
+      idle_r <= core_idle && req_empty && !fill_valid_r && !walk_start_r && walk_idle &&
           poison_idle;
     end
   end

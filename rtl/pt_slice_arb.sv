@@ -88,6 +88,7 @@ module pt_slice_arb
   logic       [        SET_W:0]                init_count_r;
   logic       [            1:0]                init_drain_r;
   logic                                        init_done_r;
+  (* keep *)logic                                        init_done_out_r;
   logic                                        init_active;
 
   pass_t      [NUM_SOURCES-1:0]                cand;
@@ -215,7 +216,16 @@ module pt_slice_arb
     end
   end
 
-  assign o_init_done = init_done_r;
+  // Drive the pin from a copy, so the flop that gates the candidates stays apart from it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_done_out_r <= 1'b0;
+    end else if (!init_active && !init_done_r && init_drain_r == 2'(INIT_DRAIN - 1)) begin
+      init_done_out_r <= 1'b1;
+    end
+  end
+
+  assign o_init_done = init_done_out_r;
 
   // Candidates
   always_comb begin
@@ -378,6 +388,10 @@ module pt_slice_arb
   end
 
 `ifndef SYNTHESIS
+  // The pin's copy of init-done follows the arbiter's own
+  a_init_done_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_done_out_r == init_done_r);
+
   // One grant a cycle, whose pass goes to P1. The pass is compared with its unknown bits,
   // because a select pass carries no data.
   a_one_grant :

@@ -274,6 +274,7 @@ module pt_slice_core
   err_rep_t                        tag_err;
   logic                            fill_err_valid;
   err_rep_t                        fill_err;
+  (* keep *)slice_t                          fill_err_slice_r;
   inj_t                            data_inj;
   logic                            fwd_valid;
   mshr_fwd_t                       fwd;
@@ -779,6 +780,12 @@ module pt_slice_core
     end
   end
 
+  // Give the fill report's slice field a flop of its own, because the stage's copy of the
+  // slice number fans out across the slice
+  always_ff @(posedge i_clk) begin
+    fill_err_slice_r <= i_slice_id;
+  end
+
   assign o_empty    = empty_r;
   assign o_evt      = evt_r;
   assign o_inj_done = inj_done_r;
@@ -806,7 +813,7 @@ module pt_slice_core
     o_err[1]       = data_err[1];
     o_err[2]       = tag_err_r;
     o_err[3]       = fill_err;
-    o_err[3].slice = i_slice_id;
+    o_err[3].slice = fill_err_slice_r;
   end
 
 `ifndef SYNTHESIS
