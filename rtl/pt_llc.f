@@ -55,6 +55,8 @@ rtl/pt_slice_core.sv
 rtl/pt_slice_arb.sv
 rtl/pt_slice_ctrl.sv
 rtl/pt_slice_fifo.sv
+rtl/pt_slice_pressure_view.sv
+rtl/pt_slice_tag_report.sv
 rtl/pt_slice_lookup.sv
 rtl/pt_slice_probe.sv
 rtl/pt_slice_sct.sv

@@ -163,23 +163,12 @@ module pt_slice_lookup
   way_t                                           p2_victim_way;
   repl_state_t                                    p2_victim_repl;
   logic                                           p2_victim_hit;
-  logic                                           p2_inval_blocked;
   logic                                           p2_own_err;
   logic                                           p2_state_fwd;
   logic                                           p2_sct_fwd;
-  logic                                           p1_prs_hit;
-  pressure_t                                      p2_src_p_r;
-  logic                                           p2_src_hit_r;
   pressure_t                                      p2_src_p;
-  logic         [        SCT_K:0]                 p2_prs_hit;
-  logic         [        SCT_K:0]                 p3_prs_hit_r;
-  logic         [      SCT_K-1:0]                 p2_prev_hit;
-  logic         [      SCT_K-1:0]                 p3_prev_hit_r;
-  logic                                           pend_valid_r;
-  set_t                                           pend_set_r;
-  pressure_t                                      pend_p_r;
-  logic                                           prev_valid_r;
-  pressure_t                                      prev_p_r;
+  pressure_t                                      p3_src_p;
+  pressure_t    [      SCT_K-1:0]                 p3_dest_p;
   way_mask_t                                      p2_entry_sel;
   way_mask_t                                      p3_entry_sel_r;
   logic                                           p3_entry_line_ok;
@@ -208,7 +197,7 @@ module pt_slice_lookup
   tag_t                                           p3_entry_tag;
   tag_record_t                                    p3_entry_record;
   line_addr_t                                     p3_victim_addr;
-  logic                                           p3_drop;
+  logic                                           report_busy;
 
   // Injection
   logic                                           inj_armed;
@@ -216,34 +205,6 @@ module pt_slice_lookup
   logic                                           inj_now;
   logic         [SLICE_TAG_W-1:0]                 inj_flip;
   way_t                                           inj_way;
-
-  // Tag-error reports: the raised invalidation's entry beside its pass in P1 to P3, the entry
-  // each walker hold found failing, and the pass of P3 again in P4, where it reports
-  tag_err_t                                       inval_err;
-  tag_err_t                                       inval_err_p1_r;
-  tag_err_t                                       inval_err_p2_r;
-  tag_err_t                                       inval_err_p3_r;
-  logic         [ WALK_HOLDS-1:0]                 hold_err_valid_r;
-  tag_err_t     [ WALK_HOLDS-1:0]                 hold_err_r;
-  logic                                           walk_inspect_p3;
-  logic                                           hold_err_found;
-  tag_err_t                                       hold_err;
-  logic                                           report_inval;
-  logic                                           report_walk;
-  logic                                           p4_report_r;
-  logic                                           p4_select_r;
-  logic                                           p4_inspect_r;
-  logic                                           p4_inspect_fail_r;
-  logic         [WALK_HOLD_W-1:0]                 p4_hold_r;
-  set_t                                           p4_set_r;
-  way_t                                           p4_way_r;
-  tag_err_t                                       p4_entry_r;
-  way_mask_t                                      p4_entry_sel_r;
-  way_mask_t                                      p4_fail_r;
-  logic         [   NUM_WAYS-1:0][SYNDROME_W-1:0] p4_syndrome_r;
-  tag_t                                           p4_tag_r;
-  logic                                           p4_entry_fail;
-  tag_err_t                                       p4_entry_err;
 
   // Advance the stages; nothing stalls after P0
   always_ff @(posedge i_clk) begin
@@ -525,31 +486,24 @@ module pt_slice_lookup
   // Compare with the victim that the select pass in P3 has just chosen
   assign p2_victim_hit = p3_victim && (p3_victim_addr == p2_pass_r.addr);
 
-  // Read the home set's pressure at P1 and the destinations' at P2, as the counters hold
-  // them. Each update from P3 is compared by set a stage ahead, and a later stage takes its
-  // value, so the late update valid and direction reach no read path and the destination
-  // reads end at a flop. The destinations come from the RAM word alone: a row written in
-  // the read cycle is written by a pass two ahead, which the select interlock keeps off the
-  // set of a select, and every other write to such a row only counts down.
-  always_comb begin
-    o_prs_set[0] = p1_set;
-    for (int k = 0; k < SCT_K; k++) begin
-      o_prs_set[k+1] = p2_sct_ram[k].dest;
-    end
-    p1_prs_hit    = i_upd_set == p1_set;
-    p2_prs_hit[0] = i_upd_set == p2_set;
-    for (int k = 0; k < SCT_K; k++) begin
-      p2_prs_hit[k+1] = i_upd_set == o_prs_set[k+1];
-      p2_prev_hit[k]  = pend_set_r == o_prs_set[k+1];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    p2_src_p_r <= pt_sc_pkg::pressure_follow(i_prs[0], p1_set, pend_valid_r, pend_set_r, pend_p_r);
-    p2_src_hit_r <= p1_prs_hit;
-  end
-
-  assign p2_src_p     = (p2_src_hit_r && pend_valid_r) ? pend_p_r : p2_src_p_r;
+  // Pressure reads, with the updates from P3 forwarded
+  pt_slice_pressure_view u_pressure_view (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_p1_set    (p1_set),
+    .i_p2_set    (p2_set),
+    .i_p2_sct_ram(p2_sct_ram),
+    .o_prs_set   (o_prs_set),
+    .i_src_prs   (i_prs[0]),
+    .i_upd_valid (i_upd_valid),
+    .i_upd_set   (i_upd_set),
+    .i_upd_up    (i_upd_up),
+    .o_p2_src_p  (p2_src_p),
+    .i_p3_src_p  (p3_r.src_p),
+    .i_p3_dest_p (p3_r.dest_p),
+    .o_p3_src_p  (p3_src_p),
+    .o_p3_dest_p (p3_dest_p)
+  );
 
   // Take the state and SCT row of the pass now in P3 when it works on the same set or row.
   // Its write data is its own view when it writes nothing, and that view is also what the
@@ -569,8 +523,6 @@ module pt_slice_lookup
     p3_r.sct          <= p2_sct_fwd ? i_sct_wrow : p2_sct;
     p3_r.src_p        <= p2_src_p;
     for (int k = 0; k < SCT_K; k++) p3_r.dest_p[k] <= i_prs[k+1];
-    p3_prs_hit_r    <= p2_prs_hit;
-    p3_prev_hit_r   <= p2_prev_hit;
     p3_r.mshr_hit   <= cam_mshr_hit;
     p3_r.mshr_idx   <= cam_mshr_idx;
     p3_r.mshr_live  <= i_mshr_valid[cam_mshr_idx];
@@ -640,40 +592,14 @@ module pt_slice_lookup
     p3_entry_tag, p3_entry_record.retained ? p3_entry_record.src_set : p3_set
   };
 
-  // Show P3 with its pressures after the updates made at P3 since they were read: the one
-  // pending now, and for the destinations the one before it
+  // Show P3 with its pressures after the updates made at P3 since they were read
   always_comb begin
-    o_p3 = p3_r;
-    if (p3_prs_hit_r[0] && pend_valid_r) o_p3.src_p = pend_p_r;
-    for (int k = 0; k < SCT_K; k++) begin
-      if (p3_prs_hit_r[k+1] && pend_valid_r) begin
-        o_p3.dest_p[k] = pend_p_r;
-      end else if (p3_prev_hit_r[k] && prev_valid_r) begin
-        o_p3.dest_p[k] = prev_p_r;
-      end
-    end
+    o_p3        = p3_r;
+    o_p3.src_p  = p3_src_p;
+    o_p3.dest_p = p3_dest_p;
   end
 
-  assign o_upd_base = o_p3.src_p;
-
-  // Keep a copy of the pending update for these stages. The pass in P3 holds its own set's
-  // current pressure, so the copy needs no counter read, and its flops drive only this
-  // tracking, not every reader of the pressure array.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pend_valid_r <= 1'b0;
-      pend_set_r   <= '0;
-      pend_p_r     <= '0;
-      prev_valid_r <= 1'b0;
-      prev_p_r     <= '0;
-    end else begin
-      pend_valid_r <= i_upd_valid;
-      pend_set_r   <= i_upd_set;
-      pend_p_r     <= pt_sc_pkg::pressure_step(o_p3.src_p, i_upd_up);
-      prev_valid_r <= pend_valid_r;
-      prev_p_r     <= pend_p_r;
-    end
-  end
+  assign o_upd_base = p3_src_p;
 
   assign o_p3_valid = p3_valid_r;
   assign o_p3_victim_valid = p3_entry_line_ok;
@@ -684,144 +610,37 @@ module pt_slice_lookup
   assign o_p3_victim_info.part = p3_entry_part;
   assign o_p3_entry_tag = p3_entry_tag;
 
-  // Raise one invalidation for a way with a tag error, unless one for this set is already on
-  // its way, because passes behind it still read the old entry
-  assign p2_inval_blocked = (o_inval_valid && o_inval_set == p2_set) ||
-      (p1_valid_r && p1_pass_r.kind == PASS_INVAL && p1_set == p2_set);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_inval_valid <= 1'b0;
-    end else begin
-      o_inval_valid <= p2_lookup && p2_err_any && !p2_inval_blocked;
-    end
-  end
-
   // A walker inspection answers for the failing way it holds, which no other pass reports
   assign p2_own_err = p2_valid_r && p2_pass_r.kind == PASS_WALK && p2_pass_r.wop == WOP_INSPECT &&
       p2_fail[p2_pass_r.way];
 
-  always_ff @(posedge i_clk) begin
-    o_inval_set <= p2_set;
-    o_inval_way <= p2_err_way;
-  end
-
-  // Describe the erroneous way from the P3 copies that the same pass registered: valid bit
-  // and partition from the state RAM, the source from the record, so that a retained line
-  // counts its pointer down whichever of its bits the error hit
-  assign o_inval_meta.valid = p3_r.state.valid[o_inval_way];
-  assign o_inval_meta.retained = p3_r.state.valid[o_inval_way] && p3_record_r[o_inval_way].retained;
-  assign o_inval_meta.src_set = p3_record_r[o_inval_way].src_set;
-  assign o_inval_meta.part = p3_r.state.part[o_inval_way];
-
-  // Carry the raised entry beside its invalidation pass, which the arbiter takes at once
-  assign inval_err.tag = p3_tags_r[o_inval_way];
-  assign inval_err.syndrome = p3_syndrome_r[o_inval_way];
-
-  always_ff @(posedge i_clk) begin
-    inval_err_p1_r <= inval_err;
-    inval_err_p2_r <= inval_err_p1_r;
-    inval_err_p3_r <= inval_err_p2_r;
-  end
-
-  // Keep the failing entry that each walker hold inspected until its own invalidation
-  assign walk_inspect_p3 = p3_valid_r && p3_r.pass.kind == PASS_WALK &&
-      p3_r.pass.wop == WOP_INSPECT;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hold_err_valid_r <= '0;
-    end else begin
-      for (int h = 0; h < WALK_HOLDS; h++) begin
-        if (!i_hold_valid[h] || (report_walk && p3_r.pass.hold == WALK_HOLD_W'(h))) begin
-          hold_err_valid_r[h] <= 1'b0;
-        end else if (p4_inspect_r && p4_hold_r == WALK_HOLD_W'(h)) begin
-          hold_err_valid_r[h] <= p4_inspect_fail_r;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int h = 0; h < WALK_HOLDS; h++) begin
-      if (p4_inspect_r && p4_hold_r == WALK_HOLD_W'(h)) hold_err_r[h] <= p4_entry_err;
-    end
-  end
-
-  // Read the kept entry of the hold in P3. The hold index has unused codes, so the read
-  // compares each index and gives nothing for the others.
-  always_comb begin
-    hold_err_found = 1'b0;
-    hold_err       = '0;
-    for (int h = 0; h < WALK_HOLDS; h++) begin
-      if (p3_r.pass.hold == WALK_HOLD_W'(h)) begin
-        hold_err_found = hold_err_valid_r[h];
-        hold_err       = hold_err_r[h];
-      end
-    end
-  end
-
-  // Report a tag error once, by the pass that removes the entry or commits its removal: an
-  // invalidation whose write went ahead, the walker's invalidation of a failing way it
-  // inspected, or a select that took the failing way as its victim. The select's install
-  // overwrites the way, and until then the way is reserved, so no other pass reports it.
-  assign p3_drop = p3_r.pass.retq && !p3_r.pass.dirty && (|p3_r.pass.poison);
-  assign report_inval = p3_valid_r && p3_r.pass.kind == PASS_INVAL && p3_r.inval_done;
-  assign report_walk = p3_valid_r && p3_r.pass.kind == PASS_WALK && p3_r.pass.wop == WOP_INVAL &&
-      p3_r.inval_done && hold_err_found;
-
-  // Take the pass on to P4, which picks the entry of a select or an inspection from its own
-  // copy of the one-hot entry select. The P3 entry select drives the decision stage and the
-  // retention queue's offer, so it takes no more load than these flops.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      p4_report_r  <= 1'b0;
-      p4_select_r  <= 1'b0;
-      p4_inspect_r <= 1'b0;
-    end else begin
-      p4_report_r  <= report_inval || report_walk;
-      p4_select_r  <= p3_select && p3_r.victim_found && !p3_drop;
-      p4_inspect_r <= walk_inspect_p3;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    p4_inspect_fail_r <= p3_r.entry_err && !p3_r.way_resv;
-    p4_hold_r         <= p3_r.pass.hold;
-    p4_set_r          <= p3_set;
-    p4_way_r          <= (p3_r.pass.kind == PASS_SELECT) ? p3_r.victim_way : p3_r.pass.way;
-    p4_entry_r        <= report_inval ? inval_err_p3_r : hold_err;
-    p4_entry_sel_r    <= p3_entry_sel_r;
-    p4_fail_r         <= p3_fail_r;
-    p4_syndrome_r     <= p3_syndrome_r;
-    p4_tag_r          <= p3_entry_tag;
-  end
-
-  always_comb begin
-    p4_entry_fail         = 1'b0;
-    p4_entry_err.tag      = p4_tag_r;
-    p4_entry_err.syndrome = '0;
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      if (p4_entry_sel_r[w]) begin
-        p4_entry_fail |= p4_fail_r[w];
-        p4_entry_err.syndrome |= p4_syndrome_r[w];
-      end
-    end
-  end
-
-  // Report with the stored tag and the set of the entry
-  assign o_err_valid = p4_report_r || (p4_select_r && p4_entry_fail);
-
-  always_comb begin
-    tag_err_t entry;
-    entry          = p4_select_r ? p4_entry_err : p4_entry_r;
-    o_err          = '0;
-    o_err.kind     = ERR_TAG;
-    o_err.set      = p4_set_r;
-    o_err.way      = p4_way_r;
-    o_err.addr     = {entry.tag, p4_set_r};
-    o_err.syndrome = entry.syndrome;
-  end
+  // Tag-error invalidations and their reports
+  pt_slice_tag_report u_tag_report (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_hold_valid  (i_hold_valid),
+    .i_p1_inval    (p1_valid_r && p1_pass_r.kind == PASS_INVAL),
+    .i_p1_set      (p1_set),
+    .i_p2_lookup   (p2_lookup),
+    .i_p2_err_any  (p2_err_any),
+    .i_p2_set      (p2_set),
+    .i_p2_err_way  (p2_err_way),
+    .i_p3_valid    (p3_valid_r),
+    .i_p3          (p3_r),
+    .i_p3_tags     (p3_tags_r),
+    .i_p3_record   (p3_record_r),
+    .i_p3_fail     (p3_fail_r),
+    .i_p3_syndrome (p3_syndrome_r),
+    .i_p3_entry_sel(p3_entry_sel_r),
+    .i_p3_entry_tag(p3_entry_tag),
+    .o_inval_valid (o_inval_valid),
+    .o_inval_set   (o_inval_set),
+    .o_inval_way   (o_inval_way),
+    .o_inval_meta  (o_inval_meta),
+    .o_err_valid   (o_err_valid),
+    .o_err         (o_err),
+    .o_busy        (report_busy)
+  );
 
   // Pipeline view
   assign o_p1_valid = p1_valid_r;
@@ -831,8 +650,7 @@ module pt_slice_lookup
   assign o_new_in_flight = 2'(p1_valid_r && p1_pass_r.kind == PASS_REQ && !p1_pass_r.from_replay) +
       2'(p2_valid_r && p2_pass_r.kind == PASS_REQ && !p2_pass_r.from_replay) +
       2'(p3_valid_r && p3_r.pass.kind == PASS_REQ && !p3_r.pass.from_replay);
-  assign o_busy = p1_valid_r || p2_valid_r || p3_valid_r || o_inval_valid || p4_report_r ||
-      p4_select_r;
+  assign o_busy = p1_valid_r || p2_valid_r || p3_valid_r || o_inval_valid || report_busy;
 
 `ifndef SYNTHESIS
   // The copies of the set follow the pass
@@ -1047,7 +865,7 @@ module pt_slice_lookup
     inval_gen_r[1] <= inval_gen_r[0];
     inval_gen_r[2] <= inval_gen_r[1];
     for (int h = 0; h < WALK_HOLDS; h++) begin
-      if (walk_inspect_p3 && p3_r.pass.hold == WALK_HOLD_W'(h)) begin
+      if (u_tag_report.walk_inspect_p3 && p3_r.pass.hold == WALK_HOLD_W'(h)) begin
         hold_gen_r[h] <= p3_gen_r[p3_r.pass.way];
       end
     end
@@ -1055,9 +873,9 @@ module pt_slice_lookup
   end
 
   always_comb begin
-    if (report_inval) begin
+    if (u_tag_report.report_inval) begin
       report_gen = inval_gen_r[2];
-    end else if (report_walk) begin
+    end else if (u_tag_report.report_walk) begin
       report_gen = hold_gen_r[p3_r.pass.hold];
     end else begin
       report_gen = p3_gen_r[p3_r.victim_way];
