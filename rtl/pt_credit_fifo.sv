@@ -166,7 +166,9 @@ module pt_credit_fifo #(
       count_r == stored_r + COUNT_W'(capture_valid_r));
 
   a_credit_per_pop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_credit == $past(i_pop));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> o_credit == $past(
+      i_pop
+  ));
 
   a_credit_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_copy_r == credit_r);

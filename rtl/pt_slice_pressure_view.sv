@@ -109,11 +109,9 @@ module pt_slice_pressure_view
 `ifndef SYNTHESIS
   // The previous update is the one pending a cycle earlier
   a_prev_follows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) prev_valid_r == $past(
-      pend_valid_r
-  ) && (!prev_valid_r || prev_p_r == $past(
-      pend_p_r
-  )));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) |-> prev_valid_r == $past(pend_valid_r) &&
+      (!prev_valid_r || prev_p_r == $past(pend_p_r)));
 
   // An update is counted from the pressure the pass in P3 shows
   a_pend_step :
