@@ -112,7 +112,7 @@ The hit compare uses the entry's corrected meta fields. Every consumer that remo
 
 A write pass enables its way's RAM from the pass alone: the pass's way, or all 16 ways for the initialization walk. The hazard CAM decides late in P1 whether an invalidation or walker write goes ahead, and that decision gates only the write enables. A skipped write still reads its way, and nothing takes that data. Every way takes the same write data, an installed or preset line where its bit of ``p1_line_ways`` is set and an invalid entry otherwise. An install uses the allocation mask itself as ``p1_line_ways``, so a way outside the mask stores an invalid entry and the mask reaches the data without a way multiplexer. The tag RAMs and the hazard CAM each take the set from a copy of the P1 set register of their own. The copies carry ``keep``, so that the RAM address pins, row decoders and other readers of the set do not load the reservation compares that decide the write enables.
 
-An armed tag injection flips BIT_A, and BIT_B with ``two_bits``, in the next entry written. The flip goes to one way only, the pass's way or way 0 for the initialization walk, and ``o_inj_done`` pulses when that way was written. The flip mask does not wait for the CAM, because it changes only the data of a way whose write may still be skipped.
+An armed tag injection flips BIT_A, and BIT_B with ``two_bits``, in the next entry written. The flip goes to one way only, the pass's way or way 0 for the initialization walk, and ``o_inj_done`` pulses two cycles after that way was written. The lookup reports the flip from flops in the cycle after the write, because the write decision comes late from the hazard CAM and the report flop sits at the slice's pin, so ARM reads clear four cycles after the entry is written, the most the specification allows. The flip mask does not wait for the CAM, because it changes only the data of a way whose write may still be skipped.
 
 Arbiter
 ^^^^^^^
@@ -503,7 +503,7 @@ Status          Behaviour
 Errors and counters
 -------------------
 
-Each slice reports four error sources a cycle (``o_err``): the data array twice (uncorrectable words of the older and of the younger half decoded in the cycle, with ``dop.addr``), the tag lookup (parity or uncorrectable meta code) and the MSHR file (fills with an error). ``o_corrected`` counts the corrected words of both halves decoded in the cycle, 0 to 8. The memory port reports write responses with an error. The register file keeps the log and counts and fills the slice field from the source. The slice fills the field of its tag and fill reports with its own number from ``i_slice_id``, and a data report's field holds the report's word count, as described below. ``ERR_INJ`` reaches the slice as ``inj_t``; the slice routes a data injection to the data array and a tag injection to the tag array, and ``o_inj_done`` pulses in the cycle after the bits were flipped. The tag source leaves through a flop of its own at the slice's pin, so a tag error is reported one cycle later than the stage that picks it. The data and fill sources and ``o_corrected`` leave from the registers that form them.
+Each slice reports four error sources a cycle (``o_err``): the data array twice (uncorrectable words of the older and of the younger half decoded in the cycle, with ``dop.addr``), the tag lookup (parity or uncorrectable meta code) and the MSHR file (fills with an error). ``o_corrected`` counts the corrected words of both halves decoded in the cycle, 0 to 8. The memory port reports write responses with an error. The register file keeps the log and counts and fills the slice field from the source. The slice fills the field of its tag and fill reports with its own number from ``i_slice_id``, and a data report's field holds the report's word count, as described below. ``ERR_INJ`` reaches the slice as ``inj_t``; the slice routes a data injection to the data array and a tag injection to the tag array, and ``o_inj_done`` pulses in the cycle after a data row's bits were flipped and two cycles after a tag entry's. The tag source leaves through a flop of its own at the slice's pin, so a tag error is reported one cycle later than the stage that picks it. The data and fill sources and ``o_corrected`` leave from the registers that form them.
 
 Each slice reports its counter events at P3 in ``slice_evt_t``: a home hit or allocating home miss of an access when it is performed, a line installed (``occ_inc``) or removed (``occ_dec``, by displacement or any invalidation) with its stored partition, a retention install and a probe hit. A tag entry whose meta code is uncorrectable is removed without reading its valid bit or partition from the entry, so the slice keeps them in its state RAM as well, which keeps ``STATUS.EMPTY`` and the occupancy exact. Its retained bit and source set then come from the retention record beside the entry, which keeps the pointer counts exact.
 
@@ -675,7 +675,7 @@ Port                                     Flop at the pin                        
 ``i_walk_start``, ``i_walk_cmd``         capture flops, no enable                        +1 to the walk's start
 ``o_walk_busy``, ``o_walk_done``         the walker's status flops                       0
 ``i_cfg``, ``i_mem_ready``, ``i_inj``    capture flops, then the configuration stage     +2
-``o_inj_done``                           flop behind the array's and the lookup's flips  0
+``o_inj_done``                           flop behind the array's and the lookup's flips  +1 for a tag flip
 ``o_err`` (tag source)                   report flop                                     +1
 ``o_err`` (data and fill sources)        the registers that form them                    0
 ``o_evt``, ``o_empty``                   event and empty flops                           +1

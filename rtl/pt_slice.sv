@@ -314,13 +314,13 @@ module pt_slice
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) inj_spent_r <= 1'b0;
-    else if (u_core.data_inj_now || u_core.tag_inj_now) inj_spent_r <= 1'b1;
+    else if (u_core.data_inj_now || u_core.u_lookup.inj_now) inj_spent_r <= 1'b1;
     else if (!u_core.u_data_array.inj_live_r && !tag_inj_arm) inj_spent_r <= 1'b0;
   end
 
   a_inject_once_an_arming :
   assert property (@(posedge i_clk) disable iff (!rst_n)
-      u_core.data_inj_now || u_core.tag_inj_now |-> !inj_spent_r);
+      u_core.data_inj_now || u_core.u_lookup.inj_now |-> !inj_spent_r);
 `endif
 
 endmodule

@@ -266,7 +266,7 @@ module pt_slice_core
   logic         [             1:0] data_err_valid;
   err_rep_t     [             1:0] data_err;
   logic                            data_inj_now;
-  logic                            tag_inj_now;
+  logic                            tag_inj_done;
   logic                            inj_done_r;
   logic                            tag_err_valid_r;
   err_rep_t                        tag_err_r;
@@ -373,7 +373,7 @@ module pt_slice_core
     .o_upd_base         (upd_base),
     .i_inj_arm          (i_tag_inj_arm),
     .i_inj_flip         (i_tag_inj_flip),
-    .o_inj_now          (tag_inj_now),
+    .o_inj_done         (tag_inj_done),
     .o_p1_valid         (p1_valid),
     .o_p1_set           (p1_set),
     .o_p2_valid         (p2_valid),
@@ -768,7 +768,7 @@ module pt_slice_core
     end else begin
       empty_r         <= ctrl_empty;
       evt_r           <= ctrl_evt;
-      inj_done_r      <= data_inj_now || tag_inj_now;
+      inj_done_r      <= data_inj_now || tag_inj_done;
       tag_err_valid_r <= tag_err_valid;
     end
   end

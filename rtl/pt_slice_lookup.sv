@@ -67,10 +67,11 @@ module pt_slice_lookup
   input  logic                i_upd_up,
   output pressure_t           o_upd_base,
 
-  // Tag error injection: flip the armed bits of the next tag entry written
+  // Tag error injection: flip the armed bits of the next tag entry written, and report it
+  // in the next cycle
   input  logic                   i_inj_arm,
   input  logic [SLICE_TAG_W-1:0] i_inj_flip,
-  output logic                   o_inj_now,
+  output logic                   o_inj_done,
 
   // Pipeline view for the arbiter
   output logic       o_p1_valid,
@@ -203,6 +204,7 @@ module pt_slice_lookup
   logic                                           inj_armed;
   logic                                           inj_applied_r;
   logic                                           inj_now;
+  logic                                           inj_try_r;
   logic         [SLICE_TAG_W-1:0]                 inj_flip;
   way_t                                           inj_way;
 
@@ -277,7 +279,18 @@ module pt_slice_lookup
   assign inj_way   = (p1_pass_r.kind == PASS_INIT) ? '0 : p1_pass_r.way;
 
   assign inj_flip  = i_inj_flip & {SLICE_TAG_W{inj_armed}};
-  assign o_inj_now = inj_now;
+
+  // Report the flip in the cycle after the write, from flops. The write decision comes late
+  // from the hazard CAM, and the report's flop sits at the slice's pin.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      inj_try_r <= 1'b0;
+    end else begin
+      inj_try_r <= inj_armed && (p1_write_ways != '0);
+    end
+  end
+
+  assign o_inj_done = inj_try_r && p2_write_done_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -653,6 +666,11 @@ module pt_slice_lookup
   assign o_busy = p1_valid_r || p2_valid_r || p3_valid_r || o_inval_valid || report_busy;
 
 `ifndef SYNTHESIS
+  // The injection is reported exactly in the cycle after its flip was written
+  a_inj_report :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) |-> o_inj_done == $past(inj_now));
+
   // The copies of the set follow the pass
   a_set_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

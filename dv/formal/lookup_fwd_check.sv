@@ -155,7 +155,7 @@ module lookup_fwd_check
     .o_upd_base         (upd_base),
     .i_inj_arm          (i_inj_arm),
     .i_inj_flip         (i_inj_flip),
-    .o_inj_now          (),
+    .o_inj_done         (),
     .o_p1_valid         (),
     .o_p1_set           (),
     .o_p2_valid         (),
