@@ -79,22 +79,26 @@ package pt_walk_pkg;
     return {tag, retained ? src_set : set};
   endfunction
 
-  // Whether a is at least b, from 4-bit group compares joined in one short chain, because a
-  // plain compare of two line addresses is built as a ripple of the whole width
+  // Whether a is at least b, by a tree of greater and equal terms over the bits, because a
+  // chain of group compares along the width does not fit in the cycle behind a result's
+  // decode
   function automatic logic line_at_least(input line_addr_t a, input line_addr_t b);
-    localparam int unsigned GROUP_W = 4;
-    localparam int unsigned GROUPS = (LINE_ADDR_W + GROUP_W - 1) / GROUP_W;
-    logic [GROUPS*GROUP_W-1:0] wide_a;
-    logic [GROUPS*GROUP_W-1:0] wide_b;
-    logic                      at_least;
-    wide_a   = (GROUPS * GROUP_W)'(a);
-    wide_b   = (GROUPS * GROUP_W)'(b);
-    at_least = wide_a[GROUP_W-1:0] >= wide_b[GROUP_W-1:0];
-    for (int g = 1; g < GROUPS; g++) begin
-      at_least = (wide_a[g*GROUP_W+:GROUP_W] > wide_b[g*GROUP_W+:GROUP_W]) ||
-          ((wide_a[g*GROUP_W+:GROUP_W] == wide_b[g*GROUP_W+:GROUP_W]) && at_least);
+    localparam int unsigned TREE_W = 64;
+    logic [TREE_W-1:0] greater;
+    logic [TREE_W-1:0] equal;
+    greater = '0;
+    equal   = '1;
+    for (int i = 0; i < LINE_ADDR_W; i++) begin
+      greater[i] = a[i] && !b[i];
+      equal[i]   = a[i] == b[i];
     end
-    return at_least;
+    for (int span = 1; span < TREE_W; span = 2 * span) begin
+      for (int i = 0; i + span < TREE_W; i = i + 2 * span) begin
+        greater[i] = greater[i+span] || (equal[i+span] && greater[i]);
+        equal[i]   = equal[i+span] && equal[i];
+      end
+    end
+    return greater[0] || equal[0];
   endfunction
 
   // Window line of chunk k held by one slice and set. The bits above the set index that the
