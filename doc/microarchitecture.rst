@@ -190,6 +190,8 @@ Operation                     Bank busy, from the command cycle
 ``DOP_WRITE_PARTIAL``         ``DATA_RMW_BUSY`` (5) cycles
 ============================  ============================================
 
+Row 0 of a command is encoded and reaches its bank in the command's own cycle. Row 1 is encoded in the same cycle, with the injection flips it will take, and held in a register at its bank, which drives the macro in the next cycle. Each bank also registers, a cycle ahead, whether row 1 or a merged row of a partial write is aimed at it, so those selects, the row 1 address and the row 1 data come from flops beside the macro instead of over the wire from the array's command stages.
+
 A read produces half 0 exactly ``DATA_RD_LAT`` (3) cycles after its command and half 1 one cycle later, each corrected, with per-word ``poison`` (uncorrectable) and ``corrected`` flags. Two reads are at least two cycles apart, so halves never collide. A partial write reads the line, corrects it, merges the masked bytes and writes both rows back. A word flagged in ``poison`` of a write, or an uncorrectable old word not fully overwritten by a partial write, is written with the uncorrectable check pattern (all check bits inverted from the correct code), so it stays poisoned.
 
 RAM wrappers

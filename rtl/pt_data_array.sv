@@ -35,10 +35,6 @@ module pt_data_array
   // Pipeline stages after the command cycle: 1 reads row 1, 2 and 3 hold the raw rows, 3 and 4
   // hold the corrected rows and write back a partial write
   localparam int unsigned NUM_STAGES = 4;
-  localparam int unsigned SRC_ROW0 = 0;
-  localparam int unsigned SRC_ROW1 = 1;
-  localparam int unsigned SRC_MERGE0 = 2;
-  localparam int unsigned SRC_MERGE1 = 3;
 
   data_cmd_t                                     cmd;
   logic                                          cmd_valid;
@@ -52,6 +48,7 @@ module pt_data_array
   row_write_t                                    row4_r;
 
   bank_access_t [ NUM_ACCESS-1:0]                access;
+  bank_access_t [ NUM_ACCESS-1:0]                access_next;
   ecc_data_t    [ NUM_ACCESS-1:0][ROW_WORDS-1:0] enc_data;
   row_flags_t   [ NUM_ACCESS-1:0]                enc_poison;
   ecc_check_t                                    enc_check      [NUM_ACCESS][ROW_WORDS];
@@ -67,6 +64,9 @@ module pt_data_array
   logic         [ NUM_ACCESS-1:0]                inj_pick;
   row_flip_t    [ NUM_ACCESS-1:0]                inj_row_flip;
   logic                                          inject;
+  row_flip_t                                     inj_flip_nxt;
+  logic                                          inj_taken_nxt;
+  logic                                          row1_flip_next;
 
   row_t         [      LANES-1:0]                raw_r;
   row_decoded_t [      LANES-1:0]                dec;
@@ -132,7 +132,7 @@ module pt_data_array
 
   // Keep write data only as long as each kind needs it
   always_ff @(posedge i_clk) begin
-    if (cmd_valid && (i_dop.kind != DOP_READ)) begin
+    if (cmd_valid && (i_dop.kind == DOP_WRITE_PARTIAL)) begin
       line_r[1] <= line_in;
     end
     if (stage_partial[1]) begin
@@ -148,12 +148,14 @@ module pt_data_array
 
   // Row accesses: the new command's row 0, the previous command's row 1, and the merged rows
   // of a partial write. Row 0 reaches the macro pins in the command's own cycle, encoded if
-  // it is written, so i_dop must come from a register with little logic after it.
+  // it is written, so i_dop must come from a register with little logic after it. Row 1 is
+  // encoded in the command's cycle as well and goes to a register at its bank, which drives
+  // the macro in the next cycle.
   always_comb begin
     enc_data[SRC_ROW0]     = line_in.wdata[ROW_DATA_W-1:0];
     enc_poison[SRC_ROW0]   = line_in.poison[ROW_WORDS-1:0];
-    enc_data[SRC_ROW1]     = line_r[1].wdata[ROW_DATA_W+:ROW_DATA_W];
-    enc_poison[SRC_ROW1]   = line_r[1].poison[ROW_WORDS+:ROW_WORDS];
+    enc_data[SRC_ROW1]     = line_in.wdata[ROW_DATA_W+:ROW_DATA_W];
+    enc_poison[SRC_ROW1]   = line_in.poison[ROW_WORDS+:ROW_WORDS];
     enc_data[SRC_MERGE0]   = merge_data[0];
     enc_poison[SRC_MERGE0] = merge_poison[0];
     enc_data[SRC_MERGE1]   = merge_data[1];
@@ -184,11 +186,31 @@ module pt_data_array
     for (int unsigned s = 0; s < NUM_ACCESS; s++) begin
       access[s].wdata = enc_row[s];
     end
+    access[SRC_ROW1].wdata = '0;
+  end
+
+  // Announce row 1 and the merged rows to the banks a cycle ahead. Row 1 carries its encoded
+  // data with the flips it will take: the arming and the rows written in the next cycle are
+  // all known now.
+  always_comb begin
+    access_next                   = '0;
+    access_next[SRC_ROW1].valid   = cmd_valid;
+    access_next[SRC_ROW1].write   = i_dop.kind == DOP_WRITE;
+    access_next[SRC_ROW1].bank    = cmd.bank;
+    access_next[SRC_ROW1].row     = {cmd.row_base, 1'b1};
+    access_next[SRC_ROW1].wdata   = enc_row[SRC_ROW1];
+    access_next[SRC_MERGE0].valid = stage_partial[2];
+    access_next[SRC_MERGE0].bank  = stage_r[2].bank;
+    access_next[SRC_MERGE1].valid = stage_partial[3];
+    access_next[SRC_MERGE1].bank  = stage_r[3].bank;
   end
 
   // Take the armed flip mask in a register stage of its own
+  assign inj_flip_nxt  = inj_flip(i_inj.bit_a, i_inj.bit_b, i_inj.two_bits);
+  assign inj_taken_nxt = inj_live_r && (inj_taken_r || inject);
+
   always_ff @(posedge i_clk) begin
-    inj_flip_r <= inj_flip(i_inj.bit_a, i_inj.bit_b, i_inj.two_bits);
+    inj_flip_r <= inj_flip_nxt;
   end
 
   always_ff @(posedge i_clk) begin
@@ -197,9 +219,15 @@ module pt_data_array
       inj_taken_r <= 1'b0;
     end else begin
       inj_live_r  <= i_inj.arm;
-      inj_taken_r <= inj_live_r && (inj_taken_r || inject);
+      inj_taken_r <= inj_taken_nxt;
     end
   end
+
+  // Pick the flips of the next cycle's row 1 by the rule below, from the values that the
+  // registers will hold then: row 1 takes them when it is a write and no merged row is
+  // written beside it
+  assign row1_flip_next = i_inj.arm && !inj_taken_nxt && cmd_valid && (i_dop.kind == DOP_WRITE) &&
+      !stage_partial[2] && !stage_partial[3];
 
   // Pick the row to corrupt. Rows written in one cycle belong to different commands, and the
   // oldest command's row counts as written first. The new command's row 0 gets the flips
@@ -229,6 +257,12 @@ module pt_data_array
   // back as uncorrectable. The injected flips join the data after the encoder and the
   // inversion term beside it, so they add one XOR to the row.
   for (genvar s = 0; s < NUM_ACCESS; s++) begin : g_enc_src
+    row_flip_t flip;
+
+    // Row 1 is written in the next cycle and takes that cycle's flips
+    assign flip = (s == SRC_ROW1) ? (inj_flip_nxt & {BANK_ROW_W{row1_flip_next}}) :
+        inj_row_flip[s];
+
     for (genvar w = 0; w < ROW_WORDS; w++) begin : g_enc_word
       ecc_check_t check_flip;
 
@@ -238,9 +272,8 @@ module pt_data_array
       );
 
       assign check_flip = {ECC_CHECK_W{enc_poison[s][w]}} ^
-          inj_row_flip[s][ROW_DATA_W+w*ECC_CHECK_W+:ECC_CHECK_W];
-      assign enc_row[s][w*ECC_DATA_W+:ECC_DATA_W] =
-          enc_data[s][w] ^ inj_row_flip[s][w*ECC_DATA_W+:ECC_DATA_W];
+          flip[ROW_DATA_W+w*ECC_CHECK_W+:ECC_CHECK_W];
+      assign enc_row[s][w*ECC_DATA_W+:ECC_DATA_W] = enc_data[s][w] ^ flip[w*ECC_DATA_W+:ECC_DATA_W];
       assign enc_row[s][ROW_DATA_W+w*ECC_CHECK_W+:ECC_CHECK_W] = enc_check[s][w] ^ check_flip;
     end
   end
@@ -250,10 +283,11 @@ module pt_data_array
     pt_data_bank #(
       .BANK(bank_t'(b))
     ) u_bank (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_access(access),
-      .o_rdata (bank_rdata[b])
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_access     (access),
+      .i_access_next(access_next),
+      .o_rdata      (bank_rdata[b])
     );
   end
 
@@ -432,6 +466,12 @@ module pt_data_array
 
   a_inject_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inject |=> !inject);
+
+  // The flips row 1 took at its bank are the ones the rule picks for it now
+  a_row1_flip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) |-> $past(row1_flip_next) == inj_pick[SRC_ROW1] &&
+      (!inj_pick[SRC_ROW1] || $past(inj_flip_nxt) == inj_row_flip[SRC_ROW1]));
 
   a_inject_armed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inject |-> $past(i_inj.arm));

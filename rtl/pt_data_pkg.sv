@@ -31,6 +31,10 @@ package pt_data_pkg;
 
   // Bank accesses in one cycle: new command, its second row, two RMW write-backs
   localparam int unsigned NUM_ACCESS = 4;
+  localparam int unsigned SRC_ROW0 = 0;
+  localparam int unsigned SRC_ROW1 = 1;
+  localparam int unsigned SRC_MERGE0 = 2;
+  localparam int unsigned SRC_MERGE1 = 3;
 
   typedef struct packed {
     logic      valid;
