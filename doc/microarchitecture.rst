@@ -136,7 +136,7 @@ A data command leaves exactly four cycles after its grant, so the bank and read-
 
 The grant is settled late in P0, so the units around the arbiter take it, and the outcome of P3, only as selects:
 
-- The replay queue and the probe queue present their candidates from flops. Each queue chooses its next offer one cycle ahead from its next state, once for every combination of the events that arrive late in that cycle, and those events only select among the results. For the replay queue these events are the grant of the current offer and the completion of an entry at P3, which frees the entries of its line; for the probe queue they are the grant alone. The replay queue also registers the resources of its offer. An offer is therefore the entry that the queue's rule picks from its current state, with no added cycle, and assertions compare it with that pick every cycle.
+- The replay queue and the probe queue present their candidates from flops. Each queue chooses its next offer one cycle ahead from its next state, once for every combination of the events that arrive late in that cycle, and those events only select among the results. For the replay queue these events are the grant of the current offer and the completion of an entry at P3, which frees the entries of its line; for the probe queue they are the grant alone. Both queues also register the resources of their offers. The probe queue gives the arbiter the resources of its offer through a narrow multiplexer of their own, the queued offer's from that register and a direct first probe's from the push, so the bank and return checks do not wait for the wide pass multiplexer. An offer is therefore the entry that the queue's rule picks from its current state, with no added cycle, and assertions compare it with that pick every cycle.
 - The first probe of a home miss is still offered straight from its P3 cycle. Its pass is taken whenever the probe queue has no offer of its own, so only its valid bit depends on the P3 decision.
 - The room of the return queue (two free slots, for a read), its ready toward the MSHR answers (more than two free slots) and the room of the write-ack queue (one free slot) are flops. Their next values are computed for every combination of reservation, release, push and pop, and the actual events select one, so each credit is exact in every cycle. Both queues count their entries and reservations the same way.
 - Bank, read-return, return-slot, write-ack and WBB reservations are made from the one-hot grant and the granted candidate's own resources, never from the granted pass.

@@ -27,6 +27,7 @@ module pt_slice_arb
   input  logic                i_probe_valid,
   output logic                o_probe_ready,
   input  pass_t               i_probe,
+  input  pass_need_t          i_probe_need,
   input  logic                i_probe_take,
   input  logic  [PROBE_W-1:0] i_probe_take_idx,
 
@@ -132,7 +133,8 @@ module pt_slice_arb
   // Resources of each candidate. The replay queue registers those of its candidate.
   always_comb begin
     for (int s = 0; s < NUM_SOURCES; s++) begin
-      need[s]      = (s == SRC_REPLAY) ? i_replay_need : pass_need(cand[s]);
+      need[s]      = (s == SRC_REPLAY) ? i_replay_need : (s == SRC_PROBE) ? i_probe_need :
+          pass_need(cand[s]);
       uses_bank[s] = need[s].busy != '0;
       busy_left[s] = need[s].busy - 1'b1;
       for (int b = 0; b < NUM_BANKS; b++) begin

@@ -160,6 +160,7 @@ module pt_slice_core
   logic                            probe_valid;
   logic                            probe_ready;
   pass_t                           probe_pass;
+  pass_need_t                      probe_need;
   logic                            probe_done;
   logic                            probe_served;
   logic         [ PROBE_DEPTH-1:0] probe_hit;
@@ -296,6 +297,7 @@ module pt_slice_core
     .i_probe_valid    (probe_valid),
     .o_probe_ready    (probe_ready),
     .i_probe          (probe_pass),
+    .i_probe_need     (probe_need),
     .i_probe_take     (probe_take),
     .i_probe_take_idx (probe_take_idx),
     .i_wop_valid      (i_wop_valid),
@@ -512,6 +514,7 @@ module pt_slice_core
     .o_valid    (probe_valid),
     .i_ready    (probe_ready),
     .o_pass     (probe_pass),
+    .o_need     (probe_need),
     .i_done     (probe_done),
     .i_done_idx (p3.pass.probe_idx),
     .i_served   (probe_served),

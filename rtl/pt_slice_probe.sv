@@ -17,10 +17,11 @@ module pt_slice_probe
   input  sct_row_t  i_push_row,
   input  mshr_idx_t i_push_mshr,
 
-  // Next probe pass, destinations in slot order, oldest request first
-  output logic  o_valid,
-  input  logic  i_ready,
-  output pass_t o_pass,
+  // Next probe pass, destinations in slot order, oldest request first, and its resources
+  output logic       o_valid,
+  input  logic       i_ready,
+  output pass_t      o_pass,
+  output pass_need_t o_need,
 
   // A probe pass reached P3; served when it hit
   input logic               i_done,
@@ -71,6 +72,9 @@ module pt_slice_probe
   set_t       [            1:0]               cand_set;
   logic       [            1:0]               cand_first;
   logic       [            1:0]               cand_last;
+  pass_need_t [            1:0]               cand_need;
+  pass_need_t                                 offer_need_r;
+  pass_need_t                                 direct_need;
   logic                                       direct;
   logic                                       direct_issue;
   pass_t                                      queue_pass;
@@ -116,6 +120,18 @@ module pt_slice_probe
 
   assign o_room = free_any;
 
+  // Resources of a probe pass, as pass_need gives them
+  function automatic pass_need_t probe_need(input req_kind_e kind, input logic full_line,
+                                            input logic [BANK_W-1:0] bank);
+    pass_need_t need;
+    need       = '0;
+    need.bank  = bank;
+    need.busy  = access_busy(kind, full_line);
+    need.reads = kind == REQ_READ;
+    need.slots = kind == REQ_READ;
+    return need;
+  endfunction
+
   // Pick the older of the entries with probes left to issue
   function automatic logic [PROBE_W-1:0] older_of(input logic [PROBE_DEPTH-1:0] waiting,
                                                   input logic [PROBE_DEPTH-1:0] older);
@@ -152,6 +168,8 @@ module pt_slice_probe
         cand_set[c]   = dest_r[idx][next[SLOT_W-1:0]];
         cand_first[c] = next == '0;
         cand_last[c]  = next == count_r[idx] - 1'b1;
+        cand_need[c]  = probe_need(req_r[idx].req_kind, &req_r[idx].wmask,
+                                   cand_set[c][BANK_W-1:0]);
       end else begin
         // A push offered directly and taken continues from its second destination
         next          = CNT_BITS'((c == 1) && !offer_valid_r);
@@ -160,6 +178,8 @@ module pt_slice_probe
         cand_set[c]   = push_dest[next[SLOT_W-1:0]];
         cand_first[c] = next == '0;
         cand_last[c]  = next == push_count - 1'b1;
+        cand_need[c]  = probe_need(i_push_pass.req_kind, &i_push_pass.wmask,
+                                   cand_set[c][BANK_W-1:0]);
       end
     end
   end
@@ -177,6 +197,7 @@ module pt_slice_probe
     offer_set_r   <= cand_set[i_ready];
     offer_first_r <= cand_first[i_ready];
     offer_last_r  <= cand_last[i_ready];
+    offer_need_r  <= cand_need[i_ready];
   end
 
   // Offer the first probe of a home miss in the cycle of its P3, straight from the push, when
@@ -186,6 +207,12 @@ module pt_slice_probe
   assign direct_issue = direct && i_ready;
   assign o_valid      = offer_valid_r || direct;
   assign o_pass       = offer_valid_r ? queue_pass : direct_pass;
+
+  // Give the arbiter the offer's resources through a narrow multiplexer, the queued offer's
+  // from a register, so its bank and return checks do not wait for the wide pass
+  assign direct_need  = probe_need(i_push_pass.req_kind, &i_push_pass.wmask,
+                                   first_dest[BANK_W-1:0]);
+  assign o_need       = offer_valid_r ? offer_need_r : direct_need;
 
   always_comb begin
     queue_pass             = '0;
@@ -291,6 +318,10 @@ module pt_slice_probe
   assign o_empty     = valid_r == '0;
 
 `ifndef SYNTHESIS
+  // The narrow resources are those of the offered pass
+  a_need_of_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_need == pass_need(o_pass));
+
   // The offer is the next probe of the oldest entry with probes left
   logic [PROBE_DEPTH-1:0] pending;
   logic [    PROBE_W-1:0] pick;
