@@ -32,18 +32,18 @@ module pt_credit_fifo #(
   logic [  PTR_W-1:0]            tail_r;
   logic [COUNT_W-1:0]            stored_r;
   logic [COUNT_W-1:0]            count_r;
-  logic                          valid_r;
   logic [  SEL_W-1:0]            sel_r;
   logic                          credit_r;
   (* keep *)logic                          credit_copy_r;
 
   logic                          bypass_pop;
-  logic                          stored_pop;
   logic                          store;
-  logic [  PTR_W-1:0]            head_nxt;
-  logic [COUNT_W-1:0]            stored_nxt;
-  logic [COUNT_W-1:0]            count_nxt;
-  logic [  SEL_W-1:0]            sel_nxt;
+  logic [  PTR_W-1:0]            head_step;
+  logic [COUNT_W-1:0]            stored_keep;
+  logic [COUNT_W-1:0]            stored_take;
+  logic [  PTR_W-1:0]            head_take;
+  logic [  SEL_W-1:0]            sel_keep;
+  logic [  SEL_W-1:0]            sel_take;
 
   // Capture the wire. The payload flop has no enable, so the pin drives only its D inputs.
   always_ff @(posedge i_clk) begin
@@ -58,9 +58,8 @@ module pt_credit_fifo #(
     capture_r <= i_data;
   end
 
-  // Split the pop between the bypass and the storage
+  // Store the captured entry unless the bypass pops it
   assign bypass_pop = i_pop && sel_r[SEL_CAPTURE];
-  assign stored_pop = i_pop && !sel_r[SEL_CAPTURE];
   assign store      = capture_valid_r && !bypass_pop;
 
   // Write the captured entry at the tail. The write enable comes from flops alone: an entry
@@ -83,42 +82,49 @@ module pt_credit_fifo #(
     end
   end
 
-  // Pointers and counts. count_r holds every entry the sender's credits cover: the capture
-  // flop and the storage.
-  assign head_nxt   = !stored_pop ? head_r : (head_r == PTR_W'(DEPTH - 1)) ? '0 : head_r + 1'b1;
-  assign stored_nxt = stored_r + COUNT_W'(store) - COUNT_W'(stored_pop);
-  assign count_nxt  = count_r + COUNT_W'(i_valid) - COUNT_W'(i_pop);
-
-  always_comb begin
-    sel_nxt = '0;
-    if (stored_nxt == '0) begin
-      sel_nxt[SEL_CAPTURE] = 1'b1;
+  // Form the next pointers and head select for a cycle without a pop and for one with a pop
+  // from flops, and let the pop choose last, because it comes late from the unit's arbiter
+  function automatic logic [SEL_W-1:0] head_select(input logic [COUNT_W-1:0] stored,
+                                                   input logic [PTR_W-1:0] head);
+    logic [SEL_W-1:0] sel;
+    sel = '0;
+    if (stored == '0) begin
+      sel[SEL_CAPTURE] = 1'b1;
     end else begin
       for (int k = 0; k < DEPTH; k++) begin
-        sel_nxt[k] = head_nxt == PTR_W'(k);
+        sel[k] = head == PTR_W'(k);
       end
     end
-  end
+    return sel;
+  endfunction
+
+  assign head_step   = (head_r == PTR_W'(DEPTH - 1)) ? '0 : head_r + 1'b1;
+  assign stored_keep = stored_r + COUNT_W'(capture_valid_r);
+  assign stored_take = sel_r[SEL_CAPTURE] ? stored_r : stored_r + COUNT_W'(capture_valid_r) - 1'b1;
+  assign head_take   = sel_r[SEL_CAPTURE] ? head_r : head_step;
+  assign sel_keep    = head_select(stored_keep, head_r);
+  assign sel_take    = head_select(stored_take, head_take);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_r   <= '0;
       tail_r   <= '0;
       stored_r <= '0;
-      count_r  <= '0;
-      valid_r  <= 1'b0;
       sel_r    <= SEL_W'(1) << SEL_CAPTURE;
     end else begin
       if (store) begin
         tail_r <= (tail_r == PTR_W'(DEPTH - 1)) ? '0 : tail_r + 1'b1;
       end
-      head_r   <= head_nxt;
-      stored_r <= stored_nxt;
-      count_r  <= count_nxt;
-      valid_r  <= count_nxt != '0;
-      sel_r    <= sel_nxt;
+      head_r   <= i_pop ? head_take : head_r;
+      stored_r <= i_pop ? stored_take : stored_keep;
+      sel_r    <= i_pop ? sel_take : sel_keep;
     end
   end
+
+  // Count every entry the sender's credits cover, the capture flop and the storage. Only the
+  // capture flops see the pin, so the count and the valid are formed from flops. The count
+  // keeps its register's old name, which the credit proof and its simulation checker read.
+  assign count_r = stored_r + COUNT_W'(capture_valid_r);
 
   // Return a credit for every entry taken. The idle status reads a copy of the credit flop, so
   // the flop at the pin drives the wire alone.
@@ -132,7 +138,7 @@ module pt_credit_fifo #(
     end
   end
 
-  assign o_valid  = valid_r;
+  assign o_valid  = capture_valid_r || !sel_r[SEL_CAPTURE];
   assign o_credit = credit_r;
   assign o_empty  = count_r == '0 && !credit_copy_r;
 
@@ -159,21 +165,30 @@ module pt_credit_fifo #(
   a_store_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) store |-> stored_r != COUNT_W'(DEPTH));
 
-  // No credit is created or lost: the credit count is the capture flop and the storage, and
-  // every pop returns exactly one credit
-  a_count_split :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      count_r == stored_r + COUNT_W'(capture_valid_r));
+  // No credit is created or lost: the count follows the wire and the pops, and every pop
+  // returns exactly one credit
+  a_count_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> count_r == $past(
+      count_r
+  ) + COUNT_W'($past(
+      i_valid
+  )) - COUNT_W'($past(
+      i_pop
+  )));
 
   a_credit_per_pop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> o_credit == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> o_credit == $past(
       i_pop
   ));
 
   a_credit_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_copy_r == credit_r);
 
-  a_valid_flop :
+  a_valid_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid == (count_r != '0));
 
   // The head select is one-hot and takes the bypass exactly while the storage is empty
