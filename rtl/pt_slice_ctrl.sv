@@ -139,6 +139,7 @@ module pt_slice_ctrl
   logic                           vdirty;
   logic                           vret;
   logic        [    NUM_MSHR-1:0] fwd_vec;
+  line_addr_t                     retained_line;
   logic                           fwd_any;
   mshr_idx_t                      fwd_idx;
   logic                           fwd;
@@ -263,11 +264,15 @@ module pt_slice_ctrl
   assign vdirty  = i_p3.state.dirty[i_p3.victim_way];
   assign vret    = i_victim_info.retained;
 
-  // The entry that took a probe hit in the last cycle has left the CAM by now, but its valid
-  // bit is dropped here as well
+  // Only a retained victim is forwarded, and its line is the entry's tag in its source set,
+  // so the MSHR compare takes that line and skips the victim address's set multiplexer. The
+  // entry that took a probe hit in the last cycle has left the CAM by now, but its valid bit
+  // is dropped here as well.
+  assign retained_line = {i_entry_tag, i_victim_info.src_set};
+
   always_comb begin
     for (int m = 0; m < NUM_MSHR; m++) begin
-      fwd_vec[m] = i_mshr_valid[m] && (i_mshr_addr[m] == i_victim_addr) &&
+      fwd_vec[m] = i_mshr_valid[m] && (i_mshr_addr[m] == retained_line) &&
           !(probe_hit_d1_r && probe_hit_idx_r == MSHR_W'(m));
     end
     fwd_idx = '0;
@@ -666,6 +671,10 @@ module pt_slice_ctrl
   end
 
 `ifndef SYNTHESIS
+  // A forwarded victim's line is the one its MSHR compare took
+  a_forward_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fwd |-> i_victim_addr == retained_line);
+
   // Only line accesses reach the slice for now
   a_access_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) req |-> access);
