@@ -453,7 +453,7 @@ A way whose inspection answers ``WRES_ERROR`` is invalidated without write-back 
 
 An address range walks only the home sets it covers, one set per line up to all 512. The first inspection of each covered set returns the set's SCT row, which is kept in a four-entry queue when any pointer is valid, with a flag for each pointer whose destination is not itself a covered set and still counts lines. Every such destination is walked in full before the next home set. Two covered sets can point to the same destination, which is then walked twice. That is harmless, because a walk only acts on what it finds: the second visit finds the lines of the first already cleaned or removed, and acts only on a line in scope that is still dirty or still there, which the command asks for anyway. It costs time and nothing else. The window line of chunk k for slice h and set s places k above the slice bits over the base, puts s in the set index, and solves the slice hash for the bits just above the set index (``pt_walk_pkg::car_line``).
 
-Each slot keeps its offer in a flop of its own, formed from the cycles before the offer. The walker's issue stage (``pt_walk_issue``) takes the offers of the walk's slots and of the poisoned-line slots and drives the port, and ``pt_set_walker`` keeps the sequencer, the generator and the walk's slots. The operations leave through two lanes, one for the poisoned-line slots and one for the walk's slots. Each lane picks its next operation one-hot from the next cycle's offers and registers the pick, so its operation multiplexer starts at flops. An issued operation enters its lane's two-entry output register. A slot is told only whether its lane's spare entry is free, so the slice's acceptance (``i_wop_ready``) reaches nothing but the enables of the output registers. The line address goes to a two-entry queue of the lane, whose free entries load in every cycle, so the acceptance moves only that queue's pointer and valid bits and reaches none of the address bits. The walker offers the poisoned-line lane whenever it holds an operation, so a poisoned-line operation can take the port from a walk operation that the slice has not taken yet. A walk operation can wait for a WBB credit, or for a bank or return path, and the poisoned-line operations never wait behind it. The port has one 2:1 multiplexer after the lane registers, selected by the poisoned-line lane's valid flop. The slice's results and the lines entering the WBB are registered by one cycle before use, so they stay in order. An inspection's answer is decoded once for the slot it answers: the line's address, its compares with the range bounds (joined from 4-bit groups) and its partition compare are registered with the entry, so the decision only combines flops. A slot computes its way's window line while it raises its hold.
+Each slot keeps its offer in a flop of its own, formed from the cycles before the offer. The walker's issue stage (``pt_walk_issue``) takes the offers of the walk's slots and of the poisoned-line slots and drives the port, and ``pt_set_walker`` keeps the sequencer, the generator and the walk's slots. The operations leave through two lanes, one for the poisoned-line slots and one for the walk's slots. Each lane picks its next operation one-hot from the next cycle's offers and registers the pick, so its operation multiplexer starts at flops. An issued operation enters its lane's two-entry output register. A slot is told only whether its lane's spare entry is free, so the slice's acceptance (``i_wop_ready``) reaches nothing but the enables of the output registers. The line address goes to a two-entry queue of the lane, whose free entries load in every cycle, so the acceptance moves only that queue's pointer and valid bits and reaches none of the address bits. The walker offers the poisoned-line lane whenever it holds an operation, so a poisoned-line operation can take the port from a walk operation that the slice has not taken yet. A walk operation can wait for a WBB credit, or for a bank or return path, and the poisoned-line operations never wait behind it. The port has one 2:1 multiplexer after the lane registers, selected by the poisoned-line lane's valid flop. The slice's results and the lines entering the WBB are registered by one cycle before use, so they stay in order. An inspection's answer is decoded once for the slot it answers: the line's address, its compares with the range bounds (a tree of per-bit greater and equal terms, six levels over the line address) and its partition compare are registered with the entry, so the decision only combines flops. A slot computes its way's window line while it raises its hold.
 
 A ``WRES_BUSY`` answer to an inspection means the way is reserved for an install. The slot keeps the hold and inspects again after 8 cycles, and since the hold keeps every later victim selection off the way, the wait ends with that one install. A ``WRES_BUSY`` or ``WRES_RETRY`` answer to a clean, invalidation or preset keeps both holds and offers the operation again after 8 cycles. Busy means an MSHR holds the line, and while the line's address is held every new request of it replays, so no new miss of it can start and the wait ends with the MSHR in flight. Retry means that no WBB credit was free, which the write-back buffer's drain ends. Each slot asserts that it gets fewer than 255 such answers in a row.
 
