@@ -58,9 +58,9 @@ SIM_TESTLIST := dv/tests/sim_subset
 # starts unknown
 SIM_RANDOM   := pt_ram_1p pt_ram_1r1w
 
-# Top-level seeds: first runs the first listed seed of each test and its arguments, and those
-# of dv/tests/tier_seeds; all runs every listed seed (make regress)
-SEEDS        ?= first
+# Top-level seeds: tier runs the CI tier of dv/tests/tier, all runs every listed seed
+# (make regress)
+SEEDS        ?= tier
 
 # Seconds allowed for one top-level test; the coverage build runs slower
 TEST_TIMEOUT = $(if $(filter 1,$(COVERAGE)),1800,900)

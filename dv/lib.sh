@@ -97,31 +97,29 @@ make_slots() {
   done
 }
 
-# Print the runs of a test list that the CI tier keeps: the first seed of each test and its
-# arguments, and the runs named in the tier seeds file. Fails on a tier seed that names no run.
+# Print the runs of a test list that the CI tier names (test name and seed, a line each), in the
+# tier's order, with their arguments from the list. Fails on a tier run that the list lacks.
 tier_runs() {
-  local list=$1 tier_seeds=$2
-  local added=()
-  [[ -f "$tier_seeds" ]] && added=("$tier_seeds")
-  awk -v added_file="$tier_seeds" '
+  local list=$1 tier=$2
+  if [[ ! -f "$tier" ]]; then
+    echo "no CI tier at $tier" >&2
+    return 1
+  fi
+  awk -v tier_file="$tier" '
     NF == 0 || $1 ~ /^#/ { next }
-    FILENAME == added_file { added[$1 " " $2] = 1; next }
-    {
-      config = $1
-      for (i = 3; i <= NF; i++) config = config " " $i
-      if (!(config in seen) || ($1 " " $2) in added) print
-      seen[config] = 1
-      listed[$1 " " $2] = 1
-    }
+    FILENAME == tier_file { order[++count] = $1 " " $2; next }
+    !(($1 " " $2) in line) { line[$1 " " $2] = $0 }
     END {
-      for (run in added) {
-        if (!(run in listed)) {
-          print "dv/tests/tier_seeds: no run " run " in the test lists" >"/dev/stderr"
+      for (index_ = 1; index_ <= count; index_++) {
+        if (order[index_] in line) {
+          print line[order[index_]]
+        } else {
+          print "dv/tests/tier: no run " order[index_] " in the test lists" >"/dev/stderr"
           missing = 1
         }
       }
       exit missing
-    }' "${added[@]}" "$list"
+    }' "$tier" "$list"
 }
 
 # Print each failure and the closing count from the verdict files that run_one left in the

@@ -11,9 +11,9 @@ known="$root/dv/tests/known_failures.txt"
 # Settings from the environment: the verilating command, extra options (coverage),
 # parallel tests, a test-name filter, the design's file list, another test list,
 # the work folder, the time limit of one test in seconds, coverage (DV_COVERAGE=1), a build
-# without runs (DV_BUILD_ONLY=1), the seeds (DV_SEEDS=first runs the first listed seed of
-# each test and its arguments, and the seeds of dv/tests/tier_seeds; all runs every seed) and
-# the compiler's optimization of the model (DV_OPT)
+# without runs (DV_BUILD_ONLY=1), the seeds (DV_SEEDS=tier runs the CI tier of
+# dv/tests/tier in its order; all runs every seed) and the compiler's optimization of the model
+# (DV_OPT)
 verilate=${DV_VERILATE:-verilator}
 jobs=${DV_JOBS:-$(nproc)}
 filter=${DV_FILTER:-.}
@@ -25,7 +25,7 @@ work=${DV_WORK:-"$build/$(basename "$filelist" .f)$suffix"}
 limit=${DV_TIMEOUT:-900}
 opt=${DV_OPT:--O1}
 seeds=${DV_SEEDS:-all}
-tier_seeds="$root/dv/tests/tier_seeds"
+tier="$root/dv/tests/tier"
 objdir="$work/obj"
 binary="$objdir/pt_llc_tb"
 
@@ -49,19 +49,19 @@ for file in $lists; do
   cat "$file" >>"$list"
 done
 
-# Keep the first seed of each test and its arguments, and the added seeds
+# Keep the runs of the CI tier, longest first
 case $seeds in
   all) ;;
-  first)
-    if ! tier_runs "$list" "$tier_seeds" >"$list.tier"; then
+  tier)
+    if ! tier_runs "$list" "$tier" >"$list.tier"; then
       echo "0 passed, 1 failed"
       exit 1
     fi
     mv "$list.tier" "$list"
-    echo "seeds: the first of each test and its arguments, and those of dv/tests/tier_seeds"
+    echo "seeds: the CI tier of dv/tests/tier, $(grep -c . "$list") runs"
     ;;
   *)
-    echo "DV_SEEDS is $seeds, not first or all"
+    echo "DV_SEEDS is $seeds, not tier or all"
     echo "0 passed, 1 failed"
     exit 1
     ;;

@@ -21,6 +21,14 @@ def parse_args():
     parser.add_argument("--design", default="rtl/", help="path prefix of the design sources")
     parser.add_argument("--unique", metavar="FILE",
                         help="also write, for each coverage file, the points that no other reaches")
+    parser.add_argument("--choose", metavar="FILE",
+                        help="also write a CI tier: runs of --candidates that reach every point")
+    parser.add_argument("--candidates", default="build/dv/pt_llc_cov/coverage",
+                        help="folder of the top-level runs that --choose picks from")
+    parser.add_argument("--tier", default="dv/tests/tier",
+                        help="current tier, whose 'target' runs --choose always keeps")
+    parser.add_argument("--costs", action="append", default=[], metavar="LOG",
+                        help="runner logs that give each run's CPU seconds, for --choose")
     return parser.parse_args()
 
 
@@ -206,6 +214,106 @@ def write_unique(path, hits, lines, branches, spans, kinds, exclusions):
             handle.write(f"{source}\t{totals[0]}\t{totals[1]}\t{totals[2]}\t{' '.join(names)}\n")
 
 
+def run_items(hit, lines, branches, spans, kinds):
+    """Lines, branches and cover points of the report that one coverage file reaches."""
+    items = set()
+    for kind, key in hit:
+        if kind == "cover":
+            items.add(("cover", key))
+            continue
+        if key in branches:
+            items.add(("branch", key))
+        if kinds[key] == "line":
+            for line in spans[key]:
+                if (key[0], line) in lines:
+                    items.add(("line", (key[0], line)))
+    return items
+
+
+def run_costs(paths):
+    """CPU seconds of each passing top-level run, keyed by test name and seed, from runner logs.
+    A failed run is left out, because it may have stopped early."""
+    costs = {}
+    for path in paths:
+        with open(path, errors="replace") as handle:
+            for line in handle:
+                match = re.search(r"PASS (\S+) seed (\d+) in \d+ s.*, (\d+) s of CPU", line)
+                if match:
+                    costs[(match.group(1), match.group(2))] = int(match.group(3))
+    return costs
+
+
+def choose_tier(path, files, hits, lines, branches, spans, kinds, args):
+    """Write a tier that keeps the target runs of the current tier and adds, cheapest per point
+    first, runs until every point is reached twice, or once where only one run reaches it. The
+    unit testbench runs always count. Longest runs come first, so that they start first."""
+    candidates = os.path.normpath(args.candidates)
+    run_of = {}
+    for source in files:
+        if os.path.dirname(os.path.normpath(source)) == candidates:
+            name, _, seed = os.path.basename(source)[:-4].rpartition("_")
+            run_of[source] = (name, seed)
+    if not run_of:
+        sys.exit(f"coverage: no runs in {candidates} to choose a tier from")
+    costs = run_costs(args.costs)
+    known = sorted(costs.values())
+    typical = known[len(known) // 2] if known else 60
+    cost = {source: costs.get(run, typical) for source, run in run_of.items()}
+    items = {source: run_items(hits.get(source, set()), lines, branches, spans, kinds)
+             for source in files}
+    reached_by = defaultdict(int)
+    for reached in items.values():
+        for item in reached:
+            reached_by[item] += 1
+    need = {item: min(2, count) for item, count in reached_by.items()}
+    have = defaultdict(int)
+    reasons = {}
+    targets = {}
+    if os.path.exists(args.tier):
+        for _, fields in read_table(args.tier):
+            if len(fields) >= 3 and fields[2].startswith("target"):
+                targets[(fields[0], fields[1])] = re.sub(r" \(\d+ s\)$", "", fields[2])
+    chosen = []
+    for source in files:
+        run = run_of.get(source)
+        if run is None or run in targets:
+            for item in items[source]:
+                have[item] += 1
+        if run in targets:
+            chosen.append(source)
+            reasons[source] = targets[run]
+    missing = sorted(set(targets) - set(run_of.values()))
+    if missing:
+        sys.exit(f"coverage: no coverage file for the target runs {missing}")
+    while True:
+        gain = {source: [item for item in items[source] if have[item] < need[item]]
+                for source in run_of if source not in chosen}
+        gain = {source: found for source, found in gain.items() if found}
+        if not gain:
+            break
+        best = max(gain, key=lambda source: (len(gain[source]) / (cost[source] + 5), source))
+        rare = sorted(key for kind, key in gain[best] if kind == "cover" and reached_by[(kind, key)] <= 2)
+        point = "point" if len(gain[best]) == 1 else "points"
+        reason = f"{len(gain[best])} {point} short of two runs"
+        if rare:
+            reason = "one of at most two runs of " + " ".join(rare) + ", " + reason
+        reasons[best] = reason
+        chosen.append(best)
+        for item in items[best]:
+            have[item] += 1
+    chosen.sort(key=lambda source: (-cost[source], run_of[source]))
+    with open(path, "w") as handle:
+        handle.write("# CI tier: test name, seed and the reason it runs, longest run first (CPU seconds\n")
+        handle.write("# of the coverage run). Written by dv/coverage/report.py --choose.\n")
+        for source in chosen:
+            name, seed = run_of[source]
+            handle.write(f"{name}\t{seed}\t{reasons[source]} ({cost[source]} s)\n")
+    total = sum(cost.values())
+    kept = sum(cost[source] for source in chosen)
+    print(f"coverage: tier of {len(chosen)} runs of {len(run_of)}, {kept} of {total} CPU seconds, "
+          f"in {path}")
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -267,6 +375,8 @@ def main():
 
     if args.unique:
         write_unique(args.unique, hits, lines, branches, spans, kinds, exclusions)
+    if args.choose:
+        choose_tier(args.choose, files, hits, lines, branches, spans, kinds, args)
 
     # Cover points
     cover_rows = read_table(args.cover_points)

@@ -360,7 +360,7 @@ defer_tier_tests() {
   : >"$dir/deferred"
   [[ -n $passed_before ]] || return 0
   cat "$root"/dv/tests/testlist* >"$dir/all_runs"
-  if ! tier_runs "$dir/all_runs" "$root/dv/tests/tier_seeds" >"$dir/tier" 2>"$dir/tier.log"; then
+  if ! tier_runs "$dir/all_runs" "$root/dv/tests/tier" >"$dir/tier" 2>"$dir/tier.log"; then
     cat "$dir/tier.log"
     return 0
   fi
