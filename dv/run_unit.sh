@@ -14,8 +14,9 @@
 #                 plusargs), with sim_list and sim_tb its file list and testbench
 #   check_seed    a function (seed, log, status) that prints the seed's result and sets
 #                 seed_passed and seed_failed
-# UNIT_COVERAGE=1 builds with line and user coverage and writes one file per seed, and UNIT_OPT
-# sets the compiler's optimization of the model (Verilator's own by default).
+# UNIT_COVERAGE=1 builds with line and user coverage and writes one file per seed, UNIT_OPT
+# sets the compiler's optimization of the model (Verilator's own by default), and UNIT_VFLAGS
+# adds Verilator options.
 set -uo pipefail
 
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd)
@@ -87,7 +88,7 @@ else
   build_jobs=${UNIT_BUILD_JOBS:-2}
   ((build_jobs > jobs)) && build_jobs=$jobs
   if ! hold_slot "$verilator" --binary --timing --assert -j "$build_jobs" "${opt_flags[@]}" \
-      -Wno-fatal -Wno-lint -Wno-style "${vflags[@]}" "${cover_flags[@]}" \
+      -Wno-fatal -Wno-lint -Wno-style "${vflags[@]}" "${cover_flags[@]}" ${UNIT_VFLAGS:-} \
       --top-module "$top" --Mdir "$build/obj" -o "$top" \
       "${sources[@]}" >"$build/logs/build.log" 2>&1; then
     tail -n 40 "$build/logs/build.log"
@@ -108,7 +109,10 @@ run_seed() {
     extra+=(+verilator+rand+reset+2 "+verilator+seed+$seed")
   fi
   [[ $coverage == 1 ]] && extra+=("+verilator+coverage+file+$build/coverage/seed$seed.dat")
-  timeout "$limit" "${runner[@]}" "+seed=$seed" "$@" "${extra[@]}" >"$log" 2>&1
+  # Note the CPU time, because the wall time grows with the machine's load
+  local TIMEFORMAT='%0U %0S'
+  { time timeout "$limit" "${runner[@]}" "+seed=$seed" "$@" "${extra[@]}" >"$log" 2>&1; } \
+    2>"$build/logs/seed$seed.cpu"
   echo $? >"$build/logs/seed$seed.status"
 }
 
@@ -133,6 +137,7 @@ for run in "${runs[@]}"; do
   log="$build/logs/seed$seed.log"
   status=$(cat "$build/logs/seed$seed.status" 2>/dev/null || echo 1)
   check_seed "$seed" "$log" "$status"
+  echo "$unit: seed $seed used $(awk '{ print $1 + $2 }' "$build/logs/seed$seed.cpu" 2>/dev/null) s of CPU"
   passed=$((passed + seed_passed))
   failed=$((failed + seed_failed))
 done
