@@ -538,9 +538,10 @@ if [[ $baseline == 1 ]]; then
   while read -r verdict name _ seed _; do
     [[ $verdict == PASS ]] || base_fail["$name $seed"]=1
   done < <(cat "$out/baseline/run.log" "$out/baseline/late.log" 2>/dev/null | grep -E '^(PASS|FAIL) ')
+  # Read both logs with grep itself: late.log is missing when no test ran late, and cat's
+  # failure would fail the pipe and mark every test as failed
   while read -r name seed _; do
-    if ! cat "$out/baseline/run.log" "$out/baseline/late.log" 2>/dev/null |
-        grep -qE "^PASS $name seed $seed "; then
+    if ! grep -qsE "^PASS $name seed $seed " "$out/baseline/run.log" "$out/baseline/late.log"; then
       base_fail["$name $seed"]=1
     fi
   done < <(cat "$out/baseline/testlist" "$out/baseline/late" 2>/dev/null)
