@@ -26,7 +26,9 @@ def parse_args():
     parser.add_argument("--candidates", default="build/dv/pt_llc_cov/coverage",
                         help="folder of the top-level runs that --choose picks from")
     parser.add_argument("--tier", default="dv/tests/tier",
-                        help="current tier, whose 'target' runs --choose always keeps")
+                        help="current tier, whose target, harness and mutants runs --choose keeps")
+    parser.add_argument("--reach", type=int, default=2,
+                        help="runs that --choose makes reach each cover point, where that many do")
     parser.add_argument("--costs", action="append", default=[], metavar="LOG",
                         help="runner logs that give each run's CPU seconds, for --choose")
     return parser.parse_args()
@@ -244,9 +246,10 @@ def run_costs(paths):
 
 
 def choose_tier(path, files, hits, lines, branches, spans, kinds, args):
-    """Write a tier that keeps the target runs of the current tier and adds, cheapest per point
-    first, runs until every point is reached twice, or once where only one run reaches it. The
-    unit testbench runs always count. Longest runs come first, so that they start first."""
+    """Write a tier that keeps the runs of the current tier that measure a target, check the
+    harness or serve as mutant tests, and adds, cheapest per point first, runs until every
+    point is reached twice, or once where only one run reaches it. The unit testbench runs
+    always count. Longest runs come first, so that they start first."""
     candidates = os.path.normpath(args.candidates)
     run_of = {}
     for source in files:
@@ -265,13 +268,14 @@ def choose_tier(path, files, hits, lines, branches, spans, kinds, args):
     for reached in items.values():
         for item in reached:
             reached_by[item] += 1
-    need = {item: min(2, count) for item, count in reached_by.items()}
+    need = {item: min(args.reach if item[0] == "cover" else 1, count)
+            for item, count in reached_by.items()}
     have = defaultdict(int)
     reasons = {}
     targets = {}
     if os.path.exists(args.tier):
         for _, fields in read_table(args.tier):
-            if len(fields) >= 3 and fields[2].startswith("target"):
+            if len(fields) >= 3 and fields[2].startswith(("target", "mutants", "harness")):
                 targets[(fields[0], fields[1])] = re.sub(r" \(\d+ s\)$", "", fields[2])
     chosen = []
     for source in files:
@@ -282,9 +286,15 @@ def choose_tier(path, files, hits, lines, branches, spans, kinds, args):
         if run in targets:
             chosen.append(source)
             reasons[source] = targets[run]
-    missing = sorted(set(targets) - set(run_of.values()))
-    if missing:
-        sys.exit(f"coverage: no coverage file for the target runs {missing}")
+    # Keep a kept run that the coverage data lacks, with no points of its own
+    for run in sorted(set(targets) - set(run_of.values())):
+        source = os.path.join(candidates, f"{run[0]}_{run[1]}.dat")
+        print(f"coverage: no coverage file for the kept run {run[0]} {run[1]}")
+        run_of[source] = run
+        cost[source] = costs.get(run, typical)
+        items[source] = set()
+        chosen.append(source)
+        reasons[source] = targets[run]
     while True:
         gain = {source: [item for item in items[source] if have[item] < need[item]]
                 for source in run_of if source not in chosen}
@@ -294,7 +304,7 @@ def choose_tier(path, files, hits, lines, branches, spans, kinds, args):
         best = max(gain, key=lambda source: (len(gain[source]) / (cost[source] + 5), source))
         rare = sorted(key for kind, key in gain[best] if kind == "cover" and reached_by[(kind, key)] <= 2)
         point = "point" if len(gain[best]) == 1 else "points"
-        reason = f"{len(gain[best])} {point} short of two runs"
+        reason = f"{len(gain[best])} {point} that the runs before it miss"
         if rare:
             reason = "one of at most two runs of " + " ".join(rare) + ", " + reason
         reasons[best] = reason
@@ -307,7 +317,8 @@ def choose_tier(path, files, hits, lines, branches, spans, kinds, args):
         handle.write("# of the coverage run). Written by dv/coverage/report.py --choose.\n")
         for source in chosen:
             name, seed = run_of[source]
-            handle.write(f"{name}\t{seed}\t{reasons[source]} ({cost[source]} s)\n")
+            figure = f" ({cost[source]} s)" if (name, seed) in costs else ""
+            handle.write(f"{name}\t{seed}\t{reasons[source]}{figure}\n")
     total = sum(cost.values())
     kept = sum(cost[source] for source in chosen)
     print(f"coverage: tier of {len(chosen)} runs of {len(run_of)}, {kept} of {total} CPU seconds, "
