@@ -90,7 +90,7 @@ The test command is:
 make lint elab coverage formal mutants JOBS=3
 ```
 
-`lint` runs Verilator `-Wall` and slang on `rtl/pt_llc.f`, with every waiver and its reason in `lint/`. `elab` reads the whole design in synthesis and refuses latches, combinational loops, undriven and multiply driven nets. `coverage` runs what `make test` runs, with line, branch and cover-point coverage, and then its report (`dv/coverage/README.rst`). These are the unit testbenches (`dv/slice`, `dv/sc`, `dv/mshr` and `dv/walker`, through `dv/run_unit.sh`) and the CI tier of the top-level suite (`dv/run_tests.sh`, a C++ testbench that joins the lists `dv/tests/testlist*`) in Verilator, and the slice testbench and the tests of `dv/tests/sim_subset` four-state in the simulator (`dv/four_state`). The tier is the first listed seed of each test and its arguments, with the seeds of `dv/tests/tier_seeds`, each there for a cover point that the first seeds miss: 150 runs of the 329 in the lists. `make regress` runs every seed of the lists outside CI (`SEEDS=all`). `formal` runs the proofs of `dv/formal` (`dv/formal/README.rst`), and `mutants` the mutant table (`dv/mutants/README.rst`).
+`lint` runs Verilator `-Wall` and slang on `rtl/pt_llc.f`, with every waiver and its reason in `lint/`. `elab` reads the whole design in synthesis and refuses latches, combinational loops, undriven and multiply driven nets. `coverage` runs what `make test` runs, with line, branch and cover-point coverage, and then its report (`dv/coverage/README.rst`). These are the unit testbenches (`dv/slice`, `dv/sc`, `dv/mshr` and `dv/walker`, through `dv/run_unit.sh`) and the CI tier of the top-level suite (`dv/run_tests.sh`, a C++ testbench that joins the lists `dv/tests/testlist*`) in Verilator, and the slice testbench and the tests of `dv/tests/sim_subset` four-state in the simulator (`dv/four_state`). The tier is the list `dv/tests/tier`: the runs that measure the targets, check the harness or serve as mutant tests, and the runs that reach every line, branch and cover point of the report twice, or once where only one run reaches it (`dv/coverage/README.rst`), longest first. `make regress` runs every one of the 374 runs of the lists outside CI (`SEEDS=all`). `formal` runs the proofs of `dv/formal` (`dv/formal/README.rst`), and `mutants` the mutant table (`dv/mutants/README.rst`).
 
 A target runs at most `JOBS` tests, builds, seeds, proofs or mutants at a time (3 by default), in job slots that the runners it starts side by side share (`dv/lib.sh`). A failing run is listed in `dv/tests/known_failures.txt` by test name and seed, so a new failing seed of the same test still fails the run.
 
@@ -102,6 +102,7 @@ A target runs at most `JOBS` tests, builds, seeds, proofs or mutants at a time (
 | two cores, commit dc8bff6, one step after another | 125.5 minutes | not recorded | lint and elab 1.0, coverage 62.6 (of which the tier 43.6), formal 2.9, mutants 59.2 | `.ci/run` with `CI_JOBS=2` on a clean clone, pinned to two cores, load average 16 to 25 |
 | eight cores, current flow | not measured | | | `.ci/run` on a clean clone, empty HOME, idle machine |
 | two cores, current flow | not measured | | | `.ci/run` with `CI_JOBS=2` on a clean clone, pinned to two cores with `taskset`, idle machine |
+| eight cores, the last run before the tier of `dv/tests/tier`, steps side by side | 43.8 minutes | 16,440 s | coverage 32.9 minutes (8,676 s of CPU), mutants 43.7 (7,315 s), formal 8.7 (384 s), lint 4.0 (63 s), elab 1.5; failed only on M60, whose test fails on the design | `.ci/run` on a clean clone, empty HOME, idle machine |
 
 `make model` model-checks the slice protocol and pipeline with Rumur, `make synth` synthesizes and times the block, `make pnr` lays out the slice, the whole block and the units, and `make gate` runs the synthesized netlist. These run outside CI. The EDA tools behind the targets, and their versions, are described in `tools/README.rst`.
 
@@ -125,7 +126,7 @@ Each line is a miss (a target, check or feature not yet met), a weakness found b
 - Miss: the whole block is not laid out on the registered boundary, because its layout takes the slice's finished layout as its hard block. On release 1.0 it was not routed after two attempts (setup −3,441.5 ps after the clock tree, `doc/physical_design.rst`).
 - Miss: `make synth` and `make gate` were not run on the registered boundary, so the synthesis figures and the gate-level run of `br3_car_slices` with 1, 2 and 4 slices on the netlist are still to be made.
 - Miss: the data array laid out alone misses setup at the slow corner by 133.3 ps, because of long wires into its RAM pins, though it meets the clock inside the slice.
-- Miss: the current CI flow has not been timed to the end on two cores, because the machine it was tried on was loaded to an average of 25 to 60. The flow before it took 125.5 minutes on two cores under a lighter load, above the 120 allowed, and the tier's 150 coverage runs are its largest cost (`dv/coverage/README.rst`).
+- Miss: the current CI flow has not been timed to the end on two cores. Its last eight-core run took 16,440 s of CPU, which is more than 137 minutes on two cores. The tier of 66 runs (`dv/tests/tier`) and the cheaper tests of M13 and M41 remove about 3,800 s of it by the figures of earlier runs, which leaves about 12,000 s, about 100 minutes on two cores if both stay busy. The rest is mostly the mutant table's top-level rows (about 45 s of CPU for Verilator's run on each, the objects the fault changes, a full recompile for M23, M30 and M47, and tests that run four to five times as long on the `-O0` model) and the coverage builds.
 - Miss: the formal proofs cover units with their neighbours modelled, not the whole slice, and the reorder buffer and the write tracker's same-ID order and chain invariants are proved only to depths 13, 14 and 10, because their inductions did not finish (`dv/formal/README.rst`).
 - Failing test: `br2_reset_traffic` seed 1 does not reach the cycle it aims its reset at (a fill half, an open write, R and B in flight together) on the registered boundary, whose latencies differ; seeds 2 to 4 reach it and pass (`dv/FAILURES.md`).
 - Not built: the later features of the requirements (a per-partition stride prefetcher, far atomics, way power-down with retention, a patrol scrubber and per-partition MSHR reservation), because the registered slice boundary came first.
