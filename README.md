@@ -126,7 +126,7 @@ Each line is a miss (a target, check or feature not yet met), a weakness found b
 - Miss: the whole block is not laid out on the registered boundary, because its layout takes the slice's finished layout as its hard block. On release 1.0 it was not routed after two attempts (setup −3,441.5 ps after the clock tree, `doc/physical_design.rst`).
 - Miss: `make synth` and `make gate` were not run on the registered boundary, so the synthesis figures and the gate-level run of `br3_car_slices` with 1, 2 and 4 slices on the netlist are still to be made.
 - Miss: the data array laid out alone misses setup at the slow corner by 133.3 ps, because of long wires into its RAM pins, though it meets the clock inside the slice.
-- Miss: the current CI flow has not been timed to the end on two cores. Its last eight-core run took 16,440 s of CPU, which is more than 137 minutes on two cores. The tier of 66 runs (`dv/tests/tier`) and the cheaper tests of M13 and M41 remove about 3,800 s of it by the figures of earlier runs, which leaves about 12,000 s, about 100 minutes on two cores if both stay busy. The rest is mostly the mutant table's top-level rows (about 45 s of CPU for Verilator's run on each, the objects the fault changes, a full recompile for M23, M30 and M47, and tests that run four to five times as long on the `-O0` model) and the coverage builds.
+- Miss: the current CI flow has not been timed to the end on two cores. Its last eight-core run took 16,440 s of CPU, which is more than 137 minutes on two cores. The tier of 66 runs (`dv/tests/tier`) and the cheaper tests of M13 and M41 remove about 3,800 s of it by the figures of earlier runs, which leaves about 12,600 s, about 105 minutes on two cores if both stay busy. The rest is mostly the mutant table's top-level rows (about 45 s of CPU for Verilator's run on each, the objects the fault changes, a full recompile for M23, M30 and M47, and tests that run four to five times as long on the `-O0` model) and the coverage builds.
 - Miss: the formal proofs cover units with their neighbours modelled, not the whole slice, and the reorder buffer and the write tracker's same-ID order and chain invariants are proved only to depths 13, 14 and 10, because their inductions did not finish (`dv/formal/README.rst`).
 - Failing test: `br2_reset_traffic` seed 1 does not reach the cycle it aims its reset at (a fill half, an open write, R and B in flight together) on the registered boundary, whose latencies differ; seeds 2 to 4 reach it and pass (`dv/FAILURES.md`).
 - Not built: the later features of the requirements (a per-partition stride prefetcher, far atomics, way power-down with retention, a patrol scrubber and per-partition MSHR reservation), because the registered slice boundary came first.
