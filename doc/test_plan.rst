@@ -568,7 +568,7 @@ Reset is synchronous, so the first cycle of a reset still shows the outputs of t
 Random run of every feature
 ---------------------------
 
-``mix_rand`` is one random run in which every feature of the block is in use at once, so that features which the other tests exercise apart meet in the same slices. It is listed in ``dv/tests/testlist_mix``. A run has two or three segments (two in seed 1). Each segment starts with a reset, which for every segment after the first lands in mid-traffic and sometimes in a maintenance walk, and each has its own slice count (4, 2 or 1), policy and probe mode. Two accesses are offered in the first cycle after every reset and must be accepted within 600 cycles. Retention is on throughout.
+``mix_rand`` is one random run in which every feature of the block is in use at once, so that features which the other tests exercise apart meet in the same slices. It is listed in ``dv/tests/testlist_mix``. A run has two or three segments (two in seed 1). Each segment starts with a reset, which for every segment after the first lands in mid-traffic, with a memory read error just logged and sometimes in a maintenance walk, and each has its own slice count (4, 2 or 1), policy and probe mode. Two accesses are offered in the first cycle after every reset and must be accepted within 600 cycles. Retention is on throughout.
 
 Within a segment the five ports keep 2 to 12 requests open each, with IDs mostly from 0 to 7 so that same-ID order is exercised. They draw from three overflowing hot sets in every enabled slice (24 lines each), four pages of bursts (one above 4 GiB), the radios' ring windows and the CAR window. Every burst kind is used: whole-line, partial, narrow, FIXED and zero-strobe writes, INCR bursts of up to 64 beats over several lines, WRAP bursts that visit their first line twice, and FIXED, WRAP and narrow reads. Each 4 KiB page has a fixed partition that every access to it uses, so the stored partition of every line is known and a partition command has a known scope. Between events the traffic runs for 400 to 1,600 cycles. The events come in random order:
 
@@ -579,7 +579,7 @@ Within a segment the five ports keep 2 to 12 requests open each, with IDs mostly
    * - Feature
      - What the run does
    * - Set cooperation
-     - CTRL switches between serial and parallel probes and between SRRIP and tree-PLRU. SC_CFG is rewritten with SCT_LIMIT 0 to 4 and ALPHA from 0 to 63.
+     - CTRL switches between serial and parallel probes and between SRRIP and tree-PLRU. SC_CFG is rewritten with SCT_LIMIT 0 to 4 and ALPHA from 0 to 63. In a tight phase of 3,000 to 6,000 cycles in every segment, nine in ten accesses go to 40 lines of two sets of one slice, with masks of two to four ways, parallel probes, and write-backs slowed by 70% AW and W back-pressure and B after 200 to 400 cycles until the write-back buffers fill, so that retained copies in the few destination sets are displaced, and wait to be read out, while their lines are wanted again.
    * - Partition masks
      - The masks of all eight partitions are rewritten to one, two, eight or random ways. Once in each run a partition's mask shrinks to one way when 32 memory reads are open (or after 4,000 cycles), most of them misses of that partition in the hot sets, and the misses go on between two audits, so that the second audit sees the partition's new lines in that way only.
    * - Stash
@@ -593,7 +593,7 @@ Within a segment the five ports keep 2 to 12 requests open each, with IDs mostly
    * - Memory errors
      - One to three lines answer reads with SLVERR on one or both beats for 300 to 1,800 cycles.
    * - Memory
-     - Latency of 60 or 400 cycles or a random range between them, AR, AW and W back-pressure, interleaved R beats, B after 60 to 300 cycles, and in some segments a controller that takes an address only after its data.
+     - Latency of 60 or 400 cycles or a random range between them, AR, AW and W back-pressure (up to 74% on AW and W), interleaved R beats, B after 60 to 300 cycles, and in some segments a controller that takes an address only after its data.
 
 The reference model checks every response. Where the specification leaves an outcome free, the test narrows it as follows:
 
@@ -605,9 +605,11 @@ The reference model checks every response. Where the specification leaves an out
 
 Wherever the block is idle between events, the test audits it. The end-of-test audit of the slices runs first. Then every line installed since the previous audit must sit in a way that its partition's mask held at some time since then (CAR presets excepted), each ``CNT_OCCUPANCYp`` must match the lines held, and no payload line that only its own radio's hinted payload writes have touched may be cached. The run ends with a clean of the whole cache with the ports quiet, after which DRAM must hold every byte written and no line may be dirty, and with the audit. Even seeds then also clean and invalidate the whole cache. A run in which no line was retained or no retained copy was hit has lost its aim and fails.
 
-In the last run of the list, 13 runs three at a time on a shared machine with a load average of 15 to 40, the eleven seeds other than 9 and 13 passed in 140,660 to 230,132 cycles, taking 193 to 471 seconds each. Seed 1, which the CI tier runs, took 140,660 cycles and 193 seconds. An earlier version of seed 1 ran 162,637 cycles in 122 seconds on a lightly loaded machine.
+In the last run of the list, 13 runs three at a time on a shared machine with a load average of 10 to 14, the eleven seeds other than 9 and 13 passed in 174,396 to 248,531 cycles, taking 107 to 189 seconds each. Seed 1, which the CI tier runs, took 174,396 cycles and 110 seconds.
 
-Every seed resets for 8 cycles at power-up and for 1 to 8 cycles in mid-traffic, unless ``+first_reset`` or ``+mid_reset`` gives the length. Seed 9 resets for one cycle at power-up and seed 13 for one cycle in mid-traffic, and both fail (``dv/FAILURES.md``).
+The run was also tried on mutant M61 of ``dv/mutants/mutants.tsv``, in which the victim read-outs drop out of the hazard compare, the cause of the stale fill that the slice testbench found. Seed 3 fails on the slice's assertion ``a_alloc_no_write_back`` 1,100 cycles into its first tight phase, and seed 1 did as well before the tight phase slowed B. Seeds 1 and 4 pass on the mutant. On a copy without that assertion as well, seeds 1, 3 and 4 passed: the miss took its MSHR during the read-out, but no stale data reached a port or DRAM in those runs, so at the top level the assertion is what finds this fault.
+
+Every seed resets for 8 cycles at power-up and for 2 to 8 cycles in mid-traffic, unless ``+first_reset`` or ``+mid_reset`` gives the length. Seed 9 resets for one cycle at power-up and seed 13 for one cycle in mid-traffic, and both fail (``dv/FAILURES.md``). One cycle is not drawn at random while those cases fail, because the error log usually holds errors at a reset in mid-traffic.
 
 Unit testbenches
 ----------------
