@@ -609,7 +609,7 @@ In the last run of the list, 13 runs three at a time on a shared machine with a 
 
 The run was also tried on mutant M61 of ``dv/mutants/mutants.tsv``, in which the victim read-outs drop out of the hazard compare, the cause of the stale fill that the slice testbench found. Seed 3 fails on the slice's assertion ``a_alloc_no_write_back`` 1,100 cycles into its first tight phase, and seed 1 did as well before the tight phase slowed B. Seeds 1 and 4 pass on the mutant. On a copy without that assertion as well, seeds 1, 3 and 4 passed: the miss took its MSHR during the read-out, but no stale data reached a port or DRAM in those runs, so at the top level the assertion is what finds this fault.
 
-Every seed resets for 8 cycles at power-up and for 2 to 8 cycles in mid-traffic, unless ``+first_reset`` or ``+mid_reset`` gives the length. Seed 9 resets for one cycle at power-up and seed 13 for one cycle in mid-traffic, and both fail (``dv/FAILURES.md``). One cycle is not drawn at random while those cases fail, because the error log usually holds errors at a reset in mid-traffic.
+Every seed resets for 8 cycles at power-up and for 2 to 8 cycles in mid-traffic, unless ``+first_reset`` or ``+mid_reset`` gives the length. Seed 9 resets for one cycle at power-up and seed 13 for one cycle in mid-traffic, and both fail (``dv/FAILURES.md``). Each is the first seed of its arguments, so the CI tier runs them as well: seed 9 stops in its third cycle and seed 13 after about 72,000 cycles. One cycle is not drawn at random while those cases fail, because the error log usually holds errors at a reset in mid-traffic.
 
 Unit testbenches
 ----------------
