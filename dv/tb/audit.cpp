@@ -2,6 +2,9 @@
 
 #include "audit.h"
 
+#include <utility>
+#include <vector>
+
 #include "svdpi.h"
 
 // Functions of pt_audit, declared here so that any simulator's build can link them
@@ -16,24 +19,42 @@ namespace {
 
 constexpr int kAuditSlices = 4;
 
-svScope g_scope[kAuditSlices] = {};
+// Every bound instance with the slice number it last registered. The number is a captured
+// copy of the slice's pins that starts from a random value, so an instance may register under
+// another slice's number before its own; a table by number would keep that stale entry.
+std::vector<std::pair<svScope, int>> g_instances;
 
 bool select_slice(int slice) {
-  if (slice < 0 || slice >= kAuditSlices || !g_scope[slice]) return false;
-  svSetScope(g_scope[slice]);
+  svScope found = nullptr;
+  for (const auto& [scope, number] : g_instances) {
+    if (number != slice) continue;
+    if (found) return false;
+    found = scope;
+  }
+  if (!found) return false;
+  svSetScope(found);
   return true;
 }
 
 }  // namespace
 
-// Each bound instance registers its scope at time zero
+// Each bound instance registers its scope whenever its slice number changes
 void audit_register(int slice) {
-  if (slice >= 0 && slice < kAuditSlices) g_scope[slice] = svGetScope();
+  const svScope scope = svGetScope();
+  for (auto& entry : g_instances) {
+    if (entry.first != scope) continue;
+    entry.second = slice;
+    return;
+  }
+  g_instances.emplace_back(scope, slice);
 }
 
+// Every slice number is held by exactly one instance
 bool audit_available() {
-  for (const svScope scope : g_scope) {
-    if (!scope) return false;
+  for (int slice = 0; slice < kAuditSlices; slice++) {
+    int holders = 0;
+    for (const auto& entry : g_instances) holders += entry.second == slice ? 1 : 0;
+    if (holders != 1) return false;
   }
   return true;
 }
