@@ -157,12 +157,15 @@ class MixTest {
   void begin_segment(const SegmentPlan& plan, bool first);
   void end_segment_with_reset();
   void finish();
+  void check_aim();
   void do_event(Event event);
 
   // Registers
   void mask(int part, uint32_t value);
   uint32_t random_mask();
   void write_ctrl();
+  void count_retention();
+  void note_latency();
   void program_stash(int r, bool enabled);
   void random_knobs();
 
@@ -253,11 +256,29 @@ class MixTest {
   // Tag entries at the last audit: (slice, set, way) to (line, partition)
   std::map<std::tuple<int, int, int>, std::pair<uint64_t, int>> snapshot_;
 
+  // Retention counters at the last read, and the probe mode and pointer limit in force since
+  bool ctrl_parallel_ = false;
+  int ctrl_limit_ = 4;
+  uint32_t last_inserts_ = 0;
+  uint32_t last_hits_ = 0;
+
   // Run totals
   uint64_t ret_inserts_ = 0;
   uint64_t ret_hits_ = 0;
+  // Retained lines and retained hits by probe mode (serial, parallel), and lines by pointer
+  // limit
+  std::array<uint64_t, 2> mode_inserts_{};
+  std::array<uint64_t, 2> mode_hits_{};
+  std::array<uint64_t, 5> limit_inserts_{};
   int maint_done_ = 0;
+  std::array<int, 4> scope_done_{};
+  std::array<int, 4> op_done_{};
   int injections_ = 0;
+  // Dirty, clean, single and tag injections
+  std::array<int, 4> inject_kinds_{};
+  uint64_t fill_slverr_ = 0;
+  int lat_low_ = 1000;
+  int lat_high_ = 0;
   int fill_error_lines_ = 0;
   int resets_ = 0;
   int exits_ = 0;
@@ -347,6 +368,14 @@ void MixTest::run() {
       if (env_.model.refusal(*t) == 1) refused_++;
       if (!t->write) note_read_done(*t);
       done(t);
+
+      // Count beats that a memory read error may explain
+      if (t->write || env_.model.refusal(*t) != 0) return;
+      const auto beats = burst_beats(t->addr, t->len, t->size, t->burst);
+      for (size_t n = 0; n < beats.size() && n < t->rresp.size(); n++) {
+        if (t->rresp[n] != kRespSlverr) continue;
+        if (fill_error(line_of(beats[n].addr), t->t_issue, t->t_done)) fill_slverr_++;
+      }
     };
   }
   env_.model.line_error_in = [this](uint64_t line, uint64_t from, uint64_t to) {
@@ -375,7 +404,7 @@ void MixTest::run() {
     size_t maint_next = 0;
     for (Event e : plan[k].events) {
       if (env_.hung) break;
-      traffic(400 + env_.rng() % 1200);
+      traffic(300 + env_.rng() % 700);
       if (e == Event::kMaint) {
         if (maint_next < plan[k].maint.size()) maintenance(plan[k].maint[maint_next++]);
         continue;
@@ -401,11 +430,14 @@ void MixTest::do_event(Event event) {
       shrink_pending();
       break;
     case Event::kScCfg: {
-      limit_ = static_cast<int>(env_.rng() % 5);
+      // Draw a limit other than the one in force, so that the limit changes at every event
+      count_retention();
+      limit_ = (limit_ + 1 + static_cast<int>(env_.rng() % 4)) % 5;
       const int pick = static_cast<int>(env_.rng() % 4);
       const uint32_t alpha = pick == 0 ? 0 : pick == 1 ? 63 : static_cast<uint32_t>(env_.rng() % 64);
       env_.note("SC_CFG: SCT_LIMIT %d, ALPHA %u", limit_, alpha);
       must_write(env_, reg::kScCfg, alpha | (static_cast<uint32_t>(limit_) << 8), "SC_CFG");
+      ctrl_limit_ = limit_;
       break;
     }
     case Event::kCtrl:
@@ -461,14 +493,17 @@ void MixTest::begin_segment(const SegmentPlan& plan, bool first) {
 
   // A CAR segment starts with memory-ready low. The power-up reset lasts 8 cycles and a reset
   // in mid-traffic 2 to 8, unless +first_reset or +mid_reset gives the length. One cycle is
-  // left to those arguments, because the design's assertions fail after a one-cycle reset
-  // while the error log holds errors (seed 13).
+  // left to +mid_reset (seed 13), because the error log's assertions fail after a one-cycle
+  // reset while the log holds an error, as it does at every reset here, and the run would
+  // stop there.
   int reset_cycles = first ? 8 : 2 + static_cast<int>(env_.rng() % 7);
   const std::string arg = run_plusarg(first ? "first_reset" : "mid_reset");
   if (!arg.empty()) reset_cycles = std::max(1, atoi(arg.c_str()));
   env_.set_mem_ready(!plan.car);
   env_.reset(reset_cycles);
   if (!first) resets_++;
+  last_inserts_ = 0;
+  last_hits_ = 0;
   env_.ddr.knobs.aw_after_w = plan.aw_after_w;
   env_.ddr.events.clear();
   open_beats_base_ = 2 * env_.ddr.reads - env_.ddr.r_busy;
@@ -524,6 +559,7 @@ void MixTest::begin_segment(const SegmentPlan& plan, bool first) {
   }
   write_ctrl();
   must_write(env_, reg::kScCfg, 13u | (4u << 8), "SC_CFG");
+  ctrl_limit_ = limit_;
   must_write(env_, reg::kIrqEnable, reg::kIrqErr | reg::kIrqMaintDone, "IRQ_ENABLE");
   for (int part = 0; part < 8; part++) {
     if (env_.rng() % 3 == 0) mask(part, random_mask());
@@ -554,10 +590,6 @@ void MixTest::begin_segment(const SegmentPlan& plan, bool first) {
 }
 
 void MixTest::end_segment_with_reset() {
-  bool err = false;
-  ret_inserts_ += env_.apb_read(reg::kCntRetInserts, &err);
-  ret_hits_ += env_.apb_read(reg::kCntRetHits, &err);
-
   // Leave an error in the log at the reset: a read of an absent line that memory answers with
   // an error
   const uint64_t hot = hot_[env_.rng() % hot_.size()];
@@ -587,15 +619,14 @@ void MixTest::end_segment_with_reset() {
   const ErrLog log = read_err_log(env_);
   env_.note("reset in mid-traffic; the error log holds %s, %u corrected and %u uncorrectable",
             describe(log).c_str(), log.corrected(), log.uncorrectable());
+  count_retention();
 }
 
 void MixTest::finish() {
   if (!quiet()) return;
   for (uint64_t line : fill_lines_) env_.ddr.set_error(line, false, env_.cycle);
   fill_lines_.clear();
-  bool err = false;
-  ret_inserts_ += env_.apb_read(reg::kCntRetInserts, &err);
-  ret_hits_ += env_.apb_read(reg::kCntRetHits, &err);
+  count_retention();
   audit("before the final clean");
 
   // Final clean of the whole cache: DRAM then holds every byte written
@@ -605,6 +636,8 @@ void MixTest::finish() {
   cmd.scope = kScopeAll;
   const auto [start, done] = maint_run(env_, cmd, "final clean");
   if (!done || !quiet()) return;
+  scope_done_[kScopeAll]++;
+  op_done_[kOpClean]++;
   const auto& touched = env_.model.touched_lines();
   const std::vector<uint64_t> lines(touched.begin(), touched.end());
   const int bad = dram_check_between(env_, lines, env_.cycle, env_.cycle, "after the final clean");
@@ -635,9 +668,56 @@ void MixTest::finish() {
             static_cast<unsigned long long>(ret_inserts_), static_cast<unsigned long long>(ret_hits_),
             static_cast<unsigned long long>(env_.reads_done),
             static_cast<unsigned long long>(env_.writes_done));
-  if (ret_inserts_ == 0 || ret_hits_ == 0) {
-    env_.fault("no line was retained or no retained copy was hit: the test lost its aim");
+  check_aim();
+}
+
+// A run that missed one of its features has lost its aim and fails
+void MixTest::check_aim() {
+  env_.note("run: serial probes %llu lines retained and %llu retained hits, parallel %llu and %llu",
+            static_cast<unsigned long long>(mode_inserts_[0]),
+            static_cast<unsigned long long>(mode_hits_[0]),
+            static_cast<unsigned long long>(mode_inserts_[1]),
+            static_cast<unsigned long long>(mode_hits_[1]));
+  env_.note("run: lines retained under SCT_LIMIT 0 to 4: %llu %llu %llu %llu %llu",
+            static_cast<unsigned long long>(limit_inserts_[0]),
+            static_cast<unsigned long long>(limit_inserts_[1]),
+            static_cast<unsigned long long>(limit_inserts_[2]),
+            static_cast<unsigned long long>(limit_inserts_[3]),
+            static_cast<unsigned long long>(limit_inserts_[4]));
+  env_.note("run: commands by scope %d %d %d %d, by operation %d %d %d, injections %d %d %d %d, "
+            "%llu beats with a memory read error, memory latency %d to %d",
+            scope_done_[0], scope_done_[1], scope_done_[2], scope_done_[3], op_done_[1],
+            op_done_[2], op_done_[3], inject_kinds_[0], inject_kinds_[1], inject_kinds_[2],
+            inject_kinds_[3], static_cast<unsigned long long>(fill_slverr_), lat_low_, lat_high_);
+  std::vector<std::string> missed;
+  for (int parallel = 0; parallel < 2; parallel++) {
+    if (mode_inserts_[parallel] == 0 || mode_hits_[parallel] == 0) {
+      missed.push_back(std::string("a retained line and a retained hit with ") +
+                       (parallel ? "parallel" : "serial") + " probes");
+    }
   }
+  int limits = 0;
+  for (int limit = 1; limit < 5; limit++) limits += limit_inserts_[limit] != 0 ? 1 : 0;
+  if (limits < 2) missed.push_back("lines retained under two pointer limits");
+  if (shrink_pending_ < 32) missed.push_back("a mask shrunk to one way with 32 memory reads open");
+  if (stash_writes_ == 0) missed.push_back("a hinted write inside its radio's window");
+  if (exits_ != 1 || window_accesses_ == 0 || refused_ == 0) {
+    missed.push_back("CAR boot traffic, refused accesses and one exit");
+  }
+  for (int scope = 0; scope < 4; scope++) {
+    if (scope_done_[scope] == 0) missed.push_back(std::string("a command by ") + kScopeNames[scope]);
+  }
+  for (int op = 1; op < 4; op++) {
+    if (op_done_[op] == 0) missed.push_back(std::string("a ") + kOpNames[op] + " command");
+  }
+  static const char* const kInjectNames[] = {"dirty line", "clean line", "single error", "tag"};
+  for (int k = 0; k < 4; k++) {
+    if (inject_kinds_[k] == 0) missed.push_back(std::string("a ") + kInjectNames[k] + " injection");
+  }
+  if (fill_slverr_ == 0) missed.push_back("a read answered SLVERR after a memory read error");
+  if (lat_low_ > 60 || lat_high_ < 400) missed.push_back("memory latencies of 60 and 400 cycles");
+  if (resets_ == 0) missed.push_back("a reset in mid-traffic");
+  for (const std::string& what : missed) env_.fault("the run lost its aim: no " + what);
 }
 
 // Registers
@@ -667,7 +747,30 @@ uint32_t MixTest::random_mask() {
 }
 
 void MixTest::write_ctrl() {
+  count_retention();
   must_write(env_, reg::kCtrl, ctrl_word(slices_log2_, plru_, true, parallel_), "CTRL");
+  ctrl_parallel_ = parallel_;
+}
+
+// Add the retention counters' steps since the last read to the mode and limit in force
+void MixTest::count_retention() {
+  bool err = false;
+  const uint32_t inserts = env_.apb_read(reg::kCntRetInserts, &err);
+  const uint32_t hits = env_.apb_read(reg::kCntRetHits, &err);
+  const uint32_t new_inserts = inserts - last_inserts_;
+  const uint32_t new_hits = hits - last_hits_;
+  last_inserts_ = inserts;
+  last_hits_ = hits;
+  ret_inserts_ += new_inserts;
+  ret_hits_ += new_hits;
+  mode_inserts_[ctrl_parallel_ ? 1 : 0] += new_inserts;
+  mode_hits_[ctrl_parallel_ ? 1 : 0] += new_hits;
+  limit_inserts_[ctrl_limit_] += new_inserts;
+}
+
+void MixTest::note_latency() {
+  lat_low_ = std::min(lat_low_, env_.ddr.knobs.lat_min);
+  lat_high_ = std::max(lat_high_, env_.ddr.knobs.lat_max);
 }
 
 void MixTest::program_stash(int r, bool enabled) {
@@ -736,6 +839,7 @@ void MixTest::random_knobs() {
     d.b_lat_min = d.b_lat_max = 0;
   }
   depth_ = 2 + static_cast<int>(env_.rng() % 6);
+  note_latency();
   env_.note("knobs: memory latency %d to %d, manager stalls %d/%d/%d%%, R stall %d%%, %d open per "
             "port", d.lat_min, d.lat_max, d.ar_stall, d.aw_stall, d.w_stall, stall, depth_);
 }
@@ -1009,7 +1113,10 @@ void MixTest::note_issue(const TxnPtr& t) {
     if (track_during_) touched_during_.insert(line);
     if (car_.live && car_.contains(line)) window_accesses_++;
   }
-  if (t->write && (t->user & 8) && t->port >= 1 && t->port <= 3) stash_writes_++;
+  if (t->write && (t->user & 8) && t->port >= 1 && t->port <= 3 &&
+      stash_[t->port - 1].inside(line_of(t->addr))) {
+    stash_writes_++;
+  }
 
   // Payload lines written only by their own radio's hinted writes must never be cached
   for (uint64_t line : lines) {
@@ -1288,10 +1395,11 @@ void MixTest::maintenance(const MaintPick& pick) {
     uint64_t first = 0;
     uint64_t last = 0;
     if (env_.rng() % 3 == 0) {
-      const uint64_t a = hot_[env_.rng() % hot_.size()];
-      const uint64_t b = hot_[env_.rng() % hot_.size()];
-      first = std::min(a, b);
-      last = std::max(a, b);
+      // A few dozen lines around a hot line, whose set's destinations the walk visits too.
+      // Two hot lines would span 512 lines or more, and the walk would take every set.
+      const uint64_t hot = hot_[env_.rng() % hot_.size()];
+      first = hot - env_.rng() % 48;
+      last = hot + env_.rng() % 48;
     } else {
       const uint64_t region = kRegionBase / kLineBytes;
       first = region + env_.rng() % (kRegionPages * kPageLines);
@@ -1374,6 +1482,8 @@ void MixTest::maintenance(const MaintPick& pick) {
   if (!done) return;
   if (pick.op == kOpClean) cleans_.back().second = done;
   maint_done_++;
+  scope_done_[pick.scope]++;
+  op_done_[pick.op]++;
 
   // The done guarantee
   const std::set<uint64_t>& written = env_.model.touched_lines();
@@ -1513,6 +1623,7 @@ void MixTest::inject_dirty() {
     return;
   }
   injections_++;
+  inject_kinds_[0]++;
   env_.ddr.poison_ok.insert(h.line);
   const uint32_t base = env_.apb_read(reg::kErrCount) >> 16;
 
@@ -1566,6 +1677,7 @@ void MixTest::inject_clean() {
     return;
   }
   injections_++;
+  inject_kinds_[1]++;
   bool found = fill->rresp[word / 2] == kRespSlverr;
   if (!found) {
     TxnPtr rd = env_.read(1, line * kLineBytes, 3, 4, kBurstIncr, -1, static_cast<uint8_t>(part));
@@ -1606,6 +1718,7 @@ void MixTest::inject_single() {
     return;
   }
   injections_++;
+  inject_kinds_[2]++;
   const uint32_t base = env_.apb_read(reg::kErrCount);
   TxnPtr rd = env_.read(4, h.line * kLineBytes, 3, 4, kBurstIncr, -1,
                         static_cast<uint8_t>(part_of(h.line)));
@@ -1670,6 +1783,7 @@ void MixTest::inject_tag() {
     return;
   }
   injections_++;
+  inject_kinds_[3]++;
   const LineData old = env_.ddr.read_line(line);
   const uint64_t reads = reads_of(env_, line);
   const size_t log_from = env_.ddr.write_log.size();
@@ -1748,6 +1862,7 @@ void MixTest::shrink_pending() {
   }
   depth_ = 12;
   env_.ddr.knobs.lat_min = env_.ddr.knobs.lat_max = 400;
+  note_latency();
   const uint64_t begin = env_.cycle;
   uint64_t open = 0;
   while (env_.cycle - begin < 4000 && !env_.hung) {
@@ -1806,6 +1921,7 @@ void MixTest::tight() {
   env_.ddr.knobs.aw_stall = env_.ddr.knobs.w_stall = 70;
   env_.ddr.knobs.b_lat_min = 200;
   env_.ddr.knobs.b_lat_max = 400;
+  note_latency();
   const int depth = depth_;
   depth_ = 8;
   const bool parallel = parallel_;
