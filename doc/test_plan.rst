@@ -570,7 +570,7 @@ Random run of every feature
 
 ``mix_rand`` is one random run in which every feature of the block is in use at once, so that features which the other tests exercise apart meet in the same slices. It is listed in ``dv/tests/testlist_mix``. A run has two or three segments (two in seed 1). Each segment starts with a reset, which for every segment after the first lands in mid-traffic, with a memory read error just logged and sometimes in a maintenance walk, and each has its own slice count (4, 2 or 1), policy and probe mode. Two accesses are offered in the first cycle after every reset and must be accepted within 600 cycles. Retention is on throughout.
 
-Within a segment the five ports keep 2 to 12 requests open each, with IDs mostly from 0 to 7 so that same-ID order is exercised. They draw from three overflowing hot sets in every enabled slice (24 lines each), four pages of bursts (one above 4 GiB), the radios' ring windows and the CAR window. Every burst kind is used: whole-line, partial, narrow, FIXED and zero-strobe writes, INCR bursts of up to 64 beats over several lines, WRAP bursts that visit their first line twice, and FIXED, WRAP and narrow reads. Each 4 KiB page has a fixed partition that every access to it uses, so the stored partition of every line is known and a partition command has a known scope. Between events the traffic runs for 400 to 1,600 cycles. The events come in random order:
+Within a segment the five ports keep 2 to 12 requests open each, with IDs mostly from 0 to 7 so that same-ID order is exercised. They draw from three overflowing hot sets in every enabled slice (24 lines each), four pages of bursts (one above 4 GiB), the radios' ring windows and the CAR window. Every burst kind is used: whole-line, partial, narrow, FIXED and zero-strobe writes, INCR bursts of up to 64 beats over several lines, WRAP bursts that visit their first line twice, and FIXED, WRAP and narrow reads. Each 4 KiB page has a fixed partition that every access to it uses, so the stored partition of every line is known and a partition command has a known scope. Between events the traffic runs for 300 to 1,000 cycles. The events come in random order:
 
 .. list-table::
    :header-rows: 1
@@ -579,7 +579,7 @@ Within a segment the five ports keep 2 to 12 requests open each, with IDs mostly
    * - Feature
      - What the run does
    * - Set cooperation
-     - CTRL switches between serial and parallel probes and between SRRIP and tree-PLRU. SC_CFG is rewritten with SCT_LIMIT 0 to 4 and ALPHA from 0 to 63. In a tight phase of 3,000 to 6,000 cycles in every segment, nine in ten accesses go to 40 lines of two sets of one slice, with masks of two to four ways, parallel probes, and write-backs slowed by 70% AW and W back-pressure and B after 200 to 400 cycles until the write-back buffers fill, so that retained copies in the few destination sets are displaced, and wait to be read out, while their lines are wanted again.
+     - CTRL switches between serial and parallel probes and between SRRIP and tree-PLRU. SC_CFG is rewritten with ALPHA from 0 to 63 and an SCT_LIMIT of 0 to 4 other than the one in force, so the limit changes at every write. In a tight phase of 3,000 to 6,000 cycles in every segment, nine in ten accesses go to 40 lines of two sets of one slice, with masks of two to four ways, parallel probes, and write-backs slowed by 70% AW and W back-pressure and B after 200 to 400 cycles until the write-back buffers fill, so that retained copies in the few destination sets are displaced, and wait to be read out, while their lines are wanted again.
    * - Partition masks
      - The masks of all eight partitions are rewritten to one, two, eight or random ways. Once in each run a partition's mask shrinks to one way when 32 memory reads are open (or after 4,000 cycles), most of them misses of that partition in the hot sets, and the misses go on between two audits, so that the second audit sees the partition's new lines in that way only.
    * - Stash
@@ -587,7 +587,7 @@ Within a segment the five ports keep 2 to 12 requests open each, with IDs mostly
    * - Cache-as-RAM
      - In one segment the cache is enabled with memory-ready low, CAR is entered with 1 to 3 ways, and boot traffic runs inside the window while accesses outside it are refused and memory sees no transfer. Memory-ready then rises, and later the window is left in keep, flush or discard mode (by seed) while the radios stream into it.
    * - Maintenance
-     - Every scope (range, partition, set/way, all) and every operation (clean, invalidate, clean-and-invalidate) at least once in each run, and one or two more range commands. Seed 1 leaves the command over the whole cache to its final clean.
+     - Every scope (range, partition, set/way, all) and every operation (clean, invalidate, clean-and-invalidate) at least once in each run, and one or two more range commands. A range covers up to 160 lines of the burst pages or a few dozen lines around a hot line, so that the walker visits the hot line's set and its destinations and not all 512 sets. Seed 1 leaves the command over the whole cache to its final clean.
    * - Injected errors
      - A double error in the check bits of a word of a dirty line, home or retained, stored by a partial write hit. A double error in a line installed clean by a read miss. A single error anywhere in a word. A flipped tag bit, tag parity bit, pair of meta bits or single meta bit in a line installed into a known free way.
    * - Memory errors
@@ -603,13 +603,49 @@ The reference model checks every response. Where the specification leaves an out
 - An invalidate keeps its scope quiet from its start, or only read for the whole cache. At ``MAINT_DONE`` DRAM holds either the value it had at the start or the cached one, and no line of the scope that was not read during the command may stay. A clean must have every write acknowledged before its start in DRAM at ``MAINT_DONE``. A set/way command keeps its slice quiet, so that the way holds the chosen line when the walker inspects it.
 - Window writes finish before a discard exit, and the window is only read until ``MAINT_DONE``. A read during the exit may get the window's data or DRAM's.
 
-Wherever the block is idle between events, the test audits it. The end-of-test audit of the slices runs first. Then every line installed since the previous audit must sit in a way that its partition's mask held at some time since then (CAR presets excepted), each ``CNT_OCCUPANCYp`` must match the lines held, and no payload line that only its own radio's hinted payload writes have touched may be cached. The run ends with a clean of the whole cache with the ports quiet, after which DRAM must hold every byte written and no line may be dirty, and with the audit. Even seeds then also clean and invalidate the whole cache. A run in which no line was retained or no retained copy was hit has lost its aim and fails.
+Wherever the block is idle between events, the test audits it. The end-of-test audit of the slices runs first. Then every line installed since the previous audit must sit in a way that its partition's mask held at some time since then (CAR presets excepted), each ``CNT_OCCUPANCYp`` must match the lines held, and no payload line that only its own radio's hinted payload writes have touched may be cached. The run ends with a clean of the whole cache with the ports quiet, after which DRAM must hold every byte written and no line may be dirty, and with the audit. Even seeds then also clean and invalidate the whole cache.
 
-In the last run of the list, 13 runs three at a time on a shared machine with a load average of 10 to 14, the eleven seeds other than 9 and 13 passed in 174,396 to 248,531 cycles, taking 107 to 189 seconds each. Seed 1, which the CI tier runs, took 174,396 cycles and 110 seconds.
+A run that misses any of the following has lost its aim and fails, with a fault that names what is missing:
 
-The run was also tried on mutant M61 of ``dv/mutants/mutants.tsv``, in which the victim read-outs drop out of the hazard compare, the cause of the stale fill that the slice testbench found. Seed 3 fails on the slice's assertion ``a_alloc_no_write_back`` 1,100 cycles into its first tight phase, and seed 1 did as well before the tight phase slowed B. Seeds 1 and 4 pass on the mutant. On a copy without that assertion as well, seeds 1, 3 and 4 passed: the miss took its MSHR during the read-out, but no stale data reached a port or DRAM in those runs, so at the top level the assertion is what finds this fault.
+- lines retained and retained copies hit with serial probes and with parallel probes (``CNT_RET_INSERTS`` and ``CNT_RET_HITS``, read at every change of ``CTRL`` and added to the mode in force), and ``SCT_LIMIT`` changed between two nonzero values while ALPHA was not zero (the lines retained under each limit are reported, not checked, because a lower limit whose slots already hold pointers may retain nothing for a while);
+- a mask shrunk to one way with at least 32 memory reads open;
+- a hinted write inside its radio's window;
+- CAR boot traffic in the window, accesses refused outside it, and one exit;
+- a command of every scope and of every operation that reached ``MAINT_DONE`` (the final clean counts for the whole cache);
+- each of the four injections (dirty line, clean line, single error, tag entry);
+- a read beat answered SLVERR after a memory read error;
+- memory latencies of 60 and of 400 cycles;
+- a reset in mid-traffic.
 
-Every seed resets for 8 cycles at power-up and for 2 to 8 cycles in mid-traffic, unless ``+first_reset`` or ``+mid_reset`` gives the length. Seed 9 resets for one cycle at power-up and seed 13 for one cycle in mid-traffic, and both fail (``dv/FAILURES.md``). Each is the first seed of its arguments, so the CI tier runs them as well: seed 9 stops in its third cycle and seed 13 after about 72,000 cycles. One cycle is not drawn at random while those cases fail, because the error log usually holds errors at a reset in mid-traffic.
+Every seed resets for 8 cycles at power-up and for 2 to 8 cycles in mid-traffic, unless ``+first_reset`` or ``+mid_reset`` gives the length. Seed 9 resets for one cycle at power-up, below the three cycles that the specification asks for after power-up, and seed 13 for one cycle in mid-traffic. Each is the first seed of its arguments, so the CI tier runs them as well. One cycle is not drawn at random, because the error log holds an error at every reset in mid-traffic, and a one-cycle reset then fails the log's assertions (seed 13) and stops the run.
+
+The last run of the list was made on the registered slice boundary, two runs at a time on a shared machine of eight cores with a load average of about 20. Twelve seeds passed and seed 13 failed (``dv/tests/known_failures.txt``). Seeds 8 and 10 are from a rerun after the two test changes described below, and the other seeds ran the same code up to those changes, which do not alter a run that neither hangs nor misses its aim. The times are wall and CPU seconds of the Verilator build without coverage. The coverage build was not timed.
+
+====  ========  ==========  ============  =======  ======  ======  ======
+Seed  Segments  Slices      CAR exit      Cycles   Wall s  CPU s   Result
+====  ========  ==========  ============  =======  ======  ======  ======
+1     2         2, 1        keep          138,316  307     132     pass
+2     3         1, 4, 2     flush         199,796  434     186     pass
+3     3         4, 2, 1     discard       185,420  456     180     pass
+4     2         2, 1        keep          182,064  453     181     pass
+5     2         1, 4        flush         164,107  389     155     pass
+6     3         4, 2, 1     discard       201,834  474     185     pass
+7     2         2, 1        keep          167,461  442     162     pass
+8     2         1, 4        flush         218,055  512     224     pass
+10    2         2, 1        keep          182,052  461     183     pass
+11    3         1, 4, 2     flush         175,500  420     167     pass
+12    3         4, 2, 1     discard       198,686  443     185     pass
+9     2         4, 2        discard       165,099  306     128     pass
+13    2         2, 1        keep          64,838   81      51      fail
+====  ========  ==========  ============  =======  ======  ======  ======
+
+Every seed takes longer than the two minutes that one CI run should take, at about 0.9 to 1.0 ms of CPU a cycle on that machine, and the coverage build is slower still. About 100,000 cycles of each run are set by the block's walks: the CAR entry takes 37,800 to 39,800 cycles with the ports quiet, and a walk over every set (a partition or whole-cache command, the final clean, and the clean-and-invalidate of even seeds) about 19,000 each. Shortening a run further means leaving one of those features to another seed.
+
+Seed 13 stops at cycle 64,837, the first edge after its one-cycle reset in mid-traffic has passed the units, when the error log holds VALID 1, KIND 2 and one uncorrectable error from the memory read error that the test leaves in flight: ``a_ue_count_grows``, ``a_ue_count_exact`` and ``a_valid_cleared_only_by_write`` of the error log fail. With a random reset of one cycle, seed 1 stopped the same way at cycle 65,040. Seed 9, whose one-cycle power-up reset is below the specification's minimum, passes.
+
+In the first run after the tight phase came onto the registered boundary, seeds 2, 3 and 6 failed the audit, which reported lines in slice 1 or 2 that hash to slice 3. The backdoor kept a stale registration when a slice's captured number started from another slice's value, and read that slice's tags as another's. It now selects each slice by the number that its instance registered last. Seed 8 was stopped by the hang check 20,644 cycles into a flush exit of 4,096 window lines (four slices, two ways) under 72% W back-pressure, with every port waiting. The check now allows, during a flush exit, the time that memory takes to accept the window's write-backs at its current back-pressure, and in the rerun the exit took 34,438 cycles and the seed passed. Seed 10 drew ALPHA 0 with the only lower limit it used and retained no line under it, so the aim now asks for a change of limit with ALPHA not zero.
+
+On the design before the registered slice boundary, the run was also tried on mutant M61 of ``dv/mutants/mutants.tsv``, in which the victim read-outs drop out of the hazard compare, the cause of the stale fill that the slice testbench found. Seed 3 failed on the slice's assertion ``a_alloc_no_write_back`` 1,100 cycles into its first tight phase, and seeds 1 and 4 passed. On a copy without that assertion as well, seeds 1, 3 and 4 passed: the miss took its MSHR during the read-out, but no stale data reached a port or DRAM in those runs, so at the top level the assertion is what finds this fault. This was not repeated on the current design.
 
 Unit testbenches
 ----------------
