@@ -2,6 +2,8 @@
 
 #include "audit.h"
 
+#include <vector>
+
 #include "svdpi.h"
 
 // Functions of pt_audit, declared here so that any simulator's build can link them
@@ -16,24 +18,50 @@ namespace {
 
 constexpr int kAuditSlices = 4;
 
-svScope g_scope[kAuditSlices] = {};
+// A slice's captured number starts from a random value, so two instances can claim one number
+// until the capture is done. Keep each instance's latest claim and look a slice up by it.
+struct Claim {
+  svScope scope;
+  int slice;
+};
+
+std::vector<Claim> g_claims;
+
+// The scope that claims a slice's number, or null when none or several do
+svScope scope_of(int slice) {
+  svScope found = nullptr;
+  for (const Claim& claim : g_claims) {
+    if (claim.slice != slice) continue;
+    if (found) return nullptr;
+    found = claim.scope;
+  }
+  return found;
+}
 
 bool select_slice(int slice) {
-  if (slice < 0 || slice >= kAuditSlices || !g_scope[slice]) return false;
-  svSetScope(g_scope[slice]);
+  const svScope scope = scope_of(slice);
+  if (!scope) return false;
+  svSetScope(scope);
   return true;
 }
 
 }  // namespace
 
-// Each bound instance registers its scope at time zero
+// Each bound instance claims its number whenever its captured slice number changes
 void audit_register(int slice) {
-  if (slice >= 0 && slice < kAuditSlices) g_scope[slice] = svGetScope();
+  const svScope scope = svGetScope();
+  for (Claim& claim : g_claims) {
+    if (claim.scope == scope) {
+      claim.slice = slice;
+      return;
+    }
+  }
+  g_claims.push_back({scope, slice});
 }
 
 bool audit_available() {
-  for (const svScope scope : g_scope) {
-    if (!scope) return false;
+  for (int slice = 0; slice < kAuditSlices; slice++) {
+    if (!scope_of(slice)) return false;
   }
   return true;
 }
