@@ -457,6 +457,7 @@ int hold_reset(Env& env, int hold, bool check_pready, int* first_ready, int* fir
 // write after a reset of a line that no port wrote since that reset
 void test_br2_reset_traffic(Env& env) {
   constexpr int kRounds = 4;
+  constexpr int kTopUps = 50;
 
   // Cycles at which each line was written by a port, and the reset releases
   auto issues = std::make_shared<std::map<uint64_t, std::vector<uint64_t>>>();
@@ -518,7 +519,14 @@ void test_br2_reset_traffic(Env& env) {
     // Wait for a cycle with a fill half, a write-back, a read half and a write ack in flight
     bool busy = false;
     std::array<int, 4> seen{};
+    int top_ups = 0;
     for (int i = 0; i < 30000 && !env.hung && !busy; i++) {
+      // Give an idle port more requests, so the channels keep overlapping until the cycle comes
+      for (int p = 0; p < kNumPorts && top_ups < kTopUps; p++) {
+        if (!env.port[static_cast<size_t>(p)]->idle()) continue;
+        for (int n = 0; n < 20; n++) env.random_txn(p, shape);
+        top_ups++;
+      }
       env.step();
       const OpenMark now = open_mark(env);
       bool r_out = false;
@@ -539,13 +547,14 @@ void test_br2_reset_traffic(Env& env) {
     if (!busy) {
       env.fault("round " + std::to_string(round) + ": no cycle with every channel busy (cycles with a fill half " +
                 std::to_string(seen[0]) + ", a write open " + std::to_string(seen[1]) + ", R " +
-                std::to_string(seen[2]) + ", B " + std::to_string(seen[3]) + ")");
+                std::to_string(seen[2]) + ", B " + std::to_string(seen[3]) + ", " + std::to_string(top_ups) +
+                " top-ups)");
       return;
     }
     const OpenMark now = open_mark(env);
-    env.note("round %d: reset for %d cycles with %llu memory read halves and %llu writes open", round,
-             hold, static_cast<unsigned long long>(now.reads - mark.reads),
-             static_cast<unsigned long long>(now.writes - mark.writes));
+    env.note("round %d: reset for %d cycles with %llu memory read halves and %llu writes open, after %d top-ups",
+             round, hold, static_cast<unsigned long long>(now.reads - mark.reads),
+             static_cast<unsigned long long>(now.writes - mark.writes), top_ups);
 
     // Hold reset, checking every cycle. PREADY is checked by br2_reset_apb.
     const int loud = hold_reset(env, hold, false, &first_cycle_ready, &first_cycle_pready);
