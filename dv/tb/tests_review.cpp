@@ -92,7 +92,7 @@ const char* op_name(int op) {
 // misses s and allocates a probing MSHR, and the select of line X in d picks L as victim and
 // forwards it into that MSHR. A forward during a walk must not carry L behind the walker, so L
 // is written back and not installed. The test sweeps the read of L from 6 to 15 cycles after
-// X's fill is due, with X 40 or 56 cycles after the start (9 to 12 and 56 only for the slower
+// X's fill is due, with X 40 or 56 cycles after the start (10 to 13 and 40 only for the slower
 // whole-cache walk).
 void test_wr1_walk_forward(Env& env) {
   const int variant = static_cast<int>((env.seed - 1) % 8);
@@ -104,9 +104,11 @@ void test_wr1_walk_forward(Env& env) {
            parallel ? "parallel" : "serial");
   int cases = 0;
   int aimed = 0;
+  // Run the whole-cache walk with X at 40 cycles only. With X at 56 its select left no cycle
+  // for the forward, while at 40 reads 9 to 14 cycles after X's fill were all forwarded.
   for (int delay : {40, 56}) {
-    if (all && delay != 56) continue;
-    for (int offset = all ? 9 : 6; offset <= (all ? 12 : 15) && !env.hung; offset++) {
+    if (all && delay != 40) continue;
+    for (int offset = all ? 10 : 6; offset <= (all ? 13 : 15) && !env.hung; offset++) {
       if (!review_bring_up(env, parallel, 0x0001)) return;
       raise_sets(env, 1, 15);
       Retained r;
