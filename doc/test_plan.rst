@@ -272,7 +272,7 @@ The one-slice state model (``dv/tb/sc_model.cpp``) holds, for one slice, every t
 
 Each access is performed alone. The test waits for the response and for ``STATUS.IDLE`` and then leaves 140 idle cycles, so that a completed sweep has seen every pressure change. Memory latency is fixed at 200 cycles, longer than two sweeps, so a miss's select pass always decides with a sweep that includes the miss's own increment. The testbench checks each prediction through the memory reads and writes at the DDR model, the read data through the reference model, the increments of the hit, miss and retention counters, the latency (a secondary hit must take under half the memory latency, and a miss more than the memory latency) and, through the backdoor, the tag entries, SCT rows and pressure of every set the test has touched.
 
-Every top-level test on the real design ends with an audit of the idle block through the backdoor (``dv/tb/end_checks.cpp``, reading the slices through ``dv/tb/pt_audit.sv``). It checks that each slice holds at most one valid copy of a line and only lines that hash to it, that every retained copy has a live pointer from its source set to its set whose count equals the number of such lines, that no pointer is live with a count of zero and no row points twice to one set, that pressure is in range, that no valid line sits in a way outside its partition's current mask, and that while CAR is live the locked ways hold only window lines. A test that narrows a mask while the partition has lines cached opts out of the mask check. A build without the backdoor fails the audit in every test that turns retention on.
+Every top-level test on the real design ends with an audit of the idle block through the backdoor (``dv/tb/end_checks.cpp``, reading the slices through ``dv/tb/pt_audit.sv``). It checks that each slice holds at most one valid copy of a line and only lines that hash to it, that every retained copy has a live pointer from its source set to its set whose count equals the number of such lines, that no pointer is live with a count of zero and no row points twice to one set, that pressure is in range, that no valid line sits in a way outside its partition's current mask, and that while CAR is live the locked ways hold only window lines. A test that narrows a mask while the partition has lines cached opts out of the mask check. A build without the backdoor fails the audit in every test that turns retention on. Each slice's backdoor names itself by the slice number that the slice captures from its pins, and that register starts from a random value, so two slices can give the same number in the first cycles. The testbench therefore looks a slice up by the latest number its backdoor gave, and finds no slice for a number that two of them give.
 
 System model extensions
 -----------------------
@@ -414,7 +414,7 @@ These tests drive the failing cases of the second design review and the outcomes
      - Covers
    * - ``wr1_walk_forward``
      - 8
-     - A dirty line L of set 0 retained in set 16 (sets 1 to 15 raised to pressure 1 first), a range walk over sets 0 to 31 or a whole-cache walk, then a miss X of set 16, 40 or 56 cycles after the start, and a read of L 6 to 15 cycles after X's fill is due, so that X's select forwards L into the read's probing MSHR during the walk. Seeds 1 to 3 clean, invalidate and clean-and-invalidate a range with serial probes, 4 to 6 the same with parallel probes, 7 and 8 clean-and-invalidate everything. At ``MAINT_DONE`` DRAM must hold L's data (clean), and no dirty copy of L may stay (invalidate). A step hits the window when L's read is accepted during the walk while L is retained and absent from its home set, no retained copy serves it (``CNT_RET_HITS`` unchanged), a serial read fetches nothing from DRAM, and L is cached nowhere after the read.
+     - A dirty line L of set 0 retained in set 16 (sets 1 to 15 raised to pressure 1 first), a range walk over sets 0 to 31 or a whole-cache walk, then a miss X of set 16, 40 or 56 cycles after the start, and a read of L 6 to 15 cycles after X's fill is due, so that X's select forwards L into the read's probing MSHR during the walk. The whole-cache walk is slower, so it runs only X at 40 cycles with the read 10 to 13 cycles after the fill. On the registered boundary X at 56 cycles left it no forward at any offset, while at 40 cycles every read from 9 to 14 cycles after the fill was forwarded, with serial and with parallel probes. Seeds 1 to 3 clean, invalidate and clean-and-invalidate a range with serial probes, 4 to 6 the same with parallel probes, 7 and 8 clean-and-invalidate everything. At ``MAINT_DONE`` DRAM must hold L's data (clean), and no dirty copy of L may stay (invalidate). A step hits the window when L's read is accepted during the walk while L is retained and absent from its home set, no retained copy serves it (``CNT_RET_HITS`` unchanged), a serial read fetches nothing from DRAM, and L is cached nowhere after the read.
      - WR1, R2
    * - ``wr2_walk_tag_error``
      - 4
@@ -516,7 +516,7 @@ The revision of the slice boundary registers every wire between a slice and the 
      - BR1, Maintenance
    * - ``br2_reset_traffic``
      - 4
-     - Four resets of one cycle or 20 to 200 cycles, each in a cycle with a fill half on the memory's R channel, a write open at the memory, a read half and a write ack on the ports, five ports busy, retention on and 300 to 400 cycles of memory latency (a whole-cache clean running before the third). No AXI ready is high from the first edge in reset until ``STATUS.INIT_DONE`` reads 1, polled in every other cycle. A read and a write offered on every port from the first cycle after the release are taken in the first cycle their ready is high. ``CTRL`` and ``STATUS`` read their reset state. At the end, no AW taken by the memory after a reset names a line that no port wrote after that reset, and DRAM is checked after a clean-and-invalidate of the whole cache.
+     - Four resets of one cycle or 20 to 200 cycles, each in a cycle with a fill half on the memory's R channel, a write open at the memory, a read half and a write ack on the ports, five ports busy, retention on and 300 to 400 cycles of memory latency (a whole-cache clean running before the third). While the test waits for that cycle, a port that has gone idle gets 20 more random requests, up to 50 times a round. No AXI ready is high from the first edge in reset until ``STATUS.INIT_DONE`` reads 1, polled in every other cycle. A read and a write offered on every port from the first cycle after the release are taken in the first cycle their ready is high. ``CTRL`` and ``STATUS`` read their reset state. At the end, no AW taken by the memory after a reset names a line that no port wrote after that reset, and DRAM is checked after a clean-and-invalidate of the whole cache.
      - BR2, Reset
    * - ``br2_reset_apb``
      - 3

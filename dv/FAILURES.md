@@ -2,12 +2,27 @@
 
 Each test that fails on the current design is described here as a short case (stimulus, expected outcome, observed outcome) and listed with a one-line reason in `dv/tests/known_failures.txt`. Run one with `DV_FILTER='^NAME$' ./dv/run_tests.sh`; its log is in the build folder.
 
-These tests fail on the current design:
+No test run of the review, release, boundary, err, sys, stress, cover and sc lists is known to fail on the current design (the registered slice boundary). The runs that failed in the last run of every seed of those lists are described below, with their causes in the testbench.
 
-- `br2_reset_traffic` seed 1: the test does not reach the moment it aims its reset at.
+Cases found on the registered boundary and fixed in the testbench:
+
+- Seed 7 of every test that reads a slice through the backdoor (`wr1_walk_forward`, `wr9_parked_read`, `wr10_walk_meets_lookup`, `wr8_victim_tag_error`, `wr7_poison_hold_walk`), and `release_reset_registers` seed 2: the backdoor read another slice than the one asked for.
+  - Stimulus: in `wr9_parked_read` seed 7, one slice with retention on and a one-way mask for partition 1. Sets 1 to 15 are raised to pressure 1, line L of set 0 is written and line B of set 0 is read, which evicts L into a destination set.
+  - Expected: L retained in set 16, seen through the backdoor, as `CNT_RET_INSERTS` (1) shows.
+  - Observed: `FAULT setup: line L was not retained` at cycle 1485. The backdoor found no valid line, pressure 0 in every set and an empty SCT in slice 0, though the counter had counted the insert. `wr1_walk_forward` seed 7 stopped at the same cycle, `wr10_walk_meets_lookup` seed 7 with `the flip did not land on A's tag in way 1` at cycle 727, `wr8_victim_tag_error` seed 7 with `no arming delay flipped L's retained entry: the test lost its aim` at cycle 78060, and `wr7_poison_hold_walk` seed 7 with `setup: set 20 has fewer than two live pointers` at cycle 2370. `release_reset_registers` seed 2, which resets the block under traffic, ended with 36 audit faults such as `slice 1 set 0 way 0 holds line 001002a00, which hashes to slice 3`.
+  - Cause: each slice's bound backdoor registered its scope under the slice number that the slice captures from its pins. That register starts from a random value, so in the first cycles two instances could give the same number, and the later one replaced the earlier for good. The slice whose number was taken never registered again, because its own number never changed.
+  - Fixed: the testbench keeps each instance's latest number and looks a slice up by it, and a number that two instances give finds no slice. Every run listed above passes on the fix (`wr1_walk_forward` seed 7 only after the re-aim below, because with the backdoor mended it lost its aim like seed 8), and `wr9_parked_read` seed 7 parks L's read behind the walk's write-back in 3 of 3 cases with L written back again and no ordering fault.
+- `wr9_parked_read` seed 7 (the test of mutant M60) failed in CI on the registered boundary for the reason above, not because it lost its aim. With the fix, `dv/mutants/run.sh M60` (`MUTANT_JOBS=1`) ran the unmodified copy to a pass (376 s at `-O0`) and the mutated copy to a failure at cycle 2411, where `a_issue_holds_write` of the memory read path fired in the first case. The runner still printed the row as `invalid`, because it counts a test as failing unmodified when `baseline/late.log` is absent, which is so whenever no row names a test of the CI tier.
+- `wr1_walk_forward` seeds 7 and 8: the whole-cache walk lost its aim.
+  - Stimulus: dirty line L of set 0 retained in set 16, a clean-and-invalidate of the whole cache, a miss X of set 16 56 cycles after the start, and a read of L 9 to 12 cycles after X's fill is due, serial probes (seed 7) or parallel probes (seed 8).
+  - Expected: at least one read is accepted while L's retained copy is still in set 16 and forwarded into its probing MSHR by X's select.
+  - Observed: `FAULT no case forwarded L during the walk: the test lost its aim`. With serial probes, reads at offsets 9 and 10 were served from the retained copy and reads at 11 and 12 missed it and read DRAM. With parallel probes, reads at offsets 3 to 8 were served from the retained copy and reads at 9 to 12 installed L again in its home set. No offset fell between. No design check failed.
+  - Fixed: the whole-cache walk now runs X 40 cycles after the start and reads L 10 to 13 cycles after X's fill. At 40 cycles every read from 9 to 14 cycles after the fill was forwarded, with both probe modes, and seeds 7 and 8 now forward L in 4 of 4 cases.
+- `br2_reset_traffic` seed 1: the test did not reach the moment it aims its reset at.
   - Stimulus: five ports busy with retention on and a high memory latency, waiting up to 30,000 cycles for a cycle in which a fill half, an open write, an R beat and a B response are all in flight, to reset the block in it.
   - Expected: such a cycle within the wait, as seeds 2 to 4 find.
   - Observed: `FAULT round 0: no cycle with every channel busy` (cycles with a fill half 544, a write open 611, R 850, B 297, none of them together). The same seed passed on the design before the slice boundary was registered, whose latencies differ. No design check failed.
+  - Fixed: a port that goes idle during the wait gets 20 more random requests, at most 50 times a round. Seed 1 reaches the cycle in round 0 at cycle 2036 after one top-up and passes. Seeds 2 to 4 never top up, so their stimulus is unchanged, and they pass.
 
 Cases found earlier and fixed in the design, kept in the list as regressions:
 
