@@ -543,7 +543,7 @@ The revision of the slice boundary registers every wire between a slice and the 
      - One slice, a full source set at pressure 15 and every other set at 0. ``CTRL.RET_EN``, ``SC_CFG.SCT_LIMIT`` and ``SC_CFG.ALPHA`` switched, then a full-line write miss in the source set at every offset 0 to 12: a line is retained exactly when retention is on, the limit is above 0 and ALPHA is above 0 (``CNT_RET_INSERTS``). ALPHA reaches the thresholds only at the end of the next sweep, so a miss 0 to 12 cycles after an ALPHA write may decide either way, and a miss 150 cycles after it must follow it. ``CTRL.PROBE_PAR`` switched, then a read of a retained line at every offset: one memory read with parallel probes, none with serial probes, and one retained hit.
      - Concurrent accesses, Set cooperation
 
-The tests were last run together with ``DV_JOBS=3 DV_TESTLIST=dv/tests/testlist_boundary ./dv/run_tests.sh`` on a shared machine under load, on the block before the revision. Every run passed but those of ``br2_reset_apb``. On the revised block the same list gave 30 of 31: ``br2_reset_apb`` passes, and ``br2_reset_traffic`` seed 1 does not reach the cycle it aims its reset at (``dv/FAILURES.md``). The table is from the run on the block before the revision:
+The tests were last run together with ``DV_JOBS=3 DV_TESTLIST=dv/tests/testlist_boundary ./dv/run_tests.sh`` on a shared machine under load, on the block before the revision. Every run passed but those of ``br2_reset_apb``. On the revised block ``br2_reset_apb`` passes, and ``br2_reset_traffic`` seed 1 passes since the test tops up idle ports while it waits for its busy cycle. The results of the revised block are in the next section. The table is from the run on the block before the revision:
 
 ==============================  =====  ==============================  ===============  =============
 Test                            Seeds  Result                          Cycles           Wall time (s)
@@ -561,9 +561,30 @@ Test                            Seeds  Result                          Cycles   
 
 In that run every read of X in ``br1_read_behind_writeback`` was issued while X's write was still open at the memory, with the cache disabled and enabled. In ``br1_clean_behind_writeback`` the last B of a line of the range came 60 cycles before ``MAINT_DONE`` and the last B of a dirty line 3 cycles before it. Every CAR entry took 37,800 to 41,500 cycles, and a flush exit 8,100 to 10,800.
 
-Reset is synchronous, so the first cycle of a reset still shows the outputs of the cycle before it, and the tests check the readies from the first edge in reset on. The specification says that every AXI ready is low while ``i_rst_n`` is low, which read literally includes that first cycle. In the last run the first cycle of reset showed an AXI ready in 15 of 16 resets of ``br2_reset_traffic`` and PREADY in all of them.
+Reset is synchronous, so the first cycle of a reset still shows the outputs of the cycle before it, and the tests check the readies from the first edge in reset on. The specification says that every AXI ready is low while ``i_rst_n`` is low, which read literally includes that first cycle. In the last run the first cycle of reset showed an AXI ready in 15 of 16 resets of ``br2_reset_traffic`` and PREADY in all of them. On the revised block, whose reset reaches the units through two register stages, no first cycle of the 16 resets of seeds 1 to 4 showed an AXI ready or PREADY.
 
 ``make gate GATE_TEST=br3_car_slices`` runs seed 1 of ``br3_car_slices`` (four slices, two ways, flush exit, 53,564 cycles, about 39,000 of them in the entry walk) on the netlist of ``make synth``. The gate-level script always runs seed 1 and stops a test after one hour unless ``GATE_TIMEOUT`` gives more seconds. It has not been run on the netlist.
+
+Runs on the registered boundary
+-------------------------------
+
+Every seed of the review, release, boundary, err, sys, stress, cover and sc lists (256 runs) was started on the registered boundary, two runs at a time on a shared machine, where a run's wall time was two to three times its CPU time. The review list and the first three runs of the release list ran first, on the testbench before the backdoor fix described in ``dv/FAILURES.md``. The later runs used the fixed testbench, with ``wr1_walk_forward`` and ``br2_reset_traffic`` re-aimed, and took the remaining lists in turn, one run of each list after another. 140 runs finished in the time the run had, and 116 were not run. Every failing run was run again on the fixed testbench and passed, and so did seeds 1 to 4 of ``br2_reset_traffic``, which reach their busy cycle in every round.
+
+==========  =====  =====  =======  =======  ========  ==================================
+List        Runs   Run    Passed   Failed   CPU (s)   Cause of the failures
+==========  =====  =====  =======  =======  ========  ==================================
+review      72     72     66       6        3,114     backdoor lookup (5), lost aim (1)
+release     22     22     21       1        427       backdoor lookup (1)
+boundary    31     21     21       0        674       none
+err         18     6      6        0        110       none
+sys         39     6      6        0        345       none
+stress      15     5      5        0        211       none
+cover       4      4      4        0        46        none
+sc          55     4      4        0        265       none
+all         256    140    133      7        5,192
+==========  =====  =====  =======  =======  ========  ==================================
+
+Of the runs that were not made, 48 belong to the CI tier (the first seed of a test, or a seed of ``dv/tests/tier_seeds``) and 68 do not. They include every seed of ``sc_dr3`` and ``sc_fill_wait``, whose sweeps were re-centred for the registered boundary before this run.
 
 Random run of every feature
 ---------------------------

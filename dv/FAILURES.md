@@ -2,7 +2,7 @@
 
 Each test that fails on the current design is described here as a short case (stimulus, expected outcome, observed outcome) and listed with a one-line reason in `dv/tests/known_failures.txt`. Run one with `DV_FILTER='^NAME$' ./dv/run_tests.sh`; its log is in the build folder.
 
-No test run of the review, release, boundary, err, sys, stress, cover and sc lists is known to fail on the current design (the registered slice boundary). The runs that failed in the last run of every seed of those lists are described below, with their causes in the testbench.
+No test run of the review, release, boundary, err, sys, stress, cover and sc lists is known to fail on the current design (the registered slice boundary). In the last run of every seed of those lists, 140 of the 256 runs were made and 116 were not (the test plan lists them by list). The runs that failed in it are described below, with their causes in the testbench, and each passes on the fixed testbench.
 
 Cases found on the registered boundary and fixed in the testbench:
 
