@@ -619,7 +619,7 @@ A run that misses any of the following has lost its aim and fails, with a fault 
 
 Every seed resets for 8 cycles at power-up and for 2 to 8 cycles in mid-traffic, unless ``+first_reset`` or ``+mid_reset`` gives the length. Seed 9 resets for one cycle at power-up, below the three cycles that the specification asks for after power-up, and seed 13 for one cycle in mid-traffic. Each is the first seed of its arguments, so the CI tier runs them as well. One cycle is not drawn at random, because the error log holds an error at every reset in mid-traffic, and a one-cycle reset then fails the log's assertions (seed 13) and stops the run.
 
-The last run of the list was made on the registered slice boundary, two runs at a time on a shared machine of eight cores with a load average of about 20. Twelve seeds passed and seed 13 failed (``dv/tests/known_failures.txt``). Seeds 8 and 10 are from a rerun after the two test changes described below, and the other seeds ran the same code up to those changes, which do not alter a run that neither hangs nor misses its aim. The times are wall and CPU seconds of the Verilator build without coverage. The coverage build was not timed.
+The last run of the list was made on the registered slice boundary, two runs at a time on a shared machine of eight cores with a load average of about 20. Twelve seeds passed and seed 13 failed (``dv/tests/known_failures.txt``). Seeds 8 and 10 are from a rerun after the two test changes described below, and the other seeds ran the same code up to those changes, which do not alter a run that neither hangs nor misses its aim. The times are wall and CPU seconds of the Verilator build without coverage. In the coverage build seed 1 ran the same 138,316 cycles in 456 seconds, 278 of them CPU, alone on the same machine, and the other seeds were not timed there.
 
 ====  ========  ==========  ============  =======  ======  ======  ======
 Seed  Segments  Slices      CAR exit      Cycles   Wall s  CPU s   Result
@@ -639,7 +639,7 @@ Seed  Segments  Slices      CAR exit      Cycles   Wall s  CPU s   Result
 13    2         2, 1        keep          64,838   81      51      fail
 ====  ========  ==========  ============  =======  ======  ======  ======
 
-Every seed takes longer than the two minutes that one CI run should take, at about 0.9 to 1.0 ms of CPU a cycle on that machine, and the coverage build is slower still. About 100,000 cycles of each run are set by the block's walks: the CAR entry takes 37,800 to 39,800 cycles with the ports quiet, and a walk over every set (a partition or whole-cache command, the final clean, and the clean-and-invalidate of even seeds) about 19,000 each. Shortening a run further means leaving one of those features to another seed.
+Every seed takes longer than the two minutes that one CI run should take, at about 0.9 to 1.0 ms of CPU a cycle on that machine, and the coverage build takes about twice the CPU time. About 100,000 cycles of each run are set by the block's walks: the CAR entry takes 37,800 to 39,800 cycles with the ports quiet, and a walk over every set (a partition or whole-cache command, the final clean, and the clean-and-invalidate of even seeds) about 19,000 each. Shortening a run further means leaving one of those features to another seed.
 
 Seed 13 stops at cycle 64,837, the first edge after its one-cycle reset in mid-traffic has passed the units, when the error log holds VALID 1, KIND 2 and one uncorrectable error from the memory read error that the test leaves in flight: ``a_ue_count_grows``, ``a_ue_count_exact`` and ``a_valid_cleared_only_by_write`` of the error log fail. With a random reset of one cycle, seed 1 stopped the same way at cycle 65,040. Seed 9, whose one-cycle power-up reset is below the specification's minimum, passes.
 
