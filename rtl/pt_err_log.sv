@@ -195,26 +195,51 @@ module pt_err_log
   assert property (held |=> valid_r && $stable(entry_r));
 
   a_log_from_report :
-  assert property (!$past(valid_r) && valid_r |-> $past(any) && (entry_r == $past(winner)));
+  assert property ($past(
+      i_rst_n
+  ) && !$past(
+      valid_r
+  ) && valid_r |-> $past(
+      any
+  ) && (entry_r == $past(
+      winner
+  )));
 
   a_valid_cleared_only_by_write :
-  assert property ($past(valid_r) && !valid_r |-> $past(i_clear_valid) && !$past(any));
+  assert property ($past(
+      i_rst_n
+  ) && $past(
+      valid_r
+  ) && !valid_r |-> $past(
+      i_clear_valid
+  ) && !$past(
+      any
+  ));
 
   a_overflow_from_report :
-  assert property (!$past(overflow_r) && overflow_r |-> $past(any));
+  assert property ($past(i_rst_n) && !$past(overflow_r) && overflow_r |-> $past(any));
 
   a_winner_lowest :
   assert property (any |-> $onehot(first) && ((first - 1'b1) & src_valid) == '0);
 
-  // Counts only grow until cleared, and stop at the top
+  // Counts only grow until cleared, and stop at the top. Every check over one cycle starts
+  // after a cycle out of reset, because a reset of one cycle clears the log in mid-traffic.
   a_ue_count_grows :
-  assert property (!$past(i_clear_counts) |-> ue_count_r >= $past(ue_count_r));
+  assert property ($past(i_rst_n) && !$past(i_clear_counts) |-> ue_count_r >= $past(ue_count_r));
 
   a_corrected_count_grows :
-  assert property (!$past(i_clear_counts) |-> corrected_count_r >= $past(corrected_count_r));
+  assert property ($past(
+      i_rst_n
+  ) && !$past(
+      i_clear_counts
+  ) |-> corrected_count_r >= $past(
+      corrected_count_r
+  ));
 
   a_ue_count_exact :
-  assert property (!$past(
+  assert property ($past(
+      i_rst_n
+  ) && !$past(
       i_clear_counts
   ) && ($past(
       ue_count_r
