@@ -2,7 +2,8 @@
 # Formal proofs
 # Usage: dv/formal/run.sh [NAME ...]   (no name runs every dv/formal/*.sby)
 # Settings: FORMAL_JOBS proofs at a time (2), FORMAL_TIMEOUT seconds per proof (300).
-# The tasks of one proof run one after another.
+# The tasks of one proof run one after another. Each proof's line gives its wall time and the
+# CPU time of every process it ran (user plus system).
 # A proof passes only when SymbiYosys ends with PASS; a failure, an error, an unknown
 # result or a time-out fails the run, and the summary names each proof with its result.
 set -uo pipefail
@@ -34,13 +35,16 @@ done
 
 # Run one proof and record its result
 run_one() {
-  local name=$1 start status result
+  local name=$1 start status result cpu
   start=$(date +%s)
-  rm -f "$work/$name.result"
+  rm -f "$work/$name.result" "$work/$name.cpu"
   rm -rf "$work/$name" "$work/${name}_"*
-  (cd dv/formal && timeout --kill-after=10 "$limit" sby -f --sequential --prefix "$work/$name" "$name.sby") \
+  (cd dv/formal && /usr/bin/time -f '%U %S' -o "$work/$name.cpu" \
+    timeout --kill-after=10 "$limit" sby -f --sequential --prefix "$work/$name" "$name.sby") \
     >"$work/$name.log" 2>&1
   status=$?
+  cpu=$(awk 'NF == 2 && $1 ~ /^[0-9.]+$/ { printf "%.0f", $1 + $2 }' "$work/$name.cpu" 2>/dev/null)
+  cpu=${cpu:-?}
   # Take the first result that is not a pass, over every task of the file
   result=$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' "$work/$name.log" |
     sort -u | awk '$1 != "PASS" { bad = $1 } END { print (bad != "" ? bad : (NR ? "PASS" : "")) }')
@@ -51,8 +55,8 @@ run_one() {
   elif ((status != 0)) && [[ $result == PASS ]]; then
     result=ERROR
   fi
-  echo "$name $result $(($(date +%s) - start))" >"$work/$name.result"
-  echo "formal: $name $result in $(($(date +%s) - start)) s"
+  echo "$name $result $(($(date +%s) - start)) $cpu" >"$work/$name.result"
+  echo "formal: $name $result in $(($(date +%s) - start)) s, CPU $cpu s"
 }
 export -f run_one
 export work limit
@@ -65,12 +69,13 @@ failed=0
 echo "formal: summary"
 for name in "${names[@]}"; do
   if [[ -f $work/$name.result ]]; then
-    read -r _ result seconds <"$work/$name.result"
+    read -r _ result seconds cpu <"$work/$name.result"
   else
     result=ERROR
     seconds=0
+    cpu=?
   fi
-  printf '  %-24s %-8s %5s s\n' "$name" "$result" "$seconds"
+  printf '  %-24s %-8s %5s s  CPU %5s s\n' "$name" "$result" "$seconds" "$cpu"
   if [[ $result != PASS ]]; then
     failed=$((failed + 1))
     echo "    log: build/formal/$name.log"
