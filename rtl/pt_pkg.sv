@@ -90,8 +90,8 @@ package pt_pkg;
   localparam int unsigned INIT_CYCLES = NUM_SETS;
 
   // Slice boundary. A credit leaves the sender when it loads its drive flop and is back five
-  // cycles later at the earliest (receiver write, pop, credit flop, sender capture, count), so
-  // a channel that runs at one transfer a cycle needs at least five.
+  // cycles later at the earliest (receiver capture, pop from the bypass, credit flop, sender
+  // capture, count), so a channel that runs at one transfer a cycle needs at least five.
   localparam int unsigned CREDIT_LOOP = 5;
   localparam int unsigned REQ_CREDITS = 6;
   localparam int unsigned RD_CREDITS = 6;
