@@ -23,7 +23,7 @@ module credit_bind_llc
       .i_tx_counted(u_req_xbar.g_slice[s].u_tx.credit_r),
       .i_tx_idle   (u_req_xbar.g_slice[s].u_tx.o_idle),
       .i_rx_count  (g_slice[s].u_slice.u_req_buf.count_r),
-      .i_rx_write  (g_slice[s].u_slice.u_req_buf.i_valid),
+      .i_rx_arrive (g_slice[s].u_slice.u_req_buf.i_valid),
       .i_rx_valid  (g_slice[s].u_slice.u_req_buf.o_valid),
       .i_rx_data   (g_slice[s].u_slice.u_req_buf.o_data),
       .i_rx_pop    (g_slice[s].u_slice.u_req_buf.i_pop),

@@ -224,6 +224,17 @@ module credit_check #(
   a_head_valid :
   assert property (@(posedge i_clk) !i_rst_n || head_valid == (held_r != '0));
 
+  // The receiver's entries are its capture flop and its storage. The capture flop enters the
+  // storage only with room, and the head bypasses the storage only while it is empty.
+  a_receiver_split :
+  assert property (@(posedge i_clk) !i_rst_n ||
+      SUM_W'(u_rx.stored_r) + SUM_W'(u_rx.capture_valid_r) == held_r);
+  a_store_room :
+  assert property (@(posedge i_clk) !i_rst_n || !u_rx.store ||
+      SUM_W'(u_rx.stored_r) < SUM_W'(CREDITS));
+  a_bypass_empty :
+  assert property (@(posedge i_clk) !i_rst_n || u_rx.sel_r[CREDITS] == (u_rx.stored_r == '0));
+
   // A transfer and a credit each cross their wire in a fixed time
   a_arrives :
   assert property (@(posedge i_clk) !i_rst_n || rx_valid == sent_r[FORWARD_LATENCY-1]);
@@ -249,13 +260,19 @@ module credit_check #(
   assert property (@(posedge i_clk) !i_rst_n || !track_r || ahead_r != '0 || !head_valid ||
       head_data == track_data_r);
 
-  // Reach a spent sender, a full receiver, a deep transfer leaving and a refilled count
+  // Reach a spent sender, a full receiver, a deep transfer leaving, a chosen transfer leaving by
+  // the bypass, a storage pop beside a store and a refilled count
   c_spent :
   cover property (@(posedge i_clk) i_rst_n && u_tx.count_r == '0);
   c_full :
   cover property (@(posedge i_clk) i_rst_n && held_r == SUM_W'(CREDITS));
   c_deep_leaves :
   cover property (@(posedge i_clk) i_rst_n && track_r && deep_r && ahead_r == '0 && i_pop);
+  c_bypass_leaves :
+  cover property (@(posedge i_clk) i_rst_n && track_r && ahead_r == '0 && u_rx.bypass_pop);
+  c_store_beside_pop :
+  cover property (@(posedge i_clk) i_rst_n && u_rx.store && u_rx.stored_pop &&
+      u_rx.stored_r == SUM_W'(CREDITS - 1));
   c_refilled :
   cover property (@(posedge i_clk) i_rst_n && spent_r && quiet);
 

@@ -17,9 +17,9 @@ module credit_props #(
   input logic               i_tx_counted,
   input logic               i_tx_idle,
 
-  // Receiver: its count, the wire written into storage, the head and its pop
+  // Receiver: its count, a transfer at its pin, the head and its pop
   input logic [COUNT_W-1:0] i_rx_count,
-  input logic               i_rx_write,
+  input logic               i_rx_arrive,
   input logic               i_rx_valid,
   input logic [  WIDTH-1:0] i_rx_data,
   input logic               i_rx_pop,
@@ -28,7 +28,7 @@ module credit_props #(
 
   localparam int unsigned SUM_W = 16;
 
-  // Cycles from a send to the receiver's write, and from a pop to the sender's count
+  // Cycles from a send to the receiver's pin, and from a pop to the sender's count
   localparam int unsigned FORWARD_LATENCY = FORWARD_STAGES + 1;
   localparam int unsigned RETURN_LATENCY = RETURN_STAGES + 2;
 
@@ -41,15 +41,16 @@ module credit_props #(
   logic [FORWARD_LATENCY-1:0] sent_r;
   logic [ RETURN_LATENCY-1:0] popped_r;
 
-  // Count transfers sent and not yet written, entries, and credits popped and not yet counted
+  // Count transfers sent and not yet at the receiver, its entries (capture flop and storage),
+  // and credits popped and not yet counted
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       on_wire_r   <= '0;
       entries_r   <= '0;
       returning_r <= '0;
     end else begin
-      on_wire_r   <= on_wire_r + SUM_W'(i_tx_send) - SUM_W'(i_rx_write);
-      entries_r   <= entries_r + SUM_W'(i_rx_write) - SUM_W'(i_rx_pop);
+      on_wire_r   <= on_wire_r + SUM_W'(i_tx_send) - SUM_W'(i_rx_arrive);
+      entries_r   <= entries_r + SUM_W'(i_rx_arrive) - SUM_W'(i_rx_pop);
       returning_r <= returning_r + SUM_W'(i_rx_pop) - SUM_W'(i_tx_counted);
     end
   end
@@ -84,7 +85,7 @@ module credit_props #(
   // No transfer reaches a full receiver, and the receiver's count is its entries
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rx_write |-> entries_r < SUM_W'(CREDITS));
+      i_rx_arrive |-> entries_r < SUM_W'(CREDITS));
   a_receiver_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) SUM_W'(i_rx_count) == entries_r);
   a_head_valid :
@@ -92,7 +93,7 @@ module credit_props #(
 
   // A transfer and a credit each cross their wire in a fixed time
   a_arrives :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rx_write == sent_r[FORWARD_LATENCY-1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rx_arrive == sent_r[FORWARD_LATENCY-1]);
   a_credit_returns :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_tx_counted == popped_r[RETURN_LATENCY-1]);
