@@ -3,7 +3,7 @@ mode bmc
 depth 13
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang --top pt_rob pt_pkg.sv pt_ingress_pkg.sv ram_1r1w_watch.sv pt_fifo.sv pt_find_first.sv pt_ingress_pick.sv pt_rob.sv rob_props.sv
