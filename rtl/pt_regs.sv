@@ -188,7 +188,10 @@ module pt_regs
     end
   end
 
-  assign ready = awake_r && i_out_en;
+  // Decode on awake_r alone and hold the answer off with the output enable, which carries the
+  // block's reset input, so that input stays off the register enables. A write decoded while
+  // the answer is held off is cleared by the reset two edges later.
+  assign ready = awake_r;
 
   // Decode the transfer and the address
   pt_regs_decode u_decode (
@@ -539,9 +542,9 @@ module pt_regs
   end
 
   // Answer in the first access cycle out of reset; an error read returns zero
-  assign o_pready  = ready;
+  assign o_pready  = ready && i_out_en;
   assign o_prdata  = (read_access && mapped) ? read_word : '0;
-  assign o_pslverr = access && (i_pwrite ? write_error : !mapped);
+  assign o_pslverr = access && i_out_en && (i_pwrite ? write_error : !mapped);
 
   // Configuration
   always_comb begin
@@ -584,7 +587,7 @@ module pt_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) && i_out_en |-> o_pready);
 
   a_pready_in_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |-> o_pready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access && i_out_en |-> o_pready);
 
   a_pslverr_in_access_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> access);
