@@ -79,11 +79,17 @@ endif
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks $(block_pins_args)
 
 # Put the slice's pins on its east edge only, which faces the channel when the
-# block places the slice. Every other track is enough for its ports and leaves
-# each pin room for its via.
+# block places the slice. They take M4 and M6 at least 0.45 um apart on each,
+# which spreads the slice's ports over the whole edge.
 ifeq ($(LAYOUT_TOP),pt_slice)
-export PLACE_PINS_ARGS     = -min_distance 2 -min_distance_in_tracks \
+export IO_PLACER_H         = M4 M6
+export PLACE_PINS_ARGS     = -min_distance 0.45 \
                              -exclude left:* -exclude top:* -exclude bottom:*
+
+# Place the RAMs in columns with channels for their pins, and the registers of
+# the ports at their pins before global placement
+export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))slice_macros.tcl
+export PRE_GLOBAL_PLACE_TCL = $(dir $(DESIGN_CONFIG))boundary_flops.tcl
 endif
 
 # Hold margin, so that the fast corner keeps positive slack after routing
