@@ -1,10 +1,12 @@
 # Hard blocks in the corners of the core
 
-# Each block has its pins on its east edge. The blocks fill the four corners in
-# the order of their instance names (south-west, north-west, south-east,
-# north-east) and are mirrored so that every pin edge faces the central channel
-# and the same pins of each block lie nearest the middle of the core. The
-# macros that are not blocks are left to the macro placer, in the channel.
+# Each block has its pins on its east edge, on more than one layer. The blocks
+# fill the four corners in the order of their instance names (south-west,
+# north-west, south-east, north-east), and the east column is mirrored about
+# its vertical axis so that every pin edge faces the central channel. No block
+# is mirrored about a horizontal axis, because that would move its pins on M4
+# and M6 off the tracks of one of the two layers whatever the block's height.
+# The macros that are not blocks are left to the macro placer, in the channel.
 set block [ord::get_db_block]
 set units [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
@@ -26,21 +28,36 @@ if {[llength $blocks] != 4} {
   utl::error FLW 910 "block_place: [llength $blocks] hard blocks, the floorplan has room for 4"
 }
 
-# Find the distance from a point to the nearest track of a grid
-proc track_offset {value origin step} {
-  return [expr {($value - $origin) % $step}]
+# Find the horizontal track grid (origin and step) of each layer that
+# carries block pins, and the centre of one pin on it in the block's own
+# coordinates, which no orientation used here turns upside down
+proc block_pin_grids {block inst} {
+  set grids [dict create]
+  foreach iterm [$inst getITerms] {
+    if {[[$iterm getMTerm] getSigType] in {POWER GROUND}} {
+      continue
+    }
+    foreach mpin [[$iterm getMTerm] getMPins] {
+      foreach box [$mpin getGeometry] {
+        set layer [$box getTechLayer]
+        if {[dict exists $grids [$layer getName]]} {
+          continue
+        }
+        set rows [[$block findTrackGrid $layer] getGridY]
+        set origin [lindex $rows 0]
+        set centre [expr {([$box yMin] + [$box yMax]) / 2}]
+        dict set grids [$layer getName] [list $origin [expr {[lindex $rows 1] - $origin}] $centre]
+      }
+    }
+  }
+  return $grids
 }
-
-set m4_grid [$block findTrackGrid [[ord::get_db_tech] findLayer M4]]
-set m4_rows [$m4_grid getGridY]
-set m4_origin [lindex $m4_rows 0]
-set m4_step [expr {[lindex $m4_rows 1] - $m4_origin}]
 
 set corners {
   {west south R0}
-  {west north MX}
+  {west north R0}
   {east south MY}
-  {east north R180}
+  {east north MY}
 }
 foreach item $blocks corner $corners {
   set inst [lindex $item 1]
@@ -57,24 +74,32 @@ foreach item $blocks corner $corners {
   set y [expr {$level eq "south" ? [$core yMin] + $block_halo_y : [$core yMax] - $block_halo_y - $height}]
   $inst setLocation [expr {$x - [$box xMin]}] [expr {$y - [$box yMin]}]
 
-  # Shift the block toward the middle until its M4 pins lie on the core's M4
-  # tracks, which the mirroring may have moved them off
-  set pin_y {}
-  foreach iterm [$inst getITerms] {
-    if {[[$iterm getMTerm] getSigType] ni {POWER GROUND}} {
-      set pin [$iterm getBBox]
-      set pin_y [expr {([$pin yMin] + [$pin yMax]) / 2}]
-      break
+  # Shift the block toward the middle by the least distance that puts a pin
+  # of each pin layer on that layer's tracks
+  set grids [block_pin_grids $block $inst]
+  set limit 1
+  dict for {layer grid} $grids {
+    set limit [expr {$limit * [lindex $grid 1]}]
+  }
+  set found 0
+  lassign [$inst getLocation] inst_x inst_y
+  set origin_y [lindex [$inst getOrigin] 1]
+  for {set shift 0} {$shift < $limit && !$found} {incr shift} {
+    set signed [expr {$level eq "south" ? $shift : -$shift}]
+    set found 1
+    dict for {layer grid} $grids {
+      lassign $grid origin step centre
+      set y [expr {$origin_y + $centre + $signed}]
+      if {($y - $origin) % $step != 0} {
+        set found 0
+        break
+      }
     }
   }
-  if {$pin_y ne {}} {
-    set offset [track_offset $pin_y $m4_origin $m4_step]
-    if {$offset != 0} {
-      set shift [expr {$level eq "south" ? $m4_step - $offset : -$offset}]
-      lassign [$inst getLocation] inst_x inst_y
-      $inst setLocation $inst_x [expr {$inst_y + $shift}]
-    }
+  if {!$found} {
+    utl::error FLW 911 "block_place: no shift puts the pins of [$inst getName] on the tracks of [dict keys $grids]"
   }
+  $inst setLocation $inst_x [expr {$inst_y + $signed}]
   $inst setPlacementStatus FIRM
 
   # Keep standard cells a halo away from the block

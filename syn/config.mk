@@ -24,12 +24,12 @@ export MACRO_PLACE_HALO    = 10 10
 
 # Hard blocks of a hierarchical layout, by the stem of their abstracts. The
 # final GDS takes each block's own layout from STEM.gds, so a block cell left
-# empty fails the merge.
+# empty, as for a block taken before its final stage, fails the merge.
 LAYOUT_BLOCKS             ?=
 export ADDITIONAL_LEFS    += $(addsuffix .lef,$(LAYOUT_BLOCKS))
 export WC_LIB_FILES       += $(addsuffix _WC.lib,$(LAYOUT_BLOCKS))
 export BC_LIB_FILES       += $(addsuffix _BC.lib,$(LAYOUT_BLOCKS))
-export ADDITIONAL_GDS     += $(addsuffix .gds,$(LAYOUT_BLOCKS))
+export ADDITIONAL_GDS     += $(wildcard $(addsuffix .gds,$(LAYOUT_BLOCKS)))
 export GDS_ALLOW_EMPTY     = fake.*
 export BLOCK_MASTERS       = $(notdir $(LAYOUT_BLOCKS))
 
