@@ -36,31 +36,43 @@ run_one() {
   rm -f "$dir/check.txt" "$dir/equiv.txt"
   echo "pnr: $name ($top, $parameters) started, log in $out/$name/flow.log"
 
-  # Write the abstracts of the hard blocks from their finished layouts
-  local block block_top block_utilization block_flow block_results
+  # Write the abstracts of the hard blocks from their finished layouts, or
+  # from the stage that PNR_BLOCK_STAGE names (4_cts, say) into a folder of
+  # their own, so that an abstract of an unfinished block is never taken for
+  # that of the finished one
+  local block block_top block_utilization block_flow block_results block_abstracts
+  local block_stage=${PNR_BLOCK_STAGE:-6_final}
   local box_modules=()
   local obs_jobs=()
   local block_dirs=()
+  local block_gds=()
   if [ "$blocks" != "-" ]; then
     for block in ${blocks//,/ }; do
       read -r block_top block_utilization < <(awk -v n="$block" '$1 == n { print $2, $4 }' "$list")
       block_flow=$root/$out/$block/flow
       block_results=$block_flow/results/asap7/$block/base
-      if [ -z "$block_top" ] || [ ! -f "$block_results/6_final.odb" ]; then
-        echo "pnr: $name FAILED, block $block has no finished layout in $out/$block"
+      block_abstracts=$block_results
+      if [ "$block_stage" != 6_final ]; then
+        block_abstracts=$root/$out/$block/abstract_$block_stage
+        mkdir -p "$block_abstracts"
+        echo "pnr: $name takes $block at its stage $block_stage, without its final layout"
+      fi
+      if [ -z "$block_top" ] || [ ! -f "$block_results/$block_stage.odb" ]; then
+        echo "pnr: $name FAILED, block $block has no $block_stage layout in $out/$block"
         return 1
       fi
-      if [ ! -f "$block_results/$block_top.lef" ] || [ ! -f "$block_results/${block_top}_WC.lib" ] ||
-        [ ! -f "$block_results/${block_top}_BC.lib" ]; then
+      if [ ! -f "$block_abstracts/$block_top.lef" ] || [ ! -f "$block_abstracts/${block_top}_WC.lib" ] ||
+        [ ! -f "$block_abstracts/${block_top}_BC.lib" ]; then
         # Write the timing model of each corner in a laypnr run of its own, at once
         echo "pnr: $name writes the abstract of $block"
         local corner model_jobs=() model_failed=0
-        rm -f "$block_results/$block_top.lef" "$block_results/${block_top}_"{WC,BC}.lib
+        rm -f "$block_abstracts/$block_top.lef" "$block_abstracts/${block_top}_"{WC,BC}.lib
         for corner in WC BC; do
           (cd "$block_flow" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
             OPENROAD_EXE="$(command -v laypnr)" NUM_CORES=1 LAYOUT_TOP="$block_top" LAYOUT_NAME="$block" \
             LAYOUT_UTILIZATION="$block_utilization" \
             LAYOUT_NETLIST="$root/$out/$block/synth/$block_top.v" MODEL_CORNER=$corner \
+            MODEL_STAGE="$block_stage" MODEL_DIR="$block_abstracts" \
             MODEL_LEF="$([ $corner = WC ] && echo 1)" RUN_SCRIPT="$root/syn/block_model.tcl" \
             RUN_LOG_NAME_STEM="block_model_$corner" run) >"$dir/abstract_${block}_$corner.log" 2>&1 &
           model_jobs+=($!)
@@ -74,21 +86,26 @@ run_one() {
             model_failed=1
           fi
         done
-        if [ "$model_failed" -ne 0 ] || [ ! -f "$block_results/$block_top.lef" ]; then
+        if [ "$model_failed" -ne 0 ] || [ ! -f "$block_abstracts/$block_top.lef" ]; then
           echo "pnr: $name FAILED, no abstract of $block"
           return 1
         fi
       fi
       # Write the block's obstructions shape by shape while synthesis runs
-      if [ ! -s "$block_results/${block_top}_detail.lef" ]; then
+      if [ ! -s "$block_abstracts/${block_top}_detail.lef" ]; then
         echo "pnr: $name writes the detailed obstructions of $block"
-        BLOCK_ODB="$block_results/6_final.odb" BLOCK_LEF="$block_results/${block_top}_detail.lef" \
+        BLOCK_ODB="$block_results/$block_stage.odb" BLOCK_LEF="$block_abstracts/${block_top}_detail.lef" \
           laypnr -exit -no_init -threads "$NUM_CORES" "$root/syn/block_obs.tcl" \
           >"$dir/obs_$block.log" 2>&1 &
         obs_jobs+=($!)
       fi
       box_modules+=("$block_top")
-      block_dirs+=("$block_results")
+      block_dirs+=("$block_abstracts")
+      if [ "$block_stage" = 6_final ]; then
+        block_gds+=("$block_results/6_final.gds")
+      else
+        block_gds+=("")
+      fi
     done
   fi
 
@@ -130,7 +147,8 @@ run_one() {
       for index in "${!box_modules[@]}"; do
         module=${box_modules[$index]}
         if [ "$box" = "$module" ] || [[ $box == "${module}__"* ]]; then
-          syn/block_abstract.sh "${block_dirs[$index]}" "$module" "$box" "$dir/blocks/$box"
+          BLOCK_GDS="${block_gds[$index]}" \
+            syn/block_abstract.sh "${block_dirs[$index]}" "$module" "$box" "$dir/blocks/$box"
           stems+=("$dir/blocks/$box")
         fi
       done
@@ -141,9 +159,11 @@ run_one() {
     fi
   fi
 
-  # Set the repair's price at the start of each step that repairs timing
+  # Set the repair's price at the start of each step that repairs timing. The
+  # price is kept in the database, so global placement has it from the
+  # floorplan and its hook is left to the layout configuration.
   local price_hooks=() step
-  for step in FLOORPLAN GLOBAL_PLACE RESIZE REPAIR_TIMING_POST_PLACE CTS GLOBAL_ROUTE DETAIL_ROUTE; do
+  for step in FLOORPLAN RESIZE REPAIR_TIMING_POST_PLACE CTS GLOBAL_ROUTE DETAIL_ROUTE; do
     price_hooks+=("PRE_${step}_TCL=$root/tools/pnr_price.tcl")
   done
 
