@@ -17,7 +17,13 @@ if {[file exists $::env(RESULTS_DIR)/$stem.spef]} {
   puts "failing_paths: no $stem.spef, wires estimated from the placement"
   estimate_parasitics -placement
 }
-set_propagated_clock [all_clocks]
+
+# Keep the clock ideal before the clock tree is built
+if {[regexp {^[123]_} $stem]} {
+  puts "failing_paths: $stem has no clock tree, so the clock is ideal"
+} else {
+  set_propagated_clock [all_clocks]
+}
 
 set slack_limit [expr {[info exists ::env(PATHS_SLACK)] ? $::env(PATHS_SLACK) : 0}]
 set corners [expr {[info exists ::env(PATHS_CORNERS)] ? $::env(PATHS_CORNERS) : "WC BC"}]
