@@ -121,9 +121,10 @@ namespace eval boundary_flops {
     set core [$block getCoreArea]
     set max_registers [expr {[info exists ::env(BOUNDARY_MAX_REGISTERS)] ? $::env(BOUNDARY_MAX_REGISTERS) : 2}]
     set depth [expr {round(30 * $units)}]
-    set gap [expr {round(0.5 * $units)}]
+    set site [[[lindex [$block getRows] 0] getSite] getWidth]
+    set gap [expr {int(ceil(0.5 * $units / $site)) * $site}]
 
-    # Reserve the widest flop for every register, and a gap of two sites
+    # Reserve the widest flop for every register, and a gap of whole sites
     set slot_width 0
     foreach lib [[ord::get_db] getLibs] {
       foreach master [$lib getMasters] {
