@@ -53,19 +53,23 @@ The whole block's core is sized from the slice's abstract (``syn/config.mk``): a
 
 The slice's abstract obstructs M1 to M6 over the whole slice and takes its M7 obstructions shape by shape from the slice's own M7 wires (``syn/block_obs.tcl`` and ``syn/block_abstract.sh``). The grid of the whole block (``syn/pdn_blocks.tcl``) runs M7 straps every 10.8 um over the slices and drops vias onto each slice's M6 straps where M7 is free.
 
-Before the slice on the registered boundary was finished, this floorplan was checked through placement with an abstract of the slice written after its pin placement (the earlier placement of the slices, mirrored in four orientations, with the first slice floorplan):
+The floorplan was checked twice before a finished slice existed, each time with an abstract of the slice written from an early stage of its layout:
 
 .. list-table::
    :header-rows: 1
 
-   * - Stage
+   * - Check
+     - Die
+     - Slices
      - Result
-   * - Die
-     - 1,821.4 by 1,541.4 um, with a core of 2.79 mm2, 82% of it in the slices and RAMs
-   * - Slices
-     - R0, MX, MY and R180 in the four corners, with their pin edges facing a channel from x = 760.7 to 1,060.7 um
-   * - Power grid
+   * - first slice floorplan, abstract after pin placement, through the power grid and placement
+     - 1,821.4 by 1,541.4 um, core of 2.79 mm2, 82% of it in the slices and RAMs
+     - R0, MX, MY and R180, pins on M4 alone, channel from x = 760.7 to 1,060.7 um
      - one block grid for each slice, with the M7 straps dropped onto the slices' M6 straps and no via left out
+   * - second slice floorplan (780.3 um), abstract after placement, through macro placement
+     - 1,884.7 by 1,604.7 um
+     - R0, R0, MY and MY, moved by 0.236 um (south) and 0.084 um (north) onto the tracks, channel from x = 802.4 to 1,102.4 um
+     - all 2,690 pins of each slice on the tracks of M4 and M6
 
 Results
 -------
