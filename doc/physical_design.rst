@@ -68,7 +68,7 @@ The floorplan was checked twice before a finished slice existed, each time with 
      - one block grid for each slice, with the M7 straps dropped onto the slices' M6 straps and no via left out
    * - second slice floorplan (780.3 um), abstract after placement, through macro placement
      - 1,884.7 by 1,604.7 um
-     - R0, R0, MY and MY, moved by 0.236 um (south) and 0.084 um (north) onto the tracks, channel from x = 802.4 to 1,102.4 um
+     - R0, R0, MY and MY, moved by 0.236 um (south) and 0.084 um (north) onto the tracks, channel from x = 792.4 to 1,092.4 um
      - all 2,690 pins of each slice on the tracks of M4 and M6
 
 Results
