@@ -6,19 +6,31 @@ Poteau-LLC is laid out in the ASAP7 PDK with its SRAM macros, at one clock of 1,
 Synthesis and timing
 --------------------
 
-You synthesize and time the whole block with ``make synth``. It synthesizes the block at the slow corner (1,046,770 cells and 696 macros in the last run) and times the netlist with an ideal clock and wires estimated by fan-out. In that run every endpoint met setup at 1,667 ps, with a worst slack of +31.7 ps, and every endpoint met hold at the fast corner, with a worst slack of +10.1 ps. The estimate of the layout (wires, clock tree and port buffers) met the clock with 80 ps to spare. The run was made on the released RTL before the set walker was split into two modules, and the split was proved equivalent.
+You synthesize and time the whole block with ``make synth``. It synthesizes the block at the slow corner and times the netlist with an ideal clock and wires estimated by fan-out, and then times hold at the fast corner. The last run, on the registered boundary with the credit receiver's capture flop, gave these figures:
 
-These units had the least setup slack in that run:
+==========================  ==============================================================================
+Figure                      Value
+==========================  ==============================================================================
+Cells                       1,153,179, of which 268,013 registers, and 696 macros
+Area                        1,146,808 um2, of which 976,941 um2 in macros
+Setup at WC                 **−67.7 ps** on 32 endpoints (TNS −1,459.1 ps)
+Hold at BC                  +10.4 ps, no failing endpoint
+Estimate of the layout      met with 59 ps to spare (wires, clock tree and port buffers)
+Run time and memory         12.5 min on 2 threads (synthesis 11.0 min, hold timing 1.5 min), peak 3.1 GB
+==========================  ==============================================================================
 
-===============  ======================  ==========================================================
+Every failing endpoint is in the register file and starts at the block's reset input. The reset reaches the APB ready (``o_pready``) through two gates, and the ready enables the register writes, so ``i_rst_n`` reaches the stash windows' ``win_r`` through 7 gates and the 500 ps input budget (−67.7 ps, 101 bits among the 10,000 worst paths). The same start reaches the counters' ``cnt_hi_up_r`` with +30.8 ps. The next units had the least setup slack:
+
+===============  ======================  ==================================================================
 Unit             Worst setup slack (ps)  Path
-===============  ======================  ==========================================================
-retention queue  +31.7                   the lookup's P3 entry select into the offer register
-set walker       +38.4                   destination slot into the slot states
-ingress read     +59.6                   AR FIFO head into the split registers
-slice lookup     +64.5                   P3 entry select into the state array's forwarding register
-return queue     +71.2                   head into the room register
-===============  ======================  ==========================================================
+===============  ======================  ==================================================================
+memory port      +38.5                   a read queue's select into the read path's blocked flag
+slice core       +54.3                   the lookup's P3 entry select into the retention queue's offer
+port ROB         +77.2                   the response crossbar's capture flop into the beat-filled flags
+port window      +91.0                   the watch register into the stash output
+===============  ======================  ==================================================================
+
+On release 1.0 the same target gave 1,046,770 cells, setup +31.7 ps (the retention queue's offer register) and hold +10.1 ps.
 
 Single paths move by up to about 150 ps between synthesis runs of nearly the same netlist, because the buffering of late, wide-fan-out signals differs. A path with less slack than that can therefore fail in another run.
 
