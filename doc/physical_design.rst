@@ -107,6 +107,14 @@ The registered slice boundary is not signed off in layout. The layouts on it:
      - not routed
      - not run
      - stopped in global routing
+   * - slice, second attempt
+     - 216,682 after synthesis
+     - 164
+     - **−189.0** / — after the clock tree
+     - no failing endpoint after the clock tree
+     - —
+     - —
+     - routing
    * - whole block
      - —
      - —
@@ -114,7 +122,7 @@ The registered slice boundary is not signed off in layout. The layouts on it:
      - —
      - —
      - —
-     - not run, as the slice had not finished
+     - started from the slice's clock-tree stage
 
 Slack is in ps at the slow (WC) and fast (BC) corners at 1,667 ps. The units laid out alone, most of them on the released RTL, are listed at the end of this guide.
 
@@ -304,6 +312,66 @@ The other 31 groups (215 endpoints) lie inside the slice and have the whole cycl
      - 23 gates over 363 um
 
 Global routing did not converge. After its 30 extra rounds 27,107 tracks were still over capacity, most of them between x = 200 and 550 um among the RAM macros, and about 7% along the pin edge on M6. The second attempt therefore places the RAMs in columns with channels, spreads the pins over two layers and the whole edge, and places the port registers at their pins (Slice floorplan).
+
+Second attempt on the registered boundary
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The second attempt runs the floorplan of Slice floorplan on the RTL in which the credit receiver, the fills and the walk commands are captured in plain flops, by ``make pnr LAYOUTS=slice`` with 4 layout threads on a machine at a load average of about 21. The figures after the clock tree are those of the flow's report and of ``syn/failing_paths.tcl`` on ``4_cts.odb`` (placement wire estimates, propagated clock):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells after synthesis
+     - 216,682 (49,778 registers), and 164 RAM macros, 273,714 um2
+   * - Die
+     - 780.7 um square at 46% core utilization
+   * - Port registers at their pins
+     - 2,419, within 8.7 um of their pins. Left to the placer: ``i_req_valid`` (5 registers), and the 227 bits of ``i_cfg`` and 21 of ``o_err`` without a register in the slice
+   * - Design area
+     - 284,734 um2 after placement, 284,612 um2 after the clock tree, macros included
+   * - Setup at WC after placement
+     - 5,919 endpoints in 79 groups fail with an ideal clock, none of them at a port
+   * - Clock tree
+     - 49,978 sinks, 2,987 buffers, latency 761.5 to 791.3 ps, skew 29.8 ps
+   * - Setup at WC after the clock tree
+     - −189.0 ps on 237 endpoints in 15 groups (TNS −4,157 ps)
+   * - Hold after the clock tree
+     - no failing endpoint at WC or BC (205 hold buffers)
+   * - Wall time
+     - synthesis 4 min, floorplan and placement 24 min, clock tree 12 min (37 min to the clock tree), peak memory 3.7 GB
+
+Against the first attempt, the failing endpoints after the clock tree fall from 4,993 to 237 and the worst slack from −497.4 to −189.0 ps. Three groups have a port at one end:
+
+==================================  =====================  =========  ======  ===========================  ========  =====================================================================================
+Start                               End                    Endpoints  Slack   Logic / buffers / wire (ps)  Distance  On the path
+==================================  =====================  =========  ======  ===========================  ========  =====================================================================================
+``i_req_valid``                     ``u_req_buf.valid_r``  1          −67.4   193 / 113 / 46               171 um    8 gates: the credit receiver's count adds the wire's valid (``count_nxt``), and its ``valid_r`` is formed from that count
+``u_core.u_data_array.poison_r``    ``o_err``              1          −24.9   5 / 200 / 17                 3 um      the register stands at its pin, with 3 buffers to the port
+``i_req_valid``                     ``u_req_buf.count_r``  1          −0.9    196 / 68 / 23                104 um    6 gates, the same count
+==================================  =====================  =========  ======  ===========================  ========  =====================================================================================
+
+``i_req_valid`` reaches five registers (the capture flop, the count and the valid flag among them), so ``syn/boundary_flops.tcl`` leaves it to the placer. The other groups lie inside the slice and have the whole cycle:
+
+=====================================  ==============================================  =========  ======  ===========================  ========
+Start                                  End                                             Endpoints  Slack   Logic / buffers / wire (ps)  Distance
+=====================================  ==============================================  =========  ======  ===========================  ========
+``u_core.u_ctrl.o_dop``                data RAM ``wd_in``                              3          −189.0  289 / 974 / 449              758 um
+``u_core.u_data_array.stage_valid_r``  data RAM ``wd_in``                              27         −148.5  328 / 907 / 424              620 um
+``u_core.u_data_array.dec_r``          data RAM ``wd_in``                              15         −106.6  521 / 855 / 273              217 um
+tag RAM ``rd_out``                     ``u_core.u_lookup.p3_r``                        5          −102.3  996 / 410 / 105              345 um
+``u_core.u_lookup.p2_pass_r``          ``u_core.u_lookup.p3_r``                        1          −89.1   941 / 569 / 133              189 um
+``u_core.u_lookup.p3_entry_sel_r``     ``u_core.u_mshr_file.u_fill_buf.s1_valid_r``    1          −56.4   922 / 527 / 160              367 um
+``u_core.u_probe.offer_valid_r``       ``u_core.u_lookup.p1_pass_r``                   176        −42.4   541 / 752 / 281              477 um
+``u_core.u_lookup.p3_entry_sel_r``     ``u_core.u_mshr_file.u_fill_buf.s1_alloc_r``    1          −29.7   877 / 552 / 153              310 um
+``u_req_buf.sel_r``                    ``u_core.u_arb.bank_busy_r``                    1          −13.9   632 / 745 / 188              216 um
+``u_core.u_mshr_file.cmd_sel_q``       ``u_core.u_replay_queue.valid_r``               1          −13.0   719 / 571 / 210              184 um
+tag RAM ``rd_out``                     ``u_core.u_lookup.u_tag_report.o_inval_valid``  1          −12.2   861 / 453 / 101              310 um
+``u_core.u_data_array.stage_r``        data RAM ``wd_in``                              2          −8.0    428 / 812 / 309              418 um
+=====================================  ==============================================  =========  ======  ===========================  ========
+
+The data RAMs' write data is the worst of them. The operation from the slice control and the data array's staging registers reach the write data of all 64 data RAMs, whose tiers span 500 um by 770 um, and the repair buffers that wire with up to 44 buffers. The timing repair after global routing works on these groups next.
 
 Placement check of the second floorplan
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
