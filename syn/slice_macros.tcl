@@ -20,6 +20,10 @@ namespace eval slice_macros {
 
   # Place a macro with its lower left corner at (x, y) in um from the core
   # origin. The RAMs have their pins on the west edge, so MY turns them east.
+  # The macro is then raised by less than a track pitch, so that its pins lie
+  # on the tracks of their layer, because the router reaches a macro pin only
+  # on a track. The macros stacked in a column are whole pitches high, so they
+  # are all raised alike and stay clear of each other.
   proc place_macro {inst x y pins} {
     set block [ord::get_db_block]
     set units [$block getDbUnitsPerMicron]
@@ -28,8 +32,22 @@ namespace eval slice_macros {
     $inst setOrient [expr {$pins eq "east" ? "MY" : "R0"}]
     $inst setLocation 0 0
     set box [$inst getBBox]
-    $inst setLocation [expr {[$core xMin] + round($x * $units) - [$box xMin]}] \
-      [expr {[$core yMin] + round($y * $units) - [$box yMin]}]
+    set location_x [expr {[$core xMin] + round($x * $units) - [$box xMin]}]
+    set location_y [expr {[$core yMin] + round($y * $units) - [$box yMin]}]
+    $inst setLocation $location_x $location_y
+    foreach mterm [[$inst getMaster] getMTerms] {
+      if {[$mterm getSigType] in {POWER GROUND}} {
+        continue
+      }
+      set shape [lindex [[lindex [$mterm getMPins] 0] getGeometry] 0]
+      set rows [[$block findTrackGrid [$shape getTechLayer]] getGridY]
+      set origin [lindex $rows 0]
+      set step [expr {[lindex $rows 1] - $origin}]
+      set pin_y [expr {[lindex [$inst getOrigin] 1] + ([$shape yMin] + [$shape yMax]) / 2}]
+      set raise [expr {($origin - $pin_y) % $step}]
+      $inst setLocation $location_x [expr {$location_y + $raise}]
+      break
+    }
     $inst setPlacementStatus FIRM
   }
 
