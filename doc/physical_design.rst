@@ -114,7 +114,7 @@ The registered slice boundary is not signed off in layout. The layouts on it:
      - no failing endpoint after the clock tree
      - —
      - —
-     - routing
+     - stopped at global routing on RAM pins off their tracks, started again
    * - whole block
      - —
      - —
@@ -372,6 +372,8 @@ tag RAM ``rd_out``                     ``u_core.u_lookup.u_tag_report.o_inval_va
 =====================================  ==============================================  =========  ======  ===========================  ========
 
 The data RAMs' write data is the worst of them. The operation from the slice control and the data array's staging registers reach the write data of all 64 data RAMs, whose tiers span 500 um by 770 um, and the repair buffers that wire with up to 44 buffers. The timing repair after global routing works on these groups next.
+
+That run stopped at the start of global routing. The router found no access point for 20,024 of the 20,888 RAM pins (DRT-0073), because ``syn/slice_macros.tcl`` had placed the RAMs without putting their M4 pins on the M4 tracks, which the macro placer does. The script now raises each RAM by less than a track pitch onto the tracks, and the slice was started again from the floorplan with the same netlist. The figures above are those of the stopped run, and the rerun's placement differs only by that shift.
 
 Placement check of the second floorplan
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
