@@ -62,10 +62,23 @@ echo "$test 1" >"$out/testlist"
 echo "gate: top-level test $test on the netlist, built with ${GATE_VERILATE:-poppy verilate}"
 start=$SECONDS
 status=0
+# Leave out the top's cover points, which name RTL instances that the netlist
+# lacks, as the runner leaves out the credit checker
+verilate=$out/verilate.sh
+cat >"$verilate" <<VERILATE
+#!/usr/bin/env bash
+args=()
+for arg in "\$@"; do
+  [ "\$arg" = dv/tb/pt_cover_top.sv ] || args+=("\$arg")
+done
+exec ${GATE_VERILATE:-poppy verilate} "\${args[@]}"
+VERILATE
+chmod +x "$verilate"
+
 # The Makefile exports the job slots of make test, but this target never makes
 # them, and a build that waits for a slot in an empty folder waits for ever. The
 # gate-level test runs alone, so it takes no slot.
-JOB_SLOTS= DV_VERILATE="${GATE_VERILATE:-poppy verilate}" DV_FILELIST=$test_list DV_TESTLIST=$out/testlist \
+JOB_SLOTS= DV_VERILATE="$verilate" DV_FILELIST=$test_list DV_TESTLIST=$out/testlist \
   DV_WORK=$out/dv DV_JOBS=$threads DV_TIMEOUT=${GATE_TIMEOUT:-3600} \
   ./dv/run_tests.sh || status=$?
 echo "gate: top-level test ended in $((SECONDS - start)) s with exit code $status"
