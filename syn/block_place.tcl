@@ -102,12 +102,15 @@ foreach item $blocks corner $corners {
   $inst setLocation $inst_x [expr {$inst_y + $signed}]
   $inst setPlacementStatus FIRM
 
-  # Keep standard cells a halo away from the block
+  # Keep standard cells a halo away from the block. The halo is soft, because
+  # the tap and end cells of the rows beside the block lie inside it, and the
+  # detailed placer refuses fixed cells under a hard blockage.
   set box [$inst getBBox]
-  odb::dbBlockage_create $block \
+  set halo [odb::dbBlockage_create $block \
     [expr {max([$core xMin], [$box xMin] - $block_halo_x)}] [expr {max([$core yMin], [$box yMin] - $block_halo_y)}] \
     [expr {min([$core xMax], [$box xMax] + $block_halo_x)}] [expr {min([$core yMax], [$box yMax] + $block_halo_y)}] \
-    $inst
+    $inst]
+  $halo setSoft
   puts [format "block_place: %s %s at (%.3f, %.3f) to (%.3f, %.3f), pins toward the %s" \
     [$inst getName] $orient [expr {double([$box xMin]) / $units}] [expr {double([$box yMin]) / $units}] \
     [expr {double([$box xMax]) / $units}] [expr {double([$box yMax]) / $units}] \
