@@ -609,4 +609,4 @@ The registered boundary makes these rows stale, and each is laid out again, one 
 Gate-level test
 ---------------
 
-``make gate`` runs the synthesized netlist of the whole block from ``make synth``. From unknown register values it leaves reset with every control output known, and the top-level tests ``smoke`` and ``perf_hit_latency`` (15 cycles) pass on it.
+``make gate`` runs the synthesized netlist of the whole block from ``make synth``. On the netlist of the registered boundary (1,153,179 cells) it leaves reset from unknown register values with every control output known for 200 cycles (27 s, four-state), and the top-level test ``smoke`` passes on it (a build of 170 s and a run of 3 s, two-state). On release 1.0 ``perf_hit_latency`` also passed on the netlist, with 15 cycles.
