@@ -431,6 +431,32 @@ In run 3 the clock tree has a latency of 544 to 831 ps and 287 ps of skew. The R
 Whole block
 -----------
 
+Registered boundary, from the slice's clock-tree stage
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The slice's second attempt was still in its flow when the whole block had to start, so the whole block takes the slice at its clock-tree stage (``PNR_BLOCK_STAGE=4_cts make pnr LAYOUTS=top``), from the run of the slice that later stopped at global routing. Its abstract has the final size and pins of the slice and timing models with placement wire estimates and the built clock tree. The slice has no M7 wire at that stage, so M7 is open over the slices (the stand-in ``pt_slice_detail.lef`` of ``build/pnr/slice/abstract_4_cts/`` says so), and the whole block carries no GDS of the slices, so its GDS merge cannot pass. The run uses 4 layout threads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Result
+     - Wall time
+   * - abstract of the slice (two timing models, LEF)
+     - written from ``4_cts.odb``
+     - 7 min
+   * - synthesis, the slices as boxes
+     - 283,863 cells with 40 register files and 4 slice boxes, 52,544 um2 outside the slices (run beside the slice, 2.1 GB)
+     - 4.5 min
+   * - floorplan, macro placement and power grid
+     - die 1,885.3 by 1,605.3 um, slices R0, R0, MY and MY, every slice pin on its track
+     - 9.7 min
+   * - placement
+     - 551,212 standard cells with the tap cells, and 44 macros, design area 2,510,993 um2 (83% of the core with the slices), global placement 11.0 min at a peak of 4.4 GB
+     - 15.5 min
+
+Detailed placement stopped the first time on 39,120 tap and end cells under the hard halos that ``syn/block_place.tcl`` drew round the slices (DPL-0033). The halos are now soft, and the run was resumed from the placement before it with the halos of that database made soft.
+
 Release 1.0
 ~~~~~~~~~~~
 
