@@ -24,12 +24,12 @@ export MACRO_PLACE_HALO    = 10 10
 
 # Hard blocks of a hierarchical layout, by the stem of their abstracts. The
 # final GDS takes each block's own layout from STEM.gds, so a block cell left
-# empty fails the merge.
+# empty, as for a block taken before its final stage, fails the merge.
 LAYOUT_BLOCKS             ?=
 export ADDITIONAL_LEFS    += $(addsuffix .lef,$(LAYOUT_BLOCKS))
 export WC_LIB_FILES       += $(addsuffix _WC.lib,$(LAYOUT_BLOCKS))
 export BC_LIB_FILES       += $(addsuffix _BC.lib,$(LAYOUT_BLOCKS))
-export ADDITIONAL_GDS     += $(addsuffix .gds,$(LAYOUT_BLOCKS))
+export ADDITIONAL_GDS     += $(wildcard $(addsuffix .gds,$(LAYOUT_BLOCKS)))
 export GDS_ALLOW_EMPTY     = fake.*
 export BLOCK_MASTERS       = $(notdir $(LAYOUT_BLOCKS))
 
@@ -79,11 +79,17 @@ endif
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks $(block_pins_args)
 
 # Put the slice's pins on its east edge only, which faces the channel when the
-# block places the slice. Every other track is enough for its ports and leaves
-# each pin room for its via.
+# block places the slice. They take M4 and M6 at least 0.45 um apart on each,
+# which spreads the slice's ports over the whole edge.
 ifeq ($(LAYOUT_TOP),pt_slice)
-export PLACE_PINS_ARGS     = -min_distance 2 -min_distance_in_tracks \
+export IO_PLACER_H         = M4 M6
+export PLACE_PINS_ARGS     = -min_distance 0.45 \
                              -exclude left:* -exclude top:* -exclude bottom:*
+
+# Place the RAMs in columns with channels for their pins, and the registers of
+# the ports at their pins before global placement
+export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))slice_macros.tcl
+export PRE_GLOBAL_PLACE_TCL = $(dir $(DESIGN_CONFIG))boundary_flops.tcl
 endif
 
 # Hold margin, so that the fast corner keeps positive slack after routing
