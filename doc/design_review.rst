@@ -232,7 +232,7 @@ The microarchitecture was reviewed before design work by reviewers who had no pa
      - A one-cycle reset in mid-traffic reaches the units outside the slices one edge before the slices. The flops at the slice boundary capture an init-done, a credit and a write-back that a slice drove before its own reset. The AXI readies rise for a cycle while the slices clear their memories, a credit counter ends one above its limit and later overruns an input buffer (a lost request and a hung port), and a stale write-back reaches DRAM after the reset.
      - high
      - The reset reaches every unit, inside and outside the slices, through the same number of register stages, so the whole block enters and leaves reset on one edge.
-     - ``br2_reset_traffic`` (one-cycle and long resets with fills, write-backs, read halves and write acks in flight, retention on; no ready during reset or before ``STATUS.INIT_DONE``, an access on every port taken in the first cycle its ready is high, no memory write after a reset of a line that no port wrote since); seed 1 does not reach its aimed moment on the registered boundary and is listed as a known failure
+     - ``br2_reset_traffic`` (one-cycle and long resets with fills, write-backs, read halves and write acks in flight, retention on; no ready during reset or before ``STATUS.INIT_DONE``, an access on every port taken in the first cycle its ready is high, no memory write after a reset of a line that no port wrote since); every seed reaches its aimed moment, since the test tops up idle ports while it waits for it
    * - BR3
      - One slice layout serves all four slices while the slice number is a parameter. With the set walker inside the slice, a CAR entry with four slices presets lines of slice 0's hash in every slice. The window's lines of slices 1 to 3 are never preset, boot reads get SLVERR, and a flush exit writes zeros over slice 0's lines. RTL simulation, the gate-level test and both equivalence checks pass.
      - high

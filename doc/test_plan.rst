@@ -638,9 +638,9 @@ A run that misses any of the following has lost its aim and fails, with a fault 
 - memory latencies of 60 and of 400 cycles;
 - a reset in mid-traffic.
 
-Every seed resets for 8 cycles at power-up and for 2 to 8 cycles in mid-traffic, unless ``+first_reset`` or ``+mid_reset`` gives the length. Seed 9 resets for one cycle at power-up, below the three cycles that the specification asks for after power-up, and seed 13 for one cycle in mid-traffic. Each is the first seed of its arguments, so the CI tier runs them as well. One cycle is not drawn at random, because the error log holds an error at every reset in mid-traffic, and a one-cycle reset then fails the log's assertions (seed 13) and stops the run.
+Every seed resets for 8 cycles at power-up and for 2 to 8 cycles in mid-traffic, unless ``+first_reset`` or ``+mid_reset`` gives the length. Seed 9 resets for one cycle at power-up, below the three cycles that the specification asks for after power-up, and seed 13 for one cycle in mid-traffic. One cycle is not drawn at random, so seed 13 keeps the case of a one-cycle reset while the error log holds an error.
 
-The last run of the list was made on the registered slice boundary, two runs at a time on a shared machine of eight cores with a load average of about 20. Twelve seeds passed and seed 13 failed (``dv/tests/known_failures.txt``). Seeds 8 and 10 are from a rerun after the two test changes described below, and the other seeds ran the same code up to those changes, which do not alter a run that neither hangs nor misses its aim. The times are wall and CPU seconds of the Verilator build without coverage. In the coverage build seed 1 ran the same 138,316 cycles in 456 seconds, 278 of them CPU, alone on the same machine, and the other seeds were not timed there.
+The last run of the list was made on the registered slice boundary, two runs at a time on a shared machine of eight cores with a load average of about 20. Twelve seeds passed and seed 13 failed on the error log's assertions, which were then corrected (below). Seeds 8 and 10 are from a rerun after the two test changes described below, and the other seeds ran the same code up to those changes, which do not alter a run that neither hangs nor misses its aim. The times are wall and CPU seconds of the Verilator build without coverage. In the coverage build seed 1 ran the same 138,316 cycles in 456 seconds, 278 of them CPU, alone on the same machine, and the other seeds were not timed there.
 
 ====  ========  ==========  ============  =======  ======  ======  ======
 Seed  Segments  Slices      CAR exit      Cycles   Wall s  CPU s   Result
@@ -662,7 +662,7 @@ Seed  Segments  Slices      CAR exit      Cycles   Wall s  CPU s   Result
 
 Every seed takes longer than the two minutes that one CI run should take, at about 0.9 to 1.0 ms of CPU a cycle on that machine, and the coverage build takes about twice the CPU time. About 100,000 cycles of each run are set by the block's walks: the CAR entry takes 37,800 to 39,800 cycles with the ports quiet, and a walk over every set (a partition or whole-cache command, the final clean, and the clean-and-invalidate of even seeds) about 19,000 each. Shortening a run further means leaving one of those features to another seed.
 
-Seed 13 stops at cycle 64,837, the first edge after its one-cycle reset in mid-traffic has passed the units, when the error log holds VALID 1, KIND 2 and one uncorrectable error from the memory read error that the test leaves in flight: ``a_ue_count_grows``, ``a_ue_count_exact`` and ``a_valid_cleared_only_by_write`` of the error log fail. With a random reset of one cycle, seed 1 stopped the same way at cycle 65,040. Seed 9, whose one-cycle power-up reset is below the specification's minimum, passes.
+Seed 13 stops at cycle 64,837, the first edge after its one-cycle reset in mid-traffic has passed the units, when the error log holds VALID 1, KIND 2 and one uncorrectable error from the memory read error that the test leaves in flight: ``a_ue_count_grows``, ``a_ue_count_exact`` and ``a_valid_cleared_only_by_write`` of the error log fail. With a random reset of one cycle, seed 1 stopped the same way at cycle 65,040. Seed 9, whose one-cycle power-up reset is below the specification's minimum, passes. The three assertions compared a count or flag with its value in a cycle that was in reset. They now start after a cycle out of reset, and seed 13 passes, run alone on the corrected RTL.
 
 In the first run after the tight phase came onto the registered boundary, seeds 2, 3 and 6 failed the audit, which reported lines in slice 1 or 2 that hash to slice 3. The backdoor kept a stale registration when a slice's captured number started from another slice's value, and read that slice's tags as another's. It now selects each slice by the number that its instance registered last. Seed 8 was stopped by the hang check 20,644 cycles into a flush exit of 4,096 window lines (four slices, two ways) under 72% W back-pressure, with every port waiting. The check now allows, during a flush exit, the time that memory takes to accept the window's write-backs at its current back-pressure, and in the rerun the exit took 34,438 cycles and the seed passed. Seed 10 drew ALPHA 0 with the only lower limit it used and retained no line under it, so the aim now asks for a change of limit with ALPHA not zero.
 

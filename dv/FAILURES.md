@@ -26,7 +26,7 @@ Cases found on the registered boundary and fixed in the testbench:
 
 Cases found earlier and fixed in the design, kept in the list as regressions:
 
-- `mix_rand` seeds 9 (`+first_reset=1`) and 13 (`+mid_reset=1`): after a reset of one cycle, at power-up or in mid-traffic, assertions of the memory read path (`a_one_table_match`) and of the error log fired in the first cycle out of reset, on the design before the slice boundary was registered. Both pass on the design whose reset reaches every unit through two register stages. The cause on the earlier design was not traced.
+- `mix_rand` seeds 9 (`+first_reset=1`) and 13 (`+mid_reset=1`): after a reset of one cycle, at power-up or in mid-traffic, assertions of the memory read path (`a_one_table_match`) and of the error log fired in the first cycle out of reset, on the design before the slice boundary was registered. Both passed on the design whose reset reaches every unit through two register stages until the random test's tight phase was added. With it, seed 13 stopped at cycle 64,837 on three error-log assertions (`a_ue_count_grows`, `a_ue_count_exact`, `a_valid_cleared_only_by_write`) that compare a count or flag with its value in the cycle before, which was in reset: the log was right and the checks were not. The checks now start after a cycle out of reset, and seed 13 passes.
 - `release_hit_latency_kinds` seed 1: an unloaded read hit of two lines whose first beat lies in the upper 32 bytes of its first line takes 17 cycles.
   - Stimulus: four slices, 240 lines warmed by reads, then one read hit at a time with 40 idle cycles between, each kind on each of the five ports (ARID = port + 1). The failing kinds are INCR 2 x 16 bytes from offset 48 (0x24008f0 on port 0), INCR 4 x 16 bytes from offset 32 (0x2400b60) and INCR 2 x 8 bytes from offset 56 (0x2400df8), each touching two cached lines.
   - Expected: at most 16 cycles from AR accepted to the first R beat (the customer's requirements, Targets), with no memory read.
