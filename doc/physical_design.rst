@@ -114,7 +114,7 @@ The registered slice boundary is not signed off in layout. The layouts on it:
      - no failing endpoint after the clock tree
      - —
      - —
-     - stopped at global routing on RAM pins off their tracks, started again
+     - stopped at global routing on RAM pins off their tracks; the rerun reached −4.2 ps on 3 endpoints after global routing
    * - whole block
      - —
      - —
@@ -374,6 +374,20 @@ tag RAM ``rd_out``                     ``u_core.u_lookup.u_tag_report.o_inval_va
 The data RAMs' write data is the worst of them. The operation from the slice control and the data array's staging registers reach the write data of all 64 data RAMs, whose tiers span 500 um by 770 um, and the repair buffers that wire with up to 44 buffers. The timing repair after global routing works on these groups next.
 
 That run stopped at the start of global routing. The router found no access point for 20,024 of the 20,888 RAM pins (DRT-0073), because ``syn/slice_macros.tcl`` had placed the RAMs without putting their M4 pins on the M4 tracks, which the macro placer does. The script now raises each RAM by less than a track pitch onto the tracks, and the slice was started again from the floorplan with the same netlist. The figures above are those of the stopped run, and the rerun's placement differs only by that shift.
+
+The rerun placed the same 2,419 registers at their pins (within 9.4 um) and reached these stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Result
+   * - clock tree
+     - 49,978 sinks, 2,249 buffers, latency 760.9 to 788.4 ps, skew 27.5 ps, 29 hold buffers. Setup −223.0 ps at WC (TNS −2,357 ps), no hold failure. 8.0 min at a peak of 3.8 GB
+   * - global route
+     - 6,036,629 um of wire. After its 30 extra rounds 2,642 tracks on 2,567 gcell edges are over capacity (1,950 of them on M6, the rest spread over M2 to M7), against 27,107 in the first attempt. The tightest gcell, at (584.8, 531.2) um between the tag columns, asks for 110% of what detailed routing can fill, and 0.3% of the die lies above 100%
+   * - timing repair after global route
+     - setup −4.2 ps at WC on 3 endpoints (TNS −16.9 ps), the worst ``u_req_buf.count_r`` behind ``i_req_valid``, then a data RAM's write data and the lookup's ``p3_r``
 
 Placement check of the second floorplan
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
