@@ -471,6 +471,47 @@ The slice's second attempt was still in its flow when the whole block had to sta
 
 Detailed placement stopped the first time on 39,120 tap and end cells under the hard halos that ``syn/block_place.tcl`` drew round the slices (DPL-0033). The halos are now soft, and the run was resumed from the placement before it with the halos of that database made soft.
 
+After the resumed detailed placement the run reached:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Result
+     - Wall time
+   * - clock tree
+     - 70,692 sinks (the slices' clock pins among them), 3,091 buffers, latency 901.9 to 1,697.0 ps with the slices' own latency, skew 795.0 ps, 1,992 hold buffers. Setup −1,164.2 ps at WC (TNS −343.9 ns), no hold failure. Peak memory 5.5 GB
+     - 10.8 min
+
+Timed after the clock tree with placement wire estimates by ``syn/failing_paths.tcl``, 1,700 endpoints in 106 groups miss setup at WC, and none misses hold. Only five groups (75 endpoints) have a slice port at one end, against 246 registers and ports with 14,330 endpoints on release 1.0. Each is a wire between a slice pin and a register that stands far from it in the channel, or one with logic behind the pin:
+
+===================================  ====================================  =========  ======  ===========================  ========
+Start                                End                                   Endpoints  Slack   Logic / buffers / wire (ps)  Distance
+===================================  ====================================  =========  ======  ===========================  ========
+``u_req_xbar.g_slice.u_tx.data_r``   slice ``i_req``                       64         −653.3  0 / 2,020 / 141              1,455 um
+``u_rst_slice.rst_n_r``              slice ``i_rst_n``                     2          −522.4  0 / 1,757 / 274              1,574 um
+slice ``o_err``                      ``u_regs.u_err_log.slice_err_r``      6          −338.1  0 / 1,603 / 57               744 um
+``u_req_xbar.g_slice.u_tx.valid_r``  slice ``i_req_valid``                 2          −207.4  0 / 1,208 / 200              1,453 um
+slice ``o_wb_valid``                 ``u_mem_port.g_queue.u_wbq.valid_r``  1          −201.0  204 / 1,217 / 194            972 um
+===================================  ====================================  =========  ======  ===========================  ========
+
+The worst groups lie outside the slices, in the logic of the channel and the block's own ports:
+
+==========================================  ======================================  =========  ========  ===========================  ========
+Start                                       End                                     Endpoints  Slack     Logic / buffers / wire (ps)  Distance
+==========================================  ======================================  =========  ========  ===========================  ========
+``i_penable``                               ``o_prdata``                            26         −1,164.2  279 / 1,215 / 283            15 um
+``u_regs.u_err_log.slice_valid_r``          ``u_regs.u_err_log.entry_r``            56         −1,146.2  455 / 1,805 / 405            455 um
+``i_pwrite``                                ``o_prdata``                            6          −1,129.2  302 / 1,147 / 286            4 um
+``i_rst_n``                                 ``o_s_rvalid``                          5          −1,100.8  93 / 1,273 / 347             1,621 um
+``i_rst_n``                                 ``o_m_awvalid``                         1          −1,027.2  169 / 1,163 / 308            1,612 um
+``u_req_xbar.g_slice.u_tx.credit_r``        ``o_pslverr``                           1          −995.7    434 / 1,414 / 195            637 um
+``g_port.u_ingress.u_rob.u_r_fifo.head_r``  ``o_s_rdata``                           591        −621.7    129 / 1,332 / 195            1,169 um
+``g_port.u_ingress.u_wr.u_aw_fifo.head_r``  ``g_port.u_ingress.u_wr.check_high_r``  3          −600.9    823 / 1,164 / 187            256 um
+==========================================  ======================================  =========  ========  ===========================  ========
+
+The APB read data and error are formed in the same cycle from ``i_penable`` and ``i_pwrite`` and from state across the channel (the request crossbar's credits), and the block reset input gates AXI valid outputs 1.6 mm away in the same cycle. These need registers in the RTL. The wires between the crossbar's send registers and the slice pins, and the one slice reset register for all four slices, need a register of the channel standing at each slice's pins.
+
 Release 1.0
 ~~~~~~~~~~~
 
