@@ -122,7 +122,7 @@ The registered slice boundary is not signed off in layout. The layouts on it:
      - —
      - —
      - —
-     - started from the slice's clock-tree stage
+     - from the slice's clock-tree stage, −1,164.2 ps after the clock tree, globally routed
 
 Slack is in ps at the slow (WC) and fast (BC) corners at 1,667 ps. The units laid out alone, most of them on the released RTL, are listed at the end of this guide.
 
@@ -482,6 +482,9 @@ After the resumed detailed placement the run reached:
    * - clock tree
      - 70,692 sinks (the slices' clock pins among them), 3,091 buffers, latency 901.9 to 1,697.0 ps with the slices' own latency, skew 795.0 ps, 1,992 hold buffers. Setup −1,164.2 ps at WC (TNS −343.9 ns), no hold failure. Peak memory 5.5 GB
      - 10.8 min
+   * - global route
+     - 9,163,273 um of wire on 488,446 nets. After 16 of its 30 extra rounds one track on M6 is over capacity, and no gcell lies above what detailed routing can fill (the tightest asks for 102%, in the channel at (914.3, 745.6) um)
+     - 4 min
 
 Timed after the clock tree with placement wire estimates by ``syn/failing_paths.tcl``, 1,700 endpoints in 106 groups miss setup at WC, and none misses hold. Only five groups (75 endpoints) have a slice port at one end, against 246 registers and ports with 14,330 endpoints on release 1.0. Each is a wire between a slice pin and a register that stands far from it in the channel, or one with logic behind the pin:
 
