@@ -116,13 +116,13 @@ The registered slice boundary is not signed off in layout. The layouts on it:
      - —
      - stopped at global routing on RAM pins off their tracks; the rerun reached −4.2 ps on 3 endpoints after global routing
    * - whole block
+     - 551,212 after placement, with the tap cells
+     - 4 slices, 40 register files
+     - **−1,164.2** / — after the clock tree
+     - no failing endpoint after the clock tree
      - —
      - —
-     - —
-     - —
-     - —
-     - —
-     - from the slice's clock-tree stage, −1,164.2 ps after the clock tree, globally routed
+     - from the slice's clock-tree stage, globally routed
 
 Slack is in ps at the slow (WC) and fast (BC) corners at 1,667 ps. The units laid out alone, most of them on the released RTL, are listed at the end of this guide.
 
