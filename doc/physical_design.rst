@@ -693,4 +693,4 @@ The registered boundary makes these rows stale, and each is laid out again, one 
 Gate-level test
 ---------------
 
-``make gate`` runs the synthesized netlist of the whole block from ``make synth``. On the netlist of the registered boundary (1,153,179 cells) it leaves reset from unknown register values with every control output known for 200 cycles (27 s, four-state), and the top-level test ``smoke`` passes on it (202 s with the build, of which the run took 3 s, two-state). On release 1.0 ``perf_hit_latency`` also passed on the netlist, with 15 cycles.
+``make gate`` runs the synthesized netlist of the whole block from ``make synth``. On the netlist of the registered boundary (1,153,179 cells) it leaves reset from unknown register values with every control output known for 200 cycles (27 s, four-state), and the top-level test ``smoke`` passes on it (202 s with the build, of which the run took 3 s, two-state). ``make gate GATE_TEST=br3_car_slices`` passes on the same netlist (a flush exit of 4,096 lines, none outside the window and none twice, in 10,316 cycles). It took 4.5 min with the build, of which the run took 169 s, at a peak of 4.3 GB. On release 1.0 ``perf_hit_latency`` also passed on the netlist, with 15 cycles.
