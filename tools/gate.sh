@@ -58,7 +58,11 @@ fi
 test_list=$out/pt_llc_gate_test.f
 cat "$list" >"$test_list"
 echo dv/gate/pt_gate_audit.sv >>"$test_list"
-echo "$test 1" >"$out/testlist"
+# Run the seeds of GATE_SEEDS (1 by default)
+: >"$out/testlist"
+for seed in ${GATE_SEEDS:-1}; do
+  echo "$test $seed" >>"$out/testlist"
+done
 echo "gate: top-level test $test on the netlist, built with ${GATE_VERILATE:-poppy verilate}"
 start=$SECONDS
 status=0
