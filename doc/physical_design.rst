@@ -485,6 +485,9 @@ After the resumed detailed placement the run reached:
    * - global route
      - 9,163,273 um of wire on 488,446 nets. After 16 of its 30 extra rounds one track on M6 is over capacity, and no gcell lies above what detailed routing can fill (the tightest asks for 102%, in the channel at (914.3, 745.6) um)
      - 4 min
+   * - timing repair after global route
+     - setup −1,212.7 ps at WC (TNS −204.5 ns). The repair stopped with 927 ends missing, as it took the target to be out of reach (RSZ-9960). Peak memory 7.0 GB
+     - 6.3 min
 
 Timed after the clock tree with placement wire estimates by ``syn/failing_paths.tcl``, 1,700 endpoints in 106 groups miss setup at WC, and none misses hold. Only five groups (75 endpoints) have a slice port at one end, against 246 registers and ports with 14,330 endpoints on release 1.0. Each is a wire between a slice pin and a register that stands far from it in the channel, or one with logic behind the pin:
 
