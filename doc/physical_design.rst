@@ -114,15 +114,15 @@ The registered slice boundary is not signed off in layout. The layouts on it:
      - no failing endpoint after the clock tree
      - —
      - —
-     - stopped at global routing on RAM pins off their tracks, started again
+     - stopped at global routing on RAM pins off their tracks; the rerun reached −4.2 ps on 3 endpoints after global routing
    * - whole block
+     - 551,212 after placement, with the tap cells
+     - 4 slices, 40 register files
+     - **−1,164.2** / — after the clock tree
+     - no failing endpoint after the clock tree
      - —
      - —
-     - —
-     - —
-     - —
-     - —
-     - started from the slice's clock-tree stage
+     - from the slice's clock-tree stage, globally routed
 
 Slack is in ps at the slow (WC) and fast (BC) corners at 1,667 ps. The units laid out alone, most of them on the released RTL, are listed at the end of this guide.
 
@@ -375,6 +375,20 @@ The data RAMs' write data is the worst of them. The operation from the slice con
 
 That run stopped at the start of global routing. The router found no access point for 20,024 of the 20,888 RAM pins (DRT-0073), because ``syn/slice_macros.tcl`` had placed the RAMs without putting their M4 pins on the M4 tracks, which the macro placer does. The script now raises each RAM by less than a track pitch onto the tracks, and the slice was started again from the floorplan with the same netlist. The figures above are those of the stopped run, and the rerun's placement differs only by that shift.
 
+The rerun placed the same 2,419 registers at their pins (within 9.4 um) and reached these stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Result
+   * - clock tree
+     - 49,978 sinks, 2,249 buffers, latency 760.9 to 788.4 ps, skew 27.5 ps, 29 hold buffers. Setup −223.0 ps at WC (TNS −2,357 ps), no hold failure. 8.0 min at a peak of 3.8 GB
+   * - global route
+     - 6,036,629 um of wire. After its 30 extra rounds 2,642 tracks on 2,567 gcell edges are over capacity (1,950 of them on M6, the rest spread over M2 to M7), against 27,107 in the first attempt. The tightest gcell, at (584.8, 531.2) um between the tag columns, asks for 110% of what detailed routing can fill, and 0.3% of the die lies above 100%
+   * - timing repair after global route
+     - setup −4.2 ps at WC on 3 endpoints (TNS −16.9 ps), the worst ``u_req_buf.count_r`` behind ``i_req_valid``, then a data RAM's write data and the lookup's ``p3_r``
+
 Placement check of the second floorplan
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -456,6 +470,53 @@ The slice's second attempt was still in its flow when the whole block had to sta
      - 15.5 min
 
 Detailed placement stopped the first time on 39,120 tap and end cells under the hard halos that ``syn/block_place.tcl`` drew round the slices (DPL-0033). The halos are now soft, and the run was resumed from the placement before it with the halos of that database made soft.
+
+After the resumed detailed placement the run reached:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Result
+     - Wall time
+   * - clock tree
+     - 70,692 sinks (the slices' clock pins among them), 3,091 buffers, latency 901.9 to 1,697.0 ps with the slices' own latency, skew 795.0 ps, 1,992 hold buffers. Setup −1,164.2 ps at WC (TNS −343.9 ns), no hold failure. Peak memory 5.5 GB
+     - 10.8 min
+   * - global route
+     - 9,163,273 um of wire on 488,446 nets. After 16 of its 30 extra rounds one track on M6 is over capacity, and no gcell lies above what detailed routing can fill (the tightest asks for 102%, in the channel at (914.3, 745.6) um)
+     - 4 min
+   * - timing repair after global route
+     - setup −1,212.7 ps at WC (TNS −204.5 ns). The repair stopped with 927 ends missing, as it took the target to be out of reach (RSZ-9960). Peak memory 7.0 GB
+     - 6.3 min
+
+Timed after the clock tree with placement wire estimates by ``syn/failing_paths.tcl``, 1,700 endpoints in 106 groups miss setup at WC, and none misses hold. Only five groups (75 endpoints) have a slice port at one end, against 246 registers and ports with 14,330 endpoints on release 1.0. Each is a wire between a slice pin and a register that stands far from it in the channel, or one with logic behind the pin:
+
+===================================  ====================================  =========  ======  ===========================  ========
+Start                                End                                   Endpoints  Slack   Logic / buffers / wire (ps)  Distance
+===================================  ====================================  =========  ======  ===========================  ========
+``u_req_xbar.g_slice.u_tx.data_r``   slice ``i_req``                       64         −653.3  0 / 2,020 / 141              1,455 um
+``u_rst_slice.rst_n_r``              slice ``i_rst_n``                     2          −522.4  0 / 1,757 / 274              1,574 um
+slice ``o_err``                      ``u_regs.u_err_log.slice_err_r``      6          −338.1  0 / 1,603 / 57               744 um
+``u_req_xbar.g_slice.u_tx.valid_r``  slice ``i_req_valid``                 2          −207.4  0 / 1,208 / 200              1,453 um
+slice ``o_wb_valid``                 ``u_mem_port.g_queue.u_wbq.valid_r``  1          −201.0  204 / 1,217 / 194            972 um
+===================================  ====================================  =========  ======  ===========================  ========
+
+The worst groups lie outside the slices, in the logic of the channel and the block's own ports:
+
+==========================================  ======================================  =========  ========  ===========================  ========
+Start                                       End                                     Endpoints  Slack     Logic / buffers / wire (ps)  Distance
+==========================================  ======================================  =========  ========  ===========================  ========
+``i_penable``                               ``o_prdata``                            26         −1,164.2  279 / 1,215 / 283            15 um
+``u_regs.u_err_log.slice_valid_r``          ``u_regs.u_err_log.entry_r``            56         −1,146.2  455 / 1,805 / 405            455 um
+``i_pwrite``                                ``o_prdata``                            6          −1,129.2  302 / 1,147 / 286            4 um
+``i_rst_n``                                 ``o_s_rvalid``                          5          −1,100.8  93 / 1,273 / 347             1,621 um
+``i_rst_n``                                 ``o_m_awvalid``                         1          −1,027.2  169 / 1,163 / 308            1,612 um
+``u_req_xbar.g_slice.u_tx.credit_r``        ``o_pslverr``                           1          −995.7    434 / 1,414 / 195            637 um
+``g_port.u_ingress.u_rob.u_r_fifo.head_r``  ``o_s_rdata``                           591        −621.7    129 / 1,332 / 195            1,169 um
+``g_port.u_ingress.u_wr.u_aw_fifo.head_r``  ``g_port.u_ingress.u_wr.check_high_r``  3          −600.9    823 / 1,164 / 187            256 um
+==========================================  ======================================  =========  ========  ===========================  ========
+
+The APB read data and error are formed in the same cycle from ``i_penable`` and ``i_pwrite`` and from state across the channel (the request crossbar's credits), and the block reset input gates AXI valid outputs 1.6 mm away in the same cycle. These need registers in the RTL. The wires between the crossbar's send registers and the slice pins, and the one slice reset register for all four slices, need a register of the channel standing at each slice's pins.
 
 Release 1.0
 ~~~~~~~~~~~
@@ -635,4 +696,4 @@ The registered boundary makes these rows stale, and each is laid out again, one 
 Gate-level test
 ---------------
 
-``make gate`` runs the synthesized netlist of the whole block from ``make synth``. On the netlist of the registered boundary (1,153,179 cells) it leaves reset from unknown register values with every control output known for 200 cycles (27 s, four-state), and the top-level test ``smoke`` passes on it (202 s with the build, of which the run took 3 s, two-state). On release 1.0 ``perf_hit_latency`` also passed on the netlist, with 15 cycles.
+``make gate`` runs the synthesized netlist of the whole block from ``make synth``. On the netlist of the registered boundary (1,153,179 cells) it leaves reset from unknown register values with every control output known for 200 cycles (27 s, four-state), and the top-level test ``smoke`` passes on it (202 s with the build, of which the run took 3 s, two-state). ``make gate GATE_TEST=br3_car_slices`` passes on the same netlist (a flush exit of 4,096 lines, none outside the window and none twice, in 10,316 cycles). It took 4.5 min with the build, of which the run took 169 s, at a peak of 4.3 GB. On release 1.0 ``perf_hit_latency`` also passed on the netlist, with 15 cycles.
