@@ -55,9 +55,10 @@ Version 1.0 was the first release, with every feature listed above. Since then e
 |---|---|---|
 | Five performance targets | all met (Measured results below) | `make test`, the tests named there |
 | Ring-buffer trace | 1,199 misses of 1,200 accesses without retention, 375 with it | `make test` (`sc_ring_trace`) |
-| Synthesis of the whole block | not run on the registered boundary; on release 1.0 setup +31.7 ps, hold +10.1 ps at the fast corner | `make synth` |
-| Layout of the slice | **miss**: first attempt on the registered boundary, setup −497.4 ps at the slow corner after the clock tree (4,993 endpoints), hold +12.5 ps; not yet routed when this was written | `make pnr LAYOUTS=slice` |
-| Layout of the whole block | **miss**: not laid out on the registered boundary; on release 1.0 not routed after two attempts | `make pnr LAYOUTS=top` |
+| Synthesis of the whole block | **miss**: setup −67.7 ps at the slow corner on 32 endpoints, all from the block's reset input through PREADY into the register writes, hold +10.4 ps at the fast corner; that path was then taken out of the RTL, and synthesis was not run again to the end | `make synth` |
+| Gate-level runs | the netlist leaves reset from unknown values with every control output known, and `smoke` and `br3_car_slices` pass on it | `make gate`, `make gate GATE_TEST=br3_car_slices` |
+| Layout of the slice | **miss**: second attempt on the registered boundary, setup −4.2 ps at the slow corner on 3 endpoints after the repair that follows global routing, no hold failure after the clock tree; detailed routing was still running when this was written | `make pnr LAYOUTS=slice` |
+| Layout of the whole block | **miss**: first attempt on the registered boundary, from the slice's clock-tree stage: setup −1,164.2 ps after the clock tree and −1,212.7 ps after global routing, no hold failure; on release 1.0 not routed after two attempts | `make pnr LAYOUTS=top` |
 | Coverage | 100.0% of lines (2,289 of 2,290), 99.6% of branches (1,744 of 1,751), 74 of 74 cover points, in a CI run on an earlier commit of the registered boundary | `make coverage` |
 | Formal | 14 of 14 proofs pass on the registered boundary, among them the credit channel proof; rob and the write tracker's same-ID order and chain invariants are bounded (depths 13, 14 and 10) | `make formal` |
 | Mutants | 51 rows (M16 and M42 left with their lines): in the same CI run 43 killed by their tests, 5 proved equivalent and 2 waived survivors (M39, M49), with one row still running when this was written | `make mutants` |
@@ -120,16 +121,20 @@ A target runs at most `JOBS` tests, builds, seeds, proofs or mutants at a time (
 
 ## Known issues
 
-Each line is a miss (a target, check or feature not yet met), a weakness found by a test, a probe or by reading the design, or a limit of the specification, with its reason. One test run is known to fail (`dv/tests/known_failures.txt`).
+Each line is a miss (a target, check or feature not yet met), a weakness found by a test, a probe or by reading the design, or a limit of the specification, with its reason. No test run is known to fail (`dv/tests/known_failures.txt` is empty).
 
-- Miss: the slice on the registered boundary misses setup at the slow corner by 497.4 ps after the clock tree on its first attempt (`make pnr LAYOUTS=slice`, 4,993 endpoints, 40 of its 71 failing groups at a port), because the placer puts the boundary flops up to 825 um from their pins on the one pin edge, and because three inputs enable whole buffers straight from the pin (`i_req_valid` the 3,749 bits of the input buffer, `i_fill_valid` and `i_walk_start`). Its global route still had 27,107 tracks of overflow, most of them on M6 along the pin edge, when this was written. The credit receiver needs a plain capture flop in front of its storage, the boundary flops need placing at the pin edge, and the pins need more layers or a routing strip along that edge (`doc/layout_results.rst`).
-- Miss: the whole block is not laid out on the registered boundary, because its layout takes the slice's finished layout as its hard block. On release 1.0 it was not routed after two attempts (setup −3,441.5 ps after the clock tree, `doc/physical_design.rst`).
-- Miss: `make synth` and `make gate` were not run on the registered boundary, so the synthesis figures and the gate-level run of `br3_car_slices` with 1, 2 and 4 slices on the netlist are still to be made.
+- Miss: the slice misses setup at the slow corner by 4.2 ps on 3 endpoints after global routing in its second attempt on the registered boundary (`make pnr LAYOUTS=slice`, first attempt −497.4 ps), and its detailed routing had not finished when this was written. The worst endpoint is the request buffer's count behind `i_req_valid`, then a data RAM's write data and the lookup's `p3_r` behind the tag RAM's read data (12 gates, not restructured). Global routing left 2,642 tracks over capacity, most on M6 (`doc/physical_design.rst`).
+- Miss: the whole block misses setup by 1,164.2 ps after the clock tree and 1,212.7 ps after global routing (`make pnr LAYOUTS=top`, from the slice's clock-tree stage), because paths of the channel still run in one cycle across it: the APB read data and PSLVERR are formed from `i_penable`, `i_pwrite` and state across the channel, the reset input gates AXI valid outputs up to 1.6 mm away, the error log's capture feeds its log entry through 455 ps of logic, and the wires from the request crossbar's send registers to the slice pins run 1.45 mm with no register at the slice's edge of the channel. These need registers in the RTL.
+- Miss: `make synth` found the block's reset input reaching the register writes through PREADY (−67.7 ps). That path is out of the RTL now, and synthesis was not run again to the end.
 - Miss: the data array laid out alone misses setup at the slow corner by 133.3 ps, because of long wires into its RAM pins, though it meets the clock inside the slice.
-- Miss: the current CI flow has not been timed to the end on two cores. Its last eight-core run took 16,440 s of CPU, which is more than 137 minutes on two cores. The tier of 66 runs (`dv/tests/tier`) and the cheaper tests of M13 and M41 remove about 3,800 s of it by the figures of earlier runs, which leaves about 12,600 s, about 105 minutes on two cores if both stay busy. The rest is mostly the mutant table's top-level rows (about 45 s of CPU for Verilator's run on each, the objects the fault changes, a full recompile for M23, M30 and M47, and tests that run four to five times as long on the `-O0` model) and the coverage builds.
+- Miss: `.ci/run` has not been timed to the end on two cores, and by the CPU time of its steps it takes more than the 100 minutes aimed at. A run pinned to two cores with `CI_JOBS=2`, with other work kept off those cores, was stopped after 49 minutes, when lint, elab and formal (1,558 s, 426 s of CPU) and the slice, set-cooperation and MSHR testbenches had finished, the top-level coverage model was still building, and the mutant step had re-proved three rows whose recorded proofs a package change had made stale (M29 alone 1,562 s). The tier of 67 runs (`dv/tests/tier`) cut about 3,800 s of CPU; the rest is mostly the mutant table's top-level rows (Verilator's own 45 s on each, a full recompile for M23, M30 and M47, tests four to five times slower on the `-O0` model) and the coverage builds.
 - Miss: the formal proofs cover units with their neighbours modelled, not the whole slice, and the reorder buffer and the write tracker's same-ID order and chain invariants are proved only to depths 13, 14 and 10, because their inductions did not finish (`dv/formal/README.rst`).
-- Failing test: `br2_reset_traffic` seed 1 does not reach the cycle it aims its reset at (a fill half, an open write, R and B in flight together) on the registered boundary, whose latencies differ; seeds 2 to 4 reach it and pass (`dv/FAILURES.md`).
 - Not built: the later features of the requirements (a per-partition stride prefetcher, far atomics, way power-down with retention, a patrol scrubber and per-partition MSHR reservation), because the registered slice boundary came first.
+- Weakness: the valid flops of four slice outputs (`o_rd_valid`, `o_wack_valid`, `o_mrd_valid`, `o_wb_valid`) also feed the slice's idle status through one gate each, so the layout cannot stand them at their pins alone.
+- Weakness: `pt_slice_lookup` (890 lines, about 220 of them assertions), `pt_rob`, `pt_set_walker`, `pt_slice_core`, `pt_slice_ctrl` and `pt_mshr_file` are past the 600 lines a module should keep to.
+- Weakness: a tag injection is reported done from flops, so `ERR_INJ.ARM` clears exactly at the specification's limit of 4 cycles after the flipped entry is written, with no cycle to spare.
+- Weakness: each `mix_rand` seed runs 130,000 to 220,000 cycles, about 100,000 of them in the block's own walks (CAR entry and whole-cache commands), so only its first seed runs in CI. It prints, but does not check, the lines retained under each pointer limit.
+- Weakness: in the range-walk seeds of `wr1_walk_forward` (1 to 6) the forwarding window lies on the last offset of the sweep, so one more cycle of latency would take the test off its aim.
 - Weakness: the credit checker of the formal proof (`dv/formal/credit_props.sv`) is bound in simulation on every slice's request channel only; the read-half, write-ack, memory-read and write-back channels are checked by the assertions of their senders and receivers.
 - Weakness: tests aimed at a cycle window (`sc_dr3`, `sc_fill_wait`) lose their aim when the pipeline's latency changes, so their sweeps were re-centred for the registered boundary, where a fill reaches the slice about 12 cycles after the memory latency.
 - Weakness: mutants M39 and M49 are waived survivors by reasoning, because M39's equivalence proof did not finish in 25 minutes and M49's fault enters through the arbiter, outside the module a proof can take (`dv/mutants/waivers.tsv`).
@@ -157,6 +162,7 @@ Each line is a miss (a target, check or feature not yet met), a weakness found b
 - Limit of the specification: it does not say how many line requests a FIXED burst or a WRAP burst that visits its first line twice makes, so the design makes one per FIXED beat and one per visit (`release_full_lines`).
 - Limit of the specification: it does not say what happens to a write with the cache disabled to a line that is still cached, so the design performs it in the cache.
 - Limit of the specification: `ERR_INJ` accepts arming for a slice that is not enabled, and the response to a burst that straddles the live CAR window's edge before memory-ready is not stated.
+- Limit of the specification: it gives no bound on a port's wait during a flush exit from CAR. With 4,096 window lines and 72% back-pressure on the memory W channel, every port waited more than 20,644 cycles for a response (`mix_rand` seed 8).
 - Limit of the specification: a memory read error is logged with syndrome 2 whether the response was SLVERR or DECERR, because the specification gives one code.
 - Limit of the specification: a transfer already offered on the manager port stays offered when memory-ready falls, because AXI4 requires it, so the controller can still take it.
 - Limit of the specification: the logged address of a tag error in a retained copy uses the entry's own (destination) set, and whether an AR offered before a write's AW but taken after it breaks the read rule is not stated, so the DDR model checks both moments.
