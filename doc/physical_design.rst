@@ -6,29 +6,21 @@ Poteau-LLC is laid out in the ASAP7 PDK with its SRAM macros, at one clock of 1,
 Synthesis and timing
 --------------------
 
-You synthesize and time the whole block with ``make synth``. It synthesizes the block at the slow corner and times the netlist with an ideal clock and wires estimated by fan-out, and then times hold at the fast corner. The last run, on the registered boundary with the credit receiver's capture flop, gave these figures:
+You synthesize and time the whole block with ``make synth``. It synthesizes the block at the slow corner and times the netlist with an ideal clock and wires estimated by fan-out, and then times hold at the fast corner. The last run, on the registered boundary with the credit receiver's capture flop and the register file's decode on its wake-up flop, gave these figures:
 
 ==========================  ==============================================================================
 Figure                      Value
 ==========================  ==============================================================================
-Cells                       1,153,179, of which 268,013 registers, and 696 macros
-Area                        1,146,808 um2, of which 976,941 um2 in macros
-Setup at WC                 **−67.7 ps** on 32 endpoints (TNS −1,459.1 ps)
-Hold at BC                  +10.4 ps, no failing endpoint
-Estimate of the layout      met with 59 ps to spare (wires, clock tree and port buffers)
-Run time and memory         12.5 min on 2 threads (synthesis 11.0 min, hold timing 1.5 min), peak 3.1 GB
+Cells                       1,176,154, and 696 macros
+Area                        1,151,424 um2, of which 976,941 um2 in macros
+Setup at WC                 **−88.7 ps** on 1 endpoint (TNS −88.7 ps)
+Hold at BC                  +10.1 ps, no failing endpoint
+Run time                    18 min on 3 threads and 1.8 min of hold timing, on a loaded machine
 ==========================  ==============================================================================
 
-Every failing endpoint is in the register file and starts at the block's reset input. The reset reaches the APB ready (``o_pready``) through two gates, and the ready enables the register writes, so ``i_rst_n`` reaches the stash windows' ``win_r`` through 7 gates and the 500 ps input budget (−67.7 ps, 101 bits among the 10,000 worst paths). The same start reaches the counters' ``cnt_hi_up_r`` with +30.8 ps. The next units had the least setup slack:
+The failing endpoint is the memory port's ``u_rd.head_blocked_r``, behind a read queue's select ``sel_r`` with a fan-out of 39 and 20 gates. The same path met the clock by 38.5 ps in the run before, which shows how far single paths move between runs. The next paths had 17.1 ps (the MSHR pass command into the write-ack queue's reservation) and 25.1 ps (the state array's segment select into the lookup's ``p3_r``).
 
-===============  ======================  ==================================================================
-Unit             Worst setup slack (ps)  Path
-===============  ======================  ==================================================================
-memory port      +38.5                   a read queue's select into the read path's blocked flag
-slice core       +54.3                   the lookup's P3 entry select into the retention queue's offer
-port ROB         +77.2                   the response crossbar's capture flop into the beat-filled flags
-port window      +91.0                   the watch register into the stash output
-===============  ======================  ==================================================================
+The run before it, without the register file's change, failed by 67.7 ps on 32 endpoints. All of them started at the block's reset input, which reached the APB ready (``o_pready``) through two gates, and the ready enabled the register writes, so ``i_rst_n`` reached the stash windows' ``win_r`` through 7 gates and the 500 ps input budget. The register file now decodes an access on its wake-up flop alone and holds ``PREADY`` and ``PSLVERR`` off with the output enable. That run gave 1,153,179 cells and hold +10.4 ps, and its next units were the memory port (+38.5 ps), the slice core (+54.3 ps), the port ROB (+77.2 ps) and the port window (+91.0 ps).
 
 On release 1.0 the same target gave 1,046,770 cells, setup +31.7 ps (the retention queue's offer register) and hold +10.1 ps.
 
