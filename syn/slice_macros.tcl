@@ -18,12 +18,17 @@ namespace eval slice_macros {
   variable tag_channel 20.0
   variable stack_gap 20.0
 
+  # Gap between macros stacked in a column, a whole number of M4 pitches.
+  # Abutted tag RAMs left one M4 spacing violation at a pin next to each
+  # abutment.
+  variable level_gap 1.008
+
   # Place a macro with its lower left corner at (x, y) in um from the core
   # origin. The RAMs have their pins on the west edge, so MY turns them east.
   # The macro is then raised by less than a track pitch, so that its pins lie
   # on the tracks of their layer, because the router reaches a macro pin only
-  # on a track. The macros stacked in a column are whole pitches high, so they
-  # are all raised alike and stay clear of each other.
+  # on a track. The macros stacked in a column and their gaps are whole
+  # pitches high, so they are all raised alike and stay clear of each other.
   proc place_macro {inst x y pins} {
     set block [ord::get_db_block]
     set units [$block getDbUnitsPerMicron]
@@ -63,14 +68,16 @@ namespace eval slice_macros {
   # ends with its instance. Returns the east edge of the last column in um.
   proc place_columns {items x y per_column channel} {
     variable back_gap
+    variable level_gap
     lassign [macro_size [lindex $items 0 end]] width height
+    set pitch [expr {$per_column > 1 ? $height + $level_gap : $height}]
     set index 0
     foreach item $items {
       set column [expr {$index / $per_column}]
       set pair [expr {$column / 2}]
       set side [expr {$column % 2}]
       set column_x [expr {$x + $pair * (2 * $width + $channel + $back_gap) + $side * ($width + $channel)}]
-      place_macro [lindex $item end] $column_x [expr {$y + ($index % $per_column) * $height}] \
+      place_macro [lindex $item end] $column_x [expr {$y + ($index % $per_column) * $pitch}] \
         [expr {$side == 0 ? "east" : "west"}]
       incr index
     }
@@ -79,6 +86,7 @@ namespace eval slice_macros {
   }
 
   proc run {} {
+    variable level_gap
     variable edge_margin
     variable data_channel
     variable back_gap
@@ -141,18 +149,18 @@ namespace eval slice_macros {
 
     # Place the tag RAMs, a column for each row of sets with the ways stacked
     set tags [lsort -integer -index 0 [lsort -integer -index 1 [dict get $groups tag]]]
-    set tag_height [expr {16 * [lindex [macro_size [lindex $tags 0 end]] 1]}]
+    set tag_height [expr {16 * [lindex [macro_size [lindex $tags 0 end]] 1] + 15 * $level_gap}]
     set tag_x [expr {$data_east + $column_gap}]
     set tag_y [expr {($core_height - $tag_height) / 2}]
     set tag_east [place_columns $tags $tag_x $tag_y 16 $tag_channel]
 
     # Place the state and SCT register files below the tags, the fill buffer above
     set lookup_rf [lsort -dictionary -index 0 [dict get $groups lookup_rf]]
-    set rf_height [expr {3 * [lindex [macro_size [lindex $lookup_rf 0 end]] 1]}]
+    set rf_height [expr {3 * [lindex [macro_size [lindex $lookup_rf 0 end]] 1] + 2 * $level_gap}]
     set rf_y [expr {$tag_y - $stack_gap - $rf_height}]
     set fill [lsort -dictionary -index 0 [dict get $groups fill]]
     set fill_y [expr {$tag_y + $tag_height + $stack_gap}]
-    set fill_height [expr {6 * [lindex [macro_size [lindex $fill 0 end]] 1]}]
+    set fill_height [expr {6 * [lindex [macro_size [lindex $fill 0 end]] 1] + 5 * $level_gap}]
     if {$rf_y < $edge_margin || $fill_y + $fill_height > $core_height - $edge_margin} {
       utl::error FLW 933 "slice_macros: core of $core_height um too low for the tag column"
     }
