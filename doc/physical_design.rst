@@ -108,13 +108,13 @@ The registered slice boundary is not signed off in layout. The layouts on it:
      - not run
      - stopped in global routing
    * - slice, second attempt
-     - 216,682 after synthesis
+     - 276,245
      - 164
-     - **−189.0** / — after the clock tree
-     - no failing endpoint after the clock tree
-     - —
-     - —
-     - stopped at global routing on RAM pins off their tracks; the rerun reached −4.2 ps on 3 endpoints after global routing
+     - 10.8 / 183.9
+     - 44.1 / 17.1
+     - **73**
+     - running
+     - finished, fails on DRC alone; 285,140.7 um2
    * - whole block
      - 551,212 after placement, with the tap cells
      - 4 slices, 40 register files
@@ -388,6 +388,12 @@ The rerun placed the same 2,419 registers at their pins (within 9.4 um) and reac
      - 6,036,629 um of wire. After its 30 extra rounds 2,642 tracks on 2,567 gcell edges are over capacity (1,950 of them on M6, the rest spread over M2 to M7), against 27,107 in the first attempt. The tightest gcell, at (584.8, 531.2) um between the tag columns, asks for 110% of what detailed routing can fill, and 0.3% of the die lies above 100%
    * - timing repair after global route
      - setup −4.2 ps at WC on 3 endpoints (TNS −16.9 ps), the worst ``u_req_buf.count_r`` behind ``i_req_valid``, then a data RAM's write data and the lookup's ``p3_r``
+   * - detailed route
+     - 73 violations left after 22 rounds (DRT-9910), from 38,890 after the first. 7.1 min at a peak of 5.8 GB
+   * - final report
+     - 276,245 cells and 164 macros, 285,140.7 um2, every one of 285,291 signal nets routed. Setup +10.8 ps at WC and +183.9 ps at BC, hold +44.1 ps at WC and +17.1 ps at BC, no failing endpoint
+
+The rerun's flow took 59 min from the floorplan to the final report on a machine at a load average of about 20. It meets setup and hold at both corners and routes every net, and it fails only on the router's DRC. All 73 violations lie at the pin edges of the four tag columns, 15 in each column, one at each abutment of two stacked tag RAMs: 60 are M4 spacing violations at the pin next to the abutment and 13 are M5 shorts against the pin-edge blockage at the same places (``syn/macro_edges.tcl``). ``syn/slice_macros.tcl`` now leaves a gap of 21 M4 pitches (1.008 um) between stacked macros; that placement has not yet been laid out.
 
 Placement check of the second floorplan
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
