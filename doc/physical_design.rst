@@ -116,13 +116,13 @@ The registered slice boundary is not signed off in layout. The layouts on it:
      - yes
      - finished, fails on DRC alone; 285,140.7 um2
    * - whole block
-     - 551,212 after placement, with the tap cells
+     - 500,612
      - 4 slices, 40 register files
-     - **−1,164.2** / — after the clock tree
-     - no failing endpoint after the clock tree
-     - —
-     - —
-     - from the slice's clock-tree stage, globally routed
+     - **−1,094.4** / **−297.8**
+     - 57.3 / 3.7
+     - 0
+     - running
+     - routed, from the slice's clock-tree stage, without the slices' GDS
 
 Slack is in ps at the slow (WC) and fast (BC) corners at 1,667 ps. The units laid out alone, most of them on the released RTL, are listed at the end of this guide.
 
@@ -494,6 +494,14 @@ After the resumed detailed placement the run reached:
    * - timing repair after global route
      - setup −1,212.7 ps at WC (TNS −204.5 ns). The repair stopped with 927 ends missing, as it took the target to be out of reach (RSZ-9960). Peak memory 7.0 GB
      - 6.3 min
+   * - detailed route
+     - no violation left
+     - 6 min
+   * - final report
+     - 500,612 cells and 44 macros, 2,513,689.7 um2 with the slices, every one of 510,111 signal nets routed. Setup −1,094.4 ps at WC on 1,095 endpoints and −297.8 ps at BC on 36, hold +57.3 ps at WC and +3.7 ps at BC
+     - 2 min
+
+The run took 64 min of wall time from the abstract to the final report (30 min to the stopped detailed placement, 34 min from there), at a peak of 7.0 GB. The flow's steps after the resumed placement do not merge a GDS, and none could pass without the slices' own layouts.
 
 Timed after the clock tree with placement wire estimates by ``syn/failing_paths.tcl``, 1,700 endpoints in 106 groups miss setup at WC, and none misses hold. Only five groups (75 endpoints) have a slice port at one end, against 246 registers and ports with 14,330 endpoints on release 1.0. Each is a wire between a slice pin and a register that stands far from it in the channel, or one with logic behind the pin:
 
