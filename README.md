@@ -56,7 +56,7 @@ Version 1.0 was the first release, with every feature listed above. Since then e
 | Five performance targets | all met (Measured results below) | `make test`, the tests named there |
 | Ring-buffer trace | 1,199 misses of 1,200 accesses without retention, 375 with it | `make test` (`sc_ring_trace`) |
 | Synthesis of the whole block | **miss**: setup −88.7 ps at the slow corner on one endpoint of the memory port (a read queue's select into the read path's blocked flag, +38.5 ps in the run before), hold +10.1 ps at the fast corner, 1,176,154 cells | `make synth` |
-| Gate-level runs | the netlist leaves reset from unknown values with every control output known, and `smoke` and `br3_car_slices` pass on it | `make gate`, `make gate GATE_TEST=br3_car_slices` |
+| Gate-level runs | the netlist of the synthesis run before the last (before the register file's change) leaves reset from unknown values with every control output known, and `smoke` and `br3_car_slices` pass on it; not run on the last netlist | `make gate`, `make gate GATE_TEST=br3_car_slices` |
 | Layout of the slice | **miss on DRC only**: second attempt on the registered boundary, every net routed, setup +10.8 ps (WC) and +183.9 ps (BC), hold +44.1 / +17.1 ps, routed netlist equivalent, 73 router violations at the abutments of stacked tag RAMs | `make pnr LAYOUTS=slice` |
 | Layout of the whole block | **miss**: first attempt on the registered boundary, with the slice's clock-tree stage as its hard block: every net routed, 0 router violations, setup −1,094.4 ps (WC) and −297.8 ps (BC), hold +57.3 / +3.7 ps; no GDS merge, as that abstract carries no layout; on release 1.0 not routed after two attempts | `make pnr LAYOUTS=top` |
 | Coverage | 100.0% of lines (2,289 of 2,290), 99.6% of branches (1,744 of 1,751), 74 of 74 cover points, in a CI run on an earlier commit of the registered boundary | `make coverage` |
