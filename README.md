@@ -59,11 +59,11 @@ Version 1.0 was the first release, with every feature listed above. Since then e
 | Gate-level runs | the netlist of the synthesis run before the last (before the register file's change) leaves reset from unknown values with every control output known, and `smoke` and `br3_car_slices` pass on it; not run on the last netlist | `make gate`, `make gate GATE_TEST=br3_car_slices` |
 | Layout of the slice | **miss on DRC only**: second attempt on the registered boundary, every net routed, setup +10.8 ps (WC) and +183.9 ps (BC), hold +44.1 / +17.1 ps, routed netlist equivalent, 73 router violations at the abutments of stacked tag RAMs | `make pnr LAYOUTS=slice` |
 | Layout of the whole block | **miss**: first attempt on the registered boundary, with the slice's clock-tree stage as its hard block: every net routed, 0 router violations, setup −1,094.4 ps (WC) and −297.8 ps (BC), hold +57.3 / +3.7 ps; no GDS merge, as that abstract carries no layout; on release 1.0 not routed after two attempts | `make pnr LAYOUTS=top` |
-| Coverage | 100.0% of lines (2,289 of 2,290), 99.6% of branches (1,744 of 1,751), 74 of 74 cover points, in a CI run on an earlier commit of the registered boundary | `make coverage` |
-| Formal | 14 of 14 proofs pass on the registered boundary, among them the credit channel proof; rob and the write tracker's same-ID order and chain invariants are bounded (depths 13, 14 and 10) | `make formal` |
-| Mutants | 51 rows (M16 and M42 left with their lines): in the same CI run 43 killed by their tests, 5 proved equivalent and 2 waived survivors (M39, M49), with one row still running when this was written | `make mutants` |
-| CI on eight cores | 42.3 minutes for the last full run, on release 1.0 with the steps one after another | `.ci/run` |
-| CI on two cores | **not measured** on the current flow, 125.5 minutes on the flow before it | `.ci/run` with `CI_JOBS=2`, pinned to two cores |
+| Coverage | 100.0% of lines (2,289 of 2,290), 99.6% of branches (1,744 of 1,751), 74 of 74 cover points in the last CI run to finish, on an earlier commit of the registered boundary with the full tier; the tier of `dv/tests/tier` reaches the same figures on that run's data, and has not finished a coverage run on this commit | `make coverage` |
+| Formal | 14 of 14 proofs pass on this RTL, among them the credit channel proof with the receiver's capture flop and bypass; `wtrk` needed more than its 300 s on a loaded machine (the CI run gives it 1,800 s on fewer than four cores); rob and the write tracker's same-ID order and chain invariants are bounded (depths 13, 14 and 10) | `make formal` |
+| Mutants | 55 rows (M16 and M42 left with their lines; M06, M57 and M58 follow lines that moved): in the last finished CI run 43 killed, 5 proved and M39 and M49 waived; M71 to M74, drawn over this RTL's changes, killed by their tests; M29, M31, M34, M64 and M67 proved again under the current packages | `make mutants` |
+| CI on eight cores | 43.8 minutes for the last full run, before the tier of `dv/tests/tier`, with the steps side by side; not measured on an idle machine since | `.ci/run` |
+| CI on two cores | **not measured to the end**: a run pinned to two cores was stopped after 49 minutes with the top-level coverage model still building (Known issues) | `.ci/run` with `CI_JOBS=2`, pinned to two cores |
 
 ## Measured results
 
@@ -101,8 +101,8 @@ A target runs at most `JOBS` tests, builds, seeds, proofs or mutants at a time (
 |---|---|---|---|---|
 | eight cores, commit 39d5453, one step after another | 42.3 minutes | not recorded | mutants 21.4 minutes, the rest 20.9 | `.ci/run` on a clean clone, empty HOME, idle machine |
 | two cores, commit dc8bff6, one step after another | 125.5 minutes | not recorded | lint and elab 1.0, coverage 62.6 (of which the tier 43.6), formal 2.9, mutants 59.2 | `.ci/run` with `CI_JOBS=2` on a clean clone, pinned to two cores, load average 16 to 25 |
+| two cores, commit b95a886, the tier of `dv/tests/tier` | stopped at 49 minutes | lint 72 s, elab 2 s, formal 426 s; coverage and mutants not finished | lint 6.3 minutes, elab 0.3, formal 26.0; the unit testbenches done, the top-level coverage model still building, three stale mutant proofs re-proved (M29 26.0 minutes) | `.ci/run` with `CI_JOBS=2` on a clean clone, empty HOME, pinned to two cores with `taskset`, other work kept off them |
 | eight cores, current flow | not measured | | | `.ci/run` on a clean clone, empty HOME, idle machine |
-| two cores, current flow | not measured | | | `.ci/run` with `CI_JOBS=2` on a clean clone, pinned to two cores with `taskset`, idle machine |
 | eight cores, the last run before the tier of `dv/tests/tier`, steps side by side | 43.8 minutes | 16,440 s | coverage 32.9 minutes (8,676 s of CPU), mutants 43.7 (7,315 s), formal 8.7 (384 s), lint 4.0 (63 s), elab 1.5; failed only on M60, whose test fails on the design | `.ci/run` on a clean clone, empty HOME, idle machine |
 
 `make model` model-checks the slice protocol and pipeline with Rumur, `make synth` synthesizes and times the block, `make pnr` lays out the slice, the whole block and the units, and `make gate` runs the synthesized netlist. These run outside CI. The EDA tools behind the targets, and their versions, are described in `tools/README.rst`.
