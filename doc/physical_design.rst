@@ -113,7 +113,7 @@ The registered slice boundary is not signed off in layout. The layouts on it:
      - **−1,094.4** / **−297.8**
      - 57.3 / 3.7
      - 0
-     - running
+     - yes
      - routed, from the slice's clock-tree stage, without the slices' GDS
 
 Slack is in ps at the slow (WC) and fast (BC) corners at 1,667 ps. The units laid out alone, most of them on the released RTL, are listed at the end of this guide.
@@ -493,36 +493,43 @@ After the resumed detailed placement the run reached:
      - 500,612 cells and 44 macros, 2,513,689.7 um2 with the slices, every one of 510,111 signal nets routed. Setup −1,094.4 ps at WC on 1,095 endpoints and −297.8 ps at BC on 36, hold +57.3 ps at WC and +3.7 ps at BC
      - 2 min
 
-The run took 64 min of wall time from the abstract to the final report (30 min to the stopped detailed placement, 34 min from there), at a peak of 7.0 GB. The flow's steps after the resumed placement do not merge a GDS, and none could pass without the slices' own layouts.
+The routed netlist is equivalent to the RTL with the slices and RAMs compared at their pins (4 min, 44 boxes). The run took 64 min of wall time from the abstract to the final report (30 min to the stopped detailed placement, 34 min from there), at a peak of 7.0 GB. The flow's steps after the resumed placement do not merge a GDS, and none could pass without the slices' own layouts.
 
-Timed after the clock tree with placement wire estimates by ``syn/failing_paths.tcl``, 1,700 endpoints in 106 groups miss setup at WC, and none misses hold. Only five groups (75 endpoints) have a slice port at one end, against 246 registers and ports with 14,330 endpoints on release 1.0. Each is a wire between a slice pin and a register that stands far from it in the channel, or one with logic behind the pin:
+Timed on the routed wires by ``syn/failing_paths.tcl``, 1,095 endpoints in 92 groups miss setup at WC and 36 in 5 groups at BC, and none misses hold. Ten groups (143 endpoints) have a slice port at one end, against 246 registers and ports with 14,330 endpoints after the clock tree on release 1.0. In each the wire between the slice pin and a register of the channel runs about 0.6 to 1.6 mm, because that register stands with the logic it serves rather than at the slice, and some have logic behind the pin:
 
-===================================  ====================================  =========  ======  ===========================  ========
-Start                                End                                   Endpoints  Slack   Logic / buffers / wire (ps)  Distance
-===================================  ====================================  =========  ======  ===========================  ========
-``u_req_xbar.g_slice.u_tx.data_r``   slice ``i_req``                       64         −653.3  0 / 2,020 / 141              1,455 um
-``u_rst_slice.rst_n_r``              slice ``i_rst_n``                     2          −522.4  0 / 1,757 / 274              1,574 um
-slice ``o_err``                      ``u_regs.u_err_log.slice_err_r``      6          −338.1  0 / 1,603 / 57               744 um
-``u_req_xbar.g_slice.u_tx.valid_r``  slice ``i_req_valid``                 2          −207.4  0 / 1,208 / 200              1,453 um
-slice ``o_wb_valid``                 ``u_mem_port.g_queue.u_wbq.valid_r``  1          −201.0  204 / 1,217 / 194            972 um
-===================================  ====================================  =========  ======  ===========================  ========
+===================================  ===========================================  =========  ======  ===========================  ========
+Start                                End                                          Endpoints  Slack   Logic / buffers / wire (ps)  Distance
+===================================  ===========================================  =========  ======  ===========================  ========
+``u_req_xbar.g_slice.u_tx.data_r``   slice ``i_req``                              92         −911.4  0 / 2,281 / 142              1,439 um
+slice ``o_wb``                       ``u_mem_port.g_queue.u_wbq.capture_r``       15         −480.7  0 / 1,880 / 76               1,212 um
+``u_regs.slice_cfg_r``               slice ``i_cfg``                              9          −454.5  0 / 1,894 / 98               979 um
+``u_req_xbar.g_slice.u_tx.valid_r``  slice ``i_req_valid``                        2          −403.6  0 / 1,465 / 152              1,453 um
+``u_maint_ctrl.walk_cmd_r``          slice ``i_walk_cmd``                         16         −382.5  0 / 1,820 / 99               1,036 um
+``u_rst_slice.rst_n_r``              slice ``i_rst_n``                            2          −213.3  0 / 1,565 / 164              1,574 um
+slice ``o_wb_valid``                 ``u_mem_port.g_queue.u_wbq.valid_r``         2          −197.3  177 / 1,251 / 144            972 um
+slice ``o_wack_valid``               ``u_resp_xbar.g_buffer.u_wack_buf.valid_r``  1          −90.1   183 / 1,182 / 97             1,137 um
+slice ``o_wb_valid``                 ``u_mem_port.g_queue.u_wbq.count_r``         1          −43.2   260 / 1,150 / 52             909 um
+slice ``o_err``                      ``u_regs.u_err_log.slice_err_r``             3          −36.9   0 / 1,281 / 39               613 um
+===================================  ===========================================  =========  ======  ===========================  ========
 
-The worst groups lie outside the slices, in the logic of the channel and the block's own ports:
+The worst groups lie outside the slices, in the logic of the channel and at the block's own ports:
 
 ==========================================  ======================================  =========  ========  ===========================  ========
 Start                                       End                                     Endpoints  Slack     Logic / buffers / wire (ps)  Distance
 ==========================================  ======================================  =========  ========  ===========================  ========
-``i_penable``                               ``o_prdata``                            26         −1,164.2  279 / 1,215 / 283            15 um
-``u_regs.u_err_log.slice_valid_r``          ``u_regs.u_err_log.entry_r``            56         −1,146.2  455 / 1,805 / 405            455 um
-``i_pwrite``                                ``o_prdata``                            6          −1,129.2  302 / 1,147 / 286            4 um
-``i_rst_n``                                 ``o_s_rvalid``                          5          −1,100.8  93 / 1,273 / 347             1,621 um
-``i_rst_n``                                 ``o_m_awvalid``                         1          −1,027.2  169 / 1,163 / 308            1,612 um
-``u_req_xbar.g_slice.u_tx.credit_r``        ``o_pslverr``                           1          −995.7    434 / 1,414 / 195            637 um
-``g_port.u_ingress.u_rob.u_r_fifo.head_r``  ``o_s_rdata``                           591        −621.7    129 / 1,332 / 195            1,169 um
-``g_port.u_ingress.u_wr.u_aw_fifo.head_r``  ``g_port.u_ingress.u_wr.check_high_r``  3          −600.9    823 / 1,164 / 187            256 um
+``i_pwrite``                                ``o_prdata``                            30         −1,094.4  149 / 1,437 / 122            0 um
+``i_rst_n``                                 ``o_s_rvalid``                          5          −1,052.9  76 / 1,415 / 169             1,621 um
+``i_psel``                                  ``o_prdata``                            2          −1,030.7  350 / 1,176 / 119            15 um
+``u_mem_port.u_wr.count_r``                 ``o_pslverr``                           1          −876.2    444 / 1,317 / 188            902 um
+``g_port.u_ingress.u_rob.u_r_fifo.head_r``  ``o_s_rdata``                           580        −743.2    157 / 1,527 / 90             463 um
+``u_regs.u_err_log.slice_valid_r``          ``u_regs.u_err_log.entry_r``            50         −648.9    317 / 1,680 / 228            541 um
+``i_rst_n``                                 ``o_m_wvalid``                          1          −628.2    80 / 974 / 181               1,613 um
+``i_pwdata``                                ``u_regs.u_decode.pwdata_r``            12         −615.4    42 / 1,621 / 64              750 um
+``g_port.u_ingress.u_wr.u_aw_fifo.head_r``  ``g_port.u_ingress.u_wr.check_high_r``  3          −571.8    771 / 1,236 / 99             283 um
+``u_mem_port.u_wr.aw_ptr_r``                ``o_m_awaddr``                          8          −512.8    46 / 1,468 / 63              690 um
 ==========================================  ======================================  =========  ========  ===========================  ========
 
-The APB read data and error are formed in the same cycle from ``i_penable`` and ``i_pwrite`` and from state across the channel (the request crossbar's credits), and the block reset input gates AXI valid outputs 1.6 mm away in the same cycle. These need registers in the RTL. The wires between the crossbar's send registers and the slice pins, and the one slice reset register for all four slices, need a register of the channel standing at each slice's pins.
+The APB read data and error are formed in the same cycle from ``i_psel``, ``i_penable`` and ``i_pwrite`` and from state across the channel (the memory port's write count), and the block reset input gates AXI valid outputs 1.6 mm away in the same cycle. These need registers in the RTL. At BC only the APB and reset groups fail (−297.8 ps from ``i_pwrite`` to ``o_prdata``). The wires between the slice pins and the crossbars, the memory port, the registers and the maintenance controller need the registers of the channel to stand at each slice's pins, as ``syn/boundary_flops.tcl`` does inside the slice, or a pipeline register on the wire with its credit count raised. The slice reset needs a register for each slice.
 
 Release 1.0
 ~~~~~~~~~~~
