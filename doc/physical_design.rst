@@ -446,7 +446,7 @@ Whole block
 Registered boundary, from the slice's clock-tree stage
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The slice's second attempt was still in its flow when the whole block had to start, so the whole block takes the slice at its clock-tree stage (``PNR_BLOCK_STAGE=4_cts make pnr LAYOUTS=top``), from the run of the slice that later stopped at global routing. Its abstract has the final size and pins of the slice and timing models with placement wire estimates and the built clock tree. The slice has no M7 wire at that stage, so M7 is open over the slices (the stand-in ``pt_slice_detail.lef`` of ``build/pnr/slice/abstract_4_cts/`` says so), and the whole block carries no GDS of the slices, so its GDS merge cannot pass. The run uses 4 layout threads.
+The slice's second attempt was still in its flow when the whole block had to start, so the whole block takes the slice at its clock-tree stage (``PNR_BLOCK_STAGE=4_cts make pnr LAYOUTS=top``), from the run of the slice that later stopped at global routing. Both are synthesized from the RTL of commit d3b5a16, so the register file's later decode on its wake-up flop is not in this layout. Its abstract has the final size and pins of the slice and timing models with placement wire estimates and the built clock tree. The slice has no M7 wire at that stage, so M7 is open over the slices (the stand-in ``pt_slice_detail.lef`` of ``build/pnr/slice/abstract_4_cts/`` says so), and the whole block carries no GDS of the slices, so its GDS merge cannot pass. The run uses 4 layout threads.
 
 .. list-table::
    :header-rows: 1
