@@ -385,7 +385,7 @@ The rerun placed the same 2,419 registers at their pins (within 9.4 um) and reac
    * - final report
      - 276,245 cells and 164 macros, 285,140.7 um2, every one of 285,291 signal nets routed. Setup +10.8 ps at WC and +183.9 ps at BC, hold +44.1 ps at WC and +17.1 ps at BC, no failing endpoint
 
-The rerun's flow took 59 min from the floorplan to the final report on a machine at a load average of about 20. It meets setup and hold at both corners, routes every net, and its routed netlist is equivalent to the RTL (4 min, the 164 RAMs compared at their pins). It fails only on the router's DRC. The slice's later RTL changes (the credit receiver's count and valid from flops, the data array's bank selects, the probe queue's offer multiplexer, the walker's range compare, the lookup's injection report and the slice control's forward compare) are not in this layout. All 73 violations lie at the pin edges of the four tag columns, 15 in each column, one at each abutment of two stacked tag RAMs: 60 are M4 spacing violations at the pin next to the abutment and 13 are M5 shorts against the pin-edge blockage at the same places (``syn/macro_edges.tcl``). ``syn/slice_macros.tcl`` now leaves a gap of 21 M4 pitches (1.008 um) between stacked macros; that placement has not yet been laid out.
+The rerun's flow took 59 min from the floorplan to the final report on a machine at a load average of about 20. It meets setup and hold at both corners, routes every net, and its routed netlist is equivalent to the RTL (4 min, the 164 RAMs compared at their pins). It fails only on the router's DRC. The slice's later RTL changes (the credit receiver's count and valid from flops, the data array's bank selects, the probe queue's offer multiplexer, the walker's range compare, the lookup's injection report and the slice control's forward compare) are not in this layout. All 73 violations lie at the pin edges of the four tag columns, 15 in each column, one at each abutment of two stacked tag RAMs: 60 are M4 spacing violations at the pin next to the abutment and 13 are M5 shorts against the pin-edge blockage at the same places (``syn/macro_edges.tcl``). ``syn/slice_macros.tcl`` now leaves a gap of 21 M4 pitches (1.008 um) between stacked macros. A third run with that gap, on the same netlist and in ``build/pnr_next/slice/`` so that the second attempt stays for the whole block, had reached global routing when this was written, with setup −40.4 ps at WC after the clock tree (TNS −214.5 ps), no hold failure and every RAM pin reached by the router's pin access.
 
 Placement check of the second floorplan
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
