@@ -57,8 +57,8 @@ Version 1.0 was the first release, with every feature listed above. Since then e
 | Ring-buffer trace | 1,199 misses of 1,200 accesses without retention, 375 with it | `make test` (`sc_ring_trace`) |
 | Synthesis of the whole block | **miss**: setup −88.7 ps at the slow corner on one endpoint of the memory port (a read queue's select into the read path's blocked flag, +38.5 ps in the run before), hold +10.1 ps at the fast corner, 1,176,154 cells | `make synth` |
 | Gate-level runs | the netlist of the synthesis run before the last (before the register file's change) leaves reset from unknown values with every control output known, and `smoke` and `br3_car_slices` pass on it; not run on the last netlist | `make gate`, `make gate GATE_TEST=br3_car_slices` |
-| Layout of the slice | **miss on DRC only**: second attempt on the registered boundary, every net routed, setup +10.8 ps (WC) and +183.9 ps (BC), hold +44.1 / +17.1 ps, routed netlist equivalent, 73 router violations at the abutments of stacked tag RAMs | `make pnr LAYOUTS=slice` |
-| Layout of the whole block | **miss**: first attempt on the registered boundary, with the slice's clock-tree stage as its hard block: every net routed, 0 router violations, setup −1,094.4 ps (WC) and −297.8 ps (BC), hold +57.3 / +3.7 ps; no GDS merge, as that abstract carries no layout; on release 1.0 not routed after two attempts | `make pnr LAYOUTS=top` |
+| Layout of the slice | **miss on DRC only**: second attempt on the registered boundary (RTL of commit d3b5a16, before the slice's later timing fixes), every net routed, setup +10.8 ps (WC) and +183.9 ps (BC), hold +44.1 / +17.1 ps, routed netlist equivalent, 73 router violations at the abutments of stacked tag RAMs | `make pnr LAYOUTS=slice` |
+| Layout of the whole block | **miss**: first attempt on the registered boundary (RTL of commit d3b5a16), with the slice's clock-tree stage as its hard block: every net routed, 0 router violations, setup −1,094.4 ps (WC) and −297.8 ps (BC), hold +57.3 / +3.7 ps; no GDS merge, as that abstract carries no layout; on release 1.0 not routed after two attempts | `make pnr LAYOUTS=top` |
 | Coverage | 100.0% of lines (2,289 of 2,290), 99.6% of branches (1,744 of 1,751), 74 of 74 cover points in the last CI run to finish, on an earlier commit of the registered boundary with the full tier; the tier of `dv/tests/tier` reaches the same figures on that run's data, and has not finished a coverage run on this commit | `make coverage` |
 | Formal | 14 of 14 proofs pass on this RTL, among them the credit channel proof with the receiver's capture flop and bypass; `wtrk` needed more than its 300 s on a loaded machine (the CI run gives it 1,800 s on fewer than four cores); rob and the write tracker's same-ID order and chain invariants are bounded (depths 13, 14 and 10) | `make formal` |
 | Mutants | 55 rows (M16 and M42 left with their lines; M06, M57 and M58 follow lines that moved): in the last finished CI run 43 killed, 5 proved and M39 and M49 waived; M71 to M74, drawn over this RTL's changes, killed by their tests; M29, M31, M34, M64 and M67 proved again under the current packages | `make mutants` |
@@ -123,7 +123,7 @@ A target runs at most `JOBS` tests, builds, seeds, proofs or mutants at a time (
 
 Each line is a miss (a target, check or feature not yet met), a weakness found by a test, a probe or by reading the design, or a limit of the specification, with its reason. No test run is known to fail (`dv/tests/known_failures.txt` is empty).
 
-- Miss: the slice's layout (`make pnr LAYOUTS=slice`, second attempt on the registered boundary) meets setup and hold at both corners and routes every net, with a routed netlist equivalent to the RTL, but the router leaves 73 violations, one at each abutment of two stacked tag RAMs (M4 spacing at the pin next to the abutment, M5 shorts against the pin-edge blockage). `syn/slice_macros.tcl` now leaves a gap of 1.008 um between stacked macros, and that placement has not been laid out to the end. The first attempt missed setup by 497.4 ps (`doc/physical_design.rst`).
+- Miss: the slice's layout (`make pnr LAYOUTS=slice`, second attempt on the registered boundary) meets setup and hold at both corners and routes every net, with a routed netlist equivalent to the RTL, but the router leaves 73 violations, one at each abutment of two stacked tag RAMs (M4 spacing at the pin next to the abutment, M5 shorts against the pin-edge blockage). `syn/slice_macros.tcl` now leaves a gap of 1.008 um between stacked macros, and a third run with it had reached global routing (−40.4 ps after the clock tree) when this was written. Both runs took the RTL of commit d3b5a16, without the later slice fixes and the register file's change. The first attempt missed setup by 497.4 ps (`doc/physical_design.rst`).
 - Miss: the whole block (`make pnr LAYOUTS=top`) routes with no violation but misses setup by 1,094.4 ps at WC and 297.8 ps at BC, laid out around the slice's clock-tree stage, so its GDS holds no slice layout. Paths of the channel still run in one cycle across it: the APB read data and PSLVERR are formed from `i_penable`, `i_pwrite` and state across the channel, the reset input gates AXI valid outputs up to 1.6 mm away, the error log's capture feeds its log entry through 455 ps of logic, and the wires from the request crossbar's send registers to the slice pins run 1.45 mm with no register at the slice's edge of the channel. These need registers in the RTL.
 - Miss: `make synth` misses setup by 88.7 ps on one endpoint, the memory port's read queue select (fan-out 39) into the read path's blocked flag through 20 gates, a path that met the clock by 38.5 ps in the run before. The run before that failed by 67.7 ps on the block's reset input reaching the register writes through PREADY, which the register file no longer does.
 - Miss: the data array laid out alone misses setup at the slow corner by 133.3 ps, because of long wires into its RAM pins, though it meets the clock inside the slice.
