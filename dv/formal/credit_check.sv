@@ -271,7 +271,7 @@ module credit_check #(
   c_bypass_leaves :
   cover property (@(posedge i_clk) i_rst_n && track_r && ahead_r == '0 && u_rx.bypass_pop);
   c_store_beside_pop :
-  cover property (@(posedge i_clk) i_rst_n && u_rx.store && u_rx.stored_pop &&
+  cover property (@(posedge i_clk) i_rst_n && u_rx.store && u_rx.i_pop && !u_rx.bypass_pop &&
       u_rx.stored_r == SUM_W'(CREDITS - 1));
   c_refilled :
   cover property (@(posedge i_clk) i_rst_n && spent_r && quiet);
