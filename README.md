@@ -61,7 +61,7 @@ Version 1.0 was the first release, with every feature listed above. Since then e
 | Layout of the whole block | **miss**: first attempt on the registered boundary (RTL of commit d3b5a16), with the slice's clock-tree stage as its hard block: every net routed, 0 router violations, setup −1,094.4 ps (WC) and −297.8 ps (BC), hold +57.3 / +3.7 ps; no GDS merge, as that abstract carries no layout; on release 1.0 not routed after two attempts | `make pnr LAYOUTS=top` |
 | Coverage | 100.0% of lines (2,289 of 2,290), 99.6% of branches (1,744 of 1,751), 74 of 74 cover points in the last CI run to finish, on an earlier commit of the registered boundary with the full tier; the tier of `dv/tests/tier` reaches the same figures on that run's data, and has not finished a coverage run on this commit | `make coverage` |
 | Formal | 14 of 14 proofs pass on this RTL, among them the credit channel proof with the receiver's capture flop and bypass (run alone after one of its covers was corrected; the other 13 in a CI run), with its planted faults F4 to F10 caught; `wtrk` took 360 s on a loaded machine, past the 300 s of a single `make formal` (the CI run gives it 600 s, and 1,800 s on fewer than four cores); rob and the write tracker's same-ID order and chain invariants are bounded (depths 13, 14 and 10) | `make formal` |
-| Mutants | 52 rows (M06, M16, M42, M57 and M58 left with their lines): in the last finished CI run the older rows gave 43 killed, 5 proved and M39 and M49 waived; M71 to M74, drawn over this RTL's changes, killed by their tests, each run alone; M29, M31, M34, M64 and M67 proved again under the current packages | `make mutants` |
+| Mutants | 52 rows (M06, M16, M42, M57 and M58 left with their lines): in the last finished CI run the older rows gave 43 killed (M06, M57 and M58 among them), 5 proved and M39 and M49 waived; M71 to M74, drawn over this RTL's changes, killed by their tests, each run alone; M29, M31, M34, M64 and M67 proved again under the current packages | `make mutants` |
 | CI on eight cores | 43.8 minutes for the last full run, before the tier of `dv/tests/tier`, with the steps side by side; not measured on an idle machine since | `.ci/run` |
 | CI on two cores | **not measured to the end**: a run pinned to two cores was stopped after 49 minutes with the top-level coverage model still building (Known issues) | `.ci/run` with `CI_JOBS=2`, pinned to two cores |
 
