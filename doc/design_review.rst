@@ -212,7 +212,7 @@ The microarchitecture was reviewed before design work by reviewers who had no pa
      - A dirty line A takes a tag flip at its install, and the first lookup of its set is a fill's select, which picks A's way. The tag-error invalidation is skipped because the way is now reserved. A select that read A out would write it over an unrelated DRAM line at the corrupt address, and a retained victim with a corrupt tag or source could be forwarded into the wrong MSHR.
      - high
      - The specification now says that a way whose tag check fails is never read out, written back or forwarded, also when a fill or a retention insert has chosen it as its victim. The install still counts occupancy and the retained copy's pointer down, and one flipped entry is counted once and logged at most once.
-     - ``wr8_victim_tag_error`` (dirty and clean, home and retained victims, with and without a pending miss of the line that the flipped tag names). The design already met this case before the fix: no line reached DRAM, the pending miss got its own data, occupancy and pointer counts stayed exact, and the error was counted once. The slice testbench's directed cases for the home victims and for the walker hold (seeds 25 to 27) saw the flipped entry reported twice before the fix and once after it. Mutant rows M57 and M58 cover the report path.
+     - ``wr8_victim_tag_error`` (dirty and clean, home and retained victims, with and without a pending miss of the line that the flipped tag names). The design already met this case before the fix: no line reached DRAM, the pending miss got its own data, occupancy and pointer counts stayed exact, and the error was counted once. The slice testbench's directed cases for the home victims and for the walker hold (seeds 25 to 27) saw the flipped entry reported twice before the fix and once after it. Mutant rows M57 and M58 covered the report path until the lookup's split rewrote their lines and they left the table.
    * - WR9
      - A read parked in the memory port behind write W0 of its line waits only for the writes that blocked it when it parked. A later write-back W1 of the line enters the write table while the read is parked, and the read is issued while W1 awaits its B.
      - medium
