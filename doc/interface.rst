@@ -62,13 +62,13 @@ Every response is OKAY except in the cases below, which return SLVERR. DECERR is
 ==============================================  ==============================================
 Case                                            Response
 ==============================================  ==============================================
-memory not ready, access outside the live CAR   SLVERR on every R beat (RDATA zero) or on B;
-window                                          no slice or memory traffic is caused
-read of a line whose memory read returned an    SLVERR on every beat that reads that line
-error (RRESP not OKAY on either beat)
-read touching an uncorrectable data word        SLVERR on each 16-byte beat that contains it
-miss inside the live CAR window while memory    SLVERR (R beats of that line, or B)
-is not ready
+memory not ready, outside the live CAR window   SLVERR on every R beat (RDATA zero) or on B,
+                                                and no slice or memory traffic is caused
+read of a line whose memory read failed         SLVERR on every beat that reads that line
+                                                (RRESP not OKAY on either memory beat)
+read of a line with an uncorrectable word       SLVERR on every beat, of any size, whose
+                                                16-byte slot of the line holds such a word
+miss in the live CAR window, memory not ready   SLVERR (R beats of that line, or B)
 write to a line whose fill failed               OKAY: the write is performed in DRAM
 ==============================================  ==============================================
 
@@ -83,7 +83,7 @@ The manager port is 256 bits wide. Every transfer is one line: a burst of two be
 
 - Reads use ARID = {slice, MSHR} (2 + 5 bits), so up to 128 reads are outstanding. The port accepts R beats at all times (RREADY high). R beats of different IDs may interleave.
 - Writes carry WSTRB from the bytes being written. A whole-line write-back has every strobe set; a write that bypasses the cache carries only the bytes written. AWUSER[0] is set when any 8-byte word of the line is poisoned; such words carry their data as stored, and the controller should mark them.
-- The block never has two writes of one line outstanding, and never reads a line while a write of it awaits its B, so the DDR controller may reorder different IDs freely.
+- The block never has two writes of one line outstanding, and never reads a line while a write of it awaits its B, so the DDR controller may reorder different IDs freely. For this rule an AR or AW counts from the cycle in which it is first offered.
 - W beats of a write may be issued before its AW, as AXI4 allows.
 - While memory-ready is low, no new transfer is offered on AR, AW or W. A transfer already offered when memory-ready falls stays offered until it is taken, and a W burst already started is completed, as AXI4 requires.
 
@@ -108,7 +108,7 @@ The slice count is set in ``CTRL.SLICES``. With one or two slices, the other sli
 Caching
 -------
 
-After reset the cache is disabled (``CTRL.ENABLE`` = 0). A disabled cache allocates nothing: every read is fetched from DRAM and every write goes to DRAM with its strobes. Lines already cached when the cache is disabled still hit and are still written back when evicted by maintenance.
+After reset the cache is disabled (``CTRL.ENABLE`` = 0). A disabled cache allocates nothing. A read or write that misses goes to DRAM (a write with its strobes), and one that hits a line already cached is performed in the cache. Such lines are still written back when evicted by maintenance. Whether an access allocates is decided at its home lookup, so a miss that looked up with the cache enabled installs its line even if ENABLE is cleared before its fill.
 
 With the cache enabled, a read miss fetches the line and allocates it, and a write miss allocates the line, merging the written bytes into the fetched data. A write covering all 64 bytes of a line allocates without a memory read. The line is placed in a way of its home set chosen as follows:
 
@@ -148,7 +148,7 @@ Each set has a table (SCT) of four pointer slots. A pointer holds a destination 
 
 When a victim L is chosen in set s, it is retained if all of the following hold, in this order:
 
-#. Retention is on, s is a source, and L is not itself a retained line.
+#. Retention is on, s is a source, L is not itself a retained line, and no maintenance command or CAR entry, flush or discard runs. Nothing is retained from cycle 6 after the write that starts such a command until its ``MAINT_DONE`` is raised, and a decision within a few cycles of either end may go either way.
 #. If s has valid pointers in slots below the limit, the one whose destination has the lowest current pressure (ties to the lower slot) is used when that pressure makes it a destination.
 #. Otherwise, if a slot below the limit is free (the lowest free slot is used), the first of the four registered lowest sets that is not s, is not already a destination of s, and is currently a destination gets a new pointer. A pointer's count includes the line on its way to the destination, so a new pointer starts at 1.
 #. The two-entry retention queue has room.
@@ -189,24 +189,26 @@ Maintenance
 
 ``MAINT_CMD.OP`` is 1 for clean, 2 for invalidate and 3 for clean-and-invalidate. ``MAINT_CMD.SCOPE`` is 0 for an address range, 1 for a partition, 2 for one set and way of one slice (``MAINT_SEL.SLICE``) and 3 for the whole cache.
 
-One maintenance command runs at a time: clean (write back dirty lines, keep them), invalidate (drop lines without write-back), or clean-and-invalidate, over an address range (``MAINT_START`` to ``MAINT_END``, inclusive, line granular), a partition (lines whose stored partition is ``MAINT_SEL.PART``), a set and way (``MAINT_SEL``), or all. Locked CAR ways are skipped while CAR is live. The command runs under traffic. When ``MAINT_DONE`` is raised, every write acknowledged before the command was started and covered by its scope is in DRAM (its B received), and for an invalidate, no line of its scope acknowledged before the start remains in the cache. Lines that traffic brings in during the command may or may not be affected. A set/way command acts on the line that the way holds when the walker inspects it. A dirty line that an install displaces from that way before then is written back as a victim, and that write-back is in DRAM when ``MAINT_DONE`` is raised as well.
+One maintenance command runs at a time: clean (write back dirty lines, keep them), invalidate (drop lines without write-back), or clean-and-invalidate, over an address range (``MAINT_START`` to ``MAINT_END``, inclusive, line granular), a partition (lines whose stored partition is ``MAINT_SEL.PART``), a set and way (``MAINT_SEL``), or all. Locked CAR ways are skipped while CAR is live. The command runs under traffic. When ``MAINT_DONE`` is raised after a clean or a clean-and-invalidate, every write acknowledged before the command was started and covered by its scope is in DRAM (its B received). After an invalidate or a clean-and-invalidate, no line of its scope acknowledged before the start remains in the cache. Lines that traffic brings in during the command may or may not be affected. A set/way command acts on the line that the way holds when the walker inspects it. A dirty line that an install displaces from that way before then is written back as a victim, and that write-back is in DRAM when ``MAINT_DONE`` is raised as well.
 
 Errors
 ------
 
-Data is protected by a (72,64) SECDED code per 8-byte word. A single-bit error is corrected on every read and counted. An uncorrectable word makes the 16-byte beats that contain it return SLVERR, is logged, and poisons the line: a clean line is invalidated, a dirty line keeps the uncorrectable pattern, stays poisoned when written partly, and is written back with AWUSER[0] set. A write that covers a whole poisoned word clears its poison.
+Data is protected by a (72,64) SECDED code per 8-byte word. A read that hits reads both 32-byte halves of the line and checks all eight words, whichever bytes its beats ask for. A single-bit error is corrected and counted. Every uncorrectable word is counted, and each 32-byte half that holds one counts as one error for the log. A beat returns SLVERR when the 16-byte slot of the line that it addresses holds an uncorrectable word, whatever the beat's size. An uncorrectable word poisons the line: a clean line is invalidated, also when no beat of the read returned SLVERR, and a dirty line keeps the uncorrectable pattern, stays poisoned when written partly, and is written back with AWUSER[0] set. A write that covers a whole poisoned word clears its poison.
+
+Check bit j of a word is the parity of the data bits whose column has bit j set. Data bits 0 to 55 take as columns the 56 byte values with three bits set, in ascending order (0x07, 0x0B, 0x0D, 0x0E, 0x13 and so on), data bits 56 to 63 take 0x1F rotated left by 0 to 7 bits, and check bit j takes the column 1 << j. The syndrome (``ERR_LOC.SYNDROME``) is the recomputed check byte XOR the stored one. A syndrome equal to a data bit's column corrects that bit, a syndrome with one bit set is a check-bit error, and any other nonzero syndrome is uncorrectable. A poisoned word is stored with its check byte inverted, so it stays uncorrectable.
 
 A partial write that hits reads both rows of the line and writes both back, the low row first, so an armed data injection lands on the low row. Every word it reads is checked like a word read for a requester: a corrected word is counted, and an uncorrectable word is counted and logged, also when the write covers that whole word and so clears its poison. A write that covers the whole line reads nothing and counts nothing.
 
-A clean line is invalidated after the read that found the uncorrectable word, if the way still holds that line and the line is still clean. A read of the line accepted after an SLVERR beat of that read has been returned misses and fetches the line from DRAM. Reads accepted before that beat may hit the line and get SLVERR again. A write to the line that is performed before the invalidation makes the line dirty, so the line stays in the cache, poisoned. A write accepted after the SLVERR beat is performed after the invalidation. Only a read for a requester invalidates a line: a partial write reads the line too, but makes it dirty. A write that a secondary probe performs on a retained copy counts as such a write. A clean line that holds an uncorrectable word is never retained, because DRAM holds a good copy: when it is chosen as a victim it is dropped like any clean victim, and its pointer count is returned. The same rules apply to a retained copy, so a read of a clean retained copy that finds an uncorrectable word is the last to get SLVERR from it.
+A clean line is invalidated after a read that found an uncorrectable word in it, if the way still holds that line and the line is still clean. A read of the line accepted after that read has returned a beat from the line misses and fetches the line from DRAM. Reads accepted before that beat may hit the line and find the word again. A write to the line that is performed before the invalidation makes the line dirty, so the line stays in the cache, poisoned. A write accepted after that beat is performed after the invalidation. Only a read for a requester invalidates a line: a partial write reads the line too, but makes it dirty. A write that a secondary probe performs on a retained copy counts as such a write. A clean line that holds an uncorrectable word is never retained, because DRAM holds a good copy: when it is chosen as a victim it is dropped like any clean victim, and its pointer count is returned. The same rules apply to a retained copy, so a read of a clean retained copy that finds an uncorrectable word is the last to get SLVERR from it.
 
-Tags carry parity, and their valid, retained, source and partition fields a SECDED code. A tag error makes the way miss, invalidates it without write-back and is logged as uncorrectable. A retained copy that is invalidated this way counts its pointer down like any other, so the count stays exact after every tag error. A maintenance or CAR walk that inspects a way with a tag error handles it in the same way and never writes the line back, because its address cannot be trusted. A way whose tag check fails is never read out, written back or forwarded to a miss, also when a fill or a retention insert has chosen it as its victim, and the install still counts occupancy and the retained copy's pointer down. One flipped entry is one error: it is counted once and logged at most once, whichever of a lookup, a victim selection or a walk finds it first, and however many of them meet it before it is invalidated.
+Tags carry parity, and their valid, retained, source and partition fields a SECDED code. A single flipped bit of these meta fields or of their code is corrected: the way still hits, and nothing is counted or logged. A tag error (a parity mismatch or an uncorrectable meta code) makes the way miss, invalidates it without write-back and is logged as uncorrectable. A retained copy that is invalidated this way counts its pointer down like any other, so the count stays exact after every tag error. A maintenance or CAR walk that inspects a way with a tag error handles it in the same way and never writes the line back, because its address cannot be trusted. A way whose tag check fails is never read out, written back or forwarded to a miss, also when a fill or a retention insert has chosen it as its victim, and the install still counts occupancy and the retained copy's pointer down. One flipped entry is one error: it is counted once and logged at most once, whichever of a lookup, a victim selection or a walk finds it first, and however many of them meet it before it is invalidated.
 
 A memory read with RRESP not OKAY answers every read waiting for that line with SLVERR and installs nothing; written bytes merged into the miss go to DRAM as a strobed write. A write-back with BRESP not OKAY is logged.
 
-The error log keeps the first uncorrectable or memory error (kind, slice, set, way, line address, syndrome), an overflow flag for later ones and saturating counts. No error is lost, however many arrive together: each one is counted, and each one that is not logged sets OVERFLOW. ``ERR_STATUS.KIND`` is 0 for an uncorrectable data word, 1 for a tag error, 2 for a memory read error and 3 for a memory write error.
+The error log holds one uncorrectable or memory error (kind, slice, set, way, line address, syndrome), an overflow flag and saturating counts. No error is lost, however many arrive together: each one is counted, and each one that is not logged sets OVERFLOW. ``ERR_STATUS.KIND`` is 0 for an uncorrectable data word, 1 for a tag error, 2 for a memory read error and 3 for a memory write error.
 
-An error is logged when ``ERR_STATUS.VALID`` is clear. An error that arrives while VALID is set sets OVERFLOW and leaves the log unchanged. When several errors arrive in one cycle, the one from the lowest slice is logged (data before tag before memory read within a slice, the older of two data reads first, and the memory port's write errors last) and the others set OVERFLOW. Every uncorrectable or memory error sets ``IRQ_STATUS.ERR``, whether it is logged or not. Corrected errors are only counted.
+An error is logged, and sets ``ERR_STATUS.VALID``, when VALID is clear. An error that arrives while VALID is set sets OVERFLOW and leaves the log unchanged. When several errors arrive together, one of them is logged and the others set OVERFLOW. The log fields (``ERR_STATUS.KIND``, ``ERR_LOC`` and ``ERR_ADDR``) keep the last logged error until the next one is logged, also after VALID is cleared. Every uncorrectable or memory error sets ``IRQ_STATUS.ERR``, whether it is logged or not. Corrected errors are only counted.
 
 =============  ==================================================================
 Kind           Logged fields
@@ -216,22 +218,23 @@ data word      slice, set and way where the line is held (for a retained copy, i
                8-bit check syndrome of the lowest uncorrectable word of the 32-byte
                half that was read
 tag            slice, set and way of the entry; line address from the stored tag
-               and the set; SYNDROME bit 0 is the tag parity mismatch and bits 6:1
-               the meta code syndrome
+               and the entry's own set (for a retained copy, its destination set);
+               SYNDROME bit 0 is the tag parity mismatch and bits 6:1 the meta code
+               syndrome
 memory read    slice and set of the line, way 0, its line address; SYNDROME is 2
                for any error response (SLVERR or DECERR)
 memory write   slice and set of the line, way 0, its line address; SYNDROME holds
                BRESP
 =============  ==================================================================
 
-``ERR_COUNT.CORRECTED`` adds one for every corrected 8-byte word read from the data array, by any read (hits, victims and partial-write merges), and ``ERR_COUNT.UNCORRECTABLE`` adds one for every uncorrectable word read, every tag error and every memory error response. Both saturate at 0xFFFF.
+``ERR_COUNT.CORRECTED`` adds one for every corrected 8-byte word read from the data array, by any read (hits, victims and partial-write merges), and ``ERR_COUNT.UNCORRECTABLE`` adds one for every uncorrectable word read, every tag error, every memory write whose BRESP is not OKAY and every memory read with an error. A memory read counts once, whichever of its beats are in error. Both saturate at 0xFFFF.
 
 Error injection flips bits of the next row stored after ``ERR_INJ`` is written with ARM set. With TAG clear, that is the next data row written in slice ``ERR_INJ.SLICE`` by any write (an install writes two rows, the low 32 bytes first). A data row holds the four 8-byte words of one half of a line in bits 255:0 (word w in bits 64w+63:64w) and their check bytes in bits 287:256 (word w's in bits 263+8w:256+8w). With TAG set, it is the next tag entry written in that slice, including an invalidation and an entry cleared by the initialization walk. Where one cycle writes several entries (the initialization walk clears the 16 ways of a set together), only the lowest-numbered way takes the flip. A tag entry is 46 bits: the tag in bits 45:21, its parity in bit 20, valid in bit 19, retained in bit 18, the source set in bits 17:9, the partition in bits 8:6 and the meta code in bits 5:0. BIT_A is flipped, and BIT_B as well when DOUBLE is set.
 
 Registers
 ---------
 
-Registers are 32 bits wide at word-aligned APB addresses. Every access completes in its first access cycle (PREADY high), except while the block leaves reset (Clock and reset). A read or write of an unmapped address, a write with PSTRB other than all ones, and a write of an illegal value return PSLVERR and change nothing; a read then returns zero. Reserved bits read as zero and ignore writes. Writes to read-only registers are ignored and complete with OKAY. PPROT is ignored. Registers whose reset value is not given reset to zero, except ``STASHr_CFG``, which resets with HDR_LINES and NUM_BUFS at 1.
+Registers are 32 bits wide at word-aligned APB addresses. Every access completes in its first access cycle (PREADY high), except while the block leaves reset (Clock and reset). A read or write of an unmapped address, a write with PSTRB other than all ones, and a write of an illegal value return PSLVERR and change nothing; a read then returns zero. Reserved bits read as zero and ignore writes. Write-only registers and fields (``CAR_CMD``, ``MAINT_CMD.START`` and ``CNT_CLEAR``) read as zero. Writes to read-only registers are ignored and complete with OKAY. PPROT is ignored. Registers whose reset value is not given reset to zero, except ``STASHr_CFG``, which resets with HDR_LINES and NUM_BUFS at 1.
 
 ==========  ==================  ======  ==================================================
 Address     Name                Access  Contents
@@ -247,7 +250,7 @@ Address     Name                Access  Contents
 0x040       CAR_CTRL            RW      [4:0] WAYS, [9:8] EXIT, [14:12] PART; reset WAYS 1
 0x044       CAR_BASE_LO         RW      PA[31:0] of the window base; reset 0
 0x048       CAR_BASE_HI         RW      [7:0] PA[39:32]; reset 0
-0x04C       CAR_CMD             WO      [0] ENTER, [1] EXIT; reads 0
+0x04C       CAR_CMD             WO      [0] ENTER, [1] EXIT
 0x060       MAINT_CMD           RW      [1:0] OP, [5:4] SCOPE, [8] START (WO), [31] BUSY (RO)
 0x064       MAINT_START_LO      RW      PA[31:0]
 0x068       MAINT_START_HI      RW      [7:0] PA[39:32]
@@ -272,7 +275,7 @@ Address     Name                Access  Contents
 0x28C       CNT_CLEAR           WO      [0] clears every miss, hit and retention counter
 ==========  ==================  ======  ==================================================
 
-Event counters are 32 bits and wrap. Every line request that looks up its home set counts once, under its partition (AxUSER[2:0], or the window's partition for a stash header line): a home hit adds to ``CNT_HITSp``, and a home miss of an allocating access adds to ``CNT_MISSESp``, also when a retained copy then hits. A request that replays is counted when it is finally performed. An access is allocating when the cache is enabled, it is not a payload stash write, and its partition's mask holds a way that is not locked when it looks up its home set. A home miss of such an access counts also when its line later takes the no-allocate path because no way qualifies at install. A miss of any other access counts in no counter. ``CNT_RET_INSERTS`` counts retained lines installed in their destination, and ``CNT_RET_HITS`` counts accesses served from a retained copy. ``CNT_OCCUPANCYp`` is the number of valid lines whose stored partition is p, retained copies and CAR lines included, and is never cleared by ``CNT_CLEAR``.
+Event counters are 32 bits and wrap. A read burst makes one line request for each line it touches (a WRAP read sends one for each line of its window, and a FIXED read sends one). A write burst makes one for each visit to a line (a WRAP write of more than one line that starts inside a line sends that line twice, and a FIXED write sends one per beat). Every line request that looks up its home set counts once, under its partition (AxUSER[2:0], or the window's partition for a stash header line): a home hit adds to ``CNT_HITSp``, and a home miss of an allocating access adds to ``CNT_MISSESp``, also when a retained copy then hits. A request that replays is counted when it is finally performed. An access is allocating when the cache is enabled, it is not a payload stash write, and its partition's mask holds a way that is not locked when it looks up its home set. A home miss of such an access counts also when its line later takes the no-allocate path because no way qualifies at install. A miss of any other access counts in no counter. ``CNT_RET_INSERTS`` counts retained lines installed in their destination, and ``CNT_RET_HITS`` counts accesses served from a retained copy. ``CNT_OCCUPANCYp`` is the number of valid lines whose stored partition is p, retained copies and CAR lines included, and is never cleared by ``CNT_CLEAR``.
 
 CTRL
 ^^^^
@@ -318,7 +321,7 @@ Other rules
 ^^^^^^^^^^^
 
 - ``PART_MASKn`` of zero is illegal.
-- ``CAR_CTRL`` writes are legal only while CAR is neither live nor busy; WAYS must be 1 to 16 and EXIT 0 to 2. ``CAR_CMD.ENTER`` is legal only while CAR is neither live nor busy, the cache is enabled and the base is aligned; ``EXIT`` only while CAR is live and not busy; both bits together are illegal.
+- ``CAR_CTRL`` and ``CAR_BASE`` writes are legal only while CAR is neither live nor busy, and in ``CAR_CTRL`` WAYS must be 1 to 16 and EXIT 0 to 2. ``CAR_CMD.ENTER`` is legal only while CAR is neither live nor busy, the cache is enabled and the base is aligned; ``EXIT`` only while CAR is live and not busy; both bits together are illegal.
 - ``MAINT_CMD`` with START is legal only while no command runs and OP is not 0. A set/way command with SLICE above the enabled slices is illegal.
 - ``STASHr_CFG``: BUF_SIZE 0 to 3 gives 2, 4, 8 or 16 KiB; HDR_LINES must be 1 to 8 (64 to 512 bytes) and NUM_BUFS at least 1; a write setting EN is illegal unless the base is aligned to the buffer size, and a base write that would misalign an enabled window is illegal.
 - ``ERR_INJ`` arms an injection on the next data row or tag entry written in the chosen slice from the tenth cycle after the write (Register writes below): bit BIT_A (and BIT_B when DOUBLE is set) of the stored row is flipped. ARM clears itself when the injection is done.
@@ -342,9 +345,10 @@ Register                           A write takes effect for
                                    neither live nor busy
 ``CAR_CMD.ENTER``                  ``STATUS.CAR_BUSY`` is set from cycle 1; the window is live when
                                    ``STATUS.CAR_LIVE`` is set and ``MAINT_DONE`` is raised
-keep ``CAR_CMD.EXIT``              bursts whose address is accepted in cycle 1 or later see no live
-                                   window; the slices release the locks for decisions in cycle 5 or
-                                   later
+keep ``CAR_CMD.EXIT``              ``STATUS.CAR_BUSY`` is set in cycles 1 and 2 only, so ``CAR_CTRL``
+                                   and ``CAR_BASE`` writes are refused in them. Bursts whose address is
+                                   accepted in cycle 1 or later see no live window, and the slices
+                                   release the locks for decisions in cycle 5 or later.
 flush, discard ``CAR_CMD.EXIT``    ``STATUS.CAR_BUSY`` is set from cycle 1; the ways are unlocked when
                                    ``MAINT_DONE`` is raised
 ``MAINT_CMD`` with START           ``STATUS.MAINT_BUSY`` is set from cycle 1 and the command runs with

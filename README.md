@@ -75,7 +75,7 @@ All figures are with four slices and the registered slice boundary, from the CI 
 | Read hit behind a miss of another ID on the same port | at most 16 cycles | 16 cycles | `resp_order` |
 | Each serial secondary probe | at most 3 cycles | +3 for the first probe, +1 for each further one | `sc_perf_probe` |
 | Five ports of random 64-byte read hits, share of R beats | at least 90% | 100.0% worst port for line-aligned reads (100.0% with retention on); 61.9% for reads at random 16-byte offsets (Known issues) | `perf_hit_bandwidth`, `sc_perf_hit_bandwidth`, `release_hit_bandwidth_unaligned` |
-| Two ports streaming misses at 150-cycle memory latency, memory R busy | at least 85% | 97.3% (retention on, serial probes: 93.5%) | `perf_miss_stream`, `sc_perf_miss_stream` seed 1 |
+| Two ports (0 and 1) streaming misses in 1 KiB INCR bursts (64 beats of 16 bytes) at 150-cycle memory latency, memory R busy | at least 85% | 97.3% (retention on, serial probes: 93.5%) | `perf_miss_stream`, `sc_perf_miss_stream` seed 1 |
 
 The miss count of a skewed ring-buffer trace (a few hot sets cycling through more lines than their ways, the rest cold; parameters in `dv/tests/cases/sc_ring_trace.txt`) is a report, not a pass criterion. Of 1,200 accesses, 1,199 miss with retention off and 375 with retention on (32 lines retained, 176 secondary hits), measured by `sc_ring_trace`.
 
@@ -158,11 +158,5 @@ Each line is a miss (a target, check or feature not yet met), a weakness found b
 - Weakness: the state RAM and the SCT take a write on every valid P3 pass, which costs RAM write power, because a pass that changes nothing writes its own view back.
 - Weakness: a select chooses its victim and reads its destinations' pressures from the RAM words without the forwarding, so it relies on the arbiter's select interlock, which `make formal` assumes (`lookup_fwd`) and assertions check in simulation.
 - Limit of the specification: 64-byte read hits at random 16-byte offsets receive 61.9% of R beats on the worst port (`release_hit_bandwidth_unaligned`), because the target does not say that the reads are line-aligned and such a read needs two lines.
-- Limit of the specification: it does not say whether a keep exit from CAR shows `STATUS.CAR_BUSY`, so the design shows it for up to 4 cycles after the `CAR_CMD.EXIT` write and refuses a `CAR_CTRL` write in them with PSLVERR.
-- Limit of the specification: it does not say how many line requests a FIXED burst or a WRAP burst that visits its first line twice makes, so the design makes one per FIXED beat and one per visit (`release_full_lines`).
-- Limit of the specification: it does not say what happens to a write with the cache disabled to a line that is still cached, so the design performs it in the cache.
 - Limit of the specification: `ERR_INJ` accepts arming for a slice that is not enabled, and the response to a burst that straddles the live CAR window's edge before memory-ready is not stated.
 - Limit of the specification: it gives no bound on a port's wait during a flush exit from CAR. With 4,096 window lines and 72% back-pressure on the memory W channel, every port waited more than 20,644 cycles for a response (`mix_rand` seed 8).
-- Limit of the specification: a memory read error is logged with syndrome 2 whether the response was SLVERR or DECERR, because the specification gives one code.
-- Limit of the specification: a transfer already offered on the manager port stays offered when memory-ready falls, because AXI4 requires it, so the controller can still take it.
-- Limit of the specification: the logged address of a tag error in a retained copy uses the entry's own (destination) set, and whether an AR offered before a write's AW but taken after it breaks the read rule is not stated, so the DDR model checks both moments.
