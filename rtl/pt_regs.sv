@@ -103,6 +103,7 @@ module pt_regs
   logic                         part_mask_legal;
   car_ctrl_t                    car_ctrl_wr;
   logic                         car_ctrl_legal;
+  logic                         car_base_legal;
   logic                         car_cmd_legal;
   logic                         car_enter_wr;
   logic                         car_exit_wr;
@@ -259,7 +260,7 @@ module pt_regs
   assign sc_cfg_legal = pwdata_r[SCT_LIMIT_LSB+:SCT_LIMIT_W] <= SCT_LIMIT_MAX;
   assign part_mask_legal = pwdata_r[NUM_WAYS-1:0] != '0;
 
-  // Check CAR_CTRL and CAR_CMD
+  // Check CAR_CTRL, CAR_BASE and CAR_CMD
   assign car_ctrl_wr = car_ctrl_t'({
     pwdata_r[CAR_PART_LSB+:PART_W],
     pwdata_r[CAR_EXIT_LSB+:$bits(car_exit_e)],
@@ -267,6 +268,7 @@ module pt_regs
   });
   assign car_ctrl_legal = !car_live && !car_busy && (car_ctrl_wr.ways != '0) &&
       (car_ctrl_wr.ways <= CAR_WAYS_MAX) && (car_ctrl_wr.exit_mode <= CAR_EXIT_DISCARD);
+  assign car_base_legal = !car_live && !car_busy;
   assign car_enter_wr = pwdata_r[CAR_ENTER_BIT];
   assign car_exit_wr = pwdata_r[CAR_EXIT_BIT];
 
@@ -310,6 +312,7 @@ module pt_regs
     if (sel_sc_cfg) value_legal = sc_cfg_legal;
     if (|sel_part_mask) value_legal = part_mask_legal;
     if (sel_car_ctrl) value_legal = car_ctrl_legal;
+    if (sel_car_base_lo || sel_car_base_hi) value_legal = car_base_legal;
     if (sel_car_cmd) value_legal = car_cmd_legal;
     if (sel_maint_cmd) value_legal = maint_cmd_legal;
     if (|(sel_stash_base_lo & ~stash_base_lo_legal)) value_legal = 1'b0;
@@ -347,6 +350,7 @@ module pt_regs
     .i_part_mask_legal   (part_mask_legal),
     .i_car_ctrl_wr       (car_ctrl_wr),
     .i_car_ctrl_legal    (car_ctrl_legal),
+    .i_car_base_legal    (car_base_legal),
     .i_maint_cmd_en      (maint_cmd_en),
     .i_maint_start_wr    (maint_start_wr),
     .i_car_cmd_en        (car_cmd_en),
@@ -594,6 +598,12 @@ module pt_regs
 
   a_prdata_zero_on_error :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (access && o_pslverr) |-> o_prdata == '0);
+
+  // CAR_CTRL and CAR_BASE writes are refused while the window is live or busy
+  a_car_write_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      access && i_out_en && i_pwrite && (sel_car_ctrl || sel_car_base_lo || sel_car_base_hi) &&
+      (car_live || car_busy) |-> o_pslverr);
 
   // Interrupt lines follow the registers
   a_irq_err_level :

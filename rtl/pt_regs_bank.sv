@@ -31,6 +31,7 @@ module pt_regs_bank
   input logic      i_part_mask_legal,
   input car_ctrl_t i_car_ctrl_wr,
   input logic      i_car_ctrl_legal,
+  input logic      i_car_base_legal,
   input logic      i_maint_cmd_en,
   input logic      i_maint_start_wr,
   input logic      i_car_cmd_en,
@@ -94,6 +95,7 @@ module pt_regs_bank
 
   // Assertion terms
   logic                         part_masks_nonzero;
+  logic                         car_held;
 
   // Control registers
   always_ff @(posedge i_clk) begin
@@ -135,10 +137,10 @@ module pt_regs_bank
       if (i_write_en && i_sel_car_ctrl && i_car_ctrl_legal) begin
         car_ctrl_r <= i_car_ctrl_wr;
       end
-      if (i_write_en && i_sel_car_base_lo) begin
+      if (i_write_en && i_sel_car_base_lo && i_car_base_legal) begin
         car_base_r[APB_DATA_W-1:0] <= i_wdata;
       end
-      if (i_write_en && i_sel_car_base_hi) begin
+      if (i_write_en && i_sel_car_base_hi && i_car_base_legal) begin
         car_base_r[ADDR_W-1:APB_DATA_W] <= i_wdata[BASE_HI_W-1:0];
       end
     end
@@ -312,6 +314,15 @@ module pt_regs_bank
   a_car_ways_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (car_ctrl_r.ways != '0) && (car_ctrl_r.ways <= CAR_WAYS_MAX));
+
+  // The window's registers hold while CAR is live or busy
+  assign car_held = i_car_live || o_car_busy;
+
+  a_car_ctrl_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) car_held |=> $stable(car_ctrl_r));
+
+  a_car_base_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) car_held |=> $stable(car_base_r));
 
   // Commands leave only as legal single pulses
   a_one_command :
