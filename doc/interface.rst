@@ -163,7 +163,7 @@ A request that misses its home set searches the destinations of the home set's v
 One-slice tie-breaks
 ^^^^^^^^^^^^^^^^^^^^
 
-A reference model of one slice needs these choices, all fixed above: invalid ways first, lowest number; the SRRIP and PLRU rules; pointer use by lowest destination pressure, then lowest slot; new pointers in the lowest free slot below the limit; the four lowest sets by pressure, then by set number; probes in slot order. The thresholds and the four lowest sets come from the last completed sweep. Sweeps run back to back from reset, and each one takes effect 5 cycles after its last read, with the ``SC_CFG.ALPHA`` of that moment. A pressure change can therefore take up to 133 cycles to reach the thresholds; in a directed test, leave at least 140 idle cycles after a change of pressure.
+A reference model of one slice needs these choices, all fixed above: invalid ways first, lowest number; the SRRIP and PLRU rules; pointer use by lowest destination pressure, then lowest slot; new pointers in the lowest free slot below the limit; the four lowest sets by pressure, then by set number; probes in slot order. The thresholds and the four lowest sets come from the last completed sweep. Sweeps run back to back from reset, and each one takes effect 5 cycles after its last read, with the ``SC_CFG.ALPHA`` that the slice held two cycles before it takes effect. A pressure change can therefore take up to 133 cycles to reach the thresholds; in a directed test, leave at least 140 idle cycles after a change of pressure.
 
 Cache-as-RAM
 ------------
@@ -338,7 +338,7 @@ Register                           A write takes effect for
 ``CTRL`` except ``SLICES``         every decision that a slice makes in cycle 4 or later
 ``CTRL.SLICES``                    line requests that the ports send in cycle 1 or later; the write is
                                    legal only on a disabled, empty and idle block
-``SC_CFG.ALPHA``                   the first sweep whose thresholds are formed in cycle 4 or later
+``SC_CFG.ALPHA``                   the first sweep whose thresholds are formed in cycle 5 or later
 ``SC_CFG.SCT_LIMIT``               retention decisions in cycle 4 or later
 ``PART_MASKn``                     installs whose tag write is in cycle 4 or later
 ``CAR_CTRL``, ``CAR_BASE``         the next ``CAR_CMD.ENTER``; the writes are legal only while CAR is
