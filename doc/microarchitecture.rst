@@ -69,9 +69,9 @@ Zero-strobe lines, CAR window, memory-ready and stash
 
 A line of a write burst whose strobes are all clear is neither sent nor counted, so it completes at the ingress and counts toward the burst's B.
 
-The synchronized memory-ready is sampled when a burst's address is accepted. A burst accepted while it is low is compared with the live CAR window in 32 KiB granules, in a register stage of its own. Outside the window, a read returns every beat with SLVERR and zero data, and a write takes its W beats and returns SLVERR. Neither reaches a slice.
+The synchronized memory-ready is sampled when a burst's address is accepted. A burst accepted while it is low is compared with the live CAR window in 32 KiB granules. Outside the window, a read returns every beat with SLVERR and zero data, and a write takes its W beats and returns SLVERR. Neither reaches a slice.
 
-On radio ports 1 to 3, a write with AWUSER[3] set is compared with the port's stash window (``cfg.stash[port-1]``) in 2 KiB granules, both 2 KiB halves of its 4 KiB page at once, in a stage of its own. Each line is then classified as it is sent:
+On radio ports 1 to 3, a write with AWUSER[3] set is compared with the port's stash window (``cfg.stash[port-1]``) in 2 KiB granules, both 2 KiB halves of its 4 KiB page at once. Each line is then classified as it is sent, by the buffer size, header lines and partition that the burst took with its class:
 
 =============================================  ================  =============
 Line                                           Kind              Partition
@@ -82,7 +82,11 @@ any other line inside the window               ``REQ_WRITE_NA``  AWUSER[2:0]
 outside the window, or without the hint        ``REQ_WRITE``     AWUSER[2:0]
 =============================================  ================  =============
 
-The window bounds are registered from the configuration in two stages, and the checks are held for two cycles after any change of the CAR or stash registers, so a burst accepted after the register write completes is checked against the new window.
+Every burst is judged by the window registers as they stand in the cycle of its address handshake. ``pt_ingress_window`` registers the bounds and the buffer layout from the configuration in two stages (``WINDOW_STAGES``), the operands and then the sum of base and size. On each side, ``pt_ingress_class`` carries the page of every burst that needs a check through two stages as well, so the compare meets the bounds formed from the configuration of the handshake cycle. The CAR and stash compares take that stage alone, and their result, with the layout beside it, is written straight into a two-entry class queue in burst order. The class queue cannot overflow, because every class in it or on its way belongs to a burst that still waits in the two-entry burst queue.
+
+A burst that needs a check (accepted while memory is not ready, or hinted on a radio port) starts only when its class is at the head of the class queue, and takes the class at its start. Unloaded, it starts in the third cycle after its handshake, two cycles after a burst that needs no check. A burst that needs no check never waits for the class queue.
+
+The stash registers reach the ingress straight from the register file, so a burst accepted in the cycle in which the write completes sees the old window and one accepted in the next cycle the new one. ``car_live`` comes from the maintenance controller, which clears it one cycle after an exit's register write completes. The ingress therefore counts a cycle as live only when ``car_live`` is also set in the cycle after it, which gives the exit the same boundary and leaves the start of the window where ``STATUS.CAR_LIVE`` shows it.
 
 Slice pipeline
 --------------

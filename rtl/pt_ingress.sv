@@ -82,7 +82,6 @@ module pt_ingress
   car_bounds_t                car_bounds;
   stash_bounds_t              stash_bounds;
   stash_layout_t              stash_layout;
-  logic                       window_settled;
 
   // Read side
   logic                       rd_req_valid;
@@ -140,13 +139,12 @@ module pt_ingress
   pt_ingress_window #(
     .PORT_ID(PORT_ID)
   ) u_window (
-    .i_clk    (i_clk),
-    .i_rst_n  (i_rst_n),
-    .i_cfg    (i_cfg),
-    .o_car    (car_bounds),
-    .o_stash  (stash_bounds),
-    .o_layout (stash_layout),
-    .o_settled(window_settled)
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_cfg   (i_cfg),
+    .o_car   (car_bounds),
+    .o_stash (stash_bounds),
+    .o_layout(stash_layout)
   );
 
   // Split reads into line requests
@@ -159,7 +157,6 @@ module pt_ingress
     .i_mem_ready  (i_mem_ready),
     .i_accept_en  (i_accept_en),
     .i_car        (car_bounds),
-    .i_settled    (window_settled),
     .i_arvalid    (arvalid),
     .o_arready    (arready),
     .i_arid       (i_arid),
@@ -220,7 +217,6 @@ module pt_ingress
     .i_car           (car_bounds),
     .i_stash         (stash_bounds),
     .i_layout        (stash_layout),
-    .i_settled       (window_settled),
     .i_awvalid       (awvalid),
     .o_awready       (awready),
     .i_awid          (i_awid),

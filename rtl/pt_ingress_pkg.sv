@@ -56,6 +56,17 @@ package pt_ingress_pkg;
     part_t      part;
   } stash_layout_t;
 
+  // Register stages from the configuration to the window bounds
+  localparam int unsigned WINDOW_STAGES = 2;
+
+  // Window class of a burst, from the window registers of its handshake cycle
+  typedef struct packed {
+    logic          car;
+    logic          stash_low;
+    logic          stash_high;
+    stash_layout_t layout;
+  } burst_class_t;
+
   // Accepted AR or AW burst
   typedef struct packed {
     logic [S_ID_W-1:0]    id;

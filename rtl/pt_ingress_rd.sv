@@ -12,7 +12,6 @@ module pt_ingress_rd
   input logic              i_mem_ready,
   input logic              i_accept_en,
   input car_bounds_t       i_car,
-  input logic              i_settled,
 
   // AR channel
   input  logic                  i_arvalid,
@@ -62,9 +61,14 @@ module pt_ingress_rd
   logic                           head_err;
   burst_lines_t                   head_lines;
 
-  // Window check of the head burst
-  logic                           check_valid_r;
-  logic                           check_inside_r;
+  // Window class of each burst accepted while memory is not ready
+  logic                           check_push;
+  logic                           check_pop;
+  logic                           check_valid;
+  // Reads take only the CAR result
+  // verilator lint_off UNUSEDSIGNAL
+  burst_class_t                   check_class;
+  // verilator lint_on UNUSEDSIGNAL
 
   logic                           split_active_r;
   line_addr_t                     split_addr_r;
@@ -109,22 +113,29 @@ module pt_ingress_rd
     .o_full (ar_full)
   );
 
-  // Compare the head with the CAR window in a stage of its own. Only a burst accepted while
-  // memory was not ready waits for the result.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      check_valid_r <= 1'b0;
-    end else begin
-      check_valid_r <= head_valid && !ar_pop && i_settled;
-    end
-  end
+  // Compare a burst accepted while memory is not ready with the CAR window of its handshake
+  // cycle. It starts only once its result is at the head of the class queue.
+  assign check_push = ar_push && ar_in.not_ready;
+  assign check_pop  = ar_pop && head.not_ready;
 
-  always_ff @(posedge i_clk) begin
-    check_inside_r <= car_inside(i_car, head.addr[ADDR_W-1:CAR_GRAIN_W]);
-  end
+  pt_ingress_class #(
+    .STASH(1'b0),
+    .DEPTH(AR_DEPTH)
+  ) u_class (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_car   (i_car),
+    .i_stash ('0),
+    .i_layout('0),
+    .i_push  (check_push),
+    .i_page  (i_araddr[ADDR_W-1:PAGE_W]),
+    .i_pop   (check_pop),
+    .o_valid (check_valid),
+    .o_class (check_class)
+  );
 
-  assign head_checked = !head.not_ready || check_valid_r;
-  assign head_err = head.not_ready && !check_inside_r;
+  assign head_checked = !head.not_ready || check_valid;
+  assign head_err = head.not_ready && !check_class.car;
   assign head_lines = head_err ? '0 : head.lines;
 
   // Start a burst when its slots are free
@@ -213,6 +224,37 @@ module pt_ingress_rd
 `ifndef SYNTHESIS
   a_take_needs_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_take |-> o_req_valid);
+
+  a_class_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_start && head.not_ready |-> check_valid);
+
+  // Model the bursts that wait for their class; each takes the oldest class
+  logic [ADDR_W-1:PAGE_W] checked_q    [$];
+  logic [ADDR_W-1:PAGE_W] checked_head;
+  logic                   checked_any;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      checked_q.delete();
+    end else begin
+      if (check_pop && checked_q.size() != 0) begin
+        void'(checked_q.pop_front());
+      end
+      if (check_push) begin
+        checked_q.push_back(i_araddr[ADDR_W-1:PAGE_W]);
+      end
+    end
+  end
+
+  always_comb begin
+    checked_any  = checked_q.size() != 0;
+    checked_head = checked_any ? checked_q[0] : '0;
+  end
+
+  a_class_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check_pop |-> checked_any && checked_head == head.addr[ADDR_W-1:PAGE_W]);
 
   a_no_err_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_start && head_err |-> !i_req_take);

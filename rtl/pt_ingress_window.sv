@@ -14,56 +14,29 @@ module pt_ingress_window
   // verilator lint_on UNUSEDSIGNAL
   output car_bounds_t   o_car,
   output stash_bounds_t o_stash,
-  output stash_layout_t o_layout,
-  output logic          o_settled
+  output stash_layout_t o_layout
 );
 
   localparam bit STASH_PORT = PORT_ID >= 1 && PORT_ID <= STASH_PORTS;
   localparam int unsigned WINDOW = STASH_PORT ? PORT_ID - 1 : 0;
 
-  typedef struct packed {
-    logic               car_live;
-    logic [CAR_G_W-1:0] car_base;
-    logic [CAR_G_W-1:0] car_size;
-    stash_win_t         window;
-  } watch_t;
+  stash_win_t                    window;
+  logic                          car_live_r;
+  logic          [  CAR_G_W-1:0] car_base_r;
+  logic          [  CAR_G_W-1:0] car_size_r;
+  logic                          stash_enable_r;
+  logic          [STASH_G_W-1:0] stash_base_r;
+  logic          [  STASH_G_W:0] stash_span_r;
+  stash_layout_t                 layout_r;
 
-  stash_win_t                 window;
-  watch_t                     watch;
-  watch_t                     watch_r;
-  logic                       changed_r;
-  logic                       car_live_r;
-  logic       [  CAR_G_W-1:0] car_base_r;
-  logic       [  CAR_G_W-1:0] car_size_r;
-  logic                       stash_enable_r;
-  logic       [STASH_G_W-1:0] stash_base_r;
-  logic       [  STASH_G_W:0] stash_span_r;
+  // Register the bounds in WINDOW_STAGES stages, the operands and then their sum, so the
+  // window compares start from flops. Every output holds the configuration of the cycle
+  // WINDOW_STAGES before, and pt_ingress_class delays each burst's page to match.
+  assign window = i_cfg.stash[WINDOW];
 
-  // Register the bounds in two stages, the operands and then their sum, so the window compares
-  // start from flops. A window change reaches bursts accepted two cycles later.
-  assign window         = i_cfg.stash[WINDOW];
-
-  // Hold the window checks for two cycles after any change of the window registers, so a burst
-  // accepted after the register write completes is never checked against the old bounds
-  assign watch.car_live = i_cfg.car_live;
-  assign watch.car_base = i_cfg.car_base[ADDR_W-1:CAR_GRAIN_W];
-  assign watch.car_size = i_cfg.car_size[ADDR_W-1:CAR_GRAIN_W];
-  assign watch.window   = window;
-
-  always_ff @(posedge i_clk) begin
-    watch_r <= watch;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      changed_r <= 1'b1;
-    end else begin
-      changed_r <= watch != watch_r;
-    end
-  end
-
-  assign o_settled = watch == watch_r && !changed_r;
-
+  // A CAR exit clears car_live one cycle after its register write completes, so a cycle counts
+  // as live only while the next one is live as well. A burst accepted in the write's own cycle
+  // then sees the window, and a burst accepted one cycle later does not.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       car_live_r     <= 1'b0;
@@ -73,26 +46,36 @@ module pt_ingress_window
     end else begin
       car_live_r     <= i_cfg.car_live;
       stash_enable_r <= STASH_PORT && window.enable;
-      o_car.live     <= car_live_r;
+      o_car.live     <= car_live_r && i_cfg.car_live;
       o_stash.enable <= stash_enable_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    car_base_r         <= i_cfg.car_base[ADDR_W-1:CAR_GRAIN_W];
-    car_size_r         <= i_cfg.car_size[ADDR_W-1:CAR_GRAIN_W];
-    stash_base_r       <= window.base[ADDR_W-1:STASH_GRAIN_W];
-    stash_span_r       <= (STASH_G_W + 1)'(window.num_bufs) << window.buf_size;
-    o_car.base         <= car_base_r;
-    o_car.limit        <= {1'b0, car_base_r} + {1'b0, car_size_r};
-    o_stash.base       <= stash_base_r;
-    o_stash.limit      <= {1'b0, stash_base_r} + stash_span_r;
-    o_layout.buf_size  <= window.buf_size;
-    o_layout.hdr_lines <= window.hdr_lines;
-    o_layout.part      <= window.part;
+    car_base_r    <= i_cfg.car_base[ADDR_W-1:CAR_GRAIN_W];
+    car_size_r    <= i_cfg.car_size[ADDR_W-1:CAR_GRAIN_W];
+    stash_base_r  <= window.base[ADDR_W-1:STASH_GRAIN_W];
+    stash_span_r  <= (STASH_G_W + 1)'(window.num_bufs) << window.buf_size;
+    o_car.base    <= car_base_r;
+    o_car.limit   <= {1'b0, car_base_r} + {1'b0, car_size_r};
+    o_stash.base  <= stash_base_r;
+    o_stash.limit <= {1'b0, stash_base_r} + stash_span_r;
+  end
+
+  // Keep the buffer layout in step with the bounds
+  always_ff @(posedge i_clk) begin
+    layout_r.buf_size  <= window.buf_size;
+    layout_r.hdr_lines <= window.hdr_lines;
+    layout_r.part      <= window.part;
+    o_layout           <= layout_r;
   end
 
 `ifndef SYNTHESIS
+  initial begin
+    assert (WINDOW_STAGES == 2)
+    else $fatal(1, "pt_ingress_window: the bounds take two register stages");
+  end
+
   a_car_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cfg.car_live |-> i_cfg.car_base[CAR_GRAIN_W-1:0] == '0 &&

@@ -14,7 +14,6 @@ module pt_ingress_wr
   input car_bounds_t         i_car,
   input stash_bounds_t       i_stash,
   input stash_layout_t       i_layout,
-  input logic                i_settled,
 
   // AW and W channels
   input  logic                  i_awvalid,
@@ -55,63 +54,64 @@ module pt_ingress_wr
   localparam int unsigned QUARTERS = LINE_BYTES / S_STRB_W;
   localparam bit STASH_PORT = PORT_ID >= 1 && PORT_ID <= STASH_PORTS;
 
-  burst_t                         aw_in;
+  burst_t                          aw_in;
   // A write burst's line count is not used, because the tracker counts the lines sent
   // verilator lint_off UNUSEDSIGNAL
-  burst_t                         head;
+  burst_t                          head;
   // verilator lint_on UNUSEDSIGNAL
-  logic                           head_valid;
-  logic                           aw_full;
-  logic                           aw_push;
-  logic                           load_cur;
-  logic                           head_checked;
+  logic                            head_valid;
+  logic                            aw_full;
+  logic                            aw_push;
+  logic                            load_cur;
+  logic                            head_checked;
 
-  // Window checks of the head burst
-  logic                           check_valid_r;
-  logic                           check_car_r;
-  logic                           check_low_r;
-  logic                           check_high_r;
+  // Window class of each burst accepted while memory is not ready, or with the stash hint
+  logic                            check_push;
+  logic                            check_pop;
+  logic                            check_valid;
+  burst_class_t                    check_class;
 
   // Burst being gathered
-  logic                           cur_valid_r;
-  logic         [ADDR_W-1:PAGE_W] cur_page_r;
-  logic         [  AXI_LEN_W-1:0] cur_len_r;
-  logic         [     SIZE_W-1:0] cur_size_r;
-  logic         [    BURST_W-1:0] cur_burst_r;
-  part_t                          cur_part_r;
-  logic                           cur_err_r;
-  logic                           cur_stash_low_r;
-  logic                           cur_stash_high_r;
-  burst_lines_t                   sent_cnt_r;
-  page_off_t                      beat_addr_r;
-  logic         [  AXI_LEN_W-1:0] beats_left_r;
-  wtrk_idx_t                      trk_idx_r;
-  logic         [WRAP_LINE_W-1:0] cur_wrap_lines;
-  wrap_mask_t                     cur_wrap;
-  logic                           beat_last;
-  logic                           line_end_r;
-  logic                           line_end;
-  page_off_t                      next_addr;
-  logic                           head_line_end;
-  logic                           next_line_end;
-  logic                           beat;
-  logic                           burst_done;
-  lanes_t                         beat_strb;
-  line_addr_t                     beat_line;
-  req_kind_e                      line_kind;
-  part_t                          line_part;
-  logic                           line_stash;
-  logic                           line_done;
-  logic                           line_send;
+  logic                            cur_valid_r;
+  logic          [ADDR_W-1:PAGE_W] cur_page_r;
+  logic          [  AXI_LEN_W-1:0] cur_len_r;
+  logic          [     SIZE_W-1:0] cur_size_r;
+  logic          [    BURST_W-1:0] cur_burst_r;
+  part_t                           cur_part_r;
+  logic                            cur_err_r;
+  logic                            cur_stash_low_r;
+  logic                            cur_stash_high_r;
+  stash_layout_t                   cur_layout_r;
+  burst_lines_t                    sent_cnt_r;
+  page_off_t                       beat_addr_r;
+  logic          [  AXI_LEN_W-1:0] beats_left_r;
+  wtrk_idx_t                       trk_idx_r;
+  logic          [WRAP_LINE_W-1:0] cur_wrap_lines;
+  wrap_mask_t                      cur_wrap;
+  logic                            beat_last;
+  logic                            line_end_r;
+  logic                            line_end;
+  page_off_t                       next_addr;
+  logic                            head_line_end;
+  logic                            next_line_end;
+  logic                            beat;
+  logic                            burst_done;
+  lanes_t                          beat_strb;
+  line_addr_t                      beat_line;
+  req_kind_e                       line_kind;
+  part_t                           line_part;
+  logic                            line_stash;
+  logic                            line_done;
+  logic                            line_send;
 
   // Line being gathered and line waiting to leave
-  line_data_t                     gather_data_r;
-  line_mask_t                     gather_mask_r;
-  line_data_t                     merged_data;
-  line_mask_t                     merged_mask;
-  logic                           send_valid_r;
-  line_req_t                      send_r;
-  slice_t                         send_slice_r;
+  line_data_t                      gather_data_r;
+  line_mask_t                      gather_mask_r;
+  line_data_t                      merged_data;
+  line_mask_t                      merged_mask;
+  logic                            send_valid_r;
+  line_req_t                       send_r;
+  slice_t                          send_slice_r;
 
   // Accept AW and decide memory-ready per burst
   assign o_awready = i_accept_en && !aw_full;
@@ -143,24 +143,30 @@ module pt_ingress_wr
     .o_full (aw_full)
   );
 
-  // Compare the head with the CAR and stash windows in a stage of their own. The stash window
-  // is checked for both 2 KiB halves of the burst's page, because a 2 KiB buffer can end in it.
-  // Only a burst accepted while memory was not ready, or one with the stash hint, waits.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      check_valid_r <= 1'b0;
-    end else begin
-      check_valid_r <= head_valid && !load_cur && i_settled;
-    end
-  end
+  // Compare a burst accepted while memory is not ready, or with the stash hint, with the CAR
+  // and stash windows of its handshake cycle. The stash window is checked for both 2 KiB
+  // halves of the page, because a 2 KiB buffer can end in it. The burst starts only once its
+  // result is at the head of the class queue.
+  assign check_push = aw_push && (aw_in.not_ready || aw_in.hint);
+  assign check_pop  = load_cur && (head.not_ready || head.hint);
 
-  always_ff @(posedge i_clk) begin
-    check_car_r  <= car_inside(i_car, head.addr[ADDR_W-1:CAR_GRAIN_W]);
-    check_low_r  <= stash_inside(i_stash, {head.addr[ADDR_W-1:PAGE_W], 1'b0});
-    check_high_r <= stash_inside(i_stash, {head.addr[ADDR_W-1:PAGE_W], 1'b1});
-  end
+  pt_ingress_class #(
+    .STASH(STASH_PORT),
+    .DEPTH(AW_DEPTH)
+  ) u_class (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_car   (i_car),
+    .i_stash (i_stash),
+    .i_layout(i_layout),
+    .i_push  (check_push),
+    .i_page  (i_awaddr[ADDR_W-1:PAGE_W]),
+    .i_pop   (check_pop),
+    .o_valid (check_valid),
+    .o_class (check_class)
+  );
 
-  assign head_checked = !(head.not_ready || head.hint) || check_valid_r;
+  assign head_checked = !(head.not_ready || head.hint) || check_valid;
 
   // Locate the beat
   assign cur_wrap = wrap_mask(cur_len_r, cur_size_r);
@@ -193,7 +199,7 @@ module pt_ingress_wr
 
   assign o_trk_alloc = load_cur;
   assign o_trk_id = head.id;
-  assign o_trk_err = head.not_ready && !check_car_r;
+  assign o_trk_err = head.not_ready && !check_class.car;
   assign o_trk_wdone = burst_done;
   assign o_trk_wdone_idx = trk_idx_r;
   assign o_trk_wdone_sent = sent_cnt_r + LINES_W'(line_send);
@@ -215,9 +221,10 @@ module pt_ingress_wr
       cur_size_r       <= head.size;
       cur_burst_r      <= head.burst;
       cur_part_r       <= head.part;
-      cur_err_r        <= head.not_ready && !check_car_r;
-      cur_stash_low_r  <= head.hint && check_low_r;
-      cur_stash_high_r <= head.hint && check_high_r;
+      cur_err_r        <= head.not_ready && !check_class.car;
+      cur_stash_low_r  <= head.hint && check_class.stash_low;
+      cur_stash_high_r <= head.hint && check_class.stash_high;
+      cur_layout_r     <= check_class.layout;
       trk_idx_r        <= i_trk_idx;
     end
   end
@@ -268,16 +275,19 @@ module pt_ingress_wr
     end
   end
 
-  // Classify the line: a hinted line inside the window is a header or payload line
+  // Classify the line by the burst's own layout: a hinted line inside the window is a header
+  // or payload line
   assign line_stash = beat_line[PAGE_W-OFFSET_W-1] ? cur_stash_high_r : cur_stash_low_r;
 
   always_comb begin
     line_kind = REQ_WRITE;
     line_part = cur_part_r;
     if (line_stash) begin
-      if (stash_header(i_layout.buf_size, i_layout.hdr_lines, beat_line[BUF_LINE_W-1:0])) begin
+      if (stash_header(
+              cur_layout_r.buf_size, cur_layout_r.hdr_lines, beat_line[BUF_LINE_W-1:0]
+          )) begin
         line_kind = REQ_STASH;
-        line_part = i_layout.part;
+        line_part = cur_layout_r.part;
       end else begin
         line_kind = REQ_WRITE_NA;
       end
@@ -337,6 +347,37 @@ module pt_ingress_wr
       cur_lines_r <= wr_lines(head.addr[OFFSET_W-1:0], head.len, head.size, head.burst);
     end
   end
+
+  a_class_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_cur && (head.not_ready || head.hint) |-> check_valid);
+
+  // Model the bursts that wait for their class; each takes the oldest class
+  logic [ADDR_W-1:PAGE_W] checked_q    [$];
+  logic [ADDR_W-1:PAGE_W] checked_head;
+  logic                   checked_any;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      checked_q.delete();
+    end else begin
+      if (check_pop && checked_q.size() != 0) begin
+        void'(checked_q.pop_front());
+      end
+      if (check_push) begin
+        checked_q.push_back(i_awaddr[ADDR_W-1:PAGE_W]);
+      end
+    end
+  end
+
+  always_comb begin
+    checked_any  = checked_q.size() != 0;
+    checked_head = checked_any ? checked_q[0] : '0;
+  end
+
+  a_class_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check_pop |-> checked_any && checked_head == head.addr[ADDR_W-1:PAGE_W]);
 
   a_sent_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

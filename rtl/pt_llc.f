@@ -12,6 +12,7 @@ rtl/pt_hazard_cam.sv
 rtl/pt_ingress.sv
 rtl/pt_ingress_pick.sv
 rtl/pt_ingress_window.sv
+rtl/pt_ingress_class.sv
 rtl/pt_fifo.sv
 rtl/pt_credit_tx.sv
 rtl/pt_credit_fifo.sv
