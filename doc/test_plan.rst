@@ -12,10 +12,12 @@ The testbench in ``dv/tb`` contains these models:
 Model             Role
 ================  ==================================================================
 port BFM          AXI4 manager on each subordinate port: random gaps on AR, AW and
-                  W, R and B back-pressure, W beats ahead of their AW, handshake
+                  W, R and B back-pressure, W beats ahead of their AW, an address
+                  or a write's W beats held until a given cycle, handshake
                   stability and RLAST checks, per-ID matching of R and B
 APB BFM           APB4 requester; checks that PREADY is high in the first access
-                  cycle
+                  cycle. The environment can start a write so that its access
+                  cycle falls in a given cycle
 DDR model         AXI4 subordinate behind the manager port: settable read and B
                   latency, back-pressure on AR, AW and W, interleaved R beats,
                   read errors on chosen lines and beats, an optional controller
@@ -277,7 +279,7 @@ Every top-level test on the real design ends with an audit of the idle block thr
 System model extensions
 -----------------------
 
-The reference model also knows the CAR window. When a CAR entry completes, every line of the window is reset to zero in the model, and the window is live until the exit is written. A burst accepted while memory-ready is low must get SLVERR unless every line it touches lies in the live window; a burst that straddles the window's edge, or is accepted within 16 cycles of an exit, may get either response. After an invalidate or a discard exit the model accepts DRAM's older copy of a line for reads that overlap the command. A maintenance command pins the model's history at its start, and at ``MAINT_DONE`` DRAM must hold, for every line in scope, a value that a read issued at the start and finished at ``MAINT_DONE`` could return. The DDR model can answer writes of chosen lines with BRESP SLVERR, accepts AWUSER[0] only on lines where a test injected poison, and logs every poisoned write. The counter tests keep a small model of cached lines and their stored partitions with at most one line per slice and set, so it predicts every hit, miss and occupancy count exactly. These tests end with a clean-and-invalidate of the whole cache and check DRAM, the occupancy counters (zero) and ``STATUS.EMPTY``.
+The reference model also knows the CAR window. When a CAR entry completes, every line of the window is reset to zero in the model, and the window is live until the exit is written. A burst accepted while memory-ready is low must get SLVERR unless every line it touches lies in the live window; a burst that straddles the window's edge, or is accepted within 16 cycles of an exit, may get either response. A test that places the access cycle of a keep exit can give the model that cycle, and then a burst accepted in it or before sees the window live and a burst accepted later does not, as the specification states. After an invalidate or a discard exit the model accepts DRAM's older copy of a line for reads that overlap the command. A maintenance command pins the model's history at its start, and at ``MAINT_DONE`` DRAM must hold, for every line in scope, a value that a read issued at the start and finished at ``MAINT_DONE`` could return. The DDR model can answer writes of chosen lines with BRESP SLVERR, accepts AWUSER[0] only on lines where a test injected poison, and logs every poisoned write. The counter tests keep a small model of cached lines and their stored partitions with at most one line per slice and set, so it predicts every hit, miss and occupancy count exactly. These tests end with a clean-and-invalidate of the whole cache and check DRAM, the occupancy counters (zero) and ``STATUS.EMPTY``.
 
 New tests
 ---------
@@ -585,6 +587,53 @@ all         256    140    133      7        5,192
 ==========  =====  =====  =======  =======  ========  ==================================
 
 Of the runs that were not made, 48 belong to the CI tier (the first seed of a test, or a seed of ``dv/tests/tier_seeds``) and 68 do not. They include every seed of ``sc_dr3`` and ``sc_fill_wait``, whose sweeps were re-centred for the registered boundary before this run.
+
+Window tests
+------------
+
+A change of a stash window or of the CAR registers applies to a burst by the cycle in which its address is accepted, not by the cycle in which the block gets to it. These tests check that rule around one register write, and the refusal of ``CAR_BASE`` writes while CAR is live or busy. They are listed in ``dv/tests/testlist_window``. Cycle 0 is the APB access cycle that completes the write. A burst accepted in cycle 0 or before is judged by the old window and one accepted in cycle 1 or later by the new one. The port BFM holds a burst's address, and a write's W beats, until a given cycle, and the environment starts the APB write so that its access cycle falls in a given cycle. The expected outcome always follows the cycle in which the address was accepted, and the test checks that the bursts met their planned cycles. A kind of burst (queued or not, read or write) that never met cycle 0 or cycle 1, or met fewer than half of its planned cycles, fails the test as having lost its aim.
+
+A burst is queued when its port accepts it while an earlier burst of the port is still waiting: a read that is still being split into line requests, or a write whose W beats have not arrived. In the runs made, a port took at most two bursts in consecutive cycles on each channel while an earlier burst waited, so the tests place their bursts in pairs of consecutive cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 48 22
+
+   * - Test
+     - Seeds
+     - What it checks
+     - Covers
+   * - ``win_car_keep``
+     - 4
+     - A CAR window of 1 to 3 ways with 1, 2 or 4 slices, entered before memory-ready, with boot data written to part of it, and a keep exit in cycle 0. On ports 0 and 1, two reads wait behind a 64-line read of the window and two full-line writes wait behind a write whose W beats come 120 cycles after its AW. Ports 2 to 4 each issue a read and a WRAP read, and a one-beat write and a two-line write, with nothing ahead of them. Across the seeds the pairs are accepted in every cycle from -6 to +4, and every seed has queued and unqueued pairs in cycles 0 and 1. A burst accepted in cycle 0 or before must answer OKAY, a read with the boot data, and a write must be performed. A burst accepted later must answer SLVERR with zero data and change nothing. After memory-ready every window line is read back, and after a clean-and-invalidate of the whole cache DRAM must hold exactly the performed writes.
+     - Concurrent accesses, Register writes, CAR
+   * - ``win_car_base``
+     - 6
+     - ``CAR_BASE_LO`` and ``CAR_BASE_HI`` written at two points of a CAR entry, while the window is live, and during a discard exit (seeds 1 and 3) or a flush exit (seeds 2 and 4). Seeds 5 and 6 write ``CAR_BASE_LO`` in cycle 2 of a keep exit instead. Every write, also one that repeats the current value, must return PSLVERR and leave ``CAR_BASE`` as it was. While the window is live, reads of 24 lines written in it, issued right after the refused writes, must answer OKAY with their data, and reads at the refused base SLVERR. After the exit the base takes a write.
+     - Registers, CAR
+   * - ``win_stash_cfg``
+     - 4
+     - One radio's window (radio 0 to 2 by seed, four slices for seed 1) changed by one ``STASHr_CFG`` write: enabled, disabled, HDR_LINES 1 to 6 and 8 to 2, BUF_SIZE 2 to 4 KiB with fewer buffers, and PART. For each change, two hinted writes (whole line or one beat) of fresh lines whose class the change alters are accepted in cycles d and d+1, for d of -6, -4, -2, -1, 0, 1 and 3. This is done once with the writes queued behind a plain write whose W beats come 20 to 70 cycles late, and once with nothing ahead of them. Two reads of window lines in the same cycles, queued behind a 16-line read when the writes are, must allocate in their own partition. Each hinted line must end as the window of its handshake cycle makes it: a header line held in the window's partition, payload written once to DRAM and not held, or an ordinary line held in AWUSER's partition, with one memory read for a partial write that allocates and none otherwise. ``CNT_OCCUPANCY`` of every partition must grow by the lines expected. The partition of a single line is read through the backdoor.
+     - Concurrent accesses, Register writes, Stash hint
+   * - ``win_stash_base``
+     - 4
+     - The same for a window moved by ``STASHr_BASE_LO`` (by 512 KiB) and by ``STASHr_BASE_HI`` (up and down by 4 GiB), with its buffer size and header length drawn by seed, so that header and payload lines become ordinary and ordinary lines become header or payload.
+     - Concurrent accesses, Register writes, Stash hint
+
+The tests were last run together with ``DV_JOBS=2 DV_TESTLIST=dv/tests/testlist_window ./dv/run_tests.sh`` on a shared machine. Every run passed, and every burst was accepted in its planned cycle:
+
+==================  =====  ======  ===============  ============
+Test                Seeds  Result  Cycles           CPU time (s)
+==================  =====  ======  ===============  ============
+``win_car_keep``    1-4    pass    61,422-70,526    22-25
+``win_car_base``    1-6    pass    59,031-64,048    20-26
+``win_stash_cfg``   1-4    pass    38,630-40,923    13-14
+``win_stash_base``  1-4    pass    28,868-30,026    10-12
+==================  =====  ======  ===============  ============
+
+A CAR entry takes 37,800 to 39,800 cycles of each CAR run, and the final clean-and-invalidate of the whole cache about 19,000 cycles of every run.
+
+On the block before each burst took its window class at its address handshake, ``win_car_keep``, ``win_stash_cfg`` and ``win_stash_base`` failed on every seed. Every queued burst accepted in cycle 0 or before was judged by the new window. Across the keep exit, every queued read and write accepted in cycle 0 or before answered SLVERR (6 of the 24 bursts in each seed), and those writes were not performed. Every queued hinted write from cycle -6 to 0 took the class of the new stash window. Of the hinted writes with nothing ahead of them, every one accepted in cycle 0 was misclassified, and so were some from cycle -5 to -1 whose pair's first write still waited for its W beats. No burst accepted in cycle 1 or later was misclassified. ``win_car_base`` passed on that block, which already refused ``CAR_BASE`` writes while CAR was live or busy. On the block before that, seeds 1 and 2 (one locked way) failed, because the writes completed without PSLVERR and ``CAR_BASE`` read back the new value, while seeds 3 and 4 passed.
 
 Random run of every feature
 ---------------------------

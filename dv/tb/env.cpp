@@ -230,6 +230,36 @@ bool Env::apb_write(uint16_t addr, uint32_t data, uint8_t strb) {
   return op.done && !op.slverr;
 }
 
+bool Env::apb_write_at(uint64_t access, uint16_t addr, uint32_t data) {
+  char buf[160];
+  while (cycle + 1 < access && !hung) step();
+  if (cycle + 1 != access || !apb.idle()) {
+    snprintf(buf, sizeof(buf), "APB write of %03x due in cycle %llu could not start in time", addr,
+             static_cast<unsigned long long>(access));
+    fault(buf);
+    return false;
+  }
+
+  // Setup now, access in the next cycle
+  ApbOp op;
+  op.write = true;
+  op.addr = addr;
+  op.wdata = data;
+  apb.push(&op);
+  for (int i = 0; i < 64 && !op.done; i++) step();
+  if (!op.done) {
+    fault("APB write did not complete");
+    apb.reset();
+    return false;
+  }
+  if (op.t_done != access) {
+    snprintf(buf, sizeof(buf), "APB write of %03x completed in cycle %llu, not %llu", addr,
+             static_cast<unsigned long long>(op.t_done), static_cast<unsigned long long>(access));
+    fault(buf);
+  }
+  return !op.slverr && op.t_done == access;
+}
+
 bool Env::configure(bool enable, int slices_log2, bool plru) {
   uint32_t ctrl = static_cast<uint32_t>(slices_log2) << reg::kCtrlSlicesShift;
   if (plru) ctrl |= reg::kCtrlPolicy;

@@ -109,6 +109,9 @@ class Env {
   // Registers
   uint32_t apb_read(uint16_t addr, bool* slverr = nullptr);
   bool apb_write(uint16_t addr, uint32_t data, uint8_t strb = 0xF);
+  // Write whose access cycle (cycle 0 of a register write) is `access`, stepping up to it;
+  // true when it completed there without PSLVERR
+  bool apb_write_at(uint64_t access, uint16_t addr, uint32_t data);
   bool configure(bool enable, int slices_log2, bool plru = false);
 
   // Traffic

@@ -26,6 +26,17 @@ void PortBfm::fault(uint64_t cycle, const std::string& text) {
   if (faults.size() < 20) faults.push_back(buf + text);
 }
 
+void PortBfm::hold(const TxnPtr& txn, uint64_t address_from, uint64_t data_from) {
+  holds_[txn.get()] = {address_from, data_from};
+}
+
+uint64_t PortBfm::offer_from(const TxnPtr& txn, bool data) const {
+  if (holds_.empty()) return 0;
+  auto it = holds_.find(txn.get());
+  if (it == holds_.end()) return 0;
+  return data ? it->second.second : it->second.first;
+}
+
 bool PortBfm::idle() const {
   return rd_queue_.empty() && wr_queue_.empty() && w_queue_.empty() && reads_open_ == 0 &&
          writes_open_ == 0;
@@ -49,7 +60,7 @@ void PortBfm::drive(SubPins& pins, uint64_t cycle) {
 
   // Offer the next read
   if (!ar_on_ && !rd_queue_.empty() && reads_open_ < knobs.max_reads &&
-      percent(rng_) >= knobs.ar_gap) {
+      cycle >= offer_from(rd_queue_.front(), false) && percent(rng_) >= knobs.ar_gap) {
     ar_on_ = true;
     AxiTxn& t = *rd_queue_.front();
     t.issued = true;
@@ -70,7 +81,7 @@ void PortBfm::drive(SubPins& pins, uint64_t cycle) {
 
   // Offer the next write; its data may follow in the same cycle
   if (!aw_on_ && !aw_held_ && !wr_queue_.empty() && writes_open_ < knobs.max_writes &&
-      percent(rng_) >= knobs.aw_gap) {
+      cycle >= offer_from(wr_queue_.front(), false) && percent(rng_) >= knobs.aw_gap) {
     aw_on_ = true;
     AxiTxn& t = *wr_queue_.front();
     t.issued = true;
@@ -102,7 +113,10 @@ void PortBfm::drive(SubPins& pins, uint64_t cycle) {
   }
 
   // Send write data in AW order
-  if (!w_on_ && !w_queue_.empty() && percent(rng_) >= knobs.w_gap) w_on_ = true;
+  if (!w_on_ && !w_queue_.empty() && cycle >= offer_from(w_queue_.front(), true) &&
+      percent(rng_) >= knobs.w_gap) {
+    w_on_ = true;
+  }
   pins.wvalid = w_on_;
   if (w_on_) {
     const AxiTxn& t = *w_queue_.front();
@@ -143,6 +157,7 @@ void PortBfm::sample(const SubPins& pins, uint64_t cycle) {
     ar_on_ = false;
     t->accepted = true;
     t->t_accept = cycle;
+    holds_.erase(t.get());
     rd_open_[t->id].push_back(t);
     reads_open_++;
     if (on_accept) on_accept(t);
@@ -167,6 +182,7 @@ void PortBfm::sample(const SubPins& pins, uint64_t cycle) {
     if (w_beat_ == t.len) {
       t.wlast_sent = true;
       t.t_wlast = cycle;
+      holds_.erase(&t);
       w_queue_.pop_front();
       w_beat_ = 0;
     } else {
@@ -251,6 +267,7 @@ void PortBfm::reset() {
   aw_held_ = false;
   w_on_ = false;
   have_last_ = false;
+  holds_.clear();
 }
 
 std::vector<std::string> PortBfm::describe_open() const {

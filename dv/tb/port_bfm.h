@@ -31,6 +31,9 @@ class PortBfm {
   PortBfm(int port, uint64_t seed);
 
   void push(const TxnPtr& txn);
+  // Offers the queued transaction's address no earlier than address_from, and its first W
+  // beat no earlier than data_from; later transactions wait behind it in AXI order
+  void hold(const TxnPtr& txn, uint64_t address_from, uint64_t data_from = 0);
   // Inputs for this cycle, from registered state only
   void drive(SubPins& pins, uint64_t cycle);
   // Handshakes seen at the clock edge
@@ -52,6 +55,7 @@ class PortBfm {
 
  private:
   void fault(uint64_t cycle, const std::string& text);
+  uint64_t offer_from(const TxnPtr& txn, bool data) const;
 
   int port_;
   std::mt19937_64 rng_;
@@ -65,6 +69,7 @@ class PortBfm {
   int w_beat_ = 0;
   uint64_t r_beats_ = 0;
   uint64_t serial_ = 0;
+  std::map<const AxiTxn*, std::pair<uint64_t, uint64_t>> holds_;
 
   // Current drive decisions
   bool ar_on_ = false;

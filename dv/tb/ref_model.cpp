@@ -311,11 +311,13 @@ bool RefModel::alternative(uint64_t byte_addr, uint8_t got, uint64_t rs, uint64_
 }
 
 void RefModel::car_live(uint64_t base, uint64_t size, uint64_t from) {
-  car_.push_back(CarWindow{base, size, from, kPending});
+  car_.push_back(CarWindow{base, size, from, kPending, false});
 }
 
-void RefModel::car_end(uint64_t to) {
-  if (!car_.empty() && car_.back().to == kPending) car_.back().to = to;
+void RefModel::car_end(uint64_t to, bool exact) {
+  if (car_.empty() || car_.back().to != kPending) return;
+  car_.back().to = to;
+  car_.back().exact = exact;
 }
 
 int RefModel::inside_car(const AxiTxn& txn, uint64_t c) const {
@@ -327,12 +329,14 @@ int RefModel::inside_car(const AxiTxn& txn, uint64_t c) const {
     high = std::max(high, line_of(b.addr));
   }
   for (const CarWindow& w : car_) {
-    if (c < w.from || (w.to != kPending && c > w.to + kCarSkew)) continue;
+    if (c < w.from) continue;
+    if (w.exact && c >= w.to) continue;
+    if (w.to != kPending && c > w.to + kCarSkew) continue;
     const uint64_t first = w.base / kLineBytes;
     const uint64_t last = (w.base + w.size) / kLineBytes - 1;
     if (high < first || low > last) continue;
     if (low < first || high > last) return 2;
-    if (w.to != kPending && c + kCarSkew >= w.to) return 2;
+    if (w.to != kPending && !w.exact && c + kCarSkew >= w.to) return 2;
     return 1;
   }
   return 0;

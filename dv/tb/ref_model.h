@@ -50,7 +50,10 @@ class RefModel {
 
   // CAR window [base, base + size) live from cycle `from` until car_end
   void car_live(uint64_t base, uint64_t size, uint64_t from);
-  void car_end(uint64_t to);
+  // Without `exact`, bursts accepted within a few cycles of `to` may see the window either
+  // way. With it, as after a keep exit, bursts accepted in cycle `to` or later see no window
+  // and earlier ones see it live.
+  void car_end(uint64_t to, bool exact = false);
   // 1 when every line of the burst lies in a window live at cycle c, 0 when none does,
   // 2 when it is not known (a partial overlap, or within a few cycles of an exit)
   int inside_car(const AxiTxn& txn, uint64_t c) const;
@@ -105,6 +108,7 @@ class RefModel {
     uint64_t size;
     uint64_t from;
     uint64_t to;
+    bool exact;
   };
   std::vector<CarWindow> car_;
 };

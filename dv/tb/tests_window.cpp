@@ -1,0 +1,914 @@
+// Window class at the address handshake
+
+#include <algorithm>
+#include <array>
+#include <cstdio>
+#include <functional>
+#include <map>
+#include <set>
+#include <string>
+#include <utility>
+#include <vector>
+
+#include "axi_util.h"
+#include "sc_model.h"
+#include "test_util.h"
+
+namespace {
+
+using namespace tb;
+
+constexpr uint8_t kStashHint = 8;
+constexpr uint32_t kWindowEnable = 1u << 31;
+constexpr int kExitKeep = 0;
+constexpr int kExitFlush = 1;
+constexpr int kExitDiscard = 2;
+constexpr uint64_t kPage = 4096;
+// Cycles from planning an event to its register write, room for the bursts queued before it
+constexpr uint64_t kLead = 40;
+
+std::string hex(uint64_t value) {
+  char buf[24];
+  snprintf(buf, sizeof(buf), "%010llx", static_cast<unsigned long long>(value));
+  return buf;
+}
+
+std::string signed_text(int64_t value) { return (value > 0 ? "+" : "") + std::to_string(value); }
+
+// One burst aimed at a handshake cycle relative to a register write
+struct Timed {
+  TxnPtr txn;
+  int offset = 0;
+  bool queued = false;
+  std::string what;
+};
+
+// Bursts around one register write whose access cycle is `zero`
+class Event {
+ public:
+  Event(Env& env, uint64_t zero) : env_(env), zero_(zero) {}
+
+  uint64_t zero() const { return zero_; }
+
+  // Offers the address in cycle zero + offset and the first W beat no earlier than data_from
+  void add(const TxnPtr& txn, int offset, bool queued, const std::string& what,
+           uint64_t data_from = 0) {
+    env_.port[txn->port]->hold(txn, zero_ + static_cast<uint64_t>(offset), data_from);
+    bursts.push_back(Timed{txn, offset, queued, what});
+  }
+
+  // Handshake cycle of an accepted burst relative to cycle 0
+  int64_t accepted(const Timed& t) const {
+    return static_cast<int64_t>(t.txn->t_accept) - static_cast<int64_t>(zero_);
+  }
+
+  std::vector<Timed> bursts;
+
+ private:
+  Env& env_;
+  uint64_t zero_;
+};
+
+// Offsets the sweep met exactly, by kind of burst, over a whole run
+class Aim {
+ public:
+  void record(const Event& event) {
+    for (const Timed& t : event.bursts) {
+      planned_[kind(t)].insert(t.offset);
+      total_++;
+      if (t.txn->accepted && event.accepted(t) == t.offset) {
+        met_[kind(t)].insert(t.offset);
+        exact_++;
+      }
+    }
+  }
+
+  // A kind of burst that never met cycle 0 or 1, or met under half of its planned cycles, has
+  // lost its aim
+  void check(Env& env) {
+    env.note("%d of %d bursts accepted in their planned cycle", exact_, total_);
+    for (const auto& [name, offsets] : planned_) {
+      const std::set<int>& met = met_[name];
+      std::string missed;
+      for (int offset : offsets) {
+        if (!met.count(offset)) missed += " " + signed_text(offset);
+      }
+      if (missed.empty()) continue;
+      env.note("%s: never accepted in cycle%s", name.c_str(), missed.c_str());
+      const bool edge = (offsets.count(0) && !met.count(0)) || (offsets.count(1) && !met.count(1));
+      if (edge || 2 * met.size() < offsets.size()) {
+        env.fault(name + ": the handshakes missed their planned cycles: the test lost its aim");
+      }
+    }
+  }
+
+ private:
+  static std::string kind(const Timed& t) {
+    return std::string(t.queued ? "queued " : "") + (t.txn->write ? "writes" : "reads");
+  }
+  std::map<std::string, std::set<int>> planned_;
+  std::map<std::string, std::set<int>> met_;
+  int total_ = 0;
+  int exact_ = 0;
+};
+
+// Partition of the home copy of a line, or -1 when its slice does not hold it
+int held_part(int slices_log2, uint64_t line) {
+  const int slice = slice_of(line, slices_log2);
+  const int set = static_cast<int>(line & 0x1FF);
+  for (int way = 0; way < kScWays; way++) {
+    const AuditTag t = audit_tag(slice, set, way);
+    if (t.valid && !t.retained && !t.meta_error && entry_line(t.tag, set) == line) {
+      return static_cast<int>(t.part);
+    }
+  }
+  return -1;
+}
+
+std::array<int64_t, kParts> occupancy(Env& env) {
+  std::array<int64_t, kParts> lines{};
+  for (int p = 0; p < kParts; p++) lines[p] = env.apb_read(reg::kCntOccupancy0 + reg::kCntStride * p);
+  return lines;
+}
+
+// CAR
+
+struct CarWindow {
+  uint64_t base = 0;
+  uint64_t size = 0;
+  int ways = 1;
+  int part = 0;
+  uint64_t first() const { return base / kLineBytes; }
+  uint64_t end() const { return (base + size) / kLineBytes; }
+};
+
+CarWindow car_window(int slices_log2, int ways, int part, uint64_t near) {
+  CarWindow w;
+  w.ways = ways;
+  w.part = part;
+  w.size = static_cast<uint64_t>(ways) * (1ULL << slices_log2) * kWay;
+  uint64_t align = 1;
+  while (align < w.size) align <<= 1;
+  w.base = (near + align - 1) / align * align;
+  return w;
+}
+
+uint32_t car_ctrl(const CarWindow& w, int exit_mode) {
+  return static_cast<uint32_t>(w.ways) | (static_cast<uint32_t>(exit_mode) << 8) |
+         (static_cast<uint32_t>(w.part) << 12);
+}
+
+uint64_t car_base_reg(Env& env) {
+  return env.apb_read(reg::kCarBaseLo) |
+         (static_cast<uint64_t>(env.apb_read(reg::kCarBaseHi) & 0xFF) << 32);
+}
+
+// Programs the window and starts CAR_CMD.ENTER with the ports quiet; returns the start cycle
+uint64_t car_start(Env& env, const CarWindow& w, int exit_mode) {
+  must_write(env, reg::kIrqEnable, reg::kIrqMaintDone, "IRQ_ENABLE");
+  must_write(env, reg::kCarCtrl, car_ctrl(w, exit_mode), "CAR_CTRL");
+  write_addr(env, reg::kCarBaseLo, w.base, "CAR_BASE");
+  if (!env.drain()) return 0;
+  env.note("CAR entry: %d ways, window %s of %llu KiB, partition %d", w.ways, hex(w.base).c_str(),
+           static_cast<unsigned long long>(w.size / 1024), w.part);
+  const uint64_t start = env.cycle;
+  env.model.pin(start);
+  if (!must_write(env, reg::kCarCmd, reg::kCarEnter, "CAR_CMD.ENTER")) return 0;
+  return start;
+}
+
+// Waits for the entry's MAINT_DONE; the model then holds the window as zeros, live
+bool car_live(Env& env, const CarWindow& w, uint64_t start) {
+  const uint64_t done = maint_wait(env, "CAR entry");
+  env.model.unpin(start);
+  if (!done) return false;
+  env.note("window live %llu cycles after CAR_CMD.ENTER", static_cast<unsigned long long>(done - start));
+  expect_reg(env, reg::kStatus, reg::kStatusCarLive | reg::kStatusCarBusy, reg::kStatusCarLive,
+             "STATUS after CAR entry");
+  const LineData zero{};
+  for (uint64_t line = w.first(); line < w.end(); line++) env.model.set_line(line, zero);
+  env.model.car_live(w.base, w.size, env.cycle);
+  return true;
+}
+
+// Full-line writes of window lines before the exit, each answered before the next
+bool boot_writes(Env& env, const std::vector<uint64_t>& lines) {
+  for (uint64_t line : lines) {
+    TxnPtr t = env.write(static_cast<int>(line % kNumPorts), line * kLineBytes, 3, 4, kBurstIncr);
+    t->expect_resp = kRespOkay;
+    if (!env.wait_done(t)) return false;
+  }
+  return env.drain();
+}
+
+// Keep exit before memory-ready with pairs of bursts accepted in consecutive cycles from six
+// cycles before the CAR_CMD.EXIT write to four after it. On ports 0 and 1, two reads wait behind
+// a 64-line read and two writes behind a write whose W beats come 120 cycles late. Ports 2 to 4
+// issue their pairs with nothing ahead of them. A burst accepted in cycle 0 or before sees the
+// live window and must be performed; one accepted later must get SLVERR and change nothing.
+void test_win_car_keep(Env& env) {
+  struct Shape {
+    int slices_log2;
+    int ways;
+    uint64_t near;
+    // First cycles of the pairs: queued reads, queued writes, then reads and writes of ports 2 to 4
+    std::array<int, 2> queued_reads;
+    std::array<int, 2> queued_writes;
+    std::array<int, 3> reads;
+    std::array<int, 3> writes;
+  };
+  static const Shape kShapes[] = {
+      {0, 1, 0x40000, {-4, 0}, {-4, 0}, {0, -6, 2}, {0, -5, 3}},
+      {2, 1, 0x2300000, {-6, 0}, {-2, 0}, {0, -3, 3}, {0, -6, -3}},
+      {1, 2, 0x8a0000000, {-2, 0}, {-6, 0}, {0, -5, 2}, {0, -4, 2}},
+      {0, 3, 0x1c0000, {-5, 0}, {-3, 0}, {0, -4, 3}, {0, -2, -6}},
+  };
+  const Shape& shape = kShapes[(env.seed - 1) % 4];
+  if (!bring_up(env, true, shape.slices_log2, false)) return;
+  const CarWindow w = car_window(shape.slices_log2, shape.ways, 4, shape.near);
+  const uint64_t start = car_start(env, w, kExitKeep);
+  if (!start || !car_live(env, w, start)) return;
+
+  // Name window lines by page
+  auto line_at = [&](int page, int index) {
+    return (w.base + kPage * static_cast<uint64_t>(page)) / kLineBytes + static_cast<uint64_t>(index);
+  };
+
+  // Write boot data for every line a read returns
+  std::vector<uint64_t> boot;
+  for (int i = 0; i < 64; i += 5) boot.push_back(line_at(0, i));
+  for (int i = 0; i < 16; i++) boot.push_back(line_at(1, i));
+  env.note("boot writes of %zu window lines", boot.size());
+  if (!boot_writes(env, boot)) return;
+
+  Event event(env, env.cycle + kLead);
+  const uint64_t zero = event.zero();
+
+  // Queue pairs behind a long read and a late write
+  for (int p = 0; p < 2; p++) {
+    const int r = shape.queued_reads[static_cast<size_t>(p)];
+    event.add(env.read(p, line_at(0, 0) * kLineBytes, 255, 4, kBurstIncr, 1), r - 8, false,
+              "64-line read");
+    for (int i = 0; i < 2; i++) {
+      event.add(env.read(p, line_at(1, 2 * p + i) * kLineBytes, 3, 4, kBurstIncr, 2 + i), r + i,
+                true, "queued read");
+    }
+    const int q = shape.queued_writes[static_cast<size_t>(p)];
+    event.add(env.write(p, line_at(2, p) * kLineBytes, 3, 4, kBurstIncr, 1), q - 10, false,
+              "write with late data", zero + q - 10 + 120);
+    for (int i = 0; i < 2; i++) {
+      event.add(env.write(p, line_at(3, 2 * p + i) * kLineBytes, 3, 4, kBurstIncr, 2 + i), q + i,
+                true, "queued write");
+    }
+  }
+
+  // Issue pairs with nothing ahead
+  for (int p = 2; p < kNumPorts; p++) {
+    const int r = shape.reads[static_cast<size_t>(p - 2)];
+    const uint64_t read_line = line_at(1, 4 + 2 * (p - 2));
+    event.add(env.read(p, read_line * kLineBytes, 3, 4, kBurstIncr), r, false, "read");
+    event.add(env.read(p, (read_line + 1) * kLineBytes + 8ULL * static_cast<uint64_t>(p), 7, 3,
+                       kBurstWrap),
+              r + 1, false, "wrapping read");
+    const int q = shape.writes[static_cast<size_t>(p - 2)];
+    const uint64_t write_line = line_at(4, 4 * (p - 2));
+    event.add(env.write(p, write_line * kLineBytes + 16ULL * static_cast<uint64_t>(p - 2), 0, 4,
+                        kBurstIncr),
+              q, false, "one-beat write");
+    event.add(env.write(p, (write_line + 1) * kLineBytes + 32, 3, 4, kBurstIncr), q + 1, false,
+              "two-line write");
+  }
+
+  // Exit in keep mode in cycle 0
+  env.note("CAR_CMD.EXIT (keep) in cycle %llu, %zu bursts around it",
+           static_cast<unsigned long long>(zero), event.bursts.size());
+  env.model.pin(zero);
+  if (!env.apb_write_at(zero, reg::kCarCmd, reg::kCarExit)) env.fault("CAR_CMD.EXIT refused or late");
+  env.model.car_end(zero + 1, true);
+  if (!env.drain()) return;
+  env.model.unpin(zero);
+  expect_reg(env, reg::kStatus, reg::kStatusCarLive | reg::kStatusCarBusy, 0, "STATUS after the keep exit");
+
+  // Check each response against the window of its handshake cycle
+  int wrong = 0;
+  int live = 0;
+  for (const Timed& t : event.bursts) {
+    if (!t.txn->done) continue;
+    const int64_t at = event.accepted(t);
+    const uint8_t expect = at <= 0 ? kRespOkay : kRespSlverr;
+    live += at <= 0;
+    const uint8_t got = t.txn->write ? t.txn->bresp : t.txn->rresp.front();
+    env.note("%s of %s on port %d accepted in cycle %s: %s", t.what.c_str(), hex(t.txn->addr).c_str(),
+             t.txn->port, signed_text(at).c_str(), got == kRespOkay ? "OKAY" : "SLVERR");
+    if (got == expect) continue;
+    if (wrong++ < 12) {
+      env.fault(t.what + " of " + hex(t.txn->addr) + " on port " + std::to_string(t.txn->port) +
+                " accepted in cycle " + signed_text(at) + " of the keep exit answered " +
+                (got == kRespOkay ? "OKAY" : "SLVERR") + ", expected " +
+                (expect == kRespOkay ? "OKAY" : "SLVERR"));
+    }
+  }
+  env.note("%zu bursts, %d accepted with the window live, %d answered by the wrong window",
+           event.bursts.size(), live, wrong);
+  Aim aim;
+  aim.record(event);
+  aim.check(env);
+  if (env.ddr.reads || env.ddr.writes) env.fault("memory traffic before memory-ready");
+
+  // Read the kept lines back after memory-ready
+  env.set_mem_ready(true);
+  env.run(16);
+  const uint64_t reads = env.ddr.reads;
+  env.readback();
+  env.note("%llu memory reads in the read-back of the window",
+           static_cast<unsigned long long>(env.ddr.reads - reads));
+  clean_invalidate_all(env);
+}
+
+// CAR_BASE_LO and CAR_BASE_HI written during the entry, while the window is live, during a
+// flush or discard exit and in cycle 2 of a keep exit: every write must get PSLVERR and leave
+// the base, and the live window must stay where it was, so reads of it answer OKAY with its data
+void test_win_car_base(Env& env) {
+  struct Shape {
+    int slices_log2;
+    int ways;
+    int exit_mode;
+  };
+  static const Shape kShapes[] = {{0, 1, kExitDiscard}, {2, 1, kExitFlush}, {1, 2, kExitDiscard},
+                                  {0, 2, kExitFlush},   {1, 1, kExitKeep},  {2, 3, kExitKeep}};
+  const Shape& shape = kShapes[(env.seed - 1) % 6];
+  if (!bring_up(env, true, shape.slices_log2, false)) return;
+  const CarWindow w = car_window(shape.slices_log2, shape.ways, 3, 0x40000 + (env.seed << 24));
+  const uint64_t other = w.base + 0x1000000 + (1ULL << 32);
+  int tried = 0;
+
+  // Try base writes that must all be refused
+  auto try_moves = [&](const char* when, const std::function<void()>& then) {
+    const uint64_t before = car_base_reg(env);
+    const uint32_t status = env.apb_read(reg::kStatus);
+    char what[160];
+    snprintf(what, sizeof(what), "CAR_BASE_LO %s", when);
+    must_refuse(env, reg::kCarBaseLo, static_cast<uint32_t>(other), what);
+    snprintf(what, sizeof(what), "CAR_BASE_HI %s", when);
+    must_refuse(env, reg::kCarBaseHi, static_cast<uint32_t>(other >> 32) & 0xFF, what);
+    snprintf(what, sizeof(what), "CAR_BASE_LO to the same value %s", when);
+    must_refuse(env, reg::kCarBaseLo, static_cast<uint32_t>(w.base), what);
+    const uint64_t after = car_base_reg(env);
+    if (before != w.base || after != w.base) {
+      env.fault(std::string("CAR_BASE ") + when + ": reads " + hex(before) + " then " + hex(after) +
+                ", expected " + hex(w.base));
+    }
+    if (then) then();
+    if (car_base_reg(env) != w.base) {
+      // Put the base back, so that the later steps are checked on their own
+      env.apb_write(reg::kCarBaseLo, static_cast<uint32_t>(w.base));
+      env.apb_write(reg::kCarBaseHi, static_cast<uint32_t>(w.base >> 32) & 0xFF);
+    }
+    env.note("CAR_BASE writes %s (STATUS %02x), %d faults so far", when, status,
+             static_cast<int>(env.faults.size()));
+    tried += 3;
+  };
+
+  // Try them during the entry
+  const uint64_t start = car_start(env, w, shape.exit_mode);
+  if (!start) return;
+  if (!(env.apb_read(reg::kStatus) & reg::kStatusCarBusy)) {
+    env.fault("STATUS.CAR_BUSY clear after CAR_CMD.ENTER");
+  }
+  try_moves("during the CAR entry", {});
+  env.run(2000);
+  if (env.apb_read(reg::kStatus) & reg::kStatusCarBusy) {
+    try_moves("later in the CAR entry", {});
+  } else {
+    env.fault("CAR entry ended within 2,000 cycles: the busy case lost its aim");
+  }
+  if (!car_live(env, w, start)) return;
+
+  // Check that the live window stays where it was
+  std::vector<uint64_t> boot;
+  for (uint64_t i = 0; i < 24; i++) boot.push_back(w.first() + i * 37 % (w.end() - w.first()));
+  if (!boot_writes(env, boot)) return;
+  try_moves("while the window is live", [&] {
+    for (uint64_t line : boot) {
+      TxnPtr t = env.read(static_cast<int>(line % kNumPorts), line * kLineBytes, 3, 4, kBurstIncr);
+      t->expect_resp = kRespOkay;
+    }
+    for (int i = 0; i < 4; i++) {
+      TxnPtr t = env.read(i, other + kLineBytes * static_cast<uint64_t>(i), 3, 4, kBurstIncr);
+      t->expect_resp = kRespSlverr;
+    }
+    env.drain();
+  });
+  if (env.hung) return;
+  CarWindow resized = w;
+  resized.ways = w.ways % 16 + 1;
+  must_refuse(env, reg::kCarCtrl, car_ctrl(resized, shape.exit_mode), "CAR_CTRL while the window is live");
+  if (env.ddr.reads || env.ddr.writes) env.fault("memory traffic before memory-ready");
+
+  // Exit in keep mode, busy in cycles 1 and 2 only
+  if (shape.exit_mode == kExitKeep) {
+    const uint64_t zero = env.cycle + 2;
+    env.note("CAR exit in keep mode in cycle %llu", static_cast<unsigned long long>(zero));
+    if (!env.apb_write_at(zero, reg::kCarCmd, reg::kCarExit)) {
+      env.fault("CAR_CMD.EXIT refused or late");
+      return;
+    }
+    env.model.car_end(zero + 1, true);
+    if (env.apb_write_at(zero + 2, reg::kCarBaseLo, static_cast<uint32_t>(other))) {
+      env.fault("CAR_BASE_LO written in cycle 2 of a keep exit was accepted");
+    }
+    tried++;
+    if (car_base_reg(env) != w.base) {
+      env.fault("CAR_BASE reads " + hex(car_base_reg(env)) + " after a refused write in a keep exit");
+    }
+  }
+
+  // Exit in flush or discard mode, trying the moves while it runs
+  std::map<uint64_t, LineData> dram;
+  if (shape.exit_mode != kExitKeep) {
+    if (shape.exit_mode == kExitFlush) {
+      env.set_mem_ready(true);
+      env.run(16);
+    } else {
+      for (uint64_t line = w.first(); line < w.end(); line++) {
+        dram[line] = env.ddr.read_line(line);
+        env.model.allow_alternative(line, env.cycle, kLater, dram[line]);
+      }
+    }
+    const uint64_t exit_start = env.cycle;
+    env.model.pin(exit_start);
+    env.note("CAR exit in %s mode", shape.exit_mode == kExitFlush ? "flush" : "discard");
+    if (!must_write(env, reg::kCarCmd, reg::kCarExit, "CAR_CMD.EXIT")) return;
+    env.model.car_end(env.cycle);
+    if (env.apb_read(reg::kStatus) & reg::kStatusCarBusy) {
+      try_moves("during the CAR exit", {});
+    } else {
+      env.fault("STATUS.CAR_BUSY clear right after CAR_CMD.EXIT: the busy case lost its aim");
+    }
+    const uint64_t done = maint_wait(env, "CAR exit");
+    if (!done) return;
+    if (shape.exit_mode == kExitFlush) {
+      std::vector<uint64_t> window;
+      for (uint64_t line = w.first(); line < w.end(); line++) window.push_back(line);
+      dram_check_between(env, window, exit_start, done, "CAR flush exit");
+    } else {
+      for (const auto& [line, data] : dram) env.model.set_line(line, data);
+    }
+    env.model.unpin(exit_start);
+  }
+  expect_reg(env, reg::kStatus, reg::kStatusCarLive | reg::kStatusCarBusy, 0, "STATUS after the exit");
+
+  // Write the base once CAR is idle
+  write_addr(env, reg::kCarBaseLo, other, "CAR_BASE after the exit");
+  if (car_base_reg(env) != other) env.fault("CAR_BASE does not read back the write made after the exit");
+  env.note("%d CAR_BASE writes tried while CAR was live or busy", tried);
+  if (!env.pins.mem_ready) {
+    env.set_mem_ready(true);
+    env.run(16);
+  }
+  clean_invalidate_all(env);
+}
+
+// Stash windows
+
+enum Kind { kOrdinary, kHeader, kPayload };
+const char* const kKindNames[] = {"ordinary", "header", "payload"};
+
+struct StashWindow {
+  int radio = 0;
+  uint64_t base = 0;
+  int size_code = 0;
+  int hdr = 1;
+  int bufs = 16;
+  int part = 3;
+  bool enabled = false;
+
+  uint64_t first() const { return base / kLineBytes; }
+  uint64_t buf_lines() const { return 32ULL << size_code; }
+  uint64_t end() const { return first() + buf_lines() * static_cast<uint64_t>(bufs); }
+  bool inside(uint64_t line) const { return enabled && line >= first() && line < end(); }
+  Kind kind(uint64_t line) const {
+    if (!inside(line)) return kOrdinary;
+    return (line - first()) % buf_lines() < static_cast<uint64_t>(hdr) ? kHeader : kPayload;
+  }
+  uint32_t cfg() const {
+    return static_cast<uint32_t>(size_code) | (static_cast<uint32_t>(hdr) << 4) |
+           (static_cast<uint32_t>(bufs) << 16) | (static_cast<uint32_t>(part) << 28) |
+           (enabled ? kWindowEnable : 0);
+  }
+  uint16_t offset() const { return static_cast<uint16_t>(reg::kStashStride * radio); }
+};
+
+// What a hinted write must do: its kind and, for a header line, the window's partition
+struct Outcome {
+  Kind kind = kOrdinary;
+  int part = 0;
+  bool operator==(const Outcome& o) const { return kind == o.kind && part == o.part; }
+};
+
+std::string describe(const Outcome& o) {
+  if (o.kind == kHeader) return std::string("header of partition ") + std::to_string(o.part);
+  return kKindNames[o.kind];
+}
+
+// One register write that changes a window, and the lines it reclassifies
+struct Change {
+  const char* name;
+  StashWindow before;
+  StashWindow after;
+  uint16_t addr;
+  uint32_t value;
+};
+
+class StashRun {
+ public:
+  StashRun(Env& env, int slices_log2, int radio, int user_part, int read_part)
+      : env_(env), slices_log2_(slices_log2), radio_(radio), user_part_(user_part),
+        read_part_(read_part) {}
+
+  // Drives the change once for each pair of handshake cycles, with the bursts queued or not,
+  // and checks every line written
+  void run(const Change& change, bool queued);
+  void finish();
+  int wrong = 0;
+  int hinted = 0;
+  int misclassified = 0;
+
+ private:
+  struct Hinted {
+    size_t burst;
+    uint64_t line;
+    Outcome before;
+    Outcome after;
+    bool full;
+  };
+  using Picked = std::pair<uint64_t, std::pair<Outcome, Outcome>>;
+
+  Outcome outcome(const StashWindow& w, uint64_t line) const {
+    const Kind k = w.kind(line);
+    return Outcome{k, k == kHeader ? w.part : user_part_};
+  }
+  void program(const StashWindow& w);
+  void event(const Change& change, bool queued, int offset, const std::string& name);
+  std::vector<Picked> pick(const Change& change, size_t count);
+  // Fresh lines outside every window, `count` of them in one aligned block
+  uint64_t fresh_plain(uint64_t count);
+  void report(const std::string& text) {
+    if (wrong++ < 16) env_.fault(text);
+  }
+
+  Env& env_;
+  int slices_log2_;
+  int radio_;
+  int user_part_;
+  int read_part_;
+  std::set<uint64_t> used_;
+  uint64_t next_plain_ = 0x340000000ULL / kLineBytes;
+  size_t turn_ = 0;
+  Aim aim_;
+  // Hinted writes and misclassified ones by handshake cycle, queued or not
+  std::map<std::pair<bool, int64_t>, std::pair<int, int>> tally_;
+};
+
+void StashRun::finish() {
+  aim_.check(env_);
+  for (bool queued : {true, false}) {
+    std::string line;
+    for (const auto& [key, count] : tally_) {
+      if (key.first != queued) continue;
+      line += " " + signed_text(key.second) + ":" + std::to_string(count.second) + "/" +
+              std::to_string(count.first);
+    }
+    env_.note("%s hinted writes misclassified by cycle:%s", queued ? "queued" : "unqueued",
+              line.c_str());
+  }
+}
+
+void StashRun::program(const StashWindow& w) {
+  StashWindow off = w;
+  off.enabled = false;
+  must_write(env_, reg::kStashCfg + w.offset(), off.cfg(), "STASHr_CFG off");
+  write_addr(env_, reg::kStashBaseLo + w.offset(), w.base, "STASHr_BASE");
+  if (w.enabled) must_write(env_, reg::kStashCfg + w.offset(), w.cfg(), "STASHr_CFG");
+}
+
+// Fresh lines whose outcome the change alters, taking each kind of change in turn
+std::vector<StashRun::Picked> StashRun::pick(const Change& change, size_t count) {
+  std::set<uint64_t> span;
+  for (const StashWindow* w : {&change.before, &change.after}) {
+    for (uint64_t line = w->first(); line < w->end(); line++) {
+      if (!used_.count(line)) span.insert(line);
+    }
+  }
+  std::map<std::pair<int, int>, std::vector<uint64_t>> groups;
+  for (uint64_t line : span) {
+    const Outcome a = outcome(change.before, line);
+    const Outcome b = outcome(change.after, line);
+    if (!(a == b)) groups[{a.kind * 8 + a.part, b.kind * 8 + b.part}].push_back(line);
+  }
+  std::vector<Picked> out;
+  if (groups.empty()) return out;
+  std::vector<std::vector<uint64_t>*> order;
+  for (auto& [key, lines] : groups) order.push_back(&lines);
+  for (size_t tries = 0; out.size() < count && tries < 4 * order.size() * count; tries++) {
+    std::vector<uint64_t>& group = *order[turn_++ % order.size()];
+    if (group.empty()) continue;
+    const size_t index = env_.rng() % group.size();
+    const uint64_t line = group[index];
+    group.erase(group.begin() + static_cast<std::ptrdiff_t>(index));
+    used_.insert(line);
+    out.push_back({line, {outcome(change.before, line), outcome(change.after, line)}});
+  }
+  return out;
+}
+
+uint64_t StashRun::fresh_plain(uint64_t count) {
+  const uint64_t first = (next_plain_ + count - 1) / count * count;
+  next_plain_ = first + count;
+  return first;
+}
+
+void StashRun::run(const Change& change, bool queued) {
+  const std::string name = std::string(change.name) + (queued ? ", queued" : "");
+  const int before = misclassified;
+  const int count = hinted;
+  for (int offset : {-6, -4, -2, -1, 0, 1, 3}) {
+    if (env_.hung) return;
+    event(change, queued, offset, name);
+  }
+  env_.note("%s: %d hinted writes, %d misclassified", name.c_str(), hinted - count,
+            misclassified - before);
+}
+
+// Two hinted writes accepted in cycles `offset` and `offset` + 1 of the change, and a read in
+// each of those cycles
+void StashRun::event(const Change& change, bool queued, int offset, const std::string& name) {
+  program(change.before);
+  if (!env_.drain()) return;
+  const int port = radio_ + 1;
+  const auto lines = pick(change, 4);
+  if (lines.size() < 4) {
+    env_.fault(name + ": too few fresh lines change class");
+    env_.hung = true;
+    return;
+  }
+
+  // Mark the counters and the write log
+  const auto occupied = occupancy(env_);
+  const size_t write_mark = env_.ddr.write_log.size();
+  std::array<int64_t, kParts> want{};
+  Event event(env_, env_.cycle + kLead);
+  const uint64_t zero = event.zero();
+  std::vector<Hinted> writes;
+  std::vector<std::pair<uint64_t, int>> plain;
+
+  // Queue behind a write whose data waits and a long read
+  if (queued) {
+    const uint64_t line = fresh_plain(1);
+    const uint64_t late = zero + 20 + env_.rng() % 50;
+    event.add(env_.write(port, line * kLineBytes, 3, 4, kBurstIncr, 0, static_cast<uint8_t>(user_part_)),
+              offset - 4, false, "plain write with late data", late);
+    want[user_part_]++;
+    plain.push_back({line, user_part_});
+    const uint64_t first = fresh_plain(16);
+    event.add(env_.read(port, first * kLineBytes, 63, 4, kBurstIncr, 0, static_cast<uint8_t>(read_part_)),
+              offset - 6, false, "16-line read");
+    want[read_part_] += 16;
+    for (uint64_t i = 0; i < 16; i++) plain.push_back({first + i, read_part_});
+  }
+
+  // Issue hinted writes in consecutive cycles
+  for (int i = 0; i < 2; i++) {
+    const uint64_t line = lines[static_cast<size_t>(i)].first;
+    const bool full = env_.rng() % 2 == 0;
+    const uint8_t user = static_cast<uint8_t>(kStashHint | user_part_);
+    TxnPtr t = full ? env_.write(port, line * kLineBytes, 3, 4, kBurstIncr, 1 + i, user)
+                    : env_.write(port, line * kLineBytes + 16ULL * (env_.rng() % 4), 0, 4,
+                                 kBurstIncr, 1 + i, user);
+    event.add(t, offset + i, queued, full ? "hinted full-line write" : "hinted one-beat write");
+    const auto& [was, becomes] = lines[static_cast<size_t>(i)].second;
+    writes.push_back(Hinted{event.bursts.size() - 1, line, was, becomes, full});
+  }
+
+  // Read window lines, which the windows never affect
+  for (int i = 0; i < 2; i++) {
+    const uint64_t line = lines[static_cast<size_t>(2 + i)].first;
+    event.add(env_.read(port, line * kLineBytes, 3, 4, kBurstIncr, 5, static_cast<uint8_t>(read_part_)),
+              offset + i, queued, "read");
+    want[read_part_]++;
+    plain.push_back({line, read_part_});
+  }
+
+  // Change the window in cycle 0
+  if (!env_.apb_write_at(zero, change.addr, change.value)) {
+    env_.fault(name + ": register write refused or late");
+    return;
+  }
+  if (!env_.drain()) return;
+  aim_.record(event);
+  if (!backdoor_present()) {
+    env_.fault("the window tests need the backdoor to find a line's partition");
+    env_.hung = true;
+    return;
+  }
+
+  // Check each hinted line against the window of its handshake cycle
+  for (const Hinted& h : writes) {
+    hinted++;
+    const Timed& t = event.bursts[h.burst];
+    const int64_t at = event.accepted(t);
+    const Outcome expect = at <= 0 ? h.before : h.after;
+    want[expect.part] += expect.kind != kPayload;
+    const int part = held_part(slices_log2_, h.line);
+    const int written = writes_of(env_, h.line, write_mark);
+    const uint64_t reads = reads_of(env_, h.line);
+    Outcome got{kPayload, user_part_};
+    std::string seen = "payload";
+    if (part >= 0 && written == 0) {
+      got = Outcome{part == user_part_ ? kOrdinary : kHeader, part};
+      seen = describe(got);
+    } else if (part >= 0 || written != 1) {
+      seen = "held in partition " + std::to_string(part) + " with " + std::to_string(written) +
+             " memory writes";
+      got.part = -1;
+    }
+    const uint64_t want_reads = expect.kind == kPayload || h.full ? 0 : 1;
+    auto& count = tally_[{queued, at}];
+    count.first++;
+    if (!(got == expect) || reads != want_reads) {
+      count.second++;
+      misclassified++;
+      report(name + ": " + t.what + " of line " + hex(h.line) + " accepted in cycle " +
+             signed_text(at) + " was " + seen + " with " + std::to_string(reads) +
+             " memory reads, expected " + describe(expect) + " with " + std::to_string(want_reads));
+    }
+  }
+
+  // Check that unhinted accesses allocate in their own partition
+  for (const auto& [line, expect] : plain) {
+    const int part = held_part(slices_log2_, line);
+    if (part == expect) continue;
+    report(name + ": line " + hex(line) + " of an access without a stash hint is held in partition " +
+           std::to_string(part) + ", expected " + std::to_string(expect));
+  }
+
+  // Check occupancy through the counters
+  const auto now = occupancy(env_);
+  for (int p = 0; p < kParts; p++) {
+    if (now[p] - occupied[p] == want[p]) continue;
+    report(name + ", cycle " + signed_text(offset) + ": CNT_OCCUPANCY" + std::to_string(p) +
+           " grew by " + std::to_string(now[p] - occupied[p]) + ", expected " +
+           std::to_string(want[p]));
+  }
+}
+
+// Run setup shared by the stash tests
+struct StashSetup {
+  int slices_log2;
+  int radio;
+  int user_part;
+  int window_part;
+  uint64_t base;
+};
+
+StashSetup stash_setup(Env& env) {
+  StashSetup s;
+  s.slices_log2 = env.seed == 1 ? 2 : static_cast<int>(env.seed % 3);
+  s.radio = static_cast<int>((env.seed - 1) % 3);
+  s.user_part = env.seed == 1 ? 0 : static_cast<int>(env.seed % 3);
+  s.window_part = 3 + static_cast<int>((env.seed + 1) % 2);
+  s.base = env.seed == 1 ? 0x890000000ULL : 0x890000000ULL + (env.seed << 28);
+  return s;
+}
+
+// A window switched on and off and its layout and partition changed by STASHr_CFG, with the
+// hinted writes of its radio accepted from six cycles before the write to four after it
+void test_win_stash_cfg(Env& env) {
+  const StashSetup s = stash_setup(env);
+  if (!bring_up(env, true, s.slices_log2)) return;
+  end_check_options().audit_required = true;
+  StashRun run(env, s.slices_log2, s.radio, s.user_part, 7);
+  env.note("radio %d, %d slices, hinted writes of partition %d", s.radio, 1 << s.slices_log2,
+           s.user_part);
+
+  uint64_t area = s.base;
+  auto next_area = [&]() {
+    const uint64_t base = area;
+    area += 0x100000 + 3 * kPage;
+    return base;
+  };
+  auto window = [&](bool enabled, int size_code, int hdr, int part) {
+    StashWindow w;
+    w.radio = s.radio;
+    w.base = next_area();
+    w.size_code = size_code;
+    w.hdr = hdr;
+    w.part = part;
+    w.enabled = enabled;
+    return w;
+  };
+  const int other_part = s.window_part == 3 ? 5 : 6;
+  for (bool queued : {true, false}) {
+    // Switch the window on and off
+    StashWindow off = window(false, 0, 1, s.window_part);
+    StashWindow on = off;
+    on.enabled = true;
+    run.run({"STASHr_CFG enable", off, on, static_cast<uint16_t>(reg::kStashCfg + on.offset()), on.cfg()},
+            queued);
+    on = window(true, 1, 2, s.window_part);
+    off = on;
+    off.enabled = false;
+    run.run({"STASHr_CFG disable", on, off, static_cast<uint16_t>(reg::kStashCfg + on.offset()), off.cfg()},
+            queued);
+
+    // Lengthen and shorten the header
+    StashWindow shorter = window(true, 0, 1, s.window_part);
+    StashWindow longer = shorter;
+    longer.hdr = 6;
+    run.run({"STASHr_CFG.HDR_LINES 1 to 6", shorter, longer,
+             static_cast<uint16_t>(reg::kStashCfg + shorter.offset()), longer.cfg()},
+            queued);
+    longer = window(true, 0, 8, s.window_part);
+    shorter = longer;
+    shorter.hdr = 2;
+    run.run({"STASHr_CFG.HDR_LINES 8 to 2", longer, shorter,
+             static_cast<uint16_t>(reg::kStashCfg + longer.offset()), shorter.cfg()},
+            queued);
+
+    // Grow the buffers
+    StashWindow small = window(true, 0, 3, s.window_part);
+    StashWindow large = small;
+    large.size_code = 1;
+    large.bufs = 12;
+    run.run({"STASHr_CFG.BUF_SIZE 2 to 4 KiB", small, large,
+             static_cast<uint16_t>(reg::kStashCfg + small.offset()), large.cfg()},
+            queued);
+
+    // Move the header lines to another partition
+    StashWindow first = window(true, 0, 4, s.window_part);
+    StashWindow second = first;
+    second.part = other_part;
+    run.run({"STASHr_CFG.PART", first, second, static_cast<uint16_t>(reg::kStashCfg + first.offset()),
+             second.cfg()},
+            queued);
+  }
+  run.finish();
+  env.note("%d of %d hinted writes misclassified", run.misclassified, run.hinted);
+  env.readback();
+  clean_invalidate_all(env);
+}
+
+// A window moved by STASHr_BASE_LO and STASHr_BASE_HI, with the hinted writes of its radio
+// accepted from six cycles before the write to four after it
+void test_win_stash_base(Env& env) {
+  const StashSetup s = stash_setup(env);
+  if (!bring_up(env, true, s.slices_log2)) return;
+  end_check_options().audit_required = true;
+  StashRun run(env, s.slices_log2, s.radio, s.user_part, 7);
+  env.note("radio %d, %d slices, hinted writes of partition %d", s.radio, 1 << s.slices_log2,
+           s.user_part);
+  uint64_t area = s.base;
+  auto window_at = [&](uint64_t base) {
+    StashWindow w;
+    w.radio = s.radio;
+    w.base = base;
+    w.size_code = static_cast<int>(env.rng() % 2);
+    w.hdr = 1 + static_cast<int>(env.rng() % 4);
+    w.part = s.window_part;
+    w.enabled = true;
+    return w;
+  };
+  for (bool queued : {true, false}) {
+    // Move the window within the low word
+    StashWindow from = window_at(area);
+    StashWindow to = from;
+    to.base = from.base + 0x80000;
+    run.run({"STASHr_BASE_LO", from, to, static_cast<uint16_t>(reg::kStashBaseLo + from.offset()),
+             static_cast<uint32_t>(to.base)},
+            queued);
+    area += 0x100000 + 3 * kPage;
+
+    // Move it up and down across 4 GiB
+    for (int64_t step : {1LL << 32, -(1LL << 32)}) {
+      from = window_at(step > 0 ? area : area + (1ULL << 32));
+      to = from;
+      to.base = from.base + static_cast<uint64_t>(step);
+      run.run({step > 0 ? "STASHr_BASE_HI up" : "STASHr_BASE_HI down", from, to,
+               static_cast<uint16_t>(reg::kStashBaseHi + from.offset()),
+               static_cast<uint32_t>(to.base >> 32) & 0xFF},
+              queued);
+      area += 0x100000 + 3 * kPage;
+    }
+  }
+  run.finish();
+  env.note("%d of %d hinted writes misclassified", run.misclassified, run.hinted);
+  env.readback();
+  clean_invalidate_all(env);
+}
+
+TestRegistrar reg_car_keep("win_car_keep", test_win_car_keep);
+TestRegistrar reg_car_base("win_car_base", test_win_car_base);
+TestRegistrar reg_stash_cfg("win_stash_cfg", test_win_stash_cfg);
+TestRegistrar reg_stash_base("win_stash_base", test_win_stash_base);
+
+}  // namespace
