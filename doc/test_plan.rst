@@ -91,6 +91,10 @@ Requirements are named by their heading in the customer's requirements. Review f
      - 1
      - Field widths and reserved bits, read-only and write-one-to-clear registers, and every illegal value of CAR_CTRL, CAR_CMD, MAINT_CMD and STASHr_CFG.
      - Registers
+   * - ``regs_legal_values``, ``regs_legal_slices``, ``regs_legal_car``, ``regs_legal_keep``, ``regs_legal_maint``, ``regs_legal_engines``
+     - 3, 2, 6, 7, 3, 2
+     - Every register write rule, broken in each state that makes it illegal, with its legal neighbour accepted and taking effect. A refused write answers PSLVERR, every mapped register reads as before apart from status, counters and MAINT_DONE, and no command starts (no busy flag, MAINT_DONE or memory traffic). Covers unmapped words, partial strobes on every writable register, empty masks, SCT_LIMIT, CAR_CTRL ranges, MAINT_CMD with OP 0 or a slice not enabled, stash header lines, buffer counts and alignment, and SLICES changes with the block enabled, written enabled, holding a line or with a read in flight. Also CAR_CTRL and CAR_CMD while CAR is idle, entering, live, leaving by flush or discard, and in cycles 2 and 3 of a keep exit, and START while a whole-cache clean runs. ``regs_legal_engines`` only reports whether each engine's command refuses the other's, which the specification does not state.
+     - Registers
    * - ``rand_disabled``, ``rand_stress_disabled``
      - 2, 1
      - Random traffic with the cache disabled; DRAM holds every write.
