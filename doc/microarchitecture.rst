@@ -69,7 +69,7 @@ Zero-strobe lines, CAR window, memory-ready and stash
 
 A line of a write burst whose strobes are all clear is neither sent nor counted, so it completes at the ingress and counts toward the burst's B.
 
-The synchronized memory-ready is sampled when a burst's address is accepted. A burst accepted while it is low is compared with the live CAR window in 32 KiB granules, in a register stage of its own. Outside the window, a read returns every beat with SLVERR and zero data, and a write takes its W beats and returns SLVERR. Neither reaches a slice.
+The synchronized memory-ready is sampled when a burst's address is accepted. A burst accepted while it is low is compared with the live CAR window in 32 KiB granules, in a register stage of its own. Outside the window, a read returns every beat with SLVERR and zero data, and a write takes its W beats and returns SLVERR. Neither reaches a slice. Every line request of a burst carries the sample in ``not_ready``, and the slice decides a miss by it (Implementation rules of the pipeline).
 
 On radio ports 1 to 3, a write with AWUSER[3] set is compared with the port's stash window (``cfg.stash[port-1]``) in 2 KiB granules, both 2 KiB halves of its 4 KiB page at once, in a stage of its own. Each line is then classified as it is sent:
 
@@ -168,7 +168,7 @@ Implementation rules of the pipeline
 - A matched MSHR must still be valid at P2 and P3, or the request replays.
 - Passes re-issued from the replay queue ignore replay-queue matches; only new requests join the queue behind an entry for their line.
 - Data commands leave one register after P3, so the data array takes its command straight from a flop. Every command has the same offset, so bank timing is unchanged.
-- A write that meets a miss while memory is not ready inside the live CAR window is acknowledged with an error at P3 and never reaches the MSHR file. Outside the window, misses accepted while memory was ready allocate normally and wait in the memory port.
+- A request with ``not_ready`` set is served as usual when it hits. When it misses, it never merges and never reads memory, also when an MSHR of an older request holds its line, so it never waits for memory. A write is then acknowledged with an error at P3 and never reaches the MSHR file. A read is allocated an MSHR with ``mem_err``, which answers it with errors. A request without ``not_ready`` never fails this way, whatever memory-ready does later, and its miss waits in the memory port while memory-ready is low. The slice's own copy of memory-ready takes no part in these decisions.
 - The WBB free count is taken one cycle after a push, and an MSHR index reads invalid for at least one cycle between free and reuse.
 - The return queue holds 16 halves.
 
@@ -210,7 +210,7 @@ MSHR file
 
 Commands from P3 (``mshr_cmd_t``):
 
-- ``MCMD_ALLOC`` takes the entry ``o_alloc_idx`` when ``o_alloc_ready`` is set. A read becomes the first target. A write's bytes go into the fill buffer under the merge mask. A write covering the whole line needs no memory read. ``noalloc`` marks the no-allocate path; ``mem_err`` marks a request that must be answered with SLVERR without memory traffic (memory not ready).
+- ``MCMD_ALLOC`` takes the entry ``o_alloc_idx`` when ``o_alloc_ready`` is set. A read becomes the first target. A write's bytes go into the fill buffer under the merge mask. A write covering the whole line needs no memory read. ``noalloc`` marks the no-allocate path. ``mem_err`` marks a read with ``not_ready``, which is answered with SLVERR and never reads memory. Such an entry allocated without ``probing`` is left out of ``o_valid``, so it never enters the hazard CAM and may be allocated while another entry holds its line.
 - ``MCMD_MERGE_RD`` adds a target; ``MCMD_MERGE_WR`` merges bytes. Both are honoured while the matching mergeable bit is set.
 
 An entry is read-mergeable while it waits for its fill and has a free target slot, and write-mergeable while it waits for its fill. After the last fill beat it takes no merges; matching requests replay until the entry is freed, after which they find the installed line.
@@ -249,7 +249,7 @@ Implementation choices of ``pt_mshr_file``:
 - Every no-allocate write, partial or whole, goes straight to the WBB as a strobed write with no memory read, and is never mergeable.
 - An entry requests its select pass as soon as its fill completes, in parallel with answering its targets, and is freed when both the install (or write-back) and the answers are done. Answers go out one half a cycle, entries taken round-robin, each entry's targets in order.
 - On a fill error or a ``mem_err`` entry every answer has both beats in error and zero data.
-- An allocation of a write with ``mem_err`` is dropped (the pipeline acknowledges it with an error). Merges are honoured whatever their ``mem_err`` bit.
+- An allocation of a write with ``mem_err`` is dropped, because the pipeline has acknowledged the write with an error. The pipeline never merges a request with ``not_ready`` set.
 - ``MRES_RETRY`` is followed by an 8-cycle back-off.
 
 An entry is in one of the states below.
@@ -578,7 +578,7 @@ Port                                       Direction  Function
 ``i_clk``, ``i_rst_n``                     in         clock, and the block reset after its first stage
 ``i_slice_id``                             in         the slice's number, tied off outside, captured like configuration
 ``i_cfg``                                  in         configuration (``cfg_t``)
-``i_mem_ready``                            in         synchronized memory-ready
+``i_mem_ready``                            in         synchronized memory-ready, for the walker's CAR entry
 ``i_req_valid``, ``i_req``                 in         line requests
 ``o_req_credit``                           out        one input-buffer entry freed
 ``o_rd_valid``, ``o_rd``                   out        read halves
@@ -602,7 +602,7 @@ Port                                       Direction  Function
 
 ``pt_slice`` has no parameter. Nothing inside the hard block takes the slice number as a parameter: it enters on ``i_slice_id`` and is captured like configuration, because the walker's CAR preset, the set/way selection and the error reports depend on it while one layout serves all four slices.
 
-Configuration and injection reach each slice through a flop in the register file and a flop inside the slice. Everything the slice derives from its copy (the CAR window end, the allocation masks, the pressure thresholds, the probe mode) is formed in a register stage of its own, so a register write reaches every decision of the slice four cycles after the APB access completes, ahead of any request whose address is accepted after that access.
+Configuration and injection reach each slice through a flop in the register file and a flop inside the slice. Everything the slice derives from its copy (the allocation masks, the pressure thresholds, the probe mode) is formed in a register stage of its own, so a register write reaches every decision of the slice four cycles after the APB access completes, ahead of any request whose address is accepted after that access.
 
 The block reset reaches every flop through ``RESET_STAGES`` (2) register stages (``pt_rst_stage``): the first at the top, the second at each unit, inside the slices as in the channel. The whole block therefore enters and leaves reset on one edge, and no channel flop takes a value that a slice drove before its own reset. The AXI ready outputs and PREADY are low in every cycle in which ``i_rst_n`` or either reset stage is low, and the AXI readies stay low until every slice reports init-done from its output flop.
 
@@ -707,7 +707,7 @@ The input buffer is a capture flop in front of ``REQ_CREDITS`` storage entries, 
 
 The head is picked by a one-hot select held in a flop, so the bypass adds no decode in front of P0. The storage's write enables come from the capture flop's valid and the tail pointer alone. A request popped from the bypass is still written into the free tail entry, but the tail does not move, so the late pop never reaches the enables of the storage's 3,749 bits. The channel side's read-half, write-ack, memory-read and write-back buffers are the same ``pt_credit_fifo``.
 
-The configuration, memory-ready, injection and slice-number pins are captured in flops, and every value the slice decides on is formed from these copies in one register stage: the configuration itself, the allocation mask of each partition (the partition mask less the locked ways), the end of the CAR window, the retention enable (``ret_enable`` and not ``noretain``), memory-ready, the tag injection's armed flag and flip mask, and the slice number. The data array forms its flip mask and armed flag from the captured injection in its own register stage. A change on these pins therefore reaches every decision of the slice in the same cycle, two cycles after it reaches the pins. The window's size in lines has bits only from one way of one slice (``NUM_SETS`` lines) to ``NUM_WAYS`` x ``MAX_SLICES`` of them, so the stage adds that field to the base and takes the base's upper bits or their step by the field's carry, because a full-width add does not fit in the cycle. The copies follow the pins in every cycle, in reset as well, and take no reset, so an injection armed while the block is in reset lands in the first tag entry written after it (way 0 of the first set of the initialization walk).
+The configuration, memory-ready, injection and slice-number pins are captured in flops, and every value the slice decides on is formed from these copies in one register stage: the configuration itself, the allocation mask of each partition (the partition mask less the locked ways), the retention enable (``ret_enable`` and not ``noretain``), memory-ready, the tag injection's armed flag and flip mask, and the slice number. The data array forms its flip mask and armed flag from the captured injection in its own register stage. A change on these pins therefore reaches every decision of the slice in the same cycle, two cycles after it reaches the pins. The copies follow the pins in every cycle, in reset as well, and take no reset, so an injection armed while the block is in reset lands in the first tag entry written after it (way 0 of the first set of the initialization walk).
 
 The slice registers ``i_rst_n`` once more with ``pt_rst_stage`` and resets everything inside it from that copy. The output valids, the credit flops, ``o_init_done``, ``o_idle`` and the walk status are all reset, so nothing leaves the slice while that copy is low (``a_quiet_in_reset``). Assertions disable on the same copy, so a testbench keeps them off until ``RESET_STAGES`` clock edges have passed in reset, because the stage holds no value before its first edge.
 

@@ -72,6 +72,7 @@ module pt_ingress_rd
   logic         [      ROB_W-1:0] split_slot_r;
   burst_idx_t                     split_burst_r;
   part_t                          split_part_r;
+  logic                           split_not_ready_r;
   logic         [            1:0] split_burst_type_r;
   logic         [WRAP_LINE_W-1:0] split_wrap_r;
 
@@ -165,14 +166,15 @@ module pt_ingress_rd
   assign o_own_burst = split_active_r ? split_burst_r : i_alloc_burst;
 
   always_comb begin
-    o_req       = '0;
-    o_req.kind  = REQ_READ;
-    o_req.addr  = req_addr;
-    o_req.part  = split_active_r ? split_part_r : head.part;
-    o_req.port  = port_t'(PORT_ID);
-    o_req.tag   = split_active_r ? split_slot_r : i_alloc_ptr[ROB_W-1:0];
-    o_req.wmask = '0;
-    o_req.wdata = '0;
+    o_req           = '0;
+    o_req.kind      = REQ_READ;
+    o_req.addr      = req_addr;
+    o_req.part      = split_active_r ? split_part_r : head.part;
+    o_req.port      = port_t'(PORT_ID);
+    o_req.tag       = split_active_r ? split_slot_r : i_alloc_ptr[ROB_W-1:0];
+    o_req.not_ready = split_active_r ? split_not_ready_r : head.not_ready;
+    o_req.wmask     = '0;
+    o_req.wdata     = '0;
   end
 
   assign o_req_slice = slice_hash(req_addr, i_slices_log2);
@@ -202,6 +204,7 @@ module pt_ingress_rd
         split_slot_r       <= i_alloc_ptr[ROB_W-1:0] + 1'b1;
         split_burst_r      <= i_alloc_burst;
         split_part_r       <= head.part;
+        split_not_ready_r  <= head.not_ready;
         split_burst_type_r <= head.burst;
         split_wrap_r       <= head_wrap;
       end

@@ -80,6 +80,7 @@ module pt_ingress_wr
   logic         [    BURST_W-1:0] cur_burst_r;
   part_t                          cur_part_r;
   logic                           cur_err_r;
+  logic                           cur_not_ready_r;
   logic                           cur_stash_low_r;
   logic                           cur_stash_high_r;
   burst_lines_t                   sent_cnt_r;
@@ -216,6 +217,7 @@ module pt_ingress_wr
       cur_burst_r      <= head.burst;
       cur_part_r       <= head.part;
       cur_err_r        <= head.not_ready && !check_car_r;
+      cur_not_ready_r  <= head.not_ready;
       cur_stash_low_r  <= head.hint && check_low_r;
       cur_stash_high_r <= head.hint && check_high_r;
       trk_idx_r        <= i_trk_idx;
@@ -309,14 +311,15 @@ module pt_ingress_wr
 
   always_ff @(posedge i_clk) begin
     if (beat && !cur_err_r && line_end) begin
-      send_r.kind  <= line_kind;
-      send_r.addr  <= beat_line;
-      send_r.part  <= line_part;
-      send_r.port  <= port_t'(PORT_ID);
-      send_r.tag   <= (ROB_W)'(trk_idx_r);
-      send_r.wmask <= merged_mask;
-      send_r.wdata <= merged_data;
-      send_slice_r <= slice_hash(beat_line, i_slices_log2);
+      send_r.kind      <= line_kind;
+      send_r.addr      <= beat_line;
+      send_r.part      <= line_part;
+      send_r.port      <= port_t'(PORT_ID);
+      send_r.tag       <= (ROB_W)'(trk_idx_r);
+      send_r.not_ready <= cur_not_ready_r;
+      send_r.wmask     <= merged_mask;
+      send_r.wdata     <= merged_data;
+      send_slice_r     <= slice_hash(beat_line, i_slices_log2);
     end
   end
 

@@ -491,8 +491,10 @@ module pt_llc
   assign o_pready = pready;
 
 `ifndef SYNTHESIS
-  // Track whether memory has been ready since reset
+  // Track whether memory has been ready since reset. The memory port gates its valids with the
+  // synchronized memory-ready of the same cycle, so the check takes that cycle in as well.
   logic mem_ready_seen_r;
+  logic mem_ready_seen;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -501,6 +503,8 @@ module pt_llc
       mem_ready_seen_r <= 1'b1;
     end
   end
+
+  assign mem_ready_seen = mem_ready_seen_r || mem_ready;
 
   // Initialization: no AXI port accepts before every slice is ready
   a_accept_en_stays :
@@ -534,7 +538,7 @@ module pt_llc
   // Memory-ready: no manager request before memory is first ready
   a_no_mem_traffic_before_ready :
   assert property (@(posedge i_clk) disable iff (!rst_n)
-      !mem_ready_seen_r |-> !(o_m_arvalid || o_m_awvalid || o_m_wvalid));
+      !mem_ready_seen |-> !(o_m_arvalid || o_m_awvalid || o_m_wvalid));
 
   // No request credit is created or lost: once every slice has been idle and no request has
   // left for CREDIT_LOOP cycles, every credit is back in the request crossbar

@@ -115,6 +115,8 @@ module pt_mshr_entry
   part_t                           part_r;
   logic                            noalloc_r;
   logic                            mem_err_r;
+  logic                            answer_only_r;
+  logic                            answer_only_nxt;
   logic                            need_data_r;
   logic                            fill_err_r;
   logic                            fill_err_nxt;
@@ -363,6 +365,10 @@ module pt_mshr_entry
   assign state_step = cmd_override ? cmd_step : quiet_step;
   assign state_nxt = i_alloc ? alloc_state : state_step;
 
+  // Keep an entry that only answers a read with an error out of the CAM. It holds no line and
+  // never reads memory, so it may sit beside the entry that owns its line.
+  assign answer_only_nxt = i_alloc ? (i_cmd_mem_err && !i_cmd_probing) : answer_only_r;
+
   // Derive the registered requests and views with the command terms outermost. An entry that
   // has its line is never in the waiting states, and leaves the CAM only when it is freed.
   assign pass_frees = ans_finished && ((state_r == ST_DONE) || ((state_r == ST_WB_WAIT) && i_wb_done) ||
@@ -374,7 +380,7 @@ module pt_mshr_entry
       (tcount_r != '0) && !ans_done_r && !i_ans_done && !ans_active_r && !i_ans_taken;
   assign fill_nxt = cmd_override ? (i_probe_miss || (i_fwd_cmd && (state_r == ST_FILL))) :
                                    (waiting && (wait_step == ST_FILL));
-  assign valid_nxt = i_alloc || (cmd_override ? !i_probe_hit : quiet_valid);
+  assign valid_nxt = !answer_only_nxt && (i_alloc || (cmd_override ? !i_probe_hit : quiet_valid));
   assign busy_nxt = i_alloc || (cmd_override ? (!i_probe_hit || read_busy || fwd_waiting_quiet) :
                                                (waiting ? (wait_step != ST_FREE) : !pass_frees));
   assign pass_req_nxt = i_alloc ? (alloc_state == ST_SELECT) :
@@ -417,6 +423,7 @@ module pt_mshr_entry
       state_r        <= ST_FREE;
       noalloc_r      <= 1'b0;
       mem_err_r      <= 1'b0;
+      answer_only_r  <= 1'b0;
       need_data_r    <= 1'b0;
       fill_err_r     <= 1'b0;
       beat_err_r     <= 1'b0;
@@ -444,6 +451,7 @@ module pt_mshr_entry
       ans_req_r      <= 1'b0;
     end else begin
       state_r        <= state_nxt;
+      answer_only_r  <= answer_only_nxt;
       dirty_r        <= dirty_nxt;
       line_whole_r   <= line_whole_nxt;
       tcount_r       <= tcount_nxt;
@@ -620,7 +628,17 @@ module pt_mshr_entry
       state_r == ST_DISCARD |-> (tcount_r == '0) && !mrd_pending_r && !read_held_r);
   a_valid_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid_r == !(state_r inside {ST_FREE, ST_DISCARD}) && busy_r == (state_r != ST_FREE));
+      valid_r == (!(state_r inside {ST_FREE, ST_DISCARD}) && !answer_only_r) &&
+      busy_r == (state_r != ST_FREE));
+
+  // An entry of a request accepted while memory was not ready never reads memory, and one that
+  // only answers goes straight to its answers
+  a_mem_err_no_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mem_err_r |-> !mrd_pending_r && !read_out_r && !read_held_r && !need_data_r);
+  a_answer_only_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      answer_only_r |-> mem_err_r && (state_r inside {ST_DONE, ST_FREE}));
 `endif
 
 endmodule

@@ -83,6 +83,7 @@ module pt_mshr_file
   logic                                             cmd_fwd;
   logic         [   NUM_MSHR-1:0]                   cmd_sel;
   logic         [   NUM_MSHR-1:0]                   alloc_vec;
+  logic         [   NUM_MSHR-1:0]                   shown_vec;
   logic         [   NUM_MSHR-1:0]                   merge_rd_vec;
   logic         [   NUM_MSHR-1:0]                   merge_wr_vec;
   logic         [   NUM_MSHR-1:0]                   probe_hit_vec;
@@ -90,6 +91,7 @@ module pt_mshr_file
   logic         [   NUM_MSHR-1:0]                   fwd_cmd_vec;
   mshr_target_t                                     cmd_target;
   logic                                             cmd_alloc_read;
+  logic                                             cmd_answer_only;
 
   // Command register
   logic                                             alloc_q;
@@ -109,6 +111,7 @@ module pt_mshr_file
   logic                                             cmd_alloc_read_q;
   logic         [ CMD_GROUPS-1:0]                   cmd_group;
   logic         [ CMD_GROUPS-1:0]                   alloc_group_q;
+  logic         [ CMD_GROUPS-1:0]                   shown_group_q;
   logic         [ CMD_GROUPS-1:0]                   merge_rd_group_q;
   logic         [ CMD_GROUPS-1:0]                   merge_wr_group_q;
   logic         [ CMD_GROUPS-1:0]                   probe_hit_group_q;
@@ -220,6 +223,10 @@ module pt_mshr_file
   assign cmd_alloc_read = !i_cmd.mem_err && !(cmd_write && (i_cmd.noalloc || cmd_full)) &&
       (!i_cmd.probing || i_cmd.read_now);
 
+  // A read of a request accepted while memory was not ready, allocated without probes, only
+  // answers with an error and stays out of the CAM
+  assign cmd_answer_only = i_cmd.mem_err && !i_cmd.probing;
+
   // Register the command for the entries, which apply it a cycle after P3. Only the valid bits
   // and the entry select depend on the P3 decision.
   always_ff @(posedge i_clk) begin
@@ -257,11 +264,13 @@ module pt_mshr_file
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       alloc_group_q     <= '0;
+      shown_group_q     <= '0;
       merge_rd_group_q  <= '0;
       merge_wr_group_q  <= '0;
       probe_hit_group_q <= '0;
     end else begin
       alloc_group_q     <= cmd_alloc ? cmd_group : '0;
+      shown_group_q     <= (cmd_alloc && !cmd_answer_only) ? cmd_group : '0;
       merge_rd_group_q  <= cmd_merge_rd ? cmd_group : '0;
       merge_wr_group_q  <= cmd_merge_wr ? cmd_group : '0;
       probe_hit_group_q <= cmd_probe_hit ? cmd_group : '0;
@@ -270,6 +279,7 @@ module pt_mshr_file
 
   for (genvar e = 0; e < NUM_MSHR; e++) begin : g_cmd_vec
     assign alloc_vec[e]     = alloc_group_q[e/GROUP_SIZE] && cmd_sel_q[e];
+    assign shown_vec[e]     = shown_group_q[e/GROUP_SIZE] && cmd_sel_q[e];
     assign merge_rd_vec[e]  = merge_rd_group_q[e/GROUP_SIZE] && cmd_sel_q[e];
     assign merge_wr_vec[e]  = merge_wr_group_q[e/GROUP_SIZE] && cmd_sel_q[e];
     assign probe_hit_vec[e] = probe_hit_group_q[e/GROUP_SIZE] && cmd_sel_q[e];
@@ -435,7 +445,7 @@ module pt_mshr_file
   // Show an allocation, a probe hit and a selected way still in the registers as if applied,
   // so P1 and P3 see the same view as with a command applied at P3. A merge in the register
   // closes its entry to merges of the same kind for that cycle.
-  assign o_valid        = (valid & ~probe_hit_vec) | alloc_vec;
+  assign o_valid        = (valid & ~probe_hit_vec) | shown_vec;
   assign busy_view      = busy | alloc_vec;
   assign o_busy         = busy_view;
   assign o_rd_mergeable = rd_mergeable & ~merge_rd_vec;
@@ -683,7 +693,8 @@ module pt_mshr_file
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_valid && (i_cmd.cmd == MCMD_ALLOC) |-> o_alloc_ready && (i_cmd.idx == o_alloc_idx));
   a_alloc_new_line :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_alloc |-> !(|(o_valid & addr_match)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_alloc && !cmd_answer_only |-> !(|(o_valid & addr_match)));
   a_cmd_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_valid |-> i_cmd.cmd inside {MCMD_ALLOC, MCMD_MERGE_RD, MCMD_MERGE_WR,
@@ -729,7 +740,8 @@ module pt_mshr_file
                       !(fwd_cmd_qq && (i_fwd.idx == cmd_idx_qq)));
   a_alloc_line_shown :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      alloc_q |-> o_valid[cmd_idx_q] && (o_addr[cmd_idx_q] == cmd_addr_q));
+      alloc_q |-> (o_valid[cmd_idx_q] == !(cmd_mem_err_q && !cmd_probing_q)) &&
+                  (o_addr[cmd_idx_q] == cmd_addr_q));
 `endif
 
 endmodule

@@ -172,13 +172,15 @@ package pt_pkg;
     REQ_CLEAN_INVAL = 3'd6
   } req_kind_e;
 
-  // Ingress to slice
+  // Ingress to slice. not_ready marks a line of a burst whose address was accepted while
+  // memory was not ready.
   typedef struct packed {
     req_kind_e kind;
     line_addr_t addr;
     part_t part;
     port_t port;
     logic [ROB_W-1:0] tag;
+    logic not_ready;
     line_mask_t wmask;
     line_data_t wdata;
   } line_req_t;

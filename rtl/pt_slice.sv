@@ -64,7 +64,6 @@ module pt_slice
   cfg_t                          cfg;
   logic                          mem_ready;
   way_mask_t   [  NUM_PARTS-1:0] alloc_mask;
-  line_addr_t                    car_end;
   logic                          retain;
   inj_t                          data_inj;
   logic                          tag_inj_arm;
@@ -118,7 +117,6 @@ module pt_slice
 
   pt_slice_cfg u_cfg (
     .i_clk         (i_clk),
-    .i_rst_n       (rst_n),
     .i_slice_id    (i_slice_id),
     .i_cfg         (i_cfg),
     .i_mem_ready   (i_mem_ready),
@@ -128,7 +126,6 @@ module pt_slice
     .o_cfg         (cfg),
     .o_mem_ready   (mem_ready),
     .o_alloc_ways  (alloc_mask),
-    .o_car_end     (car_end),
     .o_retain      (retain),
     .o_tag_inj_arm (tag_inj_arm),
     .o_tag_inj_flip(tag_inj_flip)
@@ -210,9 +207,7 @@ module pt_slice
     .i_rst_n          (rst_n),
     .i_slice_id       (slice_id),
     .i_cfg            (cfg),
-    .i_mem_ready      (mem_ready),
     .i_alloc_ways     (alloc_mask),
-    .i_car_end        (car_end),
     .i_retain         (retain),
     .i_data_inj       (data_inj),
     .i_tag_inj_arm    (tag_inj_arm),

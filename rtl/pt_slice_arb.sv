@@ -123,6 +123,7 @@ module pt_slice_arb
     pass.part        = req.part;
     pass.port        = req.port;
     pass.tag         = req.tag;
+    pass.not_ready   = req.not_ready;
     pass.from_replay = from_replay;
     pass.replay_idx  = idx;
     pass.wmask       = req.wmask;

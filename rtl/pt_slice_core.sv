@@ -7,17 +7,14 @@ module pt_slice_core
   input logic i_clk,
   input logic i_rst_n,
 
-  // Slice number, configuration, memory-ready and injection, each from the boundary's
-  // register stage
-  input slice_t                              i_slice_id,
-  input cfg_t                                i_cfg,
-  input logic                                i_mem_ready,
-  input way_mask_t [NUM_PARTS-1:0]           i_alloc_ways,
-  input line_addr_t                          i_car_end,
-  input logic                                i_retain,
-  input inj_t                                i_data_inj,
-  input logic                                i_tag_inj_arm,
-  input logic      [      SLICE_TAG_W-1:0]   i_tag_inj_flip,
+  // Slice number, configuration and injection, each from the boundary's register stage
+  input slice_t                      i_slice_id,
+  input cfg_t                        i_cfg,
+  input way_mask_t [  NUM_PARTS-1:0] i_alloc_ways,
+  input logic                        i_retain,
+  input inj_t                        i_data_inj,
+  input logic                        i_tag_inj_arm,
+  input logic      [SLICE_TAG_W-1:0] i_tag_inj_flip,
 
   // Line requests from the input buffer
   input  logic      i_req_valid,
@@ -334,7 +331,6 @@ module pt_slice_core
     .i_rst_n            (i_rst_n),
     .i_cfg              (i_cfg),
     .i_alloc_ways       (i_alloc_ways),
-    .i_car_end          (i_car_end),
     .i_valid            (p0_valid),
     .i_pass             (p0_pass),
     .i_mshr_valid       (mshr_valid),
@@ -444,7 +440,6 @@ module pt_slice_core
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
     .i_cfg             (i_cfg),
-    .i_mem_ready       (i_mem_ready),
     .i_valid           (p3_valid),
     .i_p3              (p3),
     .i_victim_valid    (p3_victim_valid),
@@ -825,7 +820,7 @@ module pt_slice_core
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p0_valid |-> !o_idle_next [* 4]);
 
   // A miss never takes an MSHR while its line is on the way to or in the WBB, because its
-  // memory read could then pass the write-back
+  // memory read could then pass the write-back. An entry marked mem_err reads no memory.
   function automatic logic readout_holds(input line_addr_t addr,
                                          input logic [READOUT_DEPTH-1:0] valid,
                                          input line_addr_t [READOUT_DEPTH-1:0] entry);
@@ -845,7 +840,7 @@ module pt_slice_core
 
   a_alloc_no_write_back :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cmd_valid && cmd.cmd == MCMD_ALLOC |->
+      cmd_valid && cmd.cmd == MCMD_ALLOC && !cmd.mem_err |->
       !readout_holds(cmd.addr, readout_valid, readout_addr) &&
       !wbb_holds(cmd.addr, wbb_cam_valid, wbb_cam_addr));
 

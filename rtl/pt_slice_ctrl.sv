@@ -11,7 +11,6 @@ module pt_slice_ctrl
   /* verilator lint_off UNUSEDSIGNAL */
   input cfg_t i_cfg,
   /* verilator lint_on UNUSEDSIGNAL */
-  input logic i_mem_ready,
 
   // Pass in P3, and the entry of its victim way (selects) or own way (walker)
   input logic         i_valid,
@@ -115,8 +114,9 @@ module pt_slice_ctrl
   logic                           merge_rd;
   logic                           merge_wr;
   logic                           no_mshr;
+  logic                           not_ready;
+  logic                           fail;
   logic                           err_write;
-  logic                           mem_err;
   logic                           allocating;
   logic                           ptr_any;
   logic                           probe_need;
@@ -185,13 +185,9 @@ module pt_slice_ctrl
   assign way_valid = i_p3.state.valid[pway];
   assign way_part = i_p3.state.part[pway];
 
-  // Only a miss inside the live CAR window can reach the slice while memory is not ready
-  // and must be answered with an error. Other requests were accepted while memory was
-  // ready and wait for it in the memory port.
-  assign mem_err = !i_mem_ready && i_p3.in_car;
-
   // Requests: hazards first, then hit, merge, allocate
   assign req = i_valid && pass.kind == PASS_REQ;
+  assign not_ready = pass.not_ready;
   assign access = is_access(pass.req_kind);
   assign write = is_write(pass.req_kind);
   assign full_line = &pass.wmask;
@@ -211,21 +207,28 @@ module pt_slice_ctrl
 
   // An older pass of the line may register an MSHR this cycle, so a miss behind it replays
   assign miss = req && !hazard && !i_p3.hit && !older;
-  assign merge_rd = miss && mshr_ok && !write && i_rd_mergeable[i_p3.mshr_idx];
-  assign merge_wr = miss && mshr_ok && write && i_wr_mergeable[i_p3.mshr_idx];
+  assign merge_rd = miss && !not_ready && mshr_ok && !write && i_rd_mergeable[i_p3.mshr_idx];
+  assign merge_wr = miss && !not_ready && mshr_ok && write && i_wr_mergeable[i_p3.mshr_idx];
   assign no_mshr = miss && !i_p3.mshr_hit;
-  assign err_write = no_mshr && write && mem_err;
+
+  // A miss of a request accepted while memory was not ready fails without memory traffic, also
+  // when an MSHR of an earlier request is fetching the line, so it never waits for memory. A
+  // write is acknowledged with the error here. A read takes an MSHR that only answers it, and
+  // that entry stays out of the hazard CAM, so it may sit beside the MSHR that owns the line.
+  assign fail = miss && not_ready;
+  assign err_write = fail && write;
 
   // A home miss with a valid pointer probes the retained copies, from an MSHR allocated in
-  // the probing state; without room in the probe queue it replays
+  // the probing state; without room in the probe queue it replays. A failing read that meets
+  // an MSHR does not probe, because the probing state would put its entry in the CAM.
   always_comb begin
     ptr_any = 1'b0;
     for (int k = 0; k < SCT_K; k++) ptr_any |= i_p3.sct[k].valid;
   end
 
-  assign probe_need = ptr_any;
-  assign alloc      = no_mshr && !err_write && i_alloc_ready && (!probe_need || i_probe_room);
-  assign replay     = req && !(serve_hit || merge_rd || merge_wr || err_write || alloc);
+  assign probe_need = ptr_any && !i_p3.mshr_hit;
+  assign alloc = (no_mshr || fail) && !err_write && i_alloc_ready && (!probe_need || i_probe_room);
+  assign replay = req && !(serve_hit || merge_rd || merge_wr || err_write || alloc);
   assign allocating = i_cfg.enable && pass.req_kind != REQ_WRITE_NA && !i_p3.part_empty;
 
   always_ff @(posedge i_clk) begin
@@ -334,11 +337,11 @@ module pt_slice_ctrl
     o_cmd.wdata    = pass.data;
     o_cmd.noalloc  = !i_cfg.enable || pass.req_kind == REQ_WRITE_NA || i_p3.part_empty;
     if (pass.kind == PASS_SELECT) o_cmd.noalloc = i_cfg.noretain;
-    o_cmd.mem_err  = mem_err;
+    o_cmd.mem_err  = not_ready;
     o_cmd.probing  = probe_need;
     o_cmd.read_now = i_cfg.probe_parallel;
     if (pass.kind == PASS_REQ) begin
-      o_cmd.idx = i_p3.mshr_hit ? i_p3.mshr_idx : i_alloc_idx;
+      o_cmd.idx = (i_p3.mshr_hit && !not_ready) ? i_p3.mshr_idx : i_alloc_idx;
     end else if (pass.kind == PASS_PROBE) begin
       o_cmd.idx = pass.mshr;
     end else begin
@@ -562,7 +565,7 @@ module pt_slice_ctrl
   assign o_upd_set = set;
   assign o_upd_up = !serve_hit;
 
-  // Write ack at commit; a miss while memory is not ready is answered with an error
+  // Write ack at commit; a failing miss is answered with an error
   assign o_wack_valid = req && write && (serve_hit || merge_wr || alloc || err_write);
   assign o_wack.port = pass.port;
   assign o_wack.idx = pass.tag[WTRK_W-1:0];
@@ -580,14 +583,15 @@ module pt_slice_ctrl
   assign o_replay_idx = pass.replay_idx;
 
   always_comb begin
-    o_replay_req       = '0;
-    o_replay_req.kind  = pass.req_kind;
-    o_replay_req.addr  = pass.addr;
-    o_replay_req.part  = pass.part;
-    o_replay_req.port  = pass.port;
-    o_replay_req.tag   = pass.tag;
-    o_replay_req.wmask = pass.wmask;
-    o_replay_req.wdata = pass.data;
+    o_replay_req           = '0;
+    o_replay_req.kind      = pass.req_kind;
+    o_replay_req.addr      = pass.addr;
+    o_replay_req.part      = pass.part;
+    o_replay_req.port      = pass.port;
+    o_replay_req.tag       = pass.tag;
+    o_replay_req.not_ready = not_ready;
+    o_replay_req.wmask     = pass.wmask;
+    o_replay_req.wdata     = pass.data;
   end
 
   // Walker results, in pass order. The entry's valid bit and partition come from the state
@@ -691,6 +695,24 @@ module pt_slice_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n) req |-> $onehot(
       {serve_hit, merge_rd, merge_wr, err_write, alloc, replay}
   ));
+
+  // A request accepted while memory was not ready never merges, and a miss of it fails at
+  // once: a write with an error ack, a read through an offered MSHR marked mem_err, which never
+  // reads memory
+  a_not_ready_no_merge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      req && not_ready |-> !merge_rd && !merge_wr);
+
+  a_not_ready_miss_fails :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      miss && not_ready |-> err_write || replay ||
+      (alloc && o_cmd.mem_err && o_cmd.idx == i_alloc_idx && !(o_cmd.probing && i_p3.mshr_hit)));
+
+  // Only such a request is answered with an error here, so one accepted while memory was ready
+  // waits for memory however memory-ready changes later
+  a_ready_never_fails :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      err_write || (o_cmd_valid && o_cmd.cmd == MCMD_ALLOC && o_cmd.mem_err) |-> req && not_ready);
 
   // At most one MSHR holds a line
   a_fwd_onehot :

@@ -6,13 +6,12 @@ module pt_slice_lookup
 (
   input logic i_clk,
   input logic i_rst_n,
-  // Lookups use the masks, the lock, the CAR window and the policy only. The allocation mask
-  // of each partition and the window's end come formed from the configuration.
+  // Lookups use the masks, the lock and the policy only. The allocation mask of each
+  // partition comes formed from the configuration.
   /* verilator lint_off UNUSEDSIGNAL */
   input cfg_t                      i_cfg,
   /* verilator lint_on UNUSEDSIGNAL */
   input way_mask_t [NUM_PARTS-1:0] i_alloc_ways,
-  input line_addr_t                i_car_end,
 
   // Pass granted at P0
   input logic  i_valid,
@@ -188,8 +187,6 @@ module pt_slice_lookup
   logic                                           cam_way_resv;
   way_mask_t                                      cam_resv_ways;
   way_mask_t                                      cam_held_ways;
-  // CAR window compare, split over P1 and P2
-  logic                                           p2_car_above_r;
 
   // P3 signals
   set_t                                           p3_set;
@@ -427,11 +424,6 @@ module pt_slice_lookup
     p2_write_done_r <= p1_write_done;
   end
 
-  // Compare with the live CAR window: the base in P1, the end in P2
-  always_ff @(posedge i_clk) begin
-    p2_car_above_r <= p1_pass_r.addr >= addr_line(i_cfg.car_base);
-  end
-
   // P2: hit, tag errors and victim choice
   assign p2_set = p2_pass_r.set;
   assign p2_probe = p2_valid_r && p2_pass_r.kind == PASS_PROBE;
@@ -551,7 +543,6 @@ module pt_slice_lookup
     p3_r.way_resv   <= cam_way_resv;
     p3_r.entry_err  <= p2_own_err;
     p3_r.part_empty <= p2_alloc_ways_r == '0;
-    p3_r.in_car     <= i_cfg.car_live && p2_car_above_r && (p2_pass_r.addr < i_car_end);
     p3_tags_r       <= p2_tag;
     p3_record_r     <= p2_source;
     p3_line_ok_r    <= p2_line_ok;

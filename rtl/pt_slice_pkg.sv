@@ -106,7 +106,7 @@ package pt_slice_pkg;
   // pass works on (a probe's home line, a retained line's own address, the walker's line).
   // sct_set is the SCT row the pass reads at P1. victim describes the line a pass removes: the
   // displaced line of an install, the entry of a walker invalidation, the erroneous entry of a
-  // tag-error invalidation.
+  // tag-error invalidation. not_ready is the request's own flag, zero for every other pass.
   typedef struct packed {
     pass_kind_e             kind;
     logic                   retq;
@@ -116,6 +116,7 @@ package pt_slice_pkg;
     part_t                  part;
     port_t                  port;
     logic [ROB_W-1:0]       tag;
+    logic                   not_ready;
     mshr_idx_t              mshr;
     way_t                   way;
     logic                   dirty;
@@ -158,7 +159,6 @@ package pt_slice_pkg;
     logic                  way_resv;
     logic                  entry_err;
     logic                  part_empty;
-    logic                  in_car;
     sct_row_t              sct;
     pressure_t             src_p;
     pressure_t [SCT_K-1:0] dest_p;

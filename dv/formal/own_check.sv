@@ -3,7 +3,8 @@
 // The harness joins the hazard CAM and the decision stage with the P1 to P3 registers of the
 // lookup, and stands in for the MSHR file with its valid bits and lines alone. An entry is
 // taken by MCMD_ALLOC at the offered index, shown from the cycle after P3, and left by a
-// probe hit or by a free that may come in any cycle.
+// probe hit or by a free that may come in any cycle. An allocation marked mem_err without
+// probes only answers an error, and the MSHR file keeps it out of the CAM.
 module own_check
   import pt_pkg::*;
   import pt_slice_pkg::*;
@@ -19,7 +20,6 @@ module own_check
   input pass_t                           i_pass,
   input stage3_t                         i_p3_free,
   input cfg_t                            i_cfg,
-  input logic                            i_mem_ready,
   input logic                            i_victim_valid,
   input line_addr_t                      i_victim_addr,
   input victim_info_t                    i_victim_info,
@@ -262,7 +262,6 @@ module own_check
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
     .i_cfg             (i_cfg),
-    .i_mem_ready       (i_mem_ready),
     .i_valid           (p3_valid_r),
     .i_p3              (p3),
     .i_victim_valid    (i_victim_valid),
@@ -321,7 +320,7 @@ module own_check
   );
 
   // Keep the MSHR file's valid bits and lines
-  assign alloc = cmd_valid && cmd.cmd == MCMD_ALLOC;
+  assign alloc = cmd_valid && cmd.cmd == MCMD_ALLOC && !(cmd.mem_err && !cmd.probing);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

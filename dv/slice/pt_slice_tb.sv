@@ -51,6 +51,7 @@ module pt_slice_tb;
   int unsigned walk_pct;
   int unsigned slice_id;
   int unsigned latency_case;
+  int unsigned not_ready_pct;
 
   logic        clk;
   logic        rst_n = 1'b0;
@@ -200,13 +201,16 @@ module pt_slice_tb;
   line_data_t model_line[line_addr_t];
   line_addr_t lines     [          $];
 
-  // Outstanding reads: expected line, later writes that may show through, halves seen
+  // Outstanding reads: expected line, later writes that may show through, halves seen. A
+  // request marked not_ready may fail, and a failed read answers every half with errors.
   typedef struct {
     logic            busy;
     line_addr_t      addr;
     line_data_t      expect_data;
     logic [1:0]      halves;
     longint unsigned issued;
+    logic            not_ready;
+    logic            failed;
   } read_rec_t;
 
   typedef struct {
@@ -216,10 +220,16 @@ module pt_slice_tb;
     int unsigned reader;
   } overlap_t;
 
+  // Outstanding writes. A write marked not_ready is performed only if its ack carries no error,
+  // so the model takes its bytes then, under the bytes of every write accepted after it.
   typedef struct {
     logic            busy;
     line_addr_t      addr;
     longint unsigned issued;
+    logic            not_ready;
+    line_mask_t      mask;
+    line_data_t      data;
+    line_mask_t      later;
   } write_rec_t;
 
   read_rec_t  reads   [ READ_SLOTS];
@@ -257,6 +267,10 @@ module pt_slice_tb;
   int unsigned                    mem_writes = 0;
   int unsigned                    outstanding = 0;
   int unsigned                    mask_changes = 0;
+  int unsigned                    not_ready_reads_failed = 0;
+  int unsigned                    not_ready_reads_served = 0;
+  int unsigned                    not_ready_writes_failed = 0;
+  int unsigned                    not_ready_writes_done = 0;
 
   // Fail with a message, stopping after MAX_ERRORS
   function automatic void fail(input string msg);
@@ -405,6 +419,7 @@ module pt_slice_tb;
       next.wmask = pick_mask();
       next.wdata = random_line();
     end
+    if (not_ready_pct != 0 && $urandom % 100 < not_ready_pct) next.not_ready = 1'b1;
     return 1'b1;
   endfunction
 
@@ -421,14 +436,40 @@ module pt_slice_tb;
       reads[slot_index].expect_data = value;
       reads[slot_index].halves      = '0;
       reads[slot_index].issued      = cycle;
+      reads[slot_index].not_ready   = accepted.not_ready;
+      reads[slot_index].failed      = 1'b0;
       issued_reads++;
+
+      // A not_ready write still waiting for its ack may have been performed before this read
+      for (int w = 0; w < WRITE_SLOTS; w++) begin
+        if (writes[w].busy && writes[w].not_ready && writes[w].addr == accepted.addr) begin
+          overlaps.push_back('{accepted.addr, writes[w].mask & ~writes[w].later, writes[w].data,
+                             slot_index});
+        end
+      end
     end else begin
       slot_index = int'(accepted.port) * WTRK_DEPTH + int'(accepted.tag[WTRK_W-1:0]);
       if (writes[slot_index].busy) fail($sformatf("write entry %0d reused while busy", slot_index));
-      writes[slot_index].busy   = 1'b1;
-      writes[slot_index].addr   = accepted.addr;
-      writes[slot_index].issued = cycle;
-      model_line[accepted.addr] = merge_bytes(value, accepted.wdata, accepted.wmask);
+
+      // Cover the bytes of the not_ready writes that are still waiting for their acks. A later
+      // not_ready write covers nothing yet, because its own ack comes after theirs and applies it.
+      for (int w = 0; w < WRITE_SLOTS; w++) begin
+        if (!accepted.not_ready && writes[w].busy && writes[w].not_ready &&
+            writes[w].addr == accepted.addr) begin
+          writes[w].later |= accepted.wmask;
+        end
+      end
+
+      writes[slot_index].busy      = 1'b1;
+      writes[slot_index].addr      = accepted.addr;
+      writes[slot_index].issued    = cycle;
+      writes[slot_index].not_ready = accepted.not_ready;
+      writes[slot_index].mask      = accepted.wmask;
+      writes[slot_index].data      = accepted.wdata;
+      writes[slot_index].later     = '0;
+      if (!accepted.not_ready) begin
+        model_line[accepted.addr] = merge_bytes(value, accepted.wdata, accepted.wmask);
+      end
       issued_writes++;
       if (mwalk_running) mwalk_touched[accepted.addr] = 1'b1;
 
@@ -458,7 +499,29 @@ module pt_slice_tb;
            "half %0d of read port %0d slot %0d answered twice", resp.half, resp.port, resp.slot));
       return;
     end
-    if (resp.err != '0) begin
+    // A not_ready read fails whole: every beat in error and zero data
+    if (reads[slot_index].not_ready && reads[slot_index].halves != '0 &&
+        (resp.err != '0) != reads[slot_index].failed) begin
+      fail($sformatf(
+           "not_ready read port %0d slot %0d line %h failed in one half only",
+           resp.port,
+           resp.slot,
+           reads[slot_index].addr
+           ));
+    end
+    if (reads[slot_index].not_ready && resp.err != '0) begin
+      if (resp.err != '1 || resp.data != '0) begin
+        fail($sformatf(
+             "not_ready read port %0d slot %0d line %h failed with errors %b, data %h",
+             resp.port,
+             resp.slot,
+             reads[slot_index].addr,
+             resp.err,
+             resp.data
+             ));
+      end
+      reads[slot_index].failed = 1'b1;
+    end else if (resp.err != '0) begin
       fail($sformatf(
            "read port %0d slot %0d line %h returned an error",
            resp.port,
@@ -468,7 +531,7 @@ module pt_slice_tb;
     end
     expect_data = reads[slot_index].expect_data;
     got         = resp.data;
-    for (int b = 0; b < LINE_BYTES / 2; b++) begin
+    for (int b = 0; b < LINE_BYTES / 2 && !reads[slot_index].failed; b++) begin
       int unsigned line_byte;
       logic        ok;
       line_byte = resp.half * (LINE_BYTES / 2) + b;
@@ -501,18 +564,33 @@ module pt_slice_tb;
       done_reads++;
       outstanding--;
       last_progress = cycle;
+      if (reads[slot_index].not_ready && reads[slot_index].failed) not_ready_reads_failed++;
+      else if (reads[slot_index].not_ready) not_ready_reads_served++;
     end
   endfunction
 
   function automatic void check_wack(input wr_ack_t ack);
-    int slot_index;
+    int         slot_index;
+    write_rec_t write;
     slot_index = int'(ack.port) * WTRK_DEPTH + int'(ack.idx);
     if (int'(ack.port) >= NUM_PORTS || !writes[slot_index].busy) begin
       fail($sformatf(
            "write ack for port %0d entry %0d that has no write outstanding", ack.port, ack.idx));
       return;
     end
-    if (ack.err) fail($sformatf("write port %0d entry %0d returned an error", ack.port, ack.idx));
+    if (ack.err && !writes[slot_index].not_ready) begin
+      fail($sformatf("write port %0d entry %0d returned an error", ack.port, ack.idx));
+    end
+
+    // Take a performed not_ready write under the bytes of the writes accepted after it
+    write = writes[slot_index];
+    if (write.not_ready && ack.err) begin
+      not_ready_writes_failed++;
+    end else if (write.not_ready) begin
+      model_line[write.addr] =
+          merge_bytes(model_value(write.addr), write.data, write.mask & ~write.later);
+      not_ready_writes_done++;
+    end
     writes[slot_index].busy = 1'b0;
     done_writes++;
     outstanding--;
@@ -824,6 +902,7 @@ module pt_slice_tb;
     if (!$value$plusargs("walk_pct=%d", walk_pct)) walk_pct = 0;
     if (!$value$plusargs("slice_id=%d", slice_id)) slice_id = 0;
     if (!$value$plusargs("latency=%d", latency_case)) latency_case = 0;
+    if (!$value$plusargs("not_ready_pct=%d", not_ready_pct)) not_ready_pct = 0;
     void'($urandom(seed));
     $display("slice testbench: seed %0d, %0d requests over %0d sets x %0d tags, enable %0d", seed,
              num_requests, num_sets_used, num_tags_used, cache_enable);
@@ -1755,6 +1834,14 @@ module pt_slice_tb;
           $display(
               "[%0d] reads %0d, writes %0d, memory reads %0d, write-backs %0d, mask writes %0d",
               cycle, done_reads, done_writes, mem_reads, mem_writes, mask_changes);
+          if (not_ready_pct != 0) begin
+            $display("[%0d] not_ready reads %0d failed, %0d served, writes %0d failed, %0d done",
+                     cycle, not_ready_reads_failed, not_ready_reads_served,
+                     not_ready_writes_failed, not_ready_writes_done);
+            if (not_ready_reads_failed + not_ready_writes_failed == 0) begin
+              fail("no not_ready request failed");
+            end
+          end
           if (errors == 0) begin
             $display("PASS seed %0d", seed);
             $finish;
