@@ -639,6 +639,42 @@ A CAR entry takes 37,800 to 39,800 cycles of each CAR run, and the final clean-a
 
 On the block before each burst took its window class at its address handshake, ``win_car_keep``, ``win_stash_cfg`` and ``win_stash_base`` failed on every seed. Every queued burst accepted in cycle 0 or before was judged by the new window. Across the keep exit, every queued read and write accepted in cycle 0 or before answered SLVERR (6 of the 24 bursts in each seed), and those writes were not performed. Every queued hinted write from cycle -6 to 0 took the class of the new stash window. Of the hinted writes with nothing ahead of them, every one accepted in cycle 0 was misclassified, and so were some from cycle -5 to -1 whose pair's first write still waited for its W beats. No burst accepted in cycle 1 or later was misclassified. ``win_car_base`` passed on that block, which already refused ``CAR_BASE`` writes while CAR was live or busy. On the block before that, seeds 1 and 2 (one locked way) failed, because the writes completed without PSLVERR and ``CAR_BASE`` read back the new value, while seeds 3 and 4 passed.
 
+Memory-ready at the handshake
+-----------------------------
+
+These tests check that memory-ready is judged per burst when its address is accepted, also for a line that is not in the cache when the slice looks it up, and two register effects. They are listed in ``dv/tests/testlist_ready``. A window line is lost from the cache by a tag flip armed during the CAR entry, so that the preset of that line is invalidated by the first lookup of its set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 48 22
+
+   * - Test
+     - Seeds
+     - What it checks
+     - Covers
+   * - ``ready_lost_line_rise``
+     - 3
+     - A window line lost to a tag flip in the CAR preset, memory not ready: a read, a full-line write and a partial write of it, each accepted with memory-ready rising 1 to 6 cycles after the handshake, get SLVERR with no memory traffic and no allocation.
+     - Memory-ready, CAR
+   * - ``ready_lost_line_exit``
+     - 3
+     - A read from the start of a page up to a lost window line (22 to 64 lines), accepted while memory is not ready, with a keep CAR exit 0 to 5 cycles after the handshake: the other lines answer OKAY with their data, the lost line SLVERR, and the burst completes within 2,000 cycles while memory stays not ready.
+     - Memory-ready, CAR
+   * - ``ready_window_fall``
+     - 3
+     - Reads and partial writes of a lost window line accepted with memory ready, memory-ready falling 1 to 8 cycles after the handshake and rising later: each waits and completes with OKAY and DRAM's data.
+     - Memory-ready, CAR
+   * - ``regs_inj_bits_pending``
+     - 3
+     - ``ERR_INJ_BITS`` rewritten 2 to 9 cycles after ``ERR_INJ`` is armed: a full-line write is poisoned only in the 16-byte slot of the word it was armed for. Fails on the current design (``dv/FAILURES.md``).
+     - Errors, Register writes
+   * - ``maint_keep_exit``
+     - 3
+     - A clean of the whole cache with dirty window lines, and a keep CAR exit 2, 3 or 6 cycles after its start: at ``MAINT_DONE`` every line written before the start is in DRAM. Fails on the current design (``dv/FAILURES.md``).
+     - Maintenance, CAR
+
+On the block whose slices judged memory-ready and the live window at P3, every seed of the first three tests failed: a lost line read with memory-ready rising 1 or 2 cycles after the handshake returned OKAY with DRAM data, full-line and partial writes were acknowledged OKAY and allocated, the burst across the keep exit never returned its last line, and a read whose memory-ready fell after its handshake returned SLVERR. With line requests carrying their burst's memory-ready, all three pass on every seed.
+
 Random run of every feature
 ---------------------------
 

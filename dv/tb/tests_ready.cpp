@@ -1,0 +1,670 @@
+// Memory-ready at the handshake and register effects
+
+#include <algorithm>
+#include <cstdio>
+#include <string>
+#include <vector>
+
+#include "axi_util.h"
+#include "sc_model.h"
+#include "test_util.h"
+
+namespace {
+
+using namespace tb;
+
+constexpr int kSets = 512;
+constexpr uint64_t kPageLines = 64;
+constexpr int kCarPart = 2;
+// Partition whose mask holds only the locked ways, so its misses take the no-allocate path
+constexpr int kLockedPart = 5;
+// Cycles a burst of the live window may take while memory stays not ready
+constexpr uint64_t kBurstBound = 2000;
+// Cycles the block needs to see a change of memory-ready through its synchronizer
+constexpr uint64_t kReadySettle = 8;
+
+std::string hex(uint64_t value) {
+  char buf[24];
+  snprintf(buf, sizeof(buf), "%010llx", static_cast<unsigned long long>(value));
+  return buf;
+}
+
+std::string responses(const AxiTxn& t) {
+  if (t.write) return "BRESP " + std::to_string(t.bresp);
+  std::string text = "RRESP";
+  for (uint8_t resp : t.rresp) text += " " + std::to_string(resp);
+  return text;
+}
+
+bool every_beat_is(const AxiTxn& t, uint8_t resp) {
+  if (t.write) return t.bresp == resp;
+  return std::all_of(t.rresp.begin(), t.rresp.end(), [resp](uint8_t r) { return r == resp; });
+}
+
+int occupancy(Env& env) {
+  int lines = 0;
+  for (int p = 0; p < kParts; p++) lines += env.apb_read(reg::kCntOccupancy0 + reg::kCntStride * p);
+  return lines;
+}
+
+// Register write whose access cycle is `access`; false when refused or not completed then
+bool write_at(Env& env, uint64_t access, uint16_t addr, uint32_t data) {
+  char buf[160];
+  while (env.cycle + 1 < access && !env.hung) env.step();
+  if (env.cycle + 1 != access || !env.apb.idle()) {
+    snprintf(buf, sizeof(buf), "register write of %03x due in cycle %llu could not start in time",
+             addr, static_cast<unsigned long long>(access));
+    env.fault(buf);
+    return false;
+  }
+
+  // Set up now, access in the next cycle
+  ApbOp op;
+  op.write = true;
+  op.addr = addr;
+  op.wdata = data;
+  env.apb.push(&op);
+  for (int i = 0; i < 64 && !op.done; i++) env.step();
+  if (!op.done || op.t_done != access) {
+    snprintf(buf, sizeof(buf), "register write of %03x did not complete in cycle %llu", addr,
+             static_cast<unsigned long long>(access));
+    env.fault(buf);
+    if (!op.done) env.apb.reset();
+    return false;
+  }
+  return !op.slverr;
+}
+
+// Steps until the burst's address is accepted; a fault after `limit` cycles
+bool wait_accept(Env& env, const TxnPtr& t, uint64_t limit = 2000) {
+  const uint64_t from = env.cycle;
+  while (!t->accepted && !env.hung && env.cycle - from < limit) env.step();
+  if (t->accepted) return true;
+  if (!env.hung) {
+    env.fault("burst address not accepted within " + std::to_string(limit) + " cycles");
+  }
+  env.hung = true;
+  return false;
+}
+
+// Drives memory-ready and waits until STATUS shows it
+bool settle_ready(Env& env, bool on) {
+  env.set_mem_ready(on);
+  env.run(kReadySettle);
+  const bool seen = (env.apb_read(reg::kStatus) & reg::kStatusMemReady) != 0;
+  if (seen == on) return true;
+  env.fault(std::string("STATUS.MEM_READY does not follow memory-ready ") + (on ? "high" : "low"));
+  return false;
+}
+
+// CAR window
+
+struct Window {
+  uint64_t base = 0;
+  uint64_t size = 0;
+  int ways = 1;
+  int part = kCarPart;
+  uint64_t first() const { return base / kLineBytes; }
+  uint64_t end() const { return (base + size) / kLineBytes; }
+};
+
+Window window_near(int slices_log2, int ways, uint64_t near) {
+  Window w;
+  w.ways = ways;
+  w.size = static_cast<uint64_t>(ways) * (1ULL << slices_log2) * kWay;
+  uint64_t align = 1;
+  while (align < w.size) align <<= 1;
+  w.base = (near + align - 1) / align * align;
+  return w;
+}
+
+// First window line that a slice holds in a set
+uint64_t window_line(const Window& w, int slices_log2, int slice, int set) {
+  for (uint64_t line = w.first() + static_cast<uint64_t>(set); line < w.end(); line += kSets) {
+    if (slice_of(line, slices_log2) == slice) return line;
+  }
+  return 0;
+}
+
+// Starts a keep-mode CAR entry with the ports quiet; returns its start cycle, 0 on a refusal
+uint64_t enter(Env& env, const Window& w) {
+  must_write(env, reg::kCarCtrl,
+             static_cast<uint32_t>(w.ways) | (static_cast<uint32_t>(w.part) << 12), "CAR_CTRL");
+  write_addr(env, reg::kCarBaseLo, w.base, "CAR_BASE");
+  if (!env.drain()) return 0;
+  env.note("CAR entry: %d ways, window %s of %llu KiB, partition %d", w.ways, hex(w.base).c_str(),
+           static_cast<unsigned long long>(w.size / 1024), w.part);
+  const uint64_t start = env.cycle;
+  env.model.pin(start);
+  if (!must_write(env, reg::kCarCmd, reg::kCarEnter, "CAR_CMD.ENTER")) {
+    env.hung = true;
+    return 0;
+  }
+  return start;
+}
+
+// Waits for the entry's MAINT_DONE; the model then holds the window as zeros, live
+bool go_live(Env& env, const Window& w, uint64_t start) {
+  const uint64_t done = maint_wait(env, "CAR entry");
+  env.model.unpin(start);
+  if (!done) return false;
+  env.note("window live %llu cycles after CAR_CMD.ENTER",
+           static_cast<unsigned long long>(done - start));
+  expect_reg(env, reg::kStatus, reg::kStatusCarLive | reg::kStatusCarBusy, reg::kStatusCarLive,
+             "STATUS after CAR entry");
+  const LineData zero{};
+  for (uint64_t line = w.first(); line < w.end(); line++) env.model.set_line(line, zero);
+  env.model.car_live(w.base, w.size, env.cycle);
+  return true;
+}
+
+// Enters CAR with a tag flip armed for one preset of the slice, and returns the window line
+// that lost its tag, or 0. With after_set at -1 the flip is armed before CAR_CMD.ENTER, so
+// the slice's first preset takes it. Otherwise it is armed once the backdoor shows the preset
+// of that set, so that a walk in set order flips the next set's line.
+uint64_t enter_losing_line(Env& env, const Window& w, int slices_log2, int slice,
+                           int after_set = -1) {
+  if (!backdoor_present()) {
+    env.fault("the backdoor is needed to find the window line that lost its tag");
+    return 0;
+  }
+  end_check_options().tag_errors = true;
+  if (after_set < 0) arm_injection(env, slice, true, kTagBit0, 0, false);
+  const uint64_t start = enter(env, w);
+  if (!start) return 0;
+
+  // Arm behind the walk
+  if (after_set >= 0) {
+    const uint64_t mark = window_line(w, slices_log2, slice, after_set);
+    const int set = static_cast<int>(mark % kSets);
+    bool armed = false;
+    for (int poll = 1; !env.hung && env.cycle - start < 200000; poll++) {
+      const AuditTag t = audit_tag(slice, set, 0);
+      if (t.valid && t.part == static_cast<uint32_t>(w.part) && entry_line(t.tag, set) == mark) {
+        env.note("preset of set %d seen in slice %d; arming the tag flip", set, slice);
+        arm_injection(env, slice, true, kTagBit0, 0, false);
+        armed = true;
+        break;
+      }
+      if (poll % 256 == 0 && (env.apb_read(reg::kIrqStatus) & reg::kIrqMaintDone)) break;
+      env.run(2);
+    }
+    if (!armed) {
+      env.fault("the entry walk never preset the marked line: the test lost its aim");
+      env.hung = true;
+      return 0;
+    }
+  }
+  if (!go_live(env, w, start)) return 0;
+  if (env.apb_read(reg::kErrInj) & kInjArm) {
+    env.fault("ERR_INJ.ARM still set after the CAR preset");
+    disarm_injection(env);
+    return 0;
+  }
+
+  // Find the window line of the slice that is no longer held
+  std::vector<uint64_t> lost;
+  for (uint64_t line = w.first(); line < w.end(); line++) {
+    if (slice_of(line, slices_log2) == slice && home_way(slice, line) < 0) lost.push_back(line);
+  }
+  if (lost.size() != 1) {
+    env.fault(std::to_string(lost.size()) +
+              " window lines lost their tag to one injection: the test lost its aim");
+    return 0;
+  }
+  env.note("window line %s (set %d, line %llu of its page) lost its tag",
+           hex(lost[0] * kLineBytes).c_str(), static_cast<int>(lost[0] % kSets),
+           static_cast<unsigned long long>(lost[0] % kPageLines));
+
+  // Give the model DRAM's copy, which a miss of the line returns
+  env.model.set_line(lost[0], env.ddr.read_line(lost[0]));
+  return lost[0];
+}
+
+// Full-line writes of window lines, each answered before the next
+bool boot_writes(Env& env, const std::vector<uint64_t>& lines) {
+  for (uint64_t line : lines) {
+    TxnPtr t = env.write(static_cast<int>(line % kNumPorts), line * kLineBytes, 3, 4, kBurstIncr);
+    t->expect_resp = kRespOkay;
+    if (!env.wait_done(t)) return false;
+  }
+  return env.drain();
+}
+
+// Tests
+
+// A lost window line accessed while memory is not ready, with memory-ready rising 1 to 6
+// cycles after the handshake: reads, full-line writes and partial writes all get SLVERR,
+// cause no memory traffic and allocate nothing
+void test_lost_line_rise(Env& env) {
+  const int slices_log2 = static_cast<int>((env.seed + 2) % 3);
+  if (!bring_up(env, true, slices_log2, false)) return;
+  const int slice = static_cast<int>(env.seed % (1u << slices_log2));
+  const Window w = window_near(slices_log2, 1, 0x20000000ULL + (env.seed << 22));
+  const uint64_t lost = enter_losing_line(env, w, slices_log2, slice);
+  if (!lost) return;
+  auto either = allow_either(env);
+  either->insert(lost);
+
+  static const char* const kKinds[] = {"read", "full-line write", "partial write"};
+  int held = occupancy(env);
+  int wrong = 0;
+  for (int kind = 0; kind < 3 && !env.hung; kind++) {
+    for (uint64_t rise = 1; rise <= 6 && !env.hung; rise++) {
+      if (!settle_ready(env, false)) return;
+      const int p = static_cast<int>((rise + static_cast<uint64_t>(kind)) % kNumPorts);
+      const uint64_t reads = reads_of(env, lost);
+      const size_t writes_from = env.ddr.write_log.size();
+
+      // Read beats may answer either way to the model; the check below decides
+      TxnPtr t;
+      if (kind == 0) {
+        t = env.read(p, lost * kLineBytes, 3, 4, kBurstIncr);
+        t->expect_beats.assign(4, -1);
+      } else if (kind == 1) {
+        t = env.write(p, lost * kLineBytes, 3, 4, kBurstIncr);
+        t->expect_resp = kRespSlverr;
+      } else {
+        t = env.write(p, lost * kLineBytes + 16 * (rise % 4), 0, 4, kBurstIncr);
+        t->expect_resp = kRespSlverr;
+      }
+
+      // Raise memory-ready `rise` cycles after the handshake
+      if (!wait_accept(env, t)) return;
+      env.run(rise - 1);
+      env.set_mem_ready(true);
+      if (!env.wait_done(t, kBurstBound) || !env.drain()) return;
+
+      const uint64_t memory_reads = reads_of(env, lost) - reads;
+      const int memory_writes = writes_of(env, lost, writes_from);
+      const bool cached = home_way(slice, lost) >= 0;
+      const int now_held = occupancy(env);
+      env.note(
+          "%s of the lost line accepted in cycle %llu, memory-ready raised %llu cycles later: "
+          "%s, %llu memory reads, %d memory writes, %s",
+          kKinds[kind], static_cast<unsigned long long>(t->t_accept),
+          static_cast<unsigned long long>(rise), responses(*t).c_str(),
+          static_cast<unsigned long long>(memory_reads), memory_writes,
+          cached ? "allocated" : "not allocated");
+      if (every_beat_is(*t, kRespSlverr) && !memory_reads && !memory_writes && !cached &&
+          now_held == held) {
+        continue;
+      }
+      if (wrong++ < 4) {
+        env.fault(std::string(kKinds[kind]) + " of lost window line " + hex(lost * kLineBytes) +
+                  " accepted with memory not ready, memory-ready raised " + std::to_string(rise) +
+                  " cycles after the handshake: " + responses(*t) + ", " +
+                  std::to_string(memory_reads) + " memory reads, " + std::to_string(memory_writes) +
+                  " memory writes, occupancy " + std::to_string(held) + " to " +
+                  std::to_string(now_held) +
+                  "; a miss in the live window is judged at its handshake and gets SLVERR with "
+                  "no memory traffic and no allocation");
+      }
+
+      // Invalidate a line allocated against the rule, so the next point starts from a lost line
+      if (cached) {
+        MaintOp drop;
+        drop.op = kOpInval;
+        drop.scope = kScopeRange;
+        drop.first = drop.last = lost * kLineBytes;
+        if (!maint_run(env, drop, "invalidate of the lost line").second || !env.drain()) return;
+        env.model.set_line(lost, env.ddr.read_line(lost));
+        held = occupancy(env);
+      }
+    }
+  }
+  env.note("%d of 18 accesses of the lost line judged by a later memory-ready", wrong);
+  either->clear();
+
+  // Memory ready: the lost line is an ordinary miss
+  if (!settle_ready(env, true)) return;
+  TxnPtr t = env.read(0, lost * kLineBytes, 3, 4, kBurstIncr);
+  t->expect_resp = kRespOkay;
+  env.drain();
+}
+
+// A read of the lines from the start of a page up to a lost window line, accepted while memory
+// is not ready, with a keep CAR_CMD.EXIT 0 to 5 cycles after its handshake: every line but the
+// lost one answers OKAY with its data, the lost one SLVERR, and the burst completes while
+// memory stays not ready
+void test_lost_line_exit(Env& env) {
+  const int slices_log2 = static_cast<int>((env.seed + 2) % 3);
+  if (!bring_up(env, true, slices_log2, false)) return;
+  static const int kLastIndex[] = {46, 63, 21, 46};
+  const int last_index = kLastIndex[(env.seed - 1) % 4];
+  const uint64_t first_delay = 2 * ((env.seed - 1) % 3);
+  Window w = window_near(slices_log2, 1, 0x40000000ULL + (env.seed << 22));
+
+  for (int round = 0; round < 2 && !env.hung; round++) {
+    const uint64_t delay = first_delay + static_cast<uint64_t>(round);
+    const int slice =
+        static_cast<int>((env.seed + static_cast<uint64_t>(round)) % (1u << slices_log2));
+
+    // Lose a line late in a page; each round's preset has a partition of its own
+    w.part = kCarPart + round;
+    const uint64_t lost = enter_losing_line(env, w, slices_log2, slice, kSets / 2 + last_index - 1);
+    if (!lost) return;
+    const uint64_t index = lost % kPageLines;
+    if (index == 0) {
+      env.fault("the lost line starts its page, so no burst can end on it: the test lost its aim");
+      return;
+    }
+
+    // Boot data in every other line of the burst
+    const uint64_t page_first = lost - index;
+    std::vector<uint64_t> boot;
+    for (uint64_t line = page_first; line < lost; line++) boot.push_back(line);
+    if (!boot_writes(env, boot)) return;
+
+    // Offer the read in cycle `offer` on an idle port and write the keep exit `delay` cycles
+    // after it; the model checks the other lines, the test the lost one
+    const int lines = static_cast<int>(index) + 1;
+    auto either = allow_either(env);
+    either->insert(lost);
+    const int p = static_cast<int>(env.rng() % kNumPorts);
+    const uint64_t offer = env.cycle + 4;
+    const uint64_t exit_at = offer + delay;
+    ApbOp exit_op;
+    exit_op.write = true;
+    exit_op.addr = reg::kCarCmd;
+    exit_op.wdata = reg::kCarExit;
+    TxnPtr t;
+    while (!env.hung && !exit_op.done && env.cycle <= exit_at + 64) {
+      if (env.cycle + 1 == exit_at) env.apb.push(&exit_op);
+      if (env.cycle == offer) {
+        t = env.read(p, page_first * kLineBytes, 4 * lines - 1, 4, kBurstIncr, 6);
+        t->expect_beats.assign(static_cast<size_t>(4 * lines), -1);
+      }
+      env.step();
+    }
+    if (!exit_op.done || exit_op.slverr || exit_op.t_done != exit_at) {
+      env.fault("keep CAR_CMD.EXIT refused or not completed in its planned cycle");
+      env.apb.reset();
+      env.hung = true;
+      return;
+    }
+    env.model.car_end(exit_at + 1);
+    if (!wait_accept(env, t)) return;
+    env.note("%d-line read of %s accepted in cycle %llu on port %d, keep exit in cycle %llu", lines,
+             hex(page_first * kLineBytes).c_str(), static_cast<unsigned long long>(t->t_accept), p,
+             static_cast<unsigned long long>(exit_at));
+    if (t->t_accept != offer) {
+      env.fault("the read was not accepted in the cycle it was offered: the test lost its aim");
+      env.hung = true;
+      return;
+    }
+
+    // The burst must finish while memory stays not ready
+    while (!t->done && !env.hung && env.cycle < t->t_accept + kBurstBound) env.step();
+    if (!t->done) {
+      env.fault(std::to_string(lines) + "-line read ending on lost window line " +
+                hex(lost * kLineBytes) + ", accepted with memory not ready and the window live, " +
+                "a keep exit written " + std::to_string(delay) +
+                " cycles after its handshake: " + std::to_string(t->rresp.size()) + " of " +
+                std::to_string(4 * lines) + " beats returned in " + std::to_string(kBurstBound) +
+                " cycles; the burst sees the window of its handshake and its lost line gets "
+                "SLVERR without memory");
+      env.hung = true;
+      return;
+    }
+    std::vector<uint8_t> last(t->rresp.end() - 4, t->rresp.end());
+    const bool refused =
+        std::all_of(last.begin(), last.end(), [](uint8_t r) { return r == kRespSlverr; });
+    env.note("burst done in cycle %llu, lost line answered %d %d %d %d",
+             static_cast<unsigned long long>(t->t_done), last[0], last[1], last[2], last[3]);
+    if (!refused) {
+      env.fault("lost window line " + hex(lost * kLineBytes) + " at the end of a burst accepted " +
+                "with memory not ready and the window live answered RRESP " +
+                std::to_string(last[0]) + " " + std::to_string(last[1]) + " " +
+                std::to_string(last[2]) + " " + std::to_string(last[3]) +
+                ", expected SLVERR on every beat");
+    }
+    either->clear();
+    if (!env.drain()) return;
+    if (env.ddr.reads || env.ddr.writes) env.fault("memory traffic before memory-ready");
+    expect_reg(env, reg::kStatus, reg::kStatusCarLive | reg::kStatusCarBusy, 0,
+               "STATUS after the keep exit");
+  }
+
+  // Memory ready: the kept lines hold the boot data
+  if (!settle_ready(env, true)) return;
+  env.readback();
+}
+
+// A lost window line accessed while memory is ready, with memory-ready falling 1 to 8 cycles
+// after the handshake and rising again later: the access waits and completes with OKAY
+void test_window_fall(Env& env) {
+  const int slices_log2 = static_cast<int>((env.seed + 2) % 3);
+  if (!bring_up(env, true, slices_log2, true)) return;
+  const int slice = static_cast<int>((env.seed + 1) % (1u << slices_log2));
+  const Window w = window_near(slices_log2, 1, 0x60000000ULL + (env.seed << 22));
+  const uint64_t lost = enter_losing_line(env, w, slices_log2, slice);
+  if (!lost) return;
+
+  // Keep the line lost: its misses take the no-allocate path
+  set_mask(env, kLockedPart, (1u << w.ways) - 1);
+
+  static const char* const kKinds[] = {"read", "partial write"};
+  int wrong = 0;
+  int points = 0;
+  for (uint64_t fall = 1; fall <= 8 && !env.hung; fall++) {
+    for (int kind = 0; kind < 2 && !env.hung; kind++) {
+      const int p = static_cast<int>((fall + static_cast<uint64_t>(kind)) % kNumPorts);
+      const uint64_t reads = reads_of(env, lost);
+      auto either = allow_either(env);
+      either->insert(lost);
+
+      TxnPtr t;
+      if (kind == 0) {
+        t = env.read(p, lost * kLineBytes, 3, 4, kBurstIncr, -1, kLockedPart);
+        t->expect_beats.assign(4, -1);
+      } else {
+        t = env.write(p, lost * kLineBytes + 8 * (fall % 8), 0, 3, kBurstIncr, -1, kLockedPart);
+      }
+
+      // Drop memory-ready `fall` cycles after the handshake, raise it again later
+      if (!wait_accept(env, t)) return;
+      env.run(fall - 1);
+      env.set_mem_ready(false);
+      const uint64_t low = 150 + env.rng() % 150;
+      env.run(low);
+      const bool early = t->done;
+      env.set_mem_ready(true);
+      if (!env.wait_done(t, kBurstBound) || !env.drain()) return;
+      either->clear();
+      points++;
+
+      env.note(
+          "%s accepted in cycle %llu, memory-ready low from %llu cycles later for %llu: "
+          "%s%s, %llu memory reads",
+          kKinds[kind], static_cast<unsigned long long>(t->t_accept),
+          static_cast<unsigned long long>(fall), static_cast<unsigned long long>(low),
+          responses(*t).c_str(), early ? " before the rise" : "",
+          static_cast<unsigned long long>(reads_of(env, lost) - reads));
+      if (every_beat_is(*t, kRespOkay)) continue;
+      if (wrong++ < 4) {
+        env.fault(std::string(kKinds[kind]) + " of lost window line " + hex(lost * kLineBytes) +
+                  " accepted with memory ready, memory-ready falling " + std::to_string(fall) +
+                  " cycles after the handshake: " + responses(*t) +
+                  "; a transfer already accepted waits until memory-ready rises and completes "
+                  "with OKAY");
+      }
+    }
+  }
+  env.note("%d of %d accesses refused after they were accepted", wrong, points);
+
+  // An allocating read now brings the line back
+  if (!settle_ready(env, true)) return;
+  TxnPtr t = env.read(0, lost * kLineBytes, 3, 4, kBurstIncr);
+  t->expect_resp = kRespOkay;
+  env.drain();
+}
+
+// ERR_INJ_BITS rewritten after ERR_INJ is armed: the armed injection keeps the bits it was
+// armed with, so a full-line write is poisoned in the first word's 16-byte slot only
+void test_inj_bits_pending(Env& env) {
+  const int slices_log2 = static_cast<int>((env.seed + 2) % 3);
+  if (!bring_up(env, true, slices_log2)) return;
+  struct Round {
+    int first_word;
+    int second_word;
+    // Access cycle of the ERR_INJ_BITS rewrite after the one of ERR_INJ, 0 for none
+    uint64_t rewrite;
+  };
+  static const Round kRounds[] = {
+      {0, 2, 0}, {0, 3, 2}, {3, 1, 4}, {1, 2, 7}, {2, 0, 9},
+  };
+  int wrong = 0;
+  std::string first_wrong;
+  int round_number = 0;
+  for (const Round& round : kRounds) {
+    const int slice = round_number % (1 << slices_log2);
+    const uint64_t line = line_in(slices_log2, slice, 100 + round_number, 0x700 + env.seed);
+    const int position = static_cast<int>(env.rng() % 71);
+    const int bit_a = row_bit(round.first_word, position);
+    const int bit_b = row_bit(round.first_word, position + 1);
+    const int bad_beat = round.first_word / 2;
+    round_number++;
+
+    // Arm for the first word, then point the bits at the second
+    must_write(env, reg::kErrInjBits,
+               static_cast<uint32_t>(bit_a) | (static_cast<uint32_t>(bit_b) << 16), "ERR_INJ_BITS");
+    const uint64_t armed = env.cycle + 2;
+    if (!write_at(env, armed, reg::kErrInj,
+                  kInjArm | kInjDouble | (static_cast<uint32_t>(slice) << 2))) {
+      env.fault("ERR_INJ arming refused");
+      return;
+    }
+    if (round.rewrite) {
+      const uint32_t other =
+          static_cast<uint32_t>(row_bit(round.second_word, position)) |
+          (static_cast<uint32_t>(row_bit(round.second_word, position + 1)) << 16);
+      if (!write_at(env, armed + round.rewrite, reg::kErrInjBits, other)) {
+        env.fault("ERR_INJ_BITS rewrite refused");
+        return;
+      }
+    }
+
+    // Write the line once the arming holds, then read it
+    env.run(armed + 12 > env.cycle ? armed + 12 - env.cycle : 0);
+    env.ddr.poison_ok.insert(line);
+    TxnPtr wr = env.write(round_number % kNumPorts, line * kLineBytes, 3, 4, kBurstIncr);
+    wr->expect_resp = kRespOkay;
+    if (!env.wait_done(wr) || !env.drain()) return;
+    if (!injection_done(env, 64)) {
+      env.fault("the armed data injection found no row in the full-line write");
+      disarm_injection(env);
+      return;
+    }
+    auto either = allow_either(env);
+    either->insert(line);
+    TxnPtr rd = env.read(0, line * kLineBytes, 3, 4, kBurstIncr);
+    rd->expect_beats.assign(4, -1);
+    if (!env.wait_done(rd) || !env.drain()) return;
+    either->clear();
+
+    std::vector<uint8_t> expect(4, kRespOkay);
+    expect[static_cast<size_t>(bad_beat)] = kRespSlverr;
+    const bool right = rd->rresp == expect;
+    const std::string rewrite = round.rewrite
+                                    ? "word " + std::to_string(round.second_word) + " written " +
+                                          std::to_string(round.rewrite) + " cycles later"
+                                    : "not rewritten";
+    env.note("bits of word %d armed, %s: read %s, SLVERR expected on beat %d", round.first_word,
+             rewrite.c_str(), responses(*rd).c_str(), bad_beat);
+    if (right) continue;
+    if (!round.rewrite) {
+      env.fault("the injection without a rewrite of ERR_INJ_BITS did not poison word " +
+                std::to_string(round.first_word) + " alone: the test lost its aim");
+      return;
+    }
+    if (wrong++ == 0) {
+      first_wrong = "ERR_INJ_BITS rewritten " + std::to_string(round.rewrite) +
+                    " cycles after ERR_INJ was armed for word " + std::to_string(round.first_word) +
+                    " changed the armed injection: line " + hex(line * kLineBytes) + " read " +
+                    responses(*rd) + ", expected SLVERR on beat " + std::to_string(bad_beat) +
+                    " only";
+    }
+  }
+  if (wrong) {
+    env.fault(first_wrong + "; a write of ERR_INJ_BITS takes effect for the next arming of " +
+              "ERR_INJ (" + std::to_string(wrong) + " of 4 rewrites)");
+  }
+}
+
+// A clean of the whole cache started with dirty lines in the live window, and a keep
+// CAR_CMD.EXIT a few cycles later: at MAINT_DONE every line written before the start is in DRAM
+void test_maint_keep_exit(Env& env) {
+  const int slices_log2 = static_cast<int>((env.seed + 2) % 3);
+  if (!bring_up(env, true, slices_log2)) return;
+  static const uint64_t kGaps[] = {2, 3, 6};
+  const uint64_t gap = kGaps[(env.seed - 1) % 3];
+  const Window w = window_near(slices_log2, 2, 0x30000000ULL + (env.seed << 23));
+  const uint64_t start = enter(env, w);
+  if (!start || !go_live(env, w, start)) return;
+
+  // Dirty window lines away from the first sets
+  std::vector<uint64_t> written;
+  for (int i = 0; i < 8; i++) {
+    written.push_back(window_line(w, slices_log2, i % (1 << slices_log2), 64 + 56 * i));
+  }
+  env.note("full-line writes of %zu window lines", written.size());
+  if (!boot_writes(env, written)) return;
+
+  // Clean the whole cache, then exit in keep mode `gap` cycles later
+  const uint64_t clean_at = env.cycle + 2;
+  env.model.pin(clean_at);
+  const uint32_t command =
+      static_cast<uint32_t>(kOpClean) | (static_cast<uint32_t>(kScopeAll) << 4) | reg::kMaintStart;
+  if (!write_at(env, clean_at, reg::kMaintCmd, command)) {
+    env.fault("MAINT_CMD clean of the whole cache refused");
+    env.hung = true;
+    return;
+  }
+  if (!write_at(env, clean_at + gap, reg::kCarCmd, reg::kCarExit)) {
+    env.fault("keep CAR_CMD.EXIT refused while maintenance runs, though CAR is live and not busy");
+    env.hung = true;
+    return;
+  }
+  env.model.car_end(clean_at + gap + 1);
+  env.note("clean of the whole cache in cycle %llu, keep exit in cycle %llu",
+           static_cast<unsigned long long>(clean_at),
+           static_cast<unsigned long long>(clean_at + gap));
+  const uint64_t done = maint_wait(env, "clean of the whole cache");
+  if (!done) return;
+
+  // Every written line must be in DRAM
+  int missing = 0;
+  std::string first_missing;
+  for (uint64_t line : written) {
+    const LineData data = env.ddr.read_line(line);
+    bool right = true;
+    for (int i = 0; i < kLineBytes && right; i++) {
+      right = env.model.legal_between(line * kLineBytes + i, clean_at, done).count(data[i]) != 0;
+    }
+    if (right) continue;
+    if (missing++ == 0) first_missing = hex(line * kLineBytes);
+  }
+  env.model.unpin(clean_at);
+  env.note("MAINT_DONE seen in cycle %llu, %d of %zu written window lines missing from DRAM",
+           static_cast<unsigned long long>(done), missing, written.size());
+  if (missing) {
+    env.fault("MAINT_DONE of a clean of the whole cache raised with " + std::to_string(missing) +
+              " of " + std::to_string(written.size()) +
+              " window lines written before its start not in DRAM (first " + first_missing +
+              ", keep CAR_CMD.EXIT " + std::to_string(gap) + " cycles after the start); " +
+              "the done covers every write acknowledged before the start, and a keep exit makes " +
+              "the locked lines ordinary dirty lines");
+  }
+  expect_reg(env, reg::kStatus, reg::kStatusCarLive | reg::kStatusCarBusy, 0,
+             "STATUS after the keep exit");
+  clean_invalidate_all(env);
+}
+
+TestRegistrar reg_lost_line_rise("ready_lost_line_rise", test_lost_line_rise);
+TestRegistrar reg_lost_line_exit("ready_lost_line_exit", test_lost_line_exit);
+TestRegistrar reg_window_fall("ready_window_fall", test_window_fall);
+TestRegistrar reg_inj_bits_pending("regs_inj_bits_pending", test_inj_bits_pending);
+TestRegistrar reg_maint_keep_exit("maint_keep_exit", test_maint_keep_exit);
+
+}  // namespace

@@ -4,6 +4,19 @@ Each test that fails on the current design is described here as a short case (st
 
 No test run of the review, release, boundary, err, sys, stress, cover and sc lists is known to fail on the current design (the registered slice boundary). In the last run of every seed of those lists, 140 of the 256 runs were made and 116 were not (the test plan lists them by list). The runs that failed in it are described below, with their causes in the testbench, and each passes on the fixed testbench.
 
+Cases that fail on the current design, listed in `dv/tests/known_failures.txt` (the design is not changed for them yet):
+
+- `regs_inj_bits_pending` seeds 1 to 3: a write of `ERR_INJ_BITS` changes an injection that is already armed.
+  - Stimulus: `ERR_INJ_BITS` names two adjacent bits of word 0 of a data row, and `ERR_INJ` is armed with ARM and DOUBLE. `ERR_INJ_BITS` is rewritten to the same bits of word 3 two cycles later. A full-line write of 0x3809940 follows 12 cycles after the arming (seed 1), and then a read of the line. Later rounds rewrite 4, 7 and 9 cycles after the arming with other word pairs.
+  - Expected: SLVERR on beat 0 only, the slot of word 0, because a write of `ERR_INJ_BITS` takes effect for the next arming. The control round without a rewrite gives `RRESP 2 0 0 0`.
+  - Observed: `RRESP 0 2 0 0`, so word 3 is poisoned. All four rewrites took the new bits, in every seed.
+  - Cause: the slices form their flip masks from the live `ERR_INJ_BITS` register, not from a copy taken at the arming.
+- `maint_keep_exit` seeds 1 to 3: a clean of the whole cache misses window lines after a keep exit.
+  - Stimulus: one slice, memory ready, CAR live with WAYS 2 and window 0x30800000. Full-line writes of 8 window lines in sets 64 to 456 all get B OKAY. `MAINT_CMD` clean of the whole cache is written in cycle 39414 and a keep `CAR_CMD.EXIT` in cycle 39416, which is accepted.
+  - Expected: when `MAINT_DONE` is raised, all 8 lines hold their written data in DRAM, because the done guarantee covers every write acknowledged before the start and a keep exit makes the locked lines ordinary dirty lines.
+  - Observed: `MAINT_DONE` in cycle 55601 with none of the 8 lines in DRAM (the first is 0x30801000). Seeds 2 and 3 (two and four slices, exit 3 and 6 cycles after the start) fail the same way.
+  - Cause: the maintenance controller takes the locked ways once at its launch, and the walker skips them for the whole walk.
+
 Cases found on the registered boundary and fixed in the testbench:
 
 - Seed 7 of every test that reads a slice through the backdoor (`wr1_walk_forward`, `wr9_parked_read`, `wr10_walk_meets_lookup`, `wr8_victim_tag_error`, `wr7_poison_hold_walk`), and `release_reset_registers` seed 2: the backdoor read another slice than the one asked for.
