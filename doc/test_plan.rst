@@ -615,6 +615,10 @@ A burst is queued when its port accepts it while an earlier burst of the port is
      - 6
      - ``CAR_BASE_LO`` and ``CAR_BASE_HI`` written at two points of a CAR entry, while the window is live, and during a discard exit (seeds 1 and 3) or a flush exit (seeds 2 and 4). Seeds 5 and 6 write ``CAR_BASE_LO`` in cycle 2 of a keep exit instead. Every write, also one that repeats the current value, must return PSLVERR and leave ``CAR_BASE`` as it was. While the window is live, reads of 24 lines written in it, issued right after the refused writes, must answer OKAY with their data, and reads at the refused base SLVERR. After the exit the base takes a write.
      - Registers, CAR
+   * - ``win_car_exit``
+     - 8
+     - A discard exit (seeds 1, 3 and 5) or a flush exit (seeds 2, 4 and 6) written in cycle 0 before memory-ready, with 1, 2 or 4 slices and a window of one way (two for seed 5). The bursts are placed as in ``win_car_keep`` and accepted from cycle -4 to +2. Their lines lie in the first sets, which the exit walk reaches first, or from set 200 on. The writes of ports 0 and 1 and one write of two of ports 2 to 4 keep their W beats until the walk has ended (discard) or, as a flush walk stops once the write-back buffers are full, until at least 3,000 cycles have passed and the early lines are gone. Every burst must complete within 2,000 cycles of its handshake or of the release of its W beats, with memory still not ready and no memory traffic. One accepted in cycle 1 or later must answer SLVERR with zero data, within 200 cycles when nothing is ahead of it. One accepted in cycle 0 or before must be served when its line is still cached as it completes (seen through the backdoor), and must answer SLVERR with zero data when the line was gone before its W beats were released. The rest race the walk, and the test accepts either answer on each line. After a discard, ``STATUS.IDLE`` must be set with memory not ready. After memory-ready rises no memory read may follow, a flush must have left the window's data in DRAM at its ``MAINT_DONE``, a discard must write nothing, and after a clean-and-invalidate of the whole cache DRAM must hold exactly the performed writes. Seeds 7 and 8 (one and four slices) make a keep exit with a window line lost to a tag flip armed behind the entry walk. Reads accepted in cycles -1 and 0 that end on the lost line, and writes of it in cycles -1 and 0 (one with its W beats 3,000 cycles late), must answer SLVERR on that line and OKAY on the others.
+     - Concurrent accesses, Register writes, CAR, Memory-ready
    * - ``win_stash_cfg``
      - 4
      - One radio's window (radio 0 to 2 by seed, four slices for seed 1) changed by one ``STASHr_CFG`` write: enabled, disabled, HDR_LINES 1 to 6 and 8 to 2, BUF_SIZE 2 to 4 KiB with fewer buffers, and PART. For each change, two hinted writes (whole line or one beat) of fresh lines whose class the change alters are accepted in cycles d and d+1, for d of -6, -4, -2, -1, 0, 1 and 3. This is done once with the writes queued behind a plain write whose W beats come 20 to 70 cycles late, and once with nothing ahead of them. Two reads of window lines in the same cycles, queued behind a 16-line read when the writes are, must allocate in their own partition. Each hinted line must end as the window of its handshake cycle makes it: a header line held in the window's partition, payload written once to DRAM and not held, or an ordinary line held in AWUSER's partition, with one memory read for a partial write that allocates and none otherwise. ``CNT_OCCUPANCY`` of every partition must grow by the lines expected. The partition of a single line is read through the backdoor.
@@ -624,16 +628,25 @@ A burst is queued when its port accepts it while an earlier burst of the port is
      - The same for a window moved by ``STASHr_BASE_LO`` (by 512 KiB) and by ``STASHr_BASE_HI`` (up and down by 4 GiB), with its buffer size and header length drawn by seed, so that header and payload lines become ordinary and ordinary lines become header or payload.
      - Concurrent accesses, Register writes, Stash hint
 
-The tests were last run together with ``DV_JOBS=2 DV_TESTLIST=dv/tests/testlist_window ./dv/run_tests.sh`` on a shared machine. Every run passed, and every burst was accepted in its planned cycle:
+The tests were last run together with ``DV_JOBS=2 DV_TESTLIST=dv/tests/testlist_window ./dv/run_tests.sh`` on a shared machine. Every burst was accepted in its planned cycle, and every run passed except the three flush seeds of ``win_car_exit``:
 
 ==================  =====  ======  ===============  ============
 Test                Seeds  Result  Cycles           CPU time (s)
 ==================  =====  ======  ===============  ============
-``win_car_keep``    1-4    pass    61,422-70,526    22-25
-``win_car_base``    1-6    pass    59,031-64,048    20-26
-``win_stash_cfg``   1-4    pass    38,630-40,923    13-14
-``win_stash_base``  1-4    pass    28,868-30,026    10-12
+``win_car_keep``    1-4    pass    61,422-70,526    20-25
+``win_car_base``    1-6    pass    59,031-64,048    20-24
+``win_car_exit``    1, 3,  pass    63,850-74,258    21-27
+                    5, 7,
+                    8
+``win_car_exit``    2, 4,  fail    69,254-77,588    25-26
+                    6
+``win_stash_cfg``   1-4    pass    38,630-40,923    12-13
+``win_stash_base``  1-4    pass    28,868-30,026    9
 ==================  =====  ======  ===============  ============
+
+In the flush seeds of ``win_car_exit``, 12 to 16 of the 26 bursts stay open until memory-ready rises. The flush walk stops once the write-back buffers are full, and a burst of a line that it has already removed waits instead of answering SLVERR. Other bursts of the same port wait with it, among them 64-line reads of lines that are still cached and bursts accepted in cycle 1 or later. Once memory-ready rises, each of them completes with the answer that the rule allows. The discard and keep seeds pass.
+
+On the block before misses took memory-ready from their burst's handshake, every seed of ``win_car_exit`` failed. In the discard seeds a read queued behind the 64-line read, of a line in set 0, stayed open until memory-ready rose, and the design's assertion against memory traffic before memory-ready then fired. In the keep seeds the lost window line answered OKAY to every burst accepted in cycle 0 or before that ended on it.
 
 A CAR entry takes 37,800 to 39,800 cycles of each CAR run, and the final clean-and-invalidate of the whole cache about 19,000 cycles of every run.
 

@@ -469,6 +469,648 @@ void test_win_car_base(Env& env) {
   clean_invalidate_all(env);
 }
 
+// Exits that walk the window
+
+// Cycles a burst may take while memory stays not ready, from its handshake or from the release
+// of its W beats
+constexpr uint64_t kBurstBound = 2000;
+// Cycles within which a burst refused at its handshake answers, far below a walk's length
+constexpr uint64_t kPrompt = 200;
+// Cycles after the exit before held W beats are released, at least
+constexpr uint64_t kLateData = 3000;
+// W beats that wait for an explicit release
+constexpr uint64_t kNever = ~0ULL >> 4;
+constexpr int kSets = 512;
+// Marks a port without a late write
+constexpr int kNoWrite = 99;
+
+// What the block may answer for one line of a burst
+enum Verdict { kServed, kRefused, kEither };
+const char* const kVerdictNames[] = {"served", "refused", "either"};
+
+bool line_cached(int slices_log2, uint64_t line) {
+  return home_way(slice_of(line, slices_log2), line) >= 0;
+}
+
+// Picked lines that a slice still holds
+std::vector<uint64_t> still_cached(int slices_log2, const std::vector<uint64_t>& lines) {
+  std::vector<uint64_t> held;
+  for (uint64_t line : lines) {
+    if (line_cached(slices_log2, line)) held.push_back(line);
+  }
+  return held;
+}
+
+// A burst of an exit sweep and what the backdoor showed of its lines
+struct Probe {
+  std::vector<uint64_t> lines;
+  bool late = false;
+  uint64_t released = 0;
+  std::vector<bool> gone_at_release;
+  std::vector<bool> held_at_done;
+};
+
+// Bursts around a CAR_CMD.EXIT before memory-ready, judged line by line. A line still cached
+// when its burst completes was cached at its lookup, because nothing brings a window line back
+// before memory-ready, so it must be served. A line gone before cycle 0, or gone before the W
+// beats of its write were released, must be refused. Any other line of a burst accepted in cycle
+// 0 or before races the walk, and either answer is legal.
+class ExitRun {
+ public:
+  ExitRun(Env& env, int slices_log2, uint64_t zero)
+      : event(env, zero), env_(env), slices_log2_(slices_log2) {
+    for (auto& bfm : env.port) {
+      saved_.push_back(bfm->on_done);
+      auto previous = bfm->on_done;
+      bfm->on_done = [this, previous](const TxnPtr& t) {
+        seen(t);
+        if (previous) previous(t);
+      };
+    }
+    either_ = allow_either(env);
+  }
+  ~ExitRun() { close(); }
+  ExitRun(const ExitRun&) = delete;
+  ExitRun& operator=(const ExitRun&) = delete;
+
+  // Offers a burst in cycle `offset`; a late write keeps its W beats until release()
+  void add(const TxnPtr& txn, int offset, bool queued, const std::string& what, bool late) {
+    Probe probe;
+    for (const BeatLanes& b : burst_beats(txn->addr, txn->len, txn->size, txn->burst)) {
+      if (probe.lines.empty() || probe.lines.back() != line_of(b.addr)) {
+        probe.lines.push_back(line_of(b.addr));
+      }
+    }
+    for (uint64_t line : probe.lines) either_->insert(line);
+    if (!txn->write) txn->expect_beats.assign(static_cast<size_t>(txn->beats()), -1);
+    probe.late = late;
+    index_[txn.get()] = probes_.size();
+    probes_.push_back(probe);
+    const bool held = late && !queued;
+    event.add(txn, offset, queued, what, held ? kNever : 0);
+  }
+
+  // Lines gone before cycle 0, such as a window line that lost its tag
+  void gone_before(uint64_t line) { gone_.insert(line); }
+
+  // Hands the checks back to the environment alone
+  void close() {
+    for (size_t p = 0; p < saved_.size(); p++) env_.port[p]->on_done = saved_[p];
+    saved_.clear();
+    either_->clear();
+  }
+
+  // Lets the held W beats go and notes which of their lines are gone
+  void release() {
+    released_ = env_.cycle;
+    for (size_t i = 0; i < probes_.size(); i++) {
+      Probe& probe = probes_[i];
+      const TxnPtr& t = event.bursts[i].txn;
+      if (!probe.late || t->wlast_sent) continue;
+      probe.released = env_.cycle;
+      for (uint64_t line : probe.lines) probe.gone_at_release.push_back(!cached(line));
+      env_.port[t->port]->hold(t, 0, env_.cycle);
+    }
+    env_.note("W beats of the late writes released %llu cycles after cycle 0",
+              static_cast<unsigned long long>(env_.cycle - event.zero()));
+  }
+
+  // Steps until every burst is done; false when one stays open past its bound
+  bool finish() {
+    const uint64_t limit = std::max(released_, event.zero()) + kBurstBound + 64;
+    while (!env_.hung && env_.cycle < limit && !all_done()) env_.step();
+    if (all_done()) return true;
+    int open = 0;
+    for (const Timed& t : event.bursts) {
+      if (t.txn->done) continue;
+      open++;
+      env_.note("open: %s of %s on port %d accepted in cycle %s", t.what.c_str(),
+                hex(t.txn->addr).c_str(), t.txn->port,
+                t.txn->accepted ? signed_text(event.accepted(t)).c_str() : "(none)");
+    }
+    env_.fault(std::to_string(open) + " of " + std::to_string(event.bursts.size()) +
+               " bursts did not complete within " + std::to_string(kBurstBound) +
+               " cycles with memory not ready; every burst accepted before memory-ready must " +
+               "complete without it");
+    return false;
+  }
+
+  // Checks every burst against its verdicts, its bound and, when refused, zero data
+  void judge() {
+    std::map<std::pair<int, uint8_t>, int> tally;
+    int wrong = 0;
+    for (size_t i = 0; i < probes_.size(); i++) {
+      const Probe& probe = probes_[i];
+      const Timed& t = event.bursts[i];
+      const AxiTxn& txn = *t.txn;
+      const int64_t at = event.accepted(t);
+      if (!txn.done) continue;
+      std::vector<std::pair<std::string, int>> runs;
+      for (size_t k = 0; k < probe.lines.size(); k++) {
+        const Verdict v = verdict(probe, k, at);
+        const uint8_t got = answer(txn, probe.lines[k]);
+        tally[{v, got}]++;
+        const std::string seen_text = std::string(kVerdictNames[v]) + " " + resp_name(got);
+        if (runs.empty() || runs.back().first != seen_text) runs.push_back({seen_text, 0});
+        runs.back().second++;
+        const bool right = v == kEither ? (got == kRespOkay || got == kRespSlverr)
+                                        : got == (v == kServed ? kRespOkay : kRespSlverr);
+        if (right) continue;
+        if (wrong++ < 12) {
+          env_.fault(t.what + " of " + hex(txn.addr) + " on port " + std::to_string(txn.port) +
+                     " accepted in cycle " + signed_text(at) + ": line " +
+                     hex(probe.lines[k] * kLineBytes) + " answered " + resp_name(got) + ", " +
+                     reason(probe, k, at, v));
+        }
+      }
+      std::string text;
+      for (const auto& [seen_text, count] : runs) {
+        text += (text.empty() ? "" : ", ") +
+                (count > 1 ? std::to_string(count) + " lines " : std::string()) + seen_text;
+      }
+      env_.note("%s of %s on port %d accepted in cycle %s, done after %llu cycles: %s",
+                t.what.c_str(), hex(txn.addr).c_str(), txn.port, signed_text(at).c_str(),
+                static_cast<unsigned long long>(txn.t_done - start(probe, txn)), text.c_str());
+
+      // Check the bound, and that a refusal at the handshake is prompt
+      const uint64_t took = txn.t_done - start(probe, txn);
+      if (took > kBurstBound) {
+        env_.fault(t.what + " of " + hex(txn.addr) + " took " + std::to_string(took) +
+                   " cycles with memory not ready");
+      }
+      if (at >= 1 && !probe.late && !t.queued && took > kPrompt) {
+        env_.fault(t.what + " of " + hex(txn.addr) + " accepted in cycle " + signed_text(at) +
+                   " took " + std::to_string(took) + " cycles to be refused");
+      }
+
+      // Check that refused read beats carry zero data
+      if (txn.write) continue;
+      for (size_t n = 0; n < txn.rresp.size(); n++) {
+        if (txn.rresp[n] == kRespOkay) continue;
+        if (std::any_of(txn.rdata[n].begin(), txn.rdata[n].end(), [](uint8_t b) { return b != 0; })) {
+          env_.fault(t.what + " of " + hex(txn.addr) + ": SLVERR beat " + std::to_string(n) +
+                     " carries data other than zero");
+          break;
+        }
+      }
+    }
+    for (const auto& [key, count] : tally) {
+      env_.note("%d lines %s, answered %s", count, kVerdictNames[key.first],
+                resp_name(key.second).c_str());
+    }
+    aim_.record(event);
+    aim_.check(env_);
+  }
+
+  Event event;
+
+ private:
+  bool cached(uint64_t line) const { return line_cached(slices_log2_, line); }
+
+  void seen(const TxnPtr& t) {
+    auto it = index_.find(t.get());
+    if (it == index_.end()) return;
+    Probe& probe = probes_[it->second];
+    const bool ready = env_.pins.mem_ready;
+    for (uint64_t line : probe.lines) probe.held_at_done.push_back(!ready && cached(line));
+
+    // Leave the window's answers to judge(); the model still checks data and refusals
+    const bool live = t->accepted && t->t_accept <= event.zero();
+    if (t->write && live && (t->bresp == kRespOkay || t->bresp == kRespSlverr)) {
+      t->expect_resp = t->bresp;
+    }
+  }
+
+  bool all_done() const {
+    return std::all_of(event.bursts.begin(), event.bursts.end(),
+                       [](const Timed& t) { return t.txn->done; });
+  }
+
+  uint64_t start(const Probe& probe, const AxiTxn& txn) const {
+    return std::max(txn.t_accept, probe.released);
+  }
+
+  Verdict verdict(const Probe& probe, size_t k, int64_t at) const {
+    if (at >= 1 || gone_.count(probe.lines[k])) return kRefused;
+    if (k < probe.held_at_done.size() && probe.held_at_done[k]) return kServed;
+    if (k < probe.gone_at_release.size() && probe.gone_at_release[k]) return kRefused;
+    return kEither;
+  }
+
+  std::string reason(const Probe& probe, size_t k, int64_t at, Verdict v) const {
+    if (v == kEither) return "expected OKAY or SLVERR on every beat of the line";
+    const std::string expect = v == kServed ? "expected OKAY: " : "expected SLVERR: ";
+    if (at >= 1) return expect + "accepted after the window closed";
+    if (gone_.count(probe.lines[k])) return expect + "a miss in the live window before memory-ready";
+    if (probe.held_at_done[k]) return expect + "the line was still cached when the burst completed";
+    return expect + "a miss in the live window, the line gone before the W beats were released";
+  }
+
+  // Response of the burst for one line; a read whose beats of the line disagree answers 1
+  static uint8_t answer(const AxiTxn& txn, uint64_t line) {
+    if (txn.write) return txn.bresp;
+    const auto beats = burst_beats(txn.addr, txn.len, txn.size, txn.burst);
+    int resp = -1;
+    for (size_t n = 0; n < beats.size() && n < txn.rresp.size(); n++) {
+      if (line_of(beats[n].addr) != line) continue;
+      if (resp >= 0 && resp != txn.rresp[n]) return 1;
+      resp = txn.rresp[n];
+    }
+    return static_cast<uint8_t>(resp < 0 ? 1 : resp);
+  }
+
+  static std::string resp_name(uint8_t resp) {
+    if (resp == kRespOkay) return "OKAY";
+    if (resp == kRespSlverr) return "SLVERR";
+    return "mixed";
+  }
+
+  Env& env_;
+  int slices_log2_;
+  std::vector<Probe> probes_;
+  std::map<const AxiTxn*, size_t> index_;
+  std::set<uint64_t> gone_;
+  std::vector<std::function<void(const TxnPtr&)>> saved_;
+  std::shared_ptr<std::set<uint64_t>> either_;
+  uint64_t released_ = 0;
+  Aim aim_;
+};
+
+// Waits up to `limit` cycles for STATUS.IDLE with memory not ready
+bool idle_within(Env& env, uint64_t limit) {
+  const uint64_t from = env.cycle;
+  while (!env.hung && env.cycle - from < limit) {
+    if (env.apb_read(reg::kStatus) & reg::kStatusIdle) return true;
+    env.run(8);
+  }
+  return false;
+}
+
+// Flush or discard exit before memory-ready with reads and writes accepted from cycle -4 to +2,
+// some with their W beats held until the walk has removed their lines
+void exit_walk(Env& env, int exit_mode, int slices_log2, int ways) {
+  struct Offsets {
+    std::array<int, 2> queued_reads;
+    std::array<int, 2> queued_writes;
+    std::array<int, 3> reads;
+    std::array<int, 3> writes;
+    std::array<int, 3> late;
+  };
+  // A late write follows its port's unqueued pair in AW order, so that nothing waits behind
+  // it. It is planned four cycles after the pair's first write, because a port that has taken
+  // two writes in consecutive cycles takes no third for two cycles. One port in each seed has
+  // no late write, so its pair can sit in cycles 0 and 1.
+  static const Offsets kOffsets[] = {
+      {{-4, 0}, {0, -3}, {0, -2, 1}, {-4, -2, 0}, {0, 2, kNoWrite}},
+      {{0, -3}, {-4, 1}, {-4, 1, 0}, {0, -4, -3}, {kNoWrite, 0, 1}},
+      {{-2, 1}, {0, -2}, {1, -3, 0}, {-3, 0, -4}, {1, kNoWrite, 2}},
+      {{1, -4}, {-2, 0}, {-1, 0, -4}, {-4, -3, 0}, {0, 1, kNoWrite}},
+      {{0, -1}, {1, -4}, {-4, 1, -2}, {-2, 0, -4}, {2, kNoWrite, 0}},
+      {{-3, 0}, {-1, 0}, {0, 1, -1}, {0, -4, -2}, {kNoWrite, 0, 2}},
+  };
+  const Offsets& plan = kOffsets[(env.seed - 1) % 6];
+  const bool flush = exit_mode == kExitFlush;
+  if (!bring_up(env, true, slices_log2, false)) return;
+  if (!backdoor_present()) {
+    env.fault("the exit tests need the backdoor to see which window lines are still cached");
+    return;
+  }
+  const CarWindow w = car_window(slices_log2, ways, 4, 0x3000000ULL + (env.seed << 26));
+  const uint64_t start = car_start(env, w, exit_mode);
+  if (!start || !car_live(env, w, start)) return;
+  env.note("%s exit before memory-ready, %d slices, %d ways", flush ? "flush" : "discard",
+           1 << slices_log2, ways);
+
+  // Pick early lines, which the walk reaches first, and late ones. A flush walk stops once
+  // the write-back buffers are full, so its early lines are kept to the first sets.
+  const int chunks = static_cast<int>(w.size / kWay);
+  auto at = [&](int chunk, int set) {
+    return w.first() + static_cast<uint64_t>(kSets) * static_cast<uint64_t>(chunk) +
+           static_cast<uint64_t>(set);
+  };
+  std::vector<uint64_t> early;
+  for (int set = 0; set < (flush ? 4 : 16); set++) {
+    for (int chunk = 0; chunk < chunks; chunk++) early.push_back(at(chunk, set));
+  }
+  std::vector<uint64_t> late;
+  for (int i = 0; i < 24; i++) late.push_back(at(i % chunks, 200 + 5 * i));
+  size_t next_early = 0;
+  size_t next_late = 0;
+  auto take_early = [&]() { return early[next_early++ % early.size()]; };
+  auto take_late = [&]() { return late[next_late++ % late.size()]; };
+
+  // Write boot data for every picked line
+  std::vector<uint64_t> boot = early;
+  for (uint64_t line : late) {
+    boot.push_back(line);
+    boot.push_back(line + 1);
+  }
+  env.note("boot writes of %zu window lines", boot.size());
+  if (!boot_writes(env, boot)) return;
+
+  ExitRun run(env, slices_log2, env.cycle + kLead);
+  const uint64_t zero = run.event.zero();
+
+  // Queue pairs behind a 64-line read and a write whose W beats are held
+  for (int p = 0; p < 2; p++) {
+    const int r = plan.queued_reads[static_cast<size_t>(p)];
+    run.add(env.read(p, at(p % chunks, 320 + 64 * p) * kLineBytes, 255, 4, kBurstIncr, 1), r - 8,
+            false, "64-line read", false);
+    run.add(env.read(p, take_early() * kLineBytes, 3, 4, kBurstIncr, 2), r, true,
+            "queued read", false);
+    run.add(env.read(p, take_late() * kLineBytes + 16, 1, 4, kBurstIncr, 3), r + 1, true,
+            "queued partial read", false);
+    const int q = plan.queued_writes[static_cast<size_t>(p)];
+    run.add(env.write(p, take_early() * kLineBytes, 3, 4, kBurstIncr, 1), q - 8, false,
+            "write with late data", true);
+    run.add(env.write(p, take_early() * kLineBytes, 3, 4, kBurstIncr, 2), q, true,
+            "queued write", true);
+    run.add(env.write(p, take_late() * kLineBytes + 48, 0, 4, kBurstIncr, 3), q + 1, true,
+            "queued one-beat write", true);
+  }
+
+  // Issue pairs with nothing ahead, then a late write
+  for (int p = 2; p < kNumPorts; p++) {
+    const size_t k = static_cast<size_t>(p - 2);
+    const int r = plan.reads[k];
+    if (p == 3) {
+      run.add(env.read(p, take_late() * kLineBytes, 7, 4, kBurstIncr, 1), r, false,
+              "two-line read", false);
+    } else {
+      run.add(env.read(p, take_late() * kLineBytes, 3, 4, kBurstIncr, 1), r, false, "read", false);
+    }
+    run.add(env.read(p, take_early() * kLineBytes + 8ULL * static_cast<uint64_t>(p), 7, 3,
+                     kBurstWrap, 2),
+            r + 1, false, "wrapping read", false);
+    const int q = plan.writes[k];
+    run.add(env.write(p, take_late() * kLineBytes, 3, 4, kBurstIncr, 4), q, false,
+            "full-line write", false);
+    run.add(env.write(p, take_early() * kLineBytes + 16ULL * k, 1, 4, kBurstIncr, 5), q + 1, false,
+            "two-beat write", false);
+    if (plan.late[k] == kNoWrite) continue;
+    const uint64_t line = p == 3 ? take_late() : take_early();
+    run.add(env.write(p, line * kLineBytes + 16, 0, 4, kBurstIncr, 6), plan.late[k], false,
+            "one-beat write with late data", true);
+  }
+
+  // Exit in cycle 0
+  env.note("CAR_CMD.EXIT (%s) in cycle %llu, %zu bursts around it", flush ? "flush" : "discard",
+           static_cast<unsigned long long>(zero), run.event.bursts.size());
+  std::map<uint64_t, LineData> dram;
+  if (!flush) {
+    for (uint64_t line = w.first(); line < w.end(); line++) dram[line] = env.ddr.read_line(line);
+  }
+  env.model.pin(zero);
+  if (!env.apb_write_at(zero, reg::kCarCmd, reg::kCarExit)) {
+    env.fault("CAR_CMD.EXIT refused or late");
+    return;
+  }
+  env.model.car_end(zero + 1, true);
+
+  // Wait for the discard walk to end, or the flush walk to pass the early lines
+  if (flush) {
+    const uint64_t limit = zero + kLateData + 6000;
+    while (!env.hung &&
+           (env.cycle < zero + kLateData || !still_cached(slices_log2, early).empty())) {
+      if (env.cycle > limit) {
+        env.fault("the flush walk never removed the early lines of the late writes: the test "
+                  "lost its aim");
+        env.hung = true;
+        return;
+      }
+      env.run(16);
+    }
+  } else {
+    if (!maint_wait(env, "discard exit", 20000)) return;
+    std::vector<uint64_t> picked = early;
+    picked.insert(picked.end(), late.begin(), late.end());
+    const auto held = still_cached(slices_log2, picked);
+    if (!held.empty()) {
+      env.fault("window line " + hex(held.front() * kLineBytes) +
+                " still cached after the discard exit's MAINT_DONE");
+    }
+  }
+  run.release();
+  const bool bounded = run.finish();
+
+  // Check that the block went quiet without memory
+  if (env.ddr.reads || env.ddr.writes) env.fault("memory traffic before memory-ready");
+  if (!flush && bounded && !idle_within(env, 2000)) {
+    env.fault("STATUS.IDLE stays clear after the discard exit with every burst answered and "
+              "memory not ready: a request waits for memory");
+  }
+
+  // Let open bursts finish with memory ready, so that their answers are judged too
+  if (!bounded) {
+    env.note("raising memory-ready for the open bursts");
+    env.set_mem_ready(true);
+    if (!env.drain()) return;
+  }
+  run.judge();
+  run.close();
+
+  // Raise memory-ready; no refused burst may read memory afterwards
+  if (!flush) {
+    for (const auto& [line, data] : dram) env.model.set_line(line, data);
+  }
+  const uint64_t reads_before = env.ddr.reads;
+  if (bounded) {
+    env.set_mem_ready(true);
+    env.run(16);
+  }
+  if (flush) {
+    const uint64_t done = maint_wait(env, "flush exit");
+    if (!done) return;
+    std::vector<uint64_t> window;
+    for (uint64_t line = w.first(); line < w.end(); line++) window.push_back(line);
+    dram_check_between(env, window, zero, done, "CAR flush exit");
+  }
+  env.model.unpin(zero);
+  if (!env.drain()) return;
+  expect_reg(env, reg::kStatus, reg::kStatusCarLive | reg::kStatusCarBusy, 0,
+             "STATUS after the exit");
+  if (env.ddr.reads > reads_before) {
+    env.fault(std::to_string(env.ddr.reads - reads_before) + " memory reads after memory-ready " +
+              "rose, with no burst open: a refused burst left a miss waiting for memory");
+  }
+  if (!flush && env.ddr.writes) {
+    env.fault(std::to_string(env.ddr.writes) + " memory writes after the discard exit");
+  }
+  env.note("%llu memory writes after memory-ready", static_cast<unsigned long long>(env.ddr.writes));
+  env.readback();
+  clean_invalidate_all(env);
+}
+
+// Enters CAR in keep mode with a tag flip armed once the preset of `after_set` is seen in
+// `slice`, and returns the window line that lost its tag, or 0
+uint64_t car_losing_line(Env& env, const CarWindow& w, int slices_log2, int slice, int after_set) {
+  end_check_options().tag_errors = true;
+  const uint64_t start = car_start(env, w, kExitKeep);
+  if (!start) return 0;
+
+  // Find the marked line's slot
+  uint64_t mark = 0;
+  for (uint64_t line = w.first() + static_cast<uint64_t>(after_set); line < w.end(); line += kSets) {
+    if (slice_of(line, slices_log2) == slice) {
+      mark = line;
+      break;
+    }
+  }
+
+  // Arm behind the walk
+  bool armed = false;
+  for (int poll = 1; mark && !env.hung && env.cycle - start < 200000; poll++) {
+    const AuditTag t = audit_tag(slice, after_set, 0);
+    if (t.valid && t.part == static_cast<uint32_t>(w.part) && entry_line(t.tag, after_set) == mark) {
+      arm_injection(env, slice, true, kTagBit0, 0, false);
+      armed = true;
+      break;
+    }
+    if (poll % 256 == 0 && (env.apb_read(reg::kIrqStatus) & reg::kIrqMaintDone)) break;
+    env.run(2);
+  }
+  if (!armed) {
+    env.fault("the entry walk never preset the marked line: the test lost its aim");
+    env.hung = true;
+    return 0;
+  }
+  if (!car_live(env, w, start)) return 0;
+  if (env.apb_read(reg::kErrInj) & kInjArm) {
+    env.fault("ERR_INJ.ARM still set after the CAR preset");
+    disarm_injection(env);
+    return 0;
+  }
+
+  // Find the line that is no longer held
+  std::vector<uint64_t> lost;
+  for (uint64_t line = w.first(); line < w.end(); line++) {
+    if (slice_of(line, slices_log2) == slice && home_way(slice, line) < 0) lost.push_back(line);
+  }
+  if (lost.size() != 1) {
+    env.fault(std::to_string(lost.size()) +
+              " window lines lost their tag to one injection: the test lost its aim");
+    return 0;
+  }
+  env.model.set_line(lost[0], env.ddr.read_line(lost[0]));
+  return lost[0];
+}
+
+// Keep exit before memory-ready with a window line lost to a tag error, and bursts that end
+// on it accepted around cycle 0
+void exit_keep_lost(Env& env, int slices_log2) {
+  if (!bring_up(env, true, slices_log2, false)) return;
+  if (!backdoor_present()) {
+    env.fault("the exit tests need the backdoor to find the window line that lost its tag");
+    return;
+  }
+  const int slice = static_cast<int>((env.seed + 1) % (1u << slices_log2));
+  static const int kLastIndex[] = {46, 63};
+  const int last_index = kLastIndex[env.seed % 2];
+  const CarWindow w = car_window(slices_log2, 1, 4, 0x5000000ULL + (env.seed << 26));
+  const uint64_t lost = car_losing_line(env, w, slices_log2, slice, kSets / 2 + last_index - 1);
+  if (!lost) return;
+  const uint64_t index = lost % 64;
+  env.note("window line %s (line %llu of its page, slice %d) lost its tag",
+           hex(lost * kLineBytes).c_str(), static_cast<unsigned long long>(index), slice);
+  if (index < 4) {
+    env.fault("the lost line is too close to the start of its page: the test lost its aim");
+    return;
+  }
+
+  // Write boot data up to the lost line
+  const uint64_t page_first = lost - index;
+  std::vector<uint64_t> boot;
+  for (uint64_t line = page_first; line < lost; line++) boot.push_back(line);
+  if (!boot_writes(env, boot)) return;
+
+  ExitRun run(env, slices_log2, env.cycle + kLead);
+  const uint64_t zero = run.event.zero();
+  run.gone_before(lost);
+  const int lines = static_cast<int>(index) + 1;
+  const uint64_t other_page = page_first + 64 < w.end() ? page_first + 64 : page_first - 64;
+
+  // Read up to the lost line, alone and queued
+  run.add(env.read(0, page_first * kLineBytes, 4 * lines - 1, 4, kBurstIncr, 1), 0, false,
+          std::to_string(lines) + "-line read", false);
+  run.add(env.read(1, other_page * kLineBytes, 255, 4, kBurstIncr, 1), -8, false, "64-line read",
+          false);
+  run.add(env.read(1, (lost - 1) * kLineBytes, 7, 4, kBurstIncr, 2), -1, true,
+          "queued two-line read", false);
+  run.add(env.read(1, (lost - 3) * kLineBytes, 15, 4, kBurstIncr, 3), 0, true,
+          "queued four-line read", false);
+  run.add(env.read(2, (lost - 1) * kLineBytes, 7, 4, kBurstIncr, 1), 1, false, "two-line read",
+          false);
+
+  // Write the lost line and its neighbours
+  run.add(env.write(3, lost * kLineBytes + 32, 0, 4, kBurstIncr, 1), 0, false,
+          "one-beat write with late data", true);
+  run.add(env.write(4, lost * kLineBytes, 3, 4, kBurstIncr, 1), -1, false, "full-line write",
+          false);
+  run.add(env.write(4, (lost - 1) * kLineBytes, 3, 4, kBurstIncr, 2), 0, false,
+          "full-line write", false);
+  run.add(env.write(2, (lost - 2) * kLineBytes + 16, 0, 4, kBurstIncr, 3), 1, false,
+          "one-beat write", false);
+
+  // Exit in keep mode in cycle 0
+  env.note("CAR_CMD.EXIT (keep) in cycle %llu", static_cast<unsigned long long>(zero));
+  env.model.pin(zero);
+  if (!env.apb_write_at(zero, reg::kCarCmd, reg::kCarExit)) {
+    env.fault("CAR_CMD.EXIT refused or late");
+    return;
+  }
+  env.model.car_end(zero + 1, true);
+  env.run(zero + kLateData > env.cycle ? zero + kLateData - env.cycle : 0);
+  run.release();
+  const bool bounded = run.finish();
+  if (env.ddr.reads || env.ddr.writes) env.fault("memory traffic before memory-ready");
+  if (bounded && !idle_within(env, 2000)) {
+    env.fault("STATUS.IDLE stays clear after the keep exit with every burst answered and memory "
+              "not ready: a request waits for memory");
+  }
+
+  // Let open bursts finish with memory ready, so that their answers are judged too
+  if (!bounded) {
+    env.note("raising memory-ready for the open bursts");
+    env.set_mem_ready(true);
+    if (!env.drain()) return;
+  }
+  const uint64_t reads_before = env.ddr.reads;
+  run.judge();
+  run.close();
+  env.model.unpin(zero);
+  expect_reg(env, reg::kStatus, reg::kStatusCarLive | reg::kStatusCarBusy, 0,
+             "STATUS after the keep exit");
+
+  // Raise memory-ready; the refused bursts must not read memory
+  env.set_mem_ready(true);
+  env.run(16);
+  if (!env.drain()) return;
+  if (env.ddr.reads > reads_before) {
+    env.fault(std::to_string(env.ddr.reads - reads_before) + " memory reads after memory-ready " +
+              "rose, with no burst open: a refused burst left a miss waiting for memory");
+  }
+  env.readback();
+  clean_invalidate_all(env);
+}
+
+// Exit sweeps by seed: discard or flush with 1, 2 or 4 slices, then keep with a lost line
+void test_win_car_exit(Env& env) {
+  struct Shape {
+    int exit_mode;
+    int slices_log2;
+    int ways;
+  };
+  static const Shape kShapes[] = {{kExitDiscard, 0, 1}, {kExitFlush, 1, 1}, {kExitDiscard, 2, 1},
+                                  {kExitFlush, 0, 1},   {kExitDiscard, 1, 2}, {kExitFlush, 2, 1},
+                                  {kExitKeep, 0, 1},    {kExitKeep, 2, 1}};
+  const Shape& shape = kShapes[(env.seed - 1) % 8];
+  if (shape.exit_mode == kExitKeep) {
+    exit_keep_lost(env, shape.slices_log2);
+  } else {
+    exit_walk(env, shape.exit_mode, shape.slices_log2, shape.ways);
+  }
+}
+
 // Stash windows
 
 enum Kind { kOrdinary, kHeader, kPayload };
@@ -908,6 +1550,7 @@ void test_win_stash_base(Env& env) {
 
 TestRegistrar reg_car_keep("win_car_keep", test_win_car_keep);
 TestRegistrar reg_car_base("win_car_base", test_win_car_base);
+TestRegistrar reg_car_exit("win_car_exit", test_win_car_exit);
 TestRegistrar reg_stash_cfg("win_stash_cfg", test_win_stash_cfg);
 TestRegistrar reg_stash_base("win_stash_base", test_win_stash_base);
 

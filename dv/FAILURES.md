@@ -17,6 +17,11 @@ Cases that fail on the current design, listed in `dv/tests/known_failures.txt` (
   - Observed: `MAINT_DONE` in cycle 55601 with none of the 8 lines in DRAM (the first is 0x30801000). Seeds 2 and 3 (two and four slices, exit 3 and 6 cycles after the start) fail the same way.
   - Cause: the maintenance controller takes the locked ways once at its launch, and the walker skips them for the whole walk.
 
+- `win_car_exit` seeds 2, 4 and 6: a flush exit before memory-ready holds bursts until memory-ready.
+  - Stimulus: memory not ready, CAR live with one way (1, 2 or 4 slices), a flush `CAR_CMD.EXIT` written in cycle 0, and 26 reads and writes accepted in cycles -4 to +2, some queued behind a 64-line read or a write whose W beats are held for 3,000 cycles.
+  - Expected by the test: every burst completes within 2,000 cycles while memory stays not ready, those of lines still cached served, those of removed lines SLVERR, those accepted in cycle 1 or later SLVERR at once.
+  - Observed: `FAULT 12 of 26 bursts did not complete within 2000 cycles with memory not ready` (16 and 13 in seeds 4 and 6). The waiting bursts are of lines the flush walk has already read out into the write-back buffer, which cannot drain before memory-ready, so they replay against the write-backs, and the bursts behind them on their ports wait too. Once memory-ready rises every burst completes with an allowed answer and DRAM is right. The specification does not say whether this wait is allowed.
+
 Cases found on the registered boundary and fixed in the testbench:
 
 - Seed 7 of every test that reads a slice through the backdoor (`wr1_walk_forward`, `wr9_parked_read`, `wr10_walk_meets_lookup`, `wr8_victim_tag_error`, `wr7_poison_hold_walk`), and `release_reset_registers` seed 2: the backdoor read another slice than the one asked for.
