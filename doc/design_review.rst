@@ -1,7 +1,7 @@
 Design review
 =============
 
-The microarchitecture was reviewed before design work by reviewers who had no part in it. They worked concrete cases through the plan and reported only faults they could show. A second review of the plan added the cases R1 to R6. The Murphi models then found the cases M1 to M5, each a rule the plan did not state. C1 to C5 are the corner cases of the requirements, which the reviewers worked without finding a fault. The set walker, the poisoned-line slots, the probe queue and the retention queue were added later and reviewed the same way, by a reviewer who read only the requirements, the microarchitecture and the interface specification; that review found WR1 to WR6. M6 and M7 come from the pipeline model once it let a hit go ahead of an older pass to its line. A third review of the same units, working cases through the interface specification and the microarchitecture, found WR7 to WR10. The revision of the slice boundary, which registers every wire between a slice and the rest of the block, was reviewed in the same way and found BR1 to BR3. Each row gives the failing case, its severity, the fix that was made to the plan (or the reason for none), and the test or run that covers it. Tests are named as in ``dv/tests/testlist``; models are in ``model/``.
+The microarchitecture was reviewed before design work by reviewers who had no part in it. They worked concrete cases through the plan and reported only faults they could show. A second review of the plan added the cases R1 to R6. The Murphi models then found the cases M1 to M5, each a rule the plan did not state. C1 to C5 are the corner cases of the requirements, which the reviewers worked without finding a fault. The set walker, the poisoned-line slots, the probe queue and the retention queue were added later and reviewed the same way, by a reviewer who read only the requirements, the microarchitecture and the interface specification; that review found WR1 to WR6. M6 and M7 come from the pipeline model once it let a hit go ahead of an older pass to its line. A third review of the same units, working cases through the interface specification and the microarchitecture, found WR7 to WR10. The revision of the slice boundary, which registers every wire between a slice and the rest of the block, was reviewed in the same way and found BR1 to BR3. Two faults found at the top level, a ``CAR_BASE`` write accepted while CAR was live and window checks made when a burst left its address queue, led to a review of every rule that ties a register write, a command or memory-ready to a cycle or to a burst's handshake, and then of the fixes themselves. It found HR1 to HR7. Each row gives the failing case, its severity, the fix that was made to the plan (or the reason for none), and the test or run that covers it. Tests are named as in ``dv/tests/testlist``; models are in ``model/``.
 
 
 .. list-table::
@@ -238,3 +238,38 @@ The microarchitecture was reviewed before design work by reviewers who had no pa
      - high
      - The slice number enters the slice on input pins, tied off outside it and captured like the configuration.
      - ``br3_car_slices`` (1, 2 and 4 slices, every window line read before memory-ready, flush and discard exits), which is also meant to run on the synthesized netlist (``make gate GATE_TEST=br3_car_slices``), not yet done
+   * - HR1
+     - Memory not ready, CAR live. A read and a write of the window wait in their ports' address queues behind a 64-line read and behind a write whose W beats are late, and a keep exit completes in cycle 0. The ingress compared each burst with the window only when it left the queue, so both answered SLVERR and the write was lost, though they were accepted inside the live window.
+     - high
+     - Each burst that needs a class (accepted while memory is not ready, or hinted) takes it from the window registers of its handshake cycle. Its page passes through as many stages as the bounds take, and the class waits in a queue in burst order until the burst starts.
+     - ``win_car_keep`` (cycles -6 to +4, queued and not), ``win_car_exit`` (flush and discard exits); every seed failed before the fix. Mutant row M80.
+   * - HR2
+     - A hinted write to a payload line waits behind a plain write with late W beats, and a ``STASHr_CFG`` write that enables the window completes in cycle 0. The write was classified by the window of the cycle it left the queue, and its lines by the layout of the cycle each was sent, so it became payload though it was accepted before the window existed.
+     - medium
+     - As HR1, with the buffer layout carried in the class, so every line of a burst is classified by the layout of its handshake cycle.
+     - ``win_stash_cfg``, ``win_stash_base``; every seed failed before the fix. Mutant rows M78 and M79.
+   * - HR3
+     - CAR live. ``CAR_BASE_LO`` and ``CAR_BASE_HI`` writes complete with PSLVERR low and move the ingress's window, while the slices keep the old window's lines locked; reads of the live window then answer SLVERR.
+     - high
+     - ``CAR_BASE`` writes are refused, like ``CAR_CTRL`` writes, while CAR is live or busy.
+     - ``win_car_base`` (failed before the fix), ``regs_legal_car``, ``regs_legal_keep``
+   * - HR4
+     - A window line not in the cache (lost to a tag error). A read of it accepted while memory is not ready got DRAM data once memory-ready rose before its lookup, a burst ending on it that was accepted before a keep exit never completed, and a window miss accepted while memory was ready failed with SLVERR when memory-ready fell. The slice judged memory-ready and the live window at P3, three cycles after the ingress.
+     - high
+     - Line requests carry ``not_ready`` from their burst's handshake. A miss of such a request fails without memory traffic (an error ack, or an MSHR that only answers with errors and stays out of the hazard CAM); a request accepted while memory was ready always waits for memory.
+     - ``ready_lost_line_rise``, ``ready_lost_line_exit``, ``ready_window_fall``, ``win_car_exit`` seeds 1, 3, 5, 7 and 8; every seed failed before the fix. Slice testbench runs with ``+not_ready_pct``. Mutant rows M75 and M77.
+   * - HR5
+     - ``ERR_INJ_BITS`` is rewritten two cycles after ``ERR_INJ`` is armed, before the armed write lands. The slices form their flip masks from the live register, so the injection flips the new bits, where the specification says the write takes effect for the next arming.
+     - medium
+     - None yet: the slices should take the bits from a copy made at the arming. Listed as a known issue.
+     - ``regs_inj_bits_pending`` (fails, listed in ``dv/tests/known_failures.txt``)
+   * - HR6
+     - CAR live, dirty window lines. A clean of the whole cache starts and a keep exit follows two cycles later. The maintenance controller takes the locked ways once at its launch, so the walk skips the window lines, and ``MAINT_DONE`` rises with them not in DRAM.
+     - medium
+     - None yet: either the walker takes the lock state live, or a keep exit is refused while maintenance runs. Listed as a known issue.
+     - ``maint_keep_exit`` (fails, listed in ``dv/tests/known_failures.txt``)
+   * - HR7
+     - The pressure array takes ``SC_CFG.ALPHA`` in the stage before it forms the thresholds, so a sweep whose thresholds are formed in cycle 4 after the write still uses the old alpha, against the specification's cycle 4.
+     - low
+     - The specification now says cycle 5.
+     - Read in the RTL only; no test measures the cycle.
