@@ -45,7 +45,7 @@ These work and are tested at the top level:
 - 8-entry write-back buffer per slice and a 256-bit AXI4 manager with 128 reads outstanding and read-after-write and write-after-write ordering per line.
 - A registered slice boundary: every wire between a slice and the logic around it runs from a flop to a flop, every channel with back-pressure runs on credits, the slice number enters on pins, and the block reset reaches every unit through two register stages, so one slice layout serves all four slices.
 - APB4 register file with the full address map and PSLVERR rules, and a register header for software (`sw/pt_llc_regs.h`).
-- Memory-ready handling: SLVERR and no memory traffic before memory-ready outside the live CAR window.
+- Memory-ready handling: SLVERR and no memory traffic before memory-ready outside the live CAR window, with memory-ready and the CAR and stash windows judged for each burst in the cycle its address is accepted.
 
 ## Status
 
@@ -55,13 +55,13 @@ Version 1.0 was the first release, with every feature listed above. Since then e
 |---|---|---|
 | Five performance targets | all met (Measured results below) | `make test`, the tests named there |
 | Ring-buffer trace | 1,199 misses of 1,200 accesses without retention, 375 with it | `make test` (`sc_ring_trace`) |
-| Synthesis of the whole block | **miss**: setup −88.7 ps at the slow corner on one endpoint of the memory port (a read queue's select into the read path's blocked flag, +38.5 ps in the run before), hold +10.1 ps at the fast corner, 1,176,154 cells | `make synth` |
-| Gate-level runs | the netlist of the synthesis run before the last (before the register file's change) leaves reset from unknown values with every control output known, and `smoke` and `br3_car_slices` pass on it; not run on the last netlist | `make gate`, `make gate GATE_TEST=br3_car_slices` |
-| Layout of the slice | **miss on DRC only**: second attempt on the registered boundary (RTL of commit d3b5a16, before the slice's later timing fixes), every net routed, setup +10.8 ps (WC) and +183.9 ps (BC), hold +44.1 / +17.1 ps, routed netlist equivalent, 73 router violations at the abutments of stacked tag RAMs | `make pnr LAYOUTS=slice` |
-| Layout of the whole block | **miss**: first attempt on the registered boundary (RTL of commit d3b5a16), with the slice's clock-tree stage as its hard block: every net routed, 0 router violations, setup −1,094.4 ps (WC) and −297.8 ps (BC), hold +57.3 / +3.7 ps; no GDS merge, as that abstract carries no layout; on release 1.0 not routed after two attempts | `make pnr LAYOUTS=top` |
+| Synthesis of the whole block | **miss**: setup −76.9 ps at the slow corner on 7 endpoints, worst the memory port's read queue select (fan-out 39) into the read path's blocked flag, hold +10.4 ps at the fast corner, 1,176,279 cells (commit d574251) | `make synth` |
+| Gate-level runs | the netlist of that synthesis run leaves reset from unknown values with every control output known, and `smoke` and `br3_car_slices` pass on it | `make gate`, `make gate GATE_TEST=br3_car_slices` |
+| Layout of the slice | **miss**: every net routed, 0 router violations, routed netlist equivalent, hold met (+43.2 / +14.7 ps), setup −52.4 ps at WC on 4 endpoints (a tag RAM read into the P3 record) and +216.6 ps at BC (commit d574251); the same flow met every check on the slice of commit 205e4b2, before line requests carried `not_ready` (+33.9 ps WC) | `make pnr LAYOUTS=slice` |
+| Layout of the whole block | **miss**: every net routed, 0 router violations, routed netlist equivalent, GDS with the four slices' layouts, hold met (+23.2 / +3.7 ps), setup −1,125.3 ps at WC on 4,740 endpoints and −290.6 ps at BC, on paths across the channel that need registers in the RTL; 84 error-log endpoints untimed because the slice ties those `o_err` bits to constants (commit d574251) | `make pnr LAYOUTS=top` |
 | Coverage | 100.0% of lines (2,289 of 2,290), 99.6% of branches (1,744 of 1,751), 74 of 74 cover points in the last CI run to finish, on an earlier commit of the registered boundary with the full tier; the tier of `dv/tests/tier` reaches the same figures on that run's data, and has not finished a coverage run on this commit | `make coverage` |
-| Formal | 14 of 14 proofs pass on this RTL, among them the credit channel proof with the receiver's capture flop and bypass (run alone after one of its covers was corrected; the other 13 in a CI run), with its planted faults F4 to F10 caught; `wtrk` took 360 s on a loaded machine, past the 300 s of a single `make formal` (the CI run gives it 600 s, and 1,800 s on fewer than four cores); rob and the write tracker's same-ID order and chain invariants are bounded (depths 13, 14 and 10) | `make formal` |
-| Mutants | 52 rows (M06, M16, M42, M57 and M58 left with their lines): in the last finished CI run the older rows gave 43 killed (M06, M57 and M58 among them), 5 proved and M39 and M49 waived; M71 to M74, drawn over this RTL's changes, killed by their tests, each run alone; M29, M31, M34, M64 and M67 proved again under the current packages | `make mutants` |
+| Formal | 14 of 14 proofs pass on this RTL, in a `make formal` run after the last RTL change; rob and the write tracker's same-ID order and chain invariants are bounded (depths 13, 14 and 10) | `make formal` |
+| Mutants | 58 rows (M06, M16, M42, M57 and M58 left with their lines). M75 to M80, drawn over this RTL's changes, were killed by their tests in one run, and M29, M31, M34, M64 and M67 were proved again under the current packages; the other rows' verdicts are those of the last CI run | `make mutants` |
 | CI on eight cores | 43.8 minutes for the last full run, before the tier of `dv/tests/tier`, with the steps side by side; not measured on an idle machine since | `.ci/run` |
 | CI on two cores | **not measured to the end**: a run pinned to two cores was stopped after 49 minutes with the top-level coverage model still building (Known issues) | `.ci/run` with `CI_JOBS=2`, pinned to two cores |
 
@@ -121,11 +121,11 @@ A target runs at most `JOBS` tests, builds, seeds, proofs or mutants at a time (
 
 ## Known issues
 
-Each line is a miss (a target, check or feature not yet met), a weakness found by a test, a probe or by reading the design, or a limit of the specification, with its reason. No test run is known to fail (`dv/tests/known_failures.txt` is empty).
+Each line is a miss (a target, check or feature not yet met), a weakness found by a test, a probe or by reading the design, or a limit of the specification, with its reason. The runs that fail on the current design are listed in `dv/tests/known_failures.txt` and described in `dv/FAILURES.md`.
 
-- Miss: the slice's layout (`make pnr LAYOUTS=slice`, second attempt on the registered boundary) meets setup and hold at both corners and routes every net, with a routed netlist equivalent to the RTL, but the router leaves 73 violations, one at each abutment of two stacked tag RAMs (M4 spacing at the pin next to the abutment, M5 shorts against the pin-edge blockage). `syn/slice_macros.tcl` now leaves a gap of 1.008 um between stacked macros, and a third run with it had reached global routing (−40.4 ps after the clock tree) when this was written. Both runs took the RTL of commit d3b5a16, without the later slice fixes and the register file's change. The first attempt missed setup by 497.4 ps (`doc/physical_design.rst`).
-- Miss: the whole block (`make pnr LAYOUTS=top`) routes with no violation but misses setup by 1,094.4 ps at WC and 297.8 ps at BC, laid out around the slice's clock-tree stage, so its GDS holds no slice layout. Paths of the channel still run in one cycle across it: the APB read data and PSLVERR are formed from `i_penable`, `i_pwrite` and state across the channel, the reset input gates AXI valid outputs up to 1.6 mm away, the error log's capture feeds its log entry through 455 ps of logic, and the wires from the request crossbar's send registers to the slice pins run 1.45 mm with no register at the slice's edge of the channel. These need registers in the RTL.
-- Miss: `make synth` misses setup by 88.7 ps on one endpoint, the memory port's read queue select (fan-out 39) into the read path's blocked flag through 20 gates, a path that met the clock by 38.5 ps in the run before. The run before that failed by 67.7 ps on the block's reset input reaching the register writes through PREADY, which the register file no longer does.
+- Miss: the slice's layout (`make pnr LAYOUTS=slice`) misses setup by 52.4 ps at WC on four endpoints, a tag RAM read of way 14 into the P3 record through 19 gates and 11 buffers over 444 um, with the RAM's clock 48 ps late. The same flow met every check on the RTL before line requests carried `not_ready` (+33.9 ps), and this path was not changed, so the run-to-run spread of the flow decides it. It was laid out once on this RTL.
+- Miss: the whole block (`make pnr LAYOUTS=top`) routes with no violation and is equivalent, but misses setup by 1,125.3 ps at WC and 290.6 ps at BC. Paths of the channel still run in one cycle across it: APB read data and PSLVERR from `i_psel`, `i_pwrite` and the ingress, the reset input gating AXI outputs 1.6 mm away, the error log's capture, the reorder buffer's R data and the response crossbar's select, and the 1.0 to 1.5 mm wires between the crossbars and the slice pins. These need registers in the RTL. Its 84 error-log endpoints from slice bits tied to constants are untimed.
+- Miss: `make synth` misses setup by 76.9 ps on the memory port's read queue select (fan-out 39) into the read path's blocked flag through 17 gates, and by up to 24.5 ps on two walker-to-arbiter paths in one of the four slices.
 - Miss: the data array laid out alone misses setup at the slow corner by 133.3 ps, because of long wires into its RAM pins, though it meets the clock inside the slice.
 - Miss: `.ci/run` has not been timed to the end on two cores, and by the CPU time of its steps it takes more than the 100 minutes aimed at. A run pinned to two cores with `CI_JOBS=2`, with other work kept off those cores, was stopped after 49 minutes, when lint, elab and formal (1,558 s, 426 s of CPU) and the slice, set-cooperation and MSHR testbenches had finished, the top-level coverage model was still building, and the mutant step had re-proved three rows whose recorded proofs a package change had made stale (M29 alone 1,562 s). The tier of 67 runs (`dv/tests/tier`) cut about 3,800 s of CPU; the rest is mostly the mutant table's top-level rows (Verilator's own 45 s on each, a full recompile for M23, M30 and M47, tests four to five times slower on the `-O0` model) and the coverage builds.
 - Miss: the formal proofs cover units with their neighbours modelled, not the whole slice, and the reorder buffer and the write tracker's same-ID order and chain invariants are proved only to depths 13, 14 and 10, because their inductions did not finish (`dv/formal/README.rst`).
@@ -157,6 +157,13 @@ Each line is a miss (a target, check or feature not yet met), a weakness found b
 - Weakness: while victim selections keep retrying on a full write-back buffer, MSHR passes can hold off new requests to the same bank.
 - Weakness: the state RAM and the SCT take a write on every valid P3 pass, which costs RAM write power, because a pass that changes nothing writes its own view back.
 - Weakness: a select chooses its victim and reads its destinations' pressures from the RAM words without the forwarding, so it relies on the arbiter's select interlock, which `make formal` assumes (`lookup_fwd`) and assertions check in simulation.
+- Weakness: a write of `ERR_INJ_BITS` changes an injection that is already armed, because the slices form their flip masks from the live register, where the specification says it takes effect for the next arming (`regs_inj_bits_pending`, a known failure).
+- Weakness: a clean or invalidate of the whole cache that runs when a keep exit from CAR arrives keeps skipping the unlocked window lines, because the maintenance controller takes the locked ways at its launch, so `MAINT_DONE` can rise with those lines dirty and not in DRAM (`maint_keep_exit`, a known failure).
+- Weakness, by reading the design: `STATUS.IDLE` does not cover a CAR or maintenance command for the first cycles after its write, so a `CTRL.SLICES` change on an empty, disabled block written within about 8 cycles of `CAR_CMD.ENTER` or `MAINT_CMD.START` can be accepted while that walk uses the old slice count. No test drives it.
+- Weakness: a not-ready write never probes retained copies, so it answers SLVERR for a line that survives only as a retained copy, where a read would be served from the copy. It needs memory-ready to fall after rising.
+- Limit of the specification: it does not say whether a burst that meets the write-backs of a flush exit from CAR before memory-ready may wait for memory-ready. The design holds it, and the bursts behind it on its port, until memory-ready (`win_car_exit` seeds 2, 4 and 6, known failures).
+- Limit of the specification: it does not say whether one engine's command refuses the other's. `CAR_CMD.ENTER` during a maintenance command is accepted and both raise `MAINT_DONE`, while `MAINT_CMD.START` during a CAR walk is refused (`regs_legal_engines` reports it).
+- Limit of the specification: the sentence on the last read of a clean retained copy to get SLVERR for an uncorrectable word is not consistent with the rule that reads accepted before the finding read's beat may find the word again.
 - Limit of the specification: 64-byte read hits at random 16-byte offsets receive 61.9% of R beats on the worst port (`release_hit_bandwidth_unaligned`), because the target does not say that the reads are line-aligned and such a read needs two lines.
 - Limit of the specification: `ERR_INJ` accepts arming for a slice that is not enabled, and the response to a burst that straddles the live CAR window's edge before memory-ready is not stated.
 - Limit of the specification: it gives no bound on a port's wait during a flush exit from CAR. With 4,096 window lines and 72% back-pressure on the memory W channel, every port waited more than 20,644 cycles for a response (`mix_rand` seed 8).
