@@ -59,11 +59,11 @@ Version 1.0 was the first release, with every feature listed above. Since then e
 | Gate-level runs | the netlist of that synthesis run leaves reset from unknown values with every control output known, and `smoke` and `br3_car_slices` pass on it | `make gate`, `make gate GATE_TEST=br3_car_slices` |
 | Layout of the slice | **miss**: every net routed, 0 router violations, routed netlist equivalent, hold met (+43.2 / +14.7 ps), setup −52.4 ps at WC on 4 endpoints (a tag RAM read into the P3 record) and +216.6 ps at BC (commit d574251); the same flow met every check on the slice of commit 205e4b2, before line requests carried `not_ready` (+33.9 ps WC) | `make pnr LAYOUTS=slice` |
 | Layout of the whole block | **miss**: every net routed, 0 router violations, routed netlist equivalent, GDS with the four slices' layouts, hold met (+23.2 / +3.7 ps), setup −1,125.3 ps at WC on 4,740 endpoints and −290.6 ps at BC, on paths across the channel that need registers in the RTL; 84 error-log endpoints untimed because the slice ties those `o_err` bits to constants (commit d574251) | `make pnr LAYOUTS=top` |
-| Coverage | 100.0% of lines (2,289 of 2,290), 99.6% of branches (1,744 of 1,751), 74 of 74 cover points in the last CI run to finish, on an earlier commit of the registered boundary with the full tier; the tier of `dv/tests/tier` reaches the same figures on that run's data, and has not finished a coverage run on this commit | `make coverage` |
+| Coverage | 100.0% of lines (2,336 of 2,337), 99.6% of branches (1,774 of 1,781), 74 of 74 cover points, from the unit testbenches and the tier of `dv/tests/tier` (commit d2b32c9) | `make coverage` |
 | Formal | 14 of 14 proofs pass on this RTL, in a `make formal` run after the last RTL change; rob and the write tracker's same-ID order and chain invariants are bounded (depths 13, 14 and 10) | `make formal` |
-| Mutants | 58 rows (M06, M16, M42, M57 and M58 left with their lines). M75 to M80, drawn over this RTL's changes, were killed by their tests in one run, and M29, M31, M34, M64 and M67 were proved again under the current packages; the other rows' verdicts are those of the last CI run | `make mutants` |
-| CI on eight cores | 43.8 minutes for the last full run, before the tier of `dv/tests/tier`, with the steps side by side; not measured on an idle machine since | `.ci/run` |
-| CI on two cores | **not measured to the end**: a run pinned to two cores was stopped after 49 minutes with the top-level coverage model still building (Known issues) | `.ci/run` with `CI_JOBS=2`, pinned to two cores |
+| Mutants | 58 rows (M06, M16, M42, M57 and M58 left with their lines): 51 killed, 5 proved (M29, M31, M34, M64 and M67, from their records under the current packages), M39 and M49 waived (commit d2b32c9); M75 to M80, drawn over this RTL's changes, are among the killed | `make mutants` |
+| CI on eight cores | 23.0 minutes (1,378 s) with the steps side by side, 9,318 s of CPU, 280 passed and 2 known failures, on a clean clone of commit d2b32c9 with an empty HOME, beside a layout run | `.ci/run` |
+| CI on two cores | **not measured**: by its CPU time (9,318 s) the flow needs at least 78 minutes on two cores | `.ci/run` with `CI_JOBS=2`, pinned to two cores |
 
 ## Measured results
 
@@ -102,7 +102,7 @@ A target runs at most `JOBS` tests, builds, seeds, proofs or mutants at a time (
 | eight cores, commit 39d5453, one step after another | 42.3 minutes | not recorded | mutants 21.4 minutes, the rest 20.9 | `.ci/run` on a clean clone, empty HOME, idle machine |
 | two cores, commit dc8bff6, one step after another | 125.5 minutes | not recorded | lint and elab 1.0, coverage 62.6 (of which the tier 43.6), formal 2.9, mutants 59.2 | `.ci/run` with `CI_JOBS=2` on a clean clone, pinned to two cores, load average 16 to 25 |
 | two cores, commit b95a886, the tier of `dv/tests/tier` | stopped at 49 minutes | lint 72 s, elab 2 s, formal 426 s; coverage and mutants not finished | lint 6.3 minutes, elab 0.3, formal 26.0; the unit testbenches done, the top-level coverage model still building, three stale mutant proofs re-proved (M29 26.0 minutes) | `.ci/run` with `CI_JOBS=2` on a clean clone, empty HOME, pinned to two cores with `taskset`, other work kept off them |
-| eight cores, current flow | not measured | | | `.ci/run` on a clean clone, empty HOME, idle machine |
+| eight cores, commit d2b32c9, steps side by side | 23.0 minutes | 9,318 s | coverage 13.4 minutes (3,704 s of CPU), mutants 23.0 (5,333 s), formal 4.8 (244 s), lint 1.0, elab 0.5 | `.ci/run` on a clean clone, empty HOME, with a layout run on the same machine |
 | eight cores, the last run before the tier of `dv/tests/tier`, steps side by side | 43.8 minutes | 16,440 s | coverage 32.9 minutes (8,676 s of CPU), mutants 43.7 (7,315 s), formal 8.7 (384 s), lint 4.0 (63 s), elab 1.5; failed only on M60, whose test fails on the design | `.ci/run` on a clean clone, empty HOME, idle machine |
 
 `make model` model-checks the slice protocol and pipeline with Rumur, `make synth` synthesizes and times the block, `make pnr` lays out the slice, the whole block and the units, and `make gate` runs the synthesized netlist. These run outside CI. The EDA tools behind the targets, and their versions, are described in `tools/README.rst`.
@@ -127,7 +127,7 @@ Each line is a miss (a target, check or feature not yet met), a weakness found b
 - Miss: the whole block (`make pnr LAYOUTS=top`) routes with no violation and is equivalent, but misses setup by 1,125.3 ps at WC and 290.6 ps at BC. Paths of the channel still run in one cycle across it: APB read data and PSLVERR from `i_psel`, `i_pwrite` and the ingress, the reset input gating AXI outputs 1.6 mm away, the error log's capture, the reorder buffer's R data and the response crossbar's select, and the 1.0 to 1.5 mm wires between the crossbars and the slice pins. These need registers in the RTL. Its 84 error-log endpoints from slice bits tied to constants are untimed.
 - Miss: `make synth` misses setup by 76.9 ps on the memory port's read queue select (fan-out 39) into the read path's blocked flag through 17 gates, and by up to 24.5 ps on two walker-to-arbiter paths in one of the four slices.
 - Miss: the data array laid out alone misses setup at the slow corner by 133.3 ps, because of long wires into its RAM pins, though it meets the clock inside the slice.
-- Miss: `.ci/run` has not been timed to the end on two cores, and by the CPU time of its steps it takes more than the 100 minutes aimed at. A run pinned to two cores with `CI_JOBS=2`, with other work kept off those cores, was stopped after 49 minutes, when lint, elab and formal (1,558 s, 426 s of CPU) and the slice, set-cooperation and MSHR testbenches had finished, the top-level coverage model was still building, and the mutant step had re-proved three rows whose recorded proofs a package change had made stale (M29 alone 1,562 s). The tier of 67 runs (`dv/tests/tier`) cut about 3,800 s of CPU; the rest is mostly the mutant table's top-level rows (Verilator's own 45 s on each, a full recompile for M23, M30 and M47, tests four to five times slower on the `-O0` model) and the coverage builds.
+- Miss: `.ci/run` has not been timed on two cores. Its last run on eight cores (commit d2b32c9) took 23.0 minutes and 9,318 s of CPU, so on two cores it needs at least 78 minutes, against the 100 aimed at; the coverage builds and the mutant table's top-level rows are most of that CPU time.
 - Miss: the formal proofs cover units with their neighbours modelled, not the whole slice, and the reorder buffer and the write tracker's same-ID order and chain invariants are proved only to depths 13, 14 and 10, because their inductions did not finish (`dv/formal/README.rst`).
 - Not built: the later features of the requirements (a per-partition stride prefetcher, far atomics, way power-down with retention, a patrol scrubber and per-partition MSHR reservation), because the registered slice boundary came first.
 - Weakness: the valid flops of four slice outputs (`o_rd_valid`, `o_wack_valid`, `o_mrd_valid`, `o_wb_valid`) also feed the slice's idle status through one gate each, so the layout cannot stand them at their pins alone.
