@@ -20,6 +20,24 @@ Counters read_counters(Env& env) {
   return c;
 }
 
+const std::vector<BurstKind>& hit_kinds() {
+  static const std::vector<BurstKind> kinds = {
+      {"INCR 4 x 16 bytes", 0, 3, 4, kBurstIncr},
+      {"one byte at offset 37", 37, 0, 0, kBurstIncr},
+      {"INCR 3 x 4 bytes from offset 52", 52, 2, 2, kBurstIncr},
+      {"WRAP 4 x 16 bytes from offset 48", 48, 3, 4, kBurstWrap},
+      {"WRAP 8 x 8 bytes from offset 24", 24, 7, 3, kBurstWrap},
+      {"FIXED 2 x 16 bytes", 16, 1, 4, kBurstFixed},
+      {"INCR 8 x 16 bytes over two lines", 0, 7, 4, kBurstIncr},
+      {"INCR 2 x 16 bytes from offset 48, two lines", 48, 1, 4, kBurstIncr},
+      {"INCR 2 x 16 bytes from offset 32", 32, 1, 4, kBurstIncr},
+      {"INCR 4 x 16 bytes from offset 32, two lines", 32, 3, 4, kBurstIncr},
+      {"INCR 5 x 16 bytes from offset 16, two lines", 16, 4, 4, kBurstIncr},
+      {"INCR 2 x 8 bytes from offset 56, two lines", 56, 1, 3, kBurstIncr},
+  };
+  return kinds;
+}
+
 // Reset, wait for initialization and set the mode
 bool bring_up(Env& env, bool enable, int slices_log2, bool mem_ready) {
   if (env.hung) return false;

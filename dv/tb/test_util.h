@@ -42,6 +42,18 @@ int page_len(uint64_t addr, int len, int size);
 // Warm lines into the cache with one read each
 void warm(Env& env, int p, const std::vector<uint64_t>& lines);
 
+// One read burst of the hit-latency tests, placed by its offset from a line boundary
+struct BurstKind {
+  const char* name;
+  uint64_t offset;
+  int len;
+  int size;
+  int burst;
+};
+
+// Aligned and unaligned INCR, WRAP, FIXED, narrow and two-line bursts
+const std::vector<BurstKind>& hit_kinds();
+
 // Lines of one set in one slice, from tag `first` up
 std::vector<uint64_t> slice_set_lines(int slices_log2, int slice, int set, int count,
                                       uint64_t first);

@@ -1280,27 +1280,6 @@ void test_car_maint(Env& env) {
 void test_hit_latency_kinds(Env& env) {
   const int slices_log2 = 2;
   if (!bring_up(env, true, slices_log2)) return;
-  struct Kind {
-    const char* name;
-    uint64_t offset;
-    int len;
-    int size;
-    int burst;
-  };
-  const Kind kinds[] = {
-      {"INCR 4 x 16 bytes", 0, 3, 4, kBurstIncr},
-      {"one byte at offset 37", 37, 0, 0, kBurstIncr},
-      {"INCR 3 x 4 bytes from offset 52", 52, 2, 2, kBurstIncr},
-      {"WRAP 4 x 16 bytes from offset 48", 48, 3, 4, kBurstWrap},
-      {"WRAP 8 x 8 bytes from offset 24", 24, 7, 3, kBurstWrap},
-      {"FIXED 2 x 16 bytes", 16, 1, 4, kBurstFixed},
-      {"INCR 8 x 16 bytes over two lines", 0, 7, 4, kBurstIncr},
-      {"INCR 2 x 16 bytes from offset 48, two lines", 48, 1, 4, kBurstIncr},
-      {"INCR 2 x 16 bytes from offset 32", 32, 1, 4, kBurstIncr},
-      {"INCR 4 x 16 bytes from offset 32, two lines", 32, 3, 4, kBurstIncr},
-      {"INCR 5 x 16 bytes from offset 16, two lines", 16, 4, 4, kBurstIncr},
-      {"INCR 2 x 8 bytes from offset 56, two lines", 56, 1, 3, kBurstIncr},
-  };
   std::vector<uint64_t> lines;
   for (int i = 0; i < 2 * kNumPorts * 12; i++) lines.push_back(0x90000 + static_cast<uint64_t>(i) * 5);
   for (size_t i = 0; i < lines.size(); i++) {
@@ -1312,7 +1291,7 @@ void test_hit_latency_kinds(Env& env) {
   uint64_t worst = 0;
   size_t next = 0;
   for (int p = 0; p < kNumPorts; p++) {
-    for (const Kind& k : kinds) {
+    for (const BurstKind& k : hit_kinds()) {
       env.run(40);
       TxnPtr t = env.read(p, lines[next++] * kLineBytes + k.offset, k.len, k.size, k.burst, p + 1);
       if (!env.wait_done(t)) return;
