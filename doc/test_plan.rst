@@ -619,6 +619,10 @@ A burst is queued when its port accepts it while an earlier burst of the port is
      - 8
      - A discard exit (seeds 1, 3 and 5) or a flush exit (seeds 2, 4 and 6) written in cycle 0 before memory-ready, with 1, 2 or 4 slices and a window of one way (two for seed 5). The bursts are placed as in ``win_car_keep`` and accepted from cycle -4 to +2. Their lines lie in the first sets, which the exit walk reaches first, or from set 200 on. The writes of ports 0 and 1 and one write of two of ports 2 to 4 keep their W beats until the walk has ended (discard) or, as a flush walk stops once the write-back buffers are full, until at least 3,000 cycles have passed and the early lines are gone. Every burst must complete within 2,000 cycles of its handshake or of the release of its W beats, with memory still not ready and no memory traffic. One accepted in cycle 1 or later must answer SLVERR with zero data, within 200 cycles when nothing is ahead of it. One accepted in cycle 0 or before must be served when its line is still cached as it completes (seen through the backdoor), and must answer SLVERR with zero data when the line was gone before its W beats were released. The rest race the walk, and the test accepts either answer on each line. After a discard, ``STATUS.IDLE`` must be set with memory not ready. After memory-ready rises no memory read may follow, a flush must have left the window's data in DRAM at its ``MAINT_DONE``, a discard must write nothing, and after a clean-and-invalidate of the whole cache DRAM must hold exactly the performed writes. Seeds 7 and 8 (one and four slices) make a keep exit with a window line lost to a tag flip armed behind the entry walk. Reads accepted in cycles -1 and 0 that end on the lost line, and writes of it in cycles -1 and 0 (one with its W beats 3,000 cycles late), must answer SLVERR on that line and OKAY on the others.
      - Concurrent accesses, Register writes, CAR, Memory-ready
+   * - ``win_car_hit_latency``
+     - 4
+     - A CAR window of 1, 4, 16 or 3 ways (seeds 1 to 4) with four slices, at a random base aligned to the next power of two at or above its size and a random partition, entered in keep mode with memory-ready low for the whole test. Then one read at a time of each of the twelve burst kinds of ``release_hit_latency_kinds`` on each port, with 40 idle cycles before each, all lines inside the window and no line shared between bursts. This is done once on the preset zeros and once after full-line writes of every line read. Every read must take at most 16 cycles from its AR handshake to its first R beat and answer OKAY with the data of the reference model. The manager port must offer no AR, AW or W while the reads and writes run, and the DDR model must count no memory read or write in the whole test.
+     - Targets, CAR, Memory-ready
    * - ``win_stash_cfg``
      - 4
      - One radio's window (radio 0 to 2 by seed, four slices for seed 1) changed by one ``STASHr_CFG`` write: enabled, disabled, HDR_LINES 1 to 6 and 8 to 2, BUF_SIZE 2 to 4 KiB with fewer buffers, and PART. For each change, two hinted writes (whole line or one beat) of fresh lines whose class the change alters are accepted in cycles d and d+1, for d of -6, -4, -2, -1, 0, 1 and 3. This is done once with the writes queued behind a plain write whose W beats come 20 to 70 cycles late, and once with nothing ahead of them. Two reads of window lines in the same cycles, queued behind a 16-line read when the writes are, must allocate in their own partition. Each hinted line must end as the window of its handshake cycle makes it: a header line held in the window's partition, payload written once to DRAM and not held, or an ordinary line held in AWUSER's partition, with one memory read for a partial write that allocates and none otherwise. ``CNT_OCCUPANCY`` of every partition must grow by the lines expected. The partition of a single line is read through the backdoor.
