@@ -592,73 +592,275 @@ void test_inj_bits_pending(Env& env) {
   }
 }
 
-// A clean of the whole cache started with dirty lines in the live window, and a keep
-// CAR_CMD.EXIT a few cycles later: at MAINT_DONE every line written before the start is in DRAM
-void test_maint_keep_exit(Env& env) {
-  const int slices_log2 = static_cast<int>((env.seed + 2) % 3);
-  if (!bring_up(env, true, slices_log2)) return;
-  static const uint64_t kGaps[] = {2, 3, 6};
-  const uint64_t gap = kGaps[(env.seed - 1) % 3];
+// Maintenance across a keep exit
+
+const char* const kOpNames[] = {"", "clean", "invalidate", "clean-and-invalidate"};
+const char* const kScopeNames[] = {"an address range", "the CAR partition", "a set and way",
+                                   "the whole cache"};
+
+// One command started before a keep exit: the slice count, the command and the access cycle
+// of the exit after the one of MAINT_CMD
+struct KeepExitRound {
+  int slices_log2;
+  int op;
+  int scope;
+  uint64_t gap;
+};
+
+// Seeds 1 to 12 take every operation with every scope once. A set/way command inspects its
+// one way soon after its start, so its exit follows 2 or 3 cycles after the start.
+const KeepExitRound kKeepExitRounds[] = {
+    {0, kOpClean, kScopeAll, 2},        {1, kOpInval, kScopeAll, 3},
+    {2, kOpCleanInval, kScopeAll, 6},   {0, kOpClean, kScopePart, 4},
+    {1, kOpInval, kScopePart, 2},       {2, kOpCleanInval, kScopePart, 5},
+    {0, kOpInval, kScopeRange, 4},      {1, kOpCleanInval, kScopeRange, 2},
+    {2, kOpClean, kScopeRange, 3},      {0, kOpCleanInval, kScopeSetWay, 3},
+    {1, kOpClean, kScopeSetWay, 2},     {2, kOpInval, kScopeSetWay, 3},
+};
+
+// Data of a line as a read issued now must return it, all writes done
+LineData line_now(Env& env, uint64_t line) {
+  LineData data{};
+  for (int i = 0; i < kLineBytes; i++) {
+    data[static_cast<size_t>(i)] = *env.model.legal_now(line * kLineBytes + i, env.cycle).begin();
+  }
+  return data;
+}
+
+LineData read_data(const AxiTxn& t) {
+  LineData data{};
+  for (size_t beat = 0; beat < t.rdata.size() && beat < 4; beat++) {
+    for (int lane = 0; lane < kSubBytes; lane++) {
+      data[beat * kSubBytes + static_cast<size_t>(lane)] = t.rdata[beat][static_cast<size_t>(lane)];
+    }
+  }
+  return data;
+}
+
+// Writes the range or selection registers of a command, leaving MAINT_CMD to the caller
+void maint_operands(Env& env, const MaintOp& op) {
+  if (op.scope == kScopeRange) {
+    write_addr(env, reg::kMaintStartLo, op.first, "MAINT_START");
+    write_addr(env, reg::kMaintEndLo, op.last, "MAINT_END");
+  }
+  const uint32_t sel = static_cast<uint32_t>(op.part) | (static_cast<uint32_t>(op.set) << 4) |
+                       (static_cast<uint32_t>(op.way) << 16) |
+                       (static_cast<uint32_t>(op.slice) << 20);
+  must_write(env, reg::kMaintSel, sel, "MAINT_SEL");
+}
+
+// Drops a window line that an invalidate left behind, so the cache holds what the model
+// expects for the rest of the run
+bool drop_line(Env& env, uint64_t line) {
+  MaintOp drop;
+  drop.op = kOpInval;
+  drop.scope = kScopeRange;
+  drop.first = drop.last = line * kLineBytes;
+  if (!maint_run(env, drop, "invalidate of a line left in the cache").second) return false;
+  env.model.set_line(line, env.ddr.read_line(line));
+  return env.drain();
+}
+
+// CAR entry, dirty window lines, the command and a keep exit `gap` cycles after it. Returns
+// false once the run cannot go on, and the written lines in `lines`.
+bool keep_exit_round(Env& env, const KeepExitRound& round, std::vector<uint64_t>* lines) {
+  const int slices_log2 = round.slices_log2;
+  const std::string what = std::string(kOpNames[round.op]) + " of " + kScopeNames[round.scope];
   const Window w = window_near(slices_log2, 2, 0x30000000ULL + (env.seed << 23));
-  const uint64_t start = enter(env, w);
-  if (!start || !go_live(env, w, start)) return;
+  const uint64_t entry = enter(env, w);
+  if (!entry || !go_live(env, w, entry)) return false;
 
   // Dirty window lines away from the first sets
   std::vector<uint64_t> written;
   for (int i = 0; i < 8; i++) {
-    written.push_back(window_line(w, slices_log2, i % (1 << slices_log2), 64 + 56 * i));
+    written.push_back(window_line(w, slices_log2, i % (1 << slices_log2), 128 + 48 * i));
   }
   env.note("full-line writes of %zu window lines", written.size());
-  if (!boot_writes(env, written)) return;
+  if (!boot_writes(env, written)) return false;
+  *lines = written;
 
-  // Clean the whole cache, then exit in keep mode `gap` cycles later
-  const uint64_t clean_at = env.cycle + 2;
-  env.model.pin(clean_at);
-  const uint32_t command =
-      static_cast<uint32_t>(kOpClean) | (static_cast<uint32_t>(kScopeAll) << 4) | reg::kMaintStart;
-  if (!write_at(env, clean_at, reg::kMaintCmd, command)) {
-    env.fault("MAINT_CMD clean of the whole cache refused");
-    env.hung = true;
-    return;
+  // Name the command's scope; a set/way command takes the first written line's way
+  MaintOp m;
+  m.op = round.op;
+  m.scope = round.scope;
+  std::vector<uint64_t> covered = written;
+  if (round.scope == kScopeRange) {
+    m.first = w.base;
+    m.last = w.base + w.size - kLineBytes;
+  } else if (round.scope == kScopePart) {
+    m.part = w.part;
+  } else if (round.scope == kScopeSetWay) {
+    if (!backdoor_present()) {
+      env.fault("the backdoor is needed to find the way of a window line");
+      return false;
+    }
+    const uint64_t line = written[0];
+    m.slice = slice_of(line, slices_log2);
+    m.set = static_cast<int>(line % kSets);
+    m.way = home_way(m.slice, line);
+    if (m.way < 0 || m.way >= w.ways) {
+      env.fault("window line " + hex(line * kLineBytes) + " is not held in a window way: " +
+                "the test lost its aim");
+      return false;
+    }
+    covered = {line};
+    env.note("set/way target: slice %d set %d way %d holds %s", m.slice, m.set, m.way,
+             hex(line * kLineBytes).c_str());
   }
-  if (!write_at(env, clean_at + gap, reg::kCarCmd, reg::kCarExit)) {
+
+  // Keep DRAM's data and the written data of each covered line
+  std::vector<LineData> old_data;
+  std::vector<LineData> new_data;
+  for (uint64_t line : covered) {
+    old_data.push_back(env.ddr.read_line(line));
+    new_data.push_back(line_now(env, line));
+    if (old_data.back() == new_data.back()) {
+      env.fault("window line " + hex(line * kLineBytes) + " was written with DRAM's own data: " +
+                "the test lost its aim");
+      return false;
+    }
+  }
+
+  // Start the command, then exit in keep mode `gap` cycles later
+  maint_operands(env, m);
+  if (!env.drain()) return false;
+  const size_t writes_from = env.ddr.write_log.size();
+  const uint64_t start = env.cycle + 2;
+  env.model.pin(start);
+  const uint32_t command = static_cast<uint32_t>(m.op) | (static_cast<uint32_t>(m.scope) << 4) |
+                           reg::kMaintStart;
+  if (!write_at(env, start, reg::kMaintCmd, command)) {
+    env.fault("MAINT_CMD " + what + " refused");
+    env.hung = true;
+    return false;
+  }
+  if (!write_at(env, start + round.gap, reg::kCarCmd, reg::kCarExit)) {
     env.fault("keep CAR_CMD.EXIT refused while maintenance runs, though CAR is live and not busy");
     env.hung = true;
-    return;
+    return false;
   }
-  env.model.car_end(clean_at + gap + 1);
-  env.note("clean of the whole cache in cycle %llu, keep exit in cycle %llu",
-           static_cast<unsigned long long>(clean_at),
-           static_cast<unsigned long long>(clean_at + gap));
-  const uint64_t done = maint_wait(env, "clean of the whole cache");
-  if (!done) return;
+  env.model.car_end(start + round.gap + 1);
+  env.note("%s started in cycle %llu, keep exit in cycle %llu", what.c_str(),
+           static_cast<unsigned long long>(start),
+           static_cast<unsigned long long>(start + round.gap));
+  const uint64_t done = maint_wait(env, what.c_str());
+  if (!done) return false;
+  env.note("MAINT_DONE seen %llu cycles after the start",
+           static_cast<unsigned long long>(done - start));
 
-  // Every written line must be in DRAM
+  // Clean: every covered line in DRAM with its data
   int missing = 0;
   std::string first_missing;
-  for (uint64_t line : written) {
-    const LineData data = env.ddr.read_line(line);
-    bool right = true;
-    for (int i = 0; i < kLineBytes && right; i++) {
-      right = env.model.legal_between(line * kLineBytes + i, clean_at, done).count(data[i]) != 0;
+  if (m.op & kOpClean) {
+    for (uint64_t line : covered) {
+      const LineData data = env.ddr.read_line(line);
+      bool right = true;
+      for (int i = 0; i < kLineBytes && right; i++) {
+        right = env.model.legal_between(line * kLineBytes + i, start, done).count(data[i]) != 0;
+      }
+      if (right) continue;
+      if (missing++ == 0) first_missing = hex(line * kLineBytes);
     }
-    if (right) continue;
-    if (missing++ == 0) first_missing = hex(line * kLineBytes);
   }
-  env.model.unpin(clean_at);
-  env.note("MAINT_DONE seen in cycle %llu, %d of %zu written window lines missing from DRAM",
-           static_cast<unsigned long long>(done), missing, written.size());
+
+  // Invalidate alone: nothing of the scope written back
+  int written_back = 0;
+  if (m.op == kOpInval) {
+    for (uint64_t line : covered) written_back += writes_of(env, line, writes_from) ? 1 : 0;
+  }
+  env.model.unpin(start);
+
+  // Invalidate of the partition or the whole cache: no line of it left
+  std::string occupancy_text;
+  if ((m.op & kOpInval) && (m.scope == kScopePart || m.scope == kScopeAll)) {
+    for (int part = 0; part < kParts; part++) {
+      if (m.scope == kScopePart && part != w.part) continue;
+      const uint32_t lines = env.apb_read(reg::kCntOccupancy0 + reg::kCntStride * part);
+      if (lines) {
+        occupancy_text += (occupancy_text.empty() ? "" : ", ") + std::string("CNT_OCCUPANCY") +
+                          std::to_string(part) + " " + std::to_string(lines);
+      }
+    }
+  }
+
+  // Invalidate: a read of each covered line misses and returns DRAM's data
+  int held = 0;
+  std::string first_held;
+  if (m.op & kOpInval) {
+    if (!env.drain()) return false;
+    for (size_t i = 0; i < covered.size() && !env.hung; i++) {
+      const uint64_t line = covered[i];
+      const LineData dram = env.ddr.read_line(line);
+      if (m.op == kOpInval) {
+        env.model.set_line(line, dram);
+        env.model.allow_alternative(line, env.cycle, kLater, new_data[i]);
+      }
+      const uint64_t reads = reads_of(env, line);
+      TxnPtr rd = env.read(static_cast<int>(i % kNumPorts), line * kLineBytes, 3, 4, kBurstIncr);
+      rd->expect_resp = kRespOkay;
+      if (!env.wait_done(rd) || !env.drain()) return false;
+      const bool fetched = reads_of(env, line) != reads;
+      const bool from_dram = read_data(*rd) == dram;
+      if (m.op == kOpInval) env.model.set_line(line, dram);
+      if (fetched && from_dram) continue;
+      if (held++ == 0) {
+        first_held = hex(line * kLineBytes) + (fetched ? "" : ", read without a memory read") +
+                     (from_dram ? "" : ", data not DRAM's");
+      }
+      if (m.op == kOpInval && !drop_line(env, line)) return false;
+    }
+  }
+  env.note("%s across the keep exit: %d of %zu covered lines missing from DRAM, %d written back, "
+           "%d still cached%s%s",
+           what.c_str(), missing, covered.size(), written_back, held,
+           occupancy_text.empty() ? "" : ", ", occupancy_text.c_str());
+
+  // Report each broken rule of the done guarantee
+  const std::string context = what + " started with " + std::to_string(covered.size()) +
+                              " dirty window lines in scope, keep CAR_CMD.EXIT " +
+                              std::to_string(round.gap) + " cycles after the start";
   if (missing) {
-    env.fault("MAINT_DONE of a clean of the whole cache raised with " + std::to_string(missing) +
-              " of " + std::to_string(written.size()) +
-              " window lines written before its start not in DRAM (first " + first_missing +
-              ", keep CAR_CMD.EXIT " + std::to_string(gap) + " cycles after the start); " +
-              "the done covers every write acknowledged before the start, and a keep exit makes " +
-              "the locked lines ordinary dirty lines");
+    env.fault("MAINT_DONE of the " + context + ": " + std::to_string(missing) + " of " +
+              std::to_string(covered.size()) + " lines not in DRAM (first " + first_missing +
+              "); a clean covers every write acknowledged before its start, and a keep exit " +
+              "makes the locked lines ordinary dirty lines");
+  }
+  if (written_back) {
+    env.fault("the " + context + ": " + std::to_string(written_back) +
+              " lines written back; an invalidate drops lines without write-back");
+  }
+  if (held) {
+    env.fault("after MAINT_DONE of the " + context + ": " + std::to_string(held) + " of " +
+              std::to_string(covered.size()) + " lines still cached (first " + first_held +
+              "); no line of the scope acknowledged before the start may remain");
+  }
+  if (!occupancy_text.empty()) {
+    env.fault("after MAINT_DONE of the " + context + ": " + occupancy_text +
+              ", expected 0 with every line of the scope invalidated");
   }
   expect_reg(env, reg::kStatus, reg::kStatusCarLive | reg::kStatusCarBusy, 0,
              "STATUS after the keep exit");
-  clean_invalidate_all(env);
+  return env.drain();
+}
+
+// A clean, invalidate or clean-and-invalidate started with dirty lines in the live window, and
+// a keep CAR_CMD.EXIT a few cycles later, before the walk reaches the window's sets: the done
+// guarantee covers the unlocked window lines
+void test_maint_keep_exit(Env& env) {
+  const KeepExitRound& round = kKeepExitRounds[(env.seed - 1) % 12];
+  if (!bring_up(env, true, round.slices_log2)) return;
+  env.note("%s of %s with %d slices, keep exit %llu cycles after the start", kOpNames[round.op],
+           kScopeNames[round.scope], 1 << round.slices_log2,
+           static_cast<unsigned long long>(round.gap));
+  std::vector<uint64_t> written;
+  if (!keep_exit_round(env, round, &written)) return;
+
+  // Read the written lines back, then flush them to DRAM and check them there
+  for (size_t i = 0; i < written.size(); i++) {
+    env.read(static_cast<int>(i % kNumPorts), written[i] * kLineBytes, 3, 4, kBurstIncr);
+  }
+  if (!env.drain()) return;
+  flush_lines(env, written, "the written window lines after the round");
 }
 
 TestRegistrar reg_lost_line_rise("ready_lost_line_rise", test_lost_line_rise);
