@@ -500,6 +500,162 @@ void test_window_fall(Env& env) {
   env.drain();
 }
 
+// Tag entry bit of the tag parity
+constexpr int kTagParityBit = 20;
+// Tag entry bits of the meta fields and their code lie below the parity bit
+constexpr int kTagMetaTop = 19;
+// Lowest address bit of the tag
+constexpr int kTagAddrBit0 = 15;
+
+// What a lookup finds in a tag entry stored with some bits flipped
+struct TagFlip {
+  bool parity = false;
+  bool meta = false;
+  uint64_t addr_flips = 0;
+  bool error() const { return parity || meta; }
+};
+
+TagFlip tag_flip(int bit_a, int bit_b, bool both) {
+  TagFlip flip;
+  int parity_flips = 0;
+  int meta_flips = 0;
+  for (int bit : {bit_a, bit_b}) {
+    if (bit >= kTagBit0) {
+      parity_flips++;
+      flip.addr_flips ^= 1ULL << (bit - kTagBit0 + kTagAddrBit0);
+    } else if (bit == kTagParityBit) {
+      parity_flips++;
+    } else if (bit <= kTagMetaTop) {
+      meta_flips++;
+    }
+    if (!both) break;
+  }
+  flip.parity = parity_flips % 2 != 0;
+  flip.meta = meta_flips > 1;
+  return flip;
+}
+
+std::string flip_text(const TagFlip& flip, uint64_t line) {
+  if (!flip.error()) return "a corrected flip, nothing logged and a hit";
+  return std::string(flip.parity ? "a tag parity error" : "an uncorrectable meta code") +
+         " logged at " + hex(line * kLineBytes ^ flip.addr_flips);
+}
+
+// ERR_INJ_BITS rewritten after a tag injection is armed: the entry installed by a read miss
+// takes the armed bits, as the log and the next read of the line show
+void tag_bits_pending(Env& env, int slices_log2) {
+  end_check_options().tag_errors = true;
+  struct Round {
+    int bit_a;
+    int bit_b;
+    bool both;
+    int other_a;
+    int other_b;
+    // Access cycle of the ERR_INJ_BITS rewrite after the one of ERR_INJ, 0 for none
+    uint64_t rewrite;
+  };
+
+  // Each rewrite would change what the read finds: another logged address, a corrected
+  // flip instead of an error or the other way round, or another syndrome
+  static const Round kRounds[] = {
+      {kTagBit0 + 4, 0, false, 0, 0, 0},
+      {kTagBit0 + 3, 0, false, kTagBit0 + 7, 0, 2},
+      {kTagParityBit, 0, false, kTagPartBit0 + 1, 0, 4},
+      {kTagPartBit0, 0, false, kTagBit0 + 5, 0, 7},
+      {9, 12, true, kTagBit0 + 2, kTagMetaTop, 9},
+  };
+  int wrong = 0;
+  std::string first_wrong;
+  int round_number = 0;
+  for (const Round& round : kRounds) {
+    const int slice = round_number % (1 << slices_log2);
+    const int set = 300 + round_number;
+    const uint64_t line = line_in(slices_log2, slice, set, 0x900 + env.seed);
+    const TagFlip armed_flip = tag_flip(round.bit_a, round.bit_b, round.both);
+    const TagFlip other_flip = tag_flip(round.other_a, round.other_b, round.both);
+    round_number++;
+    clear_err_log(env);
+
+    // Arm the tag flip, then point the bits elsewhere
+    must_write(env, reg::kErrInjBits,
+               static_cast<uint32_t>(round.bit_a) | (static_cast<uint32_t>(round.bit_b) << 16),
+               "ERR_INJ_BITS");
+    const uint64_t armed = env.cycle + 2;
+    const uint32_t arm = kInjArm | kInjTag | (static_cast<uint32_t>(slice) << 2) |
+                         (round.both ? kInjDouble : 0u);
+    if (!write_at(env, armed, reg::kErrInj, arm)) {
+      env.fault("ERR_INJ tag arming refused");
+      return;
+    }
+    if (round.rewrite) {
+      const uint32_t other =
+          static_cast<uint32_t>(round.other_a) | (static_cast<uint32_t>(round.other_b) << 16);
+      if (!write_at(env, armed + round.rewrite, reg::kErrInjBits, other)) {
+        env.fault("ERR_INJ_BITS rewrite refused");
+        return;
+      }
+    }
+
+    // Install the line with a read miss once the arming holds
+    env.run(armed + 12 > env.cycle ? armed + 12 - env.cycle : 0);
+    TxnPtr fill = env.read(round_number % kNumPorts, line * kLineBytes, 3, 4, kBurstIncr);
+    fill->expect_resp = kRespOkay;
+    if (!env.wait_done(fill) || !env.drain()) return;
+    if (!injection_done(env, 64)) {
+      env.fault("the armed tag injection found no entry in the install of a read miss");
+      disarm_injection(env);
+      return;
+    }
+
+    // Read the line again and see what its lookup found
+    const uint64_t reads = reads_of(env, line);
+    TxnPtr again = env.read(0, line * kLineBytes, 3, 4, kBurstIncr);
+    again->expect_resp = kRespOkay;
+    if (!env.wait_done(again) || !env.drain()) return;
+    const bool fetched = reads_of(env, line) != reads;
+    const ErrLog log = read_err_log(env);
+    bool right = fetched == armed_flip.error();
+    if (armed_flip.error()) {
+      const uint64_t addr = line * kLineBytes ^ armed_flip.addr_flips;
+      const bool meta_syndrome = ((log.syndrome() >> 1) & 0x3F) != 0;
+      right = right && log.valid() && !log.overflow() && log.kind() == kKindTag &&
+              log.slice() == slice && log.set() == set && log.way() == 0 && log.addr == addr &&
+              (log.syndrome() & 1) == (armed_flip.parity ? 1 : 0) &&
+              meta_syndrome == armed_flip.meta && log.uncorrectable() == 1 &&
+              log.corrected() == 0;
+    } else {
+      right = right && !log.valid() && log.count == 0;
+    }
+    const std::string rewrite =
+        round.rewrite ? "rewritten " + std::to_string(round.rewrite) + " cycles later for " +
+                            flip_text(other_flip, line)
+                      : "not rewritten";
+    const std::string bits = round.both ? "tag bits " + std::to_string(round.bit_a) + " and " +
+                                              std::to_string(round.bit_b)
+                                        : "tag bit " + std::to_string(round.bit_a);
+    env.note("%s armed, %s: read %s, log %s", bits.c_str(), rewrite.c_str(),
+             fetched ? "missed" : "hit", describe(log).c_str());
+    if (right) continue;
+    const std::string seen = std::string("the read ") + (fetched ? "missed" : "hit") +
+                             " and the log read " + describe(log);
+    if (!round.rewrite) {
+      env.fault("the tag injection without a rewrite of ERR_INJ_BITS did not give " +
+                flip_text(armed_flip, line) + " (" + seen + "): the test lost its aim");
+      return;
+    }
+    if (wrong++ == 0) {
+      first_wrong = "ERR_INJ_BITS rewritten " + std::to_string(round.rewrite) +
+                    " cycles after ERR_INJ was armed for a tag flip changed the armed injection: " +
+                    "line " + hex(line * kLineBytes) + " expected " +
+                    flip_text(armed_flip, line) + ", " + seen;
+    }
+  }
+  if (wrong) {
+    env.fault(first_wrong + "; a write of ERR_INJ_BITS takes effect for the next arming of " +
+              "ERR_INJ (" + std::to_string(wrong) + " of 4 tag rewrites)");
+  }
+}
+
 // ERR_INJ_BITS rewritten after ERR_INJ is armed: the armed injection keeps the bits it was
 // armed with, so a full-line write is poisoned in the first word's 16-byte slot only
 void test_inj_bits_pending(Env& env) {
@@ -590,6 +746,7 @@ void test_inj_bits_pending(Env& env) {
     env.fault(first_wrong + "; a write of ERR_INJ_BITS takes effect for the next arming of " +
               "ERR_INJ (" + std::to_string(wrong) + " of 4 rewrites)");
   }
+  if (!env.hung) tag_bits_pending(env, slices_log2);
 }
 
 // Maintenance across a keep exit
