@@ -679,11 +679,11 @@ These tests check that memory-ready is judged per burst when its address is acce
      - Memory-ready, CAR
    * - ``regs_inj_bits_pending``
      - 3
-     - ``ERR_INJ_BITS`` rewritten 2 to 9 cycles after ``ERR_INJ`` is armed: a full-line write is poisoned only in the 16-byte slot of the word it was armed for. Fails on the current design (``dv/FAILURES.md``).
+     - ``ERR_INJ_BITS`` rewritten 2 to 9 cycles after ``ERR_INJ`` is armed, each time with bits that would change the outcome. A data injection armed for two bits of one word poisons a full-line write only in that word's 16-byte slot. A tag injection lands in the install of a read miss, and the next read of the line shows the armed bits: a tag bit gives a miss and a tag error logged at the address of the flipped tag, the parity bit one logged at the line's own address, two source bits (DOUBLE) an uncorrectable meta code, and a partition bit a corrected hit with nothing logged. A tag error must be logged with ``ERR_STATUS.KIND`` 1, the slice, set and way 0 of the entry, syndrome bit 0 set for a parity error and bits 6:1 set for a meta code error, and one uncorrectable count. Fails on the current design (``dv/FAILURES.md``).
      - Errors, Register writes
    * - ``maint_keep_exit``
-     - 3
-     - A clean of the whole cache with dirty window lines, and a keep CAR exit 2, 3 or 6 cycles after its start: at ``MAINT_DONE`` every line written before the start is in DRAM. Fails on the current design (``dv/FAILURES.md``).
+     - 12
+     - CAR live with two locked ways and eight dirty window lines in sets 128 to 464. A clean, invalidate or clean-and-invalidate is started, and a keep exit follows 2 to 6 cycles later, before the walk reaches the written lines. The scope is a range over the whole window, the CAR partition, the set and way of one written line, or the whole cache. Seeds 1 to 12 take each operation with each scope once, with 1, 2 and 4 slices. The specification does not say when a set/way command inspects its way, so its exit follows only 2 or 3 cycles after the start, and its check takes it that the inspection comes in the fifth cycle after the exit or later. At ``MAINT_DONE`` a clean or a clean-and-invalidate must have every written line of its scope in DRAM with its data, and an invalidate must have written none of them back. After an invalidate or a clean-and-invalidate, a read of each line must miss and return DRAM's data, and over the partition or the whole cache ``CNT_OCCUPANCYp`` of the scope must read zero. Fails on the current design (``dv/FAILURES.md``).
      - Maintenance, CAR
 
 On the block whose slices judged memory-ready and the live window at P3, every seed of the first three tests failed: a lost line read with memory-ready rising 1 or 2 cycles after the handshake returned OKAY with DRAM data, full-line and partial writes were acknowledged OKAY and allocated, the burst across the keep exit never returned its last line, and a read whose memory-ready fell after its handshake returned SLVERR. With line requests carrying their burst's memory-ready, all three pass on every seed.
