@@ -132,7 +132,12 @@ module pt_slice_lookup
   tag_record_t                                    p1_record;
   tag_meta_t                                      p1_meta;
 
-  // P2 signals
+  // P2 signals. The expected line and the pass's own way are registered at P1 apart from
+  // p2_pass_r, so that the tag compare starts from flops of its own.
+  (* keep *)tag_t                                           p2_expect_tag_r;
+  (* keep *)logic                                           p2_expect_parity_r;
+  (* keep *)set_t                                           p2_expect_src_r;
+  way_mask_t                                      p2_own_way_r;
   set_t                                           p2_set;
   logic                                           p2_lookup;
   logic                                           p2_probe;
@@ -145,8 +150,10 @@ module pt_slice_lookup
   tag_record_t  [   NUM_WAYS-1:0]                 p2_record;
   tag_record_t  [   NUM_WAYS-1:0]                 p2_source;
   way_mask_t                                      p2_line_ok;
-  way_mask_t                                      p2_home_ways;
-  way_mask_t                                      p2_probe_ways;
+  way_mask_t                                      p2_home_match;
+  way_mask_t                                      p2_probe_match;
+  way_mask_t                                      p2_home_qual;
+  way_mask_t                                      p2_probe_qual;
   way_mask_t                                      p2_hit_ways;
   way_mask_t                                      p2_err_ways;
   way_t                                           p2_hit_way;
@@ -300,23 +307,28 @@ module pt_slice_lookup
   end
 
   pt_tag_array u_tag_array (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_read      (p1_lookup),
-    .i_write_ways(p1_write_ways),
-    .i_write_go  (p1_write_done),
-    .i_set       (p1_tag_set_r),
-    .i_line_ways (p1_line_ways),
-    .i_wentry    (p1_wentry),
-    .i_wrecord   (p1_record),
-    .i_flip      (inj_flip),
-    .i_flip_way  (inj_way),
-    .o_tag       (p2_tag),
-    .o_meta      (p2_meta),
-    .o_tag_err   (p2_tag_err),
-    .o_meta_err  (p2_meta_err),
-    .o_syndrome  (p2_syndrome),
-    .o_record    (p2_record)
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_read         (p1_lookup),
+    .i_write_ways   (p1_write_ways),
+    .i_write_go     (p1_write_done),
+    .i_set          (p1_tag_set_r),
+    .i_line_ways    (p1_line_ways),
+    .i_wentry       (p1_wentry),
+    .i_wrecord      (p1_record),
+    .i_flip         (inj_flip),
+    .i_flip_way     (inj_way),
+    .i_expect_tag   (p2_expect_tag_r),
+    .i_expect_parity(p2_expect_parity_r),
+    .i_expect_src   (p2_expect_src_r),
+    .o_home_match   (p2_home_match),
+    .o_probe_match  (p2_probe_match),
+    .o_tag          (p2_tag),
+    .o_meta         (p2_meta),
+    .o_tag_err      (p2_tag_err),
+    .o_meta_err     (p2_meta_err),
+    .o_syndrome     (p2_syndrome),
+    .o_record       (p2_record)
   );
 
   // Write both arrays on every pass in P3. A pass that changes nothing gives its own view as
@@ -424,6 +436,15 @@ module pt_slice_lookup
     p2_write_done_r <= p1_write_done;
   end
 
+  // Form the expected line and the one-hot own way a stage early
+  always_ff @(posedge i_clk) begin
+    p2_expect_tag_r             <= addr_tag(p1_pass_r.addr);
+    p2_expect_parity_r          <= ^addr_tag(p1_pass_r.addr);
+    p2_expect_src_r             <= addr_set(p1_pass_r.addr);
+    p2_own_way_r                <= '0;
+    p2_own_way_r[p1_pass_r.way] <= 1'b1;
+  end
+
   // P2: hit, tag errors and victim choice
   assign p2_set = p2_pass_r.set;
   assign p2_probe = p2_valid_r && p2_pass_r.kind == PASS_PROBE;
@@ -437,22 +458,24 @@ module pt_slice_lookup
     if (p3_select && p3_r.victim_found && p3_set == p2_set) p2_p3_excl[p3_r.victim_way] = 1'b1;
   end
 
-  // Home compare on ways that are not retained; a probe compares the retained ways of the
-  // destination that hold the home set's lines. A failing way that is reserved or held is
-  // left to its select or walker, which report it once and remove it, so only the others
-  // raise an invalidation.
+  // A request hits a home way that is not retained; a probe hits a retained way of the
+  // destination that holds the home set's line, unless it is held or just chosen. The tag
+  // array matches both from the tag RAM, and the qualifiers come from flops and the CAM, so
+  // the hit takes one AND-OR level after the matches.
+  always_comb begin
+    p2_home_qual  = {NUM_WAYS{!p2_probe}};
+    p2_probe_qual = {NUM_WAYS{p2_probe}} & ~cam_held_ways & ~p2_p3_excl;
+    p2_hit_ways   = (p2_home_match & p2_home_qual) | (p2_probe_match & p2_probe_qual);
+  end
+
+  // A failing way that is reserved or held is left to its select or walker, which report it
+  // once and remove it, so only the others raise an invalidation
   always_comb begin
     for (int w = 0; w < NUM_WAYS; w++) begin
-      p2_line_ok[w] = p2_meta[w].valid && !p2_tag_err[w] && !p2_meta_err[w];
-      p2_home_ways[w] = p2_line_ok[w] && !p2_meta[w].retained &&
-          (p2_tag[w] == addr_tag(p2_pass_r.addr));
-      p2_probe_ways[w] = p2_line_ok[w] && p2_meta[w].retained &&
-          (p2_meta[w].src_set == addr_set(p2_pass_r.addr)) &&
-          (p2_tag[w] == addr_tag(p2_pass_r.addr)) && !cam_held_ways[w] && !p2_p3_excl[w];
-      p2_fail[w] = (p2_tag_err[w] && p2_meta[w].valid) || p2_meta_err[w];
+      p2_line_ok[w]  = p2_meta[w].valid && !p2_tag_err[w] && !p2_meta_err[w];
+      p2_fail[w]     = (p2_tag_err[w] && p2_meta[w].valid) || p2_meta_err[w];
       p2_err_ways[w] = p2_fail[w] && !cam_resv_ways[w];
     end
-    p2_hit_ways = p2_probe ? p2_probe_ways : p2_home_ways;
   end
 
   // Encode the hit way without priority, because at most one way hits
@@ -565,11 +588,10 @@ module pt_slice_lookup
   // Select the entry for P3 one-hot at P2: the victim way of a select pass, the pass's own
   // way otherwise. The decision stage then reads the entry through one AND-OR level.
   always_comb begin
-    p2_entry_sel = '0;
+    p2_entry_sel = p2_own_way_r;
     if (p2_pass_r.kind == PASS_SELECT) begin
+      p2_entry_sel                = '0;
       p2_entry_sel[p2_victim_way] = 1'b1;
-    end else begin
-      p2_entry_sel[p2_pass_r.way] = 1'b1;
     end
   end
 
@@ -616,7 +638,7 @@ module pt_slice_lookup
 
   // A walker inspection answers for the failing way it holds, which no other pass reports
   assign p2_own_err = p2_valid_r && p2_pass_r.kind == PASS_WALK && p2_pass_r.wop == WOP_INSPECT &&
-      p2_fail[p2_pass_r.way];
+      |(p2_fail & p2_own_way_r);
 
   // Tag-error invalidations and their reports
   pt_slice_tag_report u_tag_report (
@@ -666,6 +688,32 @@ module pt_slice_lookup
   a_set_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       p1_valid_r |-> (p1_tag_set_r == p1_set) && (p1_cam_set_r == p1_set));
+
+  // The expected line follows the pass, and the matches agree with the checked entries
+  a_expect_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p2_valid_r |-> (p2_expect_tag_r == addr_tag(p2_pass_r.addr)) &&
+      (p2_expect_parity_r == ^addr_tag(p2_pass_r.addr)) &&
+      (p2_expect_src_r == addr_set(p2_pass_r.addr)) &&
+      (p2_own_way_r == (way_mask_t'(1) << p2_pass_r.way)));
+
+  way_mask_t home_checked;
+  way_mask_t probe_checked;
+
+  always_comb begin
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      home_checked[w] = p2_line_ok[w] && !p2_meta[w].retained &&
+          (p2_tag[w] == addr_tag(p2_pass_r.addr));
+      probe_checked[w] = p2_line_ok[w] && p2_meta[w].retained &&
+          (p2_meta[w].src_set == addr_set(p2_pass_r.addr)) &&
+          (p2_tag[w] == addr_tag(p2_pass_r.addr));
+    end
+  end
+
+  a_matches_checked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (p2_lookup || p2_probe) |-> (p2_home_match == home_checked) &&
+      (p2_probe_match == probe_checked));
 
   // At most one way hits in a set
   a_one_hit :

@@ -20,7 +20,15 @@ module pt_tag_array
   input logic        [SLICE_TAG_W-1:0] i_flip,
   input way_t                          i_flip_way,
 
-  // P2 result, checked and corrected, and the retention records as written
+  // Line a P2 lookup expects, registered at P1
+  input tag_t i_expect_tag,
+  input logic i_expect_parity,
+  input set_t i_expect_src,
+
+  // P2 result, checked and corrected, the ways that hold the expected line at home or
+  // retained, and the retention records as written
+  output way_mask_t                                  o_home_match,
+  output way_mask_t                                  o_probe_match,
   output tag_t        [NUM_WAYS-1:0]                 o_tag,
   output tag_meta_t   [NUM_WAYS-1:0]                 o_meta,
   output way_mask_t                                  o_tag_err,
@@ -58,12 +66,17 @@ module pt_tag_array
     assign o_record[w] = tag_record_t'(rdata[w][SLICE_TAG_W+:TAG_RECORD_W]);
 
     pt_tag_ecc u_ecc (
-      .i_entry   (slice_tag_t'(rdata[w][SLICE_TAG_W-1:0])),
-      .o_tag     (o_tag[w]),
-      .o_meta    (o_meta[w]),
-      .o_tag_err (o_tag_err[w]),
-      .o_meta_err(o_meta_err[w]),
-      .o_syndrome(o_syndrome[w])
+      .i_entry        (slice_tag_t'(rdata[w][SLICE_TAG_W-1:0])),
+      .i_expect_tag   (i_expect_tag),
+      .i_expect_parity(i_expect_parity),
+      .i_expect_src   (i_expect_src),
+      .o_home_match   (o_home_match[w]),
+      .o_probe_match  (o_probe_match[w]),
+      .o_tag          (o_tag[w]),
+      .o_meta         (o_meta[w]),
+      .o_tag_err      (o_tag_err[w]),
+      .o_meta_err     (o_meta_err[w]),
+      .o_syndrome     (o_syndrome[w])
     );
   end
 
