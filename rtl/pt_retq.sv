@@ -51,6 +51,7 @@ module pt_retq
 
   retq_state_e  [ENTRIES-1:0]                     state_r;
   retq_state_e  [ENTRIES-1:0]                     state_nxt;
+  retq_state_e  [ENTRIES-1:0]                     state_held;
   retq_push_t   [ENTRIES-1:0]                     line_r;
   logic         [ENTRIES-1:0]                     dirty_r;
   line_data_t   [ENTRIES-1:0]                     data_r;
@@ -65,6 +66,8 @@ module pt_retq
 
   logic         [ENTRIES-1:0][               1:0] halves_nxt;
   logic         [ENTRIES-1:0]                     dirty_nxt;
+  logic         [ENTRIES-1:0][               1:0] halves_held;
+  logic         [ENTRIES-1:0]                     dirty_held;
   logic         [ENTRIES-1:0][       ENTRIES-1:0] older_nxt;
   logic         [ENTRIES-1:0][       ENTRIES-1:0] older_pick;
   entry_vec_t                                     busy;
@@ -77,7 +80,6 @@ module pt_retq
   entry_vec_t                                     pass_grant;
   entry_vec_t                                     pass_taken;
   entry_vec_t                                     wb_req;
-  entry_vec_t                                     wb_req_nxt;
   entry_vec_t                                     wb_grant;
   entry_vec_t                                     wb_taken;
   entry_idx_t                                     free_idx;
@@ -86,6 +88,12 @@ module pt_retq
   entry_idx_t                                     pass_idx_r;
   entry_idx_t                                     wb_idx_nxt;
   entry_idx_t                                     wb_idx_r;
+  entry_vec_t   [        1:0]                     pass_req_by_push;
+  entry_vec_t   [        1:0]                     wb_req_by_push;
+  entry_idx_t   [        1:0]                     pass_idx_by_push;
+  entry_idx_t   [        1:0]                     wb_idx_by_push;
+  logic         [        1:0]                     install_by_push;
+  set_t         [        1:0]                     dest_by_push;
   logic                                           offer_install_nxt;
   set_t                                           offer_dest_nxt;
   logic                                           offer_install_r;
@@ -145,70 +153,72 @@ module pt_retq
     end
   end
 
-  // Step each entry
+  // Step each entry as if nothing were pushed, and let a push start a free entry
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      state_nxt[e] = state_r[e];
+      state_held[e] = state_r[e];
       unique case (state_r[e])
-        RQ_FREE: begin
-          if (push_hit[e]) state_nxt[e] = RQ_SELECT;
-        end
+        RQ_FREE: ;
 
         RQ_SELECT: begin
-          if (pass_taken[e]) state_nxt[e] = RQ_SELECT_WAIT;
+          if (pass_taken[e]) state_held[e] = RQ_SELECT_WAIT;
         end
 
         RQ_SELECT_WAIT: begin
           if (res_hit[e]) begin
             unique case (i_res.kind)
-              MRES_SELECTED: state_nxt[e] = RQ_INSTALL;
-              MRES_RETRY:    state_nxt[e] = RQ_BACKOFF;
-              default:       state_nxt[e] = RQ_EVICT;
+              MRES_SELECTED: state_held[e] = RQ_INSTALL;
+              MRES_RETRY:    state_held[e] = RQ_BACKOFF;
+              default:       state_held[e] = RQ_EVICT;
             endcase
           end
         end
 
         RQ_BACKOFF: begin
-          if (backoff_r[e] == '0) state_nxt[e] = RQ_SELECT;
+          if (backoff_r[e] == '0) state_held[e] = RQ_SELECT;
         end
 
         RQ_INSTALL: begin
-          if (pass_taken[e]) state_nxt[e] = RQ_INSTALL_WAIT;
+          if (pass_taken[e]) state_held[e] = RQ_INSTALL_WAIT;
         end
 
         RQ_INSTALL_WAIT: begin
           if (res_hit[e]) begin
-            state_nxt[e] = (i_res.kind == MRES_INSTALLED) ? RQ_FREE : RQ_SELECT;
+            state_held[e] = (i_res.kind == MRES_INSTALLED) ? RQ_FREE : RQ_SELECT;
           end
         end
 
         RQ_EVICT: begin
-          if (data_done[e] && (!dirty_r[e] || wb_taken[e])) state_nxt[e] = RQ_FREE;
+          if (data_done[e] && (!dirty_r[e] || wb_taken[e])) state_held[e] = RQ_FREE;
         end
 
-        default: state_nxt[e] = RQ_FREE;
+        default: state_held[e] = RQ_FREE;
       endcase
+      state_nxt[e] = (push_hit[e] && state_r[e] == RQ_FREE) ? RQ_SELECT : state_held[e];
     end
   end
 
   // Track the halves, the dirty bit and the age of each entry. Every entry already in use is
   // older than a new one.
   always_comb begin
-    halves_nxt = halves_r;
-    dirty_nxt  = dirty_r;
-    older_nxt  = older_r;
+    halves_held = halves_r;
+    dirty_held  = dirty_r;
+    older_nxt   = older_r;
     for (int e = 0; e < ENTRIES; e++) begin
+      if (data_hit[e]) begin
+        halves_held[e][i_data.half] = 1'b1;
+        dirty_held[e]               = dirty_r[e] || i_data.dirty;
+      end
       if (push_hit[e]) begin
-        halves_nxt[e] = '0;
-        dirty_nxt[e]  = i_push.dirty;
         for (int f = 0; f < ENTRIES; f++) begin
           older_nxt[e][f] = 1'b0;
           if (f != e) older_nxt[f][e] = busy[f];
         end
-      end else if (data_hit[e]) begin
-        halves_nxt[e][i_data.half] = 1'b1;
-        dirty_nxt[e]               = dirty_r[e] || i_data.dirty;
       end
+    end
+    for (int e = 0; e < ENTRIES; e++) begin
+      halves_nxt[e] = push_hit[e] ? 2'b00 : halves_held[e];
+      dirty_nxt[e]  = push_hit[e] ? i_push.dirty : dirty_held[e];
     end
   end
 
@@ -223,38 +233,61 @@ module pt_retq
   end
 
   // Choose next cycle's offers from the next state, oldest requester first, so that the
-  // payload multiplexers are steered from flops. An offer that was not taken is held, so
-  // the payload stays stable until the pipeline takes it.
+  // payload multiplexers are steered from flops. Both offers are chosen with and without a
+  // push, and the push, which comes late from P3, picks between them last. An offer that was
+  // not taken is held, so the payload stays stable until the pipeline takes it.
   always_comb begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      pass_req_nxt[e] = ((state_nxt[e] == RQ_SELECT) && (dirty_nxt[e] || (&halves_nxt[e]))) ||
-          ((state_nxt[e] == RQ_INSTALL) && (&halves_nxt[e]));
-      wb_req_nxt[e] = (state_nxt[e] == RQ_EVICT) && (&halves_nxt[e]) && dirty_nxt[e];
-    end
-    for (int e = 0; e < ENTRIES; e++) begin
-      pass_grant[e] = pass_req_nxt[e];
-      wb_grant[e]   = wb_req_nxt[e];
-      for (int f = 0; f < ENTRIES; f++) begin
-        if (f != e) begin
-          pass_grant[e] &= !(pass_req_nxt[f] && older_pick[f][e]);
-          wb_grant[e] &= !(wb_req_nxt[f] && older_pick[f][e]);
+    logic              pushed;
+    retq_state_e       state;
+    logic        [1:0] halves;
+    logic              dirty;
+    for (int p = 0; p < 2; p++) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        pushed = (p == 1) && (free_idx == entry_idx_t'(e));
+        state = (pushed && state_r[e] == RQ_FREE) ? RQ_SELECT : state_held[e];
+        halves = pushed ? 2'b00 : halves_held[e];
+        dirty = pushed ? i_push.dirty : dirty_held[e];
+        pass_req_by_push[p][e] = ((state == RQ_SELECT) && (dirty || (&halves))) ||
+            ((state == RQ_INSTALL) && (&halves));
+        wb_req_by_push[p][e] = (state == RQ_EVICT) && (&halves) && dirty;
+      end
+
+      // Grant the oldest requester
+      for (int e = 0; e < ENTRIES; e++) begin
+        pass_grant[e] = pass_req_by_push[p][e];
+        wb_grant[e]   = wb_req_by_push[p][e];
+        for (int f = 0; f < ENTRIES; f++) begin
+          if (f != e) begin
+            pass_grant[e] &= !(pass_req_by_push[p][f] && older_pick[f][e]);
+            wb_grant[e] &= !(wb_req_by_push[p][f] && older_pick[f][e]);
+          end
         end
       end
+      pass_idx_by_push[p] = '0;
+      wb_idx_by_push[p]   = '0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (pass_grant[e]) pass_idx_by_push[p] |= entry_idx_t'(e);
+        if (wb_grant[e]) wb_idx_by_push[p] |= entry_idx_t'(e);
+      end
+      if (o_pass_valid && !i_pass_ready) pass_idx_by_push[p] = pass_idx_r;
+      if (o_wb_valid && !i_wb_ready) wb_idx_by_push[p] = wb_idx_r;
+
+      // Take the kind and destination of the offer
+      pushed = (p == 1) && (free_idx == pass_idx_by_push[p]);
+      state = (pushed && state_r[pass_idx_by_push[p]] == RQ_FREE) ? RQ_SELECT :
+          state_held[pass_idx_by_push[p]];
+      install_by_push[p] = state == RQ_INSTALL;
+      dest_by_push[p] = busy[pass_idx_by_push[p]] ? line_r[pass_idx_by_push[p]].dest : i_push.dest;
     end
-    pass_idx_nxt = '0;
-    wb_idx_nxt   = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (pass_grant[e]) pass_idx_nxt |= entry_idx_t'(e);
-      if (wb_grant[e]) wb_idx_nxt |= entry_idx_t'(e);
-    end
-    if (o_pass_valid && !i_pass_ready) pass_idx_nxt = pass_idx_r;
-    if (o_wb_valid && !i_wb_ready) wb_idx_nxt = wb_idx_r;
   end
 
   // Register the valid bit, kind and destination of the next offer as well, so that the arbiter's
   // grant and its bank and set checks start from flops. A free entry loads the offered line now.
-  assign offer_install_nxt = state_nxt[pass_idx_nxt] == RQ_INSTALL;
-  assign offer_dest_nxt    = busy[pass_idx_nxt] ? line_r[pass_idx_nxt].dest : i_push.dest;
+  assign pass_req_nxt      = pass_req_by_push[i_push_valid];
+  assign pass_idx_nxt      = pass_idx_by_push[i_push_valid];
+  assign wb_idx_nxt        = wb_idx_by_push[i_push_valid];
+  assign offer_install_nxt = install_by_push[i_push_valid];
+  assign offer_dest_nxt    = dest_by_push[i_push_valid];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
