@@ -112,7 +112,9 @@ Tag array
 
 A tag RAM word holds the 46-bit tag entry of the interface specification and, above it, a 10-bit retention record (``tag_record_t``: the retained bit and the source set). The record is written with every entry, repeats the entry's retained bit and source set for a valid line and is zero for an invalid entry. It sits in columns that the 128 x 64 macros leave unused and outside the tag parity and the meta code, so no tag error and no injection reaches it. Like the state RAM it carries no code of its own.
 
-The hit compare uses the entry's corrected meta fields. Every consumer that removes or describes an entry takes the valid bit and partition from the state RAM and the retained bit and source set from the corrected meta code, or from the record where the meta code is uncorrectable: the victim of a select pass, the erroneous way of a tag-error invalidation and a walker inspection. A retained line therefore counts its source row down however it leaves, also when its tag parity or meta code is broken, and the pointer count stays exact.
+The hit compare gives the result of the entry's corrected meta fields, but it runs beside the tag check and the meta code instead of behind them. At P1 the lookup registers the tag and source set that the pass expects, with the tag's parity, in flops of their own (``p2_expect_tag_r``, ``p2_expect_parity_r``, ``p2_expect_src_r``). Each way compares the stored tag and parity bit with them, which fails exactly when the tag differs or its parity is broken. It takes the valid bit, retained bit and source set with the flip that the syndrome points at, and the overall parity of the meta code, which is the slowest term, picks last between the single-error and the clean case. The ways that hold the line at home or retained (``p2_home_match``, ``p2_probe_match``) are then qualified by masks formed from flops and the hazard CAM, so the hit ways take one AND-OR level after them. An assertion compares both matches with the checked and corrected entries on every lookup.
+
+Every consumer that removes or describes an entry takes the valid bit and partition from the state RAM and the retained bit and source set from the corrected meta code, or from the record where the meta code is uncorrectable: the victim of a select pass, the erroneous way of a tag-error invalidation and a walker inspection. A retained line therefore counts its source row down however it leaves, also when its tag parity or meta code is broken, and the pointer count stays exact.
 
 A write pass enables its way's RAM from the pass alone: the pass's way, or all 16 ways for the initialization walk. The hazard CAM decides late in P1 whether an invalidation or walker write goes ahead, and that decision gates only the write enables. A skipped write still reads its way, and nothing takes that data. Every way takes the same write data, an installed or preset line where its bit of ``p1_line_ways`` is set and an invalid entry otherwise. An install uses the allocation mask itself as ``p1_line_ways``, so a way outside the mask stores an invalid entry and the mask reaches the data without a way multiplexer. The tag RAMs and the hazard CAM each take the set from a copy of the P1 set register of their own. The copies carry ``keep``, so that the RAM address pins, row decoders and other readers of the set do not load the reservation compares that decide the write enables.
 
@@ -400,7 +402,7 @@ evict           both halves in, then a dirty line handed whole to the WBB or a c
                 line dropped
 ==============  =================================================================
 
-An entry is never freed while a half of its line is still due. A clean line asks for its select only when both halves are in, so the select carries the poison flags and a clean line with an uncorrectable word is dropped there. From the ``MRES_SELECTED`` of its select until the result of its install (or a rejection), the entry shows its way as reserved and the victim's address in ``o_victim_addr``, which the hazard CAM compares like an MSHR's victim. A write to the victim that reaches P1 in that time replays, and the compare with the select in P2 and P3 covers the cycles before the result is registered, so no write can hit the way between the select and the install. Each entry has at most one pass outstanding, and of two entries asking the older is offered first. The next offer is chosen from the next state and registered, so the pass and write-back multiplexers are driven from flops. The ages used for that choice come from flops, an entry in use being older than one pushed in the same cycle, and a free entry loads every line offered, so the push from P3 steers neither the ages nor the data flops. The valid bit, kind and destination set of the next offer are registered beside its index, so the arbiter's grant and its bank and set checks on a retention pass start from flops.
+An entry is never freed while a half of its line is still due. A clean line asks for its select only when both halves are in, so the select carries the poison flags and a clean line with an uncorrectable word is dropped there. From the ``MRES_SELECTED`` of its select until the result of its install (or a rejection), the entry shows its way as reserved and the victim's address in ``o_victim_addr``, which the hazard CAM compares like an MSHR's victim. A write to the victim that reaches P1 in that time replays, and the compare with the select in P2 and P3 covers the cycles before the result is registered, so no write can hit the way between the select and the install. Each entry has at most one pass outstanding, and of two entries asking the older is offered first. The next offer is chosen from the next state and registered, so the pass and write-back multiplexers are driven from flops. It is chosen both with and without a push, and the push from P3 only selects between the two, so it reaches the offer registers through one 2:1 multiplexer. The ages used for that choice come from flops, an entry in use being older than one pushed in the same cycle, and a free entry loads every line offered, so the push from P3 steers neither the ages nor the data flops. The valid bit, kind and destination set of the next offer are registered beside its index, so the arbiter's grant and its bank and set checks on a retention pass start from flops.
 
 Set walker
 ----------
