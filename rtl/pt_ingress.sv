@@ -82,6 +82,8 @@ module pt_ingress
   car_bounds_t                car_bounds;
   stash_bounds_t              stash_bounds;
   stash_layout_t              stash_layout;
+  logic                       car_steady;
+  logic                       stash_steady;
 
   // Read side
   logic                       rd_req_valid;
@@ -139,12 +141,14 @@ module pt_ingress
   pt_ingress_window #(
     .PORT_ID(PORT_ID)
   ) u_window (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_cfg   (i_cfg),
-    .o_car   (car_bounds),
-    .o_stash (stash_bounds),
-    .o_layout(stash_layout)
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_cfg         (i_cfg),
+    .o_car         (car_bounds),
+    .o_stash       (stash_bounds),
+    .o_layout      (stash_layout),
+    .o_car_steady  (car_steady),
+    .o_stash_steady(stash_steady)
   );
 
   // Split reads into line requests
@@ -157,6 +161,8 @@ module pt_ingress
     .i_mem_ready  (i_mem_ready),
     .i_accept_en  (i_accept_en),
     .i_car        (car_bounds),
+    .i_car_steady (car_steady),
+    .i_car_live   (i_cfg.car_live),
     .i_arvalid    (arvalid),
     .o_arready    (arready),
     .i_arid       (i_arid),
@@ -215,8 +221,11 @@ module pt_ingress
     .i_mem_ready     (i_mem_ready),
     .i_accept_en     (i_accept_en),
     .i_car           (car_bounds),
+    .i_car_steady    (car_steady),
+    .i_car_live      (i_cfg.car_live),
     .i_stash         (stash_bounds),
     .i_layout        (stash_layout),
+    .i_stash_steady  (stash_steady),
     .i_awvalid       (awvalid),
     .o_awready       (awready),
     .i_awid          (i_awid),

@@ -12,6 +12,8 @@ module pt_ingress_rd
   input logic              i_mem_ready,
   input logic              i_accept_en,
   input car_bounds_t       i_car,
+  input logic              i_car_steady,
+  input logic              i_car_live,
 
   // AR channel
   input  logic                  i_arvalid,
@@ -57,6 +59,7 @@ module pt_ingress_rd
   logic                           ar_pop;
   logic                           head_start;
   logic                           head_fits;
+  logic                           slots_free;
   logic                           head_checked;
   logic                           head_err;
   burst_lines_t                   head_lines;
@@ -115,7 +118,8 @@ module pt_ingress_rd
   );
 
   // Compare a burst accepted while memory is not ready with the CAR window of its handshake
-  // cycle. It starts only once its result is at the head of the class queue.
+  // cycle. It starts only once its class is offered, which is the cycle after its handshake
+  // unless the window has just changed.
   assign check_push = ar_push && ar_in.not_ready;
   assign check_pop  = ar_pop && head.not_ready;
 
@@ -123,24 +127,29 @@ module pt_ingress_rd
     .STASH(1'b0),
     .DEPTH(AR_DEPTH)
   ) u_class (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_car   (i_car),
-    .i_stash ('0),
-    .i_layout('0),
-    .i_push  (check_push),
-    .i_page  (i_araddr[ADDR_W-1:PAGE_W]),
-    .i_pop   (check_pop),
-    .o_valid (check_valid),
-    .o_class (check_class)
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_car         (i_car),
+    .i_car_steady  (i_car_steady),
+    .i_car_live    (i_car_live),
+    .i_stash       ('0),
+    .i_layout      ('0),
+    .i_stash_steady(1'b1),
+    .i_push        (check_push),
+    .i_page        (i_araddr[ADDR_W-1:PAGE_W]),
+    .i_pop         (check_pop),
+    .o_valid       (check_valid),
+    .o_class       (check_class)
   );
 
   assign head_checked = !head.not_ready || check_valid;
   assign head_err = head.not_ready && !check_class.car;
   assign head_lines = head_err ? '0 : head.lines;
 
-  // Start a burst when its slots are free
-  assign head_fits = i_free_slots >= head_lines;
+  // Start a burst when its slots are free. A refused burst takes none, so its class bypasses
+  // the slot compare.
+  assign slots_free = i_free_slots >= head.lines;
+  assign head_fits = head_err || slots_free;
   assign head_start = !split_active_r && head_valid && head_checked && head_fits && !i_desc_full;
   assign ar_pop = head_start && (head_err || i_req_take);
 

@@ -12,8 +12,11 @@ module pt_ingress_wr
   input logic                i_mem_ready,
   input logic                i_accept_en,
   input car_bounds_t         i_car,
+  input logic                i_car_steady,
+  input logic                i_car_live,
   input stash_bounds_t       i_stash,
   input stash_layout_t       i_layout,
+  input logic                i_stash_steady,
 
   // AW and W channels
   input  logic                  i_awvalid,
@@ -147,7 +150,7 @@ module pt_ingress_wr
   // Compare a burst accepted while memory is not ready, or with the stash hint, with the CAR
   // and stash windows of its handshake cycle. The stash window is checked for both 2 KiB
   // halves of the page, because a 2 KiB buffer can end in it. The burst starts only once its
-  // result is at the head of the class queue.
+  // class is offered, which is the cycle after its handshake unless a window has just changed.
   assign check_push = aw_push && (aw_in.not_ready || aw_in.hint);
   assign check_pop  = load_cur && (head.not_ready || head.hint);
 
@@ -155,16 +158,19 @@ module pt_ingress_wr
     .STASH(STASH_PORT),
     .DEPTH(AW_DEPTH)
   ) u_class (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_car   (i_car),
-    .i_stash (i_stash),
-    .i_layout(i_layout),
-    .i_push  (check_push),
-    .i_page  (i_awaddr[ADDR_W-1:PAGE_W]),
-    .i_pop   (check_pop),
-    .o_valid (check_valid),
-    .o_class (check_class)
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_car         (i_car),
+    .i_car_steady  (i_car_steady),
+    .i_car_live    (i_car_live),
+    .i_stash       (i_stash),
+    .i_layout      (i_layout),
+    .i_stash_steady(i_stash_steady),
+    .i_push        (check_push),
+    .i_page        (i_awaddr[ADDR_W-1:PAGE_W]),
+    .i_pop         (check_pop),
+    .o_valid       (check_valid),
+    .o_class       (check_class)
   );
 
   assign head_checked = !(head.not_ready || head.hint) || check_valid;
