@@ -82,11 +82,13 @@ any other line inside the window               ``REQ_WRITE_NA``  AWUSER[2:0]
 outside the window, or without the hint        ``REQ_WRITE``     AWUSER[2:0]
 =============================================  ================  =============
 
-Every burst is judged by the window registers as they stand in the cycle of its address handshake. ``pt_ingress_window`` registers the bounds and the buffer layout from the configuration in two stages (``WINDOW_STAGES``), the operands and then the sum of base and size. On each side, ``pt_ingress_class`` carries the page of every burst that needs a check through two stages as well, so the compare meets the bounds formed from the configuration of the handshake cycle. The CAR and stash compares take that stage alone, and their result, with the layout beside it, is written straight into a two-entry class queue in burst order. The class queue cannot overflow, because every class in it or on its way belongs to a burst that still waits in the two-entry burst queue.
+Every burst is judged by the window registers as they stand in the cycle of its address handshake. ``pt_ingress_window`` registers the bounds and the buffer layout from the configuration in two stages (``WINDOW_STAGES``), the operands and then the sum of base and size, so the bounds lag the configuration by two cycles. It also compares the configuration with its first stage in every cycle and registers two flags, one for the CAR fields and ``car_live`` and one for the port's stash window. A flag is set in the cycle after a handshake when neither the handshake cycle nor the cycle before it brought a change, so the bounds of the handshake cycle were already those of its own configuration.
 
-A burst that needs a check (accepted while memory is not ready, or hinted on a radio port) starts only when its class is at the head of the class queue, and takes the class at its start. Unloaded, it starts in the third cycle after its handshake, two cycles after a burst that needs no check. A burst that needs no check never waits for the class queue.
+On each side, ``pt_ingress_class`` compares the page of every burst that needs a check with the bounds in its handshake cycle and registers the result (the early class). In the next cycle the early class holds when the flags are set and no older burst waits for a late compare. Otherwise the page is carried through two more stages, so the compare meets the bounds formed from the configuration of the handshake cycle (the late class). Each compare takes a register stage of its own, and the early one starts from the AXI address and the bounds flops. A late class is written straight into a two-entry class queue. An early class is offered at once when the queue is empty and is written behind the queue's entries when its burst does not start in that cycle, so the queue stays in burst order. A burst behind one that waits for its late class takes the late path as well. The class queue cannot overflow, because every class in it or on its way belongs to a burst that still waits in the two-entry burst queue. An assertion checks every early class against the late compare of the same page.
 
-The stash registers reach the ingress straight from the register file, so a burst accepted in the cycle in which the write completes sees the old window and one accepted in the next cycle the new one. ``car_live`` comes from the maintenance controller, which clears it one cycle after an exit's register write completes. The ingress therefore counts a cycle as live only when ``car_live`` is also set in the cycle after it, which gives the exit the same boundary and leaves the start of the window where ``STATUS.CAR_LIVE`` shows it.
+A burst that needs a check (accepted while memory is not ready, or hinted on a radio port) starts only when its class is offered, and takes the class at its start. Unloaded, it starts in the cycle after its handshake, like a burst that needs no check. A burst accepted in a cycle in which its window's configuration changes or in the cycle after, or behind such a burst, starts in the third cycle after its handshake at the earliest. A burst that needs no check never waits for the class queue.
+
+The stash registers reach the ingress straight from the register file, so a burst accepted in the cycle in which the write completes sees the old window and one accepted in the next cycle the new one. ``car_live`` comes from the maintenance controller, which clears it one cycle after an exit's register write completes. The ingress therefore counts a cycle as live only when ``car_live`` is also set in the cycle after it, which gives the exit the same boundary and leaves the start of the window where ``STATUS.CAR_LIVE`` shows it. The early class takes ``car_live`` of that next cycle as it is offered, and the late class takes it through the bounds.
 
 Slice pipeline
 --------------
