@@ -78,9 +78,6 @@ module pt_maint_ctrl
   always_comb begin
     launch_cmd             = car_pend_r ? car_cmd_r : maint_cmd_r;
     launch_cmd.slices_log2 = i_slices_log2;
-    if (!car_pend_r) begin
-      launch_cmd.car_ways = car_live_r ? car_ways_r : '0;
-    end
   end
 
   assign walk_end = (phase_r == CTRL_WRITES) && ((wr_wait_r & ~i_wr_free) == '0);

@@ -4,10 +4,11 @@ module pt_set_walker
   import pt_pkg::*;
   import pt_walk_pkg::*;
 (
-  input logic   i_clk,
-  input logic   i_rst_n,
-  input slice_t i_slice_id,
-  input logic   i_mem_ready,
+  input logic      i_clk,
+  input logic      i_rst_n,
+  input slice_t    i_slice_id,
+  input logic      i_mem_ready,
+  input way_mask_t i_lock_mask,
 
   // Command from the controller
   input  logic      i_start,
@@ -90,6 +91,18 @@ module pt_set_walker
   logic         [  WBB_COUNT_W-1:0] wbb_wait_r;
   logic                             run_end;
   logic                             pass_restart;
+  logic                             pass_again;
+
+  // Locked ways as they stand: where a maintenance walk starts each set, the locked ways it
+  // passes over there, and the locked ways this pass has passed over so far
+  way_t                             open_first;
+  way_mask_t                        open_below;
+  way_t                             next_lo_r;
+  way_mask_t                        next_skip_r;
+  way_mask_t                        passed_locked_r;
+  way_mask_t                        decide_locked;
+  logic                             set_step;
+  logic                             maint_sets;
 
   // Start decode
   logic                             range_all;
@@ -137,6 +150,7 @@ module pt_set_walker
   slot_state_e  [   WALK_SLOTS-1:0] slot_state_nxt;
   set_t         [   WALK_SLOTS-1:0] slot_set_r;
   way_t         [   WALK_SLOTS-1:0] slot_way_r;
+  logic         [   WALK_SLOTS-1:0] slot_window_r;
   logic         [   WALK_SLOTS-1:0] slot_locked_r;
   victim_info_t [   WALK_SLOTS-1:0] slot_entry_r;
   line_addr_t   [   WALK_SLOTS-1:0] slot_line_r;
@@ -209,7 +223,6 @@ module pt_set_walker
     start_skip   = 1'b0;
     unique case (cmd_r.kind)
       WCMD_MAINT: begin
-        start_way_lo = cmd_r.car_ways;
         unique case (cmd_r.scope)
           MSCOPE_RANGE: begin
             if (range_empty_r) begin
@@ -222,7 +235,7 @@ module pt_set_walker
             start_way_lo = {1'b0, cmd_r.way};
             start_way_hi = cmd_r.way;
             start_count  = SET_COUNT_W'(1);
-            start_skip   = (cmd_r.slice != i_slice_id) || ({1'b0, cmd_r.way} < cmd_r.car_ways);
+            start_skip   = cmd_r.slice != i_slice_id;
           end
           default: ;
         endcase
@@ -283,16 +296,72 @@ module pt_set_walker
     .o_any  (free_any)
   );
 
-  assign alloc        = (phase_r == WALK_RUN) && free_any && (row_valid ? row_ok : gen_ok);
-  assign dest_step    = row_valid && (!dest_usable || (alloc && dest_way_r == way_hi_r));
-  assign row_pop      = dest_step && (dest_slot_r == SCT_SLOT_W'(SCT_K - 1));
+  assign alloc = (phase_r == WALK_RUN) && free_any && (row_valid ? row_ok : gen_ok);
+  assign dest_step = row_valid && (!dest_usable || (alloc && dest_way_r == way_hi_r));
+  assign row_pop = dest_step && (dest_slot_r == SCT_SLOT_W'(SCT_K - 1));
 
   // A CAR entry walks every way twice: every set first loses the window's lines and what its
   // locked ways hold, and the second pass presets the locked ways. A window line is preset
   // only once no copy of it is left in the slice, because a retained copy may sit in a set
   // the first pass reaches later than the line's home set.
-  assign run_end      = (phase_r == WALK_RUN) && (gen_left_r == '0) && !row_valid && slots_idle;
+  assign run_end = (phase_r == WALK_RUN) && (gen_left_r == '0) && !row_valid && slots_idle;
   assign pass_restart = run_end && (cmd_r.kind == WCMD_CAR_ENTER) && !preset_pass_r;
+
+  // A maintenance walk skips the ways locked when it reaches them. A keep exit during the walk
+  // unlocks ways that earlier sets skipped, so the pass is walked again whenever a way it
+  // passed over locked is open at its end. Locks only fall during a maintenance walk, because
+  // a CAR entry waits for the command to finish, so this repeats at most once per exit.
+  assign pass_again   = run_end && (cmd_r.kind == WCMD_MAINT) &&
+      ((passed_locked_r & ~i_lock_mask) != '0);
+
+  // Find the first open way from the lock mask. With every way locked, the set's last way is
+  // still inspected, and skipped when its slot decides.
+  always_comb begin
+    open_first = way_t'(NUM_WAYS - 1);
+    for (int w = NUM_WAYS - 2; w >= 0; w--) begin
+      if (!i_lock_mask[w]) open_first = way_t'(w);
+    end
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      open_below[w] = way_t'(w) < open_first;
+    end
+  end
+
+  // Register where the next set starts, so the lock mask stays off the generator's path
+  assign maint_sets = (cmd_r.kind == WCMD_MAINT) && (cmd_r.scope != MSCOPE_SETWAY);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      next_lo_r   <= '0;
+      next_skip_r <= '0;
+    end else if (maint_sets) begin
+      next_lo_r   <= open_first;
+      next_skip_r <= open_below;
+    end else begin
+      next_lo_r   <= way_lo_r;
+      next_skip_r <= '0;
+    end
+  end
+
+  // Collect the locked ways passed over: those below a set's first way, and those whose slot
+  // found them locked
+  assign set_step = (alloc && !row_valid && gen_way_r == way_hi_r) || dest_step;
+
+  always_comb begin
+    decide_locked = '0;
+    for (int i = 0; i < WALK_SLOTS; i++) begin
+      if (slot_state_r[i] == SLOT_DECIDE && slot_locked_r[i]) begin
+        decide_locked[slot_way_r[i]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || phase_r == WALK_SETTLE_IN) begin
+      passed_locked_r <= '0;
+    end else if (cmd_r.kind == WCMD_MAINT) begin
+      passed_locked_r <= passed_locked_r | decide_locked | (set_step ? next_skip_r : '0);
+    end
+  end
 
   // Step the generator
   always_ff @(posedge i_clk) begin
@@ -323,7 +392,7 @@ module pt_set_walker
     end else begin
       if (alloc && !row_valid) begin
         if (gen_way_r == way_hi_r) begin
-          gen_way_r  <= way_lo_r;
+          gen_way_r  <= next_lo_r;
           gen_set_r  <= gen_set_r + 1'b1;
           gen_left_r <= gen_left_r - 1'b1;
         end else begin
@@ -333,7 +402,7 @@ module pt_set_walker
 
       if (dest_step) begin
         dest_slot_r <= dest_slot_r + 1'b1;
-        dest_way_r  <= way_lo_r;
+        dest_way_r  <= next_lo_r;
       end else if (alloc && row_valid) begin
         dest_way_r <= dest_way_r + 1'b1;
       end
@@ -426,6 +495,9 @@ module pt_set_walker
         WALK_RUN: begin
           if (pass_restart) begin
             preset_pass_r <= 1'b1;
+          end else if (pass_again) begin
+            settle_r <= WALK_SETTLE_W'(WALK_START_SETTLE);
+            phase_r  <= WALK_SETTLE_IN;
           end else if (run_end) begin
             settle_r <= WALK_SETTLE_W'(WALK_END_SETTLE);
             phase_r  <= WALK_SETTLE_OUT;
@@ -541,7 +613,7 @@ module pt_set_walker
       act           = 1'b0;
       act_op        = WOP_INVAL;
       act_writeback = cmd_r.writeback;
-      preset        = (cmd_r.kind == WCMD_CAR_ENTER) && preset_pass_r && slot_locked_r[i];
+      preset        = (cmd_r.kind == WCMD_CAR_ENTER) && preset_pass_r && slot_window_r[i];
       unique case (cmd_r.kind)
         WCMD_MAINT: begin
           act_writeback = cmd_r.op[0];
@@ -554,7 +626,7 @@ module pt_set_walker
         end
         WCMD_CAR_ENTER: begin
           act_writeback = mem_ready_r;
-          act           = slot_entry_r[i].valid && (slot_locked_r[i] || slot_in_range_r[i]);
+          act           = slot_entry_r[i].valid && (slot_window_r[i] || slot_in_range_r[i]);
         end
         default: act = slot_entry_r[i].valid;
       endcase
@@ -562,6 +634,11 @@ module pt_set_walker
         act           = 1'b1;
         act_op        = WOP_INVAL;
         act_writeback = 1'b0;
+      end
+
+      // Leave a way alone, tag error included, while it is locked
+      if (cmd_r.kind == WCMD_MAINT && slot_locked_r[i]) begin
+        act = 1'b0;
       end
     end
 
@@ -646,11 +723,15 @@ module pt_set_walker
       if (fill[i]) begin
         slot_set_r[i]      <= cand_set;
         slot_way_r[i]      <= cand_way;
-        slot_locked_r[i]   <= {1'b0, cand_way} < cmd_r.car_ways;
+        slot_window_r[i]   <= {1'b0, cand_way} < cmd_r.car_ways;
         slot_want_row_r[i] <= range_rows_r && !row_valid;
       end else if (take_entry[i]) begin
         slot_want_row_r[i] <= 1'b0;
       end
+
+      // Follow the lock of the way, which the decision reads a cycle late. No lock rises
+      // during a maintenance walk, so a way found open stays open until its operation.
+      slot_locked_r[i] <= i_lock_mask[slot_way_r[i]];
 
       // Find the window line of the way early, to keep its hash off the decision
       if (slot_state_r[i] == SLOT_HOLD) begin
@@ -813,6 +894,13 @@ module pt_set_walker
     assert property (@(posedge i_clk) disable iff (!i_rst_n) tries_r < 8'(WALK_TRIES_MAX));
   end
 
+  // Locks only fall while a maintenance walk runs
+  a_maint_locks_fall :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      phase_r != WALK_IDLE && cmd_r.kind == WCMD_MAINT |-> (i_lock_mask & ~$past(
+      i_lock_mask
+  )) == '0);
+
   a_row_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) row_push |-> !row_full);
 
@@ -828,6 +916,12 @@ module pt_set_walker
           o_hold_way[i] == o_hold_way[j]));
     end
   end
+
+  // No maintenance operation acts on a way that is locked in that cycle
+  a_maint_open_way :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wop_valid && o_wop.hold < WALK_HOLD_W'(WALK_SLOTS) && cmd_r.kind == WCMD_MAINT &&
+      o_wop.kind inside {WOP_CLEAN, WOP_INVAL} |-> !i_lock_mask[o_wop.way]);
 `endif
 
 endmodule
