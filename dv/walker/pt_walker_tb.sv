@@ -64,6 +64,7 @@ module pt_walker_tb;
   int unsigned                                      density;
   int unsigned                                      reset_walk_at;
   int unsigned                                      tag_err_pml;
+  int unsigned                                      exit_during;
 
   // Design signals
   logic                                             clk;
@@ -77,6 +78,8 @@ module pt_walker_tb;
   logic          [  MAX_SLICES-1:0]                 walk_done;
   logic          [MEM_WR_SLOTS-1:0]                 wr_busy;
   logic          [MEM_WR_SLOTS-1:0]                 wr_free;
+  way_mask_t                                        lock_path          [2];
+  way_mask_t                                        lock_seen;
 
   logic          [  MAX_SLICES-1:0]                 wop_valid;
   logic          [  MAX_SLICES-1:0]                 wop_ready;
@@ -115,6 +118,7 @@ module pt_walker_tb;
       .i_rst_n          (rst_n),
       .i_slice_id       (slice_t'(s)),
       .i_mem_ready      (mem_ready),
+      .i_lock_mask      (lock_seen),
       .i_start          (walk_start[s]),
       .i_cmd            (walk_cmd),
       .o_busy           (walk_busy[s]),
@@ -145,6 +149,15 @@ module pt_walker_tb;
       .o_poison_idle    (psn_idle[s])
     );
   end
+
+  // The lock mask reaches a slice's walker in the cycle a walk start given with it does, two
+  // cycles after the controller's status
+  always_ff @(posedge clk) begin
+    lock_path[0] <= status.lock_mask;
+    lock_path[1] <= lock_path[0];
+  end
+
+  assign lock_seen = lock_path[1];
 
   // Reads of the stand-in slices and the poisoned lines they report
   typedef struct {
@@ -217,6 +230,8 @@ module pt_walker_tb;
   tcmd_t                        cur;
   bit                           cur_active;
   bit                           cur_live;
+  bit                           cur_exit;
+  bit                           cur_opened;
   bit                           cur_mem_ready;
   longint                       cur_start;
   int                           dones;
@@ -420,13 +435,20 @@ module pt_walker_tb;
     end
   endfunction
 
+  // Whether a maintenance walk leaves way w alone as locked. A keep exit during the walk opens
+  // the window ways of every set once any walk operation is accepted after the walker sees the
+  // locks fall: sets passed before it are walked again.
+  function automatic bit window_locked(input int w);
+    return cur_live && !cur_opened && w < tb_car_ways;
+  endfunction
+
   // Ways a command inspects, from the image and pointers at its start
   function automatic bit walked(input int s, input int set, input int w);
     bit covered;
     if (s >= slices()) return 1'b0;
     unique case (cur.kind)
       WCMD_MAINT: begin
-        if (cur_live && w < tb_car_ways) return 1'b0;
+        if (window_locked(w)) return 1'b0;
         unique case (cur.scope)
           MSCOPE_SETWAY: return s == cur.slice && set == cur.set && w == cur.way;
           MSCOPE_RANGE: begin
@@ -470,7 +492,7 @@ module pt_walker_tb;
           end
           unique case (cur.kind)
             WCMD_MAINT: begin
-              eligible = !(cur_live && w < tb_car_ways);
+              eligible = !window_locked(w);
               unique case (cur.scope)
                 MSCOPE_RANGE:  eligible &= addr >= cur.start && addr <= cur.last;
                 MSCOPE_PART:   eligible &= l.part == cur.part;
@@ -648,7 +670,7 @@ module pt_walker_tb;
     end
     unique case (cur.kind)
       WCMD_MAINT: begin
-        ok = !(cur_live && op.way < tb_car_ways);
+        ok = !lock_seen[op.way];
         unique case (cur.scope)
           MSCOPE_RANGE:  ok &= addr >= cur.start && addr <= cur.last;
           MSCOPE_PART:   ok &= l.part == cur.part;
@@ -942,6 +964,8 @@ module pt_walker_tb;
           cur           = cmd_q.pop_front();
           cur_active    = 1'b1;
           cur_live      = tb_car_live;
+          cur_exit      = 1'b0;
+          cur_opened    = 1'b0;
           cur_mem_ready = mem_ready;
           cur_start     = cycle;
           start_img     = img;
@@ -996,11 +1020,14 @@ module pt_walker_tb;
             error($sformatf("slice %0d: hold %0d has too many operations", s, h));
           end
           if (h < WALK_SLOTS && !status.noretain) error("walk operation without noretain");
-          if (h < WALK_SLOTS && (cur.kind != WCMD_MAINT || cur_live)) begin
+          if (h < WALK_SLOTS && (cur.kind != WCMD_MAINT || (cur_live && !cur_exit))) begin
             if (status.lock_mask != lock_of(tb_car_ways)) error("lock mask during the walk");
           end
           if (cur.kind != WCMD_MAINT && status.car_live) error("CAR live during a CAR walk");
-          if (cur.kind == WCMD_MAINT && status.car_live != cur_live) error("CAR live changed");
+          if (cur.kind == WCMD_MAINT && !cur_exit && status.car_live != cur_live) begin
+            error("CAR live changed");
+          end
+          if (h < WALK_SLOTS && cur.kind == WCMD_MAINT && lock_seen == '0) cur_opened = 1'b1;
           outstanding[s][h]++;
           due = cycle + rand_range(1, max_latency);
           if (due > last_due[s]) last_due[s] = due;
@@ -1396,6 +1423,51 @@ module pt_walker_tb;
     wait_dones(target);
   endtask
 
+  // A maintenance command with a keep exit given at a random point of it. The command must
+  // walk the window ways of every set once the walker sees them open, and never while locked.
+  task automatic run_maint_exit(input tcmd_t c);
+    maint_req_t r;
+    int         target;
+    int         delay;
+    $display(
+        "[%0d] maintenance op %0d scope %0d start %h last %h part %0d set %0d way %0d slice %0d",
+        cycle, c.op, c.scope, c.start, c.last, c.part, c.set, c.way, c.slice);
+    busy_before();
+    r             = '0;
+    r.maint_start = 1'b1;
+    r.cmd         = base_cmd();
+    r.cmd.op      = c.op;
+    r.cmd.scope   = c.scope;
+    r.cmd.start   = c.start;
+    r.cmd.last    = c.last;
+    r.cmd.part    = c.part;
+    r.cmd.set     = c.set;
+    r.cmd.way     = c.way;
+    r.cmd.slice   = c.slice;
+    cmd_q.push_back(c);
+    target          = dones + 1;
+    maint_open      = 1'b1;
+    maint_req_cycle = cycle + 1;
+    pulse(r);
+    delay = ($urandom % 4 == 0) ? rand_range(0, 20) : rand_range(20, 4000);
+    while (delay > 0 && dones < target) begin
+      @(posedge clk);
+      delay--;
+    end
+    $display("[%0d] CAR keep exit during the command", cycle);
+    r           = '0;
+    r.car_exit  = 1'b1;
+    r.exit_mode = CAR_EXIT_KEEP;
+    r.cmd       = base_cmd();
+    tb_car_live = 1'b0;
+    if (dones < target) cur_exit = 1'b1;
+    pulse(r);
+    wait_dones(target);
+    repeat (4) @(posedge clk);
+    if (status.car_live || status.lock_mask != '0) error("keep exit left CAR locked");
+    $display("[%0d] window ways walked as open: %0d", cycle, cur_opened);
+  endtask
+
   // Reads with poisoned lines on a fresh image: every clean reported line is invalidated,
   // and nothing else changes
   task automatic run_poison();
@@ -1472,6 +1544,7 @@ module pt_walker_tb;
     if (!$value$plusargs("density=%d", density)) density = 25;
     if (!$value$plusargs("reset_walk=%d", reset_walk_at)) reset_walk_at = 0;
     if (!$value$plusargs("tag_err=%d", tag_err_pml)) tag_err_pml = 20;
+    if (!$value$plusargs("exit_during=%d", exit_during)) exit_during = 0;
     void'($urandom(seed));
     $display("walker testbench: seed %0d, %0d slices, %0d CAR ways, exit %0d, %0d commands", seed,
              1 << slices_log2, car_ways, exit_mode, num_maint);
@@ -1531,7 +1604,12 @@ module pt_walker_tb;
       fresh_image(car_ways);
       run_maint(random_maint());
     end
-    car_exit(car_exit_e'(exit_mode));
+    if (exit_during != 0) begin
+      fresh_image(car_ways);
+      run_maint_exit(random_maint());
+    end else begin
+      car_exit(car_exit_e'(exit_mode));
+    end
     fresh_image(0);
     run_maint(random_maint());
 

@@ -23,6 +23,9 @@ runs=(
   "7 +slices_log2=2 +car_ways=1 +exit=0 +overlap=1 +density=60"
   "8 +slices_log2=1 +car_ways=16 +exit=1 +mem_ready=0 +busy_pct=15"
   "9 +slices_log2=0 +car_ways=2 +exit=2 +maint=10 +retry_pct=30"
+  "10 +slices_log2=2 +car_ways=2 +exit=0 +exit_during=1 +maint=2"
+  "11 +slices_log2=0 +car_ways=4 +exit=0 +exit_during=1 +maint=2 +busy_pct=15"
+  "12 +slices_log2=1 +car_ways=16 +exit=0 +exit_during=1 +maint=2"
 )
 
 source "$(dirname "$0")/../run_unit.sh"
