@@ -8,6 +8,7 @@ module pt_set_walker
   input logic      i_rst_n,
   input slice_t    i_slice_id,
   input logic      i_mem_ready,
+  input logic      i_car_live,
   input way_mask_t i_lock_mask,
 
   // Command from the controller
@@ -93,14 +94,15 @@ module pt_set_walker
   logic                             pass_restart;
   logic                             pass_again;
 
-  // Locked ways as they stand: where a maintenance walk starts each set, the locked ways it
-  // passes over there, and the locked ways this pass has passed over so far
+  // Skipped ways as they stand: where a maintenance walk starts each set, the ways it passes
+  // over there, and the ways this pass has passed over so far
+  way_mask_t                        skip_mask;
   way_t                             open_first;
   way_mask_t                        open_below;
   way_t                             next_lo_r;
   way_mask_t                        next_skip_r;
-  way_mask_t                        passed_locked_r;
-  way_mask_t                        decide_locked;
+  way_mask_t                        passed_skip_r;
+  way_mask_t                        decide_skip;
   logic                             set_step;
   logic                             maint_sets;
 
@@ -151,7 +153,7 @@ module pt_set_walker
   set_t         [   WALK_SLOTS-1:0] slot_set_r;
   way_t         [   WALK_SLOTS-1:0] slot_way_r;
   logic         [   WALK_SLOTS-1:0] slot_window_r;
-  logic         [   WALK_SLOTS-1:0] slot_locked_r;
+  logic         [   WALK_SLOTS-1:0] slot_skip_r;
   victim_info_t [   WALK_SLOTS-1:0] slot_entry_r;
   line_addr_t   [   WALK_SLOTS-1:0] slot_line_r;
   logic         [   WALK_SLOTS-1:0] slot_dirty_r;
@@ -307,26 +309,28 @@ module pt_set_walker
   assign run_end = (phase_r == WALK_RUN) && (gen_left_r == '0) && !row_valid && slots_idle;
   assign pass_restart = run_end && (cmd_r.kind == WCMD_CAR_ENTER) && !preset_pass_r;
 
-  // A maintenance walk skips the ways locked when it reaches them. A keep exit during the walk
-  // unlocks ways that earlier sets skipped, so the pass is walked again whenever a way it
-  // passed over locked is open at its end. Locks only fall during a maintenance walk, because
-  // a CAR entry waits for the command to finish, so this repeats at most once per exit.
-  assign pass_again   = run_end && (cmd_r.kind == WCMD_MAINT) &&
-      ((passed_locked_r & ~i_lock_mask) != '0);
+  // A maintenance walk skips a way only while it is locked and CAR is live. A flush or discard
+  // exit keeps its locks until its own walk ends but ends CAR at once, and a keep exit unlocks
+  // at once, so an exit during the walk opens ways that earlier sets skipped. The pass is then
+  // walked again whenever a way it passed over is open at its end. Nothing starts being
+  // skipped during a maintenance walk, because a CAR entry waits for the command to finish,
+  // so this repeats at most once per exit.
+  assign skip_mask = i_car_live ? i_lock_mask : '0;
+  assign pass_again = run_end && (cmd_r.kind == WCMD_MAINT) && ((passed_skip_r & ~skip_mask) != '0);
 
-  // Find the first open way from the lock mask. With every way locked, the set's last way is
-  // still inspected, and skipped when its slot decides.
+  // Find the first open way. With every way skipped, the set's last way is still inspected,
+  // and left alone when its slot decides.
   always_comb begin
     open_first = way_t'(NUM_WAYS - 1);
     for (int w = NUM_WAYS - 2; w >= 0; w--) begin
-      if (!i_lock_mask[w]) open_first = way_t'(w);
+      if (!skip_mask[w]) open_first = way_t'(w);
     end
     for (int w = 0; w < NUM_WAYS; w++) begin
       open_below[w] = way_t'(w) < open_first;
     end
   end
 
-  // Register where the next set starts, so the lock mask stays off the generator's path
+  // Register where the next set starts, so the skipped ways stay off the generator's path
   assign maint_sets = (cmd_r.kind == WCMD_MAINT) && (cmd_r.scope != MSCOPE_SETWAY);
 
   always_ff @(posedge i_clk) begin
@@ -342,24 +346,24 @@ module pt_set_walker
     end
   end
 
-  // Collect the locked ways passed over: those below a set's first way, and those whose slot
-  // found them locked
+  // Collect the ways passed over: those below a set's first way, and those whose slot found
+  // them skipped
   assign set_step = (alloc && !row_valid && gen_way_r == way_hi_r) || dest_step;
 
   always_comb begin
-    decide_locked = '0;
+    decide_skip = '0;
     for (int i = 0; i < WALK_SLOTS; i++) begin
-      if (slot_state_r[i] == SLOT_DECIDE && slot_locked_r[i]) begin
-        decide_locked[slot_way_r[i]] = 1'b1;
+      if (slot_state_r[i] == SLOT_DECIDE && slot_skip_r[i]) begin
+        decide_skip[slot_way_r[i]] = 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || phase_r == WALK_SETTLE_IN) begin
-      passed_locked_r <= '0;
+      passed_skip_r <= '0;
     end else if (cmd_r.kind == WCMD_MAINT) begin
-      passed_locked_r <= passed_locked_r | decide_locked | (set_step ? next_skip_r : '0);
+      passed_skip_r <= passed_skip_r | decide_skip | (set_step ? next_skip_r : '0);
     end
   end
 
@@ -636,8 +640,8 @@ module pt_set_walker
         act_writeback = 1'b0;
       end
 
-      // Leave a way alone, tag error included, while it is locked
-      if (cmd_r.kind == WCMD_MAINT && slot_locked_r[i]) begin
+      // Leave a skipped way alone, tag error included
+      if (cmd_r.kind == WCMD_MAINT && slot_skip_r[i]) begin
         act = 1'b0;
       end
     end
@@ -729,9 +733,9 @@ module pt_set_walker
         slot_want_row_r[i] <= 1'b0;
       end
 
-      // Follow the lock of the way, which the decision reads a cycle late. No lock rises
-      // during a maintenance walk, so a way found open stays open until its operation.
-      slot_locked_r[i] <= i_lock_mask[slot_way_r[i]];
+      // Follow the skip of the way, which the decision reads a cycle late. No way starts being
+      // skipped during a maintenance walk, so a way found open stays open until its operation.
+      slot_skip_r[i] <= skip_mask[slot_way_r[i]];
 
       // Find the window line of the way early, to keep its hash off the decision
       if (slot_state_r[i] == SLOT_HOLD) begin
@@ -894,11 +898,11 @@ module pt_set_walker
     assert property (@(posedge i_clk) disable iff (!i_rst_n) tries_r < 8'(WALK_TRIES_MAX));
   end
 
-  // Locks only fall while a maintenance walk runs
+  // No way starts being skipped while a maintenance walk runs
   a_maint_locks_fall :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      phase_r != WALK_IDLE && cmd_r.kind == WCMD_MAINT |-> (i_lock_mask & ~$past(
-      i_lock_mask
+      phase_r != WALK_IDLE && cmd_r.kind == WCMD_MAINT |-> (skip_mask & ~$past(
+      skip_mask
   )) == '0);
 
   a_row_room :
@@ -917,11 +921,11 @@ module pt_set_walker
     end
   end
 
-  // No maintenance operation acts on a way that is locked in that cycle
+  // No maintenance operation acts on a way that is skipped in that cycle
   a_maint_open_way :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wop_valid && o_wop.hold < WALK_HOLD_W'(WALK_SLOTS) && cmd_r.kind == WCMD_MAINT &&
-      o_wop.kind inside {WOP_CLEAN, WOP_INVAL} |-> !i_lock_mask[o_wop.way]);
+      o_wop.kind inside {WOP_CLEAN, WOP_INVAL} |-> !skip_mask[o_wop.way]);
 `endif
 
 endmodule

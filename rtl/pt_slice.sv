@@ -171,6 +171,7 @@ module pt_slice
     .i_rst_n          (rst_n),
     .i_slice_id       (slice_id),
     .i_mem_ready      (mem_ready),
+    .i_car_live       (cfg.car_live),
     .i_lock_mask      (cfg.lock_mask),
     .i_start          (walk_start_r),
     .i_cmd            (walk_cmd_r),
