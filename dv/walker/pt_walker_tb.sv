@@ -80,6 +80,9 @@ module pt_walker_tb;
   logic          [MEM_WR_SLOTS-1:0]                 wr_free;
   way_mask_t                                        lock_path          [2];
   way_mask_t                                        lock_seen;
+  logic                                             live_path          [2];
+  logic                                             live_seen;
+  way_mask_t                                        skip_seen;
 
   logic          [  MAX_SLICES-1:0]                 wop_valid;
   logic          [  MAX_SLICES-1:0]                 wop_ready;
@@ -118,6 +121,7 @@ module pt_walker_tb;
       .i_rst_n          (rst_n),
       .i_slice_id       (slice_t'(s)),
       .i_mem_ready      (mem_ready),
+      .i_car_live       (live_seen),
       .i_lock_mask      (lock_seen),
       .i_start          (walk_start[s]),
       .i_cmd            (walk_cmd),
@@ -150,14 +154,20 @@ module pt_walker_tb;
     );
   end
 
-  // The lock mask reaches a slice's walker in the cycle a walk start given with it does, two
-  // cycles after the controller's status
+  // The lock mask and CAR live reach a slice's walker in the cycle a walk start given with
+  // them does, two cycles after the controller's status
   always_ff @(posedge clk) begin
     lock_path[0] <= status.lock_mask;
     lock_path[1] <= lock_path[0];
+    live_path[0] <= status.car_live;
+    live_path[1] <= live_path[0];
   end
 
   assign lock_seen = lock_path[1];
+  assign live_seen = live_path[1];
+
+  // Maintenance leaves a way alone only while it is locked and CAR is live
+  assign skip_seen = live_seen ? lock_seen : '0;
 
   // Reads of the stand-in slices and the poisoned lines they report
   typedef struct {
@@ -435,9 +445,9 @@ module pt_walker_tb;
     end
   endfunction
 
-  // Whether a maintenance walk leaves way w alone as locked. A keep exit during the walk opens
-  // the window ways of every set once any walk operation is accepted after the walker sees the
-  // locks fall: sets passed before it are walked again.
+  // Whether a maintenance walk leaves way w alone as locked. An exit of any mode during the
+  // walk opens the window ways of every set once any walk operation is accepted after the
+  // walker sees them open: sets passed before it are walked again.
   function automatic bit window_locked(input int w);
     return cur_live && !cur_opened && w < tb_car_ways;
   endfunction
@@ -670,7 +680,7 @@ module pt_walker_tb;
     end
     unique case (cur.kind)
       WCMD_MAINT: begin
-        ok = !lock_seen[op.way];
+        ok = !skip_seen[op.way];
         unique case (cur.scope)
           MSCOPE_RANGE:  ok &= addr >= cur.start && addr <= cur.last;
           MSCOPE_PART:   ok &= l.part == cur.part;
@@ -1027,7 +1037,7 @@ module pt_walker_tb;
           if (cur.kind == WCMD_MAINT && !cur_exit && status.car_live != cur_live) begin
             error("CAR live changed");
           end
-          if (h < WALK_SLOTS && cur.kind == WCMD_MAINT && lock_seen == '0) cur_opened = 1'b1;
+          if (h < WALK_SLOTS && cur.kind == WCMD_MAINT && skip_seen == '0) cur_opened = 1'b1;
           outstanding[s][h]++;
           due = cycle + rand_range(1, max_latency);
           if (due > last_due[s]) last_due[s] = due;
@@ -1423,10 +1433,12 @@ module pt_walker_tb;
     wait_dones(target);
   endtask
 
-  // A maintenance command with a keep exit given at a random point of it. The command must
-  // walk the window ways of every set once the walker sees them open, and never while locked.
-  task automatic run_maint_exit(input tcmd_t c);
+  // A maintenance command with a CAR exit given at a random point of it. The command must walk
+  // the window ways of every set once the walker sees them open, and never while skipped. A
+  // flush or discard exit runs its own walk after the command.
+  task automatic run_maint_exit(input tcmd_t c, input car_exit_e mode);
     maint_req_t r;
+    tcmd_t      e;
     int         target;
     int         delay;
     $display(
@@ -1454,18 +1466,31 @@ module pt_walker_tb;
       @(posedge clk);
       delay--;
     end
-    $display("[%0d] CAR keep exit during the command", cycle);
+    $display("[%0d] CAR exit during the command, mode %s", cycle, mode.name());
     r           = '0;
     r.car_exit  = 1'b1;
-    r.exit_mode = CAR_EXIT_KEEP;
+    r.exit_mode = mode;
     r.cmd       = base_cmd();
     tb_car_live = 1'b0;
     if (dones < target) cur_exit = 1'b1;
+    if (mode != CAR_EXIT_KEEP) begin
+      e      = '0;
+      e.kind = (mode == CAR_EXIT_FLUSH) ? WCMD_CAR_FLUSH : WCMD_CAR_DISCARD;
+      cmd_q.push_back(e);
+      car_open      = 1'b1;
+      car_req_cycle = cycle + 1;
+    end
     pulse(r);
     wait_dones(target);
-    repeat (4) @(posedge clk);
-    if (status.car_live || status.lock_mask != '0) error("keep exit left CAR locked");
     $display("[%0d] window ways walked as open: %0d", cycle, cur_opened);
+
+    // Wait for the exit's own walk
+    if (mode != CAR_EXIT_KEEP) begin
+      wait_dones(target + 1);
+      $display("[%0d] exit walk done", cycle);
+    end
+    repeat (4) @(posedge clk);
+    if (status.car_live || status.lock_mask != '0) error("exit left CAR locked");
   endtask
 
   // Reads with poisoned lines on a fresh image: every clean reported line is invalidated,
@@ -1606,7 +1631,7 @@ module pt_walker_tb;
     end
     if (exit_during != 0) begin
       fresh_image(car_ways);
-      run_maint_exit(random_maint());
+      run_maint_exit(random_maint(), car_exit_e'(exit_mode));
     end else begin
       car_exit(car_exit_e'(exit_mode));
     end
