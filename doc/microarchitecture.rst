@@ -443,9 +443,9 @@ Set walker implementation
 ==================  ===========  ================  ===============================================
 Command             Sets         Ways              Action on a valid line
 ==================  ===========  ================  ===============================================
-clean               by scope     unlocked          ``WOP_CLEAN`` if in scope and dirty
-invalidate          by scope     unlocked          ``WOP_INVAL`` without write-back if in scope
-clean-invalidate    by scope     unlocked          ``WOP_INVAL`` with write-back if in scope
+clean               by scope     not skipped       ``WOP_CLEAN`` if in scope and dirty
+invalidate          by scope     not skipped       ``WOP_INVAL`` without write-back if in scope
+clean-invalidate    by scope     not skipped       ``WOP_INVAL`` with write-back if in scope
 CAR entry, pass 1   all          0 to 15           ``WOP_INVAL`` in ways 0 to N-1 and of window
                                                    lines anywhere
 CAR entry, pass 2   all          0 to 15           as pass 1, then ``WOP_PRESET`` of ways 0 to
@@ -455,7 +455,7 @@ CAR flush, discard  all          0 to N-1          ``WOP_INVAL`` with or without
 
 A way whose inspection answers ``WRES_ERROR`` is invalidated without write-back whatever the command, with the entry as inspected, so a retained copy counts its pointer down when its meta code was corrected. A CAR entry writes dirty lines back only when memory was ready at its start. It walks the slice twice, because a window line can have a retained copy in a set that the first pass reaches after the line's home set: the first pass removes every window line and empties the locked ways, and the second walks the same ways again and presets the locked ones, so a window line is preset only when the slice holds no other copy of it. The second pass inspects the unlocked ways as well, so a later inspection of the set can find a tag error that an armed injection put into a preset. A set/way command walks one way in the slice named by ``MAINT_SEL.SLICE``, and the other walkers report done after their start-up wait.
 
-A maintenance walk takes the locked ways from the slice's own ``cfg.lock_mask`` as it stands when it reaches them, never from the command, so a keep exit applies to every set and way decided after it reaches the slice (cycle 5 after its write). Each set after the first starts at the lowest unlocked way, taken from a register that follows the lock mask, and a slot that finds its way locked when it decides does nothing, tag error included. Locks only fall while a maintenance walk runs, because a CAR entry waits for the command to finish, so a way found unlocked stays unlocked until its operation (``a_maint_open_way``). The walker records every locked way it passes over. If any of them is unlocked when the pass ends, the command is walked again from the start-up wait, so a keep exit that lands part-way through a walk, or part-way through a set, still has every window line of the scope acted on before ``MAINT_DONE``. An exit that lands after the last set is walked leaves the former window lines as they were, because they were locked throughout the walk. The CAR walks take their ways from the command's N.
+A maintenance walk skips a way only while the way is locked and CAR is live, as the slice's own configuration shows them (``cfg.lock_mask`` and ``cfg.car_live``, which leave the controller together and pass the same register stages). It takes them as they stand when it reaches each way, never from the command. A keep exit clears both. A flush or discard exit clears ``car_live`` at once and keeps the lock mask until its own walk ends, so allocation stays out of the window ways until then while maintenance already treats them as ordinary ways. An exit of any mode therefore applies to every set and way decided after it reaches the slice (cycle 5 after its write). Each set after the first starts at the lowest way not skipped, taken from a register that follows the skipped ways, and a slot that finds its way skipped when it decides does nothing, tag error included. Ways stop being skipped during a maintenance walk but never start, because a CAR entry waits for the command to finish, so a way found open stays open until its operation (``a_maint_open_way``, ``a_maint_locks_fall``). The walker records every way it passes over as skipped. If any of them is open when the pass ends, the command is walked again from the start-up wait, so an exit that lands part-way through a walk, or part-way through a set, still has every window line of the scope acted on before ``MAINT_DONE``. An exit that lands after the walk's last pass ends leaves the window lines as they were, because they were skipped throughout the walk. A flush or discard walk that follows the command finds the lines it cleaned clean and those it invalidated gone, and acts only on what is still valid: a flush writes back only lines still dirty, and a discard drops lines that the command has already written to DRAM. The CAR walks take their ways from the command's N.
 
 An address range walks only the home sets it covers, one set per line up to all 512. The first inspection of each covered set returns the set's SCT row, which is kept in a four-entry queue when any pointer is valid, with a flag for each pointer whose destination is not itself a covered set and still counts lines. Every such destination is walked in full before the next home set. Two covered sets can point to the same destination, which is then walked twice. That is harmless, because a walk only acts on what it finds: the second visit finds the lines of the first already cleaned or removed, and acts only on a line in scope that is still dirty or still there, which the command asks for anyway. It costs time and nothing else. The window line of chunk k for slice h and set s places k above the slice bits over the base, puts s in the set index, and solves the slice hash for the bits just above the set index (``pt_walk_pkg::car_line``).
 
