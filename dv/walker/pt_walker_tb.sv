@@ -65,6 +65,7 @@ module pt_walker_tb;
   int unsigned                                      reset_walk_at;
   int unsigned                                      tag_err_pml;
   int unsigned                                      exit_during;
+  int                                               exit_scope;
 
   // Design signals
   logic                                             clk;
@@ -1433,6 +1434,36 @@ module pt_walker_tb;
     wait_dones(target);
   endtask
 
+  // A random maintenance command whose scope takes in window lines: the whole cache, the CAR
+  // partition, a range inside the window or a window way (scope 0 to 3), or a random one of them
+  function automatic tcmd_t window_maint(input int scope);
+    tcmd_t       c;
+    line_addr_t  first;
+    line_addr_t  span;
+    int unsigned pick;
+    c     = random_maint();
+    span  = window_lines(tb_car_ways);
+    first = line_addr_t'(rand_range(0, 32'(span / 2)));
+    pick  = (scope >= 0) ? scope : rand_range(0, 3);
+    unique case (maint_scope_e'(pick))
+      MSCOPE_ALL: c.scope = MSCOPE_ALL;
+      MSCOPE_PART: begin
+        c.scope = MSCOPE_PART;
+        c.part  = tb_car_part;
+      end
+      MSCOPE_RANGE: begin
+        c.scope = MSCOPE_RANGE;
+        c.start = tb_car_base + first;
+        c.last  = tb_car_base + first + line_addr_t'(rand_range(0, 32'(span - 1 - first)));
+      end
+      default: begin
+        c.scope = MSCOPE_SETWAY;
+        c.way   = way_t'(rand_range(0, tb_car_ways - 1));
+      end
+    endcase
+    return c;
+  endfunction
+
   // A maintenance command with a CAR exit given at a random point of it. The command must walk
   // the window ways of every set once the walker sees them open, and never while skipped. A
   // flush or discard exit runs its own walk after the command.
@@ -1570,6 +1601,7 @@ module pt_walker_tb;
     if (!$value$plusargs("reset_walk=%d", reset_walk_at)) reset_walk_at = 0;
     if (!$value$plusargs("tag_err=%d", tag_err_pml)) tag_err_pml = 20;
     if (!$value$plusargs("exit_during=%d", exit_during)) exit_during = 0;
+    if (!$value$plusargs("exit_scope=%d", exit_scope)) exit_scope = -1;
     void'($urandom(seed));
     $display("walker testbench: seed %0d, %0d slices, %0d CAR ways, exit %0d, %0d commands", seed,
              1 << slices_log2, car_ways, exit_mode, num_maint);
@@ -1631,7 +1663,7 @@ module pt_walker_tb;
     end
     if (exit_during != 0) begin
       fresh_image(car_ways);
-      run_maint_exit(random_maint(), car_exit_e'(exit_mode));
+      run_maint_exit(window_maint(exit_scope), car_exit_e'(exit_mode));
     end else begin
       car_exit(car_exit_e'(exit_mode));
     end
