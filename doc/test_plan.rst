@@ -685,6 +685,10 @@ These tests check that memory-ready is judged per burst when its address is acce
      - 12
      - CAR live with two locked ways and eight dirty window lines in sets 128 to 464. A clean, invalidate or clean-and-invalidate is started, and a keep exit follows 2 to 6 cycles later, before the walk reaches the written lines. The scope is a range over the whole window, the CAR partition, the set and way of one written line, or the whole cache. Seeds 1 to 12 take each operation with each scope once, with 1, 2 and 4 slices. The specification does not say when a set/way command inspects its way, so its exit follows only 2 or 3 cycles after the start, and its check takes it that the inspection comes in the fifth cycle after the exit or later. At ``MAINT_DONE`` a clean or a clean-and-invalidate must have every written line of its scope in DRAM with its data, and an invalidate must have written none of them back. After an invalidate or a clean-and-invalidate, a read of each line must miss and return DRAM's data, and over the partition or the whole cache ``CNT_OCCUPANCYp`` of the scope must read zero. Fails on the current design (``dv/FAILURES.md``).
      - Maintenance, CAR
+   * - ``maint_exit_walk``
+     - 8
+     - CAR live with two locked ways and eight dirty window lines in sets 128 to 464, with ``CAR_CTRL.EXIT`` set to flush or discard. A clean, invalidate or clean-and-invalidate of the whole cache or of a range over the whole window is started, and ``CAR_CMD.EXIT`` follows 2 to 6 cycles later, so CAR is no longer live when the walk reaches the written lines. Seeds 1 to 8 take each operation with both exit modes, each mode with both scopes, and 1, 2 and 4 slices. Both commands raise the one ``MAINT_DONE`` bit and the specification does not order them, so each ``MAINT_DONE`` is given to the command that ``STATUS.MAINT_BUSY`` or ``CAR_BUSY`` then shows done, and one ``MAINT_DONE`` counts for both when they finish together. At the command's ``MAINT_DONE`` a clean or a clean-and-invalidate must have every written line in DRAM with its data, and after an invalidate or a clean-and-invalidate the backdoor must find none of them in the cache. ``STATUS.CAR_LIVE`` must read clear right after the exit. Once both are done the cache must be empty, and each window line must hold in DRAM its written data (or zeros) after a clean of it or after a flush with a clean, DRAM's old data with no write-back after a discard with an invalidate, and either of the two otherwise. Fails on the current design.
+     - Maintenance, CAR
 
 On the block whose slices judged memory-ready and the live window at P3, every seed of the first three tests failed: a lost line read with memory-ready rising 1 or 2 cycles after the handshake returned OKAY with DRAM data, full-line and partial writes were acknowledged OKAY and allocated, the burst across the keep exit never returned its last line, and a read whose memory-ready fell after its handshake returned SLVERR. With line requests carrying their burst's memory-ready, all three pass on every seed.
 
