@@ -4,10 +4,12 @@ module pt_set_walker
   import pt_pkg::*;
   import pt_walk_pkg::*;
 (
-  input logic   i_clk,
-  input logic   i_rst_n,
-  input slice_t i_slice_id,
-  input logic   i_mem_ready,
+  input logic      i_clk,
+  input logic      i_rst_n,
+  input slice_t    i_slice_id,
+  input logic      i_mem_ready,
+  input logic      i_car_live,
+  input way_mask_t i_lock_mask,
 
   // Command from the controller
   input  logic      i_start,
@@ -90,6 +92,19 @@ module pt_set_walker
   logic         [  WBB_COUNT_W-1:0] wbb_wait_r;
   logic                             run_end;
   logic                             pass_restart;
+  logic                             pass_again;
+
+  // Skipped ways as they stand: where a maintenance walk starts each set, the ways it passes
+  // over there, and the ways this pass has passed over so far
+  way_mask_t                        skip_mask;
+  way_t                             open_first;
+  way_mask_t                        open_below;
+  way_t                             next_lo_r;
+  way_mask_t                        next_skip_r;
+  way_mask_t                        passed_skip_r;
+  way_mask_t                        decide_skip;
+  logic                             set_step;
+  logic                             maint_sets;
 
   // Start decode
   logic                             range_all;
@@ -137,7 +152,8 @@ module pt_set_walker
   slot_state_e  [   WALK_SLOTS-1:0] slot_state_nxt;
   set_t         [   WALK_SLOTS-1:0] slot_set_r;
   way_t         [   WALK_SLOTS-1:0] slot_way_r;
-  logic         [   WALK_SLOTS-1:0] slot_locked_r;
+  logic         [   WALK_SLOTS-1:0] slot_window_r;
+  logic         [   WALK_SLOTS-1:0] slot_skip_r;
   victim_info_t [   WALK_SLOTS-1:0] slot_entry_r;
   line_addr_t   [   WALK_SLOTS-1:0] slot_line_r;
   logic         [   WALK_SLOTS-1:0] slot_dirty_r;
@@ -209,7 +225,6 @@ module pt_set_walker
     start_skip   = 1'b0;
     unique case (cmd_r.kind)
       WCMD_MAINT: begin
-        start_way_lo = cmd_r.car_ways;
         unique case (cmd_r.scope)
           MSCOPE_RANGE: begin
             if (range_empty_r) begin
@@ -222,7 +237,7 @@ module pt_set_walker
             start_way_lo = {1'b0, cmd_r.way};
             start_way_hi = cmd_r.way;
             start_count  = SET_COUNT_W'(1);
-            start_skip   = (cmd_r.slice != i_slice_id) || ({1'b0, cmd_r.way} < cmd_r.car_ways);
+            start_skip   = cmd_r.slice != i_slice_id;
           end
           default: ;
         endcase
@@ -283,16 +298,74 @@ module pt_set_walker
     .o_any  (free_any)
   );
 
-  assign alloc        = (phase_r == WALK_RUN) && free_any && (row_valid ? row_ok : gen_ok);
-  assign dest_step    = row_valid && (!dest_usable || (alloc && dest_way_r == way_hi_r));
-  assign row_pop      = dest_step && (dest_slot_r == SCT_SLOT_W'(SCT_K - 1));
+  assign alloc = (phase_r == WALK_RUN) && free_any && (row_valid ? row_ok : gen_ok);
+  assign dest_step = row_valid && (!dest_usable || (alloc && dest_way_r == way_hi_r));
+  assign row_pop = dest_step && (dest_slot_r == SCT_SLOT_W'(SCT_K - 1));
 
   // A CAR entry walks every way twice: every set first loses the window's lines and what its
   // locked ways hold, and the second pass presets the locked ways. A window line is preset
   // only once no copy of it is left in the slice, because a retained copy may sit in a set
   // the first pass reaches later than the line's home set.
-  assign run_end      = (phase_r == WALK_RUN) && (gen_left_r == '0) && !row_valid && slots_idle;
+  assign run_end = (phase_r == WALK_RUN) && (gen_left_r == '0) && !row_valid && slots_idle;
   assign pass_restart = run_end && (cmd_r.kind == WCMD_CAR_ENTER) && !preset_pass_r;
+
+  // A maintenance walk skips a way only while it is locked and CAR is live. A flush or discard
+  // exit keeps its locks until its own walk ends but ends CAR at once, and a keep exit unlocks
+  // at once, so an exit during the walk opens ways that earlier sets skipped. The pass is then
+  // walked again whenever a way it passed over is open at its end. Nothing starts being
+  // skipped during a maintenance walk, because a CAR entry waits for the command to finish,
+  // so this repeats at most once per exit.
+  assign skip_mask = i_car_live ? i_lock_mask : '0;
+  assign pass_again = run_end && (cmd_r.kind == WCMD_MAINT) && ((passed_skip_r & ~skip_mask) != '0);
+
+  // Find the first open way. With every way skipped, the set's last way is still inspected,
+  // and left alone when its slot decides.
+  always_comb begin
+    open_first = way_t'(NUM_WAYS - 1);
+    for (int w = NUM_WAYS - 2; w >= 0; w--) begin
+      if (!skip_mask[w]) open_first = way_t'(w);
+    end
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      open_below[w] = way_t'(w) < open_first;
+    end
+  end
+
+  // Register where the next set starts, so the skipped ways stay off the generator's path
+  assign maint_sets = (cmd_r.kind == WCMD_MAINT) && (cmd_r.scope != MSCOPE_SETWAY);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      next_lo_r   <= '0;
+      next_skip_r <= '0;
+    end else if (maint_sets) begin
+      next_lo_r   <= open_first;
+      next_skip_r <= open_below;
+    end else begin
+      next_lo_r   <= way_lo_r;
+      next_skip_r <= '0;
+    end
+  end
+
+  // Collect the ways passed over: those below a set's first way, and those whose slot found
+  // them skipped
+  assign set_step = (alloc && !row_valid && gen_way_r == way_hi_r) || dest_step;
+
+  always_comb begin
+    decide_skip = '0;
+    for (int i = 0; i < WALK_SLOTS; i++) begin
+      if (slot_state_r[i] == SLOT_DECIDE && slot_skip_r[i]) begin
+        decide_skip[slot_way_r[i]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || phase_r == WALK_SETTLE_IN) begin
+      passed_skip_r <= '0;
+    end else if (cmd_r.kind == WCMD_MAINT) begin
+      passed_skip_r <= passed_skip_r | decide_skip | (set_step ? next_skip_r : '0);
+    end
+  end
 
   // Step the generator
   always_ff @(posedge i_clk) begin
@@ -323,7 +396,7 @@ module pt_set_walker
     end else begin
       if (alloc && !row_valid) begin
         if (gen_way_r == way_hi_r) begin
-          gen_way_r  <= way_lo_r;
+          gen_way_r  <= next_lo_r;
           gen_set_r  <= gen_set_r + 1'b1;
           gen_left_r <= gen_left_r - 1'b1;
         end else begin
@@ -333,7 +406,7 @@ module pt_set_walker
 
       if (dest_step) begin
         dest_slot_r <= dest_slot_r + 1'b1;
-        dest_way_r  <= way_lo_r;
+        dest_way_r  <= next_lo_r;
       end else if (alloc && row_valid) begin
         dest_way_r <= dest_way_r + 1'b1;
       end
@@ -426,6 +499,9 @@ module pt_set_walker
         WALK_RUN: begin
           if (pass_restart) begin
             preset_pass_r <= 1'b1;
+          end else if (pass_again) begin
+            settle_r <= WALK_SETTLE_W'(WALK_START_SETTLE);
+            phase_r  <= WALK_SETTLE_IN;
           end else if (run_end) begin
             settle_r <= WALK_SETTLE_W'(WALK_END_SETTLE);
             phase_r  <= WALK_SETTLE_OUT;
@@ -541,7 +617,7 @@ module pt_set_walker
       act           = 1'b0;
       act_op        = WOP_INVAL;
       act_writeback = cmd_r.writeback;
-      preset        = (cmd_r.kind == WCMD_CAR_ENTER) && preset_pass_r && slot_locked_r[i];
+      preset        = (cmd_r.kind == WCMD_CAR_ENTER) && preset_pass_r && slot_window_r[i];
       unique case (cmd_r.kind)
         WCMD_MAINT: begin
           act_writeback = cmd_r.op[0];
@@ -554,7 +630,7 @@ module pt_set_walker
         end
         WCMD_CAR_ENTER: begin
           act_writeback = mem_ready_r;
-          act           = slot_entry_r[i].valid && (slot_locked_r[i] || slot_in_range_r[i]);
+          act           = slot_entry_r[i].valid && (slot_window_r[i] || slot_in_range_r[i]);
         end
         default: act = slot_entry_r[i].valid;
       endcase
@@ -562,6 +638,11 @@ module pt_set_walker
         act           = 1'b1;
         act_op        = WOP_INVAL;
         act_writeback = 1'b0;
+      end
+
+      // Leave a skipped way alone, tag error included
+      if (cmd_r.kind == WCMD_MAINT && slot_skip_r[i]) begin
+        act = 1'b0;
       end
     end
 
@@ -646,11 +727,15 @@ module pt_set_walker
       if (fill[i]) begin
         slot_set_r[i]      <= cand_set;
         slot_way_r[i]      <= cand_way;
-        slot_locked_r[i]   <= {1'b0, cand_way} < cmd_r.car_ways;
+        slot_window_r[i]   <= {1'b0, cand_way} < cmd_r.car_ways;
         slot_want_row_r[i] <= range_rows_r && !row_valid;
       end else if (take_entry[i]) begin
         slot_want_row_r[i] <= 1'b0;
       end
+
+      // Follow the skip of the way, which the decision reads a cycle late. No way starts being
+      // skipped during a maintenance walk, so a way found open stays open until its operation.
+      slot_skip_r[i] <= skip_mask[slot_way_r[i]];
 
       // Find the window line of the way early, to keep its hash off the decision
       if (slot_state_r[i] == SLOT_HOLD) begin
@@ -813,6 +898,13 @@ module pt_set_walker
     assert property (@(posedge i_clk) disable iff (!i_rst_n) tries_r < 8'(WALK_TRIES_MAX));
   end
 
+  // No way starts being skipped while a maintenance walk runs
+  a_maint_locks_fall :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      phase_r != WALK_IDLE && cmd_r.kind == WCMD_MAINT |-> (skip_mask & ~$past(
+      skip_mask
+  )) == '0);
+
   a_row_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) row_push |-> !row_full);
 
@@ -828,6 +920,12 @@ module pt_set_walker
           o_hold_way[i] == o_hold_way[j]));
     end
   end
+
+  // No maintenance operation acts on a way that is skipped in that cycle
+  a_maint_open_way :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wop_valid && o_wop.hold < WALK_HOLD_W'(WALK_SLOTS) && cmd_r.kind == WCMD_MAINT &&
+      o_wop.kind inside {WOP_CLEAN, WOP_INVAL} |-> !skip_mask[o_wop.way]);
 `endif
 
 endmodule

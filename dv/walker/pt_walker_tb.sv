@@ -64,6 +64,8 @@ module pt_walker_tb;
   int unsigned                                      density;
   int unsigned                                      reset_walk_at;
   int unsigned                                      tag_err_pml;
+  int unsigned                                      exit_during;
+  int                                               exit_scope;
 
   // Design signals
   logic                                             clk;
@@ -77,6 +79,11 @@ module pt_walker_tb;
   logic          [  MAX_SLICES-1:0]                 walk_done;
   logic          [MEM_WR_SLOTS-1:0]                 wr_busy;
   logic          [MEM_WR_SLOTS-1:0]                 wr_free;
+  way_mask_t                                        lock_path          [2];
+  way_mask_t                                        lock_seen;
+  logic                                             live_path          [2];
+  logic                                             live_seen;
+  way_mask_t                                        skip_seen;
 
   logic          [  MAX_SLICES-1:0]                 wop_valid;
   logic          [  MAX_SLICES-1:0]                 wop_ready;
@@ -115,6 +122,8 @@ module pt_walker_tb;
       .i_rst_n          (rst_n),
       .i_slice_id       (slice_t'(s)),
       .i_mem_ready      (mem_ready),
+      .i_car_live       (live_seen),
+      .i_lock_mask      (lock_seen),
       .i_start          (walk_start[s]),
       .i_cmd            (walk_cmd),
       .o_busy           (walk_busy[s]),
@@ -145,6 +154,21 @@ module pt_walker_tb;
       .o_poison_idle    (psn_idle[s])
     );
   end
+
+  // The lock mask and CAR live reach a slice's walker in the cycle a walk start given with
+  // them does, two cycles after the controller's status
+  always_ff @(posedge clk) begin
+    lock_path[0] <= status.lock_mask;
+    lock_path[1] <= lock_path[0];
+    live_path[0] <= status.car_live;
+    live_path[1] <= live_path[0];
+  end
+
+  assign lock_seen = lock_path[1];
+  assign live_seen = live_path[1];
+
+  // Maintenance leaves a way alone only while it is locked and CAR is live
+  assign skip_seen = live_seen ? lock_seen : '0;
 
   // Reads of the stand-in slices and the poisoned lines they report
   typedef struct {
@@ -217,6 +241,8 @@ module pt_walker_tb;
   tcmd_t                        cur;
   bit                           cur_active;
   bit                           cur_live;
+  bit                           cur_exit;
+  bit                           cur_opened;
   bit                           cur_mem_ready;
   longint                       cur_start;
   int                           dones;
@@ -420,13 +446,20 @@ module pt_walker_tb;
     end
   endfunction
 
+  // Whether a maintenance walk leaves way w alone as locked. An exit of any mode during the
+  // walk opens the window ways of every set once any walk operation is accepted after the
+  // walker sees them open: sets passed before it are walked again.
+  function automatic bit window_locked(input int w);
+    return cur_live && !cur_opened && w < tb_car_ways;
+  endfunction
+
   // Ways a command inspects, from the image and pointers at its start
   function automatic bit walked(input int s, input int set, input int w);
     bit covered;
     if (s >= slices()) return 1'b0;
     unique case (cur.kind)
       WCMD_MAINT: begin
-        if (cur_live && w < tb_car_ways) return 1'b0;
+        if (window_locked(w)) return 1'b0;
         unique case (cur.scope)
           MSCOPE_SETWAY: return s == cur.slice && set == cur.set && w == cur.way;
           MSCOPE_RANGE: begin
@@ -470,7 +503,7 @@ module pt_walker_tb;
           end
           unique case (cur.kind)
             WCMD_MAINT: begin
-              eligible = !(cur_live && w < tb_car_ways);
+              eligible = !window_locked(w);
               unique case (cur.scope)
                 MSCOPE_RANGE:  eligible &= addr >= cur.start && addr <= cur.last;
                 MSCOPE_PART:   eligible &= l.part == cur.part;
@@ -648,7 +681,7 @@ module pt_walker_tb;
     end
     unique case (cur.kind)
       WCMD_MAINT: begin
-        ok = !(cur_live && op.way < tb_car_ways);
+        ok = !skip_seen[op.way];
         unique case (cur.scope)
           MSCOPE_RANGE:  ok &= addr >= cur.start && addr <= cur.last;
           MSCOPE_PART:   ok &= l.part == cur.part;
@@ -942,6 +975,8 @@ module pt_walker_tb;
           cur           = cmd_q.pop_front();
           cur_active    = 1'b1;
           cur_live      = tb_car_live;
+          cur_exit      = 1'b0;
+          cur_opened    = 1'b0;
           cur_mem_ready = mem_ready;
           cur_start     = cycle;
           start_img     = img;
@@ -996,11 +1031,14 @@ module pt_walker_tb;
             error($sformatf("slice %0d: hold %0d has too many operations", s, h));
           end
           if (h < WALK_SLOTS && !status.noretain) error("walk operation without noretain");
-          if (h < WALK_SLOTS && (cur.kind != WCMD_MAINT || cur_live)) begin
+          if (h < WALK_SLOTS && (cur.kind != WCMD_MAINT || (cur_live && !cur_exit))) begin
             if (status.lock_mask != lock_of(tb_car_ways)) error("lock mask during the walk");
           end
           if (cur.kind != WCMD_MAINT && status.car_live) error("CAR live during a CAR walk");
-          if (cur.kind == WCMD_MAINT && status.car_live != cur_live) error("CAR live changed");
+          if (cur.kind == WCMD_MAINT && !cur_exit && status.car_live != cur_live) begin
+            error("CAR live changed");
+          end
+          if (h < WALK_SLOTS && cur.kind == WCMD_MAINT && skip_seen == '0) cur_opened = 1'b1;
           outstanding[s][h]++;
           due = cycle + rand_range(1, max_latency);
           if (due > last_due[s]) last_due[s] = due;
@@ -1396,6 +1434,96 @@ module pt_walker_tb;
     wait_dones(target);
   endtask
 
+  // A random maintenance command whose scope takes in window lines: the whole cache, the CAR
+  // partition, a range inside the window or a window way (scope 0 to 3), or a random one of them
+  function automatic tcmd_t window_maint(input int scope);
+    tcmd_t       c;
+    line_addr_t  first;
+    line_addr_t  span;
+    int unsigned pick;
+    c     = random_maint();
+    span  = window_lines(tb_car_ways);
+    first = line_addr_t'(rand_range(0, 32'(span / 2)));
+    pick  = (scope >= 0) ? scope : rand_range(0, 3);
+    unique case (maint_scope_e'(pick))
+      MSCOPE_ALL: c.scope = MSCOPE_ALL;
+      MSCOPE_PART: begin
+        c.scope = MSCOPE_PART;
+        c.part  = tb_car_part;
+      end
+      MSCOPE_RANGE: begin
+        c.scope = MSCOPE_RANGE;
+        c.start = tb_car_base + first;
+        c.last  = tb_car_base + first + line_addr_t'(rand_range(0, 32'(span - 1 - first)));
+      end
+      default: begin
+        c.scope = MSCOPE_SETWAY;
+        c.way   = way_t'(rand_range(0, tb_car_ways - 1));
+      end
+    endcase
+    return c;
+  endfunction
+
+  // A maintenance command with a CAR exit given at a random point of it. The command must walk
+  // the window ways of every set once the walker sees them open, and never while skipped. A
+  // flush or discard exit runs its own walk after the command.
+  task automatic run_maint_exit(input tcmd_t c, input car_exit_e mode);
+    maint_req_t r;
+    tcmd_t      e;
+    int         target;
+    int         delay;
+    $display(
+        "[%0d] maintenance op %0d scope %0d start %h last %h part %0d set %0d way %0d slice %0d",
+        cycle, c.op, c.scope, c.start, c.last, c.part, c.set, c.way, c.slice);
+    busy_before();
+    r             = '0;
+    r.maint_start = 1'b1;
+    r.cmd         = base_cmd();
+    r.cmd.op      = c.op;
+    r.cmd.scope   = c.scope;
+    r.cmd.start   = c.start;
+    r.cmd.last    = c.last;
+    r.cmd.part    = c.part;
+    r.cmd.set     = c.set;
+    r.cmd.way     = c.way;
+    r.cmd.slice   = c.slice;
+    cmd_q.push_back(c);
+    target          = dones + 1;
+    maint_open      = 1'b1;
+    maint_req_cycle = cycle + 1;
+    pulse(r);
+    delay = ($urandom % 4 == 0) ? rand_range(0, 20) : rand_range(20, 4000);
+    while (delay > 0 && dones < target) begin
+      @(posedge clk);
+      delay--;
+    end
+    $display("[%0d] CAR exit during the command, mode %s", cycle, mode.name());
+    r           = '0;
+    r.car_exit  = 1'b1;
+    r.exit_mode = mode;
+    r.cmd       = base_cmd();
+    tb_car_live = 1'b0;
+    if (dones < target) cur_exit = 1'b1;
+    if (mode != CAR_EXIT_KEEP) begin
+      e      = '0;
+      e.kind = (mode == CAR_EXIT_FLUSH) ? WCMD_CAR_FLUSH : WCMD_CAR_DISCARD;
+      cmd_q.push_back(e);
+      car_open      = 1'b1;
+      car_req_cycle = cycle + 1;
+    end
+    pulse(r);
+    wait_dones(target);
+    $display("[%0d] window ways walked as open: %0d", cycle, cur_opened);
+
+    // Wait for the exit's own walk
+    if (mode != CAR_EXIT_KEEP) begin
+      wait_dones(target + 1);
+      $display("[%0d] exit walk done", cycle);
+    end
+    repeat (4) @(posedge clk);
+    if (status.car_live || status.lock_mask != '0) error("exit left CAR locked");
+  endtask
+
   // Reads with poisoned lines on a fresh image: every clean reported line is invalidated,
   // and nothing else changes
   task automatic run_poison();
@@ -1472,6 +1600,8 @@ module pt_walker_tb;
     if (!$value$plusargs("density=%d", density)) density = 25;
     if (!$value$plusargs("reset_walk=%d", reset_walk_at)) reset_walk_at = 0;
     if (!$value$plusargs("tag_err=%d", tag_err_pml)) tag_err_pml = 20;
+    if (!$value$plusargs("exit_during=%d", exit_during)) exit_during = 0;
+    if (!$value$plusargs("exit_scope=%d", exit_scope)) exit_scope = -1;
     void'($urandom(seed));
     $display("walker testbench: seed %0d, %0d slices, %0d CAR ways, exit %0d, %0d commands", seed,
              1 << slices_log2, car_ways, exit_mode, num_maint);
@@ -1531,7 +1661,12 @@ module pt_walker_tb;
       fresh_image(car_ways);
       run_maint(random_maint());
     end
-    car_exit(car_exit_e'(exit_mode));
+    if (exit_during != 0) begin
+      fresh_image(car_ways);
+      run_maint_exit(window_maint(exit_scope), car_exit_e'(exit_mode));
+    end else begin
+      car_exit(car_exit_e'(exit_mode));
+    end
     fresh_image(0);
     run_maint(random_maint());
 
