@@ -1,7 +1,7 @@
 Design review
 =============
 
-The microarchitecture was reviewed before design work by reviewers who had no part in it. They worked concrete cases through the plan and reported only faults they could show. A second review of the plan added the cases R1 to R6. The Murphi models then found the cases M1 to M5, each a rule the plan did not state. C1 to C5 are the corner cases of the requirements, which the reviewers worked without finding a fault. The set walker, the poisoned-line slots, the probe queue and the retention queue were added later and reviewed the same way, by a reviewer who read only the requirements, the microarchitecture and the interface specification; that review found WR1 to WR6. M6 and M7 come from the pipeline model once it let a hit go ahead of an older pass to its line. A third review of the same units, working cases through the interface specification and the microarchitecture, found WR7 to WR10. The revision of the slice boundary, which registers every wire between a slice and the rest of the block, was reviewed in the same way and found BR1 to BR3. Two faults found at the top level, a ``CAR_BASE`` write accepted while CAR was live and window checks made when a burst left its address queue, led to a review of every rule that ties a register write, a command or memory-ready to a cycle or to a burst's handshake, and then of the fixes themselves. It found HR1 to HR7. Each row gives the failing case, its severity, the fix that was made to the plan (or the reason for none), and the test or run that covers it. Tests are named as in ``dv/tests/testlist``; models are in ``model/``.
+The microarchitecture was reviewed before design work by reviewers who had no part in it. They worked concrete cases through the plan and reported only faults they could show. A second review of the plan added the cases R1 to R6. The Murphi models then found the cases M1 to M5, each a rule the plan did not state. C1 to C5 are the corner cases of the requirements, which the reviewers worked without finding a fault. The set walker, the poisoned-line slots, the probe queue and the retention queue were added later and reviewed the same way, by a reviewer who read only the requirements, the microarchitecture and the interface specification; that review found WR1 to WR6. M6 and M7 come from the pipeline model once it let a hit go ahead of an older pass to its line. A third review of the same units, working cases through the interface specification and the microarchitecture, found WR7 to WR10. The revision of the slice boundary, which registers every wire between a slice and the rest of the block, was reviewed in the same way and found BR1 to BR3. Two faults found at the top level, a ``CAR_BASE`` write accepted while CAR was live and window checks made when a burst left its address queue, led to a review of every rule that ties a register write, a command or memory-ready to a cycle or to a burst's handshake, and then of the fixes themselves. It found HR1 to HR7. HR8 came from a top-level latency measurement of the HR1 fix, and a review of every value that a walk or an injection takes once and uses later found HR9 to HR12. Each row gives the failing case, its severity, the fix that was made to the plan (or the reason for none), and the test or run that covers it. Tests are named as in ``dv/tests/testlist``; models are in ``model/``.
 
 
 .. list-table::
@@ -241,7 +241,7 @@ The microarchitecture was reviewed before design work by reviewers who had no pa
    * - HR1
      - Memory not ready, CAR live. A read and a write of the window wait in their ports' address queues behind a 64-line read and behind a write whose W beats are late, and a keep exit completes in cycle 0. The ingress compared each burst with the window only when it left the queue, so both answered SLVERR and the write was lost, though they were accepted inside the live window.
      - high
-     - Each burst that needs a class (accepted while memory is not ready, or hinted) takes it from the window registers of its handshake cycle. Its page passes through as many stages as the bounds take, and the class waits in a queue in burst order until the burst starts.
+     - Each burst that needs a class (accepted while memory is not ready, or hinted) takes it from the window registers of its handshake cycle. The class waits in a queue in burst order until the burst starts.
      - ``win_car_keep`` (cycles -6 to +4, queued and not), ``win_car_exit`` (flush and discard exits); every seed failed before the fix. Mutant row M80.
    * - HR2
      - A hinted write to a payload line waits behind a plain write with late W beats, and a ``STASHr_CFG`` write that enables the window completes in cycle 0. The write was classified by the window of the cycle it left the queue, and its lines by the layout of the cycle each was sent, so it became payload though it was accepted before the window existed.
@@ -261,15 +261,40 @@ The microarchitecture was reviewed before design work by reviewers who had no pa
    * - HR5
      - ``ERR_INJ_BITS`` is rewritten two cycles after ``ERR_INJ`` is armed, before the armed write lands. The slices form their flip masks from the live register, so the injection flips the new bits, where the specification says the write takes effect for the next arming.
      - medium
-     - None yet: the slices should take the bits from a copy made at the arming. Listed as a known issue.
-     - ``regs_inj_bits_pending`` (fails, listed in ``dv/tests/known_failures.txt``)
+     - The register file copies ``ERR_INJ_BITS`` when ``ERR_INJ`` is armed, and the slices take the bits from the copy. ``ERR_INJ_BITS`` reads back what was written.
+     - ``regs_inj_bits_pending`` (data and tag injections, rewrites 2 to 9 cycles after the arming); every seed failed before the fix
    * - HR6
      - CAR live, dirty window lines. A clean of the whole cache starts and a keep exit follows two cycles later. The maintenance controller takes the locked ways once at its launch, so the walk skips the window lines, and ``MAINT_DONE`` rises with them not in DRAM.
      - medium
-     - None yet: either the walker takes the lock state live, or a keep exit is refused while maintenance runs. Listed as a known issue.
-     - ``maint_keep_exit`` (fails, listed in ``dv/tests/known_failures.txt``)
+     - The walker takes the locked ways from the slice's configuration as it reaches each set, and walks the command again when a way it passed over locked has been unlocked by its end.
+     - ``maint_keep_exit`` (every operation and scope, 1, 2 and 4 slices); every seed failed before the fix. Walker testbench seeds 10 to 12.
    * - HR7
      - The pressure array takes ``SC_CFG.ALPHA`` in the stage before it forms the thresholds, so a sweep whose thresholds are formed in cycle 4 after the write still uses the old alpha, against the specification's cycle 4.
      - low
      - The specification now says cycle 5.
      - Read in the RTL only; no test measures the cycle.
+   * - HR8
+     - Memory not ready, CAR live, four slices, ports quiet. A read hit of the window takes 17 or 18 cycles from AR accepted to the first R beat, for every burst kind on every port, against the target of 16, because the burst waits two cycles for its class.
+     - medium
+     - The page is compared at the handshake with the bounds as they stand. The result is taken in the next cycle when the window configuration had not changed over the cycles that the bounds lag, and otherwise the page takes the two-stage compare, as before. A checked burst then starts in the cycle after its handshake, as an unchecked one does.
+     - ``win_car_hit_latency`` (12 burst kinds on 5 ports, WAYS 1, 3, 4 and 16); every seed failed before the fix
+   * - HR9
+     - CAR live with dirty window lines and a flush or discard exit mode. A clean of the whole cache starts, and the exit follows two cycles later. The exit's walk waits for the clean, and the clean skipped the ways that were still locked for the exit, so ``MAINT_DONE`` of the clean rose with none of the lines in DRAM, though CAR was no longer live. After a discard the data was lost.
+     - high
+     - A maintenance walk skips a locked way only while CAR is live. The ways stay locked for allocation until the exit's walk ends.
+     - ``maint_exit_walk`` (flush and discard, the three operations, range and whole cache); every seed failed before the fix. Walker testbench exits during a command.
+   * - HR10
+     - Memory not ready. A CAR entry starts, and memory-ready rises a few cycles later. The walker samples memory-ready once, when it starts, so every dirty line that the entry evicts afterwards is dropped rather than written back, although the interface specification says dirty copies are written back when memory is ready.
+     - medium
+     - None yet. The walker could sample memory-ready for each eviction, and the specification must then say that a line evicted while memory is not ready is dropped. Listed as a known issue.
+     - Shown by the review in a scratch test; no test of the suite drives it
+   * - HR11
+     - A maintenance command runs and ``CAR_CMD.ENTER`` is written during it. In the one cycle between the command's end and the entry's launch, ``noretain`` is low, so a slice can retain a line in the middle of the pair.
+     - low
+     - None. Data stays correct, because the entry's walk waits for the retention queue; only ``CNT_RET_INSERTS`` can differ from a count that assumes no retention. Listed as a known issue.
+     - Read in the RTL only
+   * - HR12
+     - A flush or discard exit raises ``MAINT_DONE`` in the cycle its lock mask clears, but the slices' allocation masks follow four cycles later, so a miss looked up in those cycles does not allocate in the former window ways.
+     - low
+     - None. The specification says that the ways are unlocked when ``MAINT_DONE`` is raised; the four cycles are listed as a known issue.
+     - Read in the RTL only
