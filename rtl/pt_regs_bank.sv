@@ -82,6 +82,7 @@ module pt_regs_bank
   maint_sel_t                   maint_sel_r;
   err_inj_t                     err_inj_r;
   inj_bits_t                    inj_bits_r;
+  inj_bits_t                    armed_bits_r;
   logic       [  INJ_QUIET-1:0] inj_quiet_r;
   logic                         inj_done;
 
@@ -155,6 +156,7 @@ module pt_regs_bank
       maint_sel_r   <= '0;
       err_inj_r     <= '0;
       inj_bits_r    <= '0;
+      armed_bits_r  <= '0;
     end else begin
       if (i_maint_cmd_en) begin
         maint_cmd_r.op    <= i_wdata[MAINT_OP_LSB+:2];
@@ -179,7 +181,8 @@ module pt_regs_bank
         maint_sel_r.slice <= i_wdata[MAINT_SEL_SLICE_LSB+:SLICE_W];
       end
       if (i_write_en && i_sel_err_inj) begin
-        err_inj_r <= err_inj_t'(i_wdata[ERR_INJ_W-1:0]);
+        err_inj_r    <= err_inj_t'(i_wdata[ERR_INJ_W-1:0]);
+        armed_bits_r <= inj_bits_r;
       end else if (inj_done) begin
         err_inj_r.arm <= 1'b0;
       end
@@ -202,9 +205,11 @@ module pt_regs_bank
   assign o_err_inj     = err_inj_r;
   assign o_inj_bits    = inj_bits_r;
 
-  // Injection: only the chosen slice sees the arming. For INJ_QUIET cycles after ERR_INJ
-  // is written the arming is withheld and a done is ignored, so a done of the previous
-  // arming cannot end the new one and the slice sees the arming drop before it starts.
+  // Injection: only the chosen slice sees the arming, with the bits of ERR_INJ_BITS as they
+  // stood at the ERR_INJ write, so a later ERR_INJ_BITS write waits for the next arming. For
+  // INJ_QUIET cycles after ERR_INJ is written the arming is withheld and a done is ignored, so
+  // a done of the previous arming cannot end the new one and the slice sees the arming drop
+  // before it starts.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       inj_quiet_r <= '0;
@@ -222,8 +227,8 @@ module pt_regs_bank
         o_inj[s].arm      = err_inj_r.arm && !(|inj_quiet_r);
         o_inj[s].tag      = err_inj_r.tag;
         o_inj[s].two_bits = err_inj_r.two_bits;
-        o_inj[s].bit_a    = inj_bits_r.bit_a;
-        o_inj[s].bit_b    = inj_bits_r.bit_b;
+        o_inj[s].bit_a    = armed_bits_r.bit_a;
+        o_inj[s].bit_b    = armed_bits_r.bit_b;
       end
     end
   end
@@ -361,5 +366,12 @@ module pt_regs_bank
 
   a_inj_one_slice :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(inj_arms));
+
+  // An armed injection keeps its bits
+  a_armed_bits_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_write_en && i_sel_err_inj) |=> $stable(
+      armed_bits_r
+  ));
 
 endmodule

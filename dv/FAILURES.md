@@ -6,11 +6,6 @@ No test run of the review, release, boundary, err, sys, stress, cover and sc lis
 
 Cases that fail on the current design, listed in `dv/tests/known_failures.txt` (the design is not changed for them yet):
 
-- `regs_inj_bits_pending` seeds 1 to 3: a write of `ERR_INJ_BITS` changes an injection that is already armed.
-  - Stimulus: `ERR_INJ_BITS` names two adjacent bits of word 0 of a data row, and `ERR_INJ` is armed with ARM and DOUBLE. `ERR_INJ_BITS` is rewritten to the same bits of word 3 two cycles later. A full-line write of 0x3809940 follows 12 cycles after the arming (seed 1), and then a read of the line. Later rounds rewrite 4, 7 and 9 cycles after the arming with other word pairs.
-  - Expected: SLVERR on beat 0 only, the slot of word 0, because a write of `ERR_INJ_BITS` takes effect for the next arming. The control round without a rewrite gives `RRESP 2 0 0 0`.
-  - Observed: `RRESP 0 2 0 0`, so word 3 is poisoned. All four rewrites took the new bits, in every seed.
-  - Cause: the slices form their flip masks from the live `ERR_INJ_BITS` register, not from a copy taken at the arming.
 - `maint_keep_exit` seeds 1 to 3: a clean of the whole cache misses window lines after a keep exit.
   - Stimulus: one slice, memory ready, CAR live with WAYS 2 and window 0x30800000. Full-line writes of 8 window lines in sets 64 to 456 all get B OKAY. `MAINT_CMD` clean of the whole cache is written in cycle 39414 and a keep `CAR_CMD.EXIT` in cycle 39416, which is accepted.
   - Expected: when `MAINT_DONE` is raised, all 8 lines hold their written data in DRAM, because the done guarantee covers every write acknowledged before the start and a keep exit makes the locked lines ordinary dirty lines.
