@@ -345,12 +345,13 @@ Register                           A write takes effect for
                                    neither live nor busy
 ``CAR_CMD.ENTER``                  ``STATUS.CAR_BUSY`` is set from cycle 1; the window is live when
                                    ``STATUS.CAR_LIVE`` is set and ``MAINT_DONE`` is raised
-keep ``CAR_CMD.EXIT``              ``STATUS.CAR_BUSY`` is set in cycles 1 and 2 only, so ``CAR_CTRL``
-                                   and ``CAR_BASE`` writes are refused in them. Bursts whose address is
-                                   accepted in cycle 1 or later see no live window, and the slices
-                                   release the locks for decisions in cycle 5 or later.
-flush, discard ``CAR_CMD.EXIT``    ``STATUS.CAR_BUSY`` is set from cycle 1; the ways are unlocked when
-                                   ``MAINT_DONE`` is raised
+keep ``CAR_CMD.EXIT``              ``STATUS.CAR_LIVE`` is clear from cycle 1. ``STATUS.CAR_BUSY`` is
+                                   set in cycles 1 and 2 only, so ``CAR_CTRL`` and ``CAR_BASE`` writes
+                                   are refused in them. Bursts whose address is accepted in cycle 1 or
+                                   later see no live window, and the slices release the locks for
+                                   decisions in cycle 5 or later.
+flush, discard ``CAR_CMD.EXIT``    ``STATUS.CAR_LIVE`` is clear and ``STATUS.CAR_BUSY`` set from cycle
+                                   1; the ways are unlocked when ``MAINT_DONE`` is raised
 ``MAINT_CMD`` with START           ``STATUS.MAINT_BUSY`` is set from cycle 1 and the command runs with
                                    the values of ``MAINT_START``, ``MAINT_END`` and ``MAINT_SEL`` of
                                    cycle 1; it is done when ``MAINT_DONE`` is raised

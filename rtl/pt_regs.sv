@@ -443,14 +443,15 @@ module pt_regs
   assign o_irq_err   = irq_out_r[IRQ_ERR_BIT];
   assign o_irq_maint = irq_out_r[IRQ_MAINT_BIT];
 
-  // Assemble STATUS
+  // Assemble STATUS. CAR_LIVE drops with the exit pulse, a cycle before the controller's flag,
+  // so a read whose setup cycle follows the exit write sees the window ended, as bursts do.
   always_comb begin
     status_word                        = '0;
     status_word[STATUS_INIT_DONE_BIT]  = i_init_done;
     status_word[STATUS_MEM_READY_BIT]  = i_mem_ready;
     status_word[STATUS_IDLE_BIT]       = i_idle;
     status_word[STATUS_EMPTY_BIT]      = i_empty;
-    status_word[STATUS_CAR_LIVE_BIT]   = car_live;
+    status_word[STATUS_CAR_LIVE_BIT]   = car_live && !o_maint_req.car_exit;
     status_word[STATUS_CAR_BUSY_BIT]   = car_busy;
     status_word[STATUS_MAINT_BUSY_BIT] = maint_busy;
   end
