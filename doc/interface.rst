@@ -234,7 +234,7 @@ Error injection flips bits of the next row stored after ``ERR_INJ`` is written w
 Registers
 ---------
 
-Registers are 32 bits wide at word-aligned APB addresses. Every access completes in its first access cycle (PREADY high), except while the block leaves reset (Clock and reset). A read or write of an unmapped address, a write with PSTRB other than all ones, and a write of an illegal value return PSLVERR and change nothing; a read then returns zero. Reserved bits read as zero and ignore writes. Write-only registers and fields (``CAR_CMD``, ``MAINT_CMD.START`` and ``CNT_CLEAR``) read as zero. Writes to read-only registers are ignored and complete with OKAY. PPROT is ignored. Registers whose reset value is not given reset to zero, except ``STASHr_CFG``, which resets with HDR_LINES and NUM_BUFS at 1.
+Registers are 32 bits wide at word-aligned APB addresses. Every access completes in its first access cycle (PREADY high), except while the block leaves reset (Clock and reset). A read returns the values that the registers hold in its setup cycle, or in the last waited access cycle when it waits while the block leaves reset. A read or write of an unmapped address, a write with PSTRB other than all ones, and a write of an illegal value return PSLVERR and change nothing; a read then returns zero. Reserved bits read as zero and ignore writes. Write-only registers and fields (``CAR_CMD``, ``MAINT_CMD.START`` and ``CNT_CLEAR``) read as zero. Writes to read-only registers are ignored and complete with OKAY. PPROT is ignored. Registers whose reset value is not given reset to zero, except ``STASHr_CFG``, which resets with HDR_LINES and NUM_BUFS at 1.
 
 ==========  ==================  ======  ==================================================
 Address     Name                Access  Contents
@@ -345,12 +345,13 @@ Register                           A write takes effect for
                                    neither live nor busy
 ``CAR_CMD.ENTER``                  ``STATUS.CAR_BUSY`` is set from cycle 1; the window is live when
                                    ``STATUS.CAR_LIVE`` is set and ``MAINT_DONE`` is raised
-keep ``CAR_CMD.EXIT``              ``STATUS.CAR_BUSY`` is set in cycles 1 and 2 only, so ``CAR_CTRL``
-                                   and ``CAR_BASE`` writes are refused in them. Bursts whose address is
-                                   accepted in cycle 1 or later see no live window, and the slices
-                                   release the locks for decisions in cycle 5 or later.
-flush, discard ``CAR_CMD.EXIT``    ``STATUS.CAR_BUSY`` is set from cycle 1; the ways are unlocked when
-                                   ``MAINT_DONE`` is raised
+keep ``CAR_CMD.EXIT``              ``STATUS.CAR_LIVE`` is clear from cycle 1. ``STATUS.CAR_BUSY`` is
+                                   set in cycles 1 and 2 only, so ``CAR_CTRL`` and ``CAR_BASE`` writes
+                                   are refused in them. Bursts whose address is accepted in cycle 1 or
+                                   later see no live window, and the slices release the locks for
+                                   decisions in cycle 5 or later.
+flush, discard ``CAR_CMD.EXIT``    ``STATUS.CAR_LIVE`` is clear and ``STATUS.CAR_BUSY`` set from cycle
+                                   1; the ways are unlocked when ``MAINT_DONE`` is raised
 ``MAINT_CMD`` with START           ``STATUS.MAINT_BUSY`` is set from cycle 1 and the command runs with
                                    the values of ``MAINT_START``, ``MAINT_END`` and ``MAINT_SEL`` of
                                    cycle 1; it is done when ``MAINT_DONE`` is raised

@@ -6,11 +6,6 @@ No test run of the review, release, boundary, err, sys, stress, cover and sc lis
 
 Cases that fail on the current design, listed in `dv/tests/known_failures.txt` (the design is not changed for them yet):
 
-- `regs_inj_bits_pending` seeds 1 to 3: a write of `ERR_INJ_BITS` changes an injection that is already armed.
-  - Stimulus: `ERR_INJ_BITS` names two adjacent bits of word 0 of a data row, and `ERR_INJ` is armed with ARM and DOUBLE. `ERR_INJ_BITS` is rewritten to the same bits of word 3 two cycles later. A full-line write of 0x3809940 follows 12 cycles after the arming (seed 1), and then a read of the line. Later rounds rewrite 4, 7 and 9 cycles after the arming with other word pairs.
-  - Expected: SLVERR on beat 0 only, the slot of word 0, because a write of `ERR_INJ_BITS` takes effect for the next arming. The control round without a rewrite gives `RRESP 2 0 0 0`.
-  - Observed: `RRESP 0 2 0 0`, so word 3 is poisoned. All four rewrites took the new bits, in every seed.
-  - Cause: the slices form their flip masks from the live `ERR_INJ_BITS` register, not from a copy taken at the arming.
 - `win_car_exit` seeds 2, 4 and 6: a flush exit before memory-ready holds bursts until memory-ready.
   - Stimulus: memory not ready, CAR live with one way (1, 2 or 4 slices), a flush `CAR_CMD.EXIT` written in cycle 0, and 26 reads and writes accepted in cycles -4 to +2, some queued behind a 64-line read or a write whose W beats are held for 3,000 cycles.
   - Expected by the test: every burst completes within 2,000 cycles while memory stays not ready, those of lines still cached served, those of removed lines SLVERR, those accepted in cycle 1 or later SLVERR at once.
