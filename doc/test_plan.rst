@@ -704,7 +704,7 @@ Within a segment the five ports keep 2 to 12 requests open each, with IDs mostly
    * - Set cooperation
      - CTRL switches between serial and parallel probes and between SRRIP and tree-PLRU. SC_CFG is rewritten with ALPHA from 0 to 63 and an SCT_LIMIT of 0 to 4 other than the one in force, so the limit changes at every write. In a tight phase of 3,000 to 6,000 cycles in every segment, nine in ten accesses go to 40 lines of two sets of one slice, with masks of two to four ways, parallel probes, and write-backs slowed by 70% AW and W back-pressure and B after 200 to 400 cycles until the write-back buffers fill, so that retained copies in the few destination sets are displaced, and wait to be read out, while their lines are wanted again.
    * - Partition masks
-     - The masks of all eight partitions are rewritten to one, two, eight or random ways. Once in each run a partition's mask shrinks to one way when 32 memory reads are open (or after 4,000 cycles), most of them misses of that partition in the hot sets, and the misses go on between two audits, so that the second audit sees the partition's new lines in that way only.
+     - The masks of all eight partitions are rewritten to one, two, eight or random ways. Once in each run a partition's mask shrinks to one way when 32 memory reads are open, most of them misses of that partition in the hot sets, and the misses go on between two audits, so that the second audit sees the partition's new lines in that way only. The memory latency is 400 cycles while the test waits for the misses. If 32 reads are not open within 4,000 cycles, the wait is repeated once on fresh lines with the memory's AR, AW and W back-pressure off and B at its default delay. A shrink with fewer than 32 reads open fails the run.
    * - Stash
      - Three windows of random geometry (buffers of 2 to 16 KiB, 1 to 8 header lines, 1 to 8 buffers), each sometimes disabled. The radios send hinted header writes, partial and whole, and hinted payload writes of one to four lines, some into another radio's window or into the buffer past the last.
    * - Cache-as-RAM

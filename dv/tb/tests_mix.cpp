@@ -1857,8 +1857,7 @@ void MixTest::shrink_pending() {
   const int part = static_cast<int>(env_.rng() % 4);
   const int way = static_cast<int>(env_.rng() % kScWays);
   const int saved = depth_;
-  const int saved_min = env_.ddr.knobs.lat_min;
-  const int saved_max = env_.ddr.knobs.lat_max;
+  const DdrKnobs ddr = env_.ddr.knobs;
   std::array<PortKnobs, kNumPorts> knobs;
   for (int p = 0; p < kNumPorts; p++) {
     knobs[p] = env_.port[p]->knobs;
@@ -1866,21 +1865,33 @@ void MixTest::shrink_pending() {
     env_.port[p]->knobs.r_stall = env_.port[p]->knobs.b_stall = 0;
   }
   focus_pct_ = 70;
-  for (int i = 0; i < 4000 && focus_.size() < 64; i++) {
-    const uint64_t hot = hot_[env_.rng() % hot_.size()];
-    const uint64_t line = fresh_line(slice_of(hot, slices_log2_), static_cast<int>(hot % kScSets));
-    if (part_of(line) == part) focus_.push_back(line);
-  }
   depth_ = 12;
   env_.ddr.knobs.lat_min = env_.ddr.knobs.lat_max = 400;
   note_latency();
-  const uint64_t begin = env_.cycle;
+
+  // Wait for the misses, and if they stay short, wait once more on fresh lines with the memory
+  // side's back-pressure off. Stalled write-backs can hold the misses back for the whole wait.
   uint64_t open = 0;
-  while (env_.cycle - begin < 4000 && !env_.hung) {
-    top_up();
-    tick(4);
-    open = memory_reads_open();
-    if (open >= 32) break;
+  for (int attempt = 0; attempt < 2 && open < 32 && !env_.hung; attempt++) {
+    if (attempt > 0) {
+      env_.note("%llu memory reads open after 4000 cycles, so the memory side's stalls go off",
+                static_cast<unsigned long long>(open));
+      env_.ddr.knobs.ar_stall = env_.ddr.knobs.aw_stall = env_.ddr.knobs.w_stall = 0;
+      env_.ddr.knobs.b_lat_min = env_.ddr.knobs.b_lat_max = 0;
+      focus_.clear();
+    }
+    for (int i = 0; i < 4000 && focus_.size() < 64; i++) {
+      const uint64_t hot = hot_[env_.rng() % hot_.size()];
+      const uint64_t line = fresh_line(slice_of(hot, slices_log2_), static_cast<int>(hot % kScSets));
+      if (part_of(line) == part) focus_.push_back(line);
+    }
+    const uint64_t begin = env_.cycle;
+    while (env_.cycle - begin < 4000 && !env_.hung) {
+      top_up();
+      tick(4);
+      open = memory_reads_open();
+      if (open >= 32) break;
+    }
   }
   env_.note("PART_MASK%d shrinks to way %d with %llu memory reads open", part, way,
             static_cast<unsigned long long>(open));
@@ -1896,8 +1907,7 @@ void MixTest::shrink_pending() {
   focus_.clear();
   for (int p = 0; p < kNumPorts; p++) env_.port[p]->knobs = knobs[p];
   depth_ = saved;
-  env_.ddr.knobs.lat_min = saved_min;
-  env_.ddr.knobs.lat_max = saved_max;
+  env_.ddr.knobs = ddr;
 }
 
 // Two sets of one slice, forty lines in all, narrow masks, parallel probes and write-backs slow
