@@ -652,6 +652,8 @@ In the flush seeds of ``win_car_exit``, 12 to 16 of the 26 bursts stay open unti
 
 On the block before misses took memory-ready from their burst's handshake, every seed of ``win_car_exit`` failed. In the discard seeds a read queued behind the 64-line read, of a line in set 0, stayed open until memory-ready rose, and the design's assertion against memory traffic before memory-ready then fired. In the keep seeds the lost window line answered OKAY to every burst accepted in cycle 0 or before that ended on it.
 
+On the block whose checked bursts waited two cycles for their window class, every read of ``win_car_hit_latency`` took 17 cycles when its first beat lay in the low 32 bytes of its line and 18 when it lay in the high 32 bytes, in every seed.
+
 A CAR entry takes 37,800 to 39,800 cycles of each CAR run, and the final clean-and-invalidate of the whole cache about 19,000 cycles of every run.
 
 On the block before each burst took its window class at its address handshake, ``win_car_keep``, ``win_stash_cfg`` and ``win_stash_base`` failed on every seed. Every queued burst accepted in cycle 0 or before was judged by the new window. Across the keep exit, every queued read and write accepted in cycle 0 or before answered SLVERR (6 of the 24 bursts in each seed), and those writes were not performed. Every queued hinted write from cycle -6 to 0 took the class of the new stash window. Of the hinted writes with nothing ahead of them, every one accepted in cycle 0 was misclassified, and so were some from cycle -5 to -1 whose pair's first write still waited for its W beats. No burst accepted in cycle 1 or later was misclassified. ``win_car_base`` passed on that block, which already refused ``CAR_BASE`` writes while CAR was live or busy. On the block before that, seeds 1 and 2 (one locked way) failed, because the writes completed without PSLVERR and ``CAR_BASE`` read back the new value, while seeds 3 and 4 passed.
@@ -683,16 +685,18 @@ These tests check that memory-ready is judged per burst when its address is acce
      - Memory-ready, CAR
    * - ``regs_inj_bits_pending``
      - 3
-     - ``ERR_INJ_BITS`` rewritten 2 to 9 cycles after ``ERR_INJ`` is armed, each time with bits that would change the outcome. A data injection armed for two bits of one word poisons a full-line write only in that word's 16-byte slot. A tag injection lands in the install of a read miss, and the next read of the line shows the armed bits: a tag bit gives a miss and a tag error logged at the address of the flipped tag, the parity bit one logged at the line's own address, two source bits (DOUBLE) an uncorrectable meta code, and a partition bit a corrected hit with nothing logged. A tag error must be logged with ``ERR_STATUS.KIND`` 1, the slice, set and way 0 of the entry, syndrome bit 0 set for a parity error and bits 6:1 set for a meta code error, and one uncorrectable count. Fails on the current design (``dv/FAILURES.md``).
+     - ``ERR_INJ_BITS`` rewritten 2 to 9 cycles after ``ERR_INJ`` is armed, each time with bits that would change the outcome. A data injection armed for two bits of one word poisons a full-line write only in that word's 16-byte slot. A tag injection lands in the install of a read miss, and the next read of the line shows the armed bits: a tag bit gives a miss and a tag error logged at the address of the flipped tag, the parity bit one logged at the line's own address, two source bits (DOUBLE) an uncorrectable meta code, and a partition bit a corrected hit with nothing logged. A tag error must be logged with ``ERR_STATUS.KIND`` 1, the slice, set and way 0 of the entry, syndrome bit 0 set for a parity error and bits 6:1 set for a meta code error, and one uncorrectable count.
      - Errors, Register writes
    * - ``maint_keep_exit``
      - 12
-     - CAR live with two locked ways and eight dirty window lines in sets 128 to 464. A clean, invalidate or clean-and-invalidate is started, and a keep exit follows 2 to 6 cycles later, before the walk reaches the written lines. The scope is a range over the whole window, the CAR partition, the set and way of one written line, or the whole cache. Seeds 1 to 12 take each operation with each scope once, with 1, 2 and 4 slices. The specification does not say when a set/way command inspects its way, so its exit follows only 2 or 3 cycles after the start, and its check takes it that the inspection comes in the fifth cycle after the exit or later. At ``MAINT_DONE`` a clean or a clean-and-invalidate must have every written line of its scope in DRAM with its data, and an invalidate must have written none of them back. After an invalidate or a clean-and-invalidate, a read of each line must miss and return DRAM's data, and over the partition or the whole cache ``CNT_OCCUPANCYp`` of the scope must read zero. Fails on the current design (``dv/FAILURES.md``).
+     - CAR live with two locked ways and eight dirty window lines in sets 128 to 464. A clean, invalidate or clean-and-invalidate is started, and a keep exit follows 2 to 6 cycles later, before the walk reaches the written lines. The scope is a range over the whole window, the CAR partition, the set and way of one written line, or the whole cache. Seeds 1 to 12 take each operation with each scope once, with 1, 2 and 4 slices. The specification does not say when a set/way command inspects its way, so its exit follows only 2 or 3 cycles after the start, and its check takes it that the inspection comes in the fifth cycle after the exit or later. At ``MAINT_DONE`` a clean or a clean-and-invalidate must have every written line of its scope in DRAM with its data, and an invalidate must have written none of them back. After an invalidate or a clean-and-invalidate, a read of each line must miss and return DRAM's data, and over the partition or the whole cache ``CNT_OCCUPANCYp`` of the scope must read zero.
      - Maintenance, CAR
    * - ``maint_exit_walk``
      - 8
-     - CAR live with two locked ways and eight dirty window lines in sets 128 to 464, with ``CAR_CTRL.EXIT`` set to flush or discard. A clean, invalidate or clean-and-invalidate of the whole cache or of a range over the whole window is started, and ``CAR_CMD.EXIT`` follows 2 to 6 cycles later, so CAR is no longer live when the walk reaches the written lines. Seeds 1 to 8 take each operation with both exit modes, each mode with both scopes, and 1, 2 and 4 slices. Both commands raise the one ``MAINT_DONE`` bit and the specification does not order them, so each ``MAINT_DONE`` is given to the command that ``STATUS.MAINT_BUSY`` or ``CAR_BUSY`` then shows done, and one ``MAINT_DONE`` counts for both when they finish together. At the command's ``MAINT_DONE`` a clean or a clean-and-invalidate must have every written line in DRAM with its data, and after an invalidate or a clean-and-invalidate the backdoor must find none of them in the cache. ``STATUS.CAR_LIVE`` must read clear right after the exit. Once both are done the cache must be empty, and each window line must hold in DRAM its written data (or zeros) after a clean of it or after a flush with a clean, DRAM's old data with no write-back after a discard with an invalidate, and either of the two otherwise. Fails on the current design.
+     - CAR live with two locked ways and eight dirty window lines in sets 128 to 464, with ``CAR_CTRL.EXIT`` set to flush or discard. A clean, invalidate or clean-and-invalidate of the whole cache or of a range over the whole window is started, and ``CAR_CMD.EXIT`` follows 2 to 6 cycles later, so CAR is no longer live when the walk reaches the written lines. Seeds 1 to 8 take each operation with both exit modes, each mode with both scopes, and 1, 2 and 4 slices. Both commands raise the one ``MAINT_DONE`` bit and the specification does not order them, so each ``MAINT_DONE`` is given to the command that ``STATUS.MAINT_BUSY`` or ``CAR_BUSY`` then shows done, and one ``MAINT_DONE`` counts for both when they finish together. At the command's ``MAINT_DONE`` a clean or a clean-and-invalidate must have every written line in DRAM with its data, and after an invalidate or a clean-and-invalidate the backdoor must find none of them in the cache. ``STATUS.CAR_LIVE`` must read clear right after the exit. Once both are done the cache must be empty, and each window line must hold in DRAM its written data (or zeros) after a clean of it or after a flush with a clean, DRAM's old data with no write-back after a discard with an invalidate, and either of the two otherwise.
      - Maintenance, CAR
+
+On the block whose maintenance walks took the locked ways once at their launch, every seed of ``maint_keep_exit`` and ``maint_exit_walk`` failed: at the command's ``MAINT_DONE`` none of the written lines was in DRAM after a clean, and every one was still cached after an invalidate. On the block whose slices took the injection bits from the live ``ERR_INJ_BITS``, every rewrite of ``regs_inj_bits_pending`` took the new bits, in every seed. All three pass on every seed on the current design.
 
 On the block whose slices judged memory-ready and the live window at P3, every seed of the first three tests failed: a lost line read with memory-ready rising 1 or 2 cycles after the handshake returned OKAY with DRAM data, full-line and partial writes were acknowledged OKAY and allocated, the burst across the keep exit never returned its last line, and a read whose memory-ready fell after its handshake returned SLVERR. With line requests carrying their burst's memory-ready, all three pass on every seed.
 
