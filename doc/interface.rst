@@ -234,7 +234,7 @@ Error injection flips bits of the next row stored after ``ERR_INJ`` is written w
 Registers
 ---------
 
-Registers are 32 bits wide at word-aligned APB addresses. Every access completes in its first access cycle (PREADY high), except while the block leaves reset (Clock and reset). A read returns the values that the registers hold in its setup cycle, or in the last waited access cycle when it waits while the block leaves reset. A read or write of an unmapped address, a write with PSTRB other than all ones, and a write of an illegal value return PSLVERR and change nothing; a read then returns zero. Reserved bits read as zero and ignore writes. Write-only registers and fields (``CAR_CMD``, ``MAINT_CMD.START`` and ``CNT_CLEAR``) read as zero. Writes to read-only registers are ignored and complete with OKAY. PPROT is ignored. Registers whose reset value is not given reset to zero, except ``STASHr_CFG``, which resets with HDR_LINES and NUM_BUFS at 1.
+Registers are 32 bits wide at word-aligned APB addresses. Every access completes in its first access cycle (PREADY high), except while the block leaves reset (Clock and reset). A read or write of an unmapped address, a write with PSTRB other than all ones, and a write of an illegal value return PSLVERR and change nothing; a read then returns zero. Reserved bits read as zero and ignore writes. Write-only registers and fields (``CAR_CMD``, ``MAINT_CMD.START`` and ``CNT_CLEAR``) read as zero. Writes to read-only registers are ignored and complete with OKAY. PPROT is ignored. Registers whose reset value is not given reset to zero, except ``STASHr_CFG``, which resets with HDR_LINES and NUM_BUFS at 1.
 
 ==========  ==================  ======  ==================================================
 Address     Name                Access  Contents

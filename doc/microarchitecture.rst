@@ -554,9 +554,9 @@ With these, no AR leaves while a write of its line is in the table, which ``a_re
 
 ``pt_err_log`` captures the seventeen sources straight from their wires and picks the lowest valid one: slice s source k is numbered 4s + k (older data half, younger data half, tag, fill), and the memory port is 16. A cycle can bring 41 uncorrectable and 32 corrected words, and both counts take them in one addition. The report is logged when ``ERR_STATUS.VALID`` is clear after any write-one-to-clear of the same cycle; every other report of that cycle, and any report while VALID stays set, sets OVERFLOW. The counts lag the reports by two cycles, saturate, and a write to ``ERR_COUNT`` drops the increments still on their way. ``pt_counters`` captures the four slices' events straight from their wires, sums each kind per partition in a second stage and adds the sums in a third. Each 32-bit event counter adds its sum to its low 16 bits, and the carry selects the high half plus one, which a register holds ready, so no carry runs through all 32 bits and the count is exact in every cycle. ``CNT_CLEAR`` zeroes the miss, hit and retention counters with the events of those kinds still in its pipeline: the sums of the capture stage are dropped in the cycle of the clear and in the next.
 
-The register file decodes PADDR in the APB setup phase into one-hot select flops, and takes PWDATA and PSTRB there as well. A read is answered from flops: the read multiplexer works on the setup-phase decode, and the read word and the unmapped-address error are registered in the setup phase, so PRDATA and a read's PSLVERR need no APB input in the access cycle. The word register is loaded with zero in every other cycle, so PRDATA is zero outside a read's access phase. In the access phase each register is enabled by its own select, full strobes and its own value check. A write's PSLVERR is formed in the access cycle from the registered decode and the value checks of that cycle, and a flop set in the setup phase marks the transfer as a write, so PSEL and PWRITE are not on that path either. The decode and the setup-phase copies sit in ``pt_regs_decode``, and the control, CAR, maintenance and injection registers with their command pulses in ``pt_regs_bank``. ``pt_regs`` keeps the value checks, the stash windows, the read multiplexer, the error log, the counters and the interrupts.
+The register file decodes PADDR in the APB setup phase into one-hot select flops, and takes PWDATA and PSTRB there as well. In the access phase each register is enabled by its own select, full strobes and its own value check, while PSLVERR is still formed from the whole decode, so the access-phase timing seen on APB is unchanged. PRDATA, and whether PSLVERR takes the write checks or the unmapped-read check, come from flops set in the setup phase alone, so PSEL and PWRITE of the access cycle reach neither the read multiplexer nor the 32 data outputs. Only PSEL and PENABLE gate PSLVERR. The decode and the setup-phase copies sit in ``pt_regs_decode``, and the control, CAR, maintenance and injection registers with their command pulses in ``pt_regs_bank``. ``pt_regs`` keeps the value checks, the stash windows, the read multiplexer, the error log, the counters and the interrupts.
 
-PREADY is low while the block reset or either of its stages is low (``i_out_en``) and in the first cycle out of reset. The decode takes its copies, and the read path its word and error, in the setup phase and again in every waited access cycle, so a transfer whose setup phase met the decode in reset completes with a full decode and a read returns the register values of the cycle before its completing access cycle. Only the access cycle with PREADY high writes a register. The slices take the configuration from a register of the register file (``cfg_t``, with the stash windows zero, because no slice reads them) and each slice its injection from a register of its own, so no logic lies between these registers and the slice wires. An ``ERR_INJ`` write withholds the arming and ignores a done for ``INJ_QUIET`` (6) cycles, because a done of the previous arming can take that long to come back through the registers on both sides of the boundary. The same write copies ``ERR_INJ_BITS`` into the armed bits that the slices receive, so a later ``ERR_INJ_BITS`` write changes what the register reads but not an injection already armed.
+PREADY is low while the block reset or either of its stages is low (``i_out_en``) and in the first cycle out of reset. The decode takes its copies in the setup phase and again in every waited access cycle, so a transfer whose setup phase met the decode in reset completes with a full decode, and only the access cycle with PREADY high writes a register. The slices take the configuration from a register of the register file (``cfg_t``, with the stash windows zero, because no slice reads them) and each slice its injection from a register of its own, so no logic lies between these registers and the slice wires. An ``ERR_INJ`` write withholds the arming and ignores a done for ``INJ_QUIET`` (6) cycles, because a done of the previous arming can take that long to come back through the registers on both sides of the boundary. The same write copies ``ERR_INJ_BITS`` into the armed bits that the slices receive, so a later ``ERR_INJ_BITS`` write changes what the register reads but not an injection already armed.
 
 A legal write of ``MAINT_CMD.START``, ``CAR_CMD.ENTER`` or ``CAR_CMD.EXIT`` becomes a one-cycle pulse in ``maint_req_t`` in the cycle after the access, with the walk command built from the registers (a keep exit is sent as a flush kind with ``exit_mode`` keep). A command just issued counts as busy for two cycles, so a following write cannot start a second command before the controller shows the first. A maintenance start is also refused while a CAR walk runs. Writes of ``CAR_CTRL`` and ``CAR_BASE`` are refused on the same CAR busy flag and while CAR is live, because the ingress and the slices take the window from these registers, not from the controller's copy of the command.
 

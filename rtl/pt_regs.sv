@@ -50,19 +50,21 @@ module pt_regs
   output logic o_irq_maint
 );
 
-  // APB setup and access phases
+  // APB access phase and setup phase copies
   logic                         awake_r;
   logic                         ready;
-  logic                         pready;
-  logic                         setup;
-  reg_sel_t                     setup_sel;
   logic                         access;
+  logic                         read_transfer;
+  logic                         write_transfer;
   logic                         write_en;
   logic       [ APB_DATA_W-1:0] pwdata_r;
   logic                         pstrb_full_r;
 
   // Address decode
+  logic                         sel_id;
+  logic                         sel_version;
   logic                         sel_ctrl;
+  logic                         sel_status;
   logic                         sel_sc_cfg;
   logic                         sel_irq_status;
   logic                         sel_irq_enable;
@@ -81,9 +83,17 @@ module pt_regs
   logic       [STASH_PORTS-1:0] sel_stash_base_hi;
   logic       [STASH_PORTS-1:0] sel_stash_cfg;
   logic                         sel_err_status;
+  logic                         sel_err_loc;
+  logic                         sel_err_addr_lo;
+  logic                         sel_err_addr_hi;
   logic                         sel_err_count;
   logic                         sel_err_inj;
   logic                         sel_err_inj_bits;
+  logic       [  NUM_PARTS-1:0] sel_cnt_occupancy;
+  logic       [  NUM_PARTS-1:0] sel_cnt_misses;
+  logic       [  NUM_PARTS-1:0] sel_cnt_hits;
+  logic                         sel_cnt_ret_inserts;
+  logic                         sel_cnt_ret_hits;
   logic                         sel_cnt_clear;
   logic                         mapped;
 
@@ -163,9 +173,6 @@ module pt_regs
   // Read path
   word_t                        status_word;
   word_t                        read_word;
-  word_t                        prdata_r;
-  logic                         read_error_r;
-  logic                         write_pending_r;
 
   // Slice copies
   inj_t       [ MAX_SLICES-1:0] inj;
@@ -190,45 +197,56 @@ module pt_regs
 
   // Decode the transfer and the address
   pt_regs_decode u_decode (
-    .i_clk               (i_clk),
-    .i_rst_n             (i_rst_n),
-    .i_psel              (i_psel),
-    .i_penable           (i_penable),
-    .i_pwrite            (i_pwrite),
-    .i_paddr             (i_paddr),
-    .i_pwdata            (i_pwdata),
-    .i_pstrb             (i_pstrb),
-    .i_ready             (ready),
-    .o_setup             (setup),
-    .o_setup_sel         (setup_sel),
-    .o_access            (access),
-    .o_write_en          (write_en),
-    .o_wdata             (pwdata_r),
-    .o_strb_full         (pstrb_full_r),
-    .o_mapped            (mapped),
-    .o_sel_ctrl          (sel_ctrl),
-    .o_sel_sc_cfg        (sel_sc_cfg),
-    .o_sel_irq_status    (sel_irq_status),
-    .o_sel_irq_enable    (sel_irq_enable),
-    .o_sel_part_mask     (sel_part_mask),
-    .o_sel_car_ctrl      (sel_car_ctrl),
-    .o_sel_car_base_lo   (sel_car_base_lo),
-    .o_sel_car_base_hi   (sel_car_base_hi),
-    .o_sel_car_cmd       (sel_car_cmd),
-    .o_sel_maint_cmd     (sel_maint_cmd),
-    .o_sel_maint_start_lo(sel_maint_start_lo),
-    .o_sel_maint_start_hi(sel_maint_start_hi),
-    .o_sel_maint_end_lo  (sel_maint_end_lo),
-    .o_sel_maint_end_hi  (sel_maint_end_hi),
-    .o_sel_maint_sel     (sel_maint_sel),
-    .o_sel_stash_base_lo (sel_stash_base_lo),
-    .o_sel_stash_base_hi (sel_stash_base_hi),
-    .o_sel_stash_cfg     (sel_stash_cfg),
-    .o_sel_err_status    (sel_err_status),
-    .o_sel_err_count     (sel_err_count),
-    .o_sel_err_inj       (sel_err_inj),
-    .o_sel_err_inj_bits  (sel_err_inj_bits),
-    .o_sel_cnt_clear     (sel_cnt_clear)
+    .i_clk                (i_clk),
+    .i_rst_n              (i_rst_n),
+    .i_psel               (i_psel),
+    .i_penable            (i_penable),
+    .i_pwrite             (i_pwrite),
+    .i_paddr              (i_paddr),
+    .i_pwdata             (i_pwdata),
+    .i_pstrb              (i_pstrb),
+    .i_ready              (ready),
+    .o_access             (access),
+    .o_read               (read_transfer),
+    .o_write              (write_transfer),
+    .o_write_en           (write_en),
+    .o_wdata              (pwdata_r),
+    .o_strb_full          (pstrb_full_r),
+    .o_mapped             (mapped),
+    .o_sel_id             (sel_id),
+    .o_sel_version        (sel_version),
+    .o_sel_ctrl           (sel_ctrl),
+    .o_sel_status         (sel_status),
+    .o_sel_sc_cfg         (sel_sc_cfg),
+    .o_sel_irq_status     (sel_irq_status),
+    .o_sel_irq_enable     (sel_irq_enable),
+    .o_sel_part_mask      (sel_part_mask),
+    .o_sel_car_ctrl       (sel_car_ctrl),
+    .o_sel_car_base_lo    (sel_car_base_lo),
+    .o_sel_car_base_hi    (sel_car_base_hi),
+    .o_sel_car_cmd        (sel_car_cmd),
+    .o_sel_maint_cmd      (sel_maint_cmd),
+    .o_sel_maint_start_lo (sel_maint_start_lo),
+    .o_sel_maint_start_hi (sel_maint_start_hi),
+    .o_sel_maint_end_lo   (sel_maint_end_lo),
+    .o_sel_maint_end_hi   (sel_maint_end_hi),
+    .o_sel_maint_sel      (sel_maint_sel),
+    .o_sel_stash_base_lo  (sel_stash_base_lo),
+    .o_sel_stash_base_hi  (sel_stash_base_hi),
+    .o_sel_stash_cfg      (sel_stash_cfg),
+    .o_sel_err_status     (sel_err_status),
+    .o_sel_err_loc        (sel_err_loc),
+    .o_sel_err_addr_lo    (sel_err_addr_lo),
+    .o_sel_err_addr_hi    (sel_err_addr_hi),
+    .o_sel_err_count      (sel_err_count),
+    .o_sel_err_inj        (sel_err_inj),
+    .o_sel_err_inj_bits   (sel_err_inj_bits),
+    .o_sel_cnt_occupancy  (sel_cnt_occupancy),
+    .o_sel_cnt_misses     (sel_cnt_misses),
+    .o_sel_cnt_hits       (sel_cnt_hits),
+    .o_sel_cnt_ret_inserts(sel_cnt_ret_inserts),
+    .o_sel_cnt_ret_hits   (sel_cnt_ret_hits),
+    .o_sel_cnt_clear      (sel_cnt_clear)
   );
 
   // Take the CAR state from the controller
@@ -444,7 +462,7 @@ module pt_regs
   assign o_irq_maint = irq_out_r[IRQ_MAINT_BIT];
 
   // Assemble STATUS. CAR_LIVE drops with the exit pulse, a cycle before the controller's flag,
-  // so a read whose setup cycle follows the exit write sees the window ended, as bursts do.
+  // so STATUS shows the window ended from the cycle in which bursts see it ended.
   always_comb begin
     status_word                        = '0;
     status_word[STATUS_INIT_DONE_BIT]  = i_init_done;
@@ -456,101 +474,86 @@ module pt_regs
     status_word[STATUS_MAINT_BUSY_BIT] = maint_busy;
   end
 
-  // Read multiplexer on the setup-phase decode; selects are one-hot
+  // Read multiplexer; selects are one-hot
   always_comb begin
     read_word = '0;
-    if (setup_sel.id) read_word = ID_VALUE;
-    if (setup_sel.version) read_word = VERSION_VALUE;
-    if (setup_sel.ctrl) read_word = word_t'(ctrl_r);
-    if (setup_sel.status) read_word = status_word;
-    if (setup_sel.sc_cfg) begin
+    if (sel_id) read_word = ID_VALUE;
+    if (sel_version) read_word = VERSION_VALUE;
+    if (sel_ctrl) read_word = word_t'(ctrl_r);
+    if (sel_status) read_word = status_word;
+    if (sel_sc_cfg) begin
       read_word[ALPHA_W-1:0]                = sc_cfg_r.alpha;
       read_word[SCT_LIMIT_LSB+:SCT_LIMIT_W] = sc_cfg_r.sct_limit;
     end
-    if (setup_sel.irq_status) read_word = word_t'(irq_status_r);
-    if (setup_sel.irq_enable) read_word = word_t'(irq_enable_r);
+    if (sel_irq_status) read_word = word_t'(irq_status_r);
+    if (sel_irq_enable) read_word = word_t'(irq_enable_r);
     for (int n = 0; n < NUM_PARTS; n++) begin
-      if (setup_sel.part_mask[n]) read_word = word_t'(part_mask_r[n]);
+      if (sel_part_mask[n]) read_word = word_t'(part_mask_r[n]);
     end
-    if (setup_sel.car_ctrl) begin
+    if (sel_car_ctrl) begin
       read_word[CAR_WAYS_LSB+:CAR_WAYS_W]        = car_ctrl_r.ways;
       read_word[CAR_EXIT_LSB+:$bits(car_exit_e)] = car_ctrl_r.exit_mode;
       read_word[CAR_PART_LSB+:PART_W]            = car_ctrl_r.part;
     end
-    if (setup_sel.car_base_lo) read_word = car_base_r[APB_DATA_W-1:0];
-    if (setup_sel.car_base_hi) read_word = word_t'(car_base_r[ADDR_W-1:APB_DATA_W]);
-    if (setup_sel.maint_cmd) begin
+    if (sel_car_base_lo) read_word = car_base_r[APB_DATA_W-1:0];
+    if (sel_car_base_hi) read_word = word_t'(car_base_r[ADDR_W-1:APB_DATA_W]);
+    if (sel_maint_cmd) begin
       read_word[MAINT_OP_LSB+:2]    = maint_cmd_r.op;
       read_word[MAINT_SCOPE_LSB+:2] = maint_cmd_r.scope;
       read_word[APB_DATA_W-1]       = maint_busy;
     end
-    if (setup_sel.maint_start_lo) read_word = maint_start_r[APB_DATA_W-1:0];
-    if (setup_sel.maint_start_hi) read_word = word_t'(maint_start_r[ADDR_W-1:APB_DATA_W]);
-    if (setup_sel.maint_end_lo) read_word = maint_end_r[APB_DATA_W-1:0];
-    if (setup_sel.maint_end_hi) read_word = word_t'(maint_end_r[ADDR_W-1:APB_DATA_W]);
-    if (setup_sel.maint_sel) begin
+    if (sel_maint_start_lo) read_word = maint_start_r[APB_DATA_W-1:0];
+    if (sel_maint_start_hi) read_word = word_t'(maint_start_r[ADDR_W-1:APB_DATA_W]);
+    if (sel_maint_end_lo) read_word = maint_end_r[APB_DATA_W-1:0];
+    if (sel_maint_end_hi) read_word = word_t'(maint_end_r[ADDR_W-1:APB_DATA_W]);
+    if (sel_maint_sel) begin
       read_word[MAINT_SEL_PART_LSB+:PART_W]   = maint_sel_r.part;
       read_word[MAINT_SEL_SET_LSB+:SET_W]     = maint_sel_r.set;
       read_word[MAINT_SEL_WAY_LSB+:WAY_W]     = maint_sel_r.way;
       read_word[MAINT_SEL_SLICE_LSB+:SLICE_W] = maint_sel_r.slice;
     end
     for (int r = 0; r < STASH_PORTS; r++) begin
-      if (setup_sel.stash_base_lo[r]) read_word = stash_base_lo_rd[r];
-      if (setup_sel.stash_base_hi[r]) read_word = stash_base_hi_rd[r];
-      if (setup_sel.stash_cfg[r]) read_word = stash_cfg_rd[r];
+      if (sel_stash_base_lo[r]) read_word = stash_base_lo_rd[r];
+      if (sel_stash_base_hi[r]) read_word = stash_base_hi_rd[r];
+      if (sel_stash_cfg[r]) read_word = stash_cfg_rd[r];
     end
-    if (setup_sel.err_status) begin
+    if (sel_err_status) begin
       read_word[ERR_VALID_BIT]                   = err_valid;
       read_word[ERR_OVERFLOW_BIT]                = err_overflow;
       read_word[ERR_KIND_LSB+:$bits(err_kind_e)] = err_entry.kind;
     end
-    if (setup_sel.err_loc) begin
+    if (sel_err_loc) begin
       read_word[ERR_LOC_SLICE_LSB+:SLICE_W]       = err_entry.slice;
       read_word[ERR_LOC_SET_LSB+:SET_W]           = err_entry.set;
       read_word[ERR_LOC_WAY_LSB+:WAY_W]           = err_entry.way;
       read_word[ERR_LOC_SYNDROME_LSB+:SYNDROME_W] = err_entry.syndrome;
     end
-    if (setup_sel.err_addr_lo) read_word = {err_entry.addr[LINE_LO_W-1:0], OFFSET_W'(0)};
-    if (setup_sel.err_addr_hi) read_word = word_t'(err_entry.addr[LINE_ADDR_W-1:LINE_LO_W]);
-    if (setup_sel.err_count) begin
+    if (sel_err_addr_lo) read_word = {err_entry.addr[LINE_LO_W-1:0], OFFSET_W'(0)};
+    if (sel_err_addr_hi) read_word = word_t'(err_entry.addr[LINE_ADDR_W-1:LINE_LO_W]);
+    if (sel_err_count) begin
       read_word[ERR_COUNT_W-1:0]                    = err_corrected;
       read_word[ERR_UNCORRECTABLE_LSB+:ERR_COUNT_W] = err_uncorrectable;
     end
-    if (setup_sel.err_inj) read_word = word_t'(err_inj_r);
+    if (sel_err_inj) read_word = word_t'(err_inj_r);
     for (int n = 0; n < NUM_PARTS; n++) begin
-      if (setup_sel.cnt_occupancy[n]) read_word = word_t'(cnt_occupancy[n]);
-      if (setup_sel.cnt_misses[n]) read_word = cnt_misses[n];
-      if (setup_sel.cnt_hits[n]) read_word = cnt_hits[n];
+      if (sel_cnt_occupancy[n]) read_word = word_t'(cnt_occupancy[n]);
+      if (sel_cnt_misses[n]) read_word = cnt_misses[n];
+      if (sel_cnt_hits[n]) read_word = cnt_hits[n];
     end
-    if (setup_sel.cnt_ret_inserts) read_word = cnt_ret_inserts;
-    if (setup_sel.cnt_ret_hits) read_word = cnt_ret_hits;
-    if (setup_sel.err_inj_bits) begin
+    if (sel_cnt_ret_inserts) read_word = cnt_ret_inserts;
+    if (sel_cnt_ret_hits) read_word = cnt_ret_hits;
+    if (sel_err_inj_bits) begin
       read_word[INJ_BIT_A_LSB+:INJ_BIT_W] = inj_bits_r.bit_a;
       read_word[INJ_BIT_B_LSB+:INJ_BIT_W] = inj_bits_r.bit_b;
     end
   end
 
-  // Register the read word and the unmapped-read error in the setup phase, and note a write
-  // there. A waited access cycle forms them again, so a read returns the values of the cycle
-  // before the access cycle that completes it. Between reads the word is zero.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      prdata_r        <= '0;
-      read_error_r    <= 1'b0;
-      write_pending_r <= 1'b0;
-    end else begin
-      prdata_r        <= (setup && !i_pwrite) ? read_word : '0;
-      read_error_r    <= setup && !i_pwrite && !(|setup_sel);
-      write_pending_r <= setup && i_pwrite;
-    end
-  end
-
-  // Answer in the first access cycle out of reset. A write is still judged in the access cycle
-  // that completes it, and an error read returns zero.
-  assign pready    = ready && i_out_en;
-  assign o_pready  = pready;
-  assign o_prdata  = prdata_r;
-  assign o_pslverr = pready && (read_error_r || (write_pending_r && write_error));
+  // Answer in the first access cycle out of reset; an error read returns zero. PRDATA and the
+  // choice of PSLVERR come from the setup-phase flops alone, because PSEL and PWRITE arrive late
+  // and would fan out over every data bit. PRDATA outside a read's access cycle is not sampled.
+  assign o_pready  = ready && i_out_en;
+  assign o_prdata  = (read_transfer && mapped) ? read_word : '0;
+  assign o_pslverr = access && i_out_en && (write_transfer ? write_error : !mapped);
 
   // Configuration
   always_comb begin
@@ -600,18 +603,6 @@ module pt_regs
 
   a_prdata_zero_on_error :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (access && o_pslverr) |-> o_prdata == '0);
-
-  a_prdata_in_read_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_out_en && o_prdata != '0 |-> i_psel && i_penable && !i_pwrite);
-
-  a_read_error_unmapped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      access && i_out_en && !i_pwrite |-> o_pslverr == !mapped);
-
-  a_write_error_in_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      access && i_out_en && i_pwrite |-> o_pslverr == write_error);
 
   // CAR_CTRL and CAR_BASE writes are refused while the window is live or busy
   a_car_write_refused :

@@ -159,44 +159,6 @@ package pt_regs_pkg;
     logic   arm;
   } err_inj_t;
 
-  // One-hot register selects
-  typedef struct packed {
-    logic                   id;
-    logic                   version;
-    logic                   ctrl;
-    logic                   status;
-    logic                   sc_cfg;
-    logic                   irq_status;
-    logic                   irq_enable;
-    logic [NUM_PARTS-1:0]   part_mask;
-    logic                   car_ctrl;
-    logic                   car_base_lo;
-    logic                   car_base_hi;
-    logic                   car_cmd;
-    logic                   maint_cmd;
-    logic                   maint_start_lo;
-    logic                   maint_start_hi;
-    logic                   maint_end_lo;
-    logic                   maint_end_hi;
-    logic                   maint_sel;
-    logic [STASH_PORTS-1:0] stash_base_lo;
-    logic [STASH_PORTS-1:0] stash_base_hi;
-    logic [STASH_PORTS-1:0] stash_cfg;
-    logic                   err_status;
-    logic                   err_loc;
-    logic                   err_addr_lo;
-    logic                   err_addr_hi;
-    logic                   err_count;
-    logic                   err_inj;
-    logic                   err_inj_bits;
-    logic [NUM_PARTS-1:0]   cnt_occupancy;
-    logic [NUM_PARTS-1:0]   cnt_misses;
-    logic [NUM_PARTS-1:0]   cnt_hits;
-    logic                   cnt_ret_inserts;
-    logic                   cnt_ret_hits;
-    logic                   cnt_clear;
-  } reg_sel_t;
-
 
   // STASHr_CFG fields
   localparam int unsigned STASH_BUF_SIZE_LSB = 0;
