@@ -102,7 +102,7 @@ Slack is in ps at the slow (WC) and fast (BC) corners at 1,667 ps. Every net of 
 Slice
 -----
 
-The slice on commit d574251 meets every check but setup at the slow corner:
+The slice on commit 8b2de80 meets every check:
 
 .. list-table::
    :header-rows: 1
@@ -110,35 +110,40 @@ The slice on commit d574251 meets every check but setup at the slow corner:
    * - Figure
      - Value
    * - Cells after synthesis
-     - 223,965 (52,148 registers), and 164 RAM macros, 274,963 um2
+     - 223,186 (52,199 registers), and 164 RAM macros, 274,941 um2
    * - Port registers at their pins
-     - 2,379, within 9.6 um of their pins, and 290 ports left to the placer
+     - 2,379, within 8.4 um of their pins, and 290 ports left to the placer
    * - Clock tree
-     - 52,348 sinks, 3,058 buffers, 48.2 ps of setup skew
+     - 52,399 sinks, 2,383 buffers, 47.1 ps of setup skew
    * - Router
-     - no violation after 8 rounds (37,271 after the first), every one of 292,316 signal nets routed
+     - no violation after 10 rounds (36,837 after the first), every one of 288,898 signal nets routed
    * - Final layout
-     - 283,317 cells and 164 macros, 286,359.1 um2, which is 47% of a core of 605,670 um2, on a die of 782.4 um square
+     - 279,898 cells and 164 macros, 286,307.8 um2, which is 47% of a core of 605,628 um2, on a die of 782.4 um square
    * - Setup
-     - **−52.4 ps** at WC on 4 endpoints (TNS −81.1 ps), +216.6 ps at BC
+     - +5.7 ps at WC and +186.8 ps at BC, no failing endpoint
    * - Hold
-     - +43.2 ps at WC and +14.7 ps at BC, no failing endpoint
+     - +43.7 ps at WC and +16.9 ps at BC, no failing endpoint
    * - Equivalence
-     - equivalent to the RTL, with the 164 RAMs compared at their pins, in 69 s
+     - equivalent to the RTL, with the 164 RAMs compared at their pins, in 3.0 min
    * - Run time
-     - 12.9 min, of which the flow took 10.3 min, at a peak of 5.9 GB in detailed routing
+     - 56 min, of which the flow took 51.6 min, at a peak of 5.7 GB in detailed routing, on a machine shared with other runs
 
-The failing endpoints lie behind the lookup's P3 decision, on paths from the tag RAMs' read data and the P3 entry select into p3_r and the retention queue's offer (``syn/failing_paths.tcl`` on the routed wires):
+The paths with less than 120 ps of slack at WC (``syn/failing_paths.tcl`` with ``PATHS_SLACK=120`` on the routed wires) are led by the lookup:
 
-==========================================  ================================  =========  =====  ===========================  ========  ====================
-Start                                       End                               Endpoints  Slack  Logic / buffers / wire (ps)  Distance  On the path
-==========================================  ================================  =========  =====  ===========================  ========  ====================
-tag RAM ``rd_out`` (way 14)                 lookup ``p3_r``                   2          −52.4  1,080 / 287 / 94             444 um    19 gates, 11 buffers
-tag array row select ``row_hot_r`` (way 6)  lookup ``p3_r``                   1          −7.7   1,140 / 332 / 81             93 um     17 gates, 5 buffers
-lookup ``p3_entry_sel_r``                   retention queue ``offer_dest_r``  1          −3.7   959 / 505 / 85               178 um    21 gates, 14 buffers
-==========================================  ================================  =========  =====  ===========================  ========  ====================
+===========================  ===================================  =========  =====  ===========================  ========  ====================
+Start                        End                                  Endpoints  Slack  Logic / buffers / wire (ps)  Distance  On the path
+===========================  ===================================  =========  =====  ===========================  ========  ====================
+tag RAM ``rd_out`` (way 11)  lookup ``p3_r`` (hit)                4          5.7    1,067 / 140 / 149            336 um    16 gates, 4 buffers
+slice ``tag_err_r``          ``o_err``                            5          42.0   7 / 130 / 23                 208 um    1 gate, 2 buffers
+data array ``row4_r``        data RAM ``wd_in``                   2          53.9   736 / 479 / 160              651 um    9 gates, 9 buffers
+lookup ``p3_entry_sel_r``    retention queue ``offer_dest_r``     9          60.0   1,099 / 232 / 103            110 um    19 gates, 6 buffers
+lookup ``p3_entry_sel_r``    retention queue ``offer_install_r``  1          64.7   1,110 / 237 / 101            98 um     18 gates, 6 buffers
+tag RAM ``rd_out`` (way 13)  tag report ``o_inval_valid``         1          69.6   853 / 287 / 173              389 um    14 gates, 5 buffers
+lookup ``p3_entry_sel_r``    slice control ``o_dop_valid``        1          89.1   882 / 399 / 165              452 um    14 gates, 12 buffers
+lookup ``p3_r``              lookup ``p1_pass_r``                 7          108.3  823 / 502 / 104              497 um    18 gates, 16 buffers
+===========================  ===================================  =========  =====  ===========================  ========  ====================
 
-In the worst path the tag RAM's clock pin is reached 48 ps after that of ``p3_r``, which is most of the miss. The slice's layout on commit 205e4b2, before line requests carried ``not_ready``, met every check (setup +33.9 ps at WC and +180.8 ps at BC, hold +40.6 and +16.6 ps, 281,462 cells). The worst setup slack of the slice has moved by up to about 250 ps between runs of nearly the same RTL and settings, and the path from the tag RAMs into ``p3_r`` has been among the worst in every run. It must be shortened in the RTL before the slice can be signed off.
+The tag RAM to ``p3_r`` path is still the worst. It has lost three of its 19 gates, but its logic takes about as long as before (1,067 ps against 1,080 ps on commit d574251), of which the RAM's read takes 218 ps and the row select 276 ps. The RAM's clock pin is reached 70 ps after that of ``p3_r``. The retention queue's offer, which missed by 3.7 ps on commit d574251, now has 60.0 ps. The worst setup slack of the slice has moved by up to about 250 ps between runs of nearly the same RTL and settings, so the tag RAM path must be shortened further before the slice can be signed off with margin.
 
 The flow's settings for the slice come from its earlier layouts:
 
