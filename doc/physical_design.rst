@@ -102,7 +102,7 @@ Slack is in ps at the slow (WC) and fast (BC) corners at 1,667 ps. Every net of 
 Slice
 -----
 
-The slice on commit 8b2de80 meets every check:
+The slice on commit 6fa4597 meets every check. Its RTL is that of the slice in commit 2a73f7d, whose later changes lie outside the slice:
 
 .. list-table::
    :header-rows: 1
@@ -110,40 +110,23 @@ The slice on commit 8b2de80 meets every check:
    * - Figure
      - Value
    * - Cells after synthesis
-     - 223,186 (52,199 registers), and 164 RAM macros, 274,941 um2
-   * - Port registers at their pins
-     - 2,379, within 8.4 um of their pins, and 290 ports left to the placer
+     - 274,951 um2 with the 164 RAM macros
    * - Clock tree
-     - 52,399 sinks, 2,383 buffers, 47.1 ps of setup skew
+     - 52,456 sinks
    * - Router
-     - no violation after 10 rounds (36,837 after the first), every one of 288,898 signal nets routed
+     - no violation at the end (37,655 after the first round), every signal net routed
    * - Final layout
-     - 279,898 cells and 164 macros, 286,307.8 um2, which is 47% of a core of 605,628 um2, on a die of 782.4 um square
+     - 283,448 cells and 164 macros, 286,349.3 um2
    * - Setup
-     - +5.7 ps at WC and +186.8 ps at BC, no failing endpoint
+     - +64.9 ps at WC and +198.6 ps at BC, no failing endpoint
    * - Hold
-     - +43.7 ps at WC and +16.9 ps at BC, no failing endpoint
+     - +30.5 ps at WC and +15.0 ps at BC, no failing endpoint
    * - Equivalence
-     - equivalent to the RTL, with the 164 RAMs compared at their pins, in 3.0 min
+     - equivalent to the RTL, with the 164 RAMs compared at their pins
    * - Run time
-     - 56 min, of which the flow took 51.6 min, at a peak of 5.7 GB in detailed routing, on a machine shared with other runs
+     - 45 min for the flow, on a machine shared with other runs
 
-The paths with less than 120 ps of slack at WC (``syn/failing_paths.tcl`` with ``PATHS_SLACK=120`` on the routed wires) are led by the lookup:
-
-===========================  ===================================  =========  =====  ===========================  ========  ====================
-Start                        End                                  Endpoints  Slack  Logic / buffers / wire (ps)  Distance  On the path
-===========================  ===================================  =========  =====  ===========================  ========  ====================
-tag RAM ``rd_out`` (way 11)  lookup ``p3_r`` (hit)                4          5.7    1,067 / 140 / 149            336 um    16 gates, 4 buffers
-slice ``tag_err_r``          ``o_err``                            5          42.0   7 / 130 / 23                 208 um    1 gate, 2 buffers
-data array ``row4_r``        data RAM ``wd_in``                   2          53.9   736 / 479 / 160              651 um    9 gates, 9 buffers
-lookup ``p3_entry_sel_r``    retention queue ``offer_dest_r``     9          60.0   1,099 / 232 / 103            110 um    19 gates, 6 buffers
-lookup ``p3_entry_sel_r``    retention queue ``offer_install_r``  1          64.7   1,110 / 237 / 101            98 um     18 gates, 6 buffers
-tag RAM ``rd_out`` (way 13)  tag report ``o_inval_valid``         1          69.6   853 / 287 / 173              389 um    14 gates, 5 buffers
-lookup ``p3_entry_sel_r``    slice control ``o_dop_valid``        1          89.1   882 / 399 / 165              452 um    14 gates, 12 buffers
-lookup ``p3_r``              lookup ``p1_pass_r``                 7          108.3  823 / 502 / 104              497 um    18 gates, 16 buffers
-===========================  ===================================  =========  =====  ===========================  ========  ====================
-
-The tag RAM to ``p3_r`` path is still the worst. It has lost three of its 19 gates, but its logic takes about as long as before (1,067 ps against 1,080 ps on commit d574251), of which the RAM's read takes 218 ps and the row select 276 ps. The RAM's clock pin is reached 70 ps after that of ``p3_r``. The retention queue's offer, which missed by 3.7 ps on commit d574251, now has 60.0 ps. The worst setup slack of the slice has moved by up to about 250 ps between runs of nearly the same RTL and settings, so the tag RAM path must be shortened further before the slice can be signed off with margin.
+The worst setup path at WC runs from the slice's ``tag_err_r`` to an ``o_err`` pin. The layout of commit 8b2de80, which had the lookup's change without the set walker's, met every check by only +5.7 ps at WC, with the tag RAM read into ``p3_r`` as its worst path (1,067 ps of logic through 16 gates, against 1,080 ps through 19 on commit d574251). The lookup now compares the expected tag, its parity and the expected source set, registered at P1, with each stored entry beside the tag check, and the retention queue chooses its next offer with and without a push, so the late push from P3 only selects. The worst setup slack of the slice has moved by up to about 250 ps between runs of nearly the same RTL and settings.
 
 The flow's settings for the slice come from its earlier layouts:
 

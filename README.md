@@ -71,7 +71,7 @@ All figures are with four slices and the registered slice boundary, from the CI 
 
 | Target | Required | Measured | Test |
 |---|---|---|---|
-| Unloaded read hit, AR accepted to first R beat | at most 16 cycles | 15 cycles for a line-aligned read (15 with retention on), 16 for the worst of 12 burst kinds on every port | `perf_hit_latency`, `sc_perf_hit_latency`, `release_hit_latency_kinds` |
+| Unloaded read hit, AR accepted to first R beat | at most 16 cycles | 15 cycles for a line-aligned read (15 with retention on), 16 for the worst of 12 burst kinds on every port, also for hits of the live CAR window before memory-ready | `perf_hit_latency`, `sc_perf_hit_latency`, `release_hit_latency_kinds`, `win_car_hit_latency` |
 | Read hit behind a miss of another ID on the same port | at most 16 cycles | 16 cycles | `resp_order` |
 | Each serial secondary probe | at most 3 cycles | +3 for the first probe, +1 for each further one | `sc_perf_probe` |
 | Five ports of random 64-byte read hits, share of R beats | at least 90% | 100.0% worst port for line-aligned reads (100.0% with retention on); 61.9% for reads at random 16-byte offsets (Known issues) | `perf_hit_bandwidth`, `sc_perf_hit_bandwidth`, `release_hit_bandwidth_unaligned` |
@@ -123,7 +123,6 @@ A target runs at most `JOBS` tests, builds, seeds, proofs or mutants at a time (
 
 Each line is a miss (a target, check or feature not yet met), a weakness found by a test, a probe or by reading the design, or a limit of the specification, with its reason. The runs that fail on the current design are listed in `dv/tests/known_failures.txt` and described in `dv/FAILURES.md`.
 
-- Miss: the slice's layout (`make pnr LAYOUTS=slice`) misses setup by 52.4 ps at WC on four endpoints, a tag RAM read of way 14 into the P3 record through 19 gates and 11 buffers over 444 um, with the RAM's clock 48 ps late. The same flow met every check on the RTL before line requests carried `not_ready` (+33.9 ps), and this path was not changed, so the run-to-run spread of the flow decides it. It was laid out once on this RTL.
 - Miss: the whole block (`make pnr LAYOUTS=top`) routes with no violation and is equivalent, but misses setup by 1,125.3 ps at WC and 290.6 ps at BC. Paths of the channel still run in one cycle across it: APB read data and PSLVERR from `i_psel`, `i_pwrite` and the ingress, the reset input gating AXI outputs 1.6 mm away, the error log's capture, the reorder buffer's R data and the response crossbar's select, and the 1.0 to 1.5 mm wires between the crossbars and the slice pins. These need registers in the RTL. Its 84 error-log endpoints from slice bits tied to constants are untimed.
 - Miss: `make synth` misses setup by 76.9 ps on the memory port's read queue select (fan-out 39) into the read path's blocked flag through 17 gates, and by up to 24.5 ps on two walker-to-arbiter paths in one of the four slices.
 - Miss: the data array laid out alone misses setup at the slow corner by 133.3 ps, because of long wires into its RAM pins, though it meets the clock inside the slice.
@@ -157,9 +156,12 @@ Each line is a miss (a target, check or feature not yet met), a weakness found b
 - Weakness: while victim selections keep retrying on a full write-back buffer, MSHR passes can hold off new requests to the same bank.
 - Weakness: the state RAM and the SCT take a write on every valid P3 pass, which costs RAM write power, because a pass that changes nothing writes its own view back.
 - Weakness: a select chooses its victim and reads its destinations' pressures from the RAM words without the forwarding, so it relies on the arbiter's select interlock, which `make formal` assumes (`lookup_fwd`) and assertions check in simulation.
-- Weakness: a write of `ERR_INJ_BITS` changes an injection that is already armed, because the slices form their flip masks from the live register, where the specification says it takes effect for the next arming (`regs_inj_bits_pending`, a known failure).
-- Weakness: a clean or invalidate of the whole cache that runs when a keep exit from CAR arrives keeps skipping the unlocked window lines, because the maintenance controller takes the locked ways at its launch, so `MAINT_DONE` can rise with those lines dirty and not in DRAM (`maint_keep_exit`, a known failure).
 - Weakness, by reading the design: `STATUS.IDLE` does not cover a CAR or maintenance command for the first cycles after its write, so a `CTRL.SLICES` change on an empty, disabled block written within about 8 cycles of `CAR_CMD.ENTER` or `MAINT_CMD.START` can be accepted while that walk uses the old slice count. No test drives it.
+- Weakness: a CAR entry samples memory-ready once, when its walk starts, so when memory-ready rises during the entry the dirty lines that the entry evicts afterwards are dropped, not written back. The specification says dirty copies are written back when memory is ready, without saying when that is sampled. A review showed it in a scratch test; no test of the suite drives it (design review HR10).
+- Weakness: a maintenance command during which CAR is exited walks its whole scope a second time, because the walker cannot tell which of the sets it has passed held lines of the former window ways. Such a command can take up to twice as long.
+- Weakness, by reading the design: in the one cycle between the end of a maintenance command and the launch of a `CAR_CMD.ENTER` written during it, new retentions are not held off, so `CNT_RET_INSERTS` can count one retention that a model holding them off for the whole pair would not (design review HR11). Data is not affected.
+- Weakness, by reading the design: a flush or discard exit raises `MAINT_DONE` four cycles before the slices allocate in the former window ways again, where the specification says the ways are unlocked when `MAINT_DONE` is raised (design review HR12).
+- Limit of the specification: a maintenance walk that has passed the window's sets while CAR was live has skipped its locked ways, so a keep exit that arrives after that, before `MAINT_DONE`, leaves the former window lines as they were. The specification skips locked ways while CAR is live and does not say which moment of the walk counts.
 - Weakness: a not-ready write never probes retained copies, so it answers SLVERR for a line that survives only as a retained copy, where a read would be served from the copy. It needs memory-ready to fall after rising.
 - Limit of the specification: it does not say whether a burst that meets the write-backs of a flush exit from CAR before memory-ready may wait for memory-ready. The design holds it, and the bursts behind it on its port, until memory-ready (`win_car_exit` seeds 2, 4 and 6, known failures).
 - Limit of the specification: it does not say whether one engine's command refuses the other's. `CAR_CMD.ENTER` during a maintenance command is accepted and both raise `MAINT_DONE`, while `MAINT_CMD.START` during a CAR walk is refused (`regs_legal_engines` reports it).
