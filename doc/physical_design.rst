@@ -6,29 +6,31 @@ Poteau-LLC is laid out in the ASAP7 PDK with its SRAM macros, at one clock of 1,
 Synthesis and timing
 --------------------
 
-You synthesize and time the whole block with ``make synth``. It synthesizes the block at the slow corner and times the netlist with an ideal clock and wires estimated by fan-out, and then times hold at the fast corner. On the RTL of commit d574251 it gave these figures:
+You synthesize and time the whole block with ``make synth``. It synthesizes the block at the slow corner and times the netlist with an ideal clock and wires estimated by fan-out, and then times hold at the fast corner. On the RTL of commit 81154cc, whose logic is that of the current RTL (later changes touch assertions only), it gave these figures:
 
 ===========  =================================================================================================================
 Figure       Value
 ===========  =================================================================================================================
-Cells        1,176,279 (278,328 registers), and 696 macros
-Area         1,151,659 um2, of which 976,941 um2 in macros
-Setup at WC  **−76.9 ps** on 7 endpoints (TNS −202.9 ps)
-Hold at BC   +10.4 ps, no failing endpoint
-Run time     3.4 min (189 s of synthesis on 3 threads and 14 s of hold timing), at a peak of 3.4 GB, beside the slice's layout
+Cells        1,182,693 (278,582 registers), and 696 macros
+Area         1,151,827 um2, of which 976,941 um2 in macros
+Setup at WC  **−154.3 ps** on 294 endpoints (TNS −11,020.9 ps)
+Hold at BC   +10.1 ps, no failing endpoint
+Run time     8.9 min (508 s of CPU), at a peak of 4.7 GB, beside a layout and a CI run
 ===========  =================================================================================================================
 
-The failing endpoints fall into three groups:
+The failing endpoints fall into these groups, worst first:
 
-======================================  ======================================  =========  =====  ================================================================================================
-Start                                   End                                     Endpoints  Slack  On the path
-======================================  ======================================  =========  =====  ================================================================================================
-memory port ``g_queue.u_rdq.sel_r``     memory port ``u_rd.head_blocked_r``     3          −76.9  the read queue's select (fan-out 39), then 17 gates, two of them with a fan-out of 37 and 39
-slice 2 walker ``u_issue.wop_valid_r``  slice 2 arbiter ``bank_busy_r``         2          −24.5  27 gates
-slice 2 walker ``u_issue.wop_valid_r``  slice 2 write-ack queue ``reserved_r``  2          −16.0  27 gates, the first 20 shared with the path above, then the queue's reservation count (an adder)
-======================================  ======================================  =========  =====  ================================================================================================
+=========================================  =========================================  ======  ====================================================
+Start                                      End                                        Slack   On the path
+=========================================  =========================================  ======  ====================================================
+slice 3 probe ``offer_valid_r``            slice 3 replay queue ``issue_need_r``      −154.3  the probe's offer into the arbiter's grant and the replay queue's issue choice, a fan-out of 39 on the way
+slice 3 lookup ``p3_entry_sel_r``          slice 3 retention queue ``offer_dest_r``   −106.6  the P3 decision into both offer choices of the retention queue
+the reset input ``i_rst_n``                port 0 write ingress ``beat_addr_r``       −102.9  the reset gating of ``o_m_bready`` (fan-out 56), then 8 gates
+slice 3 probe ``offer_valid_r``            slice 3 walker issue ``spare_valid_r``     −77.8   the arbiter's grant into the walker's issue
+slice 3 lookup ``p3_entry_sel_r``          slice 3 state array ``fwd_state_r``        −70.6   the P3 write data into the state forwarding
+=========================================  =========================================  ======  ====================================================
 
-The slice paths fail in one of the four identical slices only, and the memory port path has met the clock by up to 38.5 ps and missed it by up to 88.7 ps in runs of nearly the same netlist. Single paths move by up to about 150 ps between synthesis runs, because the buffering of late, wide-fan-out signals differs. A path with less slack than that can therefore fail in another run.
+The slice paths fail in one of the four identical slices only, and the slice's own layout meets every one of them with the wires and the clock tree of the layout (Slice below). Single paths move by up to about 150 ps between synthesis runs, because the buffering of late, wide-fan-out signals differs, and a path with less slack than that can fail in another run. The run on commit d574251 missed by 76.9 ps on 7 endpoints, worst on the memory port's read queue select, which now meets the clock.
 
 Running the layout
 ------------------

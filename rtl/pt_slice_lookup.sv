@@ -689,13 +689,16 @@ module pt_slice_lookup
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       p1_valid_r |-> (p1_tag_set_r == p1_set) && (p1_cam_set_r == p1_set));
 
-  // The expected line follows the pass, and the matches agree with the checked entries
+  // The expected line follows the pass, and the matches agree with the checked entries. A pass
+  // that needs no address or way leaves the field unknown in four-state runs, so only known
+  // fields are compared.
   a_expect_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      p2_valid_r |-> (p2_expect_tag_r == addr_tag(p2_pass_r.addr)) &&
-      (p2_expect_parity_r == ^addr_tag(p2_pass_r.addr)) &&
-      (p2_expect_src_r == addr_set(p2_pass_r.addr)) &&
-      (p2_own_way_r == (way_mask_t'(1) << p2_pass_r.way)));
+      p2_valid_r |-> ($isunknown(p2_pass_r.addr) ||
+      ((p2_expect_tag_r == addr_tag(p2_pass_r.addr)) &&
+       (p2_expect_parity_r == ^addr_tag(p2_pass_r.addr)) &&
+       (p2_expect_src_r == addr_set(p2_pass_r.addr)))) &&
+      ($isunknown(p2_pass_r.way) || (p2_own_way_r == (way_mask_t'(1) << p2_pass_r.way))));
 
   way_mask_t home_checked;
   way_mask_t probe_checked;
@@ -712,7 +715,7 @@ module pt_slice_lookup
 
   a_matches_checked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (p2_lookup || p2_probe) |-> (p2_home_match == home_checked) &&
+      (p2_lookup || p2_probe) && !$isunknown(p2_pass_r.addr) |-> (p2_home_match == home_checked) &&
       (p2_probe_match == probe_checked));
 
   // At most one way hits in a set
