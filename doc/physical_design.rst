@@ -327,22 +327,16 @@ The registered boundary makes these rows stale, and each is laid out again, one 
 Gate-level test
 ---------------
 
-``make gate`` runs the synthesized netlist of the whole block from ``make synth``. Both runs below took the netlist of commit d574251 (1,176,279 cells), with 3 threads, beside the slice's layout:
+``make gate`` runs the synthesized netlist of the whole block from ``make synth``. Both runs below took the netlist of commit 81154cc (1,182,693 cells), beside a layout and a CI run:
 
 .. list-table::
    :header-rows: 1
 
    * - Target
      - Result
-     - Wall time
-     - Peak memory
    * - ``make gate``
-     - passed. The netlist leaves reset from unknown register values with every control output known for 200 cycles (4 s, four-state), and ``smoke`` passes on it (33 s with the build, of which the run took 1 s, two-state)
-     - 37 s
-     - 4.5 GB
+     - passed. The netlist leaves reset from unknown register values with every control output known for 200 cycles (four-state), and ``smoke`` passes on it (two-state)
    * - ``make gate GATE_TEST=br3_car_slices``
-     - passed. The reset check passes again, and the flush exit writes 4,096 lines, none outside the window and none twice, in 10,307 cycles (133 s with the build, of which the run took 98 s)
-     - 2.3 min
-     - 4.5 GB
+     - passed. The reset check passes again, and the flush exit writes 4,096 lines, none outside the window and none twice, in 10,318 cycles (297 s with the build)
 
 Before the first clock edge the interrupt outputs ``o_irq_err`` and ``o_irq_maint`` are still unknown. The reset check reports them there and requires every control output to be known only from the end of reset. On release 1.0 ``perf_hit_latency`` also passed on the netlist, with 15 cycles.
