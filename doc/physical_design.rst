@@ -66,7 +66,7 @@ The slice's abstract obstructs M1 to M6 over the whole slice and takes its M7 ob
 Results
 -------
 
-The slice and the whole block were laid out on the RTL of commit d574251, on 4 layout threads on a shared machine. Neither is signed off:
+The slice was laid out on commit 6fa4597 and the whole block on commit 81154cc, whose slice RTL is the same, on 4 and 6 layout threads on a machine shared with other runs. The slice is signed off. The whole block's detailed routing ended with 68 violations, and its final report stopped on 78 shorts that extraction found, so it has no sign-off timing and no equivalence check. After global routing its estimated setup slack was −1,041.9 ps at WC, worst at ``o_s_rvalid[0]``. The table below gives the last complete layouts of both, on commit d574251, and the section Slice the slice's layout on this RTL:
 
 .. list-table::
    :header-rows: 1
@@ -139,7 +139,7 @@ The flow's settings for the slice come from its earlier layouts:
 Whole block
 -----------
 
-The whole block on commit d574251 takes the slice above as its hard block in all four slices, with the slice's final GDS in each. It routes with no violation and is equivalent to the RTL, but misses setup at both corners, and the report check also finds 84 endpoints that are not timed:
+The whole block on commit d574251 took the slice of that commit as its hard block in all four slices, with the slice's final GDS in each. It routes with no violation and is equivalent to the RTL, but misses setup at both corners, and the report check also finds 84 endpoints that are not timed:
 
 .. list-table::
    :header-rows: 1

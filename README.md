@@ -49,16 +49,16 @@ These work and are tested at the top level:
 
 ## Status
 
-Version 1.0 was the first release, with every feature listed above. Since then every wire between a slice and the logic around it has been registered and put on credits, so that the slices can be laid out as one hard block placed four times. Every feature is built and tested at the top level on this RTL. The clock is not signed off in layout, and the later features of the requirements are not built (Known issues). The sign-off figures, each with the make target that measured it:
+Version 1.0 was the first release, with every feature listed above. Since then every wire between a slice and the logic around it has been registered and put on credits, so that the slices can be laid out as one hard block placed four times. Every feature is built and tested at the top level on this RTL. The slice is signed off in layout and the whole block is not, and the later features of the requirements are not built (Known issues). The sign-off figures, each with the make target that measured it:
 
 | Sign-off | Figure | Measured by |
 |---|---|---|
 | Five performance targets | all met (Measured results below) | `make test`, the tests named there |
 | Ring-buffer trace | 1,199 misses of 1,200 accesses without retention, 375 with it | `make test` (`sc_ring_trace`) |
-| Synthesis of the whole block | **miss**: setup −76.9 ps at the slow corner on 7 endpoints, worst the memory port's read queue select (fan-out 39) into the read path's blocked flag, hold +10.4 ps at the fast corner, 1,176,279 cells (commit d574251) | `make synth` |
+| Synthesis of the whole block | **miss**: setup −154.3 ps at the slow corner on 294 endpoints, worst a slice's probe offer into its replay queue's issue choice, hold +10.1 ps at the fast corner, 1,182,693 cells (commit 81154cc, whose logic is that of this RTL) | `make synth` |
 | Gate-level runs | the netlist of that synthesis run leaves reset from unknown values with every control output known, and `smoke` and `br3_car_slices` pass on it | `make gate`, `make gate GATE_TEST=br3_car_slices` |
-| Layout of the slice | **miss**: every net routed, 0 router violations, routed netlist equivalent, hold met (+43.2 / +14.7 ps), setup −52.4 ps at WC on 4 endpoints (a tag RAM read into the P3 record) and +216.6 ps at BC (commit d574251); the same flow met every check on the slice of commit 205e4b2, before line requests carried `not_ready` (+33.9 ps WC) | `make pnr LAYOUTS=slice` |
-| Layout of the whole block | **miss**: every net routed, 0 router violations, routed netlist equivalent, GDS with the four slices' layouts, hold met (+23.2 / +3.7 ps), setup −1,125.3 ps at WC on 4,740 endpoints and −290.6 ps at BC, on paths across the channel that need registers in the RTL; 84 error-log endpoints untimed because the slice ties those `o_err` bits to constants (commit d574251) | `make pnr LAYOUTS=top` |
+| Layout of the slice | met: every net routed, 0 router violations, routed netlist equivalent, setup +64.9 ps at WC and +198.6 ps at BC, hold +30.5 / +15.0 ps (commit 6fa4597, whose slice RTL is that of this RTL) | `make pnr LAYOUTS=slice` |
+| Layout of the whole block | **miss**: on this RTL (commit 81154cc, the slices of commit 6fa4597) detailed routing ended with 68 violations and the final report stopped on 78 shorts that extraction found, so no sign-off timing or equivalence was made; after global routing the estimated setup slack was −1,041.9 ps at WC. The layout of commit d574251 routed with no violation and missed setup by 1,125.3 ps at WC and 290.6 ps at BC | `make pnr LAYOUTS=top` |
 | Coverage | 100.0% of lines (2,336 of 2,337), 99.6% of branches (1,774 of 1,781), 74 of 74 cover points, from the unit testbenches and the tier of `dv/tests/tier` (commit d2b32c9) | `make coverage` |
 | Formal | 14 of 14 proofs pass on this RTL, in a `make formal` run after the last RTL change; rob and the write tracker's same-ID order and chain invariants are bounded (depths 13, 14 and 10) | `make formal` |
 | Mutants | 58 rows (M06, M16, M42, M57 and M58 left with their lines): 51 killed, 5 proved (M29, M31, M34, M64 and M67, from their records under the current packages), M39 and M49 waived (commit d2b32c9); M75 to M80, drawn over this RTL's changes, are among the killed | `make mutants` |
@@ -123,8 +123,8 @@ A target runs at most `JOBS` tests, builds, seeds, proofs or mutants at a time (
 
 Each line is a miss (a target, check or feature not yet met), a weakness found by a test, a probe or by reading the design, or a limit of the specification, with its reason. The runs that fail on the current design are listed in `dv/tests/known_failures.txt` and described in `dv/FAILURES.md`.
 
-- Miss: the whole block (`make pnr LAYOUTS=top`) routes with no violation and is equivalent, but misses setup by 1,125.3 ps at WC and 290.6 ps at BC. Paths of the channel still run in one cycle across it: APB read data and PSLVERR from `i_psel`, `i_pwrite` and the ingress, the reset input gating AXI outputs 1.6 mm away, the error log's capture, the reorder buffer's R data and the response crossbar's select, and the 1.0 to 1.5 mm wires between the crossbars and the slice pins. These need registers in the RTL. Its 84 error-log endpoints from slice bits tied to constants are untimed.
-- Miss: `make synth` misses setup by 76.9 ps on the memory port's read queue select (fan-out 39) into the read path's blocked flag through 17 gates, and by up to 24.5 ps on two walker-to-arbiter paths in one of the four slices.
+- Miss: the whole block (`make pnr LAYOUTS=top`) was laid out once on this RTL. Detailed routing ended with 68 violations, extraction found 78 nets touching other nets' metal, and the flow stopped before its final timing and the equivalence check. After global routing the estimated setup slack was −1,041.9 ps at WC, worst at `o_s_rvalid[0]`. Paths of the channel still run in one cycle across it: the reset input gating AXI outputs 1.6 mm away, the error log's capture, the reorder buffer's R data and the response crossbar's select, and the 1.0 to 1.5 mm wires between the crossbars and the slice pins. These need registers in the RTL. APB read data and the choice of PSLVERR now come from flops.
+- Miss: `make synth` misses setup by 154.3 ps on 294 endpoints, in one of the four slices (the probe's offer into the replay queue's issue, the P3 entry select into the retention queue's offer) and from the reset input into the write ingress, with an ideal clock and wires estimated by fan-out. The slice's layout meets the slice paths.
 - Miss: the data array laid out alone misses setup at the slow corner by 133.3 ps, because of long wires into its RAM pins, though it meets the clock inside the slice.
 - Miss: `.ci/run` has not been timed on two cores. Its last run on eight cores (commit d2b32c9) took 23.0 minutes and 9,318 s of CPU, so on two cores it needs at least 78 minutes, against the 100 aimed at; the coverage builds and the mutant table's top-level rows are most of that CPU time.
 - Miss: the formal proofs cover units with their neighbours modelled, not the whole slice, and the reorder buffer and the write tracker's same-ID order and chain invariants are proved only to depths 13, 14 and 10, because their inductions did not finish (`dv/formal/README.rst`).
@@ -137,7 +137,6 @@ Each line is a miss (a target, check or feature not yet met), a weakness found b
 - Weakness: the credit checker of the formal proof (`dv/formal/credit_props.sv`) is bound in simulation on every slice's request channel only; the read-half, write-ack, memory-read and write-back channels are checked by the assertions of their senders and receivers.
 - Weakness: tests aimed at a cycle window (`sc_dr3`, `sc_fill_wait`) lose their aim when the pipeline's latency changes, so their sweeps were re-centred for the registered boundary, where a fill reaches the slice about 12 cycles after the memory latency.
 - Weakness: mutants M39 and M49 are waived survivors by reasoning, because M39's equivalence proof did not finish in 25 minutes and M49's fault enters through the arbiter, outside the module a proof can take (`dv/mutants/waivers.tsv`).
-- Weakness: `make synth` meets the clock by only +31.7 ps setup and +10.1 ps hold, with an ideal clock and estimated wires, and single paths move by up to about 150 ps between runs.
 - Weakness: the worst setup slack of the whole-slice layout moved by about 245 ps between runs of nearly the same RTL and settings (runs 4 and 5), so a slice that meets the clock once may fail in the next run.
 - Weakness: the slice arbiter and slice control meet setup by only 25.0 and 36.6 ps when laid out alone, because units with many ports are laid out at 2% to 11% utilization so that every pin fits on the die edge.
 - Weakness: only the 8 top-level tests of `dv/tests/sim_subset` run four-state, because a four-state run took up to about 25 times as long as in Verilator, and their RAMs start from random two-state contents (`tools/README.rst`).
