@@ -1314,9 +1314,9 @@ module pt_walker_tb;
     return c;
   endfunction
 
-  task automatic run_maint(input tcmd_t c, input bit reset_mid = 1'b0);
+  // Give a maintenance command with write-backs and MSHRs in flight before it
+  task automatic request_maint(input tcmd_t c, output int target);
     maint_req_t r;
-    int         target;
     $display(
         "[%0d] maintenance op %0d scope %0d start %h last %h part %0d set %0d way %0d slice %0d",
         cycle, c.op, c.scope, c.start, c.last, c.part, c.set, c.way, c.slice);
@@ -1337,6 +1337,11 @@ module pt_walker_tb;
     maint_open      = 1'b1;
     maint_req_cycle = cycle + 1;
     pulse(r);
+  endtask
+
+  task automatic run_maint(input tcmd_t c, input bit reset_mid = 1'b0);
+    int target;
+    request_maint(c, target);
     if (reset_mid) begin
       repeat (rand_range(20, 3000)) @(posedge clk);
       reset_walk();
@@ -1472,26 +1477,7 @@ module pt_walker_tb;
     tcmd_t      e;
     int         target;
     int         delay;
-    $display(
-        "[%0d] maintenance op %0d scope %0d start %h last %h part %0d set %0d way %0d slice %0d",
-        cycle, c.op, c.scope, c.start, c.last, c.part, c.set, c.way, c.slice);
-    busy_before();
-    r             = '0;
-    r.maint_start = 1'b1;
-    r.cmd         = base_cmd();
-    r.cmd.op      = c.op;
-    r.cmd.scope   = c.scope;
-    r.cmd.start   = c.start;
-    r.cmd.last    = c.last;
-    r.cmd.part    = c.part;
-    r.cmd.set     = c.set;
-    r.cmd.way     = c.way;
-    r.cmd.slice   = c.slice;
-    cmd_q.push_back(c);
-    target          = dones + 1;
-    maint_open      = 1'b1;
-    maint_req_cycle = cycle + 1;
-    pulse(r);
+    request_maint(c, target);
     delay = ($urandom % 4 == 0) ? rand_range(0, 20) : rand_range(20, 4000);
     while (delay > 0 && dones < target) begin
       @(posedge clk);
