@@ -16,6 +16,9 @@ module pt_walker_tb;
   localparam tag_t POOL_TAG = 25'h0_1000;
   localparam int unsigned POOL_TAGS = 16;
   localparam line_addr_t WINDOW_AREA = 34'h1_0000_0000;
+  localparam longint NEVER = 64'h1000_0000_0000_0000;
+  localparam int PASS_MARGIN = 4;
+  localparam int PASS_END_MARGIN = 8;
 
   typedef struct packed {
     logic  valid;
@@ -66,6 +69,7 @@ module pt_walker_tb;
   int unsigned                                      tag_err_pml;
   int unsigned                                      exit_during;
   int                                               exit_scope;
+  int unsigned                                      exit_first;
 
   // Design signals
   logic                                             clk;
@@ -259,6 +263,16 @@ module pt_walker_tb;
   bit                           car_open;
   int                           walk_ops;
   int                           inspects;
+
+  // Passes of a maintenance walk
+  bit                           skip_held;
+  longint                       exit_seen;
+  int                           passes          [  MAX_SLICES];
+  longint                       pass_first      [  MAX_SLICES];
+  longint                       pass_step       [  MAX_SLICES];
+  longint                       pass_other      [  MAX_SLICES];
+  longint                       pass_locked     [  MAX_SLICES];
+  longint                       pass_last       [  MAX_SLICES];
 
   longint                       cycle;
   int                           errors;
@@ -562,6 +576,84 @@ module pt_walker_tb;
     end
   endfunction
 
+  // The (set, way) that every pass of the command inspects first
+  function automatic set_t first_set();
+    unique case (cur.scope)
+      MSCOPE_RANGE:  return addr_set(cur.start);
+      MSCOPE_SETWAY: return cur.set;
+      default:       return '0;
+    endcase
+  endfunction
+
+  function automatic way_t first_way();
+    return (cur.scope == MSCOPE_SETWAY) ? cur.way : '0;
+  endfunction
+
+  // Whether the command walks anything in slice s
+  function automatic bit walks_slice(input int s);
+    if (cur.scope == MSCOPE_SETWAY) return s == cur.slice;
+    if (cur.scope == MSCOPE_RANGE) return cur.last >= cur.start;
+    return 1'b1;
+  endfunction
+
+  // Follow the passes of a maintenance walk by the holds its slots raise. A pass begins with
+  // the hold of its first way, and a hold outside the first set or on its last way means the
+  // walk has gone on to the next set.
+  function automatic void track_pass(input int s);
+    for (int h = 0; h < WALK_SLOTS; h++) begin
+      if (!hold_valid[s][h]) continue;
+      if (!prev_hold_valid[s][h]) begin
+        if (hold_set[s][h] == first_set() && hold_way[s][h] == first_way()) begin
+          if (passes[s] != 0) end_pass(s, 1'b1);
+          passes[s]++;
+          pass_first[s]  = cycle;
+          pass_step[s]   = NEVER;
+          pass_other[s]  = NEVER;
+          pass_locked[s] = NEVER;
+        end else if (hold_set[s][h] != first_set()) begin
+          if (pass_step[s] == NEVER) pass_step[s] = cycle;
+          if (pass_other[s] == NEVER) pass_other[s] = cycle;
+        end else if (hold_way[s][h] == way_t'(NUM_WAYS - 1)) begin
+          if (pass_step[s] == NEVER) pass_step[s] = cycle;
+        end
+      end
+      pass_last[s] = cycle;
+    end
+  endfunction
+
+  // A pass must be walked again exactly when a way that it passed over as skipped is open at
+  // its end. The exit's cycle decides the case only where it lies more than a few cycles from
+  // the answers and holds that show what was passed over, and the rest may go either way.
+  function automatic void end_pass(input int s, input bit repeated);
+    bit whole_sets;
+    bit must_repeat;
+    bit must_not;
+    whole_sets = cur.scope inside {MSCOPE_ALL, MSCOPE_PART};
+    must_repeat = exit_seen <= pass_last[s] && (pass_locked[s] + PASS_MARGIN < exit_seen ||
+        (whole_sets && pass_other[s] + PASS_MARGIN < exit_seen));
+    must_not = exit_seen > pass_last[s] + PASS_END_MARGIN ||
+        pass_first[s] >= exit_seen + PASS_MARGIN || (cur.scope != MSCOPE_RANGE &&
+        pass_step[s] >= exit_seen + PASS_MARGIN && pass_locked[s] >= exit_seen);
+    if (exit_seen != NEVER) begin
+      $display("[%0d] slice %0d pass %0d: holds %0d to %0d, exit seen %0d, walked again %0d",
+               cycle, s, passes[s], pass_first[s], pass_last[s], exit_seen, repeated);
+    end
+    if (repeated && must_not) begin
+      error($sformatf(
+            "slice %0d: pass %0d walked again with no way passed over as skipped and then open",
+            s,
+            passes[s]
+            ));
+    end
+    if (!repeated && must_repeat) begin
+      error($sformatf(
+            "slice %0d: pass %0d not walked again, though a way it passed over as skipped is open",
+            s,
+            passes[s]
+            ));
+    end
+  endfunction
+
   // End-of-command checks, from the testbench's own expectation
   function automatic void finish_command();
     line_addr_t exp_sorted [$];
@@ -629,6 +721,15 @@ module pt_walker_tb;
             error($sformatf("range walk on slice %0d inspected set %0d", s, set));
           end
         end
+      end
+    end
+
+    // A maintenance walk repeats at most once, after an exit
+    if (cur.kind == WCMD_MAINT) begin
+      for (int s = 0; s < slices(); s++) begin
+        if (passes[s] != 0) end_pass(s, 1'b0);
+        if (passes[s] > 2) error($sformatf("slice %0d walked %0d passes", s, passes[s]));
+        if (passes[s] == 0 && walks_slice(s)) error($sformatf("slice %0d walked no pass", s));
       end
     end
 
@@ -845,6 +946,11 @@ module pt_walker_tb;
       r.tag   = l.tag;
       r.dirty = l.dirty;
       r.sct   = sct[s][op.set];
+      // Note the pass's first answer for a window way
+      if (op.hold < WALK_HOLD_W'(WALK_SLOTS) && cur.kind == WCMD_MAINT &&
+          op.way < tb_car_ways && pass_locked[s] == NEVER) begin
+        pass_locked[s] = cycle;
+      end
       return r;
     end
     if (roll < retry_pct) begin
@@ -979,6 +1085,8 @@ module pt_walker_tb;
           cur_opened    = 1'b0;
           cur_mem_ready = mem_ready;
           cur_start     = cycle;
+          skip_held     = 1'b0;
+          exit_seen     = NEVER;
           start_img     = img;
           start_err     = tag_err;
           start_sct     = sct;
@@ -987,6 +1095,12 @@ module pt_walker_tb;
           inspects = 0;
           for (int s = 0; s < MAX_SLICES; s++) begin
             for (int set = 0; set < NUM_SETS; set++) inspected[s][set] = 1'b0;
+            passes[s]      = 0;
+            pass_first[s]  = NEVER;
+            pass_step[s]   = NEVER;
+            pass_other[s]  = NEVER;
+            pass_locked[s] = NEVER;
+            pass_last[s]   = 0;
           end
           if (cur.kind == WCMD_CAR_ENTER) begin
             preset_seen.delete();
@@ -998,6 +1112,12 @@ module pt_walker_tb;
           start_busy[s] = mshr_busy[s] & ~mshr_free[s];
           retq_due[s]   = cycle + rand_range(0, 60);
         end
+      end
+
+      // Note the cycle in which the walkers see CAR end during a maintenance command
+      if (cur_active && cur.kind == WCMD_MAINT) begin
+        if (skip_seen != '0) skip_held = 1'b1;
+        else if (skip_held && exit_seen == NEVER) exit_seen = cycle;
       end
 
       for (int s = 0; s < MAX_SLICES; s++) begin
@@ -1107,6 +1227,8 @@ module pt_walker_tb;
                   ));
           end
         end
+
+        if (cur_active && cur.kind == WCMD_MAINT && s < slices()) track_pass(s);
 
         // Save the holds for the next cycle's checks
         prev_hold_valid[s] = hold_valid[s];
@@ -1439,6 +1561,13 @@ module pt_walker_tb;
     wait_dones(target);
   endtask
 
+  function automatic bit walk_held();
+    for (int s = 0; s < slices(); s++) begin
+      if (hold_valid[s][WALK_SLOTS-1:0] != '0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // A random maintenance command whose scope takes in window lines: the whole cache, the CAR
   // partition, a range inside the window or a window way (scope 0 to 3), or a random one of them
   function automatic tcmd_t window_maint(input int scope);
@@ -1478,10 +1607,15 @@ module pt_walker_tb;
     int         target;
     int         delay;
     request_maint(c, target);
-    delay = ($urandom % 4 == 0) ? rand_range(0, 20) : rand_range(20, 4000);
-    while (delay > 0 && dones < target) begin
-      @(posedge clk);
-      delay--;
+    if (exit_first != 0) begin
+      // Give the exit once a walk holds its first way, so that it lands in the first set
+      while (!walk_held() && dones < target) @(posedge clk);
+    end else begin
+      delay = ($urandom % 4 == 0) ? rand_range(0, 20) : rand_range(20, 4000);
+      while (delay > 0 && dones < target) begin
+        @(posedge clk);
+        delay--;
+      end
     end
     $display("[%0d] CAR exit during the command, mode %s", cycle, mode.name());
     r           = '0;
@@ -1588,6 +1722,7 @@ module pt_walker_tb;
     if (!$value$plusargs("tag_err=%d", tag_err_pml)) tag_err_pml = 20;
     if (!$value$plusargs("exit_during=%d", exit_during)) exit_during = 0;
     if (!$value$plusargs("exit_scope=%d", exit_scope)) exit_scope = -1;
+    if (!$value$plusargs("exit_first=%d", exit_first)) exit_first = 0;
     void'($urandom(seed));
     $display("walker testbench: seed %0d, %0d slices, %0d CAR ways, exit %0d, %0d commands", seed,
              1 << slices_log2, car_ways, exit_mode, num_maint);

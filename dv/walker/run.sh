@@ -31,6 +31,8 @@ runs=(
   "15 +slices_log2=0 +car_ways=16 +exit=1 +exit_during=1 +exit_scope=0 +maint=2 +retry_pct=20"
   "16 +slices_log2=2 +car_ways=1 +exit=2 +exit_during=1 +exit_scope=3 +maint=2"
   "17 +slices_log2=1 +car_ways=2 +exit=1 +exit_during=1 +exit_scope=2 +maint=2"
+  "18 +slices_log2=2 +car_ways=2 +exit=0 +exit_during=1 +exit_first=1 +exit_scope=3 +maint=2 +max_latency=20 +ready_pct=30"
+  "19 +slices_log2=0 +car_ways=1 +exit=1 +exit_during=1 +exit_first=1 +exit_scope=1 +maint=2 +max_latency=16"
 )
 
 source "$(dirname "$0")/../run_unit.sh"
