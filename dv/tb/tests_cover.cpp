@@ -4,7 +4,9 @@
 #include <cstdint>
 #include <vector>
 
+#include "audit.h"
 #include "axi_util.h"
+#include "sc_model.h"
 #include "test_util.h"
 
 namespace {
@@ -138,8 +140,147 @@ void test_maint_all_inval(Env& env) {
   env.readback();
 }
 
+// One read of a line, alone, stepped into the state model
+bool serial_read(Env& env, ScModel& model, uint64_t line, int part, ScPrediction* pred = nullptr) {
+  TxnPtr t = env.read(0, line * kLineBytes, 3, 4, kBurstIncr, -1, static_cast<uint8_t>(part));
+  if (!env.wait_done(t) || !env.drain()) return false;
+  const ScPrediction out = model.access(line, part, false);
+  if (pred != nullptr) *pred = out;
+  return true;
+}
+
+// Pointer of a set's SCT row to a destination, as stored
+AuditSlot pointer_to(int set, int dest) {
+  for (const AuditSlot& slot : audit_sct(0, set)) {
+    if (slot.valid && static_cast<int>(slot.dest) == dest) return slot;
+  }
+  return AuditSlot{};
+}
+
+// A retention insert of a second source frees the last pointer of a first source while that
+// source's own retention picks the same destination
+void test_sc_zero_pick(Env& env) {
+  const int source = 210;
+  const int other = 230;
+  const bool parallel = env.seed % 2 == 0;
+  const bool plru = env.seed % 2 == 0;
+
+  // Sweep the distance of the two misses across the cycle of the count-down. Parallel probes
+  // send the first source's memory read without the probe's delay, so its sweep starts later.
+  const int first_offset = parallel ? 11 : 8;
+  const int last_offset = first_offset + 7;
+  int raced = 0;
+  for (int offset = first_offset; offset <= last_offset && !env.hung; offset++) {
+    end_check_options().audit_required = true;
+    if (!bring_up(env, true, 0)) return;
+    if (!backdoor_present()) {
+      env.fault("audit not available: the pointer rows are seen only through the backdoor");
+      return;
+    }
+    ScModel model;
+    model.plru = plru;
+    model.probe_par = parallel;
+    must_write(env, reg::kCtrl, ctrl_word(0, plru, false, parallel), "CTRL");
+
+    // Raise the pressure of both sources with retention off
+    set_mask(env, 1, 0x0003);
+    set_mask(env, 2, 0x0001);
+    model.masks[1] = 0x0003;
+    model.masks[2] = 0x0001;
+    const uint64_t tag = 1 + 0x10 * static_cast<uint64_t>(offset - first_offset);
+    const auto source_lines = slice_set_lines(0, 0, source, 4, tag);
+    const auto other_lines = slice_set_lines(0, 0, other, 4, tag);
+    for (int i = 0; i < 3; i++) {
+      if (i < 2 && !serial_read(env, model, source_lines[i], 1)) return;
+      if (!serial_read(env, model, other_lines[i], 2)) return;
+    }
+    env.run(140);
+
+    // Retain one line of the first source into way 0 of the lowest set
+    must_write(env, reg::kCtrl, ctrl_word(0, plru, true, parallel), "CTRL");
+    model.ret_en = true;
+    ScPrediction first;
+    if (!serial_read(env, model, source_lines[2], 1, &first)) return;
+    env.run(140);
+    if (!first.retained || first.dest_way != 0) {
+      env.fault("setup: the model did not retain into way 0: " + first.describe());
+      return;
+    }
+    const int dest = first.dest;
+    const AuditSlot before = pointer_to(source, dest);
+    if (!before.valid || before.count != 1) {
+      env.fault("setup: the first source holds no pointer of count 1 to the destination");
+      return;
+    }
+
+    // Predict the serial order: the second source displaces that line, then the first
+    // source retains into the same destination again
+    ScModel after = model;
+    const ScPrediction displace = after.access(other_lines[3], 2, false);
+    const ScPrediction pick = after.access(source_lines[3], 1, false);
+    if (!displace.retained || displace.dest != dest || !displace.displaced_valid ||
+        displace.displaced_line != first.victim_line || !pick.retained || pick.dest != dest) {
+      env.fault("setup: the model does not free and reuse the pointer: " + displace.describe() +
+                "; " + pick.describe());
+      return;
+    }
+
+    // Send both misses and watch the first source's pointer every cycle
+    const uint32_t inserts = env.apb_read(reg::kCntRetInserts);
+    TxnPtr x = env.read(0, other_lines[3] * kLineBytes, 3, 4, kBurstIncr, -1, 2);
+    env.run(static_cast<uint64_t>(offset));
+    TxnPtr e = env.read(1, source_lines[3] * kLineBytes, 3, 4, kBurstIncr, -1, 1);
+    uint64_t dropped = 0;
+    uint64_t picked = 0;
+    AuditSlot last = before;
+    for (int cycle = 0; cycle < 2000 && !env.hung && !(dropped && picked); cycle++) {
+      env.step();
+      const AuditSlot now = pointer_to(source, dest);
+      if (last.valid && (!now.valid || now.count < last.count)) dropped = env.cycle;
+      if (now.valid && (!last.valid || now.count > last.count)) picked = env.cycle;
+      last = now;
+    }
+    if (!env.wait_done(x) || !env.wait_done(e) || !env.drain()) return;
+    const long long gap = static_cast<long long>(picked) - static_cast<long long>(dropped);
+    env.note("offset %d: the pick follows the count-down by %lld cycles", offset, gap);
+    if (dropped != 0 && picked != 0 && (gap == 1 || gap == 2)) raced++;
+
+    // Check both retentions and the rows of the serial order, which every order reaches
+    const uint32_t got = env.apb_read(reg::kCntRetInserts);
+    if (got != inserts + 2) {
+      char buf[96];
+      snprintf(buf, sizeof(buf), "offset %d: CNT_RET_INSERTS rose by %u, expected 2", offset,
+               got - inserts);
+      env.fault(buf);
+    }
+    audit_invariants(env, "after the race");
+    for (int set : {source, other}) {
+      const AuditRow row = audit_sct(0, set);
+      for (int slot = 0; slot < 4; slot++) {
+        const ScModel::Slot& want = after.sct[set][slot];
+        const AuditSlot& have = row[slot];
+        if (have.valid != want.valid ||
+            (want.valid && (static_cast<int>(have.dest) != want.dest ||
+                            static_cast<int>(have.count) != want.count))) {
+          char buf[200];
+          snprintf(buf, sizeof(buf),
+                   "offset %d: SCT of set %d slot %d is valid %d destination %u count %u, "
+                   "expected valid %d destination %d count %d",
+                   offset, set, slot, have.valid, have.dest, have.count, want.valid, want.dest,
+                   want.count);
+          env.fault(buf);
+        }
+      }
+    }
+    env.readback();
+  }
+  env.note("%d of %d offsets freed the pointer one or two cycles before the pick", raced,
+           last_offset - first_offset + 1);
+}
+
 TestRegistrar reg_reset_in_init("reset_in_init", test_reset_in_init);
 TestRegistrar reg_stash_disabled("stash_disabled", test_stash_disabled);
 TestRegistrar reg_maint_all_inval("maint_all_inval", test_maint_all_inval);
+TestRegistrar reg_sc_zero_pick("sc_zero_pick", test_sc_zero_pick);
 
 }  // namespace
