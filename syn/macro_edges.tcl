@@ -4,10 +4,11 @@
 # track, with the macro's own M4 supply rails ending 0.1 um inside that edge. A
 # via dropped onto a pin lands next to the rail ends, and a pin edge that faces
 # the core boundary or another macro across a narrow gap has no room to fan
-# out. So a macro whose pin edge faces such a gap is flipped to face the wider
-# side, the pins are aligned off the M5 tracks, and an M5 routing blockage
-# along each pin edge makes the router leave every pin on M4 and take its via
-# up outside the blockage.
+# out. So the placer's RAMs are first moved clear of each other, a macro whose
+# pin edge faces such a gap is flipped to face the wider side, the pins are
+# aligned off the M5 tracks, and an M5 routing blockage along each pin edge
+# makes the router leave every pin on M4 and take its via up outside the
+# blockage.
 set block [ord::get_db_block]
 set units [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
@@ -98,6 +99,9 @@ proc mirror_halo {block inst} {
     }
   }
 }
+
+# Clear the placer's RAMs of each other
+source [file join [file dirname [info script]] macro_spacing.tcl]
 
 # Turn a pin edge that faces a narrow gap toward the wider gap on the other side
 set needed_room [expr {round(4 * $channel_depth * $units)}]
