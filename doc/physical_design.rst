@@ -59,7 +59,7 @@ The core utilization is 46%, which gives a die of 782.4 um on a side.
 Whole-block floorplan
 ---------------------
 
-The whole block's core is sized from the slice's abstract (``syn/config.mk``): a slice in each corner, a macro halo inside the core edge, a channel of 300 um between the two columns and a gap of 20 um between the rows. ``syn/block_place.tcl`` places the slices in the corners, R0 in the west column and MY in the east one, so that every pin edge faces the channel. No slice is mirrored about a horizontal axis, because that would move its pins on M4 and M6 off the tracks of one of the two layers, whatever the slice's height. Each slice is then moved by the least distance that puts its pins on the tracks of both layers. The halos round the slices are soft, because detailed placement refused the tap and end cells that the tap step had put under hard ones (DPL-0033). The block's own pins lie on the top and bottom edges at the channel's ends, and the other RAMs are left to the macro placer in the channel.
+The whole block's core is sized from the slice's abstract (``syn/config.mk``): a slice in each corner, a macro halo inside the core edge, a channel of 300 um between the two columns and a gap of 20 um between the rows. ``syn/block_place.tcl`` places the slices in the corners, R0 in the west column and MY in the east one, so that every pin edge faces the channel. No slice is mirrored about a horizontal axis, because that would move its pins on M4 and M6 off the tracks of one of the two layers, whatever the slice's height. Each slice is then moved by the least distance that puts its pins on the tracks of both layers. The halos round the slices are soft, because detailed placement refused the tap and end cells that the tap step had put under hard ones (DPL-0033). The block's own pins lie on the top and bottom edges at the channel's ends, and the other RAMs are left to the macro placer in the channel. The placer can leave two of them closer than its halo, and such RAMs are then moved apart as Macro pin edges describes.
 
 The slice's abstract obstructs M1 to M6 over the whole slice and takes its M7 obstructions shape by shape from the slice's own M7 wires (``syn/block_obs.tcl`` and ``syn/block_abstract.sh``). The grid of the whole block (``syn/pdn_blocks.tcl``) runs M7 straps every 10.8 um over the slices and drops vias onto each slice's M6 straps where M7 is free. With the flow's own abstract, which obstructs M7 over the whole slice, the grid could not reach the slices' M6 straps.
 
@@ -233,11 +233,12 @@ Inside the layout of the whole slice the data array meets the clock.
 Macro pin edges
 ---------------
 
-The RAM macros have every signal pin on one vertical edge, on every other M4 track, and their own M4 supply rails end 0.1 um inside that edge. ``syn/macro_edges.tcl`` runs after macro placement and prepares each macro in three steps:
+The RAM macros have every signal pin on one vertical edge, on every other M4 track, and their own M4 supply rails end 0.1 um inside that edge. ``syn/macro_edges.tcl`` runs after macro placement and prepares each macro in four steps:
 
-1. A macro whose pin edge faces another macro or the core edge across less than 4 um is flipped. None was in these runs, because the placer already turns each pin edge to its halo.
-2. Each macro is shifted so that its pins lie midway between M5 tracks (``syn/macro_pins.tcl``).
-3. An M5 routing blockage 1 um deep is put along every pin edge, so that the router leaves each pin on M4 and drops its via outside the blockage instead of onto the pin next to the rail ends.
+1. Each RAM that the macro placer left closer to another macro than the halo (``MACRO_PLACE_HALO``) is moved by the least distance that clears it, together with its cell halo (``syn/macro_spacing.tcl``). Side by side, two pin edges that face each other need twice the halo and two backs may touch. Corner to corner, the halo must be kept in x or in y. RAMs stacked in one column only must not overlap. Vertical moves are whole M4 pitches, so that the pins stay on their tracks. Macros that a floorplan script placed FIRM, such as the slice's RAMs and the slices themselves, stay where they are.
+2. A macro whose pin edge faces another macro or the core edge across less than 4 um is flipped. None was in these runs, because the placer already turns each pin edge to its halo.
+3. Each macro is shifted so that its pins lie midway between M5 tracks (``syn/macro_pins.tcl``).
+4. An M5 routing blockage 1 um deep is put along every pin edge, so that the router leaves each pin on M4 and drops its via outside the blockage instead of onto the pin next to the rail ends.
 
 The state array, which had 13 to 37 violations at these pins with the placement alone, now routes with none, and so does the slice with its 164 macros. The final DEF leaves the blockages out.
 
