@@ -66,7 +66,7 @@ The slice's abstract obstructs M1 to M6 over the whole slice and takes its M7 ob
 Results
 -------
 
-The slice was laid out on commit 6fa4597 and the whole block on commit 81154cc, whose slice RTL is the same, on 4 and 6 layout threads on a machine shared with other runs. The slice is signed off. The whole block's detailed routing ended with 68 violations, and its final report stopped on 78 shorts that extraction found, so it has no sign-off timing and no equivalence check. After global routing its estimated setup slack was −1,041.9 ps at WC, worst at ``o_s_rvalid[0]``. The table below gives the last complete layouts of both, on commit d574251, and the section Slice the slice's layout on this RTL:
+The slice was laid out on commit 6fa4597 and the whole block on commit 3d016d4, whose slice RTL is the same, on 4 and 5 layout threads on a machine shared with other runs. The slice is signed off. The whole block routes with no violation and is equivalent to the RTL, but it misses setup at both corners and hold at BC:
 
 .. list-table::
    :header-rows: 1
@@ -81,23 +81,23 @@ The slice was laid out on commit 6fa4597 and the whole block on commit 81154cc, 
      - Wall time
      - Peak memory
    * - slice (``make pnr LAYOUTS=slice``)
-     - 283,317
+     - 283,448
      - 164
-     - **−52.4** / 216.6
-     - 43.2 / 14.7
+     - 64.9 / 198.6
+     - 30.5 / 15.0
      - 0
-     - yes, 69 s
-     - 12.9 min
-     - 5.9 GB
+     - yes, 130 s
+     - 45 min for the flow
+     - 6.1 GB
    * - whole block (``make pnr LAYOUTS=top``)
-     - 530,898 with the slices as 4 blocks
+     - 539,198 with the slices as 4 blocks
      - 4 slices, 40 register files
-     - **−1,125.3** / **−290.6**
-     - 23.2 / 3.7
+     - **−846.7** / **−168.7**
+     - 53.0 / **−3.2**
      - 0
-     - yes, 75 s
-     - 17.5 min, and 1.3 min of synthesis beforehand
-     - 7.2 GB
+     - yes, 5.2 min
+     - 63 min from synthesis to the equivalence, 53 min of it in the flow
+     - 6.9 GB
 
 Slack is in ps at the slow (WC) and fast (BC) corners at 1,667 ps. Every net of both layouts is routed. The units laid out alone, most of them on earlier RTL, are listed at the end of this guide.
 
@@ -139,7 +139,7 @@ The flow's settings for the slice come from its earlier layouts:
 Whole block
 -----------
 
-The whole block on commit d574251 took the slice of that commit as its hard block in all four slices, with the slice's final GDS in each. It routes with no violation and is equivalent to the RTL, but misses setup at both corners, and the report check also finds 84 endpoints that are not timed:
+The whole block on commit 3d016d4 takes the slice of commit 6fa4597 as its hard block in all four slices, with the slice's final GDS in each. It routes with no violation and is equivalent to the RTL, but misses setup at both corners and hold at BC, and the report check also finds 84 endpoints that are not timed:
 
 .. list-table::
    :header-rows: 1
@@ -147,67 +147,69 @@ The whole block on commit d574251 took the slice of that commit as its hard bloc
    * - Stage
      - Result
    * - synthesis, the slices as boxes
-     - 286,559 cells with 40 register files and 4 slice boxes, 52,899 um2 outside the slices, in 1.3 min on 2 threads at a peak of 2.0 GB, run beside the slice's layout
+     - 287,701 cells (71,268 registers) with 40 register files and 4 slice boxes, 53,065 um2 outside the slices, in 2.4 min
    * - abstract of the slice
-     - two timing models, the LEF with 66,464 M7 shapes and the GDS, in 3.5 min
+     - two timing models, the LEF with 65,935 M7 shapes and the GDS, taken from the slice's finished layout
    * - floorplan
-     - die 1,888.8 by 1,608.8 um, core of 3.02 mm2 with 83% of it in the slices and RAMs, slices R0, R0, MY and MY with every slice pin on its track
+     - die 1,888.8 by 1,608.8 um, slices R0, R0, MY and MY with every slice pin on its track, and 5 of the 40 register files moved by 9.1 to 9.7 um to clear the halo
    * - clock tree
-     - 71,288 sinks (the slices' clock pins among them), 3,337 buffers, 689 ps of setup skew, 3,559 hold buffers
+     - 71,347 sinks (the slices' clock pins among them), 4,411 buffers, 685 ps of skew, 1,139 hold buffers
    * - global route
-     - 8 tracks over capacity after the extra rounds, 1,736 more hold buffers in the repair after it
+     - 7 tracks over capacity after the extra rounds, 1,793 more hold buffers in the repair after it, and an estimated setup slack of −924.8 ps at WC
    * - detailed route
-     - no violation after 13 rounds (42,305 after the first)
+     - no violation after 9 rounds (46,584 after the first)
    * - final layout
-     - 530,898 cells and 44 macros, 2,526,679.2 um2 with the slices, every one of 540,392 signal nets routed, GDS merged with the four slices' layouts
+     - 539,198 cells and 44 macros, 2,527,712.8 um2 with the slices, every one of 548,691 signal nets routed, GDS merged with the four slices' layouts
    * - setup
-     - **−1,125.3 ps** at WC on 4,740 endpoints (TNS −1,132 ns), **−290.6 ps** at BC on 45 endpoints
+     - **−846.7 ps** at WC on 13,374 endpoints (TNS −1,298.7 ns), **−168.7 ps** at BC on 15 endpoints
    * - hold
-     - +23.2 ps at WC and +3.7 ps at BC, no failing endpoint
+     - +53.0 ps at WC, **−3.2 ps** at BC on 97 endpoints
    * - equivalence
-     - equivalent to the RTL, with the slices and RAMs compared at their pins (44 boxes), in 75 s
+     - equivalent to the RTL, with the slices and RAMs compared at their pins (44 boxes), in 5.2 min
    * - run time
-     - 17.5 min from the abstract to the equivalence (the flow 11.9 min), at a peak of 7.2 GB in detailed routing
+     - 63 min from synthesis to the equivalence (the flow 53 min), at a peak of 6.9 GB in global routing
 
 The 84 untimed endpoints are bits of the error log's ``slice_err_r``. Each slice ties 21 bits of ``o_err`` to constants, so its timing model has no arc to those pins, and the register bits that they feed have no path that reaches them.
 
-The failing endpoints fall into 139 groups at WC and 11 at BC. At BC only the APB outputs and the AXI valids and readies behind the reset input fail (−290.6 ps from ``i_pwrite`` to ``o_prdata``). The worst groups at WC lie in the channel and at the block's own ports:
+The 97 hold failures at BC are slice inputs. Ninety-six are bits of ``i_fill`` from the memory port's ``fill_r`` (−3.2 ps) and one is ``i_mrd_credit`` from the read queue's ``credit_r`` (−2.8 ps). The slice's timing model gives these pins a hold time of 393 ps at BC, and after the hold buffers of the two repairs the routed wires still leave them up to 3.2 ps short.
 
-==========================================  ================================  =========  ========  ===========================  ========
-Start                                       End                               Endpoints  Slack     Logic / buffers / wire (ps)  Distance
-==========================================  ================================  =========  ========  ===========================  ========
-``i_psel``                                  ``o_prdata``                      15         −1,125.3  283 / 1,324 / 117            5 um
-``i_pwrite``                                ``o_prdata``                      17         −869.2    276 / 1,055 / 141            9 um
-``g_port.u_ingress.u_wr.send_valid_r``      ``o_pslverr``                     1          −824.3    468 / 1,267 / 135            442 um
-``i_psel``                                  ``u_regs.u_decode.pstrb_full_r``  1          −716.2    186 / 1,437 / 184            612 um
-``i_rst_n``                                 ``o_m_rready``                    1          −715.6    64 / 1,074 / 167             1,634 um
-``u_req_xbar.g_slice.u_tx.data_r``          slice ``i_req``                   399        −647.4    0 / 2,045 / 101              1,259 um
-``g_port.u_ingress.u_rob.u_r_fifo.head_r``  ``o_s_rdata``                     469        −628.5    109 / 1,478 / 122            1,155 um
-``u_regs.u_err_log.slice_valid_r``          ``u_regs.u_err_log.entry_r``      57         −584.6    264 / 1,657 / 224            122 um
-``i_m_bid``                                 ``u_mem_port.bresp_rep_r``        34         −581.0    316 / 1,252 / 112            763 um
-``u_resp_xbar.g_buffer.u_rd_buf.sel_r``     port ROB RAM ``wdata_in``         780        −551.3    210 / 1,663 / 112            732 um
-``i_rst_n``                                 ``u_mem_port.fill_r``             1,017      −491.0    178 / 1,239 / 156            864 um
-==========================================  ================================  =========  ========  ===========================  ========
+The failing endpoints fall into 185 groups at WC and 9 at BC. At BC only the AXI and APB outputs that the reset input gates fail (−168.7 ps from ``i_rst_n`` to ``o_s_rvalid``). The worst groups at WC lie in the channel and at the block's own ports:
 
-The APB read data and PSLVERR are formed in the same cycle from ``i_psel`` and ``i_pwrite`` through the register file's read multiplexer, and from state across the channel, with both 500 ps port budgets on the path. The block reset input gates the AXI valid and ready outputs and the memory port's registers in the same cycle, up to 1.6 mm away. The error log's capture feeds its log entry through 8 gates and 57 buffers. The response crossbar's read buffer and the ROB's read FIFO reach the ROB RAMs and the R data outputs over 0.7 to 1.2 mm. The memory port takes ``i_m_bid`` and ``i_m_rdata`` through logic 0.7 to 0.9 mm from the pins. These paths need registers in the RTL.
+===============================================  ================================  =========  ======  ===========================  ========
+Start                                            End                               Endpoints  Slack   Logic / buffers / wire (ps)  Distance
+===============================================  ================================  =========  ======  ===========================  ========
+``i_rst_n``                                      ``o_s_rvalid``                    5          −846.7  87 / 1,209 / 119             1,647 um
+``u_resp_xbar.g_buffer.u_rd_buf.stored_r``       ``o_prdata``                      2          −766.2  345 / 1,306 / 143            1,092 um
+``u_mem_port.u_rd.issue_valid_r``                ``o_pslverr``                     1          −741.1  420 / 1,277 / 123            791 um
+``i_rst_n``                                      ``o_s_awready``                   5          −656.8  81 / 1,047 / 98              80 um
+``i_psel``                                       ``u_regs.u_decode.pstrb_full_r``  1          −655.2  133 / 1,429 / 182            674 um
+``u_regs.u_decode.o_sel_car_base_lo``            ``o_prdata``                      8          −651.4  439 / 1,122 / 149            763 um
+``i_rst_n``                                      ``u_mem_port.fill_r``             1,051      −637.0  179 / 1,387 / 148            803 um
+``u_regs.u_err_log.slice_valid_r``               ``u_regs.u_err_log.entry_r``      59         −631.6  386 / 1,654 / 153            415 um
+``g_port.u_ingress.u_rob.u_r_fifo.head_r``       ``o_s_rdata``                     451        −535.4  118 / 1,362 / 106            696 um
+``i_m_rdata``                                    ``u_mem_port.fill_r``             1          −432.0  47 / 1,384 / 82              637 um
+``i_m_bid``                                      ``u_mem_port.bresp_rep_r``        29         −331.8  344 / 965 / 102              790 um
+===============================================  ================================  =========  ======  ===========================  ========
 
-Seven groups (648 endpoints) have a slice port at one end. In each the wire between the slice pin and a register of the channel runs 1.0 to 1.5 mm, because that register stands with the logic it serves rather than at the slice:
+The APB read data and PSLVERR are formed in the same cycle as the access from state across the channel (the response crossbar's read buffer, the memory port's read issue and the register decode) through the register file's read multiplexer, with the 500 ps port budget on the path. The block reset input gates the AXI valid and ready outputs and the memory port's fill registers in the same cycle, up to 1.6 mm away. The error log's capture feeds its log entry through 10 gates and 60 buffers. The ROB's read FIFO reaches the R data outputs over 0.7 mm, and the memory port takes ``i_m_rdata`` and ``i_m_bid`` through logic 0.6 to 0.8 mm from the pins. These paths need registers in the RTL.
 
-==================================  ===================================================  =========  ======  ===========================  ========
-Start                               End                                                  Endpoints  Slack   Logic / buffers / wire (ps)  Distance
-==================================  ===================================================  =========  ======  ===========================  ========
-``u_req_xbar.g_slice.u_tx.data_r``  slice ``i_req``                                      399        −647.4  0 / 2,045 / 101              1,259 um
-``u_maint_ctrl.walk_cmd_r``         slice ``i_walk_cmd``                                 129        −347.5  0 / 1,750 / 97               1,065 um
-slice ``o_wack_valid``              ``u_resp_xbar.g_buffer.u_wack_buf.capture_valid_r``  1          −313.0  40 / 1,563 / 90              1,177 um
-``u_regs.slice_cfg_r``              slice ``i_cfg``                                      88         −302.7  0 / 1,703 / 96               1,127 um
-``u_rst_slice.rst_n_r``             slice ``i_rst_n``                                    2          −301.9  0 / 1,709 / 110              1,212 um
-``slc_mem_ready_r``                 slice ``i_mem_ready``                                2          −196.5  0 / 1,618 / 93               1,043 um
-slice ``o_wb``                      ``u_mem_port.g_queue.u_wbq.capture_r``               27         −95.8   0 / 1,371 / 97               1,474 um
-==================================  ===================================================  =========  ======  ===========================  ========
+Seven groups (764 endpoints) have a slice port at one end. In each the wire between the slice pin and a register of the channel runs 1.0 to 1.4 mm, because that register stands with the logic it serves rather than at the slice:
+
+==================================  ==============================================  =========  ======  ===========================  ========
+Start                               End                                             Endpoints  Slack   Logic / buffers / wire (ps)  Distance
+==================================  ==============================================  =========  ======  ===========================  ========
+``u_req_xbar.g_slice.u_tx.data_r``  slice ``i_req``                                 443        −586.0  0 / 1,919 / 122              1,382 um
+``u_maint_ctrl.walk_cmd_r``         slice ``i_walk_cmd``                            143        −348.4  0 / 1,706 / 114              1,043 um
+``u_regs.slice_cfg_r``              slice ``i_cfg``                                 160        −332.4  0 / 1,702 / 118              1,168 um
+``slc_mem_ready_r``                 slice ``i_mem_ready``                           1          −151.2  0 / 1,529 / 106              1,039 um
+slice ``o_rd``                      ``u_resp_xbar.g_buffer.u_rd_buf.capture_r``     11         −120.6  0 / 1,487 / 80               1,068 um
+``u_rst_slice.rst_n_r``             slice ``i_rst_n``                               1          −85.8   11 / 1,424 / 122             1,295 um
+slice ``o_err``                     ``u_regs.u_err_log.slice_err_r``                5          −84.5   0 / 1,405 / 82               1,019 um
+==================================  ==============================================  =========  ======  ===========================  ========
 
 These wires need the registers of the channel to stand at each slice's pins, as ``syn/boundary_flops.tcl`` does inside the slice, or a pipeline register on the wire with its credit count raised.
 
-The first layout of the whole block on the registered boundary, on commit d3b5a16 with the slice's clock-tree stage as its hard block, missed setup by 1,094.4 ps at WC on 1,095 endpoints and 297.8 ps at BC, on the same APB, reset and slice-port paths.
+The groups come from ``syn/failing_paths.tcl``, which you run as the flow's ``RUN_SCRIPT`` in the layout's flow folder after ``make pnr``. It writes every group to ``6_final_failing_paths.rpt`` in the reports folder.
 
 Data array
 ----------
@@ -240,7 +242,7 @@ The RAM macros have every signal pin on one vertical edge, on every other M4 tra
 3. Each macro is shifted so that its pins lie midway between M5 tracks (``syn/macro_pins.tcl``).
 4. An M5 routing blockage 1 um deep is put along every pin edge, so that the router leaves each pin on M4 and drops its via outside the blockage instead of onto the pin next to the rail ends.
 
-The state array, which had 13 to 37 violations at these pins with the placement alone, now routes with none, and so does the slice with its 164 macros. The final DEF leaves the blockages out.
+The state array, which had 13 to 37 violations at these pins with the placement alone, now routes with none, and so does the slice with its 164 macros. The whole block, where the macro placer had left two of port 4's reorder-buffer RAMs with their pin edges 1.5 um apart, had 68 router violations between them without the first step and now routes with none. The final DEF leaves the blockages out.
 
 Unit layouts
 ------------
