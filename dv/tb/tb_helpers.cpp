@@ -568,4 +568,144 @@ int live_pointers(int slice, int set) {
   return live;
 }
 
+// Lines and CAR
+
+std::string hex(uint64_t value) {
+  char buf[24];
+  snprintf(buf, sizeof(buf), "%010llx", static_cast<unsigned long long>(value));
+  return buf;
+}
+
+LineData line_now(Env& env, uint64_t line) {
+  LineData data{};
+  for (int i = 0; i < kLineBytes; i++) {
+    data[static_cast<size_t>(i)] = *env.model.legal_now(line * kLineBytes + i, env.cycle).begin();
+  }
+  return data;
+}
+
+bool boot_writes(Env& env, const std::vector<uint64_t>& lines) {
+  for (uint64_t line : lines) {
+    TxnPtr t = env.write(static_cast<int>(line % kNumPorts), line * kLineBytes, 3, 4, kBurstIncr);
+    t->expect_resp = kRespOkay;
+    if (!env.wait_done(t)) return false;
+  }
+  return env.drain();
+}
+
+CarWindow car_window(int slices_log2, int ways, int part, uint64_t near) {
+  CarWindow w;
+  w.ways = ways;
+  w.part = part;
+  w.size = static_cast<uint64_t>(ways) * (1ULL << slices_log2) * kWay;
+  uint64_t align = 1;
+  while (align < w.size) align <<= 1;
+  w.base = (near + align - 1) / align * align;
+  return w;
+}
+
+uint64_t car_window_line(const CarWindow& w, int slices_log2, int slice, int set) {
+  for (uint64_t line = w.first() + static_cast<uint64_t>(set); line < w.end(); line += kScSets) {
+    if (slice_of(line, slices_log2) == slice) return line;
+  }
+  return 0;
+}
+
+uint32_t car_ctrl(const CarWindow& w, int exit_mode) {
+  return static_cast<uint32_t>(w.ways) | (static_cast<uint32_t>(exit_mode) << 8) |
+         (static_cast<uint32_t>(w.part) << 12);
+}
+
+uint64_t car_start(Env& env, const CarWindow& w, int exit_mode) {
+  static const char* const kExitNames[] = {"keep", "flush", "discard"};
+  must_write(env, reg::kCarCtrl, car_ctrl(w, exit_mode), "CAR_CTRL");
+  write_addr(env, reg::kCarBaseLo, w.base, "CAR_BASE");
+  if (!env.drain()) return 0;
+  env.note("CAR entry: %d ways, window %s of %llu KiB, partition %d, %s exit", w.ways,
+           hex(w.base).c_str(), static_cast<unsigned long long>(w.size / 1024), w.part,
+           kExitNames[exit_mode]);
+  const uint64_t start = env.cycle;
+  env.model.pin(start);
+
+  // A refused entry would only time out later: stop here
+  if (!must_write(env, reg::kCarCmd, reg::kCarEnter, "CAR_CMD.ENTER")) {
+    env.hung = true;
+    return 0;
+  }
+  return start;
+}
+
+bool car_live(Env& env, const CarWindow& w, uint64_t start) {
+  const uint64_t done = maint_wait(env, "CAR entry");
+  env.model.unpin(start);
+  if (!done) return false;
+  env.note("window live %llu cycles after CAR_CMD.ENTER",
+           static_cast<unsigned long long>(done - start));
+  expect_reg(env, reg::kStatus, reg::kStatusCarLive | reg::kStatusCarBusy, reg::kStatusCarLive,
+             "STATUS after CAR entry");
+  const LineData zero{};
+  for (uint64_t line = w.first(); line < w.end(); line++) env.model.set_line(line, zero);
+  env.model.car_live(w.base, w.size, env.cycle);
+  return true;
+}
+
+uint64_t car_losing_line(Env& env, const CarWindow& w, int slices_log2, int slice,
+                         int after_set) {
+  if (!backdoor_present()) {
+    env.fault("the backdoor is needed to find the window line that lost its tag");
+    return 0;
+  }
+  end_check_options().tag_errors = true;
+  if (after_set < 0) arm_injection(env, slice, true, kTagBit0, 0, false);
+  const uint64_t start = car_start(env, w, kExitKeep);
+  if (!start) return 0;
+
+  // Arm behind the walk
+  if (after_set >= 0) {
+    const uint64_t mark = car_window_line(w, slices_log2, slice, after_set);
+    const int set = static_cast<int>(mark % kScSets);
+    bool armed = false;
+    for (int poll = 1; mark && !env.hung && env.cycle - start < 200000; poll++) {
+      const AuditTag t = audit_tag(slice, set, 0);
+      if (t.valid && t.part == static_cast<uint32_t>(w.part) && entry_line(t.tag, set) == mark) {
+        env.note("preset of set %d seen in slice %d; arming the tag flip", set, slice);
+        arm_injection(env, slice, true, kTagBit0, 0, false);
+        armed = true;
+        break;
+      }
+      if (poll % 256 == 0 && (env.apb_read(reg::kIrqStatus) & reg::kIrqMaintDone)) break;
+      env.run(2);
+    }
+    if (!armed) {
+      env.fault("the entry walk never preset the marked line: the test lost its aim");
+      env.hung = true;
+      return 0;
+    }
+  }
+  if (!car_live(env, w, start)) return 0;
+  if (env.apb_read(reg::kErrInj) & kInjArm) {
+    env.fault("ERR_INJ.ARM still set after the CAR preset");
+    disarm_injection(env);
+    return 0;
+  }
+
+  // Find the window line of the slice that is no longer held
+  std::vector<uint64_t> lost;
+  for (uint64_t line = w.first(); line < w.end(); line++) {
+    if (slice_of(line, slices_log2) == slice && home_way(slice, line) < 0) lost.push_back(line);
+  }
+  if (lost.size() != 1) {
+    env.fault(std::to_string(lost.size()) +
+              " window lines lost their tag to one injection: the test lost its aim");
+    return 0;
+  }
+  env.note("window line %s (set %d, line %llu of its page, slice %d) lost its tag",
+           hex(lost[0] * kLineBytes).c_str(), static_cast<int>(lost[0] % kScSets),
+           static_cast<unsigned long long>(lost[0] % (4096 / kLineBytes)), slice);
+
+  // Give the model DRAM's copy, which a miss of the line returns
+  env.model.set_line(lost[0], env.ddr.read_line(lost[0]));
+  return lost[0];
+}
+
 }  // namespace tb

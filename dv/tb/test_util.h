@@ -239,6 +239,45 @@ int copies_of(int slice, uint64_t line, const std::vector<int>& sets);
 // Live pointers of a set's SCT row
 int live_pointers(int slice, int set);
 
+// Byte address as ten hex digits
+std::string hex(uint64_t value);
+// Data a read issued now must return, every write done
+LineData line_now(Env& env, uint64_t line);
+// Full-line writes of the lines, each answered before the next
+bool boot_writes(Env& env, const std::vector<uint64_t>& lines);
+
+// CAR_CTRL.EXIT
+constexpr int kExitKeep = 0;
+constexpr int kExitFlush = 1;
+constexpr int kExitDiscard = 2;
+
+// CAR window of `ways` locked ways in every enabled slice
+struct CarWindow {
+  uint64_t base = 0;
+  uint64_t size = 0;
+  int ways = 1;
+  int part = 0;
+  uint64_t first() const { return base / kLineBytes; }
+  uint64_t end() const { return (base + size) / kLineBytes; }
+};
+
+// Window at or above `near`, aligned to the next power of two of its size
+CarWindow car_window(int slices_log2, int ways, int part, uint64_t near);
+// First window line of a set that a slice holds, or 0
+uint64_t car_window_line(const CarWindow& w, int slices_log2, int slice, int set);
+uint32_t car_ctrl(const CarWindow& w, int exit_mode);
+// Programs the window and writes CAR_CMD.ENTER with the ports quiet; returns the start cycle,
+// 0 on a refusal
+uint64_t car_start(Env& env, const CarWindow& w, int exit_mode);
+// Waits for the entry's MAINT_DONE; the model then holds the window as zeros, live
+bool car_live(Env& env, const CarWindow& w, uint64_t start);
+// Enters CAR in keep mode with a tag flip armed for one preset of the slice, and returns the
+// window line that lost its tag, or 0. With after_set at -1 the flip is armed before
+// CAR_CMD.ENTER, so the slice's first preset takes it. Otherwise it is armed once the backdoor
+// shows the preset of that set, so that a walk in set order flips the next set's line.
+uint64_t car_losing_line(Env& env, const CarWindow& w, int slices_log2, int slice,
+                         int after_set = -1);
+
 }  // namespace tb
 
 // Corner-case tests, merged into the registry

@@ -16,10 +16,6 @@ using namespace tb;
 
 constexpr int kCarPart = 2;
 constexpr int kCarWays = 2;
-constexpr uint32_t kExitFlush = 1;
-constexpr uint32_t kExitDiscard = 2;
-constexpr int kCarExitShift = 8;
-constexpr int kCarPartShift = 12;
 // Cycles the block may take to show a finished command in STATUS after its MAINT_DONE
 constexpr int kStatusLag = 32;
 constexpr uint64_t kWalkTimeout = 400000;
@@ -32,7 +28,7 @@ const char* const kExitNames[] = {"keep", "flush", "discard"};
 // after the one of MAINT_CMD
 struct ExitRound {
   int slices_log2;
-  uint32_t exit_mode;
+  int exit_mode;
   int op;
   int scope;
   uint64_t gap;
@@ -50,46 +46,6 @@ const ExitRound kExitRounds[] = {
     {0, kExitFlush, kOpCleanInval, kScopeRange, 3},
 };
 
-std::string hex(uint64_t value) {
-  char buf[24];
-  snprintf(buf, sizeof(buf), "%010llx", static_cast<unsigned long long>(value));
-  return buf;
-}
-
-struct Window {
-  uint64_t base = 0;
-  uint64_t size = 0;
-  uint64_t first() const { return base / kLineBytes; }
-  uint64_t end() const { return (base + size) / kLineBytes; }
-};
-
-// Window of two ways at or above `near`, aligned to the next power of two of its size
-Window window_near(int slices_log2, uint64_t near) {
-  Window w;
-  w.size = static_cast<uint64_t>(kCarWays) * (1ULL << slices_log2) * kWay;
-  uint64_t align = 1;
-  while (align < w.size) align <<= 1;
-  w.base = (near + align - 1) / align * align;
-  return w;
-}
-
-// First window line of a set that a slice holds
-uint64_t window_line(const Window& w, int slices_log2, int slice, int set) {
-  for (uint64_t line = w.first() + static_cast<uint64_t>(set); line < w.end(); line += 512) {
-    if (slice_of(line, slices_log2) == slice) return line;
-  }
-  return 0;
-}
-
-// Data a read issued now must return, every write done
-LineData line_now(Env& env, uint64_t line) {
-  LineData data{};
-  for (int i = 0; i < kLineBytes; i++) {
-    data[static_cast<size_t>(i)] = *env.model.legal_now(line * kLineBytes + i, env.cycle).begin();
-  }
-  return data;
-}
-
 // Every DRAM byte of the line is one a read over [from, to] could return
 bool dram_holds_write(Env& env, uint64_t line, uint64_t from, uint64_t to) {
   const LineData data = env.ddr.read_line(line);
@@ -97,46 +53,6 @@ bool dram_holds_write(Env& env, uint64_t line, uint64_t from, uint64_t to) {
     if (!env.model.legal_between(line * kLineBytes + i, from, to).count(data[i])) return false;
   }
   return true;
-}
-
-// CAR entry with the exit mode in CAR_CTRL; the model then holds the window as zeros, live
-bool enter_car(Env& env, const Window& w, uint32_t exit_mode) {
-  const uint32_t ctrl = static_cast<uint32_t>(kCarWays) | (exit_mode << kCarExitShift) |
-                        (static_cast<uint32_t>(kCarPart) << kCarPartShift);
-  must_write(env, reg::kCarCtrl, ctrl, "CAR_CTRL");
-  write_addr(env, reg::kCarBaseLo, w.base, "CAR_BASE");
-  if (!env.drain()) return false;
-  env.note("CAR entry: %d ways, window %s of %llu KiB, partition %d, %s exit", kCarWays,
-           hex(w.base).c_str(), static_cast<unsigned long long>(w.size / 1024), kCarPart,
-           kExitNames[exit_mode]);
-  const uint64_t start = env.cycle;
-  env.model.pin(start);
-  if (!must_write(env, reg::kCarCmd, reg::kCarEnter, "CAR_CMD.ENTER")) {
-    env.hung = true;
-    return false;
-  }
-  const uint64_t done = maint_wait(env, "CAR entry");
-  env.model.unpin(start);
-  if (!done) return false;
-  env.note("window live %llu cycles after CAR_CMD.ENTER",
-           static_cast<unsigned long long>(done - start));
-  expect_reg(env, reg::kStatus, reg::kStatusCarLive | reg::kStatusCarBusy, reg::kStatusCarLive,
-             "STATUS after CAR entry");
-
-  const LineData zero{};
-  for (uint64_t line = w.first(); line < w.end(); line++) env.model.set_line(line, zero);
-  env.model.car_live(w.base, w.size, env.cycle);
-  return true;
-}
-
-// Full-line writes of window lines, each answered before the next
-bool write_lines(Env& env, const std::vector<uint64_t>& lines) {
-  for (uint64_t line : lines) {
-    TxnPtr t = env.write(static_cast<int>(line % kNumPorts), line * kLineBytes, 3, 4, kBurstIncr);
-    t->expect_resp = kRespOkay;
-    if (!env.wait_done(t)) return false;
-  }
-  return env.drain();
 }
 
 // Cycles at which each command was seen done, 0 while it runs
@@ -238,16 +154,18 @@ void test_maint_exit_walk(Env& env) {
   }
 
   // Enter CAR
-  const Window w = window_near(slices_log2, 0x50000000ULL + (env.seed << 23));
-  if (!enter_car(env, w, round.exit_mode)) return;
+  const CarWindow w =
+      car_window(slices_log2, kCarWays, kCarPart, 0x50000000ULL + (env.seed << 23));
+  const uint64_t entry = car_start(env, w, round.exit_mode);
+  if (!entry || !car_live(env, w, entry)) return;
 
   // Dirty window lines well past the first sets
   std::vector<uint64_t> written;
   for (int i = 0; i < 8; i++) {
-    written.push_back(window_line(w, slices_log2, i % (1 << slices_log2), 128 + 48 * i));
+    written.push_back(car_window_line(w, slices_log2, i % (1 << slices_log2), 128 + 48 * i));
   }
   env.note("full-line writes of %zu window lines in sets 128 to 464", written.size());
-  if (!write_lines(env, written)) return;
+  if (!boot_writes(env, written)) return;
 
   // Keep DRAM's data of the window and the written data
   std::vector<LineData> old_data;

@@ -23,12 +23,6 @@ constexpr uint64_t kBurstBound = 2000;
 // Cycles the block needs to see a change of memory-ready through its synchronizer
 constexpr uint64_t kReadySettle = 8;
 
-std::string hex(uint64_t value) {
-  char buf[24];
-  snprintf(buf, sizeof(buf), "%010llx", static_cast<unsigned long long>(value));
-  return buf;
-}
-
 std::string responses(const AxiTxn& t) {
   if (t.write) return "BRESP " + std::to_string(t.bresp);
   std::string text = "RRESP";
@@ -97,140 +91,6 @@ bool settle_ready(Env& env, bool on) {
   return false;
 }
 
-// CAR window
-
-struct Window {
-  uint64_t base = 0;
-  uint64_t size = 0;
-  int ways = 1;
-  int part = kCarPart;
-  uint64_t first() const { return base / kLineBytes; }
-  uint64_t end() const { return (base + size) / kLineBytes; }
-};
-
-Window window_near(int slices_log2, int ways, uint64_t near) {
-  Window w;
-  w.ways = ways;
-  w.size = static_cast<uint64_t>(ways) * (1ULL << slices_log2) * kWay;
-  uint64_t align = 1;
-  while (align < w.size) align <<= 1;
-  w.base = (near + align - 1) / align * align;
-  return w;
-}
-
-// First window line that a slice holds in a set
-uint64_t window_line(const Window& w, int slices_log2, int slice, int set) {
-  for (uint64_t line = w.first() + static_cast<uint64_t>(set); line < w.end(); line += kSets) {
-    if (slice_of(line, slices_log2) == slice) return line;
-  }
-  return 0;
-}
-
-// Starts a keep-mode CAR entry with the ports quiet; returns its start cycle, 0 on a refusal
-uint64_t enter(Env& env, const Window& w) {
-  must_write(env, reg::kCarCtrl,
-             static_cast<uint32_t>(w.ways) | (static_cast<uint32_t>(w.part) << 12), "CAR_CTRL");
-  write_addr(env, reg::kCarBaseLo, w.base, "CAR_BASE");
-  if (!env.drain()) return 0;
-  env.note("CAR entry: %d ways, window %s of %llu KiB, partition %d", w.ways, hex(w.base).c_str(),
-           static_cast<unsigned long long>(w.size / 1024), w.part);
-  const uint64_t start = env.cycle;
-  env.model.pin(start);
-  if (!must_write(env, reg::kCarCmd, reg::kCarEnter, "CAR_CMD.ENTER")) {
-    env.hung = true;
-    return 0;
-  }
-  return start;
-}
-
-// Waits for the entry's MAINT_DONE; the model then holds the window as zeros, live
-bool go_live(Env& env, const Window& w, uint64_t start) {
-  const uint64_t done = maint_wait(env, "CAR entry");
-  env.model.unpin(start);
-  if (!done) return false;
-  env.note("window live %llu cycles after CAR_CMD.ENTER",
-           static_cast<unsigned long long>(done - start));
-  expect_reg(env, reg::kStatus, reg::kStatusCarLive | reg::kStatusCarBusy, reg::kStatusCarLive,
-             "STATUS after CAR entry");
-  const LineData zero{};
-  for (uint64_t line = w.first(); line < w.end(); line++) env.model.set_line(line, zero);
-  env.model.car_live(w.base, w.size, env.cycle);
-  return true;
-}
-
-// Enters CAR with a tag flip armed for one preset of the slice, and returns the window line
-// that lost its tag, or 0. With after_set at -1 the flip is armed before CAR_CMD.ENTER, so
-// the slice's first preset takes it. Otherwise it is armed once the backdoor shows the preset
-// of that set, so that a walk in set order flips the next set's line.
-uint64_t enter_losing_line(Env& env, const Window& w, int slices_log2, int slice,
-                           int after_set = -1) {
-  if (!backdoor_present()) {
-    env.fault("the backdoor is needed to find the window line that lost its tag");
-    return 0;
-  }
-  end_check_options().tag_errors = true;
-  if (after_set < 0) arm_injection(env, slice, true, kTagBit0, 0, false);
-  const uint64_t start = enter(env, w);
-  if (!start) return 0;
-
-  // Arm behind the walk
-  if (after_set >= 0) {
-    const uint64_t mark = window_line(w, slices_log2, slice, after_set);
-    const int set = static_cast<int>(mark % kSets);
-    bool armed = false;
-    for (int poll = 1; !env.hung && env.cycle - start < 200000; poll++) {
-      const AuditTag t = audit_tag(slice, set, 0);
-      if (t.valid && t.part == static_cast<uint32_t>(w.part) && entry_line(t.tag, set) == mark) {
-        env.note("preset of set %d seen in slice %d; arming the tag flip", set, slice);
-        arm_injection(env, slice, true, kTagBit0, 0, false);
-        armed = true;
-        break;
-      }
-      if (poll % 256 == 0 && (env.apb_read(reg::kIrqStatus) & reg::kIrqMaintDone)) break;
-      env.run(2);
-    }
-    if (!armed) {
-      env.fault("the entry walk never preset the marked line: the test lost its aim");
-      env.hung = true;
-      return 0;
-    }
-  }
-  if (!go_live(env, w, start)) return 0;
-  if (env.apb_read(reg::kErrInj) & kInjArm) {
-    env.fault("ERR_INJ.ARM still set after the CAR preset");
-    disarm_injection(env);
-    return 0;
-  }
-
-  // Find the window line of the slice that is no longer held
-  std::vector<uint64_t> lost;
-  for (uint64_t line = w.first(); line < w.end(); line++) {
-    if (slice_of(line, slices_log2) == slice && home_way(slice, line) < 0) lost.push_back(line);
-  }
-  if (lost.size() != 1) {
-    env.fault(std::to_string(lost.size()) +
-              " window lines lost their tag to one injection: the test lost its aim");
-    return 0;
-  }
-  env.note("window line %s (set %d, line %llu of its page) lost its tag",
-           hex(lost[0] * kLineBytes).c_str(), static_cast<int>(lost[0] % kSets),
-           static_cast<unsigned long long>(lost[0] % kPageLines));
-
-  // Give the model DRAM's copy, which a miss of the line returns
-  env.model.set_line(lost[0], env.ddr.read_line(lost[0]));
-  return lost[0];
-}
-
-// Full-line writes of window lines, each answered before the next
-bool boot_writes(Env& env, const std::vector<uint64_t>& lines) {
-  for (uint64_t line : lines) {
-    TxnPtr t = env.write(static_cast<int>(line % kNumPorts), line * kLineBytes, 3, 4, kBurstIncr);
-    t->expect_resp = kRespOkay;
-    if (!env.wait_done(t)) return false;
-  }
-  return env.drain();
-}
-
 // Tests
 
 // A lost window line accessed while memory is not ready, with memory-ready rising 1 to 6
@@ -240,8 +100,8 @@ void test_lost_line_rise(Env& env) {
   const int slices_log2 = static_cast<int>((env.seed + 2) % 3);
   if (!bring_up(env, true, slices_log2, false)) return;
   const int slice = static_cast<int>(env.seed % (1u << slices_log2));
-  const Window w = window_near(slices_log2, 1, 0x20000000ULL + (env.seed << 22));
-  const uint64_t lost = enter_losing_line(env, w, slices_log2, slice);
+  const CarWindow w = car_window(slices_log2, 1, kCarPart, 0x20000000ULL + (env.seed << 22));
+  const uint64_t lost = car_losing_line(env, w, slices_log2, slice);
   if (!lost) return;
   auto either = allow_either(env);
   either->insert(lost);
@@ -333,7 +193,7 @@ void test_lost_line_exit(Env& env) {
   static const int kLastIndex[] = {46, 63, 21, 46};
   const int last_index = kLastIndex[(env.seed - 1) % 4];
   const uint64_t first_delay = 2 * ((env.seed - 1) % 3);
-  Window w = window_near(slices_log2, 1, 0x40000000ULL + (env.seed << 22));
+  CarWindow w = car_window(slices_log2, 1, kCarPart, 0x40000000ULL + (env.seed << 22));
 
   for (int round = 0; round < 2 && !env.hung; round++) {
     const uint64_t delay = first_delay + static_cast<uint64_t>(round);
@@ -342,7 +202,7 @@ void test_lost_line_exit(Env& env) {
 
     // Lose a line late in a page; each round's preset has a partition of its own
     w.part = kCarPart + round;
-    const uint64_t lost = enter_losing_line(env, w, slices_log2, slice, kSets / 2 + last_index - 1);
+    const uint64_t lost = car_losing_line(env, w, slices_log2, slice, kSets / 2 + last_index - 1);
     if (!lost) return;
     const uint64_t index = lost % kPageLines;
     if (index == 0) {
@@ -437,8 +297,8 @@ void test_window_fall(Env& env) {
   const int slices_log2 = static_cast<int>((env.seed + 2) % 3);
   if (!bring_up(env, true, slices_log2, true)) return;
   const int slice = static_cast<int>((env.seed + 1) % (1u << slices_log2));
-  const Window w = window_near(slices_log2, 1, 0x60000000ULL + (env.seed << 22));
-  const uint64_t lost = enter_losing_line(env, w, slices_log2, slice);
+  const CarWindow w = car_window(slices_log2, 1, kCarPart, 0x60000000ULL + (env.seed << 22));
+  const uint64_t lost = car_losing_line(env, w, slices_log2, slice);
   if (!lost) return;
 
   // Keep the line lost: its misses take the no-allocate path
@@ -775,15 +635,6 @@ const KeepExitRound kKeepExitRounds[] = {
     {1, kOpClean, kScopeSetWay, 2},     {2, kOpInval, kScopeSetWay, 3},
 };
 
-// Data of a line as a read issued now must return it, all writes done
-LineData line_now(Env& env, uint64_t line) {
-  LineData data{};
-  for (int i = 0; i < kLineBytes; i++) {
-    data[static_cast<size_t>(i)] = *env.model.legal_now(line * kLineBytes + i, env.cycle).begin();
-  }
-  return data;
-}
-
 LineData read_data(const AxiTxn& t) {
   LineData data{};
   for (size_t beat = 0; beat < t.rdata.size() && beat < 4; beat++) {
@@ -823,14 +674,14 @@ bool drop_line(Env& env, uint64_t line) {
 bool keep_exit_round(Env& env, const KeepExitRound& round, std::vector<uint64_t>* lines) {
   const int slices_log2 = round.slices_log2;
   const std::string what = std::string(kOpNames[round.op]) + " of " + kScopeNames[round.scope];
-  const Window w = window_near(slices_log2, 2, 0x30000000ULL + (env.seed << 23));
-  const uint64_t entry = enter(env, w);
-  if (!entry || !go_live(env, w, entry)) return false;
+  const CarWindow w = car_window(slices_log2, 2, kCarPart, 0x30000000ULL + (env.seed << 23));
+  const uint64_t entry = car_start(env, w, kExitKeep);
+  if (!entry || !car_live(env, w, entry)) return false;
 
   // Dirty window lines away from the first sets
   std::vector<uint64_t> written;
   for (int i = 0; i < 8; i++) {
-    written.push_back(window_line(w, slices_log2, i % (1 << slices_log2), 128 + 48 * i));
+    written.push_back(car_window_line(w, slices_log2, i % (1 << slices_log2), 128 + 48 * i));
   }
   env.note("full-line writes of %zu window lines", written.size());
   if (!boot_writes(env, written)) return false;

@@ -20,18 +20,9 @@ using namespace tb;
 
 constexpr uint8_t kStashHint = 8;
 constexpr uint32_t kWindowEnable = 1u << 31;
-constexpr int kExitKeep = 0;
-constexpr int kExitFlush = 1;
-constexpr int kExitDiscard = 2;
 constexpr uint64_t kPage = 4096;
 // Cycles from planning an event to its register write, room for the bursts queued before it
 constexpr uint64_t kLead = 40;
-
-std::string hex(uint64_t value) {
-  char buf[24];
-  snprintf(buf, sizeof(buf), "%010llx", static_cast<unsigned long long>(value));
-  return buf;
-}
 
 std::string signed_text(int64_t value) { return (value > 0 ? "+" : "") + std::to_string(value); }
 
@@ -133,72 +124,9 @@ std::array<int64_t, kParts> occupancy(Env& env) {
 
 // CAR
 
-struct CarWindow {
-  uint64_t base = 0;
-  uint64_t size = 0;
-  int ways = 1;
-  int part = 0;
-  uint64_t first() const { return base / kLineBytes; }
-  uint64_t end() const { return (base + size) / kLineBytes; }
-};
-
-CarWindow car_window(int slices_log2, int ways, int part, uint64_t near) {
-  CarWindow w;
-  w.ways = ways;
-  w.part = part;
-  w.size = static_cast<uint64_t>(ways) * (1ULL << slices_log2) * kWay;
-  uint64_t align = 1;
-  while (align < w.size) align <<= 1;
-  w.base = (near + align - 1) / align * align;
-  return w;
-}
-
-uint32_t car_ctrl(const CarWindow& w, int exit_mode) {
-  return static_cast<uint32_t>(w.ways) | (static_cast<uint32_t>(exit_mode) << 8) |
-         (static_cast<uint32_t>(w.part) << 12);
-}
-
 uint64_t car_base_reg(Env& env) {
   return env.apb_read(reg::kCarBaseLo) |
          (static_cast<uint64_t>(env.apb_read(reg::kCarBaseHi) & 0xFF) << 32);
-}
-
-// Programs the window and starts CAR_CMD.ENTER with the ports quiet; returns the start cycle
-uint64_t car_start(Env& env, const CarWindow& w, int exit_mode) {
-  must_write(env, reg::kIrqEnable, reg::kIrqMaintDone, "IRQ_ENABLE");
-  must_write(env, reg::kCarCtrl, car_ctrl(w, exit_mode), "CAR_CTRL");
-  write_addr(env, reg::kCarBaseLo, w.base, "CAR_BASE");
-  if (!env.drain()) return 0;
-  env.note("CAR entry: %d ways, window %s of %llu KiB, partition %d", w.ways, hex(w.base).c_str(),
-           static_cast<unsigned long long>(w.size / 1024), w.part);
-  const uint64_t start = env.cycle;
-  env.model.pin(start);
-  if (!must_write(env, reg::kCarCmd, reg::kCarEnter, "CAR_CMD.ENTER")) return 0;
-  return start;
-}
-
-// Waits for the entry's MAINT_DONE; the model then holds the window as zeros, live
-bool car_live(Env& env, const CarWindow& w, uint64_t start) {
-  const uint64_t done = maint_wait(env, "CAR entry");
-  env.model.unpin(start);
-  if (!done) return false;
-  env.note("window live %llu cycles after CAR_CMD.ENTER", static_cast<unsigned long long>(done - start));
-  expect_reg(env, reg::kStatus, reg::kStatusCarLive | reg::kStatusCarBusy, reg::kStatusCarLive,
-             "STATUS after CAR entry");
-  const LineData zero{};
-  for (uint64_t line = w.first(); line < w.end(); line++) env.model.set_line(line, zero);
-  env.model.car_live(w.base, w.size, env.cycle);
-  return true;
-}
-
-// Full-line writes of window lines before the exit, each answered before the next
-bool boot_writes(Env& env, const std::vector<uint64_t>& lines) {
-  for (uint64_t line : lines) {
-    TxnPtr t = env.write(static_cast<int>(line % kNumPorts), line * kLineBytes, 3, 4, kBurstIncr);
-    t->expect_resp = kRespOkay;
-    if (!env.wait_done(t)) return false;
-  }
-  return env.drain();
 }
 
 // Keep exit before memory-ready with pairs of bursts accepted in consecutive cycles from six
@@ -226,6 +154,7 @@ void test_win_car_keep(Env& env) {
   const Shape& shape = kShapes[(env.seed - 1) % 4];
   if (!bring_up(env, true, shape.slices_log2, false)) return;
   const CarWindow w = car_window(shape.slices_log2, shape.ways, 4, shape.near);
+  must_write(env, reg::kIrqEnable, reg::kIrqMaintDone, "IRQ_ENABLE");
   const uint64_t start = car_start(env, w, kExitKeep);
   if (!start || !car_live(env, w, start)) return;
 
@@ -370,6 +299,7 @@ void test_win_car_base(Env& env) {
   };
 
   // Try them during the entry
+  must_write(env, reg::kIrqEnable, reg::kIrqMaintDone, "IRQ_ENABLE");
   const uint64_t start = car_start(env, w, shape.exit_mode);
   if (!start) return;
   if (!(env.apb_read(reg::kStatus) & reg::kStatusCarBusy)) {
@@ -776,6 +706,7 @@ void exit_walk(Env& env, int exit_mode, int slices_log2, int ways) {
     return;
   }
   const CarWindow w = car_window(slices_log2, ways, 4, 0x3000000ULL + (env.seed << 26));
+  must_write(env, reg::kIrqEnable, reg::kIrqMaintDone, "IRQ_ENABLE");
   const uint64_t start = car_start(env, w, exit_mode);
   if (!start || !car_live(env, w, start)) return;
   env.note("%s exit before memory-ready, %d slices, %d ways", flush ? "flush" : "discard",
@@ -941,60 +872,6 @@ void exit_walk(Env& env, int exit_mode, int slices_log2, int ways) {
   clean_invalidate_all(env);
 }
 
-// Enters CAR in keep mode with a tag flip armed once the preset of `after_set` is seen in
-// `slice`, and returns the window line that lost its tag, or 0
-uint64_t car_losing_line(Env& env, const CarWindow& w, int slices_log2, int slice, int after_set) {
-  end_check_options().tag_errors = true;
-  const uint64_t start = car_start(env, w, kExitKeep);
-  if (!start) return 0;
-
-  // Find the marked line's slot
-  uint64_t mark = 0;
-  for (uint64_t line = w.first() + static_cast<uint64_t>(after_set); line < w.end(); line += kSets) {
-    if (slice_of(line, slices_log2) == slice) {
-      mark = line;
-      break;
-    }
-  }
-
-  // Arm behind the walk
-  bool armed = false;
-  for (int poll = 1; mark && !env.hung && env.cycle - start < 200000; poll++) {
-    const AuditTag t = audit_tag(slice, after_set, 0);
-    if (t.valid && t.part == static_cast<uint32_t>(w.part) && entry_line(t.tag, after_set) == mark) {
-      arm_injection(env, slice, true, kTagBit0, 0, false);
-      armed = true;
-      break;
-    }
-    if (poll % 256 == 0 && (env.apb_read(reg::kIrqStatus) & reg::kIrqMaintDone)) break;
-    env.run(2);
-  }
-  if (!armed) {
-    env.fault("the entry walk never preset the marked line: the test lost its aim");
-    env.hung = true;
-    return 0;
-  }
-  if (!car_live(env, w, start)) return 0;
-  if (env.apb_read(reg::kErrInj) & kInjArm) {
-    env.fault("ERR_INJ.ARM still set after the CAR preset");
-    disarm_injection(env);
-    return 0;
-  }
-
-  // Find the line that is no longer held
-  std::vector<uint64_t> lost;
-  for (uint64_t line = w.first(); line < w.end(); line++) {
-    if (slice_of(line, slices_log2) == slice && home_way(slice, line) < 0) lost.push_back(line);
-  }
-  if (lost.size() != 1) {
-    env.fault(std::to_string(lost.size()) +
-              " window lines lost their tag to one injection: the test lost its aim");
-    return 0;
-  }
-  env.model.set_line(lost[0], env.ddr.read_line(lost[0]));
-  return lost[0];
-}
-
 // Keep exit before memory-ready with a window line lost to a tag error, and bursts that end
 // on it accepted around cycle 0
 void exit_keep_lost(Env& env, int slices_log2) {
@@ -1007,11 +884,10 @@ void exit_keep_lost(Env& env, int slices_log2) {
   static const int kLastIndex[] = {46, 63};
   const int last_index = kLastIndex[env.seed % 2];
   const CarWindow w = car_window(slices_log2, 1, 4, 0x5000000ULL + (env.seed << 26));
+  must_write(env, reg::kIrqEnable, reg::kIrqMaintDone, "IRQ_ENABLE");
   const uint64_t lost = car_losing_line(env, w, slices_log2, slice, kSets / 2 + last_index - 1);
   if (!lost) return;
   const uint64_t index = lost % 64;
-  env.note("window line %s (line %llu of its page, slice %d) lost its tag",
-           hex(lost * kLineBytes).c_str(), static_cast<unsigned long long>(index), slice);
   if (index < 4) {
     env.fault("the lost line is too close to the start of its page: the test lost its aim");
     return;
