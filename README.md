@@ -145,7 +145,7 @@ Each line is a miss (a target, check or feature not yet met), a weakness found b
 - Weakness: while several poisoned lines of a slice wait for their invalidation, the slice holds its reads for up to 4,096 cycles (asserted), because they wait until a slot is free.
 - Weakness: the fixes of DR1 to DR14, the read-out hazard compare and the response crossbar's mask have had no independent review, and the review of WR1 to WR10 missed the stale fill that a later soak found (`dv/FAILURES.md`).
 - Weakness: no assertion bounds the wait of a walker operation while the read hold is up, and only the directed tests check that every flipped tag entry is reported, as the code review noted.
-- Weakness: a read hit accepted 1 to 4 cycles after another slice's read on the same port takes up to 19 cycles, and one behind a line read of its own slice on another port up to 18, because the response crossbar keeps a port for the second half of a line and the other read's beats win its round robin (`probe_hit_xbar`). Such hits are not unloaded. Unloaded hits take at most 16 cycles on every port.
+- Weakness: a read hit accepted 1 to 4 cycles after another slice's read on the same port takes up to 19 cycles, and one behind a line read of its own slice on another port up to 18, and the added cycles are spent in the response crossbar, not on the R channel (`probe_hit_xbar`). Such hits are not unloaded. Unloaded hits take at most 16 cycles on every port.
 - Weakness: a flipped bit of the retention record beside a tag entry counts down the wrong pointer when the entry's meta code is also uncorrectable, because the record carries no code of its own.
 - Weakness: a read hit behind a miss of another ID takes exactly the 16-cycle limit, and a slow burst stops AR acceptance once 31 bursts or 63 line slots are held behind it, because a burst that is not the oldest of its port waits until all its lines are in.
 - Weakness: an MSHR answer of one target takes 3 cycles and an entry stops taking merges one cycle before its line completes, because P3 commands reach the MSHR entries a cycle late (streaming misses still keep memory R 94.7% busy).
