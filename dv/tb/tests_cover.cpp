@@ -276,6 +276,10 @@ void test_sc_zero_pick(Env& env) {
   }
   env.note("%d of %d offsets freed the pointer one or two cycles before the pick", raced,
            last_offset - first_offset + 1);
+  if (raced == 0 && !env.hung) {
+    env.fault("no offset freed the pointer one or two cycles before the pick: "
+              "the test lost its aim");
+  }
 }
 
 TestRegistrar reg_reset_in_init("reset_in_init", test_reset_in_init);
