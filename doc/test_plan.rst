@@ -243,7 +243,9 @@ Requirements are named by their heading in the customer's requirements. Review f
 Cover points
 ------------
 
-The coverage run must see each of these at least once. Each is a cover property bound into the design (``dv/tb/pt_cover_*.sv``), listed with its name in ``dv/coverage/cover_points.txt``, and ``make coverage`` reports every one as hit or missed (``dv/coverage/README.rst``). The tests of ``dv/tests/testlist_cover`` reach points that the other lists miss: ``reset_in_init`` (a reset during the initialization walk, then accesses from the first cycle), ``stash_disabled`` (hinted writes to a disabled cache) and ``maint_all_inval`` (an invalidate of the whole cache over clean and dirty lines, which must write nothing back and leave ``STATUS.EMPTY`` set).
+The coverage run must see each of these at least once. Each is a cover property bound into the design (``dv/tb/pt_cover_*.sv``), listed with its name in ``dv/coverage/cover_points.txt``, and ``make coverage`` reports every one as hit or missed (``dv/coverage/README.rst``). The tests of ``dv/tests/testlist_cover`` reach points that the other lists miss: ``reset_in_init`` (a reset during the initialization walk, then accesses from the first cycle), ``stash_disabled`` (hinted writes to a disabled cache) ``maint_all_inval`` (an invalidate of the whole cache over clean and dirty lines, which must write nothing back and leave ``STATUS.EMPTY`` set) and ``sc_zero_pick`` (``c_corner_count_zero_pick``, described below).
+
+``sc_zero_pick`` drives corner case C1, a pointer count that reaches zero in the cycle a new retention picks that destination. It uses one slice, retention on and a memory latency of 60 cycles. The pressure of two source sets (210 and 230) is raised with retention off, and then one line of set 210 is retained into way 0 of the lowest set, so that the pointer of set 210 has a count of one. A miss of set 230 follows, whose retention insert displaces that line and frees the pointer, and a few cycles later a miss of set 210 from another port, whose retention picks the same destination. The distance between the two misses is swept over eight values, each from reset. Seed 1 uses serial probes and SRRIP with distances of 8 to 15 cycles, and seed 2 parallel probes and PLRU with 11 to 18 cycles, because a parallel probe sends the memory read without the probe's delay. The backdoor reads the pointer of set 210 in every cycle, and the test reports how many distances freed it one or two cycles before the pick. A run in which no distance does fails as having lost its aim. At every distance ``CNT_RET_INSERTS`` must rise by 2, the audit of the idle block must pass, and both SCT rows must equal the rows that the state model gives for the two accesses in serial order, which every order of the race reaches. ``sc_count_zero`` cannot reach this cycle at the 200-cycle latency of the directed set-cooperation tests.
 
 =====================================================  ===================================
 Cover point                                            Expected from
@@ -324,10 +326,14 @@ New tests
      - 1
      - A poisoned dirty line retained, read and written back; a double-bit error on a dirty retained line.
      - DR9, C5
-   * - ``sc_count_zero``, ``sc_mask_shrink``, ``sc_cfg_traffic``
-     - 1, 2, 3
-     - A count reaching zero as a retention picks its pointer; a mask shrinking to one way with 32 misses pending; SCT_LIMIT and ALPHA changed under traffic.
-     - C1, C4
+   * - ``sc_count_zero``
+     - 1
+     - A destination's own miss evicting the only retained line of a source while that source's next miss retains another, swept from 6 cycles before to 6 after: one retention insert and one retained line in the source's row.
+     - Unit 5
+   * - ``sc_mask_shrink``, ``sc_cfg_traffic``
+     - 2, 3
+     - A mask shrinking to one way with 32 misses pending; SCT_LIMIT and ALPHA changed under traffic.
+     - C4
    * - ``sc_reset_traffic``, ``sc_clear_early``
      - 3, 1
      - Reset under retention traffic; CNT_CLEAR right after initialization.
@@ -782,10 +788,34 @@ In the first run after the tight phase came onto the registered boundary, seeds 
 
 On the design before the registered slice boundary, the run was also tried on mutant M61 of ``dv/mutants/mutants.tsv``, in which the victim read-outs drop out of the hazard compare, the cause of the stale fill that the slice testbench found. Seed 3 failed on the slice's assertion ``a_alloc_no_write_back`` 1,100 cycles into its first tight phase, and seeds 1 and 4 passed. On a copy without that assertion as well, seeds 1, 3 and 4 passed: the miss took its MSHR during the read-out, but no stale data reached a port or DRAM in those runs, so at the top level the assertion is what finds this fault. This was not repeated on the current design.
 
+Maintenance walks and counter limits
+------------------------------------
+
+These tests give a partition command, a set/way command and the 16-bit limit of ``ERR_COUNT`` each a short run of its own, so that the CI tier need not take them from the long random, CAR and saturation runs, which run in ``make regress``. They are listed in ``dv/tests/testlist_walks``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 48 22
+
+   * - Test
+     - Seeds
+     - What it checks
+     - Covers
+   * - ``walk_part_setway``
+     - 3
+     - One slice. 24 lines in consecutive sets belong alternately to a target partition (2 to 4) and to partition 6, and two of every four are written. Three lines of partition 6 sit in one set, two of them written. A set/way command is given on the way of one written line of that set, then a command on the target partition, both with the seed's operation (seed 1 invalidate, seed 2 clean, seed 3 clean-and-invalidate). At each ``MAINT_DONE`` a clean must have the scope's written lines in DRAM with their data, and an invalidate must have written nothing back. A clean writes each written line of its scope back once and no other line. Reads of every line afterwards must miss on the dropped lines and hit on the others, and both partitions' ``CNT_OCCUPANCYp`` must follow each step. Small range clean-and-invalidates then leave every occupancy counter at zero and every written byte in DRAM.
+     - Maintenance, counters
+   * - ``walk_count_limits``
+     - 2
+     - Four slices. Two corrected words are planted in one line of each slice, and one-beat reads of those words from all five ports then run beside whole-line write hits, until ``CNT_HITS0`` is past 16 bits and the corrected count has saturated. After every 1,500 reads ``ERR_COUNT`` must read min(2 x reads, 0xFFFF) corrected errors and no uncorrectable one, and ``CNT_HITS0`` the reads and writes so far. At the end ``CNT_MISSES0`` must be zero, nothing may be logged, and ``IRQ_STATUS.ERR`` and ``o_irq_err`` must be clear. A write of ``ERR_COUNT`` clears the saturated count, and after a final clean of every line DRAM must hold every written byte.
+     - Errors, counters
+
 Unit testbenches
 ----------------
 
 Four units have testbenches of their own, run by ``make test`` through ``dv/*/run.sh``: the slice pipeline (``dv/slice``, four-state in the simulator), the set-cooperation modules (``dv/sc``, against an independent model of the sweep, thresholds, the decision steps and a scoreboard of the queue's passes), the MSHR file (``dv/mshr``: probing, probe results, forwarding with and without a read outstanding, fill errors) and the set walker with its controller (``dv/walker``, against a behavioural stand-in of the slice that checks the scope, holds, preset addresses, drains and status). Each folder's README describes its stimulus and checks.
+
+The walker testbench also checks when a maintenance walk repeats its pass across a CAR exit. A walk must repeat its pass exactly when a way that the pass passed over as skipped is open at the end of the pass. Seeds 10 to 19 give the exit during a maintenance command, and seeds 18 and 19 (``+exit_first=1``) give it as soon as a walker holds its first way, so that it reaches the walkers in the first set of the walk.
 
 Requirements trace
 ------------------
@@ -884,8 +914,8 @@ Each feature, figure and rule of the customer's requirements that a user of the 
      - ``counters``, ``cnt_no_allocate``, ``release_stash_edges`` seed 1
      - Every counter after each wave against a model of cached lines.
    * - Pointer counts, freed at zero, count zero as a retention picks it (C1)
-     - ``sc_count_zero``, end-of-test audit
-     - Counts equal the retained lines of each pointer.
+     - ``sc_zero_pick``, end-of-test audit
+     - Counts equal the retained lines of each pointer. A pointer freed one or two cycles before its source's retention picks the same destination leaves both SCT rows as the state model gives them.
    * - Two-entry retention queue, no cascading, dirty retained line of a third set displaced (C2)
      - ``sc_dr11``, ``sc_third_set``, ``stress_retention_churn``, ``dv/sc``
      - The displaced line is evicted and written back, never retained.
@@ -926,7 +956,7 @@ Each feature, figure and rule of the customer's requirements that a user of the 
      - ``car_boot``, ``car_exit_keep_stream``, ``stress_maint_mix``, ``release_car_edges`` seeds 1 to 3
      - DRAM after flush. Either copy during discard. A keep exit unlocks the ways for the next burst.
    * - Clean and invalidate by range, partition, set/way and all
-     - ``maint_directed``, ``maint_scopes``, ``stress_maint_mix``, ``maint_setway_displace``
+     - ``maint_directed``, ``maint_scopes``, ``stress_maint_mix``, ``maint_setway_displace``, ``walk_part_setway``
      - DRAM and absent lines at ``MAINT_DONE`` against the done guarantee.
    * - Partition maintenance reaches retained copies, which keep their partition
      - ``release_part_maint_retained`` seeds 1 and 2
