@@ -142,7 +142,7 @@ The microarchitecture was reviewed before design work by reviewers who had no pa
      - A pointer count reaches zero in the cycle a new retention picks that destination.
      - corner case
      - The SCT has one read-modify-write port with forwarding, so the decrement and the increment of one pointer in one cycle leave it valid.
-     - ``sc_count_zero``
+     - ``sc_zero_pick``
    * - C2
      - A retained line displaces a dirty retained line of a third set.
      - corner case
