@@ -328,7 +328,7 @@ New tests
      - DR9, C5
    * - ``sc_count_zero``
      - 1
-     - A destination's own miss evicting the only retained line of a source while that source's next miss retains another, swept from 6 cycles before to 6 after: one retention insert and one retained line in the source's row.
+     - A destination's own miss evicting the only retained line of a source, sent from 6 cycles before to 6 cycles after that source's next miss, which retains another line: one retention insert and one retained line in the source's row.
      - Unit 5
    * - ``sc_mask_shrink``, ``sc_cfg_traffic``
      - 2, 3
@@ -791,7 +791,7 @@ On the design before the registered slice boundary, the run was also tried on mu
 Maintenance walks and counter limits
 ------------------------------------
 
-These tests give a partition command, a set/way command and the 16-bit limit of ``ERR_COUNT`` each a short run of its own, so that the CI tier need not take them from the long random, CAR and saturation runs, which run in ``make regress``. They are listed in ``dv/tests/testlist_walks``.
+These tests give a partition command, a set/way command, the saturation of ``ERR_COUNT`` and a hit count past 16 bits short runs of their own, so that the CI tier need not take them from the long random, CAR and saturation runs, which run in ``make regress``. They are listed in ``dv/tests/testlist_walks``.
 
 .. list-table::
    :header-rows: 1
