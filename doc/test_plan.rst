@@ -810,6 +810,11 @@ These tests give a partition command, a set/way command, the saturation of ``ERR
      - Four slices. Two corrected words are planted in one line of each slice, and one-beat reads of those words from all five ports then run beside whole-line write hits, until ``CNT_HITS0`` is past 16 bits and the corrected count has saturated. After every 1,500 reads ``ERR_COUNT`` must read min(2 x reads, 0xFFFF) corrected errors and no uncorrectable one, and ``CNT_HITS0`` the reads and writes so far. At the end ``CNT_MISSES0`` must be zero, nothing may be logged, and ``IRQ_STATUS.ERR`` and ``o_irq_err`` must be clear. A write of ``ERR_COUNT`` clears the saturated count, and after a final clean of every line DRAM must hold every written byte.
      - Errors, counters
 
+Read hits against the response crossbar
+---------------------------------------
+
+``probe_hit_xbar`` (``dv/tests/testlist_probe``, seeds 1 to 5 for ports 0 to 4) times read hits of the twelve burst kinds of the latency tests with four slices, alone and beside one other read: another slice's read on the same port 1 to 4 cycles earlier, and a line read of another slice or of the same slice on another port, 3 cycles before to 3 cycles after. A hit counts as unloaded when no other burst is open from its AR handshake to its first R beat, and only such hits are held to 16 cycles. In the last run unloaded hits took 15 or 16 cycles on every port. A hit behind another slice's read on the same port took up to 19 cycles, and one behind a line read of its own slice on another port up to 18. Reads of other slices on other ports added no cycle.
+
 Unit testbenches
 ----------------
 
