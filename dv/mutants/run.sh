@@ -6,7 +6,7 @@
 # Settings: MUTANT_JOBS mutants at a time (the cores), MUTANT_BUILD_JOBS compile jobs each (1),
 # MUTANT_VFLAGS extra Verilator options of the top-level model (-fno-dfg -fno-table),
 # MUTANT_TIMEOUT seconds per test run (1200), MUTANT_OPT the compiler's optimization of every
-# model (-O0), MUTANT_BASELINE=0 skips the unmutated run,
+# model's fast code (-Og), MUTANT_BASELINE=0 skips the unmutated run,
 # MUTANT_PASSED names the verdicts of a top-level run (dv/run_tests.sh writes them in its work
 # folder), whose passes on the same sources stand for the unmutated run of the CI tier's tests,
 # MUTANT_PASSED_AFTER names a file that appears once that run has ended (wait for it),
@@ -30,7 +30,7 @@ out=${MUTANT_OUT:-"$root/build/mutants"}
 cores=$(nproc)
 mutant_jobs=${MUTANT_JOBS:-$cores}
 build_jobs=${MUTANT_BUILD_JOBS:-1}
-# Allow a test twice the time it was given at -O1, because the models are compiled at -O0
+# Allow a test twice its time at -O1, because the models are compiled for a short build
 limit=${MUTANT_TIMEOUT:-1200}
 # Build without Verilator's data-flow graph and table optimizations. They rename and reorder
 # the model's variables after most one-line faults (the data-flow graph its signals, the tables
@@ -38,9 +38,12 @@ limit=${MUTANT_TIMEOUT:-1200}
 # and so recompiles every object. Without them a fault changes one or two files and the rest come
 # from the cache.
 vflags=${MUTANT_VFLAGS--fno-dfg -fno-table}
-# Compile the models without optimization. A mutant's test is short, and its build is most of
-# its cost, about twice as long at -O1 (the full rebuilds above most of all).
-opt=${MUTANT_OPT:--O0}
+# Compile the models' fast code at -Og and their slow code at -O0 (the runners' setting). A test
+# runs about 2.5 times as fast as at -O0, a cold build takes about a quarter more CPU, and a copy
+# compiles only the few files that its fault changed. The two levels also keep the fast and slow
+# precompiled headers apart in the cache: with the same options they share one entry, and every
+# object built against the other header misses the cache in the copies that build next.
+opt=${MUTANT_OPT:--Og}
 baseline=${MUTANT_BASELINE:-1}
 keep=${MUTANT_KEEP:-0}
 search=${MUTANT_SEARCH:-0}
@@ -203,13 +206,15 @@ write_testlist() {
   [[ -s "$dir/testlist" ]]
 }
 
-# Run a unit testbench with some of its seeds, in a copy, and note when it was built
+# Run a unit testbench with some of its seeds, in a copy, and note when it was built. Its
+# generated files are compiled one by one, not joined into one file for each compile job, so
+# that a copy recompiles only the files that its fault changed.
 run_unit() {
   local dir=$1 unit=$2 seeds=$3 log=$4
   local name=${unit#dv/}
   local status
   env "${name^^}_SEEDS=$seeds" "${name^^}_JOBS=$build_jobs" UNIT_COVERAGE=0 UNIT_OPT="$opt" \
-    timeout "$run_limit" "$dir/$unit/run.sh" >"$log" 2>&1
+    UNIT_VFLAGS="--output-groups 0" timeout "$run_limit" "$dir/$unit/run.sh" >"$log" 2>&1
   status=$?
   stat -c %Y "$dir/build/dv_$name/obj/pt_${name}_tb" >"$dir/built_at" 2>/dev/null ||
     date +%s >"$dir/built_at"
