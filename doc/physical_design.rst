@@ -171,7 +171,7 @@ The whole block on commit 3d016d4 takes the slice of commit 6fa4597 as its hard 
 
 The 84 untimed endpoints are bits of the error log's ``slice_err_r``. Each slice ties 21 bits of ``o_err`` to constants, so its timing model has no arc to those pins, and the register bits that they feed have no path that reaches them.
 
-The 97 hold failures at BC are slice inputs. Ninety-six are bits of ``i_fill`` from the memory port's ``fill_r`` (−3.2 ps) and one is ``i_mrd_credit`` from the read queue's ``credit_r`` (−2.8 ps). The slice's timing model gives these pins a hold time of 393 ps at BC, and after the hold buffers of the two repairs the routed wires still leave them up to 3.2 ps short.
+The 97 hold failures at BC are slice inputs. Ninety-six are bits of ``i_fill`` from the memory port's ``fill_r`` (−3.2 ps) and one is ``i_mrd_credit`` from the read queue's ``credit_r`` (−2.8 ps). The slice's timing model gives these pins a hold time of 393 ps at BC, and after the hold buffers of the two repairs the routed wires still leave them up to 3.2 ps short. A run of the same tree with a hold margin of 20 ps for the whole block, twice the slice's, ended with the same figures (setup −846.6 / −169.6 ps, hold −3.3 ps at BC on 72 of these inputs), so a larger margin alone does not close them and the setting stays at 10 ps.
 
 The failing endpoints fall into 185 groups at WC and 9 at BC. At BC only the AXI and APB outputs that the reset input gates fail (−168.7 ps from ``i_rst_n`` to ``o_s_rvalid``). The worst groups at WC lie in the channel and at the block's own ports:
 
