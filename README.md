@@ -58,7 +58,7 @@ Version 1.0 was the first release, with every feature listed above. Since then e
 | Synthesis of the whole block | **miss**: setup −154.3 ps at the slow corner on 294 endpoints, worst a slice's probe offer into its replay queue's issue choice, hold +10.1 ps at the fast corner, 1,182,693 cells (commit 81154cc, whose logic is that of this RTL) | `make synth` |
 | Gate-level runs | the netlist of that synthesis run leaves reset from unknown values with every control output known, and `smoke` and `br3_car_slices` pass on it | `make gate`, `make gate GATE_TEST=br3_car_slices` |
 | Layout of the slice | met: every net routed, 0 router violations, routed netlist equivalent, setup +64.9 ps at WC and +198.6 ps at BC, hold +30.5 / +15.0 ps (commit 6fa4597, whose slice RTL is that of this RTL) | `make pnr LAYOUTS=slice` |
-| Layout of the whole block | **miss**: on this RTL (commit 81154cc, the slices of commit 6fa4597) detailed routing ended with 68 violations and the final report stopped on 78 shorts that extraction found, so no sign-off timing or equivalence was made; after global routing the estimated setup slack was −1,041.9 ps at WC. The layout of commit d574251 routed with no violation and missed setup by 1,125.3 ps at WC and 290.6 ps at BC | `make pnr LAYOUTS=top` |
+| Layout of the whole block | **miss**: on this RTL (commit 3d016d4, the slices of commit 6fa4597) every net is routed with 0 router violations and the routed netlist is equivalent, but setup misses by 846.7 ps at WC and 168.7 ps at BC, hold by 3.2 ps at BC on 97 slice inputs, and 84 endpoints of the error log are not timed | `make pnr LAYOUTS=top` |
 | Coverage | 100.0% of lines (2,336 of 2,337), 99.6% of branches (1,774 of 1,781), 74 of 74 cover points, from the unit testbenches and the tier of `dv/tests/tier` (commit d2b32c9) | `make coverage` |
 | Formal | 14 of 14 proofs pass on this RTL, in a `make formal` run after the last RTL change; rob and the write tracker's same-ID order and chain invariants are bounded (depths 13, 14 and 10) | `make formal` |
 | Mutants | 58 rows (M06, M16, M42, M57 and M58 left with their lines): 51 killed, 5 proved (M29, M31, M34, M64 and M67, from their records under the current packages), M39 and M49 waived (commit d2b32c9); M75 to M80, drawn over this RTL's changes, are among the killed | `make mutants` |
@@ -123,7 +123,7 @@ A target runs at most `JOBS` tests, builds, seeds, proofs or mutants at a time (
 
 Each line is a miss (a target, check or feature not yet met), a weakness found by a test, a probe or by reading the design, or a limit of the specification, with its reason. The runs that fail on the current design are listed in `dv/tests/known_failures.txt` and described in `dv/FAILURES.md`.
 
-- Miss: the whole block (`make pnr LAYOUTS=top`) was laid out once on this RTL. Detailed routing ended with 68 violations, extraction found 78 nets touching other nets' metal, and the flow stopped before its final timing and the equivalence check. After global routing the estimated setup slack was −1,041.9 ps at WC, worst at `o_s_rvalid[0]`. Paths of the channel still run in one cycle across it: the reset input gating AXI outputs 1.6 mm away, the error log's capture, the reorder buffer's R data and the response crossbar's select, and the 1.0 to 1.5 mm wires between the crossbars and the slice pins. These need registers in the RTL. APB read data and the choice of PSLVERR now come from flops.
+- Miss: the whole block (`make pnr LAYOUTS=top`) misses setup by 846.7 ps at WC and 168.7 ps at BC and hold by 3.2 ps at BC, after two layout runs on this RTL (the first ended with 68 router violations beside a reorder buffer's RAMs, which the macro placer had crowded, and the second, with the RAMs moved apart, routed clean). Paths of the channel still run in one cycle across it: the reset input gating AXI outputs, the APB read data and PSLVERR, the error log's capture, the reorder buffer's R data, and the 1.0 to 1.4 mm wires between the crossbars and the slice pins. These need registers in the RTL. The hold failures are the memory port's fill data and read credit into the slices' inputs, whose timing model asks for 393 ps of hold at BC. The report check also finds 84 bits of the error log's slice capture untimed.
 - Miss: `make synth` misses setup by 154.3 ps on 294 endpoints, in one of the four slices (the probe's offer into the replay queue's issue, the P3 entry select into the retention queue's offer) and from the reset input into the write ingress, with an ideal clock and wires estimated by fan-out. The slice's layout meets the slice paths.
 - Miss: the data array laid out alone misses setup at the slow corner by 133.3 ps, because of long wires into its RAM pins, though it meets the clock inside the slice.
 - Miss: `.ci/run` has not been timed on two cores. Its last run on eight cores (commit d2b32c9) took 23.0 minutes and 9,318 s of CPU, so on two cores it needs at least 78 minutes, against the 100 aimed at; the coverage builds and the mutant table's top-level rows are most of that CPU time.
