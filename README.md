@@ -123,7 +123,7 @@ A target runs at most `JOBS` tests, builds, seeds, proofs or mutants at a time (
 
 Each line is a miss (a target, check or feature not yet met), a weakness found by a test, a probe or by reading the design, or a limit of the specification, with its reason. The runs that fail on the current design are listed in `dv/tests/known_failures.txt` and described in `dv/FAILURES.md`.
 
-- Miss: the whole block (`make pnr LAYOUTS=top`) misses setup by 846.7 ps at WC and 168.7 ps at BC and hold by 3.2 ps at BC, after two layout runs on this RTL (the first ended with 68 router violations beside a reorder buffer's RAMs, which the macro placer had crowded, and the second, with the RAMs moved apart, routed clean). Paths of the channel still run in one cycle across it: the reset input gating AXI outputs, the APB read data and PSLVERR, the error log's capture, the reorder buffer's R data, and the 1.0 to 1.4 mm wires between the crossbars and the slice pins. These need registers in the RTL. The hold failures are the memory port's fill data and read credit into the slices' inputs, whose timing model asks for 393 ps of hold at BC. The report check also finds 84 bits of the error log's slice capture untimed.
+- Miss: the whole block (`make pnr LAYOUTS=top`) misses setup by 846.7 ps at WC and 168.7 ps at BC and hold by 3.2 ps at BC,, in its best of two layouts of this RTL, which routes clean and is equivalent. Paths of the channel still run in one cycle across it: the reset input gating AXI outputs, the APB read data and PSLVERR, the error log's capture, the reorder buffer's R data, and the 1.0 to 1.4 mm wires between the crossbars and the slice pins. These need registers in the RTL. The hold failures are the memory port's fill data and read credit into the slices' inputs, whose timing model asks for 393 ps of hold at BC. The report check also finds 84 bits of the error log's slice capture untimed.
 - Miss: `make synth` misses setup by 154.3 ps on 294 endpoints, in one of the four slices (the probe's offer into the replay queue's issue, the P3 entry select into the retention queue's offer) and from the reset input into the write ingress, with an ideal clock and wires estimated by fan-out. The slice's layout meets the slice paths.
 - Miss: the data array laid out alone misses setup at the slow corner by 133.3 ps, because of long wires into its RAM pins, though it meets the clock inside the slice.
 - Miss: `.ci/run` has not been timed on two cores. Its last run on eight cores (commit d2b32c9) took 23.0 minutes and 9,318 s of CPU, so on two cores it needs at least 78 minutes, against the 100 aimed at; the coverage builds and the mutant table's top-level rows are most of that CPU time.
