@@ -62,8 +62,8 @@ Version 1.0 was the first release, with every feature listed above. Since then e
 | Coverage | 99.9% of lines (2,390 of 2,393), 99.7% of branches (1,814 of 1,820), 74 of 74 cover points, from the unit testbenches and the tier of `dv/tests/tier` (commit 5ce8838) | `make coverage` |
 | Formal | 14 of 14 proofs pass on this RTL (commit 5ce8838); rob and the write tracker's same-ID order and chain invariants are bounded (depths 13, 14 and 10) | `make formal` |
 | Mutants | 64 rows (M06, M16, M32, M42, M57, M58 and M85 left with their lines): 57 killed, 5 proved (M29, M31, M34, M64 and M67, from their records under the current packages), M39 and M49 waived (commit 5ce8838) | `make mutants` |
-| CI on eight cores | 39.2 minutes (2,349 s) with the steps side by side, 17,883 s of CPU, 293 passed and 0 failed, on a clean clone of commit 5ce8838 with an empty HOME | `.ci/run` |
-| CI on two cores | **miss**: on commit a204aa2 the coverage step alone took 104 minutes (8,248 s of CPU), and the run was stopped at 135 minutes with 37 of 64 mutants done; by the CPU time of commit 5ce8838 (17,883 s) the flow needs at least 149 minutes on two cores, against 120 | `.ci/run` with `CI_JOBS=2`, pinned to two cores |
+| CI on eight cores | **miss**: 39.2 minutes with the steps side by side, against the half hour aimed at, 17,883 s of CPU, 293 passed and 0 failed, on a clean clone of commit 5ce8838 with an empty HOME | `.ci/run` |
+| CI on two cores | **miss**: on commit a204aa2 the coverage step alone took 104 minutes (8,248 s of CPU), and the run was stopped at 135 minutes with 37 of 64 mutants done; by the CPU time of commit 5ce8838 (17,883 s) the flow needs at least 149 minutes on two cores, against the 100 aimed at | `.ci/run` with `CI_JOBS=2`, pinned to two cores |
 
 ## Measured results
 
@@ -128,7 +128,8 @@ Each line is a miss (a target, check or feature not yet met), a weakness found b
 - Miss: the whole block (`make pnr LAYOUTS=top`) misses setup by 846.7 ps at WC and 168.7 ps at BC and hold by 3.2 ps at BC,, in its best of two layouts of this RTL, which routes clean and is equivalent. Paths of the channel still run in one cycle across it: the reset input gating AXI outputs, the APB read data and PSLVERR, the error log's capture, the reorder buffer's R data, and the 1.0 to 1.4 mm wires between the crossbars and the slice pins. These need registers in the RTL. The hold failures are the memory port's fill data and read credit into the slices' inputs, whose timing model asks for 393 ps of hold at BC. The report check also finds 84 bits of the error log's slice capture untimed.
 - Miss: `make synth` misses setup by 154.3 ps on 294 endpoints, in one of the four slices (the probe's offer into the replay queue's issue, the P3 entry select into the retention queue's offer) and from the reset input into the write ingress, with an ideal clock and wires estimated by fan-out. The slice's layout meets the slice paths.
 - Miss: the data array laid out alone misses setup at the slow corner by 133.3 ps, because of long wires into its RAM pins, though it meets the clock inside the slice.
-- Miss: `.ci/run` does not fit 120 minutes on two cores. On commit a204aa2, pinned to two cores, its coverage step alone took 104 minutes, and the run was stopped at 135 minutes. Its last run on eight cores (commit 5ce8838) took 39.2 minutes and 17,883 s of CPU, so on two cores it needs at least 149 minutes. The tier's coverage runs and the mutant table's top-level builds (about 50 s of model generation for each of 59 copies) are most of that CPU time, and a run's CPU time rose by up to a third on a loaded machine.
+- Miss: `.ci/run` takes 39.2 minutes on eight cores (commit 5ce8838), against the half hour that CI aims at. Its mutant step alone runs for the whole 39.2 minutes, because 59 of its rows each build and run a copy of the top-level model, and the coverage step's tier and unit testbenches take 28.7 minutes beside it.
+- Miss: `.ci/run` does not fit the 100 minutes aimed at on two cores. On commit a204aa2, pinned to two cores, its coverage step alone took 104 minutes, and the run was stopped at 135 minutes. Its last run on eight cores (commit 5ce8838) took 17,883 s of CPU, so on two cores it needs at least 149 minutes. The tier's coverage runs and the mutant table's top-level builds (about 50 s of model generation for each of 59 copies) are most of that CPU time, and a run's CPU time rose by up to a third on a loaded machine.
 - Miss: the formal proofs cover units with their neighbours modelled, not the whole slice, and the reorder buffer and the write tracker's same-ID order and chain invariants are proved only to depths 13, 14 and 10, because their inductions did not finish (`dv/formal/README.rst`).
 - Not built: the later features of the requirements (a per-partition stride prefetcher, far atomics, way power-down with retention, a patrol scrubber and per-partition MSHR reservation), because the registered slice boundary came first.
 - Weakness: the valid flops of four slice outputs (`o_rd_valid`, `o_wack_valid`, `o_mrd_valid`, `o_wb_valid`) also feed the slice's idle status through one gate each, so the layout cannot stand them at their pins alone.
