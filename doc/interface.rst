@@ -168,7 +168,7 @@ A reference model of one slice needs these choices, all fixed above: invalid way
 Cache-as-RAM
 ------------
 
-Before DRAM is trained, boot code can run from a window of cache locked as RAM. You set the window in ``CAR_CTRL`` (N = ``WAYS``, 1 to 16, and the CAR partition) and ``CAR_BASE``; the window is N x S x 32 KiB for S enabled slices, at a base aligned to the next power of two at or above that size. ``CAR_CMD.ENTER`` (legal only with the cache enabled) locks ways 0 to N-1 of every set of every enabled slice, removes every line of the window from the cache (writing back dirty copies when memory is ready, discarding them otherwise), evicts what those ways held, and presets every line of the window as a valid, dirty, zeroed line of the CAR partition in the locked ways. When the preset finishes, ``STATUS.CAR_LIVE`` is set and ``IRQ_STATUS.MAINT_DONE`` is raised; the window is live only from then on. Entry must be started with the ports quiet.
+Before DRAM is trained, boot code can run from a window of cache locked as RAM. You set the window in ``CAR_CTRL`` (N = ``WAYS``, 1 to 16, and the CAR partition) and ``CAR_BASE``; the window is N x S x 32 KiB for S enabled slices, at a base aligned to the next power of two at or above that size. ``CAR_CMD.ENTER`` (legal only with the cache enabled) locks ways 0 to N-1 of every set of every enabled slice, removes every line of the window from the cache, evicts what those ways held, and presets every line of the window as a valid, dirty, zeroed line of the CAR partition in the locked ways. Each dirty copy that the entry removes or evicts is written back if memory-ready, as the block sees it (``STATUS.MEM_READY``), is high when that copy is removed, and is discarded otherwise. Memory-ready may rise during the entry, and a copy removed within a few cycles of the rise may go either way. When the preset finishes, ``STATUS.CAR_LIVE`` is set and ``IRQ_STATUS.MAINT_DONE`` is raised; the window is live only from then on. Entry must be started with the ports quiet.
 
 While the window is live, accesses inside it hit and never cause memory traffic. Allocation never enters locked ways; an access outside the window whose partition's mask holds only locked ways takes the no-allocate path. Before memory-ready every access outside the live window gets SLVERR, and a miss inside the window (a line lost to an error) gets SLVERR too.
 

@@ -457,7 +457,7 @@ CAR entry, pass 2   all          0 to 15           as pass 1, then ``WOP_PRESET`
 CAR flush, discard  all          0 to N-1          ``WOP_INVAL`` with or without write-back
 ==================  ===========  ================  ===============================================
 
-A way whose inspection answers ``WRES_ERROR`` is invalidated without write-back whatever the command, with the entry as inspected, so a retained copy counts its pointer down when its meta code was corrected. A CAR entry writes dirty lines back only when memory was ready at its start. It walks the slice twice, because a window line can have a retained copy in a set that the first pass reaches after the line's home set: the first pass removes every window line and empties the locked ways, and the second walks the same ways again and presets the locked ones, so a window line is preset only when the slice holds no other copy of it. The second pass inspects the unlocked ways as well, so a later inspection of the set can find a tag error that an armed injection put into a preset. A set/way command walks one way in the slice named by ``MAINT_SEL.SLICE``, and the other walkers report done after their start-up wait.
+A way whose inspection answers ``WRES_ERROR`` is invalidated without write-back whatever the command, with the entry as inspected, so a retained copy counts its pointer down when its meta code was corrected. A CAR entry writes a dirty line back when the slice's copy of memory-ready is high in the cycle the line's slot decides, and discards it otherwise. If memory-ready rises part-way through the entry, every line decided after that is written back. It walks the slice twice, because a window line can have a retained copy in a set that the first pass reaches after the line's home set: the first pass removes every window line and empties the locked ways, and the second walks the same ways again and presets the locked ones, so a window line is preset only when the slice holds no other copy of it. The second pass inspects the unlocked ways as well, so a later inspection of the set can find a tag error that an armed injection put into a preset. A set/way command walks one way in the slice named by ``MAINT_SEL.SLICE``, and the other walkers report done after their start-up wait.
 
 A maintenance walk skips a way only while the way is locked and CAR is live, as the slice's own configuration shows them (``cfg.lock_mask`` and ``cfg.car_live``, which leave the controller together and pass the same register stages). It takes them as they stand when it reaches each way, never from the command. A keep exit clears both. A flush or discard exit clears ``car_live`` at once and keeps the lock mask until its own walk ends, so allocation stays out of the window ways until then while maintenance already treats them as ordinary ways. An exit of any mode therefore applies to every set and way decided after it reaches the slice (cycle 5 after its write). Each set after the first starts at the lowest way not skipped, taken from a register that follows the skipped ways, and a slot that finds its way skipped when it decides does nothing, tag error included. Ways stop being skipped during a maintenance walk but never start, because a CAR entry waits for the command to finish, so a way found open stays open until its operation (``a_maint_open_way``, ``a_maint_locks_fall``). The walker records every way it passes over as skipped. If any of them is open when the pass ends, the command is walked again from the start-up wait, so an exit that lands part-way through a walk, or part-way through a set, still has every window line of the scope acted on before ``MAINT_DONE``. An exit that lands after the walk's last pass ends leaves the window lines as they were, because they were skipped throughout the walk. A flush or discard walk that follows the command finds the lines it cleaned clean and those it invalidated gone, and acts only on what is still valid: a flush writes back only lines still dirty, and a discard drops lines that the command has already written to DRAM. The CAR walks take their ways from the command's N.
 

@@ -72,7 +72,6 @@ module pt_set_walker
   walk_cmd_t                        cmd_r;
   way_t                             way_lo_r;
   way_t                             way_hi_r;
-  logic                             mem_ready_r;
   logic                             preset_pass_r;
   line_addr_t                       range_span_r;
   logic                             range_empty_r;
@@ -549,8 +548,7 @@ module pt_set_walker
   // before the walk reads them, so they take no reset.
   always_ff @(posedge i_clk) begin
     if (phase_r == WALK_IDLE && i_start) begin
-      cmd_r       <= i_cmd;
-      mem_ready_r <= i_mem_ready;
+      cmd_r <= i_cmd;
     end
 
     if (phase_r == WALK_SETTLE_IN) begin
@@ -628,8 +626,10 @@ module pt_set_walker
             act = slot_entry_r[i].valid && scope_hit && (cmd_r.op != '0);
           end
         end
+        // Take memory-ready as it stands at the decision, because it can rise during the
+        // entry and every line removed after that must be written back
         WCMD_CAR_ENTER: begin
-          act_writeback = mem_ready_r;
+          act_writeback = i_mem_ready;
           act           = slot_entry_r[i].valid && (slot_window_r[i] || slot_in_range_r[i]);
         end
         default: act = slot_entry_r[i].valid;
