@@ -19,6 +19,12 @@ module pt_walker_tb;
   localparam longint NEVER = 64'h1000_0000_0000_0000;
   localparam int PASS_MARGIN = 4;
   localparam int PASS_END_MARGIN = 8;
+  localparam int READY_MARGIN = 4;
+
+  // Write-back of a dirty line that a CAR entry removes
+  localparam int WB_NEVER = 0;
+  localparam int WB_MUST = 1;
+  localparam int WB_EITHER = 2;
 
   typedef struct packed {
     logic  valid;
@@ -63,6 +69,7 @@ module pt_walker_tb;
   int unsigned                                      ready_pct;
   int unsigned                                      max_latency;
   int unsigned                                      mem_ready_at_entry;
+  int                                               ready_rise_set;
   int unsigned                                      overlap;
   int unsigned                                      density;
   int unsigned                                      reset_walk_at;
@@ -248,6 +255,15 @@ module pt_walker_tb;
   bit                           cur_exit;
   bit                           cur_opened;
   bit                           cur_mem_ready;
+  longint                       ready_rise_at;
+  bit                           rise_reached;
+  longint                       inspect_at      [  MAX_SLICES] [   NUM_SETS] [NUM_WAYS];
+  int                           entry_rule      [  MAX_SLICES] [   NUM_SETS] [NUM_WAYS];
+  line_addr_t                   either_wb       [           $];
+  int                           rise_before;
+  int                           rise_near;
+  int                           rise_window;
+  int                           rise_locked;
   longint                       cur_start;
   int                           dones;
   int                           expected_dones;
@@ -497,12 +513,23 @@ module pt_walker_tb;
     endcase
   endfunction
 
+  // A CAR entry writes a dirty line back when memory-ready is high as the walker decides its
+  // removal, which follows the answer to the way's inspection by a few cycles. Either outcome is
+  // accepted for an answer within READY_MARGIN cycles of the rise.
+  function automatic int ready_rule(input longint answered);
+    if (cur_mem_ready) return WB_MUST;
+    if (ready_rise_at == NEVER || answered + READY_MARGIN < ready_rise_at) return WB_NEVER;
+    if (answered > ready_rise_at + READY_MARGIN) return WB_MUST;
+    return WB_EITHER;
+  endfunction
+
   // Expected outcome of the command at its end, from the image at its start
   function automatic void expect_image();
     line_t      l;
     line_addr_t addr;
     bit         eligible;
     exp_wb.delete();
+    either_wb.delete();
     for (int s = 0; s < MAX_SLICES; s++) begin
       for (int set = 0; set < NUM_SETS; set++) begin
         for (int w = 0; w < NUM_WAYS; w++) begin
@@ -532,7 +559,8 @@ module pt_walker_tb;
             end
             WCMD_CAR_ENTER: begin
               if (w < tb_car_ways || in_window(addr)) begin
-                if (cur_mem_ready && l.dirty) exp_wb.push_back(addr);
+                if (l.dirty && entry_rule[s][set][w] == WB_MUST) exp_wb.push_back(addr);
+                if (l.dirty && entry_rule[s][set][w] == WB_EITHER) either_wb.push_back(addr);
                 exp_img[s][set][w] = '0;
               end
             end
@@ -683,13 +711,50 @@ module pt_walker_tb;
     end
     if (mismatches != 0) error($sformatf("%0d ways differ from the expected image", mismatches));
 
-    // Write-backs
+    // Write-backs: every expected line once, and lines of either outcome at most once
     exp_sorted = exp_wb;
     act_sorted = act_wb;
     exp_sorted.sort();
     act_sorted.sort();
-    if (exp_sorted != act_sorted) begin
+    if (either_wb.size() == 0 && exp_sorted != act_sorted) begin
       error($sformatf("write-backs: expected %0d, got %0d", exp_sorted.size(), act_sorted.size()));
+    end else if (either_wb.size() != 0) begin
+      int wanted  [line_addr_t];
+      int optional[line_addr_t];
+      int missing;
+      int extra;
+      foreach (exp_wb[i]) wanted[exp_wb[i]] = wanted.exists(exp_wb[i]) ? wanted[exp_wb[i]] + 1 : 1;
+      foreach (either_wb[i]) begin
+        optional[either_wb[i]] = optional.exists(either_wb[i]) ? optional[either_wb[i]] + 1 : 1;
+      end
+      extra = 0;
+      foreach (act_wb[i]) begin
+        if (wanted.exists(act_wb[i]) && wanted[act_wb[i]] > 0) wanted[act_wb[i]]--;
+        else if (optional.exists(act_wb[i]) && optional[act_wb[i]] > 0) optional[act_wb[i]]--;
+        else extra++;
+      end
+      missing = 0;
+      foreach (wanted[a]) missing += wanted[a];
+      if (missing != 0 || extra != 0) begin
+        error($sformatf(
+              "write-backs: expected %0d and up to %0d more, got %0d (%0d missing, %0d unexpected)",
+              exp_sorted.size(),
+              either_wb.size(),
+              act_sorted.size(),
+              missing,
+              extra
+              ));
+      end
+    end
+
+    // A rise during the entry must leave dirty lines decided on both sides of it
+    if (cur.kind == WCMD_CAR_ENTER && ready_rise_set >= 0) begin
+      $display("[%0d] rise at %0d: dirty lines %0d before, %0d near, %0d window, %0d evicted after",
+               cycle, ready_rise_at, rise_before, rise_near, rise_window, rise_locked);
+      if (ready_rise_at == NEVER) error("memory-ready did not rise during the entry");
+      if (rise_before == 0 || rise_window == 0 || rise_locked == 0) begin
+        error("no dirty line decided before the rise, or no window line or eviction after it");
+      end
     end
 
     // Presets cover the window once
@@ -793,8 +858,26 @@ module pt_walker_tb;
         else ok &= op.kind == WOP_INVAL && op.writeback == (cur.op == 2'd3);
       end
       WCMD_CAR_ENTER: begin
-        ok = op.kind == WOP_INVAL && (op.way < tb_car_ways || in_window(addr)) &&
-            op.writeback == cur_mem_ready;
+        int rule;
+        rule = ready_rule(inspect_at[s][op.set][op.way]);
+        entry_rule[s][op.set][op.way] = rule;
+        ok = op.kind == WOP_INVAL && (op.way < tb_car_ways || in_window(addr));
+        if (rule != WB_EITHER && op.writeback != (rule == WB_MUST)) begin
+          error($sformatf(
+                "slice %0d: %h removed with write-back %0d, inspected at %0d, the rise at %0d",
+                s,
+                addr,
+                op.writeback,
+                inspect_at[s][op.set][op.way],
+                ready_rise_at
+                ));
+        end
+        if (l.dirty && ready_rise_set >= 0) begin
+          if (rule == WB_NEVER) rise_before++;
+          else if (rule == WB_EITHER) rise_near++;
+          else if (in_window(addr)) rise_window++;
+          else rise_locked++;
+        end
       end
       default: begin
         ok = op.kind == WOP_INVAL && op.way < tb_car_ways &&
@@ -946,6 +1029,7 @@ module pt_walker_tb;
       r.tag   = l.tag;
       r.dirty = l.dirty;
       r.sct   = sct[s][op.set];
+      if (op.hold < WALK_HOLD_W'(WALK_SLOTS)) inspect_at[s][op.set][op.way] = cycle;
       // Note the pass's first answer for a window way
       if (op.hold < WALK_HOLD_W'(WALK_SLOTS) && cur.kind == WCMD_MAINT &&
           op.way < tb_car_ways && pass_locked[s] == NEVER) begin
@@ -1085,6 +1169,12 @@ module pt_walker_tb;
           cur_opened    = 1'b0;
           cur_mem_ready = mem_ready;
           cur_start     = cycle;
+          ready_rise_at = NEVER;
+          rise_reached  = 1'b0;
+          rise_before   = 0;
+          rise_near     = 0;
+          rise_window   = 0;
+          rise_locked   = 0;
           skip_held     = 1'b0;
           exit_seen     = NEVER;
           start_img     = img;
@@ -1105,6 +1195,14 @@ module pt_walker_tb;
           if (cur.kind == WCMD_CAR_ENTER) begin
             preset_seen.delete();
             preset_count = 0;
+            for (int s = 0; s < MAX_SLICES; s++) begin
+              for (int set = 0; set < NUM_SETS; set++) begin
+                for (int w = 0; w < NUM_WAYS; w++) begin
+                  entry_rule[s][set][w] = cur_mem_ready ? WB_MUST : WB_NEVER;
+                  inspect_at[s][set][w] = 0;
+                end
+              end
+            end
           end
           if (walk_start != 4'((1 << slices()) - 1)) error("walkers of the enabled slices only");
         end
@@ -1118,6 +1216,13 @@ module pt_walker_tb;
       if (cur_active && cur.kind == WCMD_MAINT) begin
         if (skip_seen != '0) skip_held = 1'b1;
         else if (skip_held && exit_seen == NEVER) exit_seen = cycle;
+      end
+
+      // Note when slice 0's entry walk first holds a way of the set where memory-ready rises
+      if (cur_active && cur.kind == WCMD_CAR_ENTER && ready_rise_set >= 0) begin
+        for (int h = 0; h < WALK_SLOTS; h++) begin
+          if (hold_valid[0][h] && int'(hold_set[0][h]) >= ready_rise_set) rise_reached = 1'b1;
+        end
       end
 
       for (int s = 0; s < MAX_SLICES; s++) begin
@@ -1492,14 +1597,14 @@ module pt_walker_tb;
     tcmd_t      m;
     int         target;
     $display("[%0d] CAR entry: %0d ways, %0d slices, base %h, memory ready %0d", cycle, car_ways,
-             slices(), tb_car_base, mem_ready_at_entry);
+             slices(), tb_car_base, (ready_rise_set >= 0) ? 0 : mem_ready_at_entry);
     fresh_image(0);
     // Put some window lines in the cache beforehand, at home and retained
     for (int i = 0; i < 200; i++) begin
       place(tb_car_base + line_addr_t'(rand_range(0, window_lines(car_ways) - 1)),
             ($urandom % 3) == 0, 0);
     end
-    mem_ready <= 1'(mem_ready_at_entry);
+    mem_ready <= (ready_rise_set >= 0) ? 1'b0 : 1'(mem_ready_at_entry);
     busy_before();
     tb_car_ways = car_ways;
     c           = '0;
@@ -1526,6 +1631,14 @@ module pt_walker_tb;
       maint_req_cycle = cycle + 1;
       pulse(r);
       target++;
+    end
+
+    // Raise memory-ready part-way through the entry's first pass
+    if (ready_rise_set >= 0) begin
+      while (!rise_reached && dones < target) @(posedge clk);
+      mem_ready <= 1'b1;
+      ready_rise_at = cycle;
+      $display("[%0d] memory-ready rises, slice 0 at set %0d", cycle, ready_rise_set);
     end
     wait_dones(target);
     mem_ready <= 1'b1;
@@ -1716,6 +1829,7 @@ module pt_walker_tb;
     if (!$value$plusargs("ready_pct=%d", ready_pct)) ready_pct = 70;
     if (!$value$plusargs("max_latency=%d", max_latency)) max_latency = 8;
     if (!$value$plusargs("mem_ready=%d", mem_ready_at_entry)) mem_ready_at_entry = 1;
+    if (!$value$plusargs("ready_rise=%d", ready_rise_set)) ready_rise_set = -1;
     if (!$value$plusargs("overlap=%d", overlap)) overlap = 0;
     if (!$value$plusargs("density=%d", density)) density = 25;
     if (!$value$plusargs("reset_walk=%d", reset_walk_at)) reset_walk_at = 0;
@@ -1739,6 +1853,8 @@ module pt_walker_tb;
     car_open        = 1'b0;
     maint_req_cycle = 0;
     car_req_cycle   = 0;
+    ready_rise_at   = NEVER;
+    rise_reached    = 1'b0;
     for (int s = 0; s < MAX_SLICES; s++) last_due[s] = 0;
     for (int t = 0; t < MEM_WR_SLOTS; t++) table_used[t] = 1'b0;
     seed_request  = 1'b0;

@@ -33,6 +33,10 @@ runs=(
   "17 +slices_log2=1 +car_ways=2 +exit=1 +exit_during=1 +exit_scope=2 +maint=2"
   "18 +slices_log2=2 +car_ways=2 +exit=0 +exit_during=1 +exit_first=1 +exit_scope=3 +maint=2 +max_latency=20 +ready_pct=30"
   "19 +slices_log2=0 +car_ways=1 +exit=1 +exit_during=1 +exit_first=1 +exit_scope=1 +maint=2 +max_latency=16"
+  "20 +slices_log2=2 +car_ways=1 +exit=0 +maint=2 +ready_rise=64"
+  "21 +slices_log2=1 +car_ways=2 +exit=1 +maint=2 +ready_rise=200 +busy_pct=15 +retry_pct=15"
+  "22 +slices_log2=2 +car_ways=3 +exit=2 +maint=2 +ready_rise=320 +overlap=1"
+  "23 +slices_log2=0 +car_ways=16 +exit=1 +maint=2 +ready_rise=128 +max_latency=20 +ready_pct=30"
 )
 
 source "$(dirname "$0")/../run_unit.sh"
