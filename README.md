@@ -159,7 +159,6 @@ Each line is a miss (a target, check or feature not yet met), a weakness found b
 - Weakness: the state RAM and the SCT take a write on every valid P3 pass, which costs RAM write power, because a pass that changes nothing writes its own view back.
 - Weakness: a select chooses its victim and reads its destinations' pressures from the RAM words without the forwarding, so it relies on the arbiter's select interlock, which `make formal` assumes (`lookup_fwd`) and assertions check in simulation.
 - Weakness, by reading the design: `STATUS.IDLE` does not cover a CAR or maintenance command for the first cycles after its write, so a `CTRL.SLICES` change on an empty, disabled block written within about 8 cycles of `CAR_CMD.ENTER` or `MAINT_CMD.START` can be accepted while that walk uses the old slice count. No test drives it.
-- Weakness: a CAR entry samples memory-ready once, when its walk starts, so when memory-ready rises during the entry the dirty lines that the entry evicts afterwards are dropped, not written back. The specification says dirty copies are written back when memory is ready, without saying when that is sampled. A review showed it in a scratch test; no test of the suite drives it (design review HR10).
 - Weakness: a maintenance command during which CAR is exited walks its whole scope a second time, because the walker cannot tell which of the sets it has passed held lines of the former window ways. Such a command can take up to twice as long. By reading the design, a range walk of one set may also walk it again when no skipped way was passed over, if a locked way is answered busy until the last way is issued and the exit comes in between; no test drives it, and the walker testbench accepts either outcome for range walks in that window.
 - Weakness, by reading the design: in the one cycle between the end of a maintenance command and the launch of a `CAR_CMD.ENTER` written during it, new retentions are not held off, so `CNT_RET_INSERTS` can count one retention that a model holding them off for the whole pair would not (design review HR11). Data is not affected.
 - Weakness, by reading the design: a flush or discard exit raises `MAINT_DONE` four cycles before the slices allocate in the former window ways again, where the specification says the ways are unlocked when `MAINT_DONE` is raised (design review HR12).
