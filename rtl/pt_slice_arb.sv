@@ -24,12 +24,18 @@ module pt_slice_arb
   input  retq_pass_t i_retq,
   /* verilator lint_on UNUSEDSIGNAL */
 
-  input  logic                i_probe_valid,
-  output logic                o_probe_ready,
-  input  pass_t               i_probe,
-  input  pass_need_t          i_probe_need,
-  input  logic                i_probe_take,
-  input  logic  [PROBE_W-1:0] i_probe_take_idx,
+  input  logic                     i_probe_valid,
+  output logic                     o_probe_ready,
+  input  pass_t                    i_probe,
+  input  pass_need_t               i_probe_need,
+  input  logic                     i_probe_queued,
+  input  pass_need_t               i_queued_need,
+  input  logic                     i_queued_first,
+  input  logic       [PROBE_W-1:0] i_queued_idx,
+  input  logic                     i_probe_direct,
+  input  pass_need_t               i_direct_need,
+  input  logic                     i_probe_take,
+  input  logic       [PROBE_W-1:0] i_probe_take_idx,
 
   input  logic     i_wop_valid,
   output logic     o_wop_ready,
@@ -79,36 +85,44 @@ module pt_slice_arb
   // Sources whose waiting passes keep their bank and the return path from lower sources
   localparam logic [NUM_SOURCES-1:0] HOLDERS = 8'b0001_1110;
   localparam int unsigned INIT_DRAIN = 3;
+  // Views of the probe source: the direct offer of a push, and the queued offer
+  localparam int unsigned VIEWS = 2;
+  localparam int unsigned VIEW_DIRECT = 0;
+  localparam int unsigned VIEW_QUEUED = 1;
 
-  logic       [  NUM_BANKS-1:0][   BUSY_W-1:0] bank_busy_r;
-  logic       [  NUM_BANKS-1:0]                bank_probe_r;
-  logic       [  NUM_BANKS-1:0][  PROBE_W-1:0] bank_probe_idx_r;
-  logic       [     BUSY_W-1:0]                return_busy_r;
-  logic                                        return_probe_r;
-  logic       [    PROBE_W-1:0]                return_probe_idx_r;
-  logic       [        SET_W:0]                init_count_r;
-  logic       [            1:0]                init_drain_r;
-  logic                                        init_done_r;
-  (* keep *)logic                                        init_done_out_r;
-  logic                                        init_active;
+  logic       [  NUM_BANKS-1:0][     BUSY_W-1:0] bank_busy_r;
+  logic       [  NUM_BANKS-1:0]                  bank_probe_r;
+  logic       [  NUM_BANKS-1:0][    PROBE_W-1:0] bank_probe_idx_r;
+  logic       [     BUSY_W-1:0]                  return_busy_r;
+  logic                                          return_probe_r;
+  logic       [    PROBE_W-1:0]                  return_probe_idx_r;
+  logic       [        SET_W:0]                  init_count_r;
+  logic       [            1:0]                  init_drain_r;
+  logic                                          init_done_r;
+  (* keep *)logic                                          init_done_out_r;
+  logic                                          init_active;
 
-  pass_t      [NUM_SOURCES-1:0]                cand;
-  logic       [NUM_SOURCES-1:0]                cand_valid;
-  pass_need_t [NUM_SOURCES-1:0]                need;
-  logic       [NUM_SOURCES-1:0]                uses_bank;
-  logic       [NUM_SOURCES-1:0][   BUSY_W-1:0] busy_left;
-  logic       [NUM_SOURCES-1:0][NUM_BANKS-1:0] bank_hit;
-  logic                                        return_credit;
-  logic       [NUM_SOURCES-1:0]                cand_clear;
-  logic       [NUM_SOURCES-1:0]                cand_free;
-  logic       [NUM_SOURCES-1:0]                cand_ok;
-  logic       [NUM_SOURCES-1:0]                set_in_flight;
-  logic       [NUM_SOURCES-1:0]                cand_wait;
-  logic       [NUM_SOURCES-1:0]                grant;
-  logic       [  NUM_BANKS-1:0]                bank_take;
-  logic       [     BUSY_W-1:0]                grant_busy_left;
-  logic                                        grant_return;
-  logic                                        grant_probe;
+  pass_t      [NUM_SOURCES-1:0]                  cand;
+  logic       [NUM_SOURCES-1:0]                  cand_valid;
+  pass_need_t [NUM_SOURCES-1:0]                  need;
+  logic       [NUM_SOURCES-1:0]                  uses_bank;
+  logic       [NUM_SOURCES-1:0][     BUSY_W-1:0] busy_left;
+  logic       [NUM_SOURCES-1:0][  NUM_BANKS-1:0] bank_hit;
+  logic                                          return_credit;
+  logic       [NUM_SOURCES-1:0]                  cand_clear;
+  logic       [NUM_SOURCES-1:0]                  cand_free;
+  logic       [NUM_SOURCES-1:0]                  cand_ok;
+  logic       [NUM_SOURCES-1:0]                  set_in_flight;
+  logic       [NUM_SOURCES-1:0]                  cand_wait;
+  logic       [      VIEWS-1:0][NUM_SOURCES-1:0] view_clear;
+  logic       [      VIEWS-1:0][NUM_SOURCES-1:0] view_free;
+  logic       [      VIEWS-1:0][NUM_SOURCES-1:0] view_wait;
+  logic       [      VIEWS-1:0][NUM_SOURCES-1:0] view_ok;
+  logic       [NUM_SOURCES-1:0]                  grant;
+  logic       [  NUM_BANKS-1:0]                  bank_take;
+  logic       [     BUSY_W-1:0]                  grant_busy_left;
+  logic                                          grant_return;
+  logic                                          grant_probe;
 
   // Build a request pass
   function automatic pass_t req_pass(input line_req_t req, input logic from_replay,
@@ -134,8 +148,8 @@ module pt_slice_arb
   // Resources of each candidate. The replay queue registers those of its candidate.
   always_comb begin
     for (int s = 0; s < NUM_SOURCES; s++) begin
-      need[s]      = (s == SRC_REPLAY) ? i_replay_need : (s == SRC_PROBE) ? i_probe_need :
-          pass_need(cand[s]);
+      need[s] = (s == SRC_REPLAY) ?
+          i_replay_need : (s == SRC_PROBE) ? i_probe_need : pass_need(cand[s]);
       uses_bank[s] = need[s].busy != '0;
       busy_left[s] = need[s].busy - 1'b1;
       for (int b = 0; b < NUM_BANKS; b++) begin
@@ -158,49 +172,74 @@ module pt_slice_arb
   // Check a candidate's bank, return path, queue credits and set interlock. A probe may take
   // a bank or the return path that a probe of its own request holds, because at most one
   // probe of a request uses the data array.
+  // The checks are made twice, once with the probe source as the direct offer of a push and
+  // once as the queued offer, both from their own flops and flags, and the copy of the queued
+  // offer's valid flop selects. The select would otherwise lead the bank lookups of the probe
+  // and the bank compares of every lower source.
   always_comb begin
-    for (int s = 0; s < NUM_SOURCES; s++) begin
-      logic own_bank;
-      logic own_return;
-      logic others_free;
-      own_bank = cand[s].kind == PASS_PROBE && !cand[s].probe_first &&
-          bank_probe_r[need[s].bank] && bank_probe_idx_r[need[s].bank] == cand[s].probe_idx;
-      own_return = cand[s].kind == PASS_PROBE && !cand[s].probe_first && return_probe_r &&
-          return_probe_idx_r == cand[s].probe_idx;
-      others_free = cand_valid[s];
-      if (uses_bank[s] && bank_busy_r[need[s].bank] != '0 && !own_bank) others_free = 1'b0;
-      if (need[s].reads && return_busy_r != '0 && !own_return) others_free = 1'b0;
-      if (need[s].wack && !i_wack_room) others_free = 1'b0;
-      if (need[s].wbb && !i_wbb_hold_credit) others_free = 1'b0;
-      // Hold a select pass while a pass on its set is in P1 or P2, so that no state write
-      // reaches its set between its state read and its victim choice
-      if (cand[s].kind == PASS_SELECT && set_in_flight[s]) others_free = 1'b0;
+    for (int v = 0; v < VIEWS; v++) begin
+      pass_need_t [NUM_SOURCES-1:0] view_need;
+      logic       [NUM_SOURCES-1:0] view_valid;
+      logic       [NUM_SOURCES-1:0] view_uses_bank;
+      view_need             = need;
+      view_valid            = cand_valid;
+      view_need[SRC_PROBE]  = (v == VIEW_QUEUED) ? i_queued_need : i_direct_need;
+      view_valid[SRC_PROBE] = (v == VIEW_QUEUED) || i_probe_direct;
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        view_uses_bank[s] = view_need[s].busy != '0;
+      end
 
-      // Check the return-queue room, and the read hold for the grant alone
-      cand_clear[s] = others_free && !(need[s].slots && !i_return_room);
-      cand_free[s]  = others_free && !(need[s].slots && !return_credit);
-    end
-  end
-
-  // Keep the bank and the return path of a waiting internal pass from lower sources. A select
-  // needs both at once, and lower sources taking one at a time can starve it for good while
-  // every MSHR waits for its select. The hold comes from registered inputs only. A probe
-  // stopped by the read hold alone keeps nothing, because the slots that would end the hold may
-  // wait for a walker operation that needs its bank or return path.
-  always_comb begin
-    for (int s = 0; s < NUM_SOURCES; s++) begin
-      cand_wait[s] = HOLDERS[s] && cand_valid[s] && !cand_clear[s];
-    end
-    for (int s = 0; s < NUM_SOURCES; s++) begin
-      cand_ok[s] = cand_free[s];
-      for (int h = 0; h < s; h++) begin
-        if (cand_wait[h] && uses_bank[h] && uses_bank[s] && need[s].bank == need[h].bank) begin
-          cand_ok[s] = 1'b0;
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        logic own_bank;
+        logic own_return;
+        logic others_free;
+        own_bank = s == SRC_PROBE && v == VIEW_QUEUED && !i_queued_first &&
+            bank_probe_r[view_need[s].bank] &&
+            bank_probe_idx_r[view_need[s].bank] == i_queued_idx;
+        own_return = s == SRC_PROBE && v == VIEW_QUEUED && !i_queued_first &&
+            return_probe_r && return_probe_idx_r == i_queued_idx;
+        others_free = view_valid[s];
+        if (view_uses_bank[s] && bank_busy_r[view_need[s].bank] != '0 && !own_bank) begin
+          others_free = 1'b0;
         end
-        if (cand_wait[h] && need[h].reads && need[s].reads) cand_ok[s] = 1'b0;
+        if (view_need[s].reads && return_busy_r != '0 && !own_return) others_free = 1'b0;
+        if (view_need[s].wack && !i_wack_room) others_free = 1'b0;
+        if (view_need[s].wbb && !i_wbb_hold_credit) others_free = 1'b0;
+        // Hold a select pass while a pass on its set is in P1 or P2, so that no state write
+        // reaches its set between its state read and its victim choice
+        if (cand[s].kind == PASS_SELECT && set_in_flight[s]) others_free = 1'b0;
+
+        // Check the return-queue room, and the read hold for the grant alone
+        view_clear[v][s] = others_free && !(view_need[s].slots && !i_return_room);
+        view_free[v][s]  = others_free && !(view_need[s].slots && !return_credit);
+      end
+
+      // Keep the bank and the return path of a waiting internal pass from lower sources. A
+      // select needs both at once, and lower sources taking one at a time can starve it for
+      // good while every MSHR waits for its select. The hold comes from registered inputs
+      // only. A probe stopped by the read hold alone keeps nothing, because the slots that
+      // would end the hold may wait for a walker operation that needs its bank or return path.
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        view_wait[v][s] = HOLDERS[s] && view_valid[s] && !view_clear[v][s];
+      end
+      for (int s = 0; s < NUM_SOURCES; s++) begin
+        view_ok[v][s] = view_free[v][s];
+        for (int h = 0; h < s; h++) begin
+          if (view_wait[v][h] && view_uses_bank[h] && view_uses_bank[s] &&
+              view_need[s].bank == view_need[h].bank) begin
+            view_ok[v][s] = 1'b0;
+          end
+          if (view_wait[v][h] && view_need[h].reads && view_need[s].reads) view_ok[v][s] = 1'b0;
+        end
       end
     end
   end
+
+  // Select the view of the offer that the probe queue makes
+  assign cand_clear  = i_probe_queued ? view_clear[VIEW_QUEUED] : view_clear[VIEW_DIRECT];
+  assign cand_free   = i_probe_queued ? view_free[VIEW_QUEUED] : view_free[VIEW_DIRECT];
+  assign cand_wait   = i_probe_queued ? view_wait[VIEW_QUEUED] : view_wait[VIEW_DIRECT];
+  assign cand_ok     = i_probe_queued ? view_ok[VIEW_QUEUED] : view_ok[VIEW_DIRECT];
 
   // Initialization walk
   assign init_active = !init_count_r[SET_W];
@@ -479,6 +518,16 @@ module pt_slice_arb
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         cand_free[g] && !cand_ok[g] |-> (cand_wait & ((NUM_SOURCES'(1) << g) - 1'b1)) != '0);
   end
+
+  // The selected view is the offer on the probe port, with the resources of its pass
+  a_probe_view :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_probe_queued ? 1'b1 : i_probe_direct) == i_probe_valid &&
+      (!i_probe_valid || (i_probe_queued ? i_queued_need : i_direct_need) ==
+       i_probe_need) &&
+      (!(i_probe_valid && i_probe_queued) || (i_queued_first == i_probe.probe_first &&
+       i_queued_idx == i_probe.probe_idx)) &&
+      (!(i_probe_valid && !i_probe_queued) || i_probe.probe_first));
 
   // An invalidation is taken at once, which closes its race with installs
   a_inval_at_once :

@@ -164,6 +164,12 @@ module pt_slice_core
   logic                            probe_empty;
   logic                            probe_take;
   logic         [     PROBE_W-1:0] probe_take_idx;
+  logic                            probe_queued;
+  pass_need_t                      probe_queued_need;
+  logic                            probe_queued_first;
+  logic         [     PROBE_W-1:0] probe_queued_idx;
+  logic                            probe_direct;
+  pass_need_t                      probe_direct_need;
 
   // WBB view
   logic                            wbb_push_valid;
@@ -295,6 +301,12 @@ module pt_slice_core
     .o_probe_ready    (probe_ready),
     .i_probe          (probe_pass),
     .i_probe_need     (probe_need),
+    .i_probe_queued   (probe_queued),
+    .i_queued_need    (probe_queued_need),
+    .i_queued_first   (probe_queued_first),
+    .i_queued_idx     (probe_queued_idx),
+    .i_probe_direct   (probe_direct),
+    .i_direct_need    (probe_direct_need),
     .i_probe_take     (probe_take),
     .i_probe_take_idx (probe_take_idx),
     .i_wop_valid      (i_wop_valid),
@@ -499,24 +511,30 @@ module pt_slice_core
 
   // Probes of home misses with valid pointers
   pt_slice_probe u_probe (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .o_room     (probe_room),
-    .i_push     (probe_push),
-    .i_push_pass(p3.pass),
-    .i_push_row (p3.sct),
-    .i_push_mshr(mshr_alloc_idx),
-    .o_valid    (probe_valid),
-    .i_ready    (probe_ready),
-    .o_pass     (probe_pass),
-    .o_need     (probe_need),
-    .i_done     (probe_done),
-    .i_done_idx (p3.pass.probe_idx),
-    .i_served   (probe_served),
-    .o_hit      (probe_hit),
-    .o_push_take(probe_take),
-    .o_push_idx (probe_take_idx),
-    .o_empty    (probe_empty)
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .o_room        (probe_room),
+    .i_push        (probe_push),
+    .i_push_pass   (p3.pass),
+    .i_push_row    (p3.sct),
+    .i_push_mshr   (mshr_alloc_idx),
+    .o_valid       (probe_valid),
+    .i_ready       (probe_ready),
+    .o_pass        (probe_pass),
+    .o_need        (probe_need),
+    .o_queued      (probe_queued),
+    .o_queued_need (probe_queued_need),
+    .o_queued_first(probe_queued_first),
+    .o_queued_idx  (probe_queued_idx),
+    .o_direct      (probe_direct),
+    .o_direct_need (probe_direct_need),
+    .i_done        (probe_done),
+    .i_done_idx    (p3.pass.probe_idx),
+    .i_served      (probe_served),
+    .o_hit         (probe_hit),
+    .o_push_take   (probe_take),
+    .o_push_idx    (probe_take_idx),
+    .o_empty       (probe_empty)
   );
 
   // Retention queue

@@ -23,6 +23,14 @@ module pt_slice_probe
   output pass_t      o_pass,
   output pass_need_t o_need,
 
+  // The queued offer and the direct one apart, so that the arbiter checks both and selects
+  output logic                     o_queued,
+  output pass_need_t               o_queued_need,
+  output logic                     o_queued_first,
+  output logic       [PROBE_W-1:0] o_queued_idx,
+  output logic                     o_direct,
+  output pass_need_t               o_direct_need,
+
   // A probe pass reached P3; served when it hit
   input logic               i_done,
   input logic [PROBE_W-1:0] i_done_idx,
@@ -62,6 +70,7 @@ module pt_slice_probe
   // older_r[e] is set when entry e is older than the other entry
   logic       [PROBE_DEPTH-1:0]               older_r;
   logic                                       offer_valid_r;
+  (* keep *)logic                                       offer_copy_r;
   logic       [    PROBE_W-1:0]               offer_idx_r;
   set_t                                       offer_set_r;
   logic                                       offer_first_r;
@@ -168,18 +177,17 @@ module pt_slice_probe
         cand_set[c]   = dest_r[idx][next[SLOT_W-1:0]];
         cand_first[c] = next == '0;
         cand_last[c]  = next == count_r[idx] - 1'b1;
-        cand_need[c]  = probe_need(req_r[idx].req_kind, &req_r[idx].wmask,
-                                   cand_set[c][BANK_W-1:0]);
+        cand_need[c]  = probe_need(req_r[idx].req_kind, &req_r[idx].wmask, cand_set[c][BANK_W-1:0]);
       end else begin
         // A push offered directly and taken continues from its second destination
-        next          = CNT_BITS'((c == 1) && !offer_valid_r);
+        next = CNT_BITS'((c == 1) && !offer_valid_r);
         cand_valid[c] = i_push && (next != push_count);
-        cand_idx[c]   = free_idx;
-        cand_set[c]   = push_dest[next[SLOT_W-1:0]];
+        cand_idx[c] = free_idx;
+        cand_set[c] = push_dest[next[SLOT_W-1:0]];
         cand_first[c] = next == '0;
-        cand_last[c]  = next == push_count - 1'b1;
-        cand_need[c]  = probe_need(i_push_pass.req_kind, &i_push_pass.wmask,
-                                   cand_set[c][BANK_W-1:0]);
+        cand_last[c] = next == push_count - 1'b1;
+        cand_need[c] =
+            probe_need(i_push_pass.req_kind, &i_push_pass.wmask, cand_set[c][BANK_W-1:0]);
       end
     end
   end
@@ -189,6 +197,16 @@ module pt_slice_probe
       offer_valid_r <= 1'b0;
     end else begin
       offer_valid_r <= cand_valid[i_ready];
+    end
+  end
+
+  // Keep a copy of the valid flop for the arbiter's final select, apart from the wide pass
+  // multiplexer that the valid flop drives
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offer_copy_r <= 1'b0;
+    end else begin
+      offer_copy_r <= cand_valid[i_ready];
     end
   end
 
@@ -203,16 +221,23 @@ module pt_slice_probe
   // Offer the first probe of a home miss in the cycle of its P3, straight from the push, when
   // no older probe waits, so that it reaches its own P3 three cycles later. The pass is chosen
   // by the queue alone, because the push is decided late in P3.
-  assign direct       = i_push && !offer_valid_r;
+  assign direct = i_push && !offer_valid_r;
   assign direct_issue = direct && i_ready;
-  assign o_valid      = offer_valid_r || direct;
-  assign o_pass       = offer_valid_r ? queue_pass : direct_pass;
+  assign o_valid = offer_valid_r || direct;
+  assign o_pass = offer_valid_r ? queue_pass : direct_pass;
 
   // Give the arbiter the offer's resources through a narrow multiplexer, the queued offer's
   // from a register, so its bank and return checks do not wait for the wide pass
-  assign direct_need  = probe_need(i_push_pass.req_kind, &i_push_pass.wmask,
-                                   first_dest[BANK_W-1:0]);
-  assign o_need       = offer_valid_r ? offer_need_r : direct_need;
+  assign direct_need = probe_need(i_push_pass.req_kind, &i_push_pass.wmask, first_dest[BANK_W-1:0]);
+  assign o_need = offer_valid_r ? offer_need_r : direct_need;
+
+  // Give the two offers apart
+  assign o_queued = offer_copy_r;
+  assign o_queued_need = offer_need_r;
+  assign o_queued_first = offer_first_r;
+  assign o_queued_idx = offer_idx_r;
+  assign o_direct = i_push;
+  assign o_direct_need = direct_need;
 
   always_comb begin
     queue_pass             = '0;
@@ -318,6 +343,10 @@ module pt_slice_probe
   assign o_empty     = valid_r == '0;
 
 `ifndef SYNTHESIS
+  // The arbiter's copy of the valid flop follows it
+  a_offer_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) offer_copy_r == offer_valid_r);
+
   // The narrow resources are those of the offered pass
   a_need_of_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_need == pass_need(o_pass));
