@@ -42,9 +42,9 @@ module pt_replay_queue
   logic       [             1:0][             3:0]                   pick_valid;
   logic       [             1:0][             3:0][    REPLAY_W-1:0] pick_idx;
   pass_need_t [             1:0][             3:0]                   pick_need;
-  logic       [             1:0][             1:0]                   pick_grant_valid;
-  logic       [             1:0][             1:0][    REPLAY_W-1:0] pick_grant_idx;
-  pass_need_t [             1:0][             1:0]                   pick_grant_need;
+  logic       [             1:0][             1:0]                   pick_done_valid;
+  logic       [             1:0][             1:0][    REPLAY_W-1:0] pick_done_idx;
+  pass_need_t [             1:0][             1:0]                   pick_done_need;
   logic       [             1:0]                                     pick_late_valid;
   logic       [             1:0][    REPLAY_W-1:0]                   pick_late_idx;
   pass_need_t [             1:0]                                     pick_late_need;
@@ -111,20 +111,20 @@ module pt_replay_queue
     end
   end
 
-  // Select the pick by the grant, then by the wake, and last by the completion, which comes
+  // Select the pick by the completion, then by the wake, and last by the grant, which comes
   // latest, so that it drives one multiplexer a bit
   always_comb begin
     for (int w = 0; w < 2; w++) begin
-      for (int d = 0; d < 2; d++) begin
-        pick_grant_valid[w][d] = pick_valid[w][{i_issue, d[0]}];
-        pick_grant_idx[w][d]   = pick_idx[w][{i_issue, d[0]}];
-        pick_grant_need[w][d]  = pick_need[w][{i_issue, d[0]}];
+      for (int g = 0; g < 2; g++) begin
+        pick_done_valid[w][g] = pick_valid[w][{g[0], i_done}];
+        pick_done_idx[w][g]   = pick_idx[w][{g[0], i_done}];
+        pick_done_need[w][g]  = pick_need[w][{g[0], i_done}];
       end
     end
-    for (int d = 0; d < 2; d++) begin
-      pick_late_valid[d] = i_wake ? pick_grant_valid[1][d] : pick_grant_valid[0][d];
-      pick_late_idx[d]   = i_wake ? pick_grant_idx[1][d] : pick_grant_idx[0][d];
-      pick_late_need[d]  = i_wake ? pick_grant_need[1][d] : pick_grant_need[0][d];
+    for (int g = 0; g < 2; g++) begin
+      pick_late_valid[g] = i_wake ? pick_done_valid[1][g] : pick_done_valid[0][g];
+      pick_late_idx[g]   = i_wake ? pick_done_idx[1][g] : pick_done_idx[0][g];
+      pick_late_need[g]  = i_wake ? pick_done_need[1][g] : pick_done_need[0][g];
     end
   end
 
@@ -133,13 +133,13 @@ module pt_replay_queue
       issue_valid_r <= 1'b0;
       issue_idx_r   <= '0;
     end else begin
-      issue_valid_r <= i_done ? pick_late_valid[1] : pick_late_valid[0];
-      issue_idx_r   <= i_done ? pick_late_idx[1] : pick_late_idx[0];
+      issue_valid_r <= i_issue ? pick_late_valid[1] : pick_late_valid[0];
+      issue_idx_r   <= i_issue ? pick_late_idx[1] : pick_late_idx[0];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    issue_need_r <= i_done ? pick_late_need[1] : pick_late_need[0];
+    issue_need_r <= i_issue ? pick_late_need[1] : pick_late_need[0];
   end
 
   assign o_issue_valid = issue_valid_r;
