@@ -65,6 +65,7 @@ module pt_walk_issue
   logic       [       LANES-1:0] line_tail_r;
   walk_op_t   [       LANES-1:0] wop_nxt;
   logic                          port_poison;
+  (* keep *)logic                          port_poison_copy_r;
 
   // Pick the next operation of each lane one-hot, from the next cycle's offers, and register
   // the picks so the operation multiplexers start at flops
@@ -144,6 +145,17 @@ module pt_walk_issue
     end
   end
 
+  // Keep a copy of the poisoned-line lane's valid flop. It selects only the fields that the
+  // slice decodes into its bank and return checks, so that their multiplexer is not behind the
+  // select tree of the whole operation.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_poison_copy_r <= 1'b0;
+    end else if (!wop_valid_r[LANE_POISON] || pop[LANE_POISON]) begin
+      port_poison_copy_r <= spare_valid_r[LANE_POISON] || issue[LANE_POISON];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < LANES; l++) begin
       if (!wop_valid_r[l] || pop[l]) begin
@@ -183,27 +195,32 @@ module pt_walk_issue
     end
   end
 
-  // Drive the port from the offered lane's head
+  // Drive the port from the offered lane's head, the checked fields through the copy
   always_comb begin
-    wop_ctrl_t  head;
-    line_addr_t head_line;
-    head = port_poison ? wop_r[LANE_POISON] : wop_r[LANE_WALK];
-    head_line       = port_poison ? line_r[LANE_POISON][line_head_r[LANE_POISON]] :
+    wop_ctrl_t poison_head;
+    wop_ctrl_t walk_head;
+    poison_head = wop_r[LANE_POISON];
+    walk_head = wop_r[LANE_WALK];
+    o_wop.kind = port_poison_copy_r ? poison_head.kind : walk_head.kind;
+    o_wop.set = port_poison_copy_r ? poison_head.set : walk_head.set;
+    o_wop.writeback = port_poison_copy_r ? poison_head.writeback : walk_head.writeback;
+    o_wop.hold = port_poison ? poison_head.hold : walk_head.hold;
+    o_wop.way = port_poison ? poison_head.way : walk_head.way;
+    o_wop.entry = port_poison ? poison_head.entry : walk_head.entry;
+    o_wop.part = port_poison ? poison_head.part : walk_head.part;
+    o_wop.addr      = port_poison ? line_r[LANE_POISON][line_head_r[LANE_POISON]] :
         line_r[LANE_WALK][line_head_r[LANE_WALK]];
-    o_wop.kind = head.kind;
-    o_wop.hold = head.hold;
-    o_wop.set = head.set;
-    o_wop.way = head.way;
-    o_wop.writeback = head.writeback;
-    o_wop.entry = head.entry;
-    o_wop.addr = head_line;
-    o_wop.part = head.part;
   end
 
   assign o_wop_valid   = |wop_valid_r;
   assign o_walk_queued = wop_valid_r[LANE_WALK];
 
 `ifndef SYNTHESIS
+  // The copy of the lane's valid flop follows it
+  a_port_poison_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      port_poison_copy_r == wop_valid_r[LANE_POISON]);
+
   // An offered operation stays until taken, except that a poisoned-line operation may take
   // the port from a waiting walk operation
   a_wop_stable :
