@@ -706,6 +706,32 @@ On the block whose maintenance walks took the locked ways once at their launch, 
 
 On the block whose slices judged memory-ready and the live window at P3, every seed of the first three tests failed: a lost line read with memory-ready rising 1 or 2 cycles after the handshake returned OKAY with DRAM data, full-line and partial writes were acknowledged OKAY and allocated, the burst across the keep exit never returned its last line, and a read whose memory-ready fell after its handshake returned SLVERR. With line requests carrying their burst's memory-ready, all three pass on every seed.
 
+CAR entry while memory-ready rises
+----------------------------------
+
+These tests check which dirty copies a CAR entry writes back when memory-ready rises during the entry. They are listed in ``dv/tests/testlist_entry_ready``. Each run enters CAR with memory-ready low, writes sixteen whole window lines in sets 66 to 486 (each answered OKAY), and makes a keep exit, so that every line of the window becomes an ordinary dirty line. With the ports quiet, ``CAR_CMD.ENTER`` is written again 20 cycles after the exit, and its access cycle is cycle 0. The entry walks the sets in order and takes about 38,000 cycles, so it reaches set 64 more than 2,000 cycles after the start, and every line in sets 64 to 511 is removed or evicted long after memory-ready rises in cycle 10. A line in sets 0 to 63 may be written back or discarded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 48 22
+
+   * - Test
+     - Seeds
+     - What it checks
+     - Covers
+   * - ``entry_ready_rise``
+     - 6
+     - Seeds 1 to 4 enter again at the same base, with four slices and one way (``CAR_BASE`` 0x3_0162_0000, partition 0, the lowest written line 0x3_0162_1080 in set 66), four slices and three ways, two slices and one way, and two slices and two ways. Seeds 5 and 6 (four slices and one way, two slices and two ways) enter again at a new base, so that the old window's lines lie in the ways that the entry locks and are evicted rather than removed as window lines. Memory-ready rises in cycle 10. After ``MAINT_DONE`` and 2,000 quiet cycles, every line of the old window in sets 64 to 511, written or preset, must have been written exactly once on the manager port with every strobe set and must hold its dirty copy in DRAM. A line in sets 0 to 63 must be written once with its dirty copy or not at all. No other line may be written and nothing may be read. Each window must read zeros after its entry with no memory read, seeds 5 and 6 then read the old window from DRAM against the reference model, and the block must end idle with no assertion fired.
+     - CAR, memory-ready
+   * - ``entry_ready_low``
+     - 2
+     - The control of seeds 1 and 4 of ``entry_ready_rise`` with memory-ready low through the second entry. The manager port must carry nothing, DRAM must hold its old data for every window line, and the window must read zeros. Memory-ready then rises, and in the next 2,000 cycles nothing may be written.
+     - CAR, memory-ready
+
+The specification does not say whether a dirty line that an entry evicts from the locked ways while memory is not ready is written back later or discarded, so no control moves the base.
+
+On the design whose CAR entry took memory-ready once, at its start, every seed of ``entry_ready_rise`` failed. ``MAINT_DONE`` came 38,712 to 42,438 cycles after cycle 0, and the manager port carried no write, so DRAM held none of the sixteen lines, and seeds 5 and 6 read DRAM's old data from the old window. ``entry_ready_low`` passed there. With the entry taking memory-ready at each line's decision, both tests pass on every seed. Every line of the window was written back, sets 0 to 63 included, the written lines from cycle 2,616 to 21,916, and every write-back had its B when ``MAINT_DONE`` was raised, 39,360 to 44,346 cycles after cycle 0. A run takes 82,600 to 99,006 cycles and 55 to 69 s of CPU.
+
 Random run of every feature
 ---------------------------
 
@@ -951,6 +977,9 @@ Each feature, figure and rule of the customer's requirements that a user of the 
    * - CAR: 1 to 16 locked ways, aligned window, zeroed preset
      - ``car_boot``, ``car_retained_copy``, ``release_car_edges`` seeds 1 to 3
      - Windows of 1, 2, 3, 4, 5 and 16 ways, 5 of them in two slices. A base aligned to half the next power of two is refused. Occupancy of the window.
+   * - CAR entry writes back dirty window lines and locked ways when memory is ready, discards them otherwise
+     - ``car_entry_cached``, ``entry_ready_rise`` seeds 1 to 6, ``entry_ready_low`` seeds 1 and 2
+     - DRAM and the manager port's writes after the entry, with memory-ready high from the start, rising in cycle 10 of the entry, or low throughout.
    * - CAR: SLVERR and no memory traffic outside the window before memory-ready
      - ``car_boot``, ``car_lost_line``, ``release_car_edges`` seeds 1 to 3
      - The first and last window lines answer, the lines just below, just past and at the end of the aligned block get SLVERR. Window traffic, stash header and payload writes included, never reaches memory, before or after memory-ready.
