@@ -286,8 +286,8 @@ The microarchitecture was reviewed before design work by reviewers who had no pa
    * - HR10
      - Memory not ready. A CAR entry starts, and memory-ready rises a few cycles later. The walker samples memory-ready once, when it starts, so every dirty line that the entry evicts afterwards is dropped rather than written back, although the interface specification says dirty copies are written back when memory is ready.
      - medium
-     - None yet. The walker could sample memory-ready for each eviction, and the specification must then say that a line evicted while memory is not ready is dropped. Listed as a known issue.
-     - Shown by the review in a scratch test; no test of the suite drives it
+     - Each operation of a CAR entry takes the slice's memory-ready as it stands when the operation is decided, for the window lines it removes and the lines it evicts from the locked ways. The interface specification says that a dirty copy is written back if memory-ready is high when it is removed, and that a copy removed within a few cycles of the rise may go either way.
+     - ``entry_ready_rise`` (WAYS 1 to 3 with two and four slices, and an entry at a new base that evicts the old window's lines) and the control ``entry_ready_low``; walker testbench seeds 20 to 23. Every ``entry_ready_rise`` seed and walker seed failed before the fix
    * - HR11
      - A maintenance command runs and ``CAR_CMD.ENTER`` is written during it. In the one cycle between the command's end and the entry's launch, ``noretain`` is low, so a slice can retain a line in the middle of the pair.
      - low

@@ -91,7 +91,7 @@ The test command is:
 make lint elab coverage formal mutants JOBS=3
 ```
 
-`lint` runs Verilator `-Wall` and slang on `rtl/pt_llc.f`, with every waiver and its reason in `lint/`. `elab` reads the whole design in synthesis and refuses latches, combinational loops, undriven and multiply driven nets. `coverage` runs what `make test` runs, with line, branch and cover-point coverage, and then its report (`dv/coverage/README.rst`). These are the unit testbenches (`dv/slice`, `dv/sc`, `dv/mshr` and `dv/walker`, through `dv/run_unit.sh`) and the CI tier of the top-level suite (`dv/run_tests.sh`, a C++ testbench that joins the lists `dv/tests/testlist*`) in Verilator, and the slice testbench and the tests of `dv/tests/sim_subset` four-state in the simulator (`dv/four_state`). The tier is the list `dv/tests/tier`: the runs that measure the targets, check the harness or serve as mutant tests, and the runs that reach every line, branch and cover point of the report twice, or once where only one run reaches it (`dv/coverage/README.rst`), longest first. `make regress` runs every one of the 471 runs of the lists outside CI (`SEEDS=all`). `formal` runs the proofs of `dv/formal` (`dv/formal/README.rst`), and `mutants` the mutant table (`dv/mutants/README.rst`).
+`lint` runs Verilator `-Wall` and slang on `rtl/pt_llc.f`, with every waiver and its reason in `lint/`. `elab` reads the whole design in synthesis and refuses latches, combinational loops, undriven and multiply driven nets. `coverage` runs what `make test` runs, with line, branch and cover-point coverage, and then its report (`dv/coverage/README.rst`). These are the unit testbenches (`dv/slice`, `dv/sc`, `dv/mshr` and `dv/walker`, through `dv/run_unit.sh`) and the CI tier of the top-level suite (`dv/run_tests.sh`, a C++ testbench that joins the lists `dv/tests/testlist*`) in Verilator, and the slice testbench and the tests of `dv/tests/sim_subset` four-state in the simulator (`dv/four_state`). The tier is the list `dv/tests/tier`: the runs that measure the targets, check the harness or serve as mutant tests, and the runs that reach every line, branch and cover point of the report twice, or once where only one run reaches it (`dv/coverage/README.rst`), longest first. `make regress` runs every one of the 479 runs of the lists outside CI (`SEEDS=all`). `formal` runs the proofs of `dv/formal` (`dv/formal/README.rst`), and `mutants` the mutant table (`dv/mutants/README.rst`).
 
 A target runs at most `JOBS` tests, builds, seeds, proofs or mutants at a time (3 by default), in job slots that the runners it starts side by side share (`dv/lib.sh`). A failing run is listed in `dv/tests/known_failures.txt` by test name and seed, so a new failing seed of the same test still fails the run.
 
