@@ -846,7 +846,7 @@ Unit testbenches
 
 Four units have testbenches of their own, run by ``make test`` through ``dv/*/run.sh``: the slice pipeline (``dv/slice``, four-state in the simulator), the set-cooperation modules (``dv/sc``, against an independent model of the sweep, thresholds, the decision steps and a scoreboard of the queue's passes), the MSHR file (``dv/mshr``: probing, probe results, forwarding with and without a read outstanding, fill errors) and the set walker with its controller (``dv/walker``, against a behavioural stand-in of the slice that checks the scope, holds, preset addresses, drains and status). Each folder's README describes its stimulus and checks.
 
-The walker testbench also checks when a maintenance walk repeats its pass across a CAR exit. A walk must repeat its pass exactly when a way that the pass passed over as skipped is open at the end of the pass. Seeds 10 to 19 give the exit during a maintenance command, and seeds 18 and 19 (``+exit_first=1``) give it as soon as a walker holds its first way, so that it reaches the walkers in the first set of the walk.
+The walker testbench also checks when a maintenance walk repeats its pass across a CAR exit. A walk must repeat its pass exactly when a way that the pass passed over as skipped is open at the end of the pass. Seeds 10 to 19 give the exit during a maintenance command, and seeds 18 and 19 (``+exit_first=1``) give it as soon as a walker holds its first way, so that it reaches the walkers in the first set of the walk. Seeds 20 to 23 (``+ready_rise``) start a CAR entry with memory-ready low and raise it when slice 0's entry walk first holds a way of a chosen set. The testbench expects a write-back of every dirty line decided while memory-ready is high and none before, and accepts either within 4 cycles of the rise. Each seed must decide dirty lines before the rise, and dirty window lines and dirty lines of the locked ways after it.
 
 Requirements trace
 ------------------
