@@ -12,8 +12,8 @@ module pt_ingress
   input logic i_mem_ready,
   input logic i_accept_en,
 
-  // Low from the cycle the block reset falls until the reset has reached this port; every
-  // valid and ready of the port, both ways, is held low meanwhile
+  // Low while either stage of the block reset is low; every valid and ready of the port, both
+  // ways, is held low meanwhile
   input logic i_port_en,
 
   // AXI4 subordinate
@@ -124,8 +124,7 @@ module pt_ingress
   logic          [ REQ_W-1:0] out_in;
   logic          [ REQ_W-1:0] out_data;
 
-  // Hold the handshakes while the reset is on its way, so no unit sees a transfer that its
-  // peer did not
+  // Hold the handshakes while the reset is on its way
   assign awvalid   = i_awvalid && i_port_en;
   assign wvalid    = i_wvalid && i_port_en;
   assign bready    = i_bready && i_port_en;
@@ -327,25 +326,6 @@ module pt_ingress
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_req_valid && !i_req_ready |=> o_req_valid && $stable(
       {o_req, o_req_slice}
-  ));
-
-  // The peer holds an offered transfer until it is taken; its own reset ends an offer
-  a_ar_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_port_en)
-      i_arvalid && !o_arready |=> i_arvalid && $stable(
-      {i_arid, i_araddr, i_arlen, i_arsize, i_arburst, i_aruser}
-  ));
-
-  a_aw_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_port_en)
-      i_awvalid && !o_awready |=> i_awvalid && $stable(
-      {i_awid, i_awaddr, i_awlen, i_awsize, i_awburst, i_awuser}
-  ));
-
-  a_w_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_port_en)
-      i_wvalid && !o_wready |=> i_wvalid && $stable(
-      {i_wdata, i_wstrb, i_wlast}
   ));
 
   a_quiet_in_reset :

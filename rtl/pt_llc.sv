@@ -94,7 +94,7 @@ module pt_llc
   // reset on one edge
   logic rst_slice_n;
   logic rst_n;
-  logic out_en;
+  logic unit_en;
 
   pt_rst_stage u_rst_slice (
     .i_clk  (i_clk),
@@ -108,9 +108,10 @@ module pt_llc
     .o_rst_n(rst_n)
   );
 
-  // Every valid and ready of the AXI ports, both ways, is held low until the reset has reached
-  // every unit, so that no unit sees a transfer that its peer did not
-  assign out_en = i_rst_n && rst_slice_n && rst_n;
+  // Enable the units' handshakes from the two stages only, and gate every handshake pin with
+  // i_rst_n as its last gate. A transfer that a unit takes in the first cycle of a reset, with
+  // the pins already low, is cleared by the reset two edges later and leaves nothing behind.
+  assign unit_en = rst_slice_n && rst_n;
 
   // Memory-ready synchronizer
   logic mem_ready;
@@ -139,7 +140,12 @@ module pt_llc
   logic          [MEM_WR_SLOTS-1:0]                    mem_wr_busy;
   logic          [MEM_WR_SLOTS-1:0]                    mem_wr_free;
 
-  // Manager handshake signals on the inner side of the reset gate
+  // Handshake signals on the inner side of the reset gate
+  logic          [   NUM_PORTS-1:0]                    s_awready;
+  logic          [   NUM_PORTS-1:0]                    s_wready;
+  logic          [   NUM_PORTS-1:0]                    s_bvalid;
+  logic          [   NUM_PORTS-1:0]                    s_arready;
+  logic          [   NUM_PORTS-1:0]                    s_rvalid;
   logic                                                m_awready;
   logic                                                m_wready;
   logic                                                m_bvalid;
@@ -151,6 +157,7 @@ module pt_llc
   logic                                                m_arvalid;
   logic                                                m_rready;
   logic                                                pready;
+  logic                                                pslverr;
 
   // Ingress to request crossbar
   logic          [   NUM_PORTS-1:0]                    ing_req_valid;
@@ -214,7 +221,7 @@ module pt_llc
   logic          [  MAX_SLICES-1:0]                    inj_done_r;
   slice_evt_t    [  MAX_SLICES-1:0]                    slc_evt;
 
-  // Ingress ports, which hold their handshakes low until the reset has reached them
+  // Ingress ports, which hold their handshakes low while either reset stage is low
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     pt_ingress #(
       .PORT_ID(p)
@@ -224,9 +231,9 @@ module pt_llc
       .i_cfg       (cfg),
       .i_mem_ready (mem_ready),
       .i_accept_en (accept_en),
-      .i_port_en   (out_en),
+      .i_port_en   (unit_en),
       .i_awvalid   (i_s_awvalid[p]),
-      .o_awready   (o_s_awready[p]),
+      .o_awready   (s_awready[p]),
       .i_awid      (i_s_awid[p]),
       .i_awaddr    (i_s_awaddr[p]),
       .i_awlen     (i_s_awlen[p]),
@@ -234,23 +241,23 @@ module pt_llc
       .i_awburst   (i_s_awburst[p]),
       .i_awuser    (i_s_awuser[p]),
       .i_wvalid    (i_s_wvalid[p]),
-      .o_wready    (o_s_wready[p]),
+      .o_wready    (s_wready[p]),
       .i_wdata     (i_s_wdata[p]),
       .i_wstrb     (i_s_wstrb[p]),
       .i_wlast     (i_s_wlast[p]),
-      .o_bvalid    (o_s_bvalid[p]),
+      .o_bvalid    (s_bvalid[p]),
       .i_bready    (i_s_bready[p]),
       .o_bid       (o_s_bid[p]),
       .o_bresp     (o_s_bresp[p]),
       .i_arvalid   (i_s_arvalid[p]),
-      .o_arready   (o_s_arready[p]),
+      .o_arready   (s_arready[p]),
       .i_arid      (i_s_arid[p]),
       .i_araddr    (i_s_araddr[p]),
       .i_arlen     (i_s_arlen[p]),
       .i_arsize    (i_s_arsize[p]),
       .i_arburst   (i_s_arburst[p]),
       .i_aruser    (i_s_aruser[p]),
-      .o_rvalid    (o_s_rvalid[p]),
+      .o_rvalid    (s_rvalid[p]),
       .i_rready    (i_s_rready[p]),
       .o_rid       (o_s_rid[p]),
       .o_rdata     (o_s_rdata[p]),
@@ -267,6 +274,13 @@ module pt_llc
       .o_idle      (ing_idle[p])
     );
   end
+
+  // Gate the port pins last with the reset input
+  assign o_s_awready = s_awready & {NUM_PORTS{i_rst_n}};
+  assign o_s_wready  = s_wready & {NUM_PORTS{i_rst_n}};
+  assign o_s_bvalid  = s_bvalid & {NUM_PORTS{i_rst_n}};
+  assign o_s_arready = s_arready & {NUM_PORTS{i_rst_n}};
+  assign o_s_rvalid  = s_rvalid & {NUM_PORTS{i_rst_n}};
 
   // Crossbars
   pt_req_xbar u_req_xbar (
@@ -385,11 +399,11 @@ module pt_llc
   );
 
   // Memory port
-  assign m_awready = i_m_awready && out_en;
-  assign m_wready  = i_m_wready && out_en;
-  assign m_bvalid  = i_m_bvalid && out_en;
-  assign m_arready = i_m_arready && out_en;
-  assign m_rvalid  = i_m_rvalid && out_en;
+  assign m_awready = i_m_awready && unit_en;
+  assign m_wready  = i_m_wready && unit_en;
+  assign m_bvalid  = i_m_bvalid && unit_en;
+  assign m_arready = i_m_arready && unit_en;
+  assign m_rvalid  = i_m_rvalid && unit_en;
 
   pt_mem_port u_mem_port (
     .i_clk       (i_clk),
@@ -440,11 +454,11 @@ module pt_llc
     .o_idle      (mem_idle)
   );
 
-  assign o_m_awvalid  = m_awvalid && out_en;
-  assign o_m_wvalid   = m_wvalid && out_en;
-  assign o_m_bready   = m_bready && out_en;
-  assign o_m_arvalid  = m_arvalid && out_en;
-  assign o_m_rready   = m_rready && out_en;
+  assign o_m_awvalid  = m_awvalid && unit_en && i_rst_n;
+  assign o_m_wvalid   = m_wvalid && unit_en && i_rst_n;
+  assign o_m_bready   = m_bready && unit_en && i_rst_n;
+  assign o_m_arvalid  = m_arvalid && unit_en && i_rst_n;
+  assign o_m_rready   = m_rready && unit_en && i_rst_n;
 
   // Block status. Idle and empty also need every channel buffer empty and every credit home,
   // because a request or write-back in the channel is in no slice's count.
@@ -464,10 +478,10 @@ module pt_llc
     .i_pwdata         (i_pwdata),
     .i_pstrb          (i_pstrb),
     .i_pprot          (i_pprot),
-    .i_out_en         (out_en),
+    .i_out_en         (unit_en),
     .o_pready         (pready),
     .o_prdata         (o_prdata),
-    .o_pslverr        (o_pslverr),
+    .o_pslverr        (pslverr),
     .o_cfg            (cfg),
     .o_slice_cfg      (slice_cfg),
     .i_init_done      (accept_en),
@@ -488,7 +502,8 @@ module pt_llc
     .o_irq_maint      (o_irq_maint)
   );
 
-  assign o_pready = pready;
+  assign o_pready  = pready && i_rst_n;
+  assign o_pslverr = pslverr && i_rst_n;
 
 `ifndef SYNTHESIS
   // Track whether memory has been ready since reset. The memory port gates its valids with the
@@ -514,13 +529,80 @@ module pt_llc
   assert property (@(posedge i_clk) disable iff (!rst_n)
       !accept_en |-> !(|{o_s_awready, o_s_wready, o_s_arready}));
 
-  // Reset: every ready, PREADY and every valid that starts a transfer stays low until the reset
-  // has reached every unit
+  // Reset: every handshake pin stays low while i_rst_n or either stage is low
+  logic pin_en;
+
+  assign pin_en = i_rst_n && rst_slice_n && rst_n;
+
   a_quiet_in_reset :
-  assert property (@(posedge i_clk) !out_en |-> !(|{
+  assert property (@(posedge i_clk) !pin_en |-> !(|{
       o_s_awready, o_s_wready, o_s_arready, o_s_bvalid, o_s_rvalid, o_pready,
-      o_m_arvalid, o_m_awvalid, o_m_wvalid
+      o_m_arvalid, o_m_awvalid, o_m_wvalid, o_m_rready, o_m_bready
   }));
+
+  // Every handshake at a pin is also one at the unit behind it
+  logic [NUM_PORTS-1:0] pin_aw_take;
+  logic [NUM_PORTS-1:0] pin_w_take;
+  logic [NUM_PORTS-1:0] pin_b_take;
+  logic [NUM_PORTS-1:0] pin_ar_take;
+  logic [NUM_PORTS-1:0] pin_r_take;
+  logic [NUM_PORTS-1:0] unit_aw_take;
+  logic [NUM_PORTS-1:0] unit_w_take;
+  logic [NUM_PORTS-1:0] unit_b_take;
+  logic [NUM_PORTS-1:0] unit_ar_take;
+  logic [NUM_PORTS-1:0] unit_r_take;
+
+  assign pin_aw_take = i_s_awvalid & o_s_awready;
+  assign pin_w_take  = i_s_wvalid & o_s_wready;
+  assign pin_b_take  = o_s_bvalid & i_s_bready;
+  assign pin_ar_take = i_s_arvalid & o_s_arready;
+  assign pin_r_take  = o_s_rvalid & i_s_rready;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_unit_take
+    assign unit_aw_take[p] = g_port[p].u_ingress.awvalid && g_port[p].u_ingress.awready;
+    assign unit_w_take[p]  = g_port[p].u_ingress.wvalid && g_port[p].u_ingress.wready;
+    assign unit_b_take[p]  = g_port[p].u_ingress.bvalid && g_port[p].u_ingress.bready;
+    assign unit_ar_take[p] = g_port[p].u_ingress.arvalid && g_port[p].u_ingress.arready;
+    assign unit_r_take[p]  = g_port[p].u_ingress.rvalid && g_port[p].u_ingress.rready;
+  end
+
+  a_port_take_inside :
+  assert property (@(posedge i_clk) (
+      (pin_aw_take & ~unit_aw_take) | (pin_w_take & ~unit_w_take) | (pin_b_take & ~unit_b_take) |
+      (pin_ar_take & ~unit_ar_take) | (pin_r_take & ~unit_r_take)
+  ) == '0);
+
+  a_manager_take_inside :
+  assert property (@(posedge i_clk)
+      (!(o_m_awvalid && i_m_awready) || (m_awvalid && m_awready)) &&
+      (!(o_m_wvalid && i_m_wready) || (m_wvalid && m_wready)) &&
+      (!(i_m_bvalid && o_m_bready) || (m_bvalid && m_bready)) &&
+      (!(o_m_arvalid && i_m_arready) || (m_arvalid && m_arready)) &&
+      (!(i_m_rvalid && o_m_rready) || (m_rvalid && m_rready)));
+
+  a_apb_take_inside :
+  assert property (@(posedge i_clk) i_psel && i_penable && o_pready |-> u_regs.access);
+
+  // The peer holds an offered transfer until it is taken; its own reset ends an offer
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_peer_check
+    a_ar_stable :
+    assert property (@(posedge i_clk) disable iff (!pin_en)
+        i_s_arvalid[p] && !o_s_arready[p] |=> i_s_arvalid[p] && $stable(
+        {i_s_arid[p], i_s_araddr[p], i_s_arlen[p], i_s_arsize[p], i_s_arburst[p], i_s_aruser[p]}
+    ));
+
+    a_aw_stable :
+    assert property (@(posedge i_clk) disable iff (!pin_en)
+        i_s_awvalid[p] && !o_s_awready[p] |=> i_s_awvalid[p] && $stable(
+        {i_s_awid[p], i_s_awaddr[p], i_s_awlen[p], i_s_awsize[p], i_s_awburst[p], i_s_awuser[p]}
+    ));
+
+    a_w_stable :
+    assert property (@(posedge i_clk) disable iff (!pin_en)
+        i_s_wvalid[p] && !o_s_wready[p] |=> i_s_wvalid[p] && $stable(
+        {i_s_wdata[p], i_s_wstrb[p], i_s_wlast[p]}
+    ));
+  end
 
   // No valid, credit or arming on a slice wire from the channel side during reset
   logic [MAX_SLICES-1:0] inj_arm;

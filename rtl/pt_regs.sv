@@ -190,9 +190,9 @@ module pt_regs
     end
   end
 
-  // Decode on awake_r alone and hold the answer off with the output enable, which carries the
-  // block's reset input, so that input stays off the register enables. A write decoded while
-  // the answer is held off is cleared by the reset two edges later.
+  // Decode on awake_r alone and hold the answer off with the output enable of the reset stages;
+  // the block's reset input gates PREADY only at the pin. A write decoded while the answer is
+  // held off is cleared by the reset at most two edges later.
   assign ready = awake_r;
 
   // Decode the transfer and the address
