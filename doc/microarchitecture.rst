@@ -556,7 +556,7 @@ With these, no AR leaves while a write of its line is in the table, which ``a_re
 
 The register file decodes PADDR in the APB setup phase into one-hot select flops, and takes PWDATA and PSTRB there as well. In the access phase each register is enabled by its own select, full strobes and its own value check, while PSLVERR is still formed from the whole decode, so the access-phase timing seen on APB is unchanged. PRDATA, and whether PSLVERR takes the write checks or the unmapped-read check, come from flops set in the setup phase alone, so PSEL and PWRITE of the access cycle reach neither the read multiplexer nor the 32 data outputs. Only PSEL and PENABLE gate PSLVERR. The decode and the setup-phase copies sit in ``pt_regs_decode``, and the control, CAR, maintenance and injection registers with their command pulses in ``pt_regs_bank``. ``pt_regs`` keeps the value checks, the stash windows, the read multiplexer, the error log, the counters and the interrupts.
 
-PREADY is low while the block reset or either of its stages is low (``i_out_en``) and in the first cycle out of reset. The decode takes its copies in the setup phase and again in every waited access cycle, so a transfer whose setup phase met the decode in reset completes with a full decode, and only the access cycle with PREADY high writes a register. The slices take the configuration from a register of the register file (``cfg_t``, with the stash windows zero, because no slice reads them) and each slice its injection from a register of its own, so no logic lies between these registers and the slice wires. An ``ERR_INJ`` write withholds the arming and ignores a done for ``INJ_QUIET`` (6) cycles, because a done of the previous arming can take that long to come back through the registers on both sides of the boundary. The same write copies ``ERR_INJ_BITS`` into the armed bits that the slices receive, so a later ``ERR_INJ_BITS`` write changes what the register reads but not an injection already armed.
+PREADY is low while the block reset or either of its stages is low and in the first cycle out of reset. The stages hold it off through the output enable (``i_out_en``), and ``i_rst_n`` gates it only at the pin. The decode takes its copies in the setup phase and again in every waited access cycle, so a transfer whose setup phase met the decode in reset completes with a full decode. Only the access cycle with PREADY high writes a register that outlives the reset, because a write decoded while a reset is on its way is cleared by that reset. The slices take the configuration from a register of the register file (``cfg_t``, with the stash windows zero, because no slice reads them) and each slice its injection from a register of its own, so no logic lies between these registers and the slice wires. An ``ERR_INJ`` write withholds the arming and ignores a done for ``INJ_QUIET`` (6) cycles, because a done of the previous arming can take that long to come back through the registers on both sides of the boundary. The same write copies ``ERR_INJ_BITS`` into the armed bits that the slices receive, so a later ``ERR_INJ_BITS`` write changes what the register reads but not an injection already armed.
 
 A legal write of ``MAINT_CMD.START``, ``CAR_CMD.ENTER`` or ``CAR_CMD.EXIT`` becomes a one-cycle pulse in ``maint_req_t`` in the cycle after the access, with the walk command built from the registers (a keep exit is sent as a flush kind with ``exit_mode`` keep). A command just issued counts as busy for two cycles, so a following write cannot start a second command before the controller shows the first. A maintenance start is also refused while a CAR walk runs. Writes of ``CAR_CTRL`` and ``CAR_BASE`` are refused on the same CAR busy flag and while CAR is live, because the ingress and the slices take the window from these registers, not from the controller's copy of the command.
 
@@ -646,7 +646,7 @@ A credit comes back five cycles after it left (``CREDIT_LOOP``). The request and
 
 ``block_idle`` and ``block_empty``, which ``STATUS.IDLE`` and ``STATUS.EMPTY`` show and the slice-count rule of ``CTRL`` reads, need every port, every crossbar buffer, every memory port queue and every drive flop empty and every credit count of the channel at its full value, besides the captured idle or empty of every slice. A request or a write-back on its way between a slice and the channel is in no slice's own count. The slice's idle must likewise cover its input buffer and its own credit counts.
 
-The block reset passes ``u_rst_slice``, which feeds the slices' ``i_rst_n``, and ``u_rst_channel``, which resets every unit of the channel, so the channel and the slices' own second stages leave reset on the same edge. ``out_en`` is the AND of ``i_rst_n`` and both stages. It holds every AXI valid and ready low, in both directions, in the ingress ports (``i_port_en``) and at the manager port, and PREADY, so that in the two cycles before the reset reaches the units no transfer is taken that a unit will forget. The ingress then keeps its readies low until every slice's init-done has passed its capture flop.
+The block reset passes ``u_rst_slice``, which feeds the slices' ``i_rst_n``, and ``u_rst_channel``, which resets every unit of the channel, so the channel and the slices' own second stages leave reset on the same edge. ``unit_en`` is the AND of both stages. It holds every AXI valid and ready low, in both directions, in the ingress ports (``i_port_en``) and at the manager port, and it holds PREADY off in the register file. ``i_rst_n`` itself reaches only the pins: each handshake output is its inner signal gated by ``unit_en`` and then by ``i_rst_n`` in the last gate, so the input's fan-out stays off the units' logic and the pins are low in the two cycles before the reset reaches the units. In the first cycle of a reset, with ``i_rst_n`` low and both stages still high, a unit can take a transfer that its pin did not show. That is harmless, because the reset reaches every unit two edges later, no valid or ready pin shows the transfer, and every path from a handshake to the interrupt outputs passes at least three flops, so the register file's reset comes first. The ingress then keeps its readies low until every slice's init-done has passed its capture flop.
 
 The unloaded read hit costs the same number of cycles as before the boundary, counted from the AR handshake in cycle 0:
 
@@ -667,7 +667,7 @@ crossbar to the reorder buffer   --     the capture buffer takes the place of th
 
 The crossbar's arbitration in front of the drive flop starts from the read splitter's offer, which is formed from the AR FIFO head in the same cycle, so that path now carries the ports' round-robin pick and the request multiplexer as well. On the response side the reorder buffer takes its halves from the arbitration behind the capture buffers instead of from a register.
 
-Assertions at the top check that every valid, ready and PREADY is low while ``out_en`` is low (``a_quiet_in_reset``), that the channel drives no valid or credit onto a slice wire in reset (``a_no_slice_wire_in_reset``), and that every request credit is home once the slices have been idle and no request has left for ``CREDIT_LOOP`` cycles (``a_request_credits_home``). ``pt_credit_tx`` and ``pt_credit_fifo`` check their own counts, and ``pt_mem_port`` checks that a write-back's credit leaves only in the cycle after its line entered the table (``a_wb_credit_after_table``).
+Assertions at the top check that every handshake pin is low while ``i_rst_n`` or either stage is low (``a_quiet_in_reset``), that a handshake at a pin is also one at the unit behind it (``a_port_take_inside``, ``a_manager_take_inside`` and ``a_apb_take_inside``), that a port's peer holds an offer until it is taken (``a_ar_stable``, ``a_aw_stable`` and ``a_w_stable``), that the channel drives no valid or credit onto a slice wire in reset (``a_no_slice_wire_in_reset``), and that every request credit is home once the slices have been idle and no request has left for ``CREDIT_LOOP`` cycles (``a_request_credits_home``). ``pt_credit_tx`` and ``pt_credit_fifo`` check their own counts, and ``pt_mem_port`` checks that a write-back's credit leaves only in the cycle after its line entered the table (``a_wb_credit_after_table``).
 
 Slice side of the boundary
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
