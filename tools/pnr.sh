@@ -162,17 +162,23 @@ run_one() {
   # Set the repair's price at the start of each step that repairs timing. The
   # price is kept in the database, so global placement has it from the
   # floorplan and its hook is left to the layout configuration.
-  local price_hooks=() step
+  local hooks=() step
   for step in FLOORPLAN RESIZE REPAIR_TIMING_POST_PLACE CTS GLOBAL_ROUTE DETAIL_ROUTE; do
-    price_hooks+=("PRE_${step}_TCL=$root/tools/pnr_price.tcl")
+    hooks+=("PRE_${step}_TCL=$root/tools/pnr_price.tcl")
   done
+
+  # Repair hold on the routed wires of a layout with hard blocks, whose inputs
+  # need the most hold
+  if [ ${#stems[@]} -gt 0 ]; then
+    hooks+=("POST_DETAIL_ROUTE_TCL=$root/tools/pnr_routed_hold.tcl")
+  fi
 
   rm -rf "$dir/flow"
   mkdir -p "$dir/flow"
   local status=0
   (cd "$dir/flow" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
     OPENROAD_EXE="$(command -v laypnr)" LAYOUT_TOP="$top" LAYOUT_NAME="$name" LAYOUT_UTILIZATION="$utilization" \
-    LAYOUT_NETLIST="$dir/synth/$top.v" LAYOUT_BLOCKS="${stems[*]}" "${price_hooks[@]}") \
+    LAYOUT_NETLIST="$dir/synth/$top.v" LAYOUT_BLOCKS="${stems[*]}" "${hooks[@]}") \
     >"$dir/flow.log" 2>&1 || status=$?
   echo "pnr: $name flow ended with exit code $status after $(((SECONDS - start) / 60)) min"
   if [ "$status" -ne 0 ]; then

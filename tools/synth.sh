@@ -9,7 +9,8 @@ list=$2
 sdc=$3
 out=$4
 hold_script=$5
-threads=${SYNTH_THREADS:-$(nproc)}
+# A fixed thread count by default, because the netlist depends on it
+threads=${SYNTH_THREADS:-4}
 
 if [ -z "${FLOW_HOME:-}" ] || [ ! -d "$FLOW_HOME/platforms/asap7/lib" ]; then
   echo "synth: FAILED, FLOW_HOME must name the OpenROAD flow scripts with the asap7 platform"
