@@ -552,7 +552,7 @@ A granted read can no longer wait, because AXI4 does not let the port withdraw a
 
 With these, no AR leaves while a write of its line is in the table, which ``a_read_after_write`` in ``pt_mem_port`` checks at every AR. The issue queue is kept in ``pt_mem_rd_path`` itself (two entries), because the hold compares every entry.
 
-``pt_err_log`` captures the seventeen sources straight from their wires and picks the lowest valid one: slice s source k is numbered 4s + k (older data half, younger data half, tag, fill), and the memory port is 16. A cycle can bring 41 uncorrectable and 32 corrected words, and both counts take them in one addition. The report is logged when ``ERR_STATUS.VALID`` is clear after any write-one-to-clear of the same cycle; every other report of that cycle, and any report while VALID stays set, sets OVERFLOW. The counts lag the reports by two cycles, saturate, and a write to ``ERR_COUNT`` drops the increments still on their way. ``pt_counters`` captures the four slices' events straight from their wires, sums each kind per partition in a second stage and adds the sums in a third. Each 32-bit event counter adds its sum to its low 16 bits, and the carry selects the high half plus one, which a register holds ready, so no carry runs through all 32 bits and the count is exact in every cycle. ``CNT_CLEAR`` zeroes the miss, hit and retention counters with the events of those kinds still in its pipeline: the sums of the capture stage are dropped in the cycle of the clear and in the next.
+``pt_err_log`` captures the seventeen sources straight from their wires and picks the lowest valid one: slice s source k is numbered 4s + k (older data half, younger data half, tag, fill), and the memory port is 16. A cycle can bring 41 uncorrectable and 32 corrected words, and both counts take them in one addition. The report is logged when ``ERR_STATUS.VALID`` is clear after any write-one-to-clear of the same cycle; every other report of that cycle, and any report while VALID stays set, sets OVERFLOW. The counts lag the reports by two cycles, saturate, and a write to ``ERR_COUNT`` drops the increments still on their way. ``pt_counters`` captures the four slices' events straight from their wires, sums each kind per partition in a second stage and adds the sums in a third. Each 32-bit event counter adds its sum to its low 16 bits, and the carry selects the high half plus one, which a register holds ready, so no carry runs through all 32 bits and the count is exact in every cycle. A ``CNT_CLEAR`` write is registered before it reaches the counters, because the APB access cycle arrives late and the clear drives every counter flop. In the cycle after the write, the miss, hit and retention counters read zero, the sums of that cycle's capture stage are dropped, and the counters are zeroed at its end. The counts that follow are exactly those of a clear taken in the write's own cycle.
 
 The register file decodes PADDR in the APB setup phase into one-hot select flops, and takes PWDATA and PSTRB there as well. In the access phase each register is enabled by its own select, full strobes and its own value check, while PSLVERR is still formed from the whole decode, so the access-phase timing seen on APB is unchanged. PRDATA, and whether PSLVERR takes the write checks or the unmapped-read check, come from flops set in the setup phase alone, so PSEL and PWRITE of the access cycle reach neither the read multiplexer nor the 32 data outputs. Only PSEL and PENABLE gate PSLVERR. The decode and the setup-phase copies sit in ``pt_regs_decode``, and the control, CAR, maintenance and injection registers with their command pulses in ``pt_regs_bank``. ``pt_regs`` keeps the value checks, the stash windows, the read multiplexer, the error log, the counters and the interrupts.
 

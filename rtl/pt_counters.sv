@@ -22,7 +22,6 @@ module pt_counters
 
   slice_evt_t [MAX_SLICES-1:0]            evt_r;
   logic                                   clear_r;
-  logic                                   drop;
 
   evt_inc_t   [ NUM_PARTS-1:0]            hit_inc;
   evt_inc_t   [ NUM_PARTS-1:0]            miss_inc;
@@ -61,8 +60,10 @@ module pt_counters
   logic     [NUM_CNT-1:0] cnt_carry;
   cnt_lo_t  [NUM_CNT-1:0] cnt_lo_sum;
 
-  // Capture the events where they arrive, straight from the slices' wires. A clear drops the
-  // captured events of its kinds in the next stage.
+  // Capture the events where they arrive, straight from the slices' wires, and register the
+  // clear. The APB access arrives late and the clear reaches every counter flop, so the counters
+  // take it a cycle later. While it is pending they read zero and drop the events captured in
+  // that cycle, which leaves every count as an immediate clear would.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       evt_r   <= '0;
@@ -72,8 +73,6 @@ module pt_counters
       clear_r <= i_clear;
     end
   end
-
-  assign drop = i_clear || clear_r;
 
   // Count the events of each partition in the cycle
   always_comb begin
@@ -108,12 +107,12 @@ module pt_counters
       ret_insert_inc_r <= '0;
       ret_hit_inc_r    <= '0;
     end else begin
-      hit_inc_r        <= drop ? '0 : hit_inc;
-      miss_inc_r       <= drop ? '0 : miss_inc;
+      hit_inc_r        <= clear_r ? '0 : hit_inc;
+      miss_inc_r       <= clear_r ? '0 : miss_inc;
       occ_up_r         <= occ_up;
       occ_down_r       <= occ_down;
-      ret_insert_inc_r <= drop ? '0 : ret_insert_inc;
-      ret_hit_inc_r    <= drop ? '0 : ret_hit_inc;
+      ret_insert_inc_r <= clear_r ? '0 : ret_insert_inc;
+      ret_hit_inc_r    <= clear_r ? '0 : ret_hit_inc;
     end
   end
 
@@ -143,7 +142,7 @@ module pt_counters
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
+    if (!i_rst_n || clear_r) begin
       cnt_lo_r    <= '0;
       cnt_hi_r    <= '0;
       cnt_hi_up_r <= {NUM_CNT{HI_W'(1)}};
@@ -168,10 +167,10 @@ module pt_counters
   end
 
   assign o_occupancy   = occupancy_r;
-  assign o_misses      = misses_r;
-  assign o_hits        = hits_r;
-  assign o_ret_inserts = ret_inserts_r;
-  assign o_ret_hits    = ret_hits_r;
+  assign o_misses      = clear_r ? '0 : misses_r;
+  assign o_hits        = clear_r ? '0 : hits_r;
+  assign o_ret_inserts = clear_r ? '0 : ret_inserts_r;
+  assign o_ret_hits    = clear_r ? '0 : ret_hits_r;
 
 `ifndef SYNTHESIS
   default clocking @(posedge i_clk);
@@ -210,7 +209,7 @@ module pt_counters
   assert property ($past(
       i_rst_n
   ) && !$past(
-      i_clear
+      clear_r
   ) |-> ret_inserts_r == $past(
       ret_inserts_r
   ) + CNT_W'($past(
@@ -227,7 +226,7 @@ module pt_counters
   assert property ($past(
       i_rst_n
   ) && !$past(
-      i_clear
+      clear_r
   ) |-> misses_r[0] == $past(
       misses_r[0]
   ) + CNT_W'($past(
@@ -237,7 +236,13 @@ module pt_counters
   a_cleared :
   assert property ($past(
       i_clear
-  ) |-> (misses_r == '0) && (hits_r == '0) && (ret_inserts_r == '0) && (ret_hits_r == '0));
+  ) |-> (o_misses == '0) && (o_hits == '0) && (o_ret_inserts == '0) && (o_ret_hits == '0));
+
+  // The registered clear leaves the counters and the sums on their way at zero
+  a_clear_taken :
+  assert property (clear_r |=> (misses_r == '0) && (hits_r == '0) && (ret_inserts_r == '0) &&
+      (ret_hits_r == '0) && (miss_inc_r == '0) && (hit_inc_r == '0) && (ret_insert_inc_r == '0) &&
+      (ret_hit_inc_r == '0));
 `endif
 
 endmodule
