@@ -104,7 +104,7 @@ Slack is in ps at the slow (WC) and fast (BC) corners at 1,667 ps. Every net of 
 Slice
 -----
 
-The slice on commit 6fa4597 meets every check. Its RTL is that of the slice in commit 2a73f7d, whose later changes lie outside the slice:
+The slice on commit 336d769 meets every check. Its RTL is that of the current slice:
 
 .. list-table::
    :header-rows: 1
@@ -112,23 +112,23 @@ The slice on commit 6fa4597 meets every check. Its RTL is that of the slice in c
    * - Figure
      - Value
    * - Cells after synthesis
-     - 274,951 um2 with the 164 RAM macros
+     - 221,712 cells (52,257 registers), 274,871 um2 with the 164 RAM macros
    * - Clock tree
-     - 52,456 sinks
+     - 52,457 sinks, latency 715.3 to 745.1 ps, skew 29.8 ps
    * - Router
-     - no violation at the end (37,655 after the first round), every signal net routed
+     - no violation at the end (35,018 after the first round), every signal net routed
    * - Final layout
-     - 283,448 cells and 164 macros, 286,349.3 um2
+     - 279,343 cells and 164 macros, 286,478.8 um2
    * - Setup
-     - +64.9 ps at WC and +198.6 ps at BC, no failing endpoint
+     - +45.3 ps at WC and +186.2 ps at BC, no failing endpoint
    * - Hold
-     - +30.5 ps at WC and +15.0 ps at BC, no failing endpoint
+     - +44.4 ps at WC and +18.3 ps at BC, no failing endpoint
    * - Equivalence
      - equivalent to the RTL, with the 164 RAMs compared at their pins
    * - Run time
-     - 45 min for the flow, on a machine shared with other runs
+     - 25 min for the flow on 4 threads, at a peak of 5.7 GB, on a machine shared with other runs
 
-The worst setup path at WC runs from the slice's ``tag_err_r`` to an ``o_err`` pin. The layout of commit 8b2de80, which had the lookup's change without the set walker's, met every check by only +5.7 ps at WC, with the tag RAM read into ``p3_r`` as its worst path (1,067 ps of logic through 16 gates, against 1,080 ps through 19 on commit d574251). The lookup now compares the expected tag, its parity and the expected source set, registered at P1, with each stored entry beside the tag check, and the retention queue chooses its next offer with and without a push, so the late push from P3 only selects. The worst setup slack of the slice has moved by up to about 250 ps between runs of nearly the same RTL and settings.
+The worst setup path at WC runs from the slice's ``tag_err_r`` to an ``o_err`` pin, as in the layout of commit 6fa4597 (+64.9 ps), whose RTL differs in the set walker's memory-ready, the arbiter's two views of the probe offer, the replay queue's late grant select and the walker port's kept valid copy. The flow is deterministic: the same RTL and settings gave the same figures in two runs. The layout of commit 8b2de80, which had the lookup's change without the set walker's, met every check by only +5.7 ps at WC, with the tag RAM read into ``p3_r`` as its worst path (1,067 ps of logic through 16 gates, against 1,080 ps through 19 on commit d574251). The lookup compares the expected tag, its parity and the expected source set, registered at P1, with each stored entry beside the tag check, and the retention queue chooses its next offer with and without a push, so the late push from P3 only selects. The worst setup slack of the slice has moved by up to about 250 ps between runs of slightly different RTL.
 
 The flow's settings for the slice come from its earlier layouts:
 
