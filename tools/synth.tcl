@@ -28,6 +28,10 @@ set_thread_count $threads
 set_design_rules -same_polarity
 set_layout_estimate -figures {pin_trees 4 hand_over 0}
 read_sdc $sdc
+
+# Hold every net to the cells' own slew limit, as the layout's repair does. Only a limit
+# on the design steers the buffering, and the libraries' limit alone is not kept.
+set_max_transition 320 [current_design]
 synthesize
 
 # Write the netlist and the full reports
