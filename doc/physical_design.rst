@@ -6,31 +6,27 @@ Poteau-LLC is laid out in the ASAP7 PDK with its SRAM macros, at one clock of 1,
 Synthesis and timing
 --------------------
 
-You synthesize and time the whole block with ``make synth``. It synthesizes the block at the slow corner and times the netlist with an ideal clock and wires estimated by fan-out, and then times hold at the fast corner. On the RTL of commit 81154cc, whose logic is that of the current RTL (later changes touch assertions only), it gave these figures:
+You synthesize and time the whole block with ``make synth``. It synthesizes the block at the slow corner, with every net held to the cells' slew limit of 320 ps as the layout's repair holds it, and times the netlist with an ideal clock and wires estimated by fan-out. It then times hold at the fast corner. Synthesis runs on 4 threads, because the netlist depends on the thread count. On commit dde6153 it gave these figures:
 
 ===========  =================================================================================================================
 Figure       Value
 ===========  =================================================================================================================
-Cells        1,182,693 (278,582 registers), and 696 macros
-Area         1,151,827 um2, of which 976,941 um2 in macros
-Setup at WC  **−154.3 ps** on 294 endpoints (TNS −11,020.9 ps)
-Hold at BC   +10.1 ps, no failing endpoint
-Run time     8.9 min (508 s of CPU), at a peak of 4.7 GB, beside a layout and a CI run
+Cells        1,184,867 (278,869 registers), and 696 macros
+Area         1,152,550 um2, of which 976,941 um2 in macros
+Setup at WC  +40.3 ps, no failing endpoint
+Hold at BC   +10.4 ps, no failing endpoint
+Run time     20 min, beside a layout and a CI run
 ===========  =================================================================================================================
 
-The failing endpoints fall into these groups, worst first:
+The worst endpoints are the memory port's ``bresp_rep_r`` from ``i_m_bid`` (+40.4 ps), the lookup's ``p3_r`` from the state array's segment select (+53.3 ps), the tag RAMs into the tag report (+55.3 ps) and the MSHR pass's ``mop_r`` into the walker's issue (+58.3 ps). The lookup's ``p3_entry_sel_r`` into the retention queue's ``offer_dest_r``, which missed by 106.6 ps before, meets by 79.7 ps. Its logic is unchanged, and the path ran through cells with fan-outs of 69 and 32.
 
-=========================================  =========================================  ======  ====================================================
-Start                                      End                                        Slack   On the path
-=========================================  =========================================  ======  ====================================================
-slice 3 probe ``offer_valid_r``            slice 3 replay queue ``issue_need_r``      −154.3  the probe's offer into the arbiter's grant and the replay queue's issue choice, a fan-out of 39 on the way
-slice 3 lookup ``p3_entry_sel_r``          slice 3 retention queue ``offer_dest_r``   −106.6  the P3 decision into both offer choices of the retention queue
-the reset input ``i_rst_n``                port 0 write ingress ``beat_addr_r``       −102.9  the reset gating of ``o_m_bready`` (fan-out 56), then 8 gates
-slice 3 probe ``offer_valid_r``            slice 3 walker issue ``spare_valid_r``     −77.8   the arbiter's grant into the walker's issue
-slice 3 lookup ``p3_entry_sel_r``          slice 3 state array ``fwd_state_r``        −70.6   the P3 write data into the state forwarding
-=========================================  =========================================  ======  ====================================================
+A run on the same RTL with the slew limit left to the libraries missed setup by 149.2 ps, on the memory port's read-queue select into ``head_blocked_r``, whose flop drove 39 loads at a slew of 534 ps. Before that, without the changes below, the miss was 154.3 ps on 294 endpoints:
 
-The slice paths fail in one of the four identical slices only, and the slice's own layout meets every one of them with the wires and the clock tree of the layout (Slice below). Single paths move by up to about 150 ps between synthesis runs, because the buffering of late, wide-fan-out signals differs, and a path with less slack than that can fail in another run. The run on commit d574251 missed by 76.9 ps on 7 endpoints, worst on the memory port's read queue select, which now meets the clock.
+- The slice's probe offer into the replay queue's issue and the walker's issue (−154.3 and −77.8 ps) ran through the arbiter's bank checks, which waited on the probe queue's choice between its queued offer and a push's direct offer. The arbiter now makes the checks for both offers from their own flops and selects with a kept copy of the offer's valid flop, the replay queue selects its precomputed picks by the grant last, and the walker port's fields are selected by a kept copy of its valid flop.
+- The reset input reached the write ingress's registers through the gating of every handshake (−102.9 ps). The reset input now gates only the handshake pins, and the units take an enable from the two registered reset stages.
+- The APB access reached every event counter's clear (−84.3 ps in one run). The clear is now registered in the counters, with the same counts at the ports.
+
+Single paths move by up to about 190 ps between runs whose RTL differs elsewhere, because the buffering of late, wide-fan-out signals differs, and a path with less slack than that can fail in another run.
 
 Running the layout
 ------------------
@@ -330,7 +326,7 @@ The registered boundary makes these rows stale, and each is laid out again, one 
 Gate-level test
 ---------------
 
-``make gate`` runs the synthesized netlist of the whole block from ``make synth``. Both runs below took the netlist of commit 81154cc (1,182,693 cells), beside a layout and a CI run:
+``make gate`` runs the synthesized netlist of the whole block from ``make synth``. Both runs below took the netlist of commit dde6153 (1,184,867 cells), beside a layout and a CI run:
 
 .. list-table::
    :header-rows: 1
@@ -340,6 +336,6 @@ Gate-level test
    * - ``make gate``
      - passed. The netlist leaves reset from unknown register values with every control output known for 200 cycles (four-state), and ``smoke`` passes on it (two-state)
    * - ``make gate GATE_TEST=br3_car_slices``
-     - passed. The reset check passes again, and the flush exit writes 4,096 lines, none outside the window and none twice, in 10,318 cycles (297 s with the build)
+     - passed. The reset check passes again, and the flush exit writes 4,096 lines, none outside the window and none twice, in 10,318 cycles (142 s with the build)
 
 Before the first clock edge the interrupt outputs ``o_irq_err`` and ``o_irq_maint`` are still unknown. The reset check reports them there and requires every control output to be known only from the end of reset. On release 1.0 ``perf_hit_latency`` also passed on the netlist, with 15 cycles.

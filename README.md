@@ -55,7 +55,7 @@ Version 1.0 was the first release, with every feature listed above. Since then e
 |---|---|---|
 | Five performance targets | all met (Measured results below) | `make test`, the tests named there |
 | Ring-buffer trace | 1,199 misses of 1,200 accesses without retention, 375 with it | `make test` (`sc_ring_trace`) |
-| Synthesis of the whole block | **miss**: setup −154.3 ps at the slow corner on 294 endpoints, worst a slice's probe offer into its replay queue's issue choice, hold +10.1 ps at the fast corner, 1,182,693 cells (commit 81154cc, whose logic is that of this RTL) | `make synth` |
+| Synthesis of the whole block | met: setup +40.3 ps at the slow corner with an ideal clock and wires estimated by fan-out, hold +10.4 ps at the fast corner, 1,184,867 cells (commit dde6153) | `make synth` |
 | Gate-level runs | the netlist of that synthesis run leaves reset from unknown values with every control output known, and `smoke` and `br3_car_slices` pass on it | `make gate`, `make gate GATE_TEST=br3_car_slices` |
 | Layout of the slice | met: every net routed, 0 router violations, routed netlist equivalent, setup +64.9 ps at WC and +198.6 ps at BC, hold +30.5 / +15.0 ps (commit 6fa4597, whose slice RTL is that of this RTL) | `make pnr LAYOUTS=slice` |
 | Layout of the whole block | **miss**: on this RTL (commit 3d016d4, the slices of commit 6fa4597) every net is routed with 0 router violations and the routed netlist is equivalent, but setup misses by 846.7 ps at WC and 168.7 ps at BC, hold by 3.2 ps at BC on 97 slice inputs, and 84 endpoints of the error log are not timed | `make pnr LAYOUTS=top` |
@@ -126,7 +126,6 @@ A target runs at most `JOBS` tests, builds, seeds, proofs or mutants at a time (
 Each line is a miss (a target, check or feature not yet met), a weakness found by a test, a probe or by reading the design, or a limit of the specification, with its reason. The runs that fail on the current design are listed in `dv/tests/known_failures.txt` and described in `dv/FAILURES.md`.
 
 - Miss: the whole block (`make pnr LAYOUTS=top`) misses setup by 846.7 ps at WC and 168.7 ps at BC and hold by 3.2 ps at BC,, in its best of two layouts of this RTL, which routes clean and is equivalent. Paths of the channel still run in one cycle across it: the reset input gating AXI outputs, the APB read data and PSLVERR, the error log's capture, the reorder buffer's R data, and the 1.0 to 1.4 mm wires between the crossbars and the slice pins. These need registers in the RTL. The hold failures are the memory port's fill data and read credit into the slices' inputs, whose timing model asks for 393 ps of hold at BC. The report check also finds 84 bits of the error log's slice capture untimed.
-- Miss: `make synth` misses setup by 154.3 ps on 294 endpoints, in one of the four slices (the probe's offer into the replay queue's issue, the P3 entry select into the retention queue's offer) and from the reset input into the write ingress, with an ideal clock and wires estimated by fan-out. The slice's layout meets the slice paths.
 - Miss: the data array laid out alone misses setup at the slow corner by 133.3 ps, because of long wires into its RAM pins, though it meets the clock inside the slice.
 - Miss: `.ci/run` takes 39.2 minutes on eight cores (commit 5ce8838), against the half hour that CI aims at. Its mutant step alone runs for the whole 39.2 minutes, because 59 of its rows each build and run a copy of the top-level model, and the coverage step's tier and unit testbenches take 28.7 minutes beside it.
 - Miss: `.ci/run` does not fit the 100 minutes aimed at on two cores. On commit a204aa2, pinned to two cores, its coverage step alone took 104 minutes, and the run was stopped at 135 minutes. Its last run on eight cores (commit 5ce8838) took 17,883 s of CPU, so on two cores it needs at least 149 minutes. The tier's coverage runs and the mutant table's top-level builds (about 50 s of model generation for each of 59 copies) are most of that CPU time, and a run's CPU time rose by up to a third on a loaded machine.
