@@ -57,7 +57,7 @@ Version 1.0 was the first release, with every feature listed above. Since then e
 | Ring-buffer trace | 1,199 misses of 1,200 accesses without retention, 375 with it | `make test` (`sc_ring_trace`) |
 | Synthesis of the whole block | met: setup +40.3 ps at the slow corner with an ideal clock and wires estimated by fan-out, hold +10.4 ps at the fast corner, 1,184,867 cells (commit dde6153) | `make synth` |
 | Gate-level runs | the netlist of that synthesis run leaves reset from unknown values with every control output known, and `smoke` and `br3_car_slices` pass on it | `make gate`, `make gate GATE_TEST=br3_car_slices` |
-| Layout of the slice | met: every net routed, 0 router violations, routed netlist equivalent, setup +64.9 ps at WC and +198.6 ps at BC, hold +30.5 / +15.0 ps (commit 6fa4597, whose slice RTL is that of this RTL) | `make pnr LAYOUTS=slice` |
+| Layout of the slice | met: every net routed, 0 router violations, routed netlist equivalent, setup +45.3 ps at WC and +186.2 ps at BC, hold +44.4 / +18.3 ps (commit 336d769, whose slice RTL is that of this RTL) | `make pnr LAYOUTS=slice` |
 | Layout of the whole block | **miss**: on this RTL (commit 3d016d4, the slices of commit 6fa4597) every net is routed with 0 router violations and the routed netlist is equivalent, but setup misses by 846.7 ps at WC and 168.7 ps at BC, hold by 3.2 ps at BC on 97 slice inputs, and 84 endpoints of the error log are not timed | `make pnr LAYOUTS=top` |
 | Coverage | 99.9% of lines (2,390 of 2,393), 99.7% of branches (1,814 of 1,820), 74 of 74 cover points, from the unit testbenches and the tier of `dv/tests/tier` (commit 5ce8838) | `make coverage` |
 | Formal | 14 of 14 proofs pass on this RTL (commit 5ce8838); rob and the write tracker's same-ID order and chain invariants are bounded (depths 13, 14 and 10) | `make formal` |
