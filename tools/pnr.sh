@@ -170,7 +170,8 @@ run_one() {
   # Repair hold on the routed wires of a layout with hard blocks, whose inputs
   # need the most hold
   if [ ${#stems[@]} -gt 0 ]; then
-    hooks+=("POST_DETAIL_ROUTE_TCL=$root/tools/pnr_routed_hold.tcl")
+    hooks+=("POST_DETAIL_ROUTE_TCL=$root/tools/pnr_routed_hold.tcl"
+      "PNR_HOLD_MARGIN=$(awk '$2 == "HOLD_SLACK_MARGIN" { print $4 }' syn/config.mk)")
   fi
 
   rm -rf "$dir/flow"
