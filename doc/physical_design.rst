@@ -62,7 +62,7 @@ The slice's abstract obstructs M1 to M6 over the whole slice and takes its M7 ob
 Results
 -------
 
-The slice was laid out on commit 6fa4597 and the whole block on commit 3d016d4, whose slice RTL is the same, on 4 and 5 layout threads on a machine shared with other runs. The slice is signed off. The whole block routes with no violation and is equivalent to the RTL, but it misses setup at both corners and hold at BC:
+The slice was laid out on commit 336d769, whose slice RTL is the current one, on 4 layout threads on a machine shared with other runs, and is signed off. The last finished layout of the whole block is that of commit 3d016d4, on earlier RTL with the slice of commit 6fa4597, on 5 threads. It routes with no violation and is equivalent to that RTL, but it misses setup at both corners and hold at BC:
 
 .. list-table::
    :header-rows: 1
@@ -77,14 +77,14 @@ The slice was laid out on commit 6fa4597 and the whole block on commit 3d016d4, 
      - Wall time
      - Peak memory
    * - slice (``make pnr LAYOUTS=slice``)
-     - 283,448
+     - 279,343
      - 164
-     - 64.9 / 198.6
-     - 30.5 / 15.0
+     - 45.3 / 186.2
+     - 44.4 / 18.3
      - 0
-     - yes, 130 s
-     - 45 min for the flow
-     - 6.1 GB
+     - yes, about 150 s
+     - 25 min for the flow
+     - 5.7 GB
    * - whole block (``make pnr LAYOUTS=top``)
      - 539,198 with the slices as 4 blocks
      - 4 slices, 40 register files

@@ -58,12 +58,12 @@ Version 1.0 was the first release, with every feature listed above. Since then e
 | Synthesis of the whole block | met: setup +40.3 ps at the slow corner with an ideal clock and wires estimated by fan-out, hold +10.4 ps at the fast corner, 1,184,867 cells (commit dde6153) | `make synth` |
 | Gate-level runs | the netlist of that synthesis run leaves reset from unknown values with every control output known, and `smoke` and `br3_car_slices` pass on it | `make gate`, `make gate GATE_TEST=br3_car_slices` |
 | Layout of the slice | met: every net routed, 0 router violations, routed netlist equivalent, setup +45.3 ps at WC and +186.2 ps at BC, hold +44.4 / +18.3 ps (commit 336d769, whose slice RTL is that of this RTL) | `make pnr LAYOUTS=slice` |
-| Layout of the whole block | **miss**: on this RTL (commit 3d016d4, the slices of commit 6fa4597) every net is routed with 0 router violations and the routed netlist is equivalent, but setup misses by 846.7 ps at WC and 168.7 ps at BC, hold by 3.2 ps at BC on 97 slice inputs, and 84 endpoints of the error log are not timed | `make pnr LAYOUTS=top` |
-| Coverage | 99.9% of lines (2,390 of 2,393), 99.7% of branches (1,814 of 1,820), 74 of 74 cover points, from the unit testbenches and the tier of `dv/tests/tier` (commit 5ce8838) | `make coverage` |
-| Formal | 14 of 14 proofs pass on this RTL (commit 5ce8838); rob and the write tracker's same-ID order and chain invariants are bounded (depths 13, 14 and 10) | `make formal` |
-| Mutants | 64 rows (M06, M16, M32, M42, M57, M58 and M85 left with their lines): 57 killed, 5 proved (M29, M31, M34, M64 and M67, from their records under the current packages), M39 and M49 waived (commit 5ce8838) | `make mutants` |
-| CI on eight cores | **miss**: 39.2 minutes with the steps side by side, against the half hour aimed at, 17,883 s of CPU, 293 passed and 0 failed, on a clean clone of commit 5ce8838 with an empty HOME | `.ci/run` |
-| CI on two cores | **miss**: on commit a204aa2 the coverage step alone took 104 minutes (8,248 s of CPU), and the run was stopped at 135 minutes with 37 of 64 mutants done; by the CPU time of commit 5ce8838 (17,883 s) the flow needs at least 149 minutes on two cores, against the 100 aimed at | `.ci/run` with `CI_JOBS=2`, pinned to two cores |
+| Layout of the whole block | **miss**: not signed off on this RTL. The last finished layout, of commit 3d016d4 (earlier RTL), routes every net with 0 router violations and is equivalent, but misses setup by 846.7 ps at WC and 168.7 ps at BC and hold by 3.2 ps at BC | `make pnr LAYOUTS=top` |
+| Coverage | 99.9% of lines (2,404 of 2,407), 99.7% of branches (1,849 of 1,855), 74 of 74 cover points, from the unit testbenches and the tier of `dv/tests/tier` (commit a0bb454) | `make coverage` |
+| Formal | 14 of 14 proofs pass on this RTL (commit a0bb454); rob and the write tracker's same-ID order and chain invariants are bounded (depths 13, 14 and 10) | `make formal` |
+| Mutants | 64 rows (M06, M16, M32, M42, M57, M58 and M85 left with their lines): 57 killed, 5 proved (M29, M31, M34, M64 and M67, from their records under the current packages), M39 and M49 waived (commit a0bb454) | `make mutants` |
+| CI on eight cores | **miss**: 45.2 minutes with the steps side by side, against the half hour aimed at, 15,670 s of CPU, 299 passed and 0 failed, on a clean clone of commit a0bb454 with an empty HOME, beside a layout and a synthesis run | `.ci/run` |
+| CI on two cores | **miss**: on commit a204aa2 the coverage step alone took 104 minutes (8,248 s of CPU), and the run was stopped at 135 minutes with 37 of 64 mutants done; by the CPU time of commit a0bb454 (15,670 s) the flow needs at least 131 minutes on two cores, against the 100 aimed at | `.ci/run` with `CI_JOBS=2`, pinned to two cores |
 
 ## Measured results
 
@@ -99,6 +99,7 @@ A target runs at most `JOBS` tests, builds, seeds, proofs or mutants at a time (
 
 | Run | Wall time | CPU time | Steps | Measured by |
 |---|---|---|---|---|
+| eight cores, commit a0bb454, steps side by side | 45.2 minutes | 15,670 s | coverage 33.6 minutes (6,914 s of CPU), mutants 45.2 (8,342 s), formal 7.1 (349 s), lint 2.7 (58 s), elab 5.1 | `.ci/run` on a clean clone, empty HOME, beside a layout and a synthesis run |
 | eight cores, commit 5ce8838, steps side by side | 39.2 minutes | 17,883 s | coverage 28.7 minutes (8,970 s of CPU), mutants 39.2 (8,211 s), formal 10.3 (637 s), lint 4.0 (63 s), elab 0.1 | `.ci/run` on a clean clone, empty HOME, idle machine |
 | two cores, commit a204aa2, steps side by side | stopped at 135 minutes | coverage 8,248 s, formal 283 s, lint 37 s | coverage 103.8 minutes, formal 4.9, lint 0.9; 37 of 64 mutants done | `.ci/run` with `CI_JOBS=2` on a clean clone, empty HOME, pinned to two cores with other work kept on the other six |
 | eight cores, commit 39d5453, one step after another | 42.3 minutes | not recorded | mutants 21.4 minutes, the rest 20.9 | `.ci/run` on a clean clone, empty HOME, idle machine |
@@ -125,10 +126,10 @@ A target runs at most `JOBS` tests, builds, seeds, proofs or mutants at a time (
 
 Each line is a miss (a target, check or feature not yet met), a weakness found by a test, a probe or by reading the design, or a limit of the specification, with its reason. The runs that fail on the current design are listed in `dv/tests/known_failures.txt` and described in `dv/FAILURES.md`.
 
-- Miss: the whole block (`make pnr LAYOUTS=top`) misses setup by 846.7 ps at WC and 168.7 ps at BC and hold by 3.2 ps at BC,, in its best of two layouts of this RTL, which routes clean and is equivalent. Paths of the channel still run in one cycle across it: the reset input gating AXI outputs, the APB read data and PSLVERR, the error log's capture, the reorder buffer's R data, and the 1.0 to 1.4 mm wires between the crossbars and the slice pins. These need registers in the RTL. The hold failures are the memory port's fill data and read credit into the slices' inputs, whose timing model asks for 393 ps of hold at BC. The report check also finds 84 bits of the error log's slice capture untimed.
+- Miss: the whole block (`make pnr LAYOUTS=top`) is not signed off. Its last finished layout, of commit 3d016d4 on earlier RTL, routes clean and is equivalent, but misses setup by 846.7 ps at WC and 168.7 ps at BC and hold by 3.2 ps at BC. Paths of the channel still run in one cycle across it: the reset input gating the AXI handshake outputs, the APB read data and PSLVERR, the error log's capture, the reorder buffer's R data, and the 1.0 to 1.4 mm wires between the crossbars and the slice pins. These need registers in the RTL. Layouts with hard blocks now repair hold on the routed wires (`tools/README.rst`). The report check also finds 84 bits of the error log's slice capture untimed.
 - Miss: the data array laid out alone misses setup at the slow corner by 133.3 ps, because of long wires into its RAM pins, though it meets the clock inside the slice.
-- Miss: `.ci/run` takes 39.2 minutes on eight cores (commit 5ce8838), against the half hour that CI aims at. Its mutant step alone runs for the whole 39.2 minutes, because 59 of its rows each build and run a copy of the top-level model, and the coverage step's tier and unit testbenches take 28.7 minutes beside it.
-- Miss: `.ci/run` does not fit the 100 minutes aimed at on two cores. On commit a204aa2, pinned to two cores, its coverage step alone took 104 minutes, and the run was stopped at 135 minutes. Its last run on eight cores (commit 5ce8838) took 17,883 s of CPU, so on two cores it needs at least 149 minutes. The tier's coverage runs and the mutant table's top-level builds (about 50 s of model generation for each of 59 copies) are most of that CPU time, and a run's CPU time rose by up to a third on a loaded machine.
+- Miss: `.ci/run` takes 45.2 minutes on eight cores (commit a0bb454, beside a layout run), against the half hour that CI aims at. Its mutant step alone runs for the whole 45.2 minutes, because 59 of its rows each build and run a copy of the top-level model, and the coverage step's tier and unit testbenches take 33.6 minutes beside it.
+- Miss: `.ci/run` does not fit the 100 minutes aimed at on two cores. On commit a204aa2, pinned to two cores, its coverage step alone took 104 minutes, and the run was stopped at 135 minutes. Its last run on eight cores (commit a0bb454) took 15,670 s of CPU, so on two cores it needs at least 131 minutes. The tier's coverage runs and the mutant table's top-level builds (about 50 s of model generation for each of 59 copies) are most of that CPU time, and a run's CPU time rose by up to a third on a loaded machine.
 - Miss: the formal proofs cover units with their neighbours modelled, not the whole slice, and the reorder buffer and the write tracker's same-ID order and chain invariants are proved only to depths 13, 14 and 10, because their inductions did not finish (`dv/formal/README.rst`).
 - Not built: the later features of the requirements (a per-partition stride prefetcher, far atomics, way power-down with retention, a patrol scrubber and per-partition MSHR reservation), because the registered slice boundary came first.
 - Weakness: the valid flops of four slice outputs (`o_rd_valid`, `o_wack_valid`, `o_mrd_valid`, `o_wb_valid`) also feed the slice's idle status through one gate each, so the layout cannot stand them at their pins alone.
