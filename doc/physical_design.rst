@@ -62,7 +62,7 @@ The slice's abstract obstructs M1 to M6 over the whole slice and takes its M7 ob
 Results
 -------
 
-The slice was laid out on commit 336d769, whose slice RTL is the current one, on 4 layout threads on a machine shared with other runs, and is signed off. The last finished layout of the whole block is that of commit 3d016d4, on earlier RTL with the slice of commit 6fa4597, on 5 threads. It routes with no violation and is equivalent to that RTL, but it misses setup at both corners and hold at BC:
+The slice was laid out on commit 336d769, whose slice RTL is the current one, and the whole block on commit a0bb454 with that slice in all four places, on 4 and 6 layout threads on a machine shared with other runs. The slice is signed off. The whole block routes with no violation, is equivalent to the RTL and meets hold, but misses setup at both corners:
 
 .. list-table::
    :header-rows: 1
@@ -86,14 +86,14 @@ The slice was laid out on commit 336d769, whose slice RTL is the current one, on
      - 25 min for the flow
      - 5.7 GB
    * - whole block (``make pnr LAYOUTS=top``)
-     - 539,198 with the slices as 4 blocks
+     - 506,973 with the slices as 4 blocks
      - 4 slices, 40 register files
-     - **−846.7** / **−168.7**
-     - 53.0 / **−3.2**
+     - **−552.3** / **−24.8**
+     - 59.7 / 24.7
      - 0
-     - yes, 5.2 min
-     - 63 min from synthesis to the equivalence, 53 min of it in the flow
-     - 6.9 GB
+     - yes
+     - about 75 min from synthesis to the equivalence, on a loaded machine
+     - 6.6 GB
 
 Slack is in ps at the slow (WC) and fast (BC) corners at 1,667 ps. Every net of both layouts is routed. The units laid out alone, most of them on earlier RTL, are listed at the end of this guide.
 
@@ -135,41 +135,15 @@ The flow's settings for the slice come from its earlier layouts:
 Whole block
 -----------
 
-The whole block on commit 3d016d4 takes the slice of commit 6fa4597 as its hard block in all four slices, with the slice's final GDS in each. It routes with no violation and is equivalent to the RTL, but misses setup at both corners and hold at BC, and the report check also finds 84 endpoints that are not timed:
+The whole block on commit a0bb454 takes the slice of commit 336d769 as its hard block in all four slices, with the slice's final GDS in each. It routes with no violation, is equivalent to the RTL with the slices and RAMs compared at their pins (44 boxes), and meets hold at both corners (+59.7 ps at WC, +24.7 ps at BC). It misses setup by 552.3 ps at WC on 810 endpoints and by 24.8 ps at BC on 2, worst from ``i_rst_n`` to ``o_m_wvalid``, and the report check finds 84 endpoints that are not timed. The final layout holds 506,973 cells and 44 macros in 2,524,505.6 um2 with the slices. The clock tree reaches the slices' clock pins early to balance their own latency (792.2 to 1,443.9 ps, skew 651.7 ps).
 
-.. list-table::
-   :header-rows: 1
+The hold of the slice inputs is repaired again on the extracted wires after detailed routing (``tools/pnr_routed_hold.tcl``). The slice's timing model gives its inputs a hold time of about 450 ps at BC, and the repairs on estimated wires before routing had left 97 of them (the memory port's ``fill_r`` into ``i_fill`` and ``i_mrd_credit``) 3.2 ps short in the layout of commit 3d016d4, also with twice the hold margin. In this layout the routed design started at +4.1 ps, and one round of the repair took it to +24.7 ps. The repair leaves setup alone, because the clock misses by more than a tenth of its period.
 
-   * - Stage
-     - Result
-   * - synthesis, the slices as boxes
-     - 287,701 cells (71,268 registers) with 40 register files and 4 slice boxes, 53,065 um2 outside the slices, in 2.4 min
-   * - abstract of the slice
-     - two timing models, the LEF with 65,935 M7 shapes and the GDS, taken from the slice's finished layout
-   * - floorplan
-     - die 1,888.8 by 1,608.8 um, slices R0, R0, MY and MY with every slice pin on its track, and 5 of the 40 register files moved by 9.1 to 9.7 um to clear the halo
-   * - clock tree
-     - 71,347 sinks (the slices' clock pins among them), 4,411 buffers, 685 ps of skew, 1,139 hold buffers
-   * - global route
-     - 7 tracks over capacity after the extra rounds, 1,793 more hold buffers in the repair after it, and an estimated setup slack of −924.8 ps at WC
-   * - detailed route
-     - no violation after 9 rounds (46,584 after the first)
-   * - final layout
-     - 539,198 cells and 44 macros, 2,527,712.8 um2 with the slices, every one of 548,691 signal nets routed, GDS merged with the four slices' layouts
-   * - setup
-     - **−846.7 ps** at WC on 13,374 endpoints (TNS −1,298.7 ns), **−168.7 ps** at BC on 15 endpoints
-   * - hold
-     - +53.0 ps at WC, **−3.2 ps** at BC on 97 endpoints
-   * - equivalence
-     - equivalent to the RTL, with the slices and RAMs compared at their pins (44 boxes), in 5.2 min
-   * - run time
-     - 63 min from synthesis to the equivalence (the flow 53 min), at a peak of 6.9 GB in global routing
+The reset input now gates only the handshake pins, so the paths from it into the channel's registers (−637.0 ps into ``fill_r`` in the layout of commit 3d016d4) are gone, and the worst failing paths run from it to the handshake outputs, which the specification requires it to gate in the same cycle. The failing groups of the layout of commit 3d016d4 below show the paths that still need registers in the RTL; their figures are of that layout, which missed setup by 846.7 ps at WC and 168.7 ps at BC.
 
 The 84 untimed endpoints are bits of the error log's ``slice_err_r``. Each slice ties 21 bits of ``o_err`` to constants, so its timing model has no arc to those pins, and the register bits that they feed have no path that reaches them.
 
-The 97 hold failures at BC are slice inputs. Ninety-six are bits of ``i_fill`` from the memory port's ``fill_r`` (−3.2 ps) and one is ``i_mrd_credit`` from the read queue's ``credit_r`` (−2.8 ps). The slice's timing model gives these pins a hold time of 393 ps at BC, and after the hold buffers of the two repairs the routed wires still leave them up to 3.2 ps short. A run of the same tree with a hold margin of 20 ps for the whole block, twice the slice's, ended with the same figures (setup −846.6 / −169.6 ps, hold −3.3 ps at BC on 72 of these inputs), so a larger margin alone does not close them and the setting stays at 10 ps.
-
-The failing endpoints fall into 185 groups at WC and 9 at BC. At BC only the AXI and APB outputs that the reset input gates fail (−168.7 ps from ``i_rst_n`` to ``o_s_rvalid``). The worst groups at WC lie in the channel and at the block's own ports:
+In the layout of commit 3d016d4 the failing endpoints fell into 185 groups at WC and 9 at BC. At BC only the AXI and APB outputs that the reset input gates fail (−168.7 ps from ``i_rst_n`` to ``o_s_rvalid``). The worst groups at WC lie in the channel and at the block's own ports:
 
 ===============================================  ================================  =========  ======  ===========================  ========
 Start                                            End                               Endpoints  Slack   Logic / buffers / wire (ps)  Distance

@@ -58,7 +58,7 @@ Version 1.0 was the first release, with every feature listed above. Since then e
 | Synthesis of the whole block | met: setup +40.3 ps at the slow corner with an ideal clock and wires estimated by fan-out, hold +10.4 ps at the fast corner, 1,184,867 cells (commit dde6153) | `make synth` |
 | Gate-level runs | the netlist of that synthesis run leaves reset from unknown values with every control output known, and `smoke` and `br3_car_slices` pass on it | `make gate`, `make gate GATE_TEST=br3_car_slices` |
 | Layout of the slice | met: every net routed, 0 router violations, routed netlist equivalent, setup +45.3 ps at WC and +186.2 ps at BC, hold +44.4 / +18.3 ps (commit 336d769, whose slice RTL is that of this RTL) | `make pnr LAYOUTS=slice` |
-| Layout of the whole block | **miss**: not signed off on this RTL. The last finished layout, of commit 3d016d4 (earlier RTL), routes every net with 0 router violations and is equivalent, but misses setup by 846.7 ps at WC and 168.7 ps at BC and hold by 3.2 ps at BC | `make pnr LAYOUTS=top` |
+| Layout of the whole block | **miss**: on this RTL (commit a0bb454, the slices of commit 336d769) every net is routed with 0 router violations, the routed netlist is equivalent and hold is met (+59.7 ps at WC, +24.7 ps at BC), but setup misses by 552.3 ps at WC on 810 endpoints and by 24.8 ps at BC on 2, worst from the reset input to `o_m_wvalid`, and 84 endpoints of the error log are not timed | `make pnr LAYOUTS=top` |
 | Coverage | 99.9% of lines (2,404 of 2,407), 99.7% of branches (1,849 of 1,855), 74 of 74 cover points, from the unit testbenches and the tier of `dv/tests/tier` (commit a0bb454) | `make coverage` |
 | Formal | 14 of 14 proofs pass on this RTL (commit a0bb454); rob and the write tracker's same-ID order and chain invariants are bounded (depths 13, 14 and 10) | `make formal` |
 | Mutants | 64 rows (M06, M16, M32, M42, M57, M58 and M85 left with their lines): 57 killed, 5 proved (M29, M31, M34, M64 and M67, from their records under the current packages), M39 and M49 waived (commit a0bb454) | `make mutants` |
@@ -126,7 +126,7 @@ A target runs at most `JOBS` tests, builds, seeds, proofs or mutants at a time (
 
 Each line is a miss (a target, check or feature not yet met), a weakness found by a test, a probe or by reading the design, or a limit of the specification, with its reason. The runs that fail on the current design are listed in `dv/tests/known_failures.txt` and described in `dv/FAILURES.md`.
 
-- Miss: the whole block (`make pnr LAYOUTS=top`) is not signed off. Its last finished layout, of commit 3d016d4 on earlier RTL, routes clean and is equivalent, but misses setup by 846.7 ps at WC and 168.7 ps at BC and hold by 3.2 ps at BC. Paths of the channel still run in one cycle across it: the reset input gating the AXI handshake outputs, the APB read data and PSLVERR, the error log's capture, the reorder buffer's R data, and the 1.0 to 1.4 mm wires between the crossbars and the slice pins. These need registers in the RTL. Layouts with hard blocks now repair hold on the routed wires (`tools/README.rst`). The report check also finds 84 bits of the error log's slice capture untimed.
+- Miss: the whole block (`make pnr LAYOUTS=top`) routes clean, is equivalent and meets hold on this RTL, but misses setup by 552.3 ps at WC and 24.8 ps at BC. Paths of the channel still run in one cycle across it: the reset input gating the AXI handshake outputs (a combinational gate that the specification's reset rules ask for), the APB read data and PSLVERR, the error log's capture, the reorder buffer's R data, and the 1.0 to 1.4 mm wires between the crossbars and the slice pins. These need registers in the RTL. The report check also finds 84 bits of the error log's slice capture untimed.
 - Miss: the data array laid out alone misses setup at the slow corner by 133.3 ps, because of long wires into its RAM pins, though it meets the clock inside the slice.
 - Miss: `.ci/run` takes 45.2 minutes on eight cores (commit a0bb454, beside a layout run), against the half hour that CI aims at. Its mutant step alone runs for the whole 45.2 minutes, because 59 of its rows each build and run a copy of the top-level model, and the coverage step's tier and unit testbenches take 33.6 minutes beside it.
 - Miss: `.ci/run` does not fit the 100 minutes aimed at on two cores. On commit a204aa2, pinned to two cores, its coverage step alone took 104 minutes, and the run was stopped at 135 minutes. Its last run on eight cores (commit a0bb454) took 15,670 s of CPU, so on two cores it needs at least 131 minutes. The tier's coverage runs and the mutant table's top-level builds (about 50 s of model generation for each of 59 copies) are most of that CPU time, and a run's CPU time rose by up to a third on a loaded machine.
